@@ -244,6 +244,8 @@ module gfr_top
   gfr_capture_t       desc_cap;
   logic               cpl_cap_valid;
   gfr_capture_t       cpl_cap;
+  logic               desc_irq_valid;
+  logic [MAX_FUNC_W-1:0] desc_irq_func;
   logic               req_id_reject_valid;
   logic [MAX_FUNC_W-1:0] req_id_reject_func;
   logic               cnt_rd_req;
@@ -568,6 +570,8 @@ module gfr_top
       .eg_done_valid(eg_done_valid),
       .eg_done      (eg_done),
       .func_busy    (eg_func_busy),
+      .desc_irq_valid(desc_irq_valid),
+      .desc_irq_func(desc_irq_func),
       .evt          (eg_evt),
       .evt_func     (eg_evt_func)
   );
@@ -715,8 +719,8 @@ module gfr_top
       .intake_evt_func    (intake_evt_func),
       .check_evt          (check_evt),
       .check_evt_func     (check_evt_func),
-      .eg_evt             (eg_evt),
-      .eg_evt_func        (eg_evt_func),
+      .desc_irq_valid     (desc_irq_valid),
+      .desc_irq_func      (desc_irq_func),
       .reset_done         (reset_done),
       .abort_valid        (abort_valid),
       .abort_stream       (abort_stream),
