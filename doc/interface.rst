@@ -1,0 +1,803 @@
+Guardafui-ROB interface specification
+=====================================
+
+Guardafui-ROB turns descriptors into PCIe memory reads and turns the completions, which come back
+in any order, into ordered byte streams. You hand it descriptors on an AXI4-Stream port. It cuts
+each descriptor into reads of at most the function's maximum read request size (MRRS), reserves a
+tag, a request slot and buffer space for each read, and sends the read to the PCIe controller's
+transaction layer. Completions come back as a decoded header beside the data bus. The engine checks
+each one against its tag, writes its payload into a tag-indexed reorder buffer and releases every
+stream's reads in descriptor order on one AXI4-Stream output, against credits that the consumer
+returns per stream.
+
+This document gives everything that is visible at the ports and registers. The internal design is
+described in the architecture document.
+
+Builds
+------
+
+The block is built from one configuration struct (``gfr_cfg_t`` in ``gfr_pkg``), chosen by the
+top-level parameter ``BUILD``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large (``BUILD`` = 0)
+     - Small (``BUILD`` = 1)
+     - Formal (``BUILD`` = 2)
+   * - Data bus bytes (DB)
+     - 128
+     - 32
+     - 32
+   * - Tags and request slots
+     - 512
+     - 128
+     - 8
+   * - Buffer bytes
+     - 131,072
+     - 32,768
+     - 2,048
+   * - Block bytes
+     - 256
+     - 256
+     - 256
+   * - Streams
+     - 64
+     - 16
+     - 2
+   * - Functions
+     - 16
+     - 4
+     - 2
+   * - Descriptor queue depth per stream
+     - 4
+     - 4
+     - 2
+   * - Largest MRRS
+     - 4,096
+     - 4,096
+     - 512
+
+The formal build exists for proofs and is not shipped.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, shared with the controller interface (575 MHz target), and one
+active-low asynchronous reset, ``rst_n``, which is released synchronously inside the block.
+
+The hardware reset is shared with the controller's transaction layer. Asserting it abandons every
+outstanding read, and the controller restarts its non-posted credit limit from its initial value,
+so no completion issued before the reset can arrive after it. A reset of the engine alone while the
+controller stays live is not supported. To clear part of the engine under traffic, use a function
+reset.
+
+After ``rst_n`` is released the engine initializes its free lists and tables. While it does so,
+and while ``rst_n`` is asserted, no port accepts a transfer: ``s_desc_tready``, ``cpl_ready``,
+``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, ``rd_req_valid`` and
+``m_axis_tvalid`` are low, and credit returns are ignored. ``GFR_STATUS.INIT_DONE`` reads as one
+once initialization has ended. You can start sending descriptors and register accesses in the
+first cycle in which the ready signals are high.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``s_desc_tvalid``, ``s_desc_tready``
+     - in, out
+     - 1
+     - Descriptor handshake (AXI4-Stream)
+   * - ``s_desc_tdata``
+     - in
+     - 128
+     - Descriptor, one a beat (``gfr_desc_t``)
+   * - ``desc_ret_valid``, ``desc_ret_stream``
+     - out
+     - 1, 6
+     - Slot return, one pulse each time a descriptor leaves its stream's queue
+   * - ``rd_req_valid``, ``rd_req_ready``
+     - out, in
+     - 1
+     - Read request handshake
+   * - ``rd_req``
+     - out
+     - 107
+     - Read request (``gfr_rd_req_t``)
+   * - ``np_credit_limit``
+     - in
+     - 8
+     - Cumulative non-posted header credit limit from the controller
+   * - ``cpl_valid``, ``cpl_ready``
+     - in, out
+     - 1
+     - Completion beat handshake. ``cpl_ready`` is high from the end of initialization on and
+       never drops
+   * - ``cpl_hdr``
+     - in
+     - 61
+     - Completion header (``gfr_cpl_hdr_t``), valid on the first beat of a completion
+   * - ``cpl_data``
+     - in
+     - DB x 8
+     - Completion payload. The first payload DW sits in bytes 3:0 of the first beat
+   * - ``cpl_last``
+     - in
+     - 1
+     - Last beat of the completion
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1
+     - Output stream handshake (AXI4-Stream)
+   * - ``m_axis_tdata``, ``m_axis_tkeep``
+     - out
+     - DB x 8, DB
+     - Output data and byte enables
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a descriptor
+   * - ``m_axis_tdest``
+     - out
+     - 6
+     - Stream
+   * - ``m_axis_tuser``
+     - out
+     - 11
+     - Error code in bits 2:0, the descriptor's user field in bits 10:3
+   * - ``credit_valid``, ``credit_stream``, ``credit_count``
+     - in
+     - 1, 6, 8
+     - Consumer credit return, in output beats (1 to 255)
+   * - ``s_axil_*``
+     - in, out
+     - 16-bit address, 32-bit data
+     - AXI4-Lite control port
+   * - ``irq_func``
+     - out
+     - functions
+     - One level interrupt per function
+   * - ``irq_global``
+     - out
+     - 1
+     - Global level interrupt
+
+Descriptors
+-----------
+
+A descriptor asks for ``length`` bytes starting at host address ``addr`` to be delivered, in
+order, on stream ``stream``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 63:0
+     - ``addr``
+     - Host byte address, any alignment
+   * - 95:64
+     - ``length``
+     - Bytes, 1 to 1,048,576
+   * - 103:96
+     - ``stream``
+     - Output stream
+   * - 111:104
+     - ``func``
+     - Function, which must be the stream's function (``GFR_ST_FUNC``)
+   * - 112
+     - ``irq_on_done``
+     - Raise the function's descriptor-done interrupt when the last byte has left
+   * - 119:113
+     - reserved
+     - Ignored
+   * - 127:120
+     - ``user``
+     - Carried to TUSER on every beat of the descriptor
+
+Each stream has a queue of four descriptors (two in the formal build). ``s_desc_tready`` is low
+only while the queue of the stream that the current descriptor addresses is full, or during reset
+and initialization. Each time a descriptor leaves its queue (because its last read has been cut,
+because it was dropped as malformed, or because a function reset discarded it), the engine pulses
+``desc_ret_valid`` with its stream. A producer that counts four slots per stream and sends only
+into a free slot never sees ``s_desc_tready`` low.
+
+Read requests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``tag``
+     - 10
+     - 256 plus the tag index, so no issued tag has bits 9:8 equal to zero
+   * - ``addr``
+     - 64
+     - Byte address of the read
+   * - ``length``
+     - 13
+     - Bytes, 1 to 4,096
+   * - ``req_id``
+     - 16
+     - The function's requester ID (``GFR_FN_REQ_ID``)
+   * - ``func``
+     - 4
+     - Function
+
+The controller derives the DW length and the byte enables. A descriptor is cut at every address
+that is a multiple of the function's MRRS and at its end, so a read never crosses a 4 KiB boundary
+and only the first and last read of a descriptor can start or end unaligned.
+
+``np_credit_limit`` is the controller's cumulative non-posted header credit limit, counted modulo
+256. The engine counts the requests it has sent in an 8-bit ``consumed`` count that restarts at
+zero with the hardware reset, and presents a request only while ``(np_credit_limit - consumed)``
+modulo 256 lies between 1 and 128. Infinite credits are not supported.
+
+Completions
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``tag``
+     - 10
+     - Tag of the request
+   * - ``req_id``
+     - 16
+     - Requester ID of the request
+   * - ``status``
+     - 3
+     - 000b SC, 001b UR, any other value is treated as CA
+   * - ``poisoned``
+     - 1
+     - Poisoned payload (EP)
+   * - ``byte_count``
+     - 13
+     - Bytes remaining in the request including this completion, 1 to 4,096 (no zero encoding)
+   * - ``lower_addr``
+     - 7
+     - Low seven bits of the address of the first payload byte
+   * - ``length_dw``
+     - 11
+     - Payload length in DW, 0 to 1,024 (no zero encoding)
+
+A completion is one packet. The header is sampled on its first beat and ``cpl_last`` marks its
+last. Completions for different tags may arrive in any order. Completions of one request must
+arrive in address order, as PCIe requires, and the engine discards one that does not.
+
+A non-final completion carries ``length_dw`` x 4 - ``lower_addr`` [1:0] payload bytes and must end
+on a 64-byte boundary. The final completion of a request carries ``byte_count`` bytes.
+
+Output streams
+--------------
+
+Every stream's bytes leave in descriptor order, exactly once. Byte ``k`` of a descriptor leaves in
+lane ``k`` mod DB of the descriptor's beat ``k`` / DB. Every beat has all TKEEP bits set except the
+last beat of a descriptor, which has TLAST and TKEEP set for its valid bytes from lane 0 up. Beats
+of one descriptor are sent in order on its stream, but beats of other streams can be interleaved
+between them.
+
+TUSER bits 10:3 carry the descriptor's ``user`` field. Bits 2:0 carry the highest-priority error
+among the beat's valid bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Bytes it marks
+   * - 0
+     - none
+     - Good data
+   * - 1
+     - poison
+     - Bytes of a poisoned completion, in 32-byte lanes of the buffer (the lane's poison bit)
+   * - 2
+     - UR
+     - Bytes of a read from the offset of its UR completion on
+   * - 3
+     - CA
+     - Bytes of a read from the offset of its CA completion on
+   * - 4
+     - abort
+     - Bytes of a read or descriptor released by a stream abort
+   * - 5
+     - reset
+     - The null beat that closes a stream part way through a descriptor at a function reset
+
+Priority is abort, CA, UR, poison, from highest to lowest. Bytes that were never received (after
+UR or CA, or after an abort) are driven as zero, so no stale buffer contents can leave. Poisoned
+bytes are passed as received. Because poison is kept per 32-byte lane of the buffer, bytes that
+share a lane with a poisoned completion's bytes are also marked, which can happen only at the
+first and last lane of a read.
+
+Consumer credits
+----------------
+
+Credits are counted in output beats per stream. The consumer returns them with ``credit_valid``,
+``credit_stream`` and ``credit_count`` (1 to 255) whenever it frees space. The engine sends a beat
+on a stream only against credits already returned, in grants as small as one beat, so a window of
+one beat makes progress. A read whose bytes all go into the next read's first beat completes no
+beat of its own and needs no credit. The per-stream count is 16 bits, so you must never have more
+than 65,535 beats of credit outstanding on one stream. ``m_axis_tready`` may also be used for
+backpressure, but it stalls every stream.
+
+Normal operation
+----------------
+
+The engine picks among streams whose next read can be issued in round-robin order. A read is
+issued only when everything it needs has been reserved: a request slot, a tag, one NP credit, and
+buffer blocks for every host beat it touches. A read is eligible only while its function is under
+its tag quota and block quota and its stream under its block limit. Reissues are sent ahead of new
+reads. The engine issues up to one read a cycle across streams and at least one every two cycles
+from a single stream.
+
+A stream is ready to release when the read at the head of its list is done and the stream has
+credit. Ready streams are served by deficit round-robin, with deficits counted in output beats and
+a quantum of four beats times the weight of the stream's function (``GFR_FN_*_WEIGHT``). A grant
+covers at most the stream's credits, its deficit and the head read's remaining beats.
+
+Latency. With a read at its stream's head, credit available and no other grant at the output, the
+first beat of the read leaves within 16 cycles of the last beat of the completion that finishes it.
+
+Throughput. On the large build, with 64 streams, 512-byte MRRS, completions of 128 bytes, a round
+trip uniform over 300 to 900 cycles and completions offered at 0.85 beats a cycle, the output
+carries at least 0.84 full beats a cycle.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+     - Counter
+     - Interrupt
+   * - Completion tag below 256 or at or above 256 plus the tag count, or tag free
+     - Discarded, header captured
+     - ``CPL_UNEXPECTED`` (totals bank only)
+     - global ``UNEXPECTED``
+   * - Completion for a quarantined tag
+     - Discarded, its payload bytes subtracted from the tag's expected count
+     - ``CPL_LATE`` against the tag's last function
+     - none
+   * - Requester ID differs from the tag's function's requester ID
+     - Discarded, captured. The read is unaffected and may still complete or time out
+     - ``CPL_WRONG_REQ``
+     - global ``WRONG_REQ``
+   * - Byte count differs from the bytes still expected, lower address differs from the expected
+       address, payload larger than the byte count, DW length inconsistent with lower address and
+       byte count, or a non-final completion not ending on a 64-byte boundary
+     - Discarded, captured (cause 3 to 7). The read is unaffected
+     - ``CPL_MISSIZED``
+     - global ``MISSIZED``
+   * - Status UR (or CA, for any status other than SC and UR) on an active tag
+     - The read ends: bytes from the current offset on are never written, and the read becomes
+       done with its error offset and code
+     - ``CPL_UR`` or ``CPL_CA``
+     - function ``UR`` or ``CA``
+   * - Poisoned, status SC
+     - Data written with its lanes' poison bits set, the read goes on
+     - ``CPL_POISONED``
+     - function ``POISON``
+   * - Read timeout
+     - Reissue once or abort, per the stream's policy (see below)
+     - ``READ_TIMEOUT``, ``READ_REISSUED``, ``STREAM_ABORT``
+     - function ``TIMEOUT``, and ``HALTED`` on abort
+   * - Malformed descriptor
+     - Dropped, captured, slot-return pulse still sent
+     - ``DESC_MALFORMED`` (totals bank only)
+     - global ``MALFORMED``
+
+A descriptor is malformed when, checked in this order, its length is zero (cause 1), its length is
+over 1 MiB (2), ``addr`` plus ``length`` exceeds 2^64 (3), its stream is out of range (4), its
+function is not the stream's function (5), the stream or its function is disabled (6), or the stream
+is in a function reset (7).
+
+The completion checks are made in this order, and the first that fails gives the capture cause:
+tag out of range or free (1), tag quarantined (not captured), requester ID (2), byte count (3),
+lower address (4), payload larger than the byte count (5), DW length inconsistent (6), non-final
+completion not ending on a 64-byte boundary (7). A UR or CA completion needs only the first three
+checks to pass.
+
+Timeout, reissue and abort
+--------------------------
+
+Each active read has a deadline, in microsecond ticks. ``GFR_TICK_CYCLES`` gives the clock cycles
+in a microsecond (575 after reset). The function's timeout, 10 to 64,000 microseconds, is stamped
+at issue, so a later commit does not change a deadline already stamped. A deadline expires no
+earlier than programmed and at most two ticks late. The deadline is disarmed when the read is
+done, so a done read that waits for credit never times out.
+
+When a read's deadline expires and bytes are still expected, the stream's policy applies.
+
+- Reissue (policy 0). A read that has not been reissued gets a new tag, taken from a reserve of
+  max(2, tags / 64) tags that new reads never use, and is sent again ahead of new reads. It keeps
+  its slot and buffer blocks. The old tag is quarantined.
+- Abort (policy 1), or a second expiry. The stream halts: its remaining reads are released with
+  the abort code from their received offset, their tags are quarantined, and its queued and newly
+  arriving descriptors are released as zero-filled, abort-marked bytes of full length. The stream
+  stays halted, with the function's ``HALTED`` interrupt, until you write ``HALT_CLEAR``, which
+  takes effect once the stream has no read left from before the abort.
+
+A quarantined tag is charged to no function. It keeps the count of bytes it still expected, and
+each late completion for it is discarded and its payload subtracted from that count. The tag
+returns to the pool when the count reaches zero or when its quarantine deadline expires. The
+quarantine deadline is the larger of the function's timeout and ``GFR_QUAR_TIME_US`` after the
+expiry. You must set ``GFR_QUAR_TIME_US`` no shorter than the longest delay a completion can see in
+your system, because a tag that leaves quarantine earlier could accept an old completion as a new
+read's data. A UR or CA for a quarantined tag does not end its quarantine.
+
+Live reconfiguration and function reset
+---------------------------------------
+
+A function's tag quota, block quota, MRRS, weight and timeout, and the block limit and expiry
+policy of each of its streams, are written to shadow registers. They take effect when you write 1
+to ``FN_CTRL.COMMIT``. The engine copies them into the live registers in the first cycle in which
+its splitter holds no read of that function, and then clears the commit-pending bit. Other
+functions are not paused. A quota lowered below the function's current use blocks its new reads
+until its use falls below the quota. Nothing is evicted.
+
+Writing 1 to ``FN_CTRL.RESET`` resets one function under traffic. The function stops taking
+descriptors, its reads are no longer cut or released, completions for its tags are discarded and
+its tags quarantined, and once its in-flight writes and grants are finished its buffer blocks,
+request slots and queued descriptors are freed. Each discarded descriptor still gets its
+slot-return pulse. Consumer credits are kept. A stream that was part way through a descriptor gets
+one null beat (TKEEP zero, TLAST, error code 5), which waits for one credit and uses it. The
+function then raises ``RESET_DONE``, and the function and its streams stay disabled until you
+enable them. The buffer is returned within 1,000 cycles, and other streams' output is not paused.
+
+Function reset and stream abort are not built yet in this release; see the known issues in the
+README.
+
+Registers
+---------
+
+The control port is AXI4-Lite with a 16-bit byte address and 32-bit data. Write strobes are
+honoured. A read of an unmapped address returns zero with SLVERR, a write to one is ignored with
+SLVERR, and a write to a read-only register is ignored with OKAY. Register offsets are defined in
+the C header ``include/gfr_regs.h``, which is the reference for software.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x47465242
+     - Block identifier
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Version
+   * - 0x0008
+     - ``BUILD``
+     - RO
+     - build
+     - Bits 7:0 data bus bytes, 15:8 streams, 23:16 functions, 31:24 log2 of tags
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0
+     - Bit 0 initialization done
+   * - 0x0010
+     - ``TICK_CYCLES``
+     - RW
+     - 575
+     - Clock cycles in a microsecond, bits 15:0
+   * - 0x0014
+     - ``QUAR_TIME_US``
+     - RW
+     - 64,000
+     - Least quarantine time in microseconds, bits 15:0
+   * - 0x0018
+     - ``GLB_IRQ_STATUS``
+     - W1C
+     - 0
+     - Bit 0 unexpected completion, 1 wrong requester, 2 mis-sized or out of order, 3 malformed
+       descriptor
+   * - 0x001C
+     - ``GLB_IRQ_ENABLE``
+     - RW
+     - 0
+     - Enables of the status bits
+   * - 0x0020
+     - ``DESC_CAP_INFO``
+     - RO, W1C bit 31
+     - 0
+     - Bit 31 valid, bits 3:0 cause of the first malformed descriptor
+   * - 0x0024 to 0x0030
+     - ``DESC_CAP_DATA0`` to ``3``
+     - RO
+     - 0
+     - The captured descriptor, bits 31:0 first
+   * - 0x0040
+     - ``CPL_CAP_INFO``
+     - RO, W1C bit 31
+     - 0
+     - Bit 31 valid, bits 3:0 cause of the first rejected completion
+   * - 0x0044 to 0x0050
+     - ``CPL_CAP_DATA0`` to ``3``
+     - RO
+     - 0
+     - The captured header (``gfr_cpl_hdr_t``, zero-extended), bits 31:0 first
+
+A capture holds the first error after it was armed. Writing 1 to bit 31 of its INFO register clears
+it and arms it again.
+
+Function registers
+~~~~~~~~~~~~~~~~~~
+
+Function ``f`` has a bank at 0x1000 + 0x80 x ``f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - ``FN_CTRL``
+     - RW, W1
+     - 0
+     - Bit 0 enable. Bit 1 commit (write 1, reads as commit pending). Bit 2 reset (write 1, reads
+       as reset busy)
+   * - 0x04
+     - ``FN_STATUS``
+     - RO
+     - 0
+     - Bit 0 commit pending, bit 1 reset busy
+   * - 0x08
+     - ``FN_REQ_ID``
+     - RW
+     - 0x0100 + f
+     - Requester ID, bits 15:0. A write takes effect only while the function is disabled and has no
+       tag in use; otherwise it is ignored and ``REQ_ID_REJECT`` is raised
+   * - 0x0C
+     - ``FN_TAGS_USED``
+     - RO
+     - 0
+     - Tags held by the function's active reads
+   * - 0x10
+     - ``FN_BLKS_USED``
+     - RO
+     - 0
+     - Buffer blocks held by the function
+   * - 0x14
+     - ``FN_SH_TAG_QUOTA``
+     - RW
+     - tags
+     - Shadow tag quota, 1 to tags
+   * - 0x18
+     - ``FN_SH_BLK_QUOTA``
+     - RW
+     - blocks
+     - Shadow block quota, 1 to blocks
+   * - 0x1C
+     - ``FN_SH_MRRS``
+     - RW
+     - 2
+     - Shadow MRRS code, 128 << code bytes, up to the build's largest
+   * - 0x20
+     - ``FN_SH_WEIGHT``
+     - RW
+     - 1
+     - Shadow DRR weight, 1 to 255
+   * - 0x24
+     - ``FN_SH_TIMEOUT_US``
+     - RW
+     - 1,000
+     - Shadow timeout in microseconds, 10 to 64,000
+   * - 0x28
+     - ``FN_IRQ_STATUS``
+     - W1C
+     - 0
+     - Bit 0 UR, 1 CA, 2 poison, 3 timeout, 4 stream halted, 5 reset done, 6 descriptor done,
+       7 requester ID write refused
+   * - 0x2C
+     - ``FN_IRQ_ENABLE``
+     - RW
+     - 0
+     - Enables of the status bits
+   * - 0x30 to 0x40
+     - ``FN_LIVE_TAG_QUOTA``, ``FN_LIVE_BLK_QUOTA``, ``FN_LIVE_MRRS``, ``FN_LIVE_WEIGHT``,
+       ``FN_LIVE_TIMEOUT_US``
+     - RO
+     - as shadow
+     - Live values
+
+A shadow write outside its range is clamped into it (a weight of zero becomes one).
+
+Stream registers
+~~~~~~~~~~~~~~~~
+
+Stream ``s`` has a bank at 0x4000 + 0x20 x ``s``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - ``ST_CTRL``
+     - RW, W1
+     - 0
+     - Bit 0 enable. Bit 1 halt clear (write 1)
+   * - 0x04
+     - ``ST_FUNC``
+     - RW
+     - s mod functions
+     - Function of the stream, written only while the stream is disabled
+   * - 0x08
+     - ``ST_SH_LIMIT``
+     - RW
+     - blocks
+     - Shadow block limit
+   * - 0x0C
+     - ``ST_SH_POLICY``
+     - RW
+     - 0
+     - Shadow expiry policy, 0 reissue, 1 abort
+   * - 0x10
+     - ``ST_LIVE_LIMIT``
+     - RO
+     - as shadow
+     - Live block limit
+   * - 0x14
+     - ``ST_LIVE_POLICY``
+     - RO
+     - as shadow
+     - Live policy
+   * - 0x18
+     - ``ST_STATUS``
+     - RO
+     - 0
+     - Bit 0 halted, bits 25:16 blocks used
+   * - 0x1C
+     - ``ST_CREDITS``
+     - RO
+     - 0
+     - Consumer credits held, bits 15:0
+
+A stream's shadow limit and policy are committed by the commit bit of its function.
+
+Statistics counters
+~~~~~~~~~~~~~~~~~~~
+
+Counter ``e`` of bank ``b`` is at 0x2000 + 0x40 x ``b`` + 4 x ``e``. Banks 0 to 15 count per
+function and bank 16 counts totals. Counters are 32 bits, read-only and wrap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Event
+   * - 0
+     - Descriptor accepted
+   * - 1
+     - Descriptor malformed (totals only)
+   * - 2
+     - Read issued
+   * - 3
+     - Read reissued
+   * - 4
+     - Completion accepted
+   * - 5
+     - Completion unexpected (totals only)
+   * - 6
+     - Completion from a wrong requester
+   * - 7
+     - Completion mis-sized or out of order
+   * - 8
+     - Late completion discarded
+   * - 9
+     - UR completion
+   * - 10
+     - CA completion
+   * - 11
+     - Poisoned completion
+   * - 12
+     - Read timeout
+   * - 13
+     - Stream abort
+   * - 14
+     - Read released
+   * - 15
+     - Descriptor done
+
+Interrupts
+~~~~~~~~~~
+
+``irq_func[f]`` is the OR of the function's ``FN_IRQ_STATUS`` bits that are enabled in
+``FN_IRQ_ENABLE``, and ``irq_global`` is the OR of the enabled ``GLB_IRQ_STATUS`` bits. Both are
+level signals. A descriptor-done interrupt is raised only for descriptors with ``irq_on_done`` set,
+when their last beat has left.
+
+Requests that meet
+------------------
+
+Where two requests can meet on one tag, slot, stream, function or register in one cycle, the
+outcome is as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Back-to-back completions for one tag, one a cycle
+     - Each sees the previous one's update. Four one-beat completions of a 512-byte read in four
+       cycles are all accepted
+   * - An expiry and the final completion of one tag in the same cycle
+     - The completion is taken first. The read is done, and the expiry is dropped
+   * - An expiry and a late completion for a quarantined tag
+     - The completion is discarded and counted. The expiry of the quarantine frees the tag
+   * - A credit return and a grant for one stream in the same cycle
+     - Both apply. The grant uses only credits returned in earlier cycles
+   * - A commit and a read allocation of one function in the same cycle
+     - The commit waits until the splitter holds no read of the function, so a read is issued
+       entirely under the old or the new settings
+   * - A register write and a hardware update of one interrupt status bit in the same cycle
+     - The hardware set wins, so an event is never lost
+   * - A write of 1 to a capture INFO bit 31 and a new error in the same cycle
+     - The capture is cleared and the new error is not captured, but it is counted and its
+       interrupt is raised
+   * - A descriptor for a stream whose function is in reset
+     - Dropped as malformed (cause 7), with its slot-return pulse
+   * - Two descriptors for streams of one function in one cycle
+     - Not possible, one descriptor a beat
+   * - A quota write and the function's own reads
+     - A shadow write has no effect until the commit
+   * - A ``FN_REQ_ID`` write while the function is enabled or has tags in use
+     - Ignored and reported with ``REQ_ID_REJECT``
+
+Model checking
+--------------
+
+Two Murphi models, run by ``make model``, check the rules above that concern tag ownership and the
+completion pipeline. Each also runs in a variant with one rule removed and must then fail, so the
+model shows why the rule is needed.
+
+The message model of the tag lifecycle has three tags, two request slots and reads of two
+completions. Completions are delivered in any order or lost. Reads time out, are reissued once,
+abort, and are cut off by a function reset. It checks that a free tag never has a completion in
+flight, that a completion of an earlier read is never accepted, and that a slot never has two
+active tags. It found that a quarantine must not end at the request's final completion, because
+the final completion can overtake the first and the first would then be accepted as a new read's
+data. It also found that a function reset must cancel queued reissues, or a reissue can take a
+slot that was freed and given to another function.
+
+The cycle model of the checker, writer and scoreboard has one read of four one-beat completions,
+two banks with write queues, and an expiry that can arrive at any cycle. It checks that a read is
+done exactly once, never before its writes are performed, and that the bank queues never
+overflow. It found that the compare stage needs the entry written in the previous cycle as well as
+the one being written, and that a UR must reach the scoreboard through the writer behind the
+writes that preceded it. The model leaves out the scoreboard's own forwarding, which has the same
+structure as the checker's, lane masks and carry writes, and more than one tag.
