@@ -1,0 +1,161 @@
+# Guardafui-ROB build and test
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := help
+
+BUILD_DIR ?= build
+RTL_DIR ?= rtl
+RESULTS := $(BUILD_DIR)/results
+WORK := $(BUILD_DIR)/work
+SEED ?= 1
+
+VERILATOR ?= verilator
+SLANG ?= slang
+RUMUR ?= rumur
+CC ?= gcc
+
+include tools/tools.mk
+
+# Sources
+TOP := gfr_top
+RTL_LIST := $(RTL_DIR)/gfr.f
+MODEL_LIST := $(RTL_DIR)/sim_models.f
+VLT_WAIVERS := $(RTL_DIR)/lint_waivers.vlt
+SLANG_WAIVERS := $(RTL_DIR)/lint_waivers_slang.f
+LIB_SOURCES := $(RTL_DIR)/gfr_pkg.sv $(addprefix $(RTL_DIR)/lib/, \
+  gfr_fifo.sv gfr_rr_arb.sv gfr_rst_sync.sv gfr_ram_sp.sv gfr_ram_1r1w.sv)
+KNOWN_FAILURES := dv/known_failures.txt
+
+# Builds by name and BUILD parameter
+BUILDS := large small formal
+build_number = $(if $(filter large,$(1)),0,$(if $(filter small,$(1)),1,2))
+
+RUN_CHECK := dv/scripts/run_check.sh
+SUMMARIZE := dv/scripts/summarize.sh
+
+# Verilator for tests: random start state, assertions on
+VLT_BUILD_JOBS ?= 2
+VLT_FLAGS ?= --binary -j $(VLT_BUILD_JOBS) --assert --timescale 1ns/1ps -Wno-fatal \
+  --x-assign unique --x-initial unique
+VLT_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Test helpers for fragments. Each runs one test as a recipe line, records PASS or FAIL in
+# $(RESULTS) and needs the testbench to print "PASS <test name>" itself.
+# $(call vlt_test,NAME,TOP,SOURCES[,PLUSARGS[,VERILATOR_OPTIONS]])
+vlt_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
+  --build "$(VERILATOR) $(VLT_FLAGS) $(5) --top-module $(2) -Mdir $(WORK)/$(1)/obj $(3)" \
+  --run "$(WORK)/$(1)/obj/V$(2) +test=$(1) $(VLT_RUN_FLAGS) $(4)"
+# $(call sim_test,NAME,TOP,SOURCES[,PLUSARGS])
+sim_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
+  --build "$(call sim_build,$(2),$(3))" \
+  --run "$(call sim_run,$(2),$(3),$(SEED),+test=$(1) $(4))"
+
+.PHONY: help ci lint elab test model mutants clean check-files versions
+.PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
+
+help:
+	@echo "Targets: lint elab test model mutants ci clean versions"
+	@echo "Variables: BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SEED=$(SEED)"
+
+# Continuous integration, the test command of the README. Every step runs, and the run fails
+# if any step failed.
+ci:
+	@status=0; \
+	for step in lint elab test mutants; do \
+	  echo "==== make $$step"; \
+	  $(MAKE) --no-print-directory $$step || status=1; \
+	done; \
+	exit $$status
+
+# Every file list and every file it names must exist
+check-files:
+	@$(RUN_CHECK) $@ $(RESULTS) $(WORK)/$@/check.log \
+	  --run "dv/scripts/check_files.sh $(RTL_DIR) $(RTL_LIST) $(MODEL_LIST) -- \
+	    $(VLT_WAIVERS) $(SLANG_WAIVERS) $(KNOWN_FAILURES)"
+
+# Lint with Verilator and slang on each build
+LINT_CHECKS := check-files $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+
+lint:
+	@rm -f $(addprefix $(RESULTS)/,$(LINT_CHECKS))
+	@$(MAKE) --no-print-directory -k $(LINT_CHECKS) || true
+	@$(SUMMARIZE) lint $(RESULTS) $(KNOWN_FAILURES) $(LINT_CHECKS)
+
+# Elaboration by synthesis: no latch, loop, undriven or multiply driven net
+ELAB_CHECKS := check-files $(foreach b,$(BUILDS),elab-$(b))
+
+elab:
+	@rm -f $(addprefix $(RESULTS)/,$(ELAB_CHECKS))
+	@$(MAKE) --no-print-directory -k $(ELAB_CHECKS) || true
+	@$(SUMMARIZE) elab $(RESULTS) $(KNOWN_FAILURES) $(ELAB_CHECKS)
+
+# Lint and elaboration checks of one build
+# $(call build_checks,BUILD_NAME)
+define build_checks
+lint-verilator-$(1):
+	@$$(RUN_CHECK) $$@ $$(RESULTS) $$(WORK)/$$@/lint.log \
+	  --run "$$(VERILATOR) --lint-only -Wall --top-module $$(TOP) -GBUILD=$(call build_number,$(1)) \
+	    $$(VLT_WAIVERS) -F $$(RTL_LIST) -F $$(MODEL_LIST)"
+
+lint-slang-$(1):
+	@$$(RUN_CHECK) $$@ $$(RESULTS) $$(WORK)/$$@/lint.log \
+	  --run "$$(SLANG) -q -Wextra -Werror --error-limit 0 --top $$(TOP) -G BUILD=$(call build_number,$(1)) \
+	    -F $$(SLANG_WAIVERS) -F $$(RTL_LIST) -F $$(MODEL_LIST)"
+
+elab-$(1):
+	@$$(RUN_CHECK) $$@ $$(RESULTS) $$(WORK)/$$@/elab.log \
+	  --run "$$(call synth_lint,$$(TOP),$(call build_number,$(1)),$$(RTL_LIST),$$(MODEL_LIST))"
+endef
+
+$(foreach b,$(BUILDS),$(eval $(call build_checks,$(b))))
+
+# Test fragments. Each dv/unit/<unit>/unit.mk and dv/tb/tb.mk appends the names of its tests
+# to TESTS. A test is a phony make target of the same name whose recipe runs it through
+# $(call vlt_test,...), $(call sim_test,...) or $(RUN_CHECK) directly. Fragments name sources
+# through $(RTL_DIR), $(LIB_SOURCES), $(RTL_LIST) and $(MODEL_LIST), never rtl/ itself, so that
+# mutant runs can point them at a copy, and build only below $(WORK)/<test name>.
+TESTS :=
+-include $(sort $(wildcard dv/unit/*/unit.mk))
+-include $(wildcard dv/tb/tb.mk)
+.PHONY: $(TESTS)
+
+test:
+	@if [ -z "$(strip $(TESTS))" ]; then echo "no tests found in dv/unit/*/unit.mk or dv/tb/tb.mk"; exit 1; fi
+	@rm -f $(addprefix $(RESULTS)/,$(TESTS)) $(RESULTS)/test-output.log
+	@mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory -k $(TESTS) 2>&1 | tee $(RESULTS)/test-output.log || true
+	@$(SUMMARIZE) test $(RESULTS) $(KNOWN_FAILURES) --log $(RESULTS)/test-output.log $(TESTS)
+
+# Murphi models, outside CI. A model that runs past MODEL_TIMEOUT seconds fails and must be
+# cut down.
+MODELS := $(wildcard doc/model/*.m)
+MODEL_TIMEOUT ?= 300
+
+model:
+	@if [ -z "$(MODELS)" ]; then echo "no models found in doc/model"; exit 1; fi
+	@status=0; \
+	for model in $(MODELS); do \
+	  name=$$(basename $$model .m); \
+	  out=$(WORK)/model/$$name; \
+	  mkdir -p $$out; \
+	  echo "model $$name: generating the checker"; \
+	  $(RUMUR) --output $$out/$$name.c $$model || { echo "FAIL model $$name"; status=1; continue; }; \
+	  echo "model $$name: compiling"; \
+	  $(CC) -std=c11 -O2 -mcx16 -o $$out/$$name $$out/$$name.c -lpthread || { echo "FAIL model $$name"; status=1; continue; }; \
+	  echo "model $$name: checking"; \
+	  if timeout $(MODEL_TIMEOUT) $$out/$$name > $$out/$$name.log 2>&1; then echo "PASS model $$name"; \
+	  else tail -n 40 $$out/$$name.log; echo "FAIL model $$name"; status=1; fi; \
+	done; \
+	exit $$status
+
+# Mutants of the units that have joined CI
+mutants:
+	@BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh --ci
+
+versions:
+	@$(tool_versions)
+	@$(VERILATOR) --version
+	@$(SLANG) --version
+
+clean:
+	rm -rf $(BUILD_DIR)

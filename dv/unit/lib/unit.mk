@@ -1,0 +1,25 @@
+# Library unit tests, in Verilator and in the simulator
+
+LIB_TB_DIR := dv/unit/lib
+LIB_TEST_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST)
+
+TESTS += lib_fifo lib_ram_sp lib_ram_1r1w
+TESTS += lib_fifo_sim lib_ram_sp_sim lib_ram_1r1w_sim
+
+lib_fifo:
+	@$(call vlt_test,$@,tb_fifo,$(LIB_TEST_SOURCES) $(LIB_TB_DIR)/tb_fifo.sv)
+
+lib_ram_sp:
+	@$(call vlt_test,$@,tb_ram_sp,$(LIB_TEST_SOURCES) $(LIB_TB_DIR)/ram_sp_case.sv $(LIB_TB_DIR)/tb_ram_sp.sv)
+
+lib_ram_1r1w:
+	@$(call vlt_test,$@,tb_ram_1r1w,$(LIB_TEST_SOURCES) $(LIB_TB_DIR)/ram_1r1w_case.sv $(LIB_TB_DIR)/tb_ram_1r1w.sv)
+
+lib_fifo_sim:
+	@$(call sim_test,$@,tb_fifo,$(LIB_TEST_SOURCES) $(LIB_TB_DIR)/tb_fifo.sv)
+
+lib_ram_sp_sim:
+	@$(call sim_test,$@,tb_ram_sp,$(LIB_TEST_SOURCES) $(LIB_TB_DIR)/ram_sp_case.sv $(LIB_TB_DIR)/tb_ram_sp.sv)
+
+lib_ram_1r1w_sim:
+	@$(call sim_test,$@,tb_ram_1r1w,$(LIB_TEST_SOURCES) $(LIB_TB_DIR)/ram_1r1w_case.sv $(LIB_TB_DIR)/tb_ram_1r1w.sv)
