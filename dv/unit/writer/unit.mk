@@ -1,0 +1,39 @@
+# Buffer writer and banked buffer unit tests, in Verilator and in the simulator
+
+WRITER_TB_DIR := dv/unit/writer
+BUFFER_TEST_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_bank.sv \
+  $(RTL_DIR)/gfr_buffer.sv
+WRITER_TEST_SOURCES := $(BUFFER_TEST_SOURCES) $(RTL_DIR)/gfr_buf_writer.sv
+WRITER_TB := $(WRITER_TB_DIR)/tb_writer.sv
+BUFFER_TB := $(WRITER_TB_DIR)/tb_buffer.sv
+
+# Verilator runs, which also give line and branch coverage
+TESTS += unit_writer unit_writer_small unit_buffer
+
+unit_writer:
+	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(WRITER_TB),,-GBUILD=0)
+
+unit_writer_small:
+	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(WRITER_TB),,-GBUILD=1)
+
+unit_buffer:
+	@$(call vlt_test,$@,tb_buffer,$(BUFFER_TEST_SOURCES) $(BUFFER_TB),,-GBUILD=0)
+
+# Four-state runs with registers starting unknown, on every build
+TESTS += unit_writer_sim unit_writer_small_sim unit_writer_formal_sim
+TESTS += unit_buffer_small_sim unit_buffer_formal_sim
+
+unit_writer_sim:
+	@$(call sim_test,$@,tb_writer,-GBUILD=0 $(WRITER_TEST_SOURCES) $(WRITER_TB))
+
+unit_writer_small_sim:
+	@$(call sim_test,$@,tb_writer,-GBUILD=1 $(WRITER_TEST_SOURCES) $(WRITER_TB))
+
+unit_writer_formal_sim:
+	@$(call sim_test,$@,tb_writer,-GBUILD=2 $(WRITER_TEST_SOURCES) $(WRITER_TB))
+
+unit_buffer_small_sim:
+	@$(call sim_test,$@,tb_buffer,-GBUILD=1 $(BUFFER_TEST_SOURCES) $(BUFFER_TB))
+
+unit_buffer_formal_sim:
+	@$(call sim_test,$@,tb_buffer,-GBUILD=2 $(BUFFER_TEST_SOURCES) $(BUFFER_TB))

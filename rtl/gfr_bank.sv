@@ -1,0 +1,246 @@
+// Buffer bank
+
+module gfr_bank
+  import gfr_pkg::*;
+#(
+    parameter gfr_cfg_t CFG = GFR_CFG_LARGE,
+    parameter int unsigned MARK = 2,
+    parameter int unsigned WAIT_LIMIT = 8,
+    localparam int unsigned DATA_BITS = CFG.data_bytes * 8,
+    localparam int unsigned LANES = cfg_lanes(CFG),
+    localparam int unsigned ROWS = cfg_bank_beats(CFG),
+    localparam int unsigned ROW_W = $clog2(ROWS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Writes from the writer, port 0 first
+    input  logic [1:0]                push,
+    input  logic [1:0][    ROW_W-1:0] push_row,
+    input  logic [1:0][    LANES-1:0] push_lanes,
+    input  logic [1:0][    LANES-1:0] push_poison,
+    input  logic [1:0][DATA_BITS-1:0] push_data,
+    output logic                      done,
+
+    // Egress reads
+    input  logic                 rd_valid,
+    input  logic [    ROW_W-1:0] rd_row,
+    output logic                 rd_gnt,
+    output logic                 rd_rvalid,
+    output logic [DATA_BITS-1:0] rd_data,
+    output logic [    LANES-1:0] rd_poison
+);
+
+  // A writer item puts at most one write in a bank, so over any run of cycles a bank receives at
+  // most one write more than there are cycles. With one write drained every cycle at or above the
+  // mark, the queue never holds more than MARK + 1.
+  localparam int unsigned DEPTH = MARK + 1;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned WAIT_W = $clog2(WAIT_LIMIT + 1);
+  localparam int unsigned LANE_BITS = LANE_BYTES * 8;
+
+  typedef struct packed {
+    logic [ROW_W-1:0] row;
+    logic [LANES-1:0] lanes;
+    logic [LANES-1:0] poison;
+  } write_ctl_t;
+
+  // Write queue, head in entry 0
+  write_ctl_t                                queue_ctl     [DEPTH];
+  logic       [DATA_BITS-1:0]                queue_data    [DEPTH];
+  logic       [  COUNT_W-1:0]                queue_count;
+  logic       [   WAIT_W-1:0]                wait_cycles;
+  logic       [  COUNT_W-1:0]                fill_slot;
+  logic                                      lead_valid;
+  logic                                      trail_valid;
+  write_ctl_t                                lead_ctl;
+  write_ctl_t                                trail_ctl;
+  logic       [DATA_BITS-1:0]                lead_data;
+  logic                                      write_go;
+
+  // Macros and poison bits
+  logic       [    LANES-1:0]                lane_ce;
+  logic       [    ROW_W-1:0]                ram_addr;
+  logic       [    LANES-1:0][LANE_BITS-1:0] lane_rdata;
+  logic       [    LANES-1:0]                poison_bits   [ ROWS];
+
+  // Read return
+  logic                                      read_stage1;
+  logic                                      read_stage2;
+  logic       [    LANES-1:0]                poison_stage1;
+  logic       [    LANES-1:0]                poison_stage2;
+  logic       [DATA_BITS-1:0]                data_stage2;
+
+  // Let the read win below the mark and the write at the mark. A write that has waited
+  // WAIT_LIMIT cycles also wins, so a lone write is never held behind a long run of reads and the
+  // writer's report queue stays bounded.
+  assign write_go = (queue_count != '0) && ((queue_count >= COUNT_W'(MARK))
+      || (wait_cycles == WAIT_W'(WAIT_LIMIT)) || !rd_valid);
+  assign rd_gnt = rd_valid && !write_go;
+  assign done = write_go;
+
+  // Order this cycle's pushes
+  assign lead_valid = push[0] || push[1];
+  assign trail_valid = push[0] && push[1];
+  assign fill_slot = queue_count - COUNT_W'(write_go);
+
+  always_comb begin
+    if (push[0]) begin
+      lead_ctl  = '{row: push_row[0], lanes: push_lanes[0], poison: push_poison[0]};
+      lead_data = push_data[0];
+    end else begin
+      lead_ctl  = '{row: push_row[1], lanes: push_lanes[1], poison: push_poison[1]};
+      lead_data = push_data[1];
+    end
+    trail_ctl = '{row: push_row[1], lanes: push_lanes[1], poison: push_poison[1]};
+  end
+
+  // Shift out the performed write and append the new ones
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        queue_ctl[i] <= '0;
+      end
+      queue_count <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (lead_valid && (fill_slot == COUNT_W'(i))) begin
+          queue_ctl[i] <= lead_ctl;
+        end else if (trail_valid && (fill_slot + COUNT_W'(1) == COUNT_W'(i))) begin
+          queue_ctl[i] <= trail_ctl;
+        end else if (write_go && (i + 1 < DEPTH)) begin
+          queue_ctl[i] <= queue_ctl[(i+1)%DEPTH];
+        end
+      end
+      queue_count <= fill_slot + COUNT_W'(push[0]) + COUNT_W'(push[1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (lead_valid && (fill_slot == COUNT_W'(i))) begin
+        queue_data[i] <= lead_data;
+      end else if (trail_valid && (fill_slot + COUNT_W'(1) == COUNT_W'(i))) begin
+        queue_data[i] <= push_data[1];
+      end else if (write_go && (i + 1 < DEPTH)) begin
+        queue_data[i] <= queue_data[(i+1)%DEPTH];
+      end
+    end
+  end
+
+  // Age the head write while reads hold the bank
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_cycles <= '0;
+    end else if ((queue_count == '0) || write_go) begin
+      wait_cycles <= '0;
+    end else if (wait_cycles != WAIT_W'(WAIT_LIMIT)) begin
+      wait_cycles <= wait_cycles + WAIT_W'(1);
+    end
+  end
+
+  // One macro per lane, enabled only for the lanes a write covers
+  assign ram_addr = write_go ? queue_ctl[0].row : rd_row;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    assign lane_ce[l] = rd_gnt || (write_go && queue_ctl[0].lanes[l]);
+
+    gfr_ram_sp #(
+        .WIDTH(LANE_BITS),
+        .DEPTH(ROWS)
+    ) u_ram (
+        .clk  (clk),
+        .ce   (lane_ce[l]),
+        .we   (write_go),
+        .addr (ram_addr),
+        .wdata(queue_data[0][l*LANE_BITS+:LANE_BITS]),
+        .rdata(lane_rdata[l])
+    );
+  end
+
+  // Write poison with its lanes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < ROWS; r++) begin
+        poison_bits[r] <= '0;
+      end
+    end else if (write_go) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (queue_ctl[0].lanes[l]) begin
+          poison_bits[queue_ctl[0].row][l] <= queue_ctl[0].poison[l];
+        end
+      end
+    end
+  end
+
+  // Return read data two cycles after the grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_stage1   <= 1'b0;
+      read_stage2   <= 1'b0;
+      poison_stage1 <= '0;
+      poison_stage2 <= '0;
+    end else begin
+      read_stage1 <= rd_gnt;
+      read_stage2 <= read_stage1;
+      if (rd_gnt) begin
+        poison_stage1 <= poison_bits[rd_row];
+      end
+      if (read_stage1) begin
+        poison_stage2 <= poison_stage1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_stage1) begin
+      data_stage2 <= lane_rdata;
+    end
+  end
+
+  assign rd_rvalid = read_stage2;
+  assign rd_data   = data_stage2;
+  assign rd_poison = poison_stage2;
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(fill_slot) + int'(push[0]) + int'(push[1])) <= DEPTH)
+  else $error("gfr_bank: write queue overflow, %0d queued", queue_count);
+
+  a_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) <= MARK + 1)
+  else $error("gfr_bank: write queue above its bound");
+
+  a_mark_wins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(queue_count) >= MARK) |-> (done && !rd_gnt))
+  else $error("gfr_bank: read granted at the high-water mark");
+
+  a_gnt_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_gnt |-> rd_valid)
+  else $error("gfr_bank: grant without a read");
+
+  a_done_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> (queue_count != '0))
+  else $error("gfr_bank: write performed from an empty queue");
+
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(done && rd_gnt))
+  else $error("gfr_bank: read and write in one cycle");
+
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_gnt |-> ##2 rd_rvalid)
+  else $error("gfr_bank: read data late");
+
+  a_read_source :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rvalid |-> $past(rd_gnt, 2))
+  else $error("gfr_bank: read data without a grant");
+
+  a_write_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_count != '0) |-> ##[0:WAIT_LIMIT] done)
+  else $error("gfr_bank: queued write starved");
+`endif
+
+endmodule

@@ -1,0 +1,504 @@
+// Buffer writer
+
+module gfr_buf_writer
+  import gfr_pkg::*;
+#(
+    parameter gfr_cfg_t CFG = GFR_CFG_LARGE,
+    parameter type issue_t = gfr_issue_t,
+    parameter type cw_t = gfr_cw_t,
+    parameter type bank_wr_t = gfr_bank_wr_t,
+    parameter type rpt_t = gfr_sb_rpt_t,
+    localparam int unsigned DATA_BITS = CFG.data_bytes * 8,
+    localparam int unsigned BANKS = CFG.banks
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Block rows of new reads
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the slot, the row and the kind of issue are needed here.
+    input logic   issue_valid,
+    input issue_t issue,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Accepted completion beats and events
+    input logic                 cw_valid,
+    input cw_t                  cw,
+    input logic [DATA_BITS-1:0] cw_data,
+
+    // Writes to the buffer
+    output logic     [      1:0]                bwr_valid,
+    output bank_wr_t [      1:0]                bwr,
+    output logic     [      1:0][DATA_BITS-1:0] bwr_data,
+    input  logic     [BANKS-1:0]                bwr_done,
+
+    // Reports to the scoreboard
+    output logic                  rpt_valid,
+    output rpt_t                  rpt,
+    output logic                  fence_done_valid,
+    output logic [MAX_FUNC_W-1:0] fence_done_func
+);
+
+  // Bus geometry
+  localparam int unsigned DATA_BYTES = CFG.data_bytes;
+  localparam int unsigned DW_BITS = 32;
+  localparam int unsigned DW_COUNT = DATA_BYTES / 4;
+  localparam int unsigned DW_IDX_W = $clog2(DW_COUNT);
+  localparam int unsigned LANES = cfg_lanes(CFG);
+  localparam int unsigned LANE_BITS = LANE_BYTES * 8;
+  localparam int unsigned LANE_DW_W = $clog2(LANE_BYTES / 4);
+  localparam int unsigned LANE_IDX_W = clog2_min1(LANES);
+  localparam int unsigned BEAT_BYTE_W = $clog2(DATA_BYTES);
+  localparam int unsigned LANE_BYTE_W = $clog2(LANE_BYTES);
+
+  // Host positions inside one read
+  localparam int unsigned HOST_POS_W = $clog2(CFG.max_mrrs);
+  localparam int unsigned HOST_BEAT_W = HOST_POS_W - BEAT_BYTE_W;
+  localparam int unsigned HOST_LANE_W = HOST_POS_W - LANE_BYTE_W;
+
+  // Buffer geometry
+  localparam int unsigned BLOCK_W = $clog2(cfg_blocks(CFG));
+  localparam int unsigned BLOCK_BEAT_W = $clog2(cfg_beats_per_block(CFG));
+  localparam int unsigned READ_BLOCKS = cfg_read_blocks(CFG);
+  localparam int unsigned READ_BLOCK_W = HOST_BEAT_W - BLOCK_BEAT_W;
+  localparam int unsigned BEAT_ADDR_W = BLOCK_W + BLOCK_BEAT_W;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned MAP_W = READ_BLOCKS * BLOCK_W;
+
+  // Index widths of this build
+  localparam int unsigned SLOT_W = clog2_min1(CFG.tags);
+  localparam int unsigned FUNC_W = clog2_min1(CFG.funcs);
+
+  // Report queue and per-bank write tracking
+  localparam int unsigned REPORT_DEPTH = 16;
+  localparam int unsigned REPORT_IDX_W = $clog2(REPORT_DEPTH);
+  localparam int unsigned TRACK_DEPTH = 4;
+  localparam int unsigned TRACK_IDX_W = $clog2(TRACK_DEPTH);
+
+  typedef logic [DW_COUNT-1:0][DW_BITS-1:0] beat_dws_t;
+  typedef logic [LANES-1:0][LANE_BITS-1:0] beat_lanes_t;
+  typedef logic [REPORT_IDX_W-1:0] report_id_t;
+  typedef logic [TRACK_IDX_W-1:0] track_ptr_t;
+  typedef logic [TRACK_IDX_W:0] track_count_t;
+
+  typedef struct packed {
+    logic [1:0]            kind;
+    logic [MAX_SLOT_W-1:0] slot;
+    logic [MAX_FUNC_W-1:0] func;
+    logic [READ_LEN_W-1:0] bytes;
+    logic                  poisoned;
+    logic [ERR_W-1:0]      err;
+  } report_entry_t;
+
+  // Block map copy
+  logic                             map_we;
+  logic          [      SLOT_W-1:0] map_waddr;
+  logic          [       MAP_W-1:0] map_wdata;
+  logic                             map_re;
+  logic          [      SLOT_W-1:0] map_raddr;
+  logic          [       MAP_W-1:0] map_rdata;
+
+  // Input stage
+  logic                             in_data;
+  logic          [   LANE_DW_W-1:0] in_shift;
+  beat_dws_t                        in_dws;
+  beat_dws_t                        fine_dws;
+  logic          [ HOST_LANE_W-1:0] in_end_lane;
+
+  // Rotate stage
+  logic                             s1_valid;
+  cw_t                              s1_item;
+  logic          [ HOST_LANE_W-1:0] s1_end_lane;
+  beat_dws_t                        s1_dws;
+  logic                             s1_data;
+  logic          [    DW_IDX_W-1:0] s1_shift;
+  beat_lanes_t                      s1_lanes;
+  beat_lanes_t                      rot_lanes;
+  beat_dws_t                        rot_dws;
+  beat_dws_t                        carry_dws;
+  beat_dws_t                        merged_dws;
+
+  // Write addressing
+  logic          [ HOST_BEAT_W-1:0] next_beat;
+  logic          [ HOST_BEAT_W-1:0] cur_beat;
+  logic          [ HOST_BEAT_W-1:0] spill_beat;
+  logic          [ HOST_BEAT_W-1:0] end_beat;
+  logic          [ HOST_LANE_W-1:0] start_lane;
+  logic          [ HOST_LANE_W-1:0] end_lane;
+  logic          [       MAP_W-1:0] row_held;
+  logic          [       MAP_W-1:0] cur_row;
+  logic          [ BEAT_ADDR_W-1:0] cur_addr;
+  logic          [ BEAT_ADDR_W-1:0] spill_addr;
+  logic          [       LANES-1:0] cur_lanes;
+  logic          [       LANES-1:0] spill_lanes;
+  logic                             cur_write;
+  logic                             spill_write;
+  logic          [      BANK_W-1:0] cur_bank;
+  logic          [      BANK_W-1:0] spill_bank;
+
+  // Report queue
+  report_entry_t                    report_entry  [REPORT_DEPTH];
+  logic          [REPORT_DEPTH-1:0] report_closed;
+  report_id_t                       report_head;
+  report_id_t                       report_tail;
+  logic          [  REPORT_IDX_W:0] report_count;
+  report_id_t                       open_id;
+  report_id_t                       write_id;
+  logic                             report_push;
+  report_entry_t                    push_entry;
+  report_entry_t                    head_entry;
+  logic                             head_ready;
+
+  // Write tracking
+  logic          [       BANKS-1:0] track_push;
+  logic          [       BANKS-1:0] head_clear;
+
+  function automatic logic [BEAT_ADDR_W-1:0] beat_addr(input logic [MAP_W-1:0] row,
+                                                       input logic [HOST_BEAT_W-1:0] beat);
+    logic [READ_BLOCK_W-1:0] index;
+    index = beat[HOST_BEAT_W-1:BLOCK_BEAT_W];
+    return {row[index*BLOCK_W+:BLOCK_W], beat[BLOCK_BEAT_W-1:0]};
+  endfunction
+
+  function automatic logic [LANES-1:0] lane_mask(input logic [HOST_BEAT_W-1:0] beat,
+                                                 input logic [HOST_LANE_W-1:0] first_lane,
+                                                 input logic [HOST_LANE_W-1:0] last_lane);
+    logic [HOST_LANE_W-1:0] lane;
+    for (int l = 0; l < LANES; l++) begin
+      lane = (HOST_LANE_W'(beat) << (BEAT_BYTE_W - LANE_BYTE_W)) | HOST_LANE_W'(l);
+      lane_mask[l] = (lane >= first_lane) && (lane <= last_lane);
+    end
+  endfunction
+
+  // Record the block row of each new read
+  assign map_we    = issue_valid && !issue.reissue && !issue.flush;
+  assign map_waddr = issue.slot[SLOT_W-1:0];
+
+  always_comb begin
+    for (int i = 0; i < READ_BLOCKS; i++) begin
+      map_wdata[i*BLOCK_W+:BLOCK_W] = issue.row[i][BLOCK_W-1:0];
+    end
+  end
+
+  // Look the row up on the first beat of a completion
+  assign in_data   = cw_valid && (cw.kind == CW_DATA);
+  assign map_re    = in_data && cw.first;
+  assign map_raddr = cw.slot[SLOT_W-1:0];
+
+  gfr_ram_1r1w #(
+      .WIDTH(MAP_W),
+      .DEPTH(CFG.tags)
+  ) u_block_map (
+      .clk  (clk),
+      .we   (map_we),
+      .waddr(map_waddr),
+      .wdata(map_wdata),
+      .re   (map_re),
+      .raddr(map_raddr),
+      .rdata(map_rdata)
+  );
+
+  // Rotate by the DW offset inside a lane
+  assign in_shift = cw.host_off[LANE_DW_W+1:2];
+  assign in_dws   = cw_data;
+
+  always_comb begin
+    for (int p = 0; p < DW_COUNT; p++) begin
+      fine_dws[p] = in_dws[DW_IDX_W'(p)-DW_IDX_W'(in_shift)];
+    end
+  end
+
+  assign in_end_lane = HOST_LANE_W'((cw.host_off + cw.bytes - READ_LEN_W'(1)) >> LANE_BYTE_W);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid    <= 1'b0;
+      s1_item     <= '0;
+      s1_end_lane <= '0;
+    end else begin
+      s1_valid <= cw_valid;
+      if (cw_valid) begin
+        s1_item     <= cw;
+        s1_end_lane <= in_end_lane;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_data) begin
+      s1_dws <= fine_dws;
+    end
+  end
+
+  // Rotate by whole lanes
+  assign s1_data  = s1_valid && (s1_item.kind == CW_DATA);
+  assign s1_shift = s1_item.host_off[BEAT_BYTE_W-1:2];
+  assign s1_lanes = s1_dws;
+
+  if (LANES > 1) begin : g_lane_rotate
+    logic [LANE_IDX_W-1:0] lane_shift;
+
+    assign lane_shift = s1_shift[DW_IDX_W-1:LANE_DW_W];
+
+    always_comb begin
+      for (int l = 0; l < LANES; l++) begin
+        rot_lanes[l] = s1_lanes[LANE_IDX_W'(l)-lane_shift];
+      end
+    end
+  end else begin : g_lane_pass
+    assign rot_lanes = s1_lanes;
+  end
+
+  assign rot_dws = rot_lanes;
+
+  // Merge the carry of the previous beat below the rotation point
+  always_comb begin
+    for (int p = 0; p < DW_COUNT; p++) begin
+      merged_dws[p] = (DW_IDX_W'(p) < s1_shift) ? carry_dws[p] : rot_dws[p];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_data) begin
+      carry_dws <= rot_dws;
+    end
+  end
+
+  // Host beats of this bus beat and of its spill
+  assign cur_beat   = s1_item.first ? s1_item.host_off[HOST_POS_W-1:BEAT_BYTE_W] : next_beat;
+  assign spill_beat = cur_beat + HOST_BEAT_W'(1);
+  assign end_beat   = HOST_BEAT_W'(s1_end_lane >> (BEAT_BYTE_W - LANE_BYTE_W));
+  assign start_lane = s1_item.host_off[HOST_POS_W-1:LANE_BYTE_W];
+  assign end_lane   = s1_end_lane;
+  assign cur_row    = s1_item.first ? map_rdata : row_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_beat <= '0;
+      row_held  <= '0;
+    end else if (s1_data) begin
+      next_beat <= spill_beat;
+      row_held  <= cur_row;
+    end
+  end
+
+  // Address and lanes of both writes
+  assign cur_addr    = beat_addr(cur_row, cur_beat);
+  assign spill_addr  = beat_addr(cur_row, spill_beat);
+  assign cur_lanes   = lane_mask(cur_beat, start_lane, end_lane);
+  assign spill_lanes = lane_mask(spill_beat, start_lane, end_lane);
+  assign cur_write   = s1_data && (cur_lanes != '0);
+  assign spill_write = s1_data && s1_item.last && (end_beat != cur_beat);
+  assign cur_bank    = cur_addr[BANK_W-1:0];
+  assign spill_bank  = spill_addr[BANK_W-1:0];
+
+  // Send the beat and its spill together
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bwr_valid <= '0;
+      bwr       <= '0;
+    end else begin
+      bwr_valid <= {spill_write, cur_write};
+      if (s1_data) begin
+        bwr[0].addr   <= MAX_BEAT_ADDR_W'(cur_addr);
+        bwr[0].lanes  <= MAX_LANES'(cur_lanes);
+        bwr[0].poison <= s1_item.poisoned ? MAX_LANES'(cur_lanes) : '0;
+        bwr[1].addr   <= MAX_BEAT_ADDR_W'(spill_addr);
+        bwr[1].lanes  <= MAX_LANES'(spill_lanes);
+        bwr[1].poison <= s1_item.poisoned ? MAX_LANES'(spill_lanes) : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_data) begin
+      bwr_data[0] <= merged_dws;
+      bwr_data[1] <= rot_dws;
+    end
+  end
+
+  // Open a report entry for each completion and each event
+  assign report_push = s1_valid && ((s1_item.kind != CW_DATA) || s1_item.first);
+  assign write_id    = s1_item.first ? report_tail : open_id;
+
+  always_comb begin
+    push_entry      = '0;
+    push_entry.slot = MAX_SLOT_W'(s1_item.slot[SLOT_W-1:0]);
+    push_entry.func = MAX_FUNC_W'(s1_item.func[FUNC_W-1:0]);
+    case (s1_item.kind)
+      CW_DATA: begin
+        push_entry.kind     = RPT_BYTES;
+        push_entry.bytes    = s1_item.bytes;
+        push_entry.poisoned = s1_item.poisoned;
+      end
+      CW_END: begin
+        push_entry.kind  = RPT_END;
+        push_entry.bytes = s1_item.bytes;
+        push_entry.err   = s1_item.err;
+      end
+      CW_RESET: push_entry.kind = RPT_RESET;
+      default:  push_entry.kind = RPT_FENCE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < REPORT_DEPTH; i++) begin
+        report_entry[i] <= '0;
+      end
+      report_closed <= '0;
+      report_tail   <= '0;
+      open_id       <= '0;
+    end else if (s1_valid) begin
+      if (report_push) begin
+        report_entry[report_tail]  <= push_entry;
+        report_closed[report_tail] <= !s1_data || s1_item.last;
+        report_tail                <= report_tail + REPORT_IDX_W'(1);
+      end else begin
+        report_closed[open_id] <= s1_item.last;
+      end
+      if (s1_data && s1_item.first) begin
+        open_id <= report_tail;
+      end
+    end
+  end
+
+  // Track each write per bank until the bank performs it
+  for (genvar b = 0; b < BANKS; b++) begin : g_track
+    report_id_t   ids       [TRACK_DEPTH];
+    track_ptr_t   read_ptr;
+    track_ptr_t   write_ptr;
+    track_count_t count;
+    report_id_t   front_id;
+    report_id_t   second_id;
+
+    assign track_push[b] = (cur_write && (cur_bank == BANK_W'(b)))
+        || (spill_write && (spill_bank == BANK_W'(b)));
+    assign front_id = ids[read_ptr];
+    assign second_id = ids[read_ptr+TRACK_IDX_W'(1)];
+
+    // Clear once no write of the head entry is left in this bank
+    assign head_clear[b] = (count == '0) || (front_id != report_head)
+        || (bwr_done[b] && ((count == track_count_t'(1)) || (second_id != report_head)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int i = 0; i < TRACK_DEPTH; i++) begin
+          ids[i] <= '0;
+        end
+        read_ptr  <= '0;
+        write_ptr <= '0;
+        count     <= '0;
+      end else begin
+        if (track_push[b]) begin
+          ids[write_ptr] <= write_id;
+          write_ptr      <= write_ptr + TRACK_IDX_W'(1);
+        end
+        if (bwr_done[b]) begin
+          read_ptr <= read_ptr + TRACK_IDX_W'(1);
+        end
+        count <= count + track_count_t'(track_push[b]) - track_count_t'(bwr_done[b]);
+      end
+    end
+  end
+
+  // Release the head report once its writes are performed
+  assign head_entry = report_entry[report_head];
+  assign head_ready = (report_count != '0) && report_closed[report_head] && (&head_clear);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_head  <= '0;
+      report_count <= '0;
+    end else begin
+      if (head_ready) begin
+        report_head <= report_head + REPORT_IDX_W'(1);
+      end
+      report_count <= report_count + (REPORT_IDX_W + 1)'(report_push)
+          - (REPORT_IDX_W + 1)'(head_ready);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rpt_valid        <= 1'b0;
+      rpt              <= '0;
+      fence_done_valid <= 1'b0;
+      fence_done_func  <= '0;
+    end else begin
+      rpt_valid        <= head_ready;
+      fence_done_valid <= head_ready && (head_entry.kind == RPT_FENCE);
+      if (head_ready) begin
+        rpt.kind        <= head_entry.kind;
+        rpt.slot        <= head_entry.slot;
+        rpt.func        <= head_entry.func;
+        rpt.bytes       <= head_entry.bytes;
+        rpt.poisoned    <= head_entry.poisoned;
+        rpt.err         <= head_entry.err;
+        rpt.err_off     <= '0;
+        fence_done_func <= head_entry.func;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic cpl_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_open <= 1'b0;
+    end else if (in_data) begin
+      cpl_open <= !cw.last;
+    end
+  end
+
+  initial begin
+    a_block_beats :
+    assert (BLOCK_BEAT_W >= 1 && READ_BLOCK_W >= 1 && BANK_W >= 1)
+    else $error("gfr_buf_writer: build needs two beats a block, two blocks a read, two banks");
+  end
+
+  a_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) in_data |-> (cw.first == !cpl_open))
+  else $error("gfr_buf_writer: completion beats out of sequence");
+
+  a_data_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n) in_data |-> (cw.bytes != '0))
+  else $error("gfr_buf_writer: completion without bytes");
+
+  a_beat_has_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_data |-> (cur_lanes != '0))
+  else $error("gfr_buf_writer: beat at host beat %0d covers no lane", cur_beat);
+
+  a_writes_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cur_write && spill_write) |-> (cur_bank != spill_bank))
+  else $error("gfr_buf_writer: beat and spill in one bank");
+
+  a_report_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (report_push && !head_ready) |-> (report_count < (REPORT_IDX_W + 1)'(REPORT_DEPTH)))
+  else $error("gfr_buf_writer: report queue overflow");
+
+  a_report_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rpt_valid |-> !$isunknown(rpt))
+  else $error("gfr_buf_writer: report with unknown fields");
+
+  a_fence_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_done_valid |-> (rpt_valid && (rpt.kind == RPT_FENCE)))
+  else $error("gfr_buf_writer: fence done without its report");
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_track_checks
+    a_track_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (track_push[b] && !bwr_done[b]) |-> (g_track[b].count < track_count_t'(TRACK_DEPTH)))
+    else $error("gfr_buf_writer: write tracking overflow in bank %0d", b);
+
+    a_done_tracked :
+    assert property (@(posedge clk) disable iff (!rst_n) bwr_done[b] |-> (g_track[b].count != '0))
+    else $error("gfr_buf_writer: bank %0d performed a write that was never sent", b);
+  end
+`endif
+
+endmodule
