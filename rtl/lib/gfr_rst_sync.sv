@@ -21,7 +21,7 @@ module gfr_rst_sync (
 
 `ifndef SYNTHESIS
   a_reset_follows :
-  assert property (@(posedge clk) !rst_n |-> !rst_sync_n)
+  assert property (@(posedge clk) !rst_n |-> (rst_sync_n !== 1'b1))
   else $error("gfr_rst_sync: synchronized reset released while reset is asserted");
 `endif
 
