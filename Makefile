@@ -159,3 +159,6 @@ versions:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Synthesis and static timing
+include syn/synth.mk

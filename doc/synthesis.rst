@@ -1,0 +1,269 @@
+Synthesis and timing
+====================
+
+The large build is synthesized whole for the ASAP7 kit at 575 MHz (a period of 1,739 ps) and timed
+at the slow corner. Standard cells come from the RVT libraries at the slow corner (SS, 0.63 V,
+100 C), and the buffer and the tables over 4,096 bits map to the kit's ``fakeram7`` and
+``fakeregfile`` macros through the RAM wrappers. The cells that the platform bars from synthesis
+(the ``xp`` and ``x1p`` sizes, scan flip-flops and clock gates) are not used. The synthesis tool is
+named in ``tools/README.rst``.
+
+Running synthesis
+-----------------
+
+You synthesize the whole design, top ``gfr_top`` with ``BUILD`` = 0, with::
+
+   make synth
+
+You synthesize one unit as its own top with ``UNIT``, and you can pick another build with
+``BUILD``::
+
+   make synth-unit UNIT=gfr_cpl_check BUILD=0
+
+A unit takes its configuration from ``build_cfg(BUILD)``. The run prints its steps and ends with
+``PASS synth`` when the clock is met, or ``FAIL synth`` and exit status 1 when it is missed. The
+netlist and reports are written even when the clock is missed.
+
+The results go to ``build/syn/<top>_build<BUILD>/``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``<top>.v``
+     - Gate netlist, every register in its own polarity, ready for the equivalence check
+   * - ``stages/``
+     - Inner stages of synthesis, which guide the equivalence check
+   * - ``area.rpt``
+     - Cells by type with their area, memories built from registers, and the total area
+   * - ``timing.rpt``
+     - Worst paths by the layout estimate, then the worst endpoints of the netlist under ideal
+       clocks and the ten worst of them in full
+   * - ``summary.txt``
+     - Cells, registers, area and the slack by the layout estimate
+   * - ``synth.log``
+     - Everything that the run printed
+
+Constraints
+-----------
+
+The constraints are in ``syn/gfr.sdc`` and are shared with the layout flow. They define one clock,
+``clk``, and give every data port a maximum and a minimum delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - Clock period
+     - 1,739 ps
+   * - Input delay, maximum and minimum
+     - 30 % and 5 % of the period
+   * - Output delay, maximum and minimum
+     - 30 % of the period and -20 ps (an external hold time of 20 ps)
+   * - Input drive and output load
+     - ``BUFx2_ASAP7_75t_R`` and 4 fF
+   * - ``rst_n``
+     - Not timed, because it enters through the reset synchronizer
+   * - Asynchronous reset pins
+     - Not timed before placement, because the reset net is not yet buffered
+
+How the slack is judged
+-----------------------
+
+The pass criterion is the slack by the estimate of the layout that synthesis makes: it adds wire
+loads from the kit's LEF, the clock tree and the buffers that placement will put on large nets and
+at the ports. Synthesis trades spare time for area, so a met clock shows only a few picoseconds of
+slack. The summary therefore also gives the time that a build for speed would have to spare, which
+is the real margin of a unit.
+
+The list of endpoints under ideal clocks in ``timing.rpt`` times the netlist as it stands. Nets
+that layout will buffer still have their full fan-out there, so that list is pessimistic and can
+show negative slack where the estimate meets the clock. Use it to find the logic behind a path,
+and the estimate to decide whether the path fails. Hold time is checked after layout.
+
+Measured results
+----------------
+
+The figures below were measured with the make target named in each row, on the large build
+unless the row says otherwise. Area is in square microns and includes the macros. Slack is by the
+layout estimate, and the margin is the time that a build for speed would have to spare. A dash
+marks a build that synthesis did not find loose, so it has no margin beyond its slack. A unit is
+timed against the port budgets of the constraints, which are stricter than most of its neighbours
+in the whole design, so a unit that misses alone can meet the clock at the top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Target
+     - Cells
+     - Registers
+     - Macros
+     - Area
+     - Slack (ps)
+     - Margin (ps)
+   * - ``gfr_top`` (large)
+     - ``make synth``
+     - 407,639
+     - 80,376
+     - 119
+     - 132,840
+     - 18
+     - --
+   * - ``gfr_top`` (small)
+     - ``make synth BUILD=1``
+     - 182,480
+     - 45,042
+     - 19
+     - 41,620
+     - 27
+     - 443
+   * - ``gfr_desc_intake``
+     - ``make synth-unit UNIT=gfr_desc_intake``
+     - 7,223
+     - 1,216
+     - 4
+     - 2,142
+     - 38
+     - 376
+   * - ``gfr_req_splitter``
+     - ``make synth-unit UNIT=gfr_req_splitter``
+     - 57,844
+     - 8,078
+     - 10
+     - 10,814
+     - 47
+     - --
+   * - ``gfr_tag_mgr``
+     - ``make synth-unit UNIT=gfr_tag_mgr``
+     - 26,055
+     - 4,768
+     - 8
+     - 6,334
+     - 16
+     - 665
+   * - ``gfr_buf_alloc``
+     - ``make synth-unit UNIT=gfr_buf_alloc``
+     - 29,347
+     - 4,419
+     - 0
+     - 4,174
+     - 19
+     - 811
+   * - ``gfr_timeout``
+     - ``make synth-unit UNIT=gfr_timeout``
+     - 6,365
+     - 1,187
+     - 8
+     - 3,140
+     - 210
+     - 885
+   * - ``gfr_cpl_check``
+     - ``make synth-unit UNIT=gfr_cpl_check``
+     - 32,820
+     - 7,517
+     - 12
+     - 8,422
+     - 44
+     - 562
+   * - ``gfr_buf_writer``
+     - ``make synth-unit UNIT=gfr_buf_writer``
+     - 18,653
+     - 3,956
+     - 12
+     - 6,023
+     - 28
+     - 878
+   * - ``gfr_buffer``
+     - ``make synth-unit UNIT=gfr_buffer``
+     - 78,115
+     - 20,736
+     - 16
+     - 56,120
+     - 43
+     - 439
+   * - ``gfr_scoreboard``
+     - ``make synth-unit UNIT=gfr_scoreboard``
+     - 3,773
+     - 707
+     - 8
+     - 2,759
+     - 27
+     - 856
+   * - ``gfr_release_seq``
+     - ``make synth-unit UNIT=gfr_release_seq``
+     - 42,942
+     - 6,067
+     - 4
+     - 7,364
+     - -25
+     - --
+   * - ``gfr_egress``
+     - ``make synth-unit UNIT=gfr_egress``
+     - 47,521
+     - 9,149
+     - 37
+     - 16,267
+     - 24
+     - 449
+   * - ``gfr_regs``
+     - ``make synth-unit UNIT=gfr_regs``
+     - 15,152
+     - 2,882
+     - 0
+     - 2,315
+     - 15
+     - 569
+   * - ``gfr_stats``
+     - ``make synth-unit UNIT=gfr_stats``
+     - 28,470
+     - 8,170
+     - 0
+     - 5,497
+     - 656
+     - 857
+   * - ``gfr_irq``
+     - ``make synth-unit UNIT=gfr_irq``
+     - 817
+     - 149
+     - 0
+     - 124
+     - 699
+     - 894
+   * - ``gfr_reconfig``
+     - ``make synth-unit UNIT=gfr_reconfig``
+     - 8,173
+     - 1,610
+     - 0
+     - 1,194
+     - 332
+     - 435
+
+Of the 407,639 cells of the large build, 119 are macros: 16 ``fakeram7_256x256`` for the buffer,
+84 ``fakeregfile_128x64`` and 19 ``fakeregfile_64x64``. The macros take 71,503 square microns of
+the 132,840.
+
+Tightest paths
+--------------
+
+These are the worst paths of ``make synth`` on the large build by the layout estimate. Every one
+of them runs from a register into the release sequencer's stream pick.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+   * - ``u_scoreboard.done``
+     - ``u_release_seq.hd``
+     - 18
+   * - ``u_reconfig.reset_state_q``
+     - ``u_release_seq.cand_quantum``
+     - 21
+
+``make synth-unit UNIT=gfr_release_seq`` misses the clock by 25 ps on the path from its ``done``
+input to ``hd``, because the unit's input budget leaves less time than the scoreboard's register
+does at the top.
