@@ -767,8 +767,7 @@ outcome is as follows.
    * - A register write and a hardware update of one interrupt status bit in the same cycle
      - The hardware set wins, so an event is never lost
    * - A write of 1 to a capture INFO bit 31 and a new error in the same cycle
-     - The capture is cleared and the new error is not captured, but it is counted and its
-       interrupt is raised
+     - The capture is cleared and armed, and the new error is captured
    * - A descriptor for a stream whose function is in reset
      - Dropped as malformed (cause 7), with its slot-return pulse
    * - Two descriptors for streams of one function in one cycle

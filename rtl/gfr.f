@@ -1,5 +1,6 @@
 // Guardafui-ROB sources, read with -F
 gfr_pkg.sv
+gfr_regs_pkg.sv
 lib/gfr_fifo.sv
 lib/gfr_rr_arb.sv
 lib/gfr_rst_sync.sv
@@ -21,6 +22,7 @@ gfr_buf_writer.sv
 gfr_buffer.sv
 gfr_release_seq.sv
 gfr_egress.sv
+gfr_regs_read.sv
 gfr_regs.sv
 gfr_stats.sv
 gfr_irq.sv

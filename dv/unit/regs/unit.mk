@@ -1,0 +1,23 @@
+# Register, statistics, interrupt and reconfiguration unit test, on the large and small builds,
+# in Verilator and in the simulator
+
+UNIT_REGS_SOURCES := $(RTL_DIR)/gfr_pkg.sv $(RTL_DIR)/gfr_regs_pkg.sv $(RTL_DIR)/gfr_regs_read.sv \
+  $(RTL_DIR)/gfr_regs.sv $(RTL_DIR)/gfr_stats.sv $(RTL_DIR)/gfr_irq.sv $(RTL_DIR)/gfr_reconfig.sv \
+  dv/unit/regs/tb_regs.sv
+
+# Loops stay loops in the Verilator model, which keeps its build short
+UNIT_REGS_OPTIONS := --unroll-count 4
+
+TESTS += unit_regs unit_regs_small unit_regs_sim unit_regs_small_sim
+
+unit_regs:
+	@$(call vlt_test,$@,tb_regs,$(UNIT_REGS_SOURCES),,$(UNIT_REGS_OPTIONS) -GBUILD=0)
+
+unit_regs_small:
+	@$(call vlt_test,$@,tb_regs,$(UNIT_REGS_SOURCES),,$(UNIT_REGS_OPTIONS) -GBUILD=1)
+
+unit_regs_sim:
+	@$(call sim_test,$@,tb_regs,-G BUILD=0 $(UNIT_REGS_SOURCES))
+
+unit_regs_small_sim:
+	@$(call sim_test,$@,tb_regs,-G BUILD=1 $(UNIT_REGS_SOURCES))

@@ -1,0 +1,348 @@
+// Live configuration and function reset
+
+module gfr_reconfig
+  import gfr_pkg::*;
+#(
+    parameter gfr_cfg_t CFG = GFR_CFG_LARGE,
+    localparam int unsigned FUNCS = CFG.funcs,
+    localparam int unsigned STREAMS = CFG.streams
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Shadow settings and commit
+    input  gfr_func_cfg_t   [  FUNCS-1:0] sh_func_cfg,
+    input  gfr_stream_cfg_t [STREAMS-1:0] sh_stream_cfg,
+    input  logic            [  FUNCS-1:0] commit_req,
+    output logic            [  FUNCS-1:0] commit_pending,
+    input  logic            [  FUNCS-1:0] split_func_busy,
+
+    // Live settings
+    output gfr_func_cfg_t   [  FUNCS-1:0] func_cfg,
+    output gfr_stream_cfg_t [STREAMS-1:0] stream_cfg,
+
+    // Function reset
+    input  logic [     FUNCS-1:0] reset_req,
+    output logic [     FUNCS-1:0] reset_busy,
+    output logic [     FUNCS-1:0] reset_done,
+    output logic [     FUNCS-1:0] func_quiesce,
+    output logic [   STREAMS-1:0] stream_in_reset,
+    output logic                  reset_evt_valid,
+    output logic [MAX_FUNC_W-1:0] reset_evt_func,
+    input  logic                  fence_done_valid,
+    input  logic [MAX_FUNC_W-1:0] fence_done_func,
+    input  logic [     FUNCS-1:0] eg_func_busy,
+    output logic                  func_free_valid,
+    output logic [MAX_FUNC_W-1:0] func_free_func,
+
+    // Stream halt
+    input  logic                    abort_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The message carries the widest stream index of any build.
+    input  logic [MAX_STREAM_W-1:0] abort_stream,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [     STREAMS-1:0] halt_clear,
+    output logic [     STREAMS-1:0] stream_halted
+);
+
+  localparam int unsigned FUNC_W = clog2_min1(FUNCS);
+  localparam int unsigned STREAM_W = clog2_min1(STREAMS);
+
+  // Reset values, equal to the shadow reset values
+  localparam int unsigned MRRS_MAX_CODE = $clog2(CFG.max_mrrs / 128);
+  localparam logic [QUOTA_W-1:0] TAG_QUOTA_RESET = QUOTA_W'(CFG.tags);
+  localparam logic [QUOTA_W-1:0] BLK_QUOTA_RESET = QUOTA_W'(cfg_blocks(CFG));
+  localparam logic [MRRS_CODE_W-1:0] MRRS_RESET =
+      MRRS_CODE_W'((MRRS_MAX_CODE < MRRS_512) ? MRRS_MAX_CODE : MRRS_512);
+  localparam logic [WEIGHT_W-1:0] WEIGHT_RESET = WEIGHT_W'(1);
+  localparam logic [TIMEOUT_W-1:0] TIMEOUT_RESET = TIMEOUT_W'(1000);
+  localparam logic [QUOTA_W-1:0] LIMIT_RESET = QUOTA_W'(cfg_blocks(CFG));
+
+  // Commit
+  logic [FUNCS-1:0] pending_q;
+  logic [FUNCS-1:0] commit_fire;
+
+  assign commit_fire = pending_q & ~split_func_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= commit_req | (pending_q & ~commit_fire);
+    end
+  end
+
+  assign commit_pending = pending_q;
+
+  // Committed function settings
+  logic [FUNCS-1:0][QUOTA_W-1:0] tag_quota_q;
+  logic [FUNCS-1:0][QUOTA_W-1:0] blk_quota_q;
+  logic [FUNCS-1:0][MRRS_CODE_W-1:0] mrrs_q;
+  logic [FUNCS-1:0][WEIGHT_W-1:0] weight_q;
+  logic [FUNCS-1:0][TIMEOUT_W-1:0] timeout_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < FUNCS; f++) begin
+        tag_quota_q[f] <= TAG_QUOTA_RESET;
+        blk_quota_q[f] <= BLK_QUOTA_RESET;
+        mrrs_q[f]      <= MRRS_RESET;
+        weight_q[f]    <= WEIGHT_RESET;
+        timeout_q[f]   <= TIMEOUT_RESET;
+      end
+    end else begin
+      for (int f = 0; f < FUNCS; f++) begin
+        if (commit_fire[f]) begin
+          tag_quota_q[f] <= sh_func_cfg[f].tag_quota;
+          blk_quota_q[f] <= sh_func_cfg[f].blk_quota;
+          mrrs_q[f]      <= sh_func_cfg[f].mrrs;
+          weight_q[f]    <= sh_func_cfg[f].weight;
+          timeout_q[f]   <= sh_func_cfg[f].timeout_us;
+        end
+      end
+    end
+  end
+
+  // Committed stream settings, taken with the commit of the stream's function
+  logic [STREAMS-1:0]              stream_fire;
+  logic [STREAMS-1:0][QUOTA_W-1:0] limit_q;
+  logic [STREAMS-1:0]              policy_q;
+
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_fire[s] = commit_fire[sh_stream_cfg[s].func[FUNC_W-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        limit_q[s]  <= LIMIT_RESET;
+        policy_q[s] <= POLICY_REISSUE;
+      end
+    end else begin
+      for (int s = 0; s < STREAMS; s++) begin
+        if (stream_fire[s]) begin
+          limit_q[s]  <= sh_stream_cfg[s].blk_limit;
+          policy_q[s] <= sh_stream_cfg[s].policy;
+        end
+      end
+    end
+  end
+
+  // Live settings
+  // Enable, requester ID and stream function are not shadowed and pass straight through.
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      func_cfg[f].enable     = sh_func_cfg[f].enable;
+      func_cfg[f].req_id     = sh_func_cfg[f].req_id;
+      func_cfg[f].tag_quota  = tag_quota_q[f];
+      func_cfg[f].blk_quota  = blk_quota_q[f];
+      func_cfg[f].mrrs       = mrrs_q[f];
+      func_cfg[f].weight     = weight_q[f];
+      func_cfg[f].timeout_us = timeout_q[f];
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_cfg[s].enable    = sh_stream_cfg[s].enable;
+      stream_cfg[s].func      = sh_stream_cfg[s].func;
+      stream_cfg[s].blk_limit = limit_q[s];
+      stream_cfg[s].policy    = policy_q[s];
+    end
+  end
+
+  // Function reset sequence
+  typedef enum logic [2:0] {
+    RESET_IDLE    = 3'd0,
+    RESET_QUIESCE = 3'd1,
+    RESET_SPLIT   = 3'd2,
+    RESET_EVENT   = 3'd3,
+    RESET_FENCE   = 3'd4,
+    RESET_EGRESS  = 3'd5,
+    RESET_FREE    = 3'd6,
+    RESET_REPORT   = 3'd7
+  } reset_state_e;
+
+  reset_state_e                  reset_state_q [FUNCS];
+  logic         [     FUNCS-1:0] event_request;
+  logic         [     FUNCS-1:0] free_request;
+  logic         [     FUNCS-1:0] event_grant;
+  logic         [     FUNCS-1:0] free_grant;
+  logic         [MAX_FUNC_W-1:0] event_index;
+  logic         [MAX_FUNC_W-1:0] free_index;
+
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      event_request[f] = reset_state_q[f] == RESET_EVENT;
+      free_request[f]  = reset_state_q[f] == RESET_FREE;
+      reset_busy[f]    = reset_state_q[f] != RESET_IDLE;
+    end
+  end
+
+  // Pick one function a cycle for the reset event and for the free
+  // Each function asks once per reset, so a fixed priority cannot starve anyone.
+  always_comb begin
+    event_grant = '0;
+    free_grant  = '0;
+    event_index = '0;
+    free_index  = '0;
+    for (int f = FUNCS - 1; f >= 0; f--) begin
+      if (event_request[f]) begin
+        event_grant = '0;
+        event_grant[f] = 1'b1;
+        event_index = MAX_FUNC_W'(f);
+      end
+      if (free_request[f]) begin
+        free_grant = '0;
+        free_grant[f] = 1'b1;
+        free_index = MAX_FUNC_W'(f);
+      end
+    end
+  end
+
+  // Advance each function
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < FUNCS; f++) begin
+        reset_state_q[f] <= RESET_IDLE;
+      end
+    end else begin
+      for (int f = 0; f < FUNCS; f++) begin
+        case (reset_state_q[f])
+          RESET_IDLE: begin
+            if (reset_req[f]) begin
+              reset_state_q[f] <= RESET_QUIESCE;
+            end
+          end
+          // Give the splitter one cycle to see the quiesce before trusting its busy flag
+          RESET_QUIESCE: reset_state_q[f] <= RESET_SPLIT;
+          RESET_SPLIT: begin
+            if (!split_func_busy[f]) begin
+              reset_state_q[f] <= RESET_EVENT;
+            end
+          end
+          RESET_EVENT: begin
+            if (event_grant[f]) begin
+              reset_state_q[f] <= RESET_FENCE;
+            end
+          end
+          RESET_FENCE: begin
+            if (fence_done_valid && fence_done_func == MAX_FUNC_W'(f)) begin
+              reset_state_q[f] <= RESET_EGRESS;
+            end
+          end
+          RESET_EGRESS: begin
+            if (!eg_func_busy[f]) begin
+              reset_state_q[f] <= RESET_FREE;
+            end
+          end
+          RESET_FREE: begin
+            if (free_grant[f]) begin
+              reset_state_q[f] <= RESET_REPORT;
+            end
+          end
+          default: reset_state_q[f] <= RESET_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // Reset messages
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_evt_valid <= 1'b0;
+      reset_evt_func  <= '0;
+      func_free_valid <= 1'b0;
+      func_free_func  <= '0;
+      reset_done      <= '0;
+    end else begin
+      reset_evt_valid <= |event_grant;
+      reset_evt_func  <= event_index;
+      func_free_valid <= |free_grant;
+      func_free_func  <= free_index;
+      for (int f = 0; f < FUNCS; f++) begin
+        reset_done[f] <= reset_state_q[f] == RESET_REPORT;
+      end
+    end
+  end
+
+  // Quiesce the function and its streams
+  assign func_quiesce = reset_busy;
+
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_in_reset[s] = reset_busy[sh_stream_cfg[s].func[FUNC_W-1:0]];
+    end
+  end
+
+  // Stream halt
+  // A new abort wins over a clear in the same cycle. The free step of a function reset
+  // clears the halt of the function's streams.
+  logic [STREAMS-1:0] halt_set;
+  logic [STREAMS-1:0] halt_drop;
+
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      halt_set[s]  = abort_valid && abort_stream[STREAM_W-1:0] == STREAM_W'(s);
+      halt_drop[s] = halt_clear[s] || (func_free_valid && sh_stream_cfg[s].func == func_free_func);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_halted <= '0;
+    end else begin
+      stream_halted <= halt_set | (stream_halted & ~halt_drop);
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar f = 0; f < FUNCS; f++) begin : g_func_check
+    // Live settings change only after a cycle with the splitter idle for the function
+    assert property (@(posedge clk) disable iff (!rst_n) !commit_fire[f] |=> $stable(
+        func_cfg[f].tag_quota
+    ) && $stable(
+        func_cfg[f].blk_quota
+    ) && $stable(
+        func_cfg[f].mrrs
+    ) && $stable(
+        func_cfg[f].weight
+    ) && $stable(
+        func_cfg[f].timeout_us
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_fire[f] |=> !commit_pending[f] || $past(
+        commit_req[f]
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_fire[f] |=> func_cfg[f].timeout_us == $past(
+        sh_func_cfg[f].timeout_us
+    ));
+
+    // The function stays quiet from the request to reset done
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reset_req[f] && !reset_busy[f] |=> reset_busy[f] && func_quiesce[f]);
+    assert property (@(posedge clk) disable iff (!rst_n) reset_done[f] |-> !reset_busy[f] && $past(
+        reset_busy[f]
+    ));
+    // Blocks are freed only once the egress holds no grant of the function
+    assert property (@(posedge clk) disable iff (!rst_n) free_grant[f] |-> !eg_func_busy[f]);
+  end
+
+  // Reset messages name a function that is in reset
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_evt_valid |-> reset_busy[reset_evt_func[FUNC_W-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      func_free_valid |-> reset_busy[func_free_func[FUNC_W-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      event_grant
+  ) && $onehot0(
+      free_grant
+  ));
+
+  // An abort always leaves its stream halted
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |=> stream_halted[$past(
+      abort_stream[STREAM_W-1:0]
+  )]);
+`endif
+
+endmodule
