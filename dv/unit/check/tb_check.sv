@@ -1,0 +1,1518 @@
+// Completion checker and scoreboard unit test
+
+module tb_check;
+  import gfr_pkg::*;
+  import tb_check_pkg::*;
+
+  parameter int unsigned BUILD = BUILD_LARGE;
+
+  localparam gfr_cfg_t CFG = build_cfg(BUILD);
+  localparam int unsigned DB = CFG.data_bytes;
+  localparam int unsigned DATA_BITS = DB * 8;
+  localparam int unsigned TAGS = CFG.tags;
+  localparam int unsigned FUNCS = CFG.funcs;
+  localparam int unsigned STREAMS = CFG.streams;
+  localparam int unsigned RESERVE = (TAGS / 64 > 2) ? TAGS / 64 : 2;
+  localparam int unsigned PAGE = 4096;
+
+  // Run shape
+  localparam int unsigned RANDOM_CYCLES = 12000;
+  localparam int unsigned SATURATED_CYCLES = 600;
+  localparam int unsigned DRAIN_LIMIT = 60000;
+  localparam int unsigned WRITER_DELAY_MAX = 6;
+
+  // Issue rate that keeps the completion channel below its capacity
+  localparam int unsigned BASE_ISSUE_PERCENT = (DB >= 128) ? 8 : 3;
+
+  typedef enum int {
+    R_WAIT,
+    R_REISSUE,
+    R_DONE,
+    R_ABANDONED
+  } read_state_e;
+
+  typedef enum int {
+    W_NONE,
+    W_ACTIVE,
+    W_QUARANTINE
+  } wheel_e;
+
+  // Read held by the environment, one per busy slot
+  class read_c;
+    int          slot;
+    int          tag;
+    int          func;
+    int          stream;
+    int          addr_lo;
+    int          length;
+    bit          flush;
+    read_state_e state;
+  endclass
+
+  // Writer report in flight, or a slot to free once the reports before it have left
+  class report_c;
+    int          ready;
+    bit          to_scoreboard;
+    gfr_sb_rpt_t rpt;
+    read_c       free_read;
+  endclass
+
+  class pending_c;
+    int ready;
+    int slot;
+  endclass
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic all_init_done = 1'b0;
+  always #5 clk = ~clk;
+
+  // Checker ports
+  logic                                check_init_done;
+  logic                                cpl_valid;
+  logic                                cpl_ready;
+  gfr_cpl_hdr_t                        cpl_hdr;
+  logic            [    DATA_BITS-1:0] cpl_data;
+  logic                                cpl_last;
+  gfr_func_cfg_t   [        FUNCS-1:0] func_cfg;
+  gfr_stream_cfg_t [      STREAMS-1:0] stream_cfg;
+  logic                                issue_valid;
+  gfr_issue_t                          issue;
+  logic                                tag_release_valid;
+  logic            [MAX_TAG_IDX_W-1:0] tag_release_tag;
+  logic                                tmo_valid;
+  logic                                tmo_ready;
+  gfr_tmo_evt_t                        tmo;
+  logic                                reset_evt_valid;
+  logic            [   MAX_FUNC_W-1:0] reset_evt_func;
+  logic                                cw_valid;
+  gfr_cw_t                             cw;
+  logic            [    DATA_BITS-1:0] cw_data;
+  logic                                early_valid;
+  gfr_early_t                          early;
+  logic                                arm_valid;
+  gfr_arm_t                            arm;
+  logic                                reissue_valid;
+  gfr_reissue_t                        reissue;
+  logic                                quar_valid;
+  logic            [MAX_TAG_IDX_W-1:0] quar_tag;
+  logic            [   MAX_FUNC_W-1:0] quar_func;
+  logic                                quar_end_valid;
+  logic            [MAX_TAG_IDX_W-1:0] quar_end_tag;
+  logic                                abort_valid;
+  logic            [ MAX_STREAM_W-1:0] abort_stream;
+  gfr_evt_t                            evt;
+  gfr_evt_func_t                       evt_func;
+  logic                                cap_valid;
+  gfr_capture_t                        cap;
+
+  // Scoreboard ports
+  logic                                sb_init_done;
+  logic                                rpt_valid;
+  gfr_sb_rpt_t                         rpt;
+  logic                                done_valid;
+  gfr_done_t                           done;
+
+  gfr_cpl_check #(
+      .CFG      (CFG),
+      .cpl_hdr_t(gfr_cpl_hdr_t)
+  ) u_cpl_check (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (check_init_done),
+      .all_init_done    (all_init_done),
+      .cpl_valid        (cpl_valid),
+      .cpl_ready        (cpl_ready),
+      .cpl_hdr          (cpl_hdr),
+      .cpl_data         (cpl_data),
+      .cpl_last         (cpl_last),
+      .func_cfg         (func_cfg),
+      .stream_cfg       (stream_cfg),
+      .issue_valid      (issue_valid),
+      .issue            (issue),
+      .tag_release_valid(tag_release_valid),
+      .tag_release_tag  (tag_release_tag),
+      .tmo_valid        (tmo_valid),
+      .tmo_ready        (tmo_ready),
+      .tmo              (tmo),
+      .reset_evt_valid  (reset_evt_valid),
+      .reset_evt_func   (reset_evt_func),
+      .cw_valid         (cw_valid),
+      .cw               (cw),
+      .cw_data          (cw_data),
+      .early_valid      (early_valid),
+      .early            (early),
+      .arm_valid        (arm_valid),
+      .arm              (arm),
+      .reissue_valid    (reissue_valid),
+      .reissue          (reissue),
+      .quar_valid       (quar_valid),
+      .quar_tag         (quar_tag),
+      .quar_func        (quar_func),
+      .quar_end_valid   (quar_end_valid),
+      .quar_end_tag     (quar_end_tag),
+      .abort_valid      (abort_valid),
+      .abort_stream     (abort_stream),
+      .evt              (evt),
+      .evt_func         (evt_func),
+      .cap_valid        (cap_valid),
+      .cap              (cap)
+  );
+
+  gfr_scoreboard #(
+      .CFG(CFG)
+  ) u_scoreboard (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init_done  (sb_init_done),
+      .issue_valid(issue_valid),
+      .issue      (issue),
+      .rpt_valid  (rpt_valid),
+      .rpt        (rpt),
+      .done_valid (done_valid),
+      .done       (done)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Environment state
+  // ---------------------------------------------------------------------------------------------
+
+  check_model model;
+  string      test_name;
+  int         cycle;
+  int         errors;
+  int         next_cpl_id;
+
+  // Pools and reads
+  int         free_tags              [$];
+  int         free_slots             [$];
+  read_c      reads                  [int];
+  int         tag_slot               [int];
+  bit         func_quiet             [int];
+
+  // Completer
+  cpl_c       pending                [int] [$];
+  int         pending_ready          [int];
+  cpl_c       sending;
+  int         sending_beat;
+  int         last_head_tag;
+  int         last_head_cycle;
+
+  // Timer wheel
+  wheel_e     wheel_kind             [int];
+  int         wheel_deadline         [int];
+  int         wheel_stamp            [int];
+  int         tmo_stamp;
+  bit         tmo_busy;
+
+  // Release, reissue and writer queues
+  pending_c   release_q              [$];
+  pending_c   reissue_q              [$];
+  report_c    writer_q               [$];
+  int         slot_length            [int];
+
+  // Writer items seen on the checker's output, per slot and per function
+  int         seen_items_slot        [int];
+  int         seen_items_func        [int];
+
+  // Phase controls
+  bit         allow_issue;
+  int         issue_percent;
+  int         send_percent;
+  int         gap_percent;
+  int         bogus_percent;
+  int         short_deadline_percent;
+  int         late_keep_percent;
+  int         reset_func_pending;
+  int         forced_cpl_tag;
+  int         forced_tmo_tag;
+  int         forced_tmo_kind;
+  int         reset_delayed;
+  read_c      directed_issue;
+
+  // Coverage beyond the model's own counts
+  int         back_to_back;
+  int         races                  [int];
+  int         tmo_waits;
+  int         saturated_events;
+  int         gaps_with_event;
+
+  function automatic int urand(int limit);
+    return (limit <= 0) ? 0 : int'($urandom % limit);
+  endfunction
+
+  function automatic bit chance(int percent);
+    return urand(100) < percent;
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Completer
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic beat_t random_beat();
+    beat_t value;
+    for (int w = 0; w < MAX_DATA_BITS / 32; w++) begin
+      value[w*32+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  // One completion of a read, from byte address start to stop, of a read ending at last
+  function automatic cpl_c make_cpl(int tag, int func, int start, int stop, int last);
+    cpl_c c;
+    int   len;
+    int   beats;
+    c = new();
+    c.id = next_cpl_id++;
+    c.hdr = '0;
+    c.hdr.tag = WIRE_TAG_W'(TAG_BASE + tag);
+    c.hdr.req_id = func_cfg[func].req_id;
+    c.hdr.status = CPL_SC;
+    c.hdr.poisoned = chance(3);
+    c.hdr.byte_count = BYTE_COUNT_W'(last - start);
+    c.hdr.lower_addr = LOWER_ADDR_W'(start % 128);
+    if (stop == last) begin
+      len = (start % 4 + (last - start) + 3) / 4;
+    end else begin
+      len = (stop - (start / 4) * 4) / 4;
+    end
+    c.hdr.length_dw = LEN_DW_W'(len);
+    beats = (len * 4 + DB - 1) / DB;
+    if (beats == 0) begin
+      beats = 1;
+    end
+    for (int b = 0; b < beats; b++) begin
+      c.beats.push_back(random_beat());
+    end
+    return c;
+  endfunction
+
+  // Cut a read at its completion boundaries, in address order
+  function automatic void plan_read(read_c r, int first_delay);
+    int   rcb;
+    int   cur;
+    int   stop;
+    int   last;
+    int   ur_at;
+    cpl_c list  [$];
+    cpl_c swap;
+    rcb  = chance(50) ? 64 : 128;
+    cur  = r.addr_lo;
+    last = r.addr_lo + r.length;
+    while (cur < last) begin
+      stop = ((cur / rcb) + 1) * rcb;
+      if (chance(30)) begin
+        stop += rcb * urand(4);
+      end
+      if (chance(5)) begin
+        stop = last;
+      end
+      if (stop > last) begin
+        stop = last;
+      end
+      list.push_back(make_cpl(r.tag, r.func, cur, stop, last));
+      cur = stop;
+    end
+
+    // End the read early with UR or CA
+    if (chance(5)) begin
+      ur_at = urand(list.size());
+      list[ur_at].hdr.status = chance(50) ? CPL_UR : (chance(50) ? CPL_CA : CPL_CRS);
+      list[ur_at].hdr.length_dw = '0;
+      list[ur_at].hdr.poisoned = 1'b0;
+      list[ur_at].beats = '{random_beat()};
+      while (list.size() > ur_at + 1) begin
+        void'(list.pop_back());
+      end
+    end
+
+    // Lose one completion, or deliver the final one first
+    if (list.size() > 1 && chance(2)) begin
+      list.delete(urand(list.size()));
+    end else if (list.size() > 1 && chance(2)) begin
+      swap = list[list.size()-1];
+      list[list.size()-1] = list[list.size()-2];
+      list[list.size()-2] = swap;
+    end
+
+    pending[r.tag] = list;
+    pending_ready[r.tag] = cycle + first_delay;
+  endfunction
+
+  // Bogus copy of a completion that a check must reject
+  function automatic cpl_c make_bogus(cpl_c base);
+    cpl_c c;
+    int   kind;
+    int   len;
+    int   beats;
+    int   tries;
+    c = new();
+    c.id = next_cpl_id++;
+    c.bogus = 1'b1;
+    c.hdr = base.hdr;
+    kind = urand(8);
+    case (kind)
+      0: begin
+        c.hdr.tag = WIRE_TAG_W
+            '(chance(50) ? urand(TAG_BASE) : TAG_BASE + TAGS + urand(1024 - TAG_BASE - TAGS));
+      end
+      1: begin
+        c.hdr.tag = WIRE_TAG_W'(TAG_BASE + urand(TAGS));
+        tries = 0;
+        while (model.tag_tab[c.hdr.tag-TAG_BASE].state != M_FREE && tries < 16) begin
+          c.hdr.tag = WIRE_TAG_W'(TAG_BASE + urand(TAGS));
+          tries++;
+        end
+      end
+      2: c.hdr.req_id = c.hdr.req_id ^ REQ_ID_W'(1 + urand(255));
+      3: c.hdr.byte_count = c.hdr.byte_count + BYTE_COUNT_W'(chance(50) ? 1 : 4);
+      4: c.hdr.lower_addr = c.hdr.lower_addr + LOWER_ADDR_W'(4 + 4 * urand(8));
+      5: c.hdr.length_dw = c.hdr.length_dw + LEN_DW_W'(1 + urand(3));
+      6: c.hdr.length_dw = '0;
+      default: begin
+        if (c.hdr.length_dw > LEN_DW_W'(1)) begin
+          c.hdr.length_dw = c.hdr.length_dw - LEN_DW_W'(1);
+        end else begin
+          c.hdr.lower_addr = c.hdr.lower_addr ^ LOWER_ADDR_W'(1);
+        end
+      end
+    endcase
+    len   = int'(c.hdr.length_dw);
+    beats = (len * 4 + DB - 1) / DB;
+    if (beats == 0) begin
+      beats = 1;
+    end
+    for (int b = 0; b < beats; b++) begin
+      c.beats.push_back(random_beat());
+    end
+    return c;
+  endfunction
+
+  // Pick the completion that starts in this cycle, if any
+  function automatic cpl_c pick_completion();
+    int ready_tags[$];
+    int tag;
+    if (forced_cpl_tag >= 0) begin
+      tag = forced_cpl_tag;
+      forced_cpl_tag = -1;
+      if (pending.exists(tag) && pending[tag].size() > 0) begin
+        return pending[tag].pop_front();
+      end
+      return null;
+    end
+    if (!chance(send_percent)) begin
+      return null;
+    end
+    foreach (pending[t]) begin
+      if (pending[t].size() > 0 && pending_ready[t] <= cycle) begin
+        ready_tags.push_back(t);
+      end
+    end
+    if (ready_tags.size() == 0) begin
+      return null;
+    end
+    tag = ready_tags[urand(ready_tags.size())];
+    if (chance(bogus_percent)) begin
+      return make_bogus(pending[tag][0]);
+    end
+    pending_ready[tag] = cycle + urand(4);
+    return pending[tag].pop_front();
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Issue, release and the timer wheel
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic void arm_wheel(int tag);
+    wheel_kind[tag]  = W_ACTIVE;
+    wheel_stamp[tag] = cycle;
+    if (chance(short_deadline_percent)) begin
+      wheel_deadline[tag] = cycle + 20 + urand(150);
+    end else begin
+      wheel_deadline[tag] = cycle + 3000 + urand(2000);
+    end
+  endfunction
+
+  function automatic gfr_issue_t issue_fields(read_c r, bit again);
+    gfr_issue_t value;
+    value = '0;
+    value.reissue = again;
+    value.flush = r.flush;
+    value.tag = MAX_TAG_IDX_W'(r.flush ? 0 : r.tag);
+    value.slot = MAX_SLOT_W'(r.slot);
+    value.stream = MAX_STREAM_W'(r.stream);
+    value.func = MAX_FUNC_W'(r.func);
+    value.addr_lo = PAGE_BITS'(r.addr_lo);
+    value.length = READ_LEN_W'(r.length);
+    value.timeout_us = func_cfg[r.func].timeout_us;
+    return value;
+  endfunction
+
+  // Random read shape inside one 4 KiB page
+  function automatic void shape_read(read_c r);
+    int kind;
+    kind = urand(100);
+    if (kind < 3) begin
+      r.addr_lo = PAGE - 1;
+      r.length  = 1;
+    end else if (kind < 25) begin
+      r.length = 1 + urand(64);
+    end else if (kind < 80) begin
+      r.length = 1 + urand(512);
+    end else begin
+      r.length = 1 + urand(CFG.max_mrrs);
+    end
+    if (kind >= 3) begin
+      r.addr_lo = chance(30) ? 64 * urand(PAGE / 64) : urand(PAGE);
+      if (r.addr_lo + r.length > PAGE) begin
+        r.addr_lo = PAGE - r.length;
+      end
+    end
+  endfunction
+
+  // Choose this cycle's issue: a waiting reissue, a new read or a flush read
+  function automatic bit pick_issue(output gfr_issue_t value);
+    read_c r;
+    int    func;
+    pending_c p;
+    if (directed_issue != null) begin
+      r = directed_issue;
+      directed_issue = null;
+      value = issue_fields(r, 1'b0);
+      arm_wheel(r.tag);
+      plan_read(r, 2);
+      return 1;
+    end
+    // Reissues of a function in reset wait until its fence has passed
+    if (reissue_q.size() > 0 && reissue_q[0].ready <= cycle && free_tags.size() > 0 &&
+        !func_quiet.exists(
+            reads[reissue_q[0].slot].func
+        )) begin
+      p = reissue_q.pop_front();
+      r = reads[p.slot];
+      free_tags.shuffle();
+      r.tag = free_tags.pop_front();
+      r.state = R_WAIT;
+      tag_slot[r.tag] = r.slot;
+      value = issue_fields(r, 1'b1);
+      arm_wheel(r.tag);
+      plan_read(r, 4 + urand(60));
+      return 1;
+    end
+    if (!allow_issue || !chance(issue_percent) || free_slots.size() == 0) begin
+      return 0;
+    end
+    func = urand(FUNCS);
+    if (func_quiet.exists(func)) begin
+      return 0;
+    end
+    r = new();
+    free_slots.shuffle();
+    r.slot   = free_slots.pop_front();
+    r.func   = func;
+    r.stream = func + FUNCS * urand(STREAMS / FUNCS);
+    r.flush  = chance(3);
+    shape_read(r);
+    reads[r.slot] = r;
+    slot_length[r.slot] = r.length;
+    r.state = R_WAIT;
+    if (r.flush) begin
+      value = issue_fields(r, 1'b0);
+      return 1;
+    end
+    if (free_tags.size() <= RESERVE) begin
+      free_slots.push_back(r.slot);
+      reads.delete(r.slot);
+      return 0;
+    end
+    free_tags.shuffle();
+    r.tag = free_tags.pop_front();
+    tag_slot[r.tag] = r.slot;
+    value = issue_fields(r, 1'b0);
+    arm_wheel(r.tag);
+    plan_read(r, 4 + urand(80));
+    return 1;
+  endfunction
+
+  // Choose this cycle's timer event
+  function automatic bit pick_tmo(output gfr_tmo_evt_t value);
+    int due[$];
+    value = '0;
+    if (forced_tmo_tag >= 0) begin
+      value.kind = 2'(forced_tmo_kind);
+      value.tag  = MAX_TAG_IDX_W'(forced_tmo_tag);
+      return 1;
+    end
+    foreach (wheel_kind[t]) begin
+      if (wheel_kind[t] != W_NONE && wheel_deadline[t] <= cycle) begin
+        // A quarantine lasts longer than any completion still on its way
+        if (wheel_kind[t] == W_QUARANTINE && ((pending.exists(
+                t
+            ) && pending[t].size() > 0) ||
+                (sending != null && int'(sending.hdr.tag) == TAG_BASE + t))) begin
+          continue;
+        end
+        due.push_back(t);
+      end
+    end
+    if (due.size() == 0) begin
+      return 0;
+    end
+    value.tag  = MAX_TAG_IDX_W'(due[urand(due.size())]);
+    value.kind = (wheel_kind[int'(value.tag)] == W_QUARANTINE) ? TMO_QUAR_END : TMO_EXPIRE;
+    return 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic void check_item();
+    item_c it;
+    gfr_cw_t want;
+    logic [DATA_BITS-1:0] want_data;
+    if (model.exp_items.size() == 0) begin
+      fail($sformatf("unexpected writer item %p", cw));
+      return;
+    end
+    it   = model.exp_items.pop_front();
+    want = it.cw;
+    if (cw !== want) begin
+      fail($sformatf("writer item %p, expected %p", cw, want));
+    end
+    if (cw.kind == CW_DATA) begin
+      want_data = it.cpl.beats[it.beat][DATA_BITS-1:0];
+      if (cw_data !== want_data) begin
+        fail($sformatf("writer data of completion %0d beat %0d differs", it.cpl.id, it.beat));
+      end
+    end
+    if (it.beat >= it.cpl.beat_cycle.size()) begin
+      fail($sformatf(
+           "writer item for beat %0d of completion %0d before it was sent", it.beat, it.cpl.id));
+    end else if (cycle != it.cpl.beat_cycle[it.beat] + OUT_DELAY) begin
+      fail($sformatf(
+           "writer item for completion %0d beat %0d at cycle %0d, sent at %0d",
+           it.cpl.id,
+           it.beat,
+           cycle,
+           it.cpl.beat_cycle[it.beat]
+           ));
+    end
+    seen_items_slot[int'(cw.slot)] = (seen_items_slot.exists(int'(cw.slot)) ?
+                                      seen_items_slot[int'(cw.slot)] : 0) + 1;
+    seen_items_func[int'(cw.func)] = (seen_items_func.exists(int'(cw.func)) ?
+                                      seen_items_func[int'(cw.func)] : 0) + 1;
+  endfunction
+
+  // Outputs of one deferred event leave together, in event order
+  function automatic void check_deferred(bit qend_from_event);
+    defer_c d;
+    bit     want_cw;
+    bit     want_arm;
+    bit     want_reissue;
+    bit     want_abort;
+    bit     cw_event;
+    int     seen;
+    cw_event = cw_valid && (cw.kind == CW_RESET || cw.kind == CW_FENCE);
+    if (!(cw_event || quar_valid || reissue_valid || abort_valid || qend_from_event ||
+          (arm_valid && arm.kind == ARM_QUARANTINE))) begin
+      return;
+    end
+    if (model.exp_defer.size() == 0) begin
+      fail("event outputs with no event outcome expected");
+      return;
+    end
+    d = model.exp_defer.pop_front();
+    want_cw = (d.kind == D_REISSUE) || (d.kind == D_FENCE);
+    want_arm = (d.kind == D_REISSUE) || (d.kind == D_ABORT) || (d.kind == D_QUARANTINE);
+    want_reissue = (d.kind == D_REISSUE);
+    want_abort = (d.kind == D_ABORT);
+    if (cw_event != want_cw || quar_valid != want_arm || reissue_valid != want_reissue ||
+        abort_valid != want_abort || qend_from_event != (d.kind == D_QUAR_END) ||
+        (arm_valid && arm.kind == ARM_QUARANTINE) != want_arm) begin
+      fail($sformatf(
+           "event outputs of kind %s for tag %0d: cw %0b quar %0b reissue %0b abort %0b qend %0b",
+           d.kind.name(),
+           d.tag,
+           cw_event,
+           quar_valid,
+           reissue_valid,
+           abort_valid,
+           qend_from_event
+           ));
+      return;
+    end
+    if (want_arm) begin
+      if (int'(quar_tag) != d.tag || int'(quar_func) != d.func || int'(arm.tag) != d.tag ||
+          int'(arm.timeout_us) != d.timeout_us) begin
+        fail($sformatf(
+             "quarantine of tag %0d func %0d timeout %0d, expected %0d %0d %0d",
+             quar_tag,
+             quar_func,
+             arm.timeout_us,
+             d.tag,
+             d.func,
+             d.timeout_us
+             ));
+      end
+    end
+    if (want_reissue) begin
+      if (cw.kind != CW_RESET || int'(cw.slot) != d.slot || int'(cw.func) != d.func ||
+          int'(reissue.slot) != d.slot || int'(reissue.func) != d.func ||
+          int'(reissue.stream) != d.stream) begin
+        fail($sformatf(
+             "reissue %p with %p, expected slot %0d func %0d stream %0d",
+             reissue,
+             cw,
+             d.slot,
+             d.func,
+             d.stream
+             ));
+      end
+      seen = seen_items_slot.exists(d.slot) ? seen_items_slot[d.slot] : 0;
+      if (seen != d.items_before) begin
+        fail($sformatf(
+             "reset of slot %0d after %0d of its items, expected %0d", d.slot, seen, d.items_before
+             ));
+      end
+    end
+    if (want_abort && int'(abort_stream) != d.stream) begin
+      fail($sformatf("abort of stream %0d, expected %0d", abort_stream, d.stream));
+    end
+    if (d.kind == D_QUAR_END && int'(quar_end_tag) != d.tag) begin
+      fail($sformatf("quarantine end of tag %0d, expected %0d", quar_end_tag, d.tag));
+    end
+    if (d.kind == D_FENCE) begin
+      seen = seen_items_func.exists(d.func) ? seen_items_func[d.func] : 0;
+      if (cw.kind != CW_FENCE || int'(cw.func) != d.func) begin
+        fail($sformatf("fence item %p, expected function %0d", cw, d.func));
+      end
+      if (seen != d.items_before) begin
+        fail($sformatf(
+             "fence of function %0d after %0d of its items, expected %0d",
+             d.func,
+             seen,
+             d.items_before
+             ));
+      end
+    end
+  endfunction
+
+  // Sample every output visible in this cycle
+  function automatic void monitor();
+    timed_c   m;
+    bit       qend_from_event;
+    gfr_evt_t want_evt;
+    done_c    d;
+    report_c  rp;
+    read_c    r;
+    pending_c p;
+
+    // Writer items and the writer stand-in
+    if (cw_valid) begin
+      rp = new();
+      rp.ready = cycle + 1 + urand(WRITER_DELAY_MAX);
+      rp.to_scoreboard = 1'b0;
+      rp.free_read = null;
+      rp.rpt = '0;
+      rp.rpt.slot = cw.slot;
+      rp.rpt.func = cw.func;
+      case (cw.kind)
+        CW_DATA: begin
+          check_item();
+          if (cw.last) begin
+            rp.to_scoreboard = 1'b1;
+            rp.rpt.kind = RPT_BYTES;
+            rp.rpt.bytes = cw.bytes;
+            rp.rpt.poisoned = cw.poisoned;
+          end
+        end
+        CW_END: begin
+          check_item();
+          rp.to_scoreboard = 1'b1;
+          rp.rpt.kind = RPT_END;
+          rp.rpt.err = cw.err;
+          rp.rpt.err_off = READ_LEN_W'(slot_length[int'(cw.slot)] - int'(cw.bytes));
+        end
+        CW_RESET: begin
+          rp.to_scoreboard = 1'b1;
+          rp.rpt.kind = RPT_RESET;
+        end
+        default: begin
+          rp.to_scoreboard = 1'b1;
+          rp.rpt.kind = RPT_FENCE;
+        end
+      endcase
+      if (rp.to_scoreboard) begin
+        writer_q.push_back(rp);
+      end
+    end
+
+    // Early notice and disarm
+    if (model.exp_early.size() > 0 && model.exp_early[0].cycle < cycle) begin
+      fail($sformatf("missing early notice for tag %0d", model.exp_early[0].tag));
+      void'(model.exp_early.pop_front());
+    end
+    if (early_valid) begin
+      if (model.exp_early.size() == 0 || model.exp_early[0].cycle != cycle) begin
+        fail($sformatf("unexpected early notice %p", early));
+      end else begin
+        m = model.exp_early.pop_front();
+        if (int'(early.tag) != m.tag || int'(early.slot) != m.slot) begin
+          fail($sformatf("early notice %p, expected tag %0d slot %0d", early, m.tag, m.slot));
+        end
+      end
+      if (!(arm_valid && arm.kind == ARM_DISARM && arm.tag == early.tag)) begin
+        fail("early notice without its disarm");
+      end
+      wheel_kind[int'(early.tag)] = W_NONE;
+    end else if (arm_valid && arm.kind == ARM_DISARM) begin
+      fail($sformatf("disarm of tag %0d without an early notice", arm.tag));
+    end
+
+    // Quarantine end from a late completion, or from an event
+    qend_from_event = 1'b0;
+    if (model.exp_qend.size() > 0 && model.exp_qend[0].cycle < cycle) begin
+      fail($sformatf("missing quarantine end of tag %0d", model.exp_qend[0].tag));
+      void'(model.exp_qend.pop_front());
+    end
+    if (quar_end_valid) begin
+      if (model.exp_qend.size() > 0 && model.exp_qend[0].cycle == cycle) begin
+        m = model.exp_qend.pop_front();
+        if (int'(quar_end_tag) != m.tag) begin
+          fail($sformatf("quarantine end of tag %0d, expected %0d", quar_end_tag, m.tag));
+        end
+      end else begin
+        qend_from_event = 1'b1;
+      end
+    end
+    check_deferred(qend_from_event);
+
+    // Environment reactions to the event outputs
+    if (arm_valid && arm.kind == ARM_QUARANTINE) begin
+      wheel_kind[int'(arm.tag)] = W_QUARANTINE;
+      wheel_stamp[int'(arm.tag)] = cycle;
+      wheel_deadline[int'(arm.tag)] = cycle + 100 + urand(400);
+    end
+    if (quar_valid) begin
+      int tag;
+      tag = int'(quar_tag);
+      model.announce(tag);
+      if (tag_slot.exists(tag)) begin
+        r = reads[tag_slot[tag]];
+        if (reissue_valid) begin
+          r.state = R_REISSUE;
+          p = new();
+          p.ready = cycle + 1 + urand(10);
+          p.slot = r.slot;
+          reissue_q.push_back(p);
+        end else if (abort_valid) begin
+          // Free the slot once the writer has reported what it accepted before the abort
+          r.state = R_ABANDONED;
+          rp = new();
+          rp.ready = cycle + 1;
+          rp.to_scoreboard = 1'b0;
+          rp.free_read = r;
+          writer_q.push_back(rp);
+        end
+        tag_slot.delete(tag);
+      end
+      if (!chance(late_keep_percent) && pending.exists(tag)) begin
+        pending[tag].delete();
+      end
+    end
+    model.resolve(cycle);
+    if (quar_end_valid) begin
+      free_tags.push_back(int'(quar_end_tag));
+      wheel_kind[int'(quar_end_tag)] = W_NONE;
+    end
+
+    // Captures
+    if (model.exp_cap.size() > 0 && model.exp_cap[0].cycle < cycle) begin
+      fail($sformatf("missing capture of cause %0d", model.exp_cap[0].cause));
+      void'(model.exp_cap.pop_front());
+    end
+    if (cap_valid) begin
+      if (model.exp_cap.size() == 0 || model.exp_cap[0].cycle != cycle) begin
+        fail($sformatf("unexpected capture %p", cap));
+      end else begin
+        m = model.exp_cap.pop_front();
+        if (int'(cap.cause) != m.cause || cap.data != 128'(m.hdr)) begin
+          fail($sformatf(
+               "capture cause %0d data %h, expected %0d %h",
+               cap.cause,
+               cap.data,
+               m.cause,
+               128'(m.hdr)
+               ));
+        end
+      end
+    end
+
+    // Counted events
+    want_evt = model.exp_evt.exists(cycle) ? model.exp_evt[cycle] : '0;
+    if (evt !== want_evt) begin
+      fail($sformatf("events %b, expected %b", evt, want_evt));
+    end else begin
+      for (int i = 0; i < EVT_COUNT; i++) begin
+        if (want_evt[i] && i != EVT_CPL_UNEXPECTED &&
+            int'(evt_func[i]) != model.exp_evt_func[cycle][i]) begin
+          fail($sformatf(
+               "event %0d counted for function %0d, expected %0d",
+               i,
+               evt_func[i],
+               model.exp_evt_func[cycle][i]
+               ));
+        end
+      end
+    end
+    if (model.exp_evt.exists(cycle)) begin
+      model.exp_evt.delete(cycle);
+      model.exp_evt_func.delete(cycle);
+    end
+
+    // Done from the scoreboard
+    if (done_valid) begin
+      int slot;
+      slot = int'(done.slot);
+      if (!model.exp_done.exists(slot)) begin
+        fail($sformatf("unexpected done %p", done));
+      end else begin
+        d = model.exp_done[slot];
+        if (int'(done.err) != d.err || int'(done.err_off) != d.err_off ||
+            done.poisoned != d.poisoned) begin
+          fail($sformatf(
+               "done %p, expected err %0d offset %0d poisoned %0b",
+               done,
+               d.err,
+               d.err_off,
+               d.poisoned
+               ));
+        end
+        model.exp_done.delete(slot);
+      end
+      if (reads.exists(slot)) begin
+        reads[slot].state = R_DONE;
+        p = new();
+        p.ready = cycle + urand(20);
+        p.slot = slot;
+        release_q.push_back(p);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // One cycle
+  // ---------------------------------------------------------------------------------------------
+
+  // Run every cycle from one place, and let the sequence below wait for it
+  event cycle_tick;
+  bit   running = 1'b0;
+
+  always @(negedge clk) begin
+    if (running) begin
+      cycle_body();
+      ->cycle_tick;
+    end
+  end
+
+  task automatic step();
+    @(cycle_tick);
+  endtask
+
+  // Sample the outputs, drive the inputs and feed the model, all between two clock edges. The
+  // input readies come from registers, so they are settled here.
+  function automatic void cycle_body();
+    cpl_c         head;
+    gfr_issue_t   issue_value;
+    gfr_tmo_evt_t tmo_value;
+    bit           do_issue;
+    bit           do_release;
+    int           release_tag;
+    bit           do_reset;
+    int           reset_func;
+    pending_c     p;
+    read_c        r;
+    report_c      rp;
+
+    cycle++;
+    monitor();
+
+    // Completion beat
+    cpl_valid = 1'b0;
+    cpl_last  = 1'b0;
+    cpl_hdr   = 'x;
+    cpl_data  = 'x;
+    head      = null;
+    if (sending == null) begin
+      sending = pick_completion();
+      sending_beat = 0;
+      head = sending;
+    end
+    // A completion may pause between its beats
+    if (sending != null && head == null && chance(gap_percent)) begin
+      if (model.exp_defer.size() > 0 &&
+          (model.exp_defer[0].kind == D_REISSUE || model.exp_defer[0].kind == D_FENCE) &&
+          model.verdicts.exists(
+              V_ACCEPT
+          ) && sending.verdict == V_ACCEPT) begin
+        gaps_with_event++;
+      end
+    end else if (sending != null) begin
+      cpl_valid = 1'b1;
+      cpl_hdr   = (sending_beat == 0) ? sending.hdr : 'x;
+      cpl_data  = sending.beats[sending_beat][DATA_BITS-1:0];
+      cpl_last  = (sending_beat == sending.nbeats() - 1);
+    end
+
+    // Timer event, held until taken
+    if (!tmo_busy) begin
+      tmo_busy = pick_tmo(tmo_value);
+      if (tmo_busy) begin
+        tmo = tmo_value;
+        tmo_stamp = wheel_stamp.exists(int'(tmo_value.tag)) ? wheel_stamp[int'(tmo_value.tag)] : -1;
+      end
+    end
+    tmo_valid   = tmo_busy;
+
+    // Release of a done read
+    do_release  = 1'b0;
+    release_tag = 0;
+    if (release_q.size() > 0 && release_q[0].ready <= cycle) begin
+      p = release_q.pop_front();
+      r = reads[p.slot];
+      if (!r.flush) begin
+        do_release  = 1'b1;
+        release_tag = r.tag;
+        tag_slot.delete(r.tag);
+        free_tags.push_back(r.tag);
+      end
+      reads.delete(p.slot);
+      free_slots.push_back(p.slot);
+    end
+    tag_release_valid = do_release;
+    tag_release_tag = MAX_TAG_IDX_W'(release_tag);
+
+    // Issue
+    do_issue = pick_issue(issue_value);
+    issue_valid = do_issue;
+    issue = issue_value;
+
+    // Function reset
+    do_reset = 1'b0;
+    reset_func = 0;
+    if (reset_func_pending >= 0) begin
+      do_reset = 1'b1;
+      reset_func = reset_func_pending;
+      reset_func_pending = -1;
+    end
+    reset_evt_valid = do_reset;
+    reset_evt_func = MAX_FUNC_W'(reset_func);
+
+    // Writer reports, one a cycle in checker order
+    rpt_valid = 1'b0;
+    rpt = '0;
+    while (writer_q.size() > 0 && writer_q[0].ready <= cycle && !writer_q[0].to_scoreboard) begin
+      rp = writer_q.pop_front();
+      free_read(rp.free_read);
+    end
+    if (writer_q.size() > 0 && writer_q[0].ready <= cycle) begin
+      rp = writer_q.pop_front();
+      rpt_valid = 1'b1;
+      rpt = rp.rpt;
+      if (rp.rpt.kind == RPT_FENCE) begin
+        free_reset_slots(int'(rp.rpt.func));
+      end
+    end
+
+    // Feed the model in the order the checker applies them
+    if (cpl_valid && cpl_ready) begin
+      sending.beat_cycle.push_back(cycle);
+      if (sending_beat == 0) begin
+        model.completion(sending, cycle);
+        if (last_head_cycle == cycle - 1 && last_head_tag == int'(sending.hdr.tag)) begin
+          back_to_back++;
+        end
+        last_head_tag   = int'(sending.hdr.tag);
+        last_head_cycle = cycle;
+      end
+      sending_beat++;
+      if (sending_beat == sending.nbeats()) begin
+        sending = null;
+      end
+    end
+    if (reset_delayed >= 0) begin
+      model.func_reset(reset_delayed);
+      reset_delayed = -1;
+    end
+    if (tmo_valid && tmo_ready) begin
+      void'(model.timer(int'(tmo.kind), int'(tmo.tag), cycle));
+      // The handshake disarms the entry only if nothing armed it again while the event waited
+      if (wheel_stamp.exists(int'(tmo.tag)) && wheel_stamp[int'(tmo.tag)] == tmo_stamp) begin
+        wheel_kind[int'(tmo.tag)] = W_NONE;
+      end
+      tmo_busy = 1'b0;
+      if (forced_tmo_tag >= 0) begin
+        forced_tmo_tag = -1;
+      end
+      if (send_percent == 100) begin
+        saturated_events++;
+      end
+    end else if (tmo_valid) begin
+      tmo_waits++;
+    end
+    if (do_release) begin
+      model.release_tag(release_tag);
+    end
+    if (do_issue) begin
+      if (issue_value.flush) begin
+        model.flush(int'(issue_value.slot));
+      end else begin
+        model.issue(int'(issue_value.tag), int'(issue_value.slot), int'(issue_value.func),
+                    int'(issue_value.stream), int'(issue_value.addr_lo), int'(issue_value.length),
+                    issue_value.reissue);
+      end
+    end
+    if (do_reset) begin
+      reset_delayed = reset_func;
+    end
+  endfunction
+
+  // Free the slot of a read that will never be done, unless it is already gone
+  function automatic void free_read(read_c r);
+    if (r != null && reads.exists(r.slot) && reads[r.slot] == r) begin
+      reads.delete(r.slot);
+      free_slots.push_back(r.slot);
+      if (tag_slot.exists(r.tag) && tag_slot[r.tag] == r.slot) begin
+        tag_slot.delete(r.tag);
+      end
+    end
+  endfunction
+
+  // Reads cut off by a function reset are freed once its fence has reached the scoreboard
+  function automatic void free_reset_slots(int func);
+    read_c cut[$];
+    foreach (reads[s]) begin
+      if (reads[s].func == func && reads[s].state == R_ABANDONED) begin
+        cut.push_back(reads[s]);
+      end
+    end
+    foreach (cut[i]) begin
+      free_read(cut[i]);
+    end
+    func_quiet.delete(func);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic run_cycles(int count);
+    repeat (count) step();
+  endtask
+
+  // Wait until nothing is left in flight
+  task automatic drain(string what);
+    int start;
+    start = cycle;
+    allow_issue = 1'b0;
+    while (cycle - start < DRAIN_LIMIT) begin
+      if (reads.size() == 0 && sending == null && writer_q.size() == 0 &&
+          release_q.size() == 0 && reissue_q.size() == 0 && !tmo_busy &&
+          model.exp_defer.size() == 0 && model.exp_items.size() == 0 &&
+          free_tags.size() == TAGS && model.exp_done.size() == 0) begin
+        break;
+      end
+      // Let every deadline come due so that the drain ends
+      foreach (wheel_kind[t]) begin
+        if (wheel_kind[t] != W_NONE && wheel_deadline[t] > cycle + 200) begin
+          wheel_deadline[t] = cycle + 200;
+        end
+      end
+      step();
+    end
+    if (cycle - start >= DRAIN_LIMIT) begin
+      fail($sformatf(
+           "%s did not drain: %0d reads, %0d free tags, %0d dones expected",
+           what,
+           reads.size(),
+           free_tags.size(),
+           model.exp_done.size()
+           ));
+      foreach (reads[s]) begin
+        $display("  slot %0d tag %0d func %0d state %s flush %0b model tag state %s", s,
+                 reads[s].tag, reads[s].func, reads[s].state.name(), reads[s].flush,
+                 model.tag_tab[reads[s].tag].state.name());
+      end
+    end
+    run_cycles(8);
+    $display("[%0d] %s drained", cycle, what);
+  endtask
+
+  // Issue one read with a chosen shape and return its slot
+  task automatic issue_read(int addr_lo, int length, int func, int stream, output int slot);
+    read_c r;
+    while (reissue_q.size() > 0 || free_slots.size() == 0 || free_tags.size() <= RESERVE) begin
+      step();
+    end
+    r = new();
+    free_slots.shuffle();
+    r.slot = free_slots.pop_front();
+    r.func = func;
+    r.stream = stream;
+    r.addr_lo = addr_lo;
+    r.length = length;
+    r.flush = 1'b0;
+    r.state = R_WAIT;
+    free_tags.shuffle();
+    r.tag = free_tags.pop_front();
+    tag_slot[r.tag] = r.slot;
+    reads[r.slot] = r;
+    slot_length[r.slot] = r.length;
+    directed_issue = r;
+    slot = r.slot;
+    step();
+  endtask
+
+  // Back-to-back completions of one tag
+  task automatic case_back_to_back();
+    int slot;
+    int tag;
+    int len;
+    $display("[%0d] case: back-to-back completions of one tag", cycle);
+    allow_issue  = 1'b0;
+    send_percent = 0;
+    for (int k = 0; k < 6; k++) begin
+      len = (DB >= 128) ? 512 : 32;
+      issue_read((DB >= 128) ? 512 * urand(8) : 48 + 128 * urand(30), len, urand(FUNCS), urand(
+                 STREAMS), slot);
+      tag = reads[slot].tag;
+      // Cut at every 128 B (one beat each in the large build), or at 64 B in the small one
+      pending[tag].delete();
+      if (DB >= 128) begin
+        for (int c = 0; c < 4; c++) begin
+          pending[tag].push_back(make_cpl(
+                                 tag,
+                                 reads[slot].func,
+                                 reads[slot].addr_lo + 128 * c,
+                                 reads[slot].addr_lo + 128 * (c + 1),
+                                 reads[slot].addr_lo + 512
+                                 ));
+        end
+      end else begin
+        pending[tag].push_back(make_cpl(
+                               tag,
+                               reads[slot].func,
+                               reads[slot].addr_lo,
+                               reads[slot].addr_lo + 16,
+                               reads[slot].addr_lo + 32
+                               ));
+        pending[tag].push_back(make_cpl(
+                               tag,
+                               reads[slot].func,
+                               reads[slot].addr_lo + 16,
+                               reads[slot].addr_lo + 32,
+                               reads[slot].addr_lo + 32
+                               ));
+      end
+      run_cycles(3);
+      while (pending[tag].size() > 0) begin
+        if (sending == null) begin
+          forced_cpl_tag = tag;
+        end
+        step();
+      end
+    end
+    send_percent = 70;
+    drain("back-to-back");
+  endtask
+
+  // Expiry in the cycle before, the cycle of and the cycle after the final completion
+  task automatic case_expiry_race();
+    int slot;
+    int tag;
+    int offset;
+    $display("[%0d] case: expiry racing the final completion", cycle);
+    allow_issue = 1'b0;
+    short_deadline_percent = 0;
+    for (int k = 0; k < 12; k++) begin
+      offset = k % 3 - 1;
+      send_percent = 0;
+      issue_read(64 * urand(32), 64 + urand(700), urand(FUNCS), urand(STREAMS), slot);
+      tag = reads[slot].tag;
+      // Deliver all but the last completion
+      send_percent = 100;
+      while (pending[tag].size() > 1 || sending != null) begin
+        step();
+      end
+      send_percent = 0;
+      run_cycles(4);
+      while (tmo_busy) begin
+        step();
+      end
+      // Line the two up at the ports
+      if (offset < 0) begin
+        forced_tmo_tag  = tag;
+        forced_tmo_kind = TMO_EXPIRE;
+        step();
+        forced_cpl_tag = tag;
+        step();
+      end else if (offset == 0) begin
+        forced_tmo_tag  = tag;
+        forced_tmo_kind = TMO_EXPIRE;
+        forced_cpl_tag  = tag;
+        step();
+      end else begin
+        forced_cpl_tag = tag;
+        step();
+        forced_tmo_tag  = tag;
+        forced_tmo_kind = TMO_EXPIRE;
+        step();
+      end
+      races[offset]++;
+      send_percent = 70;
+      run_cycles(40);
+    end
+    short_deadline_percent = 8;
+    drain("expiry race");
+  endtask
+
+  // No idle completion cycle while deadlines expire
+  task automatic case_saturated();
+    $display("[%0d] case: completion stream with no idle cycle and timer events", cycle);
+    allow_issue   = 1'b1;
+    issue_percent = 4 * BASE_ISSUE_PERCENT;
+    send_percent  = 0;
+    run_cycles(300);
+    short_deadline_percent = 40;
+    send_percent = 100;
+    gap_percent = 0;
+    run_cycles(SATURATED_CYCLES);
+    short_deadline_percent = 8;
+    send_percent = 70;
+    gap_percent = 3;
+    issue_percent = BASE_ISSUE_PERCENT;
+    drain("saturated stream");
+  endtask
+
+  // Completions that pause between beats while reads are reissued
+  task automatic case_gaps();
+    $display("[%0d] case: pauses inside completions while reads expire", cycle);
+    allow_issue = 1'b1;
+    issue_percent = 2 * BASE_ISSUE_PERCENT;
+    gap_percent = 40;
+    short_deadline_percent = 50;
+    send_percent = 90;
+    run_cycles(2000);
+    issue_percent = BASE_ISSUE_PERCENT;
+    gap_percent = 3;
+    short_deadline_percent = 8;
+    send_percent = 70;
+    drain("pauses inside completions");
+  endtask
+
+  // Function reset in the middle of reads
+  task automatic case_func_reset();
+    int func;
+    int waiting[int];
+    $display("[%0d] case: function reset", cycle);
+    // Build up reads in flight, then cut off the function with the most of them
+    allow_issue   = 1'b1;
+    issue_percent = 4 * BASE_ISSUE_PERCENT;
+    send_percent  = 20;
+    run_cycles(300);
+    issue_percent = BASE_ISSUE_PERCENT;
+    send_percent = 70;
+    func = 0;
+    foreach (reads[s]) begin
+      if (!reads[s].flush && model.tag_tab[reads[s].tag].state == M_ACTIVE &&
+          !model.tag_tab[reads[s].tag].received) begin
+        waiting[reads[s].func] = (waiting.exists(reads[s].func) ? waiting[reads[s].func] : 0) + 1;
+        if (waiting[reads[s].func] > (waiting.exists(func) ? waiting[func] : 0)) begin
+          func = reads[s].func;
+        end
+      end
+    end
+    $display("[%0d] resetting function %0d with %0d reads waiting", cycle, func, waiting.exists(
+             func) ? waiting[func] : 0);
+    func_quiet[func]   = 1'b1;
+    reset_func_pending = func;
+    // Reads cut off by the reset never end
+    run_cycles(2);
+    foreach (reads[s]) begin
+      if (reads[s].func == func && !reads[s].flush && reads[s].state == R_WAIT &&
+          model.tag_tab[reads[s].tag].state == M_ACTIVE && model.tag_tab[reads[s].tag].doomed) begin
+        reads[s].state = R_ABANDONED;
+      end
+    end
+    run_cycles(600);
+    drain("function reset");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------------------------
+
+  initial begin
+    int seed_value;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "unit_check";
+    end
+    errors = 0;
+    cycle = 0;
+    next_cpl_id = 0;
+    forced_cpl_tag = -1;
+    forced_tmo_tag = -1;
+    reset_func_pending = -1;
+    reset_delayed = -1;
+    directed_issue = null;
+    last_head_tag = -1;
+    last_head_cycle = -10;
+    sending = null;
+    tmo_busy = 1'b0;
+    model = new(TAGS, FUNCS, STREAMS, DB);
+
+    // Live settings
+    for (int f = 0; f < FUNCS; f++) begin
+      func_cfg[f] = '0;
+      func_cfg[f].enable = 1'b1;
+      func_cfg[f].req_id = REQ_ID_W'(16'h0100 + f);
+      func_cfg[f].timeout_us = TIMEOUT_W'(10 + urand(64000));
+      model.req_id[f] = int'(func_cfg[f].req_id);
+      model.timeout_us[f] = int'(func_cfg[f].timeout_us);
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_cfg[s] = '0;
+      stream_cfg[s].enable = 1'b1;
+      stream_cfg[s].func = MAX_FUNC_W'(s % FUNCS);
+      stream_cfg[s].policy = chance(25) ? POLICY_ABORT : POLICY_REISSUE;
+      model.policy[s] = int'(stream_cfg[s].policy);
+    end
+    for (int t = 0; t < TAGS; t++) begin
+      free_tags.push_back(t);
+      free_slots.push_back(t);
+    end
+
+    cpl_valid = 1'b0;
+    cpl_hdr = '0;
+    cpl_data = '0;
+    cpl_last = 1'b0;
+    issue_valid = 1'b0;
+    issue = '0;
+    tag_release_valid = 1'b0;
+    tag_release_tag = '0;
+    tmo_valid = 1'b0;
+    tmo = '0;
+    reset_evt_valid = 1'b0;
+    reset_evt_func = '0;
+    rpt_valid = 1'b0;
+    rpt = '0;
+
+    // Reset, then initialization
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    all_init_done = 1'b1;
+    repeat (3) @(negedge clk);
+    if (!cpl_ready || !check_init_done || !sb_init_done) begin
+      fail("not ready after initialization");
+    end
+    $display("[%0d] %s: build %0d, %0d tags, %0d-byte beats", cycle, test_name, BUILD, TAGS, DB);
+    running = 1'b1;
+
+    // Default traffic shape
+    allow_issue = 1'b1;
+    issue_percent = BASE_ISSUE_PERCENT;
+    send_percent = 70;
+    gap_percent = 3;
+    bogus_percent = 6;
+    short_deadline_percent = 8;
+    late_keep_percent = 60;
+
+    case_back_to_back();
+    case_expiry_race();
+
+    $display("[%0d] case: random traffic", cycle);
+    allow_issue = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      run_cycles(RANDOM_CYCLES / 4);
+      $display("[%0d] random traffic: %0d completions, %0d reads open, %0d errors", cycle,
+               next_cpl_id, reads.size(), errors);
+    end
+    drain("random traffic");
+
+    case_saturated();
+    case_gaps();
+    case_func_reset();
+
+    report();
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Coverage and verdict
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic void need(bit hit, string what);
+    if (!hit) begin
+      fail($sformatf("case not reached: %s", what));
+    end
+  endfunction
+
+  function automatic void report();
+    $display(
+        "verdicts: accepted %0d, unexpected %0d, late %0d, wrong requester %0d, mis-sized %0d, ended %0d",
+        model.verdicts[V_ACCEPT], model.verdicts[V_UNEXPECTED], model.verdicts[V_LATE],
+        model.verdicts[V_WRONG_REQ], model.verdicts[V_MISSIZED], model.verdicts[V_END]);
+    $display("causes: byte count %0d, lower address %0d, payload %0d, length %0d, boundary %0d",
+             model.causes[CCAP_BYTE_COUNT], model.causes[CCAP_LOWER_ADDR],
+             model.causes[CCAP_PAYLOAD], model.causes[CCAP_LENGTH], model.causes[CCAP_BOUNDARY]);
+    $display("expiries: dropped %0d, reissued %0d, aborted %0d, after reset %0d",
+             model.expiry_dropped, model.expiry_reissue, model.expiry_abort, model.expiry_doomed);
+    $display("quarantine ends: by count %0d, by deadline %0d, held for the deadline %0d",
+             model.late_quar_end, model.timer_quar_end, model.late_held);
+    $display("fences %0d; back-to-back completions of one tag %0d", model.fences, back_to_back);
+    $display(
+        "races: before %0d, same cycle %0d, after %0d; timer waits %0d; events while saturated %0d",
+        races[-1], races[0], races[1], tmo_waits, saturated_events);
+    $display("pauses inside a completion with a reset item waiting %0d", gaps_with_event);
+    need(model.verdicts[V_ACCEPT] > 0, "accepted completion");
+    need(model.verdicts[V_UNEXPECTED] > 0, "unexpected completion");
+    need(model.verdicts[V_LATE] > 0, "late completion");
+    need(model.verdicts[V_WRONG_REQ] > 0, "wrong requester");
+    need(model.verdicts[V_END] > 0, "UR or CA");
+    for (int c = CCAP_BYTE_COUNT; c <= CCAP_BOUNDARY; c++) begin
+      need(model.causes[c] > 0, $sformatf("mis-sized cause %0d", c));
+    end
+    need(model.poisoned_accepts > 0, "poisoned completion");
+    need(model.expiry_dropped > 0, "expiry dropped after the final completion");
+    need(model.expiry_reissue > 0, "reissue");
+    need(model.expiry_abort > 0, "abort");
+    need(model.expiry_doomed > 0, "expiry after a function reset");
+    need(model.late_quar_end > 0, "quarantine ended by its late completions");
+    need(model.timer_quar_end > 0, "quarantine ended by its deadline");
+    need(model.late_held > 0, "late completions used up before the quarantine was sent");
+    need(model.fences > 0, "function reset");
+    need(back_to_back > 0, "back-to-back completions of one tag");
+    need(saturated_events > 0, "timer events during a saturated stream");
+    need(gaps_with_event > 0, "a pause inside a completion with a reset item waiting");
+    if (model.exp_items.size() != 0 || model.exp_defer.size() != 0 ||
+        model.exp_done.size() != 0 || model.exp_early.size() != 0 ||
+        model.exp_qend.size() != 0 || model.exp_cap.size() != 0) begin
+      fail("expected outputs left over at the end");
+    end
+    $display("%0d cycles, %0d completions, %0d errors", cycle, next_cpl_id, errors);
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s", test_name);
+    end
+  endfunction
+
+endmodule

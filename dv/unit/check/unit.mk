@@ -1,0 +1,21 @@
+# Completion checker and scoreboard unit tests, on the large and small builds, in Verilator and
+# in the simulator
+
+CHECK_TB_DIR := dv/unit/check
+CHECK_TEST_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) \
+  $(RTL_DIR)/gfr_check_tags.sv $(RTL_DIR)/gfr_check_events.sv $(RTL_DIR)/gfr_cpl_check.sv \
+  $(RTL_DIR)/gfr_scoreboard.sv $(CHECK_TB_DIR)/tb_check_pkg.sv $(CHECK_TB_DIR)/tb_check.sv
+
+TESTS += unit_check unit_check_small unit_check_sim unit_check_small_sim
+
+unit_check:
+	@$(call vlt_test,$@,tb_check,$(CHECK_TEST_SOURCES),,-GBUILD=0)
+
+unit_check_small:
+	@$(call vlt_test,$@,tb_check,$(CHECK_TEST_SOURCES),,-GBUILD=1)
+
+unit_check_sim:
+	@$(call sim_test,$@,tb_check,-G BUILD=0 $(CHECK_TEST_SOURCES))
+
+unit_check_small_sim:
+	@$(call sim_test,$@,tb_check,-G BUILD=1 $(CHECK_TEST_SOURCES))

@@ -1,0 +1,356 @@
+// Combining scoreboard
+
+module gfr_scoreboard
+  import gfr_pkg::*;
+#(
+    parameter gfr_cfg_t CFG = GFR_CFG_LARGE
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic        init_done,
+    input  logic        issue_valid,
+    input  gfr_issue_t  issue,
+    input  logic        rpt_valid,
+    input  gfr_sb_rpt_t rpt,
+    output logic        done_valid,
+    output gfr_done_t   done
+);
+
+  localparam int unsigned SLOTS = CFG.tags;
+  localparam int unsigned SLOT_W = clog2_min1(SLOTS);
+  localparam int unsigned FLUSH_DEPTH = 8;
+  localparam int unsigned FLUSH_COUNT_W = $clog2(FLUSH_DEPTH + 1);
+
+  // Progress of one read
+  typedef struct packed {
+    logic [READ_LEN_W-1:0] remaining;
+    logic                  poisoned;
+  } progress_t;
+
+  // Widen a local slot index to a message field
+  function automatic logic [MAX_SLOT_W-1:0] to_slot(input logic [SLOT_W-1:0] value);
+    to_slot = '0;
+    to_slot[SLOT_W-1:0] = value;
+  endfunction
+
+  // Per-slot state
+  logic        [        SLOTS-1:0] slot_fresh;
+  logic        [        SLOTS-1:0] fresh_next;
+
+  // Input stage
+  logic                            issue_take;
+  logic                            flush_take;
+  logic        [       SLOT_W-1:0] rpt_slot;
+
+  // Score stage
+  logic                            sc_valid;
+  gfr_sb_rpt_t                     sc_rpt;
+  logic        [       SLOT_W-1:0] sc_slot;
+  logic                            sc_fwd_write;
+  logic                            sc_fwd_past;
+  logic        [   READ_LEN_W-1:0] length_rdata;
+  progress_t                       progress_rdata;
+  progress_t                       prior;
+  progress_t                       base;
+  progress_t                       upd;
+  logic                            upd_valid;
+  logic                            sc_restart;
+  logic                            sc_done;
+  gfr_done_t                       sc_done_msg;
+
+  // Progress write and forwarding
+  logic                            write_valid;
+  logic        [       SLOT_W-1:0] write_slot;
+  progress_t                       write_progress;
+  logic                            past_valid;
+  progress_t                       past_progress;
+
+  // Flush reads
+  logic        [       SLOT_W-1:0] flush_head;
+  logic                            flush_empty;
+  logic                            flush_full;
+  logic        [FLUSH_COUNT_W-1:0] flush_count;
+  logic                            flush_pop;
+
+  // Fields this unit does not read
+  logic                            unused_fields;
+
+  assign unused_fields = ^{
+    issue.tag,
+    issue.slot,
+    issue.stream,
+    issue.func,
+    issue.addr_lo,
+    issue.host_beats,
+    issue.out_beats,
+    issue.nblocks,
+    issue.desc_off,
+    issue.desc_first,
+    issue.desc_last,
+    issue.irq_on_done,
+    issue.user,
+    issue.timeout_us,
+    issue.row,
+    rpt.slot,
+    rpt.func,
+    sc_rpt.slot,
+    sc_rpt.func,
+    flush_full,
+    flush_count
+  };
+
+  // Initialization
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Input stage
+  // ---------------------------------------------------------------------------------------------
+
+  // Sort issues. A reissue keeps the slot's length and is restarted by its reset report.
+  assign issue_take = issue_valid && !issue.flush && !issue.reissue;
+  assign flush_take = issue_valid && issue.flush;
+  assign rpt_slot   = rpt.slot[SLOT_W-1:0];
+
+  // Read length, written only at issue
+  gfr_ram_1r1w #(
+      .WIDTH(READ_LEN_W),
+      .DEPTH(SLOTS)
+  ) u_length_ram (
+      .clk  (clk),
+      .we   (issue_take),
+      .waddr(issue.slot[SLOT_W-1:0]),
+      .wdata(issue.length),
+      .re   (rpt_valid),
+      .raddr(rpt_slot),
+      .rdata(length_rdata)
+  );
+
+  // Remaining bytes and poison, written only by reports
+  gfr_ram_1r1w #(
+      .WIDTH($bits(progress_t)),
+      .DEPTH(SLOTS)
+  ) u_progress_ram (
+      .clk  (clk),
+      .we   (write_valid),
+      .waddr(write_slot),
+      .wdata(write_progress),
+      .re   (rpt_valid),
+      .raddr(rpt_slot),
+      .rdata(progress_rdata)
+  );
+
+  // Register the report for the score stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sc_valid     <= 1'b0;
+      sc_rpt       <= '0;
+      sc_slot      <= '0;
+      sc_fwd_write <= 1'b0;
+      sc_fwd_past  <= 1'b0;
+    end else begin
+      sc_valid <= rpt_valid;
+      if (rpt_valid) begin
+        sc_rpt       <= rpt;
+        sc_slot      <= rpt_slot;
+        sc_fwd_write <= (rpt_slot == sc_slot);
+        sc_fwd_past  <= (rpt_slot == write_slot);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Score stage
+  // ---------------------------------------------------------------------------------------------
+
+  // The RAM read data is used here without a register. The register-file macros answer in about
+  // 0.22 ns, and a register here would cost a cycle of the completion-to-done latency.
+
+  // Forward updates that the RAM read did not see
+  always_comb begin
+    if (sc_fwd_write && write_valid) begin
+      prior = write_progress;
+    end else if (sc_fwd_past && past_valid) begin
+      prior = past_progress;
+    end else begin
+      prior = progress_rdata;
+    end
+  end
+
+  // Start from the read length while the slot is fresh
+  always_comb begin
+    base = prior;
+    if (slot_fresh[sc_slot]) begin
+      base.remaining = length_rdata;
+      base.poisoned  = 1'b0;
+    end
+  end
+
+  // Apply the report
+  always_comb begin
+    upd_valid            = 1'b0;
+    upd.remaining        = base.remaining - sc_rpt.bytes;
+    upd.poisoned         = base.poisoned | sc_rpt.poisoned;
+    sc_restart           = 1'b0;
+    sc_done              = 1'b0;
+    sc_done_msg          = '0;
+    sc_done_msg.slot     = to_slot(sc_slot);
+    sc_done_msg.err      = ERR_NONE;
+    sc_done_msg.poisoned = upd.poisoned;
+    if (sc_valid) begin
+      case (sc_rpt.kind)
+        RPT_BYTES: begin
+          upd_valid = 1'b1;
+          sc_done   = (base.remaining == sc_rpt.bytes);
+        end
+        RPT_END: begin
+          sc_done              = 1'b1;
+          sc_done_msg.err      = sc_rpt.err;
+          sc_done_msg.err_off  = length_rdata - base.remaining;
+          sc_done_msg.poisoned = base.poisoned;
+        end
+        RPT_RESET: begin
+          sc_restart = 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Register the progress write and the one before it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid    <= 1'b0;
+      write_slot     <= '0;
+      write_progress <= '0;
+      past_valid     <= 1'b0;
+      past_progress  <= '0;
+    end else begin
+      write_valid <= upd_valid;
+      if (upd_valid) begin
+        write_slot     <= sc_slot;
+        write_progress <= upd;
+      end
+      past_valid    <= write_valid;
+      past_progress <= write_progress;
+    end
+  end
+
+  // Mark fresh slots. An issue and a report never meet on one slot, because a slot is issued
+  // again only after its done.
+  always_comb begin
+    fresh_next = slot_fresh;
+    if (upd_valid) begin
+      fresh_next[sc_slot] = 1'b0;
+    end
+    if (sc_restart) begin
+      fresh_next[sc_slot] = 1'b1;
+    end
+    if (issue_take) begin
+      fresh_next[issue.slot[SLOT_W-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_fresh <= '0;
+    end else begin
+      slot_fresh <= fresh_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Done
+  // ---------------------------------------------------------------------------------------------
+
+  // Flush reads wait for a cycle without a scored done
+  gfr_fifo #(
+      .T    (logic [SLOT_W-1:0]),
+      .DEPTH(FLUSH_DEPTH)
+  ) u_flush_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (flush_take),
+      .din  (issue.slot[SLOT_W-1:0]),
+      .pop  (flush_pop),
+      .dout (flush_head),
+      .empty(flush_empty),
+      .full (flush_full),
+      .count(flush_count)
+  );
+
+  assign flush_pop = !flush_empty && !sc_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+      done       <= '0;
+    end else begin
+      done_valid <= sc_done || flush_pop;
+      if (sc_done) begin
+        done <= sc_done_msg;
+      end else begin
+        done.slot     <= to_slot(flush_head);
+        done.err      <= ERR_ABORT;
+        done.err_off  <= '0;
+        done.poisoned <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic [SLOTS-1:0] slot_open;
+
+  // Track which slots wait for their done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_open <= '0;
+    end else begin
+      if (done_valid) begin
+        slot_open[done.slot[SLOT_W-1:0]] <= 1'b0;
+      end
+      // An aborted read leaves without a done, so an issue reopens its slot
+      if (issue_valid && !issue.reissue) begin
+        slot_open[issue.slot[SLOT_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  a_report_open_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rpt_valid && (rpt.kind != RPT_FENCE)) |-> slot_open[rpt_slot])
+  else $error("gfr_scoreboard: report for slot %0d that is not waiting", rpt.slot);
+
+  a_done_open_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> slot_open[done.slot[SLOT_W-1:0]])
+  else $error("gfr_scoreboard: second done for slot %0d", done.slot);
+
+  a_bytes_within_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sc_valid && (sc_rpt.kind == RPT_BYTES)) |->
+      ((sc_rpt.bytes != '0) && (sc_rpt.bytes <= base.remaining)))
+  else
+    $error(
+        "gfr_scoreboard: report of %0d bytes for slot %0d with %0d left",
+        sc_rpt.bytes,
+        sc_slot,
+        base.remaining
+    );
+
+  a_flush_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_take |-> !flush_full)
+  else $error("gfr_scoreboard: flush queue overflow");
+`endif
+
+endmodule
