@@ -1,0 +1,480 @@
+// Tag and request-slot pools
+
+module gfr_tag_mgr
+  import gfr_pkg::*;
+#(
+    parameter  gfr_cfg_t    CFG   = GFR_CFG_LARGE,
+    localparam int unsigned FUNCS = CFG.funcs
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic init_done,
+
+    // Issue
+    output logic                     tag_avail,
+    output logic                     slot_avail,
+    output logic [MAX_TAG_IDX_W-1:0] tag_head,
+    output logic [   MAX_SLOT_W-1:0] slot_head,
+    input  logic                     alloc_valid,
+    input  logic [   MAX_FUNC_W-1:0] alloc_func,
+
+    // Reissue
+    output logic                     realloc_avail,
+    output logic [MAX_TAG_IDX_W-1:0] realloc_tag_head,
+    input  logic                     realloc_valid,
+    input  logic [   MAX_FUNC_W-1:0] realloc_func,
+    input  logic [   MAX_SLOT_W-1:0] realloc_slot,
+
+    // Per-function use
+    output logic [FUNCS-1:0][QUOTA_W-1:0] func_tags_used,
+
+    // Returns
+    input  logic                               slot_free_valid,
+    input  gfr_slot_free_t                     slot_free,
+    input  logic                               quar_valid,
+    input  logic           [MAX_TAG_IDX_W-1:0] quar_tag,
+    input  logic           [   MAX_FUNC_W-1:0] quar_func,
+    input  logic                               quar_end_valid,
+    input  logic           [MAX_TAG_IDX_W-1:0] quar_end_tag,
+    output logic                               tag_release_valid,
+    output logic           [MAX_TAG_IDX_W-1:0] tag_release_tag,
+
+    // Function reset
+    input logic                  func_free_valid,
+    input logic [MAX_FUNC_W-1:0] func_free_func
+);
+
+  localparam int unsigned TAGS = CFG.tags;
+  localparam int unsigned TAG_W = clog2_min1(TAGS);
+  localparam int unsigned FUNC_W = clog2_min1(FUNCS);
+  localparam int unsigned FREE_W = $clog2(TAGS + 1);
+  localparam int unsigned RESERVE = (TAGS / 64 > 2) ? TAGS / 64 : 2;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  // Pools
+  logic [   TAGS-1:0]              tag_release_mask;
+  logic [   TAGS-1:0]              slot_release_mask;
+  logic [  TAG_W-1:0]              tag_head0;
+  logic [  TAG_W-1:0]              tag_head1;
+  logic [  TAG_W-1:0]              slot_head0;
+  logic [COUNT_W-1:0]              tags_queued;
+  logic [COUNT_W-1:0]              slots_queued;
+  logic [   TAGS-1:0]              tags_in_use;
+  logic [   TAGS-1:0]              slots_in_use;
+  logic [ FREE_W-1:0]              free_tags;
+
+  // Slot to tag map
+  logic [  TAG_W-1:0]              free_slot;
+  logic                            map_read;
+  logic [  TAG_W-1:0]              issue_map_tag;
+  logic [  TAG_W-1:0]              reissue_map_tag;
+  logic [   TAGS-1:0]              reissued;
+  logic                            release_pending;
+  logic                            release_reissued;
+  logic [ FUNC_W-1:0]              release_func;
+  logic                            return_valid;
+  logic [  TAG_W-1:0]              return_tag;
+  logic [ FUNC_W-1:0]              return_func;
+
+  // Charges
+  logic [   TAGS-1:0]              charged;
+  logic [   TAGS-1:0][ FUNC_W-1:0] tag_func;
+  logic [   TAGS-1:0]              charged_d;
+  logic [   TAGS-1:0][ FUNC_W-1:0] tag_func_d;
+  logic                            quar_uncharge;
+  logic                            return_uncharge;
+  logic [ FUNC_W-1:0]              quar_owner;
+  logic [ FUNC_W-1:0]              return_owner;
+  logic                            quar_q_valid;
+  logic [  TAG_W-1:0]              quar_q_tag;
+  logic [ FUNC_W-1:0]              quar_q_func;
+  logic                            quar_end_q_valid;
+  logic [  TAG_W-1:0]              quar_end_q_tag;
+  logic                            clear_valid;
+  logic [ FUNC_W-1:0]              clear_idx;
+  logic [ FUNC_W-1:0]              alloc_idx;
+  logic [ FUNC_W-1:0]              realloc_idx;
+  logic [  FUNCS-1:0][QUOTA_W-1:0] func_tags_used_d;
+
+  assign alloc_idx   = alloc_func[FUNC_W-1:0];
+  assign realloc_idx = realloc_func[FUNC_W-1:0];
+  assign free_slot   = slot_free.slot[TAG_W-1:0];
+
+  // Register the checker's and the reset controller's requests, which arrive late in the cycle.
+  // They keep their order, since all three take the same delay.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quar_q_valid     <= 1'b0;
+      quar_q_tag       <= '0;
+      quar_q_func      <= '0;
+      quar_end_q_valid <= 1'b0;
+      quar_end_q_tag   <= '0;
+      clear_valid      <= 1'b0;
+      clear_idx        <= '0;
+    end else begin
+      quar_q_valid     <= quar_valid;
+      quar_q_tag       <= quar_tag[TAG_W-1:0];
+      quar_q_func      <= quar_func[FUNC_W-1:0];
+      quar_end_q_valid <= quar_end_valid;
+      quar_end_q_tag   <= quar_end_tag[TAG_W-1:0];
+      clear_valid      <= func_free_valid;
+      clear_idx        <= func_free_func[FUNC_W-1:0];
+    end
+  end
+
+  // Return tags and slots
+  always_comb begin
+    tag_release_mask = '0;
+    if (return_valid) begin
+      tag_release_mask[return_tag] = 1'b1;
+    end
+    if (quar_end_q_valid) begin
+      tag_release_mask[quar_end_q_tag] = 1'b1;
+    end
+    slot_release_mask = '0;
+    if (slot_free_valid) begin
+      slot_release_mask[free_slot] = 1'b1;
+    end
+  end
+
+  // Tag pool, second head for reissue
+  gfr_free_pool #(
+      .ENTRIES    (TAGS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_tag_pool (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .release_mask(tag_release_mask),
+      .take0       (alloc_valid),
+      .take1       (realloc_valid),
+      .head0       (tag_head0),
+      .head1       (tag_head1),
+      .queued      (tags_queued),
+      .in_use      (tags_in_use)
+  );
+
+  // Slot pool, one take a cycle so the second head is left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  gfr_free_pool #(
+      .ENTRIES    (TAGS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_slot_pool (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .release_mask(slot_release_mask),
+      .take0       (alloc_valid),
+      .take1       (1'b0),
+      .head0       (slot_head0),
+      .head1       (),
+      .queued      (slots_queued),
+      .in_use      (slots_in_use)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Count free tags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_tags <= FREE_W'(TAGS);
+    end else begin
+      free_tags <= free_tags - FREE_W'(alloc_valid) - FREE_W'(realloc_valid) +
+                   FREE_W'(return_valid) + FREE_W'(quar_end_q_valid);
+    end
+  end
+
+  // Drive heads
+  assign tag_avail        = (free_tags > FREE_W'(RESERVE)) && (tags_queued >= COUNT_W'(2));
+  assign realloc_avail    = tags_queued != '0;
+  assign slot_avail       = slots_queued != '0;
+  assign tag_head         = MAX_TAG_IDX_W'(tag_head0);
+  assign realloc_tag_head = MAX_TAG_IDX_W'(tag_head1);
+  assign slot_head        = MAX_SLOT_W'(slot_head0);
+
+  // Raise init_done once both queues have filled
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else if ((tags_queued == COUNT_W'(QUEUE_DEPTH)) &&
+                 (slots_queued == COUNT_W'(QUEUE_DEPTH))) begin
+      init_done <= 1'b1;
+    end
+  end
+
+  // Map slots to tags, issue and reissue in separate RAMs since both can write in one cycle
+  assign map_read = slot_free_valid && slot_free.free_tag;
+
+  gfr_ram_1r1w #(
+      .WIDTH(TAG_W),
+      .DEPTH(TAGS)
+  ) u_issue_map (
+      .clk  (clk),
+      .we   (alloc_valid),
+      .waddr(slot_head0),
+      .wdata(tag_head0),
+      .re   (map_read),
+      .raddr(free_slot),
+      .rdata(issue_map_tag)
+  );
+
+  gfr_ram_1r1w #(
+      .WIDTH(TAG_W),
+      .DEPTH(TAGS)
+  ) u_reissue_map (
+      .clk  (clk),
+      .we   (realloc_valid),
+      .waddr(realloc_slot[TAG_W-1:0]),
+      .wdata(tag_head1),
+      .re   (map_read),
+      .raddr(free_slot),
+      .rdata(reissue_map_tag)
+  );
+
+  // Track which map holds the current tag of each slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reissued <= '0;
+    end else begin
+      if (alloc_valid) begin
+        reissued[slot_head0] <= 1'b0;
+      end
+      if (realloc_valid) begin
+        reissued[realloc_slot[TAG_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Read the freed slot's tag, then return it a cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_pending  <= 1'b0;
+      release_reissued <= 1'b0;
+      release_func     <= '0;
+      return_valid     <= 1'b0;
+      return_tag       <= '0;
+      return_func      <= '0;
+    end else begin
+      release_pending  <= map_read;
+      release_reissued <= reissued[free_slot];
+      release_func     <= slot_free.func[FUNC_W-1:0];
+      return_valid     <= release_pending;
+      return_tag       <= tag_release_tag[TAG_W-1:0];
+      return_func      <= release_func;
+    end
+  end
+
+  assign tag_release_valid = release_pending;
+  assign tag_release_tag   = MAX_TAG_IDX_W'(release_reissued ? reissue_map_tag : issue_map_tag);
+
+  // Find charges ended by quarantine or return
+  assign quar_owner        = tag_func[quar_q_tag];
+  assign return_owner      = tag_func[return_tag];
+  assign quar_uncharge     = quar_q_valid && charged[quar_q_tag];
+  assign return_uncharge   = return_valid && charged[return_tag];
+
+  // Update charge bits, function reset first and new charges last
+  always_comb begin
+    charged_d  = charged;
+    tag_func_d = tag_func;
+    if (clear_valid) begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (tag_func[t] == clear_idx) begin
+          charged_d[t] = 1'b0;
+        end
+      end
+    end
+    if (quar_q_valid) begin
+      charged_d[quar_q_tag] = 1'b0;
+    end
+    if (return_valid) begin
+      charged_d[return_tag] = 1'b0;
+    end
+    if (alloc_valid) begin
+      charged_d[tag_head0]  = 1'b1;
+      tag_func_d[tag_head0] = alloc_idx;
+    end
+    if (realloc_valid) begin
+      charged_d[tag_head1]  = 1'b1;
+      tag_func_d[tag_head1] = realloc_idx;
+    end
+  end
+
+  // Update per-function counts
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      logic [QUOTA_W-1:0] kept;
+      kept = func_tags_used[f];
+      if (clear_valid && (clear_idx == FUNC_W'(f))) begin
+        kept = '0;
+      end else begin
+        kept = kept - QUOTA_W'(quar_uncharge && (quar_owner == FUNC_W'(f)))
+                    - QUOTA_W'(return_uncharge && (return_owner == FUNC_W'(f)));
+      end
+      func_tags_used_d[f] = kept + QUOTA_W'(alloc_valid && (alloc_idx == FUNC_W'(f)))
+                                 + QUOTA_W'(realloc_valid && (realloc_idx == FUNC_W'(f)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charged        <= '0;
+      tag_func       <= '0;
+      func_tags_used <= '0;
+    end else begin
+      charged        <= charged_d;
+      tag_func       <= tag_func_d;
+      func_tags_used <= func_tags_used_d;
+    end
+  end
+
+`ifndef SYNTHESIS
+  int   tags_out;
+  logic index_in_range;
+
+  assign tags_out = $countones(tags_in_use);
+
+  // Check index bits above the build's range are zero
+  always_comb begin
+    index_in_range = 1'b1;
+    if (alloc_valid && ((32'(alloc_func) >> FUNC_W) != 0)) begin
+      index_in_range = 1'b0;
+    end
+    if (realloc_valid && ((32'(realloc_func) >> FUNC_W) != 0)) begin
+      index_in_range = 1'b0;
+    end
+    if (realloc_valid && ((32'(realloc_slot) >> TAG_W) != 0)) begin
+      index_in_range = 1'b0;
+    end
+    if (slot_free_valid && ((32'(slot_free.slot) >> TAG_W) != 0)) begin
+      index_in_range = 1'b0;
+    end
+    if (slot_free_valid && ((32'(slot_free.func) >> FUNC_W) != 0)) begin
+      index_in_range = 1'b0;
+    end
+    if (quar_valid && ((32'(quar_tag) >> TAG_W) != 0)) begin
+      index_in_range = 1'b0;
+    end
+    if (quar_valid && ((32'(quar_func) >> FUNC_W) != 0)) begin
+      index_in_range = 1'b0;
+    end
+    if (quar_end_valid && ((32'(quar_end_tag) >> TAG_W) != 0)) begin
+      index_in_range = 1'b0;
+    end
+    if (func_free_valid && ((32'(func_free_func) >> FUNC_W) != 0)) begin
+      index_in_range = 1'b0;
+    end
+  end
+
+  logic counts_match;
+  logic counts_underflow;
+
+  // Check each count equals the tags charged to its function
+  always_comb begin
+    int charges[FUNCS];
+    for (int f = 0; f < FUNCS; f++) begin
+      charges[f] = 0;
+    end
+    for (int t = 0; t < TAGS; t++) begin
+      if (charged[t]) begin
+        charges[tag_func[t]]++;
+      end
+    end
+    counts_match = 1'b1;
+    for (int f = 0; f < FUNCS; f++) begin
+      if (int'(func_tags_used[f]) != charges[f]) begin
+        counts_match = 1'b0;
+      end
+    end
+  end
+
+  // Check no count goes below zero
+  always_comb begin
+    counts_underflow = 1'b0;
+    for (int f = 0; f < FUNCS; f++) begin
+      int decrements;
+      decrements = int'(quar_uncharge && (quar_owner == FUNC_W'(f))) +
+          int'(return_uncharge && (return_owner == FUNC_W'(f)));
+      if (!(clear_valid && (clear_idx == FUNC_W'(f))) &&
+          (int'(func_tags_used[f]) < decrements)) begin
+        counts_underflow = 1'b1;
+      end
+    end
+  end
+
+  a_alloc_avail :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> tag_avail && slot_avail)
+  else $error("gfr_tag_mgr: alloc without a free tag above the reserve or a free slot");
+
+  a_realloc_avail :
+  assert property (@(posedge clk) disable iff (!rst_n) realloc_valid |-> realloc_avail)
+  else $error("gfr_tag_mgr: realloc with no free tag");
+
+  a_realloc_slot_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      realloc_valid |-> slots_in_use[realloc_slot[TAG_W-1:0]] &&
+      !(slot_free_valid && (free_slot == realloc_slot[TAG_W-1:0])))
+  else $error("gfr_tag_mgr: realloc for a slot that is free or being freed");
+
+  a_slot_free_live :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid |-> slots_in_use[free_slot])
+  else $error("gfr_tag_mgr: free of a slot that is not in use");
+
+  a_quar_live :
+  assert property (@(posedge clk) disable iff (!rst_n) quar_q_valid |-> tags_in_use[quar_q_tag])
+  else $error("gfr_tag_mgr: quarantine of a free tag");
+
+  a_quar_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quar_uncharge |-> (quar_q_func == quar_owner))
+  else
+    $error(
+        "gfr_tag_mgr: quarantine names function %0d, tag %0d is charged to %0d",
+        quar_q_func,
+        quar_q_tag,
+        quar_owner
+    );
+
+  a_quar_end_uncharged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quar_end_q_valid |-> tags_in_use[quar_end_q_tag] && !charged[quar_end_q_tag])
+  else $error("gfr_tag_mgr: quarantine end of tag %0d that is free or charged", quar_end_q_tag);
+
+  a_no_double_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (return_valid && quar_end_q_valid) |-> (return_tag != quar_end_q_tag))
+  else $error("gfr_tag_mgr: tag %0d returned twice in one cycle", return_tag);
+
+  a_quar_not_returning :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (return_valid && quar_q_valid) |-> (return_tag != quar_q_tag))
+  else $error("gfr_tag_mgr: quarantine of tag %0d while it returns to the pool", return_tag);
+
+  a_return_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_uncharge |-> (return_func == return_owner))
+  else
+    $error(
+        "gfr_tag_mgr: slot free names function %0d, tag %0d is charged to %0d",
+        return_func,
+        return_tag,
+        return_owner
+    );
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !counts_underflow)
+  else $error("gfr_tag_mgr: per-function tag count underflow");
+
+  a_counts_match :
+  assert property (@(posedge clk) disable iff (!rst_n) counts_match)
+  else $error("gfr_tag_mgr: per-function tag count differs from the charged tags");
+
+  a_free_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (free_tags <= FREE_W'(TAGS)) && (int'(free_tags) == TAGS - tags_out))
+  else $error("gfr_tag_mgr: free tag count %0d out of step with the pool", free_tags);
+
+  a_index_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) index_in_range)
+  else $error("gfr_tag_mgr: index above the build's range");
+`endif
+
+endmodule
