@@ -348,7 +348,8 @@ from a single stream.
 A stream is ready to release when the read at the head of its list is done and the stream has
 credit. Ready streams are served by deficit round-robin, with deficits counted in output beats and
 a quantum of four beats times the weight of the stream's function (``GFR_FN_*_WEIGHT``). A grant
-covers at most the stream's credits, its deficit and the head read's remaining beats.
+covers at most the stream's credits, its deficit and the head read's remaining beats. A stream that
+stops being ready loses the deficit it has left, as usual in deficit round-robin.
 
 Latency. With a read at its stream's head, credit available and no other grant at the output, the
 first beat of the read leaves within 16 cycles of the last beat of the completion that finishes it.
@@ -411,8 +412,11 @@ is in a function reset (7).
 The completion checks are made in this order, and the first that fails gives the capture cause:
 tag out of range or free (1), tag quarantined (not captured), requester ID (2), byte count (3),
 lower address (4), payload larger than the byte count (5), DW length inconsistent (6), non-final
-completion not ending on a 64-byte boundary (7). A UR or CA completion needs only the first three
-checks to pass.
+completion not ending on a 64-byte boundary (7). Cause 5 means that ``length_dw`` is more than
+(``lower_addr`` [1:0] + ``byte_count`` + 3) / 4, and cause 6 that an SC completion has a
+``length_dw`` of zero. A UR or CA completion needs only the first three checks to pass, and the
+read must still expect bytes; a UR or CA for a read that has all its bytes is discarded as
+mis-sized (cause 3).
 
 Timeout, reissue and abort
 --------------------------
@@ -420,7 +424,9 @@ Timeout, reissue and abort
 Each active read has a deadline, in microsecond ticks. ``GFR_TICK_CYCLES`` gives the clock cycles
 in a microsecond (575 after reset). The function's timeout, 10 to 64,000 microseconds, is stamped
 at issue, so a later commit does not change a deadline already stamped. A deadline expires no
-earlier than programmed and at most two ticks late. The deadline is disarmed when the read is
+earlier than programmed and at most two ticks late, as long as ``GFR_TICK_CYCLES`` is at least the
+number of tags (512 in the large build, 128 in the small one), because the timer visits one tag a
+cycle. A new ``GFR_TICK_CYCLES`` value takes effect at the next tick. The deadline is disarmed when the read is
 done, so a done read that waits for credit never times out.
 
 When a read's deadline expires and bytes are still expected, the stream's policy applies.
@@ -468,8 +474,11 @@ Registers
 ---------
 
 The control port is AXI4-Lite with a 16-bit byte address and 32-bit data. Write strobes are
-honoured. A read of an unmapped address returns zero with SLVERR, a write to one is ignored with
-SLVERR, and a write to a read-only register is ignored with OKAY. Register offsets are defined in
+honoured, and clamping applies to the value after the strobes have been merged. A read of an
+unmapped address returns zero with SLVERR, a write to one is ignored with SLVERR, and a write to a
+read-only register, or a refused write, is ignored with OKAY. One read and one write are taken at
+a time. A read answers four cycles after its address handshake (about six for a counter), and a
+write four cycles after its address and data. Register offsets are defined in
 the C header ``include/gfr_regs.h``, which is the reference for software.
 
 Global registers
@@ -631,7 +640,11 @@ Function ``f`` has a bank at 0x1000 + 0x80 x ``f``.
      - as shadow
      - Live values
 
-A shadow write outside its range is clamped into it (a weight of zero becomes one).
+A shadow write outside its range is clamped into it (a weight of zero becomes one, and a weight
+above 255 becomes 255). ``GFR_TICK_CYCLES`` and ``GFR_QUAR_TIME_US`` keep their low 16 bits and are
+not clamped. While a function reset is in progress, ``FN_CTRL.ENABLE`` of the function and
+``ST_CTRL.ENABLE`` of its streams read as zero and writes to them are ignored. A write with both
+``RESET`` and ``ENABLE`` set starts the reset and leaves the function disabled.
 
 Stream registers
 ~~~~~~~~~~~~~~~~
@@ -655,7 +668,8 @@ Stream ``s`` has a bank at 0x4000 + 0x20 x ``s``.
      - ``ST_FUNC``
      - RW
      - s mod functions
-     - Function of the stream, written only while the stream is disabled
+     - Function of the stream. A write is refused while the stream is enabled, when the value is
+       not a function of the build, or while the old or new function is in reset
    * - 0x08
      - ``ST_SH_LIMIT``
      - RW
