@@ -207,7 +207,8 @@ only while the queue of the stream that the current descriptor addresses is full
 and initialization. Each time a descriptor leaves its queue (because its last read has been cut,
 because it was dropped as malformed, or because a function reset discarded it), the engine pulses
 ``desc_ret_valid`` with its stream. A producer that counts four slots per stream and sends only
-into a free slot never sees ``s_desc_tready`` low.
+into a free slot never sees ``s_desc_tready`` low. A descriptor whose stream is out of range takes
+no slot, so it gets no slot-return pulse.
 
 Read requests
 -------------

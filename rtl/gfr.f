@@ -12,6 +12,7 @@ gfr_bank.sv
 gfr_split_issue.sv
 gfr_check_tags.sv
 gfr_desc_intake.sv
+gfr_split_cut.sv
 gfr_req_splitter.sv
 gfr_tag_mgr.sv
 gfr_buf_alloc.sv
@@ -22,6 +23,7 @@ gfr_scoreboard.sv
 gfr_buf_writer.sv
 gfr_buffer.sv
 gfr_release_seq.sv
+gfr_egress_pack.sv
 gfr_egress.sv
 gfr_regs_read.sv
 gfr_regs.sv

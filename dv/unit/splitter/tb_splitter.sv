@@ -1,0 +1,1175 @@
+// Intake and splitter unit test
+
+module tb_splitter;
+  import gfr_pkg::*;
+
+  parameter int unsigned BUILD = BUILD_LARGE;
+
+  localparam gfr_cfg_t CFG = build_cfg(BUILD);
+  localparam int unsigned STREAMS = CFG.streams;
+  localparam int unsigned FUNCS = CFG.funcs;
+  localparam int unsigned TAGS = CFG.tags;
+  localparam int unsigned DB = CFG.data_bytes;
+  localparam int unsigned DEPTH = CFG.desc_depth;
+  localparam int unsigned BLOCKS = cfg_blocks(CFG);
+  localparam int unsigned BPB = cfg_beats_per_block(CFG);
+  localparam int unsigned RESERVE = (TAGS / 64 > 2) ? TAGS / 64 : 2;
+  localparam int unsigned MAX_CODE = $clog2(CFG.max_mrrs) - 7;
+  localparam int unsigned MAX_ERRORS = 10;
+  localparam int unsigned DRAIN_LIMIT = 400_000;
+  // Flush picks of one stream are 64 cycles apart. Reads queued ahead delay an issue by a
+  // varying amount, so the rate is checked over the whole phase.
+  localparam int unsigned FLUSH_GAP = 64;
+
+  // A reissue goes ahead of new reads. Reads may pass it only while it is picked, its record
+  // is read and its tag taken, and while each reissue served before it goes through the same.
+  localparam int unsigned REISSUE_PASSED = 8;
+
+  // Throughput targets: one read a cycle across streams, one every two cycles from one
+  // stream, and 0.21 reads a cycle of 512 bytes at the throughput target.
+  localparam real RATE_ACROSS = 0.95;
+  localparam real RATE_SINGLE = 0.48;
+  localparam real RATE_512 = 0.21;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+  logic all_init_done;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Ports
+  logic                                             init_done;
+  logic                                             s_desc_tvalid;
+  logic                                             s_desc_tready;
+  gfr_desc_t                                        s_desc_tdata;
+  gfr_func_cfg_t   [        FUNCS-1:0]              func_cfg;
+  gfr_stream_cfg_t [      STREAMS-1:0]              stream_cfg;
+  logic            [      STREAMS-1:0]              stream_in_reset;
+  logic                                             func_free_valid;
+  logic            [   MAX_FUNC_W-1:0]              func_free_func;
+  logic            [      STREAMS-1:0]              q_nonempty;
+  logic                                             pop_valid;
+  logic            [ MAX_STREAM_W-1:0]              pop_stream;
+  logic                                             pop_rd_valid;
+  logic            [ MAX_STREAM_W-1:0]              pop_rd_stream;
+  gfr_qdesc_t                                       pop_rd_desc;
+  logic                                             desc_ret_valid;
+  logic            [      TDEST_W-1:0]              desc_ret_stream;
+  gfr_evt_t                                         intake_evt;
+  gfr_evt_func_t                                    intake_evt_func;
+  logic                                             cap_valid;
+  gfr_capture_t                                     cap;
+  logic            [        FUNCS-1:0]              func_quiesce;
+  logic            [      STREAMS-1:0]              stream_halted;
+  logic            [        FUNCS-1:0]              func_busy;
+  logic                                             tag_avail;
+  logic                                             slot_avail;
+  logic            [MAX_TAG_IDX_W-1:0]              tag_head;
+  logic            [   MAX_SLOT_W-1:0]              slot_head;
+  logic                                             alloc_valid;
+  logic            [   MAX_FUNC_W-1:0]              alloc_func;
+  logic                                             realloc_avail;
+  logic            [MAX_TAG_IDX_W-1:0]              realloc_tag_head;
+  logic                                             realloc_valid;
+  logic            [   MAX_FUNC_W-1:0]              realloc_func;
+  logic            [   MAX_SLOT_W-1:0]              realloc_slot;
+  logic            [        FUNCS-1:0][QUOTA_W-1:0] func_tags_used;
+  logic                                             blk_avail;
+  logic            [  MAX_BLOCK_W-1:0]              blk_head;
+  logic                                             blk_take;
+  logic            [   MAX_FUNC_W-1:0]              blk_take_func;
+  logic                                             charge_valid;
+  logic            [   MAX_FUNC_W-1:0]              charge_func;
+  logic            [ MAX_STREAM_W-1:0]              charge_stream;
+  logic            [READ_BLOCKS_W-1:0]              charge_count;
+  logic            [        FUNCS-1:0][QUOTA_W-1:0] func_blks_used;
+  logic            [      STREAMS-1:0][QUOTA_W-1:0] stream_blks_used;
+  logic            [  NP_CREDIT_W-1:0]              np_credit_limit;
+  logic                                             rd_req_valid;
+  logic                                             rd_req_ready;
+  gfr_rd_req_t                                      rd_req;
+  logic                                             reissue_valid;
+  gfr_reissue_t                                     reissue;
+  logic                                             issue_valid;
+  gfr_issue_t                                       issue;
+  gfr_evt_t                                         split_evt;
+  gfr_evt_func_t                                    split_evt_func;
+
+  // Units under test
+  gfr_desc_intake #(
+      .CFG   (CFG),
+      .desc_t(gfr_desc_t)
+  ) u_desc_intake (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (init_done),
+      .all_init_done  (all_init_done),
+      .s_desc_tvalid  (s_desc_tvalid),
+      .s_desc_tready  (s_desc_tready),
+      .s_desc_tdata   (s_desc_tdata),
+      .func_cfg       (func_cfg),
+      .stream_cfg     (stream_cfg),
+      .stream_in_reset(stream_in_reset),
+      .func_free_valid(func_free_valid),
+      .func_free_func (func_free_func),
+      .q_nonempty     (q_nonempty),
+      .pop_valid      (pop_valid),
+      .pop_stream     (pop_stream),
+      .pop_rd_valid   (pop_rd_valid),
+      .pop_rd_stream  (pop_rd_stream),
+      .pop_rd_desc    (pop_rd_desc),
+      .desc_ret_valid (desc_ret_valid),
+      .desc_ret_stream(desc_ret_stream),
+      .evt            (intake_evt),
+      .evt_func       (intake_evt_func),
+      .cap_valid      (cap_valid),
+      .cap            (cap)
+  );
+
+  gfr_req_splitter #(
+      .CFG     (CFG),
+      .rd_req_t(gfr_rd_req_t)
+  ) u_req_splitter (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .all_init_done   (all_init_done),
+      .func_cfg        (func_cfg),
+      .stream_cfg      (stream_cfg),
+      .func_quiesce    (func_quiesce),
+      .stream_halted   (stream_halted),
+      .func_busy       (func_busy),
+      .q_nonempty      (q_nonempty),
+      .pop_valid       (pop_valid),
+      .pop_stream      (pop_stream),
+      .pop_rd_valid    (pop_rd_valid),
+      .pop_rd_stream   (pop_rd_stream),
+      .pop_rd_desc     (pop_rd_desc),
+      .tag_avail       (tag_avail),
+      .slot_avail      (slot_avail),
+      .tag_head        (tag_head),
+      .slot_head       (slot_head),
+      .alloc_valid     (alloc_valid),
+      .alloc_func      (alloc_func),
+      .realloc_avail   (realloc_avail),
+      .realloc_tag_head(realloc_tag_head),
+      .realloc_valid   (realloc_valid),
+      .realloc_func    (realloc_func),
+      .realloc_slot    (realloc_slot),
+      .func_tags_used  (func_tags_used),
+      .blk_avail       (blk_avail),
+      .blk_head        (blk_head),
+      .blk_take        (blk_take),
+      .blk_take_func   (blk_take_func),
+      .charge_valid    (charge_valid),
+      .charge_func     (charge_func),
+      .charge_stream   (charge_stream),
+      .charge_count    (charge_count),
+      .func_blks_used  (func_blks_used),
+      .stream_blks_used(stream_blks_used),
+      .np_credit_limit (np_credit_limit),
+      .rd_req_valid    (rd_req_valid),
+      .rd_req_ready    (rd_req_ready),
+      .rd_req          (rd_req),
+      .reissue_valid   (reissue_valid),
+      .reissue         (reissue),
+      .issue_valid     (issue_valid),
+      .issue           (issue),
+      .evt             (split_evt),
+      .evt_func        (split_evt_func)
+  );
+
+  // Descriptor as the model keeps it
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     length;
+    int unsigned     user;
+    bit              irq;
+  } model_desc_t;
+
+  // A read the model expects
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     length;
+    int unsigned     host_beats;
+    int unsigned     nblocks;
+    int unsigned     out_beats;
+    int unsigned     desc_off;
+    bit              first;
+    bit              last;
+  } model_read_t;
+
+  // A read outstanding in the pools
+  typedef struct {
+    int unsigned     tag;
+    int unsigned     func;
+    int unsigned     stream;
+    int unsigned     nblocks;
+    int unsigned     row[MAX_READ_BLOCKS];
+    longint unsigned addr;
+    int unsigned     length;
+    int unsigned     timeout;
+    bit              flush;
+    bit              reissue_asked;
+    bit              reissued;
+    int unsigned     passed_reads;
+    int unsigned     reissues_ahead;
+    longint unsigned release_at;
+  } outstanding_t;
+
+  typedef struct {
+    int unsigned tag;
+    int unsigned slot;
+    int unsigned func;
+  } alloc_t;
+
+  // Run state
+  string           test_name;
+  int unsigned     errors;
+  longint unsigned cycle;
+  string           phase;
+
+  // Knobs of the current phase
+  int unsigned     blk_gate;
+  int unsigned     ready_gate;
+  int unsigned     tag_gate;
+  int unsigned     lat_min;
+  int unsigned     lat_max;
+  int unsigned     np_window;
+  int unsigned     np_delay;
+  int unsigned     reissue_rate;
+  int unsigned     tag_pool_limit;
+  int unsigned     blk_pool_limit;
+
+  // Model of the producer and the expected reads
+  gfr_desc_t       send_q          [      $];
+  model_desc_t     exp_q           [STREAMS]      [$];
+  int unsigned     exp_off         [STREAMS];
+  int unsigned     slots_free      [STREAMS];
+  int unsigned     cause_q         [      $];
+  gfr_desc_t       cause_desc_q    [      $];
+  bit              send_busy;
+  gfr_desc_t       send_now;
+  bit              check_busy;
+  gfr_desc_t       check_now;
+
+  // Model of the pools and the controller
+  int unsigned     tag_free        [      $];
+  int unsigned     slot_free       [      $];
+  int unsigned     blk_free        [      $];
+  int unsigned     tags_used       [  FUNCS];
+  int unsigned     fblk_used       [  FUNCS];
+  int unsigned     sblk_used       [STREAMS];
+  int unsigned     taken_q         [      $];
+  alloc_t          alloc_q         [      $];
+  int unsigned     realloc_tag     [int unsigned];
+  outstanding_t    outstanding     [int unsigned];
+  longint unsigned np_return_at    [      $];
+  int unsigned     np_limit;
+  int unsigned     np_window_set;
+  int unsigned     reissue_q       [      $];
+
+  // Live settings held by the model
+  int unsigned     mrrs_live       [  FUNCS];
+  int unsigned     mrrs_old        [  FUNCS];
+  bit              after_commit    [  FUNCS];
+  int              commit_to       [  FUNCS];
+  bit              gated_tb        [STREAMS];
+  bit              dropping        [STREAMS];
+
+  // Counters
+  int unsigned     issued_reads;
+  int unsigned     issued_flush;
+  int unsigned     issued_reissue;
+  int unsigned     accepted_descs;
+  int unsigned     malformed_descs;
+  int unsigned     evt_accepted;
+  int unsigned     evt_malformed;
+  int unsigned     evt_issued;
+  int unsigned     evt_reissued;
+  int unsigned     rate_count;
+  bit              rate_on;
+  longint unsigned first_flush     [STREAMS];
+  longint unsigned last_flush      [STREAMS];
+  int unsigned     flush_count     [STREAMS];
+
+  // Report a failed check
+  function automatic void fail(input string msg);
+    errors++;
+    $display("ERROR [%0d %s] %s", cycle, phase, msg);
+    if (errors >= MAX_ERRORS) begin
+      $display("FAIL %s", test_name);
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // Malformed cause, as the interface specification orders the checks
+  function automatic int unsigned expected_cause(input gfr_desc_t d);
+    longint unsigned top;
+    int unsigned     s;
+    int unsigned     sf;
+    top = d.addr + longint'(d.length);
+    if (d.length == 0) return 1;
+    if (d.length > DESC_LEN_MAX) return 2;
+    if ((top < d.addr) && (top != 0)) return 3;
+    s = d.stream;
+    if (s >= STREAMS) return 4;
+    sf = stream_cfg[s].func;
+    if (d.func != sf) return 5;
+    if (!stream_cfg[s].enable || (sf >= FUNCS) || !func_cfg[sf].enable) return 6;
+    if (stream_in_reset[s]) return 7;
+    return 0;
+  endfunction
+
+  // Cut of the next read of a stream, under one MRRS
+  function automatic model_read_t next_cut(input int unsigned s, input int unsigned mrrs);
+    model_read_t     r;
+    model_desc_t     d;
+    int unsigned     off;
+    int unsigned     rest;
+    int unsigned     edge_gap;
+    int unsigned     pos;
+    longint unsigned a;
+    d = exp_q[s][0];
+    off = exp_off[s];
+    a = d.addr + longint'(off);
+    rest = d.length - off;
+    edge_gap = mrrs - int'(a % longint'(mrrs));
+    r.addr = a;
+    r.length = (rest < edge_gap) ? rest : edge_gap;
+    r.first = (off == 0);
+    r.last = (off + r.length == d.length);
+    r.host_beats = (int'(a % DB) + r.length + DB - 1) / DB;
+    r.nblocks = (r.host_beats + BPB - 1) / BPB;
+    pos = off;
+    r.out_beats = (pos + r.length) / DB - pos / DB;
+    if (r.last && ((pos + r.length) % DB != 0)) r.out_beats++;
+    r.desc_off = int'(d.addr % DB);
+    return r;
+  endfunction
+
+  // Compare an issued read with a model cut
+  function automatic bit cut_matches(input model_read_t r, input gfr_issue_t i, input bit flush);
+    if (i.addr_lo != r.addr[11:0]) return 0;
+    if (i.length != r.length) return 0;
+    if (i.host_beats != r.host_beats) return 0;
+    if (i.nblocks != (flush ? 0 : r.nblocks)) return 0;
+    if (i.out_beats != r.out_beats) return 0;
+    if (i.desc_off != r.desc_off) return 0;
+    if (i.desc_first != r.first) return 0;
+    if (i.desc_last != r.last) return 0;
+    return 1;
+  endfunction
+
+  function automatic int unsigned bytes_of(input int unsigned code);
+    return 128 << code;
+  endfunction
+
+  function automatic int unsigned rand_pct(input int unsigned pct);
+    return ($urandom_range(99) < pct) ? 1 : 0;
+  endfunction
+
+  // Fill the pools
+  task automatic reset_pools();
+    tag_free.delete();
+    slot_free.delete();
+    blk_free.delete();
+    for (int i = 0; i < TAGS; i++) begin
+      tag_free.push_back(i);
+      slot_free.push_back(TAGS - 1 - i);
+    end
+    for (int i = 0; i < BLOCKS; i++) begin
+      blk_free.push_back(i);
+    end
+    for (int f = 0; f < FUNCS; f++) begin
+      tags_used[f] = 0;
+      fblk_used[f] = 0;
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      sblk_used[s] = 0;
+    end
+  endtask
+
+  // Drive the inputs of one cycle from the model
+  task automatic drive();
+    int unsigned usable_tags;
+    usable_tags = tag_free.size();
+    if (tag_pool_limit < TAGS) begin
+      usable_tags = (usable_tags > TAGS - tag_pool_limit) ? usable_tags - (TAGS - tag_pool_limit)
+                                                            : 0;
+    end
+    tag_avail = (usable_tags > RESERVE) && (tag_free.size() >= 2) && (slot_free.size() > 0) &&
+        rand_pct(tag_gate);
+    slot_avail = slot_free.size() > 0;
+    tag_head = (tag_free.size() > 0) ? tag_free[0] : 0;
+    slot_head = (slot_free.size() > 0) ? slot_free[0] : 0;
+    realloc_avail = tag_free.size() >= 2;
+    realloc_tag_head = (tag_free.size() >= 2) ? tag_free[1] : 0;
+    blk_avail = (blk_free.size() > BLOCKS - blk_pool_limit) && rand_pct(blk_gate);
+    blk_head = (blk_free.size() > 0) ? blk_free[0] : 0;
+    for (int f = 0; f < FUNCS; f++) begin
+      func_tags_used[f] = tags_used[f];
+      func_blks_used[f] = fblk_used[f];
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_blks_used[s] = sblk_used[s];
+    end
+    np_credit_limit = np_limit[7:0];
+    rd_req_ready = rand_pct(ready_gate);
+    for (int f = 0; f < FUNCS; f++) begin
+      func_cfg[f].mrrs = MRRS_CODE_W'(mrrs_live[f]);
+    end
+
+    // Reissue one read a cycle at most
+    reissue_valid = 1'b0;
+    reissue = '0;
+    if (reissue_q.size() > 0) begin
+      int unsigned slot;
+      slot = reissue_q.pop_front();
+      reissue_valid = 1'b1;
+      reissue.slot = slot;
+      reissue.func = outstanding[slot].func;
+      reissue.stream = outstanding[slot].stream;
+    end
+
+    // Present the next descriptor into a free slot
+    if (!send_busy && (send_q.size() > 0)) begin
+      gfr_desc_t d;
+      d = send_q[0];
+      if ((d.stream >= STREAMS) || (slots_free[d.stream] > 0)) begin
+        send_now  = send_q.pop_front();
+        send_busy = 1'b1;
+      end
+    end
+    s_desc_tvalid = send_busy;
+    s_desc_tdata  = send_busy ? send_now : '0;
+  endtask
+
+  // Check one issued read against the model
+  task automatic check_issue();
+    int unsigned  s;
+    int unsigned  f;
+    model_read_t  r;
+    bit           ok;
+    outstanding_t o;
+    alloc_t       a;
+
+    s = issue.stream;
+    f = issue.func;
+    if (issue.reissue) begin
+      issued_reissue++;
+      if (!outstanding.exists(issue.slot)) begin
+        fail($sformatf("reissue of slot %0d that holds no read", issue.slot));
+        return;
+      end
+      o = outstanding[issue.slot];
+      if (!o.reissue_asked || o.reissued) fail($sformatf("unrequested reissue of %0d", issue.slot));
+      if (o.passed_reads > REISSUE_PASSED * (1 + o.reissues_ahead)) begin
+        fail($sformatf("reissue of slot %0d waited behind %0d new reads", issue.slot, o.passed_reads
+             ));
+      end
+      foreach (outstanding[slot]) begin
+        if (outstanding[slot].reissue_asked && !outstanding[slot].reissued) begin
+          outstanding[slot].reissues_ahead++;
+        end
+      end
+      if (!realloc_tag.exists(issue.slot) || (realloc_tag[issue.slot] != issue.tag)) begin
+        fail($sformatf("reissue of slot %0d under tag %0d, not its new tag", issue.slot, issue.tag
+             ));
+      end
+      if ((issue.addr_lo != o.addr[11:0]) || (issue.length != o.length) ||
+          (issue.stream != o.stream) || (issue.func != o.func) ||
+          (issue.timeout_us != o.timeout)) begin
+        fail($sformatf("reissue of slot %0d differs from the first issue", issue.slot));
+      end
+      if (!rd_req_valid || (rd_req.addr != o.addr) || (rd_req.length != o.length) ||
+          (rd_req.tag != TAG_BASE + issue.tag)) begin
+        fail($sformatf("reissue request of slot %0d wrong", issue.slot));
+      end
+
+      // Quarantine takes the old tag off the function at once in this model
+      tag_free.push_back(o.tag);
+      tags_used[o.func]--;
+      o.tag = issue.tag;
+      o.reissued = 1'b1;
+      o.release_at = cycle + $urandom_range(lat_max, lat_min);
+      outstanding[issue.slot] = o;
+      realloc_tag.delete(issue.slot);
+      return;
+    end
+
+    if (issue.flush) begin
+      issued_flush++;
+      if (rd_req_valid) fail("flush read sent to the controller");
+      if (flush_count[s] == 0) first_flush[s] = cycle;
+      last_flush[s] = cycle;
+      flush_count[s]++;
+    end else begin
+      issued_reads++;
+      if (rate_on) rate_count++;
+      foreach (outstanding[slot]) begin
+        if (outstanding[slot].reissue_asked && !outstanding[slot].reissued) begin
+          outstanding[slot].passed_reads++;
+        end
+      end
+    end
+
+    // Cut arithmetic
+    if (s >= STREAMS || exp_q[s].size() == 0) begin
+      fail($sformatf("read on stream %0d with no descriptor expected", s));
+      return;
+    end
+    if (f != stream_cfg[s].func) fail($sformatf("read of stream %0d under function %0d", s, f));
+    r  = next_cut(s, bytes_of(mrrs_live[f]));
+    ok = cut_matches(r, issue, issue.flush);
+    if (!ok && after_commit[f]) begin
+      r  = next_cut(s, bytes_of(mrrs_old[f]));
+      ok = cut_matches(r, issue, issue.flush);
+    end
+    after_commit[f] = 1'b0;
+    if (!ok) begin
+      r = next_cut(s, bytes_of(mrrs_live[f]));
+      fail($sformatf(
+           {
+             "stream %0d read at %h len %0d host %0d blk %0d out %0d off %0d f%0d l%0d",
+             ", expected at %h len %0d host %0d blk %0d out %0d off %0d f%0d l%0d"
+           },
+           s,
+           issue.addr_lo,
+           issue.length,
+           issue.host_beats,
+           issue.nblocks,
+           issue.out_beats,
+           issue.desc_off,
+           issue.desc_first,
+           issue.desc_last,
+           r.addr[11:0],
+           r.length,
+           r.host_beats,
+           r.nblocks,
+           r.out_beats,
+           r.desc_off,
+           r.first,
+           r.last
+           ));
+    end
+    if ((int'(issue.addr_lo) + int'(issue.length)) > 4096) fail("read crosses a 4 KiB boundary");
+    if (issue.user != exp_q[s][0].user || issue.irq_on_done != exp_q[s][0].irq) begin
+      fail("descriptor user field or interrupt flag lost");
+    end
+    if (issue.timeout_us != func_cfg[f].timeout_us) fail("timeout not the function's");
+
+    // Request to the controller
+    if (!issue.flush) begin
+      if (!rd_req_valid || !rd_req_ready) fail("issue without a request handshake");
+      if (rd_req.addr != r.addr)
+        fail($sformatf("request address %h, expected %h", rd_req.addr, r.addr));
+      if (rd_req.length != issue.length) fail("request length differs from issue");
+      if (rd_req.tag != TAG_BASE + issue.tag) fail("request tag is not 256 + index");
+      if (rd_req.req_id != func_cfg[f].req_id) fail("request carries the wrong requester ID");
+      if (rd_req.func != f) fail("request carries the wrong function");
+    end
+
+    // Tag, slot and blocks
+    if (alloc_q.size() == 0) begin
+      fail("read issued without an allocation");
+      return;
+    end
+    a = alloc_q.pop_front();
+    if ((a.tag != issue.tag) || (a.slot != issue.slot) || (a.func != f)) begin
+      fail($sformatf(
+           "read took tag %0d slot %0d, allocation gave %0d %0d",
+           issue.tag,
+           issue.slot,
+           a.tag,
+           a.slot
+           ));
+    end
+    o = '{default: 0};
+    o.tag = issue.tag;
+    o.func = f;
+    o.stream = s;
+    o.flush = issue.flush;
+    o.addr = r.addr;
+    o.length = issue.length;
+    o.timeout = issue.timeout_us;
+    o.nblocks = issue.nblocks;
+    for (int b = 0; b < int'(issue.nblocks); b++) begin
+      if (taken_q.size() == 0) begin
+        fail("row holds more blocks than were taken");
+        break;
+      end
+      o.row[b] = taken_q.pop_front();
+      if (issue.row[b] != o.row[b]) begin
+        fail($sformatf("row entry %0d is block %0d, block %0d was taken", b, issue.row[b], o.row[b]
+             ));
+      end
+    end
+    o.release_at = cycle + $urandom_range(lat_max, lat_min);
+    if (outstanding.exists(issue.slot)) fail($sformatf("slot %0d issued twice", issue.slot));
+    outstanding[issue.slot] = o;
+
+    // Ask for a reissue now and then
+    if (!issue.flush && (reissue_rate > 0) && ($urandom_range(999) < reissue_rate)) begin
+      o.reissue_asked = 1'b1;
+      outstanding[issue.slot] = o;
+      reissue_q.push_back(issue.slot);
+    end
+
+    // Advance the model
+    exp_off[s] += issue.length;
+    if (exp_off[s] == exp_q[s][0].length) begin
+      void'(exp_q[s].pop_front());
+      exp_off[s] = 0;
+    end
+  endtask
+
+  // Free the reads whose latency has run out
+  task automatic release_reads();
+    int unsigned done_slots[$];
+    foreach (outstanding[slot]) begin
+      if ((outstanding[slot].release_at <= cycle) &&
+          (!outstanding[slot].reissue_asked || outstanding[slot].reissued)) begin
+        done_slots.push_back(slot);
+      end
+    end
+    foreach (done_slots[i]) begin
+      outstanding_t o;
+      o = outstanding[done_slots[i]];
+      tag_free.push_back(o.tag);
+      slot_free.push_back(done_slots[i]);
+      tags_used[o.func]--;
+      for (int b = 0; b < int'(o.nblocks); b++) begin
+        blk_free.push_back(o.row[b]);
+      end
+      if (!o.flush) begin
+        fblk_used[o.func] -= o.nblocks;
+        sblk_used[o.stream] -= o.nblocks;
+      end
+      outstanding.delete(done_slots[i]);
+    end
+  endtask
+
+  // Sample the outputs of one cycle and update the model
+  task automatic sample ();
+    // Descriptor handshake
+    if (all_init_done && s_desc_tvalid) begin
+      bit want_ready;
+      want_ready = (s_desc_tdata.stream >= STREAMS) || (slots_free[s_desc_tdata.stream] > 0);
+      if (s_desc_tready != want_ready) fail("descriptor ready does not follow the free slots");
+    end
+    // The intake checks the settings one cycle after the handshake
+    if (check_busy) begin
+      int unsigned c;
+      c = expected_cause(check_now);
+      if (c == 0) begin
+        model_desc_t m;
+        m.addr = check_now.addr;
+        m.length = check_now.length;
+        m.user = check_now.user;
+        m.irq = check_now.irq_on_done;
+        exp_q[check_now.stream].push_back(m);
+        accepted_descs++;
+      end else begin
+        cause_q.push_back(c);
+        cause_desc_q.push_back(check_now);
+        malformed_descs++;
+      end
+      check_busy = 1'b0;
+    end
+    if (s_desc_tvalid && s_desc_tready) begin
+      if (s_desc_tdata.stream < STREAMS) slots_free[s_desc_tdata.stream]--;
+      check_now  = s_desc_tdata;
+      check_busy = 1'b1;
+      send_busy  = 1'b0;
+    end
+
+    // Slot returns
+    if (desc_ret_valid) begin
+      if (desc_ret_stream >= STREAMS) fail("slot returned for a stream out of range");
+      else if (slots_free[desc_ret_stream] >= DEPTH) begin
+        fail($sformatf("stream %0d got back more slots than it has", desc_ret_stream));
+      end else begin
+        slots_free[desc_ret_stream]++;
+      end
+    end
+
+    // Captures and intake events
+    if (cap_valid) begin
+      if (cause_q.size() == 0) fail("capture of a descriptor that is not malformed");
+      else begin
+        int unsigned c;
+        gfr_desc_t   d;
+        c = cause_q.pop_front();
+        d = cause_desc_q.pop_front();
+        if ((cap.cause != c) || (cap.data != d)) begin
+          fail($sformatf("capture cause %0d, expected %0d", cap.cause, c));
+        end
+      end
+    end
+    if (intake_evt.desc_accepted) evt_accepted++;
+    if (intake_evt.desc_malformed) evt_malformed++;
+    if (split_evt.read_issued) evt_issued++;
+    if (split_evt.read_reissued) evt_reissued++;
+
+    // Pools, the reissue tag first because it is the second entry of the free list
+    if (realloc_valid) begin
+      if (!realloc_avail) fail("reissue tag taken while none is free");
+      realloc_tag[realloc_slot] = realloc_tag_head;
+      tag_free.delete(1);
+      tags_used[realloc_func]++;
+    end
+    if (alloc_valid) begin
+      alloc_t a;
+      if (!tag_avail || !slot_avail) fail("allocation while the pool is not available");
+      a.tag  = tag_free.pop_front();
+      a.slot = slot_free.pop_front();
+      a.func = alloc_func;
+      alloc_q.push_back(a);
+      tags_used[alloc_func]++;
+      if (tags_used[alloc_func] > func_cfg[alloc_func].tag_quota && commit_to[alloc_func] < 0) begin
+        fail($sformatf(
+             "function %0d holds %0d tags against a quota of %0d",
+             alloc_func,
+             tags_used[alloc_func],
+             func_cfg[alloc_func].tag_quota
+             ));
+      end
+    end
+    if (charge_valid) begin
+      fblk_used[charge_func] += charge_count;
+      sblk_used[charge_stream] += charge_count;
+      if (fblk_used[charge_func] > func_cfg[charge_func].blk_quota) begin
+        fail($sformatf(
+             "function %0d charged %0d blocks against a quota of %0d",
+             charge_func,
+             fblk_used[charge_func],
+             func_cfg[charge_func].blk_quota
+             ));
+      end
+      if (sblk_used[charge_stream] > stream_cfg[charge_stream].blk_limit) begin
+        fail($sformatf(
+             "stream %0d charged %0d blocks against a limit of %0d",
+             charge_stream,
+             sblk_used[charge_stream],
+             stream_cfg[charge_stream].blk_limit
+             ));
+      end
+    end
+    if (blk_take) begin
+      if (!blk_avail) fail("block taken while none is offered");
+      taken_q.push_back(blk_free.pop_front());
+    end
+
+    // Controller credits
+    if (rd_req_valid && rd_req_ready) begin
+      np_return_at.push_back(cycle + np_delay);
+    end
+    while ((np_return_at.size() > 0) && (np_return_at[0] <= cycle)) begin
+      void'(np_return_at.pop_front());
+      np_limit++;
+    end
+
+    if (issue_valid) check_issue();
+    release_reads();
+  endtask
+
+  // Cycle loop
+  always begin
+    @(negedge clk);
+    drive();
+    #0.5;
+    sample ();
+    cycle++;
+  end
+
+  // Commits, applied in a cycle in which the splitter holds no read of the function
+  always @(negedge clk) begin
+    #0.75;
+    for (int f = 0; f < FUNCS; f++) begin
+      if ((commit_to[f] >= 0) && !func_busy[f]) begin
+        mrrs_old[f] = mrrs_live[f];
+        mrrs_live[f] = commit_to[f];
+        after_commit[f] = 1'b1;
+        commit_to[f] = -1;
+      end
+    end
+  end
+
+  // Random descriptor of one stream
+  function automatic gfr_desc_t random_desc(input int unsigned s, input int unsigned max_len);
+    gfr_desc_t   d;
+    int unsigned kind;
+    d = '0;
+    d.stream = s;
+    d.func = stream_cfg[s].func;
+    d.user = $urandom_range(255);
+    d.irq_on_done = $urandom_range(1);
+    kind = $urandom_range(99);
+    d.addr = {$urandom(), $urandom()};
+    if (kind < 40) begin
+      d.length = $urandom_range(600, 1);
+    end else if (kind < 70) begin
+      d.length = $urandom_range(8192, 1);
+    end else if (kind < 85) begin
+      d.length = $urandom_range(max_len, 1);
+    end else if (kind < 95) begin
+      // Start near a 4 KiB boundary
+      d.addr[11:0] = 12'hFFF - 12'($urandom_range(70));
+      d.length = $urandom_range(300, 1);
+    end else begin
+      // End exactly at the top of the address space
+      d.length = $urandom_range(5000, 1);
+      d.addr   = 64'(0) - 64'(d.length);
+    end
+    if ((d.addr + 64'(d.length) < d.addr) && (d.addr + 64'(d.length) != 0)) begin
+      d.addr = d.addr - 64'(d.length);
+    end
+    return d;
+  endfunction
+
+  // Wait until every sent descriptor is cut and every read released
+  task automatic drain();
+    int unsigned waited;
+    bit          busy;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      busy = (send_q.size() > 0) || send_busy || check_busy || (outstanding.size() > 0) ||
+          (reissue_q.size() > 0);
+      for (int s = 0; s < STREAMS; s++) begin
+        if (!dropping[s] && (exp_q[s].size() > 0) && !gated_tb[s]) busy = 1'b1;
+        if ((slots_free[s] != DEPTH) && !gated_tb[s]) busy = 1'b1;
+      end
+    end while (busy && (waited < DRAIN_LIMIT));
+    if (busy) begin
+      fail("traffic did not drain");
+      for (int s = 0; s < STREAMS; s++) begin
+        if (exp_q[s].size() > 0 || slots_free[s] != DEPTH) begin
+          $display("  stream %0d: %0d descriptors left, %0d slots free", s, exp_q[s].size(),
+                   slots_free[s]);
+        end
+      end
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Settings of a fresh phase
+  task automatic default_config();
+    for (int f = 0; f < FUNCS; f++) begin
+      func_cfg[f] = '0;
+      func_cfg[f].enable = 1'b1;
+      func_cfg[f].req_id = 16'h0100 + 16'(f);
+      func_cfg[f].tag_quota = QUOTA_W'(TAGS);
+      func_cfg[f].blk_quota = QUOTA_W'(BLOCKS);
+      func_cfg[f].weight = 1;
+      func_cfg[f].timeout_us = 16'(1000 + f);
+      mrrs_live[f] = MRRS_512 <= MAX_CODE ? MRRS_512 : MAX_CODE;
+      mrrs_old[f] = mrrs_live[f];
+      after_commit[f] = 1'b0;
+      commit_to[f] = -1;
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_cfg[s] = '0;
+      stream_cfg[s].enable = 1'b1;
+      stream_cfg[s].func = MAX_FUNC_W'(s % FUNCS);
+      stream_cfg[s].blk_limit = QUOTA_W'(BLOCKS);
+      gated_tb[s] = 1'b0;
+      dropping[s] = 1'b0;
+    end
+    stream_in_reset = '0;
+    stream_halted = '0;
+    func_quiesce = '0;
+    blk_gate = 80;
+    ready_gate = 70;
+    tag_gate = 90;
+    lat_min = 20;
+    lat_max = 300;
+    np_window = 32;
+    np_delay = 40;
+    reissue_rate = 0;
+    tag_pool_limit = TAGS;
+    blk_pool_limit = BLOCKS;
+  endtask
+
+  // Settings change on the falling edge, away from the units' clock edge
+  task automatic start_phase(input string name);
+    @(negedge clk);
+    phase = name;
+    $display("[%0d] phase %s", cycle, name);
+  endtask
+
+  // Random traffic on every stream
+  task automatic phase_random(input int unsigned count, input int unsigned max_len);
+    for (int i = 0; i < count; i++) begin
+      int unsigned s;
+      s = $urandom_range(STREAMS - 1);
+      if (gated_tb[s]) continue;
+      send_q.push_back(random_desc(s, max_len));
+    end
+  endtask
+
+  // Issue rate of one phase, over a window after the pipeline has filled
+  task automatic measure(input string name, input real target, input int unsigned window);
+    real rate;
+    repeat (300) @(posedge clk);
+    rate_count = 0;
+    rate_on = 1'b1;
+    repeat (window) @(posedge clk);
+    rate_on = 1'b0;
+    rate = real'(rate_count) / real'(window);
+    $display("[%0d] rate %s: %0d reads in %0d cycles, %0.3f a cycle (target %0.2f)", cycle, name,
+             rate_count, window, rate, target);
+    if (rate < target) fail($sformatf("rate %s %0.3f below %0.2f", name, rate, target));
+  endtask
+
+  // Long descriptors on the given streams, enough to outlast a measurement
+  task automatic long_traffic(input int unsigned first, input int unsigned streams,
+                              input int unsigned length);
+    for (int r = 0; r < DEPTH; r++) begin
+      for (int s = first; s < first + streams; s++) begin
+        gfr_desc_t d;
+        d = '0;
+        d.stream = s;
+        d.func = stream_cfg[s].func;
+        d.addr = {32'h0000_1234, 20'($urandom()), 12'h000} + 64'(r * length);
+        d.length = length;
+        send_q.push_back(d);
+      end
+    end
+  endtask
+
+  task automatic ideal_resources();
+    blk_gate = 100;
+    ready_gate = 100;
+    tag_gate = 100;
+    np_window = 128;
+    np_delay = 24;
+    lat_min = 40;
+    lat_max = (BUILD == BUILD_LARGE) ? 120 : 60;
+  endtask
+
+  // Move the controller's credit window to the phase's setting
+  task automatic open_credits();
+    np_limit = np_limit + np_window - np_window_set;
+    np_window_set = np_window;
+  endtask
+
+  // Test sequence
+  initial begin
+    int unsigned descs;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "unit_splitter";
+    errors = 0;
+    cycle = 0;
+    phase = "reset";
+    rate_on = 1'b0;
+    send_busy = 1'b0;
+    check_busy = 1'b0;
+    np_limit = 0;
+    np_window_set = 0;
+    func_free_valid = 1'b0;
+    func_free_func = '0;
+    default_config();
+    reset_pools();
+    for (int s = 0; s < STREAMS; s++) begin
+      slots_free[s] = DEPTH;
+      exp_off[s] = 0;
+      flush_count[s] = 0;
+    end
+    descs = (BUILD == BUILD_FORMAL) ? 300 : 1500;
+
+    rst_n = 1'b0;
+    all_init_done = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+    if (!init_done) fail("intake did not finish initialization");
+    all_init_done = 1'b1;
+    open_credits();
+
+    // Random descriptors with random backpressure and reissues
+    start_phase("random");
+    for (int f = 0; f < FUNCS; f++) mrrs_live[f] = $urandom_range(MAX_CODE);
+    reissue_rate = 20;
+    phase_random(descs, 40000);
+    drain();
+
+    // Reissues under saturating traffic, with the ready queue kept full
+    start_phase("reissue");
+    default_config();
+    ideal_resources();
+    ready_gate   = 50;
+    reissue_rate = 50;
+    for (int f = 0; f < FUNCS; f++) mrrs_live[f] = MRRS_128;
+    long_traffic(0, STREAMS, (BUILD == BUILD_FORMAL) ? 16384 : 4096);
+    drain();
+
+    // Small quotas and limits
+    start_phase("quota");
+    default_config();
+    for (int f = 0; f < FUNCS; f++) begin
+      func_cfg[f].tag_quota = QUOTA_W'($urandom_range(6, 1));
+      func_cfg[f].blk_quota = QUOTA_W'($urandom_range(24, 16));
+      mrrs_live[f] = $urandom_range(MAX_CODE);
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_cfg[s].blk_limit = QUOTA_W'($urandom_range(24, 16));
+    end
+    lat_min = 5;
+    lat_max = 80;
+    phase_random(descs / 2, 20000);
+    drain();
+
+    // Live MRRS changes under traffic
+    start_phase("commit");
+    default_config();
+    fork
+      phase_random(descs, 20000);
+      begin
+        repeat (descs / 4) begin
+          repeat ($urandom_range(60, 5)) @(posedge clk);
+          commit_to[$urandom_range(FUNCS-1)] = $urandom_range(MAX_CODE);
+        end
+      end
+    join
+    drain();
+
+    // Malformed descriptors among valid ones
+    start_phase("malformed");
+    default_config();
+    stream_cfg[STREAMS-1].enable = 1'b0;
+    stream_in_reset[0] = 1'b1;
+    if (FUNCS > 1) func_cfg[FUNCS-1].enable = 1'b0;
+    for (int i = 0; i < descs / 2; i++) begin
+      gfr_desc_t   d;
+      int unsigned s;
+      s = $urandom_range(STREAMS - 1);
+      d = random_desc(s, 9000);
+      case ($urandom_range(
+          9
+      ))
+        0: d.length = 0;
+        1: d.length = DESC_LEN_MAX + $urandom_range(5000, 1);
+        2: d.addr = 64'(0) - 64'($urandom_range(d.length - 1, 0));
+        3: d.stream = STREAMS + $urandom_range(255 - STREAMS);
+        4: d.func = (d.func + 1 + $urandom_range(FUNCS - 1)) % 256;
+        default: ;
+      endcase
+      send_q.push_back(d);
+    end
+    drain();
+    if ((evt_malformed != malformed_descs) || (evt_accepted != accepted_descs)) begin
+      fail($sformatf(
+           "intake counted %0d accepted and %0d malformed, expected %0d and %0d",
+           evt_accepted,
+           evt_malformed,
+           accepted_descs,
+           malformed_descs
+           ));
+    end
+
+    // Halted streams send flush reads
+    start_phase("flush");
+    default_config();
+    for (int s = 0; s < STREAMS; s += 2) stream_halted[s] = 1'b1;
+    phase_random(descs / 4, 3000);
+    drain();
+    for (int s = 0; s < STREAMS; s++) begin
+      if ((flush_count[s] > 2) &&
+          ((flush_count[s] - 2) * FLUSH_GAP > last_flush[s] - first_flush[s])) begin
+        fail($sformatf(
+             "stream %0d sent %0d flush reads in %0d cycles",
+             s,
+             flush_count[s],
+             last_flush[s] - first_flush[s]
+             ));
+      end
+      if (!stream_halted[s] && (flush_count[s] != 0)) fail("flush read on a running stream");
+    end
+
+    // Function reset: quiesce, wait for the safe point, free the queues
+    start_phase("reset");
+    default_config();
+    phase_random(descs / 2, 20000);
+    repeat (300) @(posedge clk);
+    @(negedge clk);
+    func_quiesce[0] = 1'b1;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (stream_cfg[s].func == 0) begin
+        stream_in_reset[s] = 1'b1;
+        dropping[s] = 1'b1;
+      end
+    end
+    @(posedge clk);
+    while (func_busy[0]) @(posedge clk);
+    @(negedge clk);
+    func_free_valid = 1'b1;
+    func_free_func  = '0;
+    @(negedge clk);
+    func_free_valid = 1'b0;
+    repeat (STREAMS * DEPTH + 50) @(posedge clk);
+    for (int s = 0; s < STREAMS; s++) begin
+      if (dropping[s]) begin
+        exp_q[s].delete();
+        exp_off[s] = 0;
+      end
+    end
+    // Descriptors still waiting to be sent to a reset stream are dropped as malformed
+    drain();
+    begin
+      int unsigned issued_before;
+      issued_before = issued_reads + issued_flush;
+      repeat (200) @(posedge clk);
+      if (issued_reads + issued_flush != issued_before)
+        fail("reads issued after the traffic drained");
+    end
+
+    // Throughput with ideal pools and controller
+    // The formal build has too few tags and blocks to sustain a rate, so it is not measured.
+    if (BUILD != BUILD_FORMAL) begin
+      start_phase("rate");
+      default_config();
+      ideal_resources();
+      open_credits();
+      for (int f = 0; f < FUNCS; f++) mrrs_live[f] = MRRS_128;
+      long_traffic(0, STREAMS, (BUILD == BUILD_LARGE) ? 8192 : 32768);
+      measure("across streams, 128 B reads", RATE_ACROSS, 3000);
+      drain();
+
+      @(negedge clk);
+      default_config();
+      ideal_resources();
+      for (int f = 0; f < FUNCS; f++) mrrs_live[f] = MRRS_128;
+      long_traffic(0, 1, 262144);
+      measure("one stream, 128 B reads", RATE_SINGLE, 3000);
+      drain();
+
+      @(negedge clk);
+      default_config();
+      ideal_resources();
+      for (int f = 0; f < FUNCS; f++) mrrs_live[f] = MRRS_512;
+      long_traffic(0, STREAMS, 65536);
+      measure("across streams, 512 B reads", RATE_512, 3000);
+      drain();
+    end
+
+    // Totals
+    if (evt_issued != issued_reads) fail("read_issued events differ from issued reads");
+    if (evt_reissued != issued_reissue) fail("read_reissued events differ from reissues");
+    if (issued_reissue == 0) fail("no reissue was exercised");
+    if (issued_flush == 0) fail("no flush read was exercised");
+    $display("[%0d] %0d descriptors accepted, %0d malformed, %0d reads, %0d flush, %0d reissued",
+             cycle, accepted_descs, malformed_descs, issued_reads, issued_flush, issued_reissue);
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s", test_name);
+    end
+    $finish;
+  end
+
+endmodule
