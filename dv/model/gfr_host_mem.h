@@ -1,0 +1,27 @@
+// Host memory contents
+
+#ifndef GFR_HOST_MEM_H
+#define GFR_HOST_MEM_H
+
+#include <cstdint>
+
+namespace gfr_ref {
+
+// Every byte of host memory is a hash of its address, so no storage is needed.
+inline uint64_t mix64(uint64_t value) {
+  value += 0x9E3779B97F4A7C15ull;
+  value = (value ^ (value >> 30)) * 0xBF58476D1CE4E5B9ull;
+  value = (value ^ (value >> 27)) * 0x94D049BB133111EBull;
+  return value ^ (value >> 31);
+}
+
+inline uint8_t host_byte(uint64_t addr) {
+  return static_cast<uint8_t>(mix64(addr >> 3) >> ((addr & 7) * 8));
+}
+
+// Poisoned completions carry corrupted data
+constexpr uint8_t POISON_XOR = 0x5A;
+
+}  // namespace gfr_ref
+
+#endif

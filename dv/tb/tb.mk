@@ -1,0 +1,76 @@
+# Top-level testbench builds and tests
+#
+# Included by the top Makefile and run from the repository root. The two
+# testbench builds are shared by every test of their size. SIM_VERILATE is the
+# second simulator's build command, which takes Verilator's options.
+
+include dv/tests/test_list.mk
+
+TB_BUILD_DIR ?= $(BUILD_DIR)
+TB_BUILD_JOBS ?= 4
+TB_TIMEOUT ?= 900
+
+TB_SOURCES := \
+	dv/tb/tb_main.cpp \
+	dv/tb/tb_env.cpp \
+	dv/tb/tb_models.cpp \
+	dv/tb/tb_tests.cpp \
+	dv/model/gfr_ref_model.cpp
+
+TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h) include/gfr_regs.h
+TB_RTL_DEPS = $(RTL_LIST) $(MODEL_LIST) $(call tool_list_files,$(RTL_LIST)) $(call tool_list_files,$(MODEL_LIST))
+
+TB_CFLAGS = -std=c++17 -O2 -I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath include)
+
+TB_VFLAGS = --cc --exe --build -O2 --assert -j $(TB_BUILD_JOBS) \
+	--x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style \
+	--top-module gfr_top
+
+TB_BUILD_large := 0
+TB_BUILD_small := 1
+
+# Verilator builds, then the second simulator's
+$(TB_BUILD_DIR)/tb_large/Vgfr_top $(TB_BUILD_DIR)/tb_small/Vgfr_top: $(TB_BUILD_DIR)/tb_%/Vgfr_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS)
+	@echo "Building the $* testbench"
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(TB_VFLAGS) -GBUILD=$(TB_BUILD_$*) --Mdir $(@D) \
+		-CFLAGS "$(TB_CFLAGS) -DTB_BUILD_SEL=$(TB_BUILD_$*)" \
+		-F $(RTL_LIST) -F $(MODEL_LIST) $(abspath $(TB_SOURCES)) -o Vgfr_top > $(@D)/build.log 2>&1 \
+		|| { tail -n 40 $(@D)/build.log; exit 1; }
+
+$(TB_BUILD_DIR)/tb_sim2_large/Vgfr_top $(TB_BUILD_DIR)/tb_sim2_small/Vgfr_top: $(TB_BUILD_DIR)/tb_sim2_%/Vgfr_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS)
+	@echo "Building the $* testbench for the second simulator"
+	@if [ -z "$(SIM_VERILATE)" ]; then echo "SIM_VERILATE is not defined"; exit 1; fi
+	@mkdir -p $(@D)
+	@$(SIM_VERILATE) $(TB_VFLAGS) -GBUILD=$(TB_BUILD_$*) --Mdir $(@D) \
+		-CFLAGS "$(TB_CFLAGS) -DTB_BUILD_SEL=$(TB_BUILD_$*)" \
+		-F $(RTL_LIST) -F $(MODEL_LIST) $(abspath $(TB_SOURCES)) -o Vgfr_top > $(@D)/build.log 2>&1 \
+		|| { tail -n 40 $(@D)/build.log; exit 1; }
+
+# One check per test and build, named tb_<test>_<build>
+tb_seed = $(or $(TB_SEED_$(1)),$(TB_SEED_DEFAULT))
+
+# $(call tb_rule,TEST,BUILD,PREFIX,BUILD_FOLDER)
+define tb_rule
+.PHONY: $(3)$(1)_$(2)
+$(3)$(1)_$(2): $(TB_BUILD_DIR)/$(4)/Vgfr_top
+	@$(RUN_CHECK) $$@ $(RESULTS) $(WORK)/$$@/test.log --pass-line --timeout $(TB_TIMEOUT) \
+		--run "$(TB_BUILD_DIR)/$(4)/Vgfr_top +test=$(1) +name=$$@ +seed=$(call tb_seed,$(1)) $(TB_ARGS_$(1))"
+endef
+
+TB_TEST_TARGETS := \
+	$(foreach t,$(TB_TESTS_BOTH),tb_$(t)_large tb_$(t)_small) \
+	$(foreach t,$(TB_TESTS_LARGE),tb_$(t)_large)
+TB_SIM2_TARGETS := $(foreach t,$(TB_SIM2_TESTS),tb_sim2_$(t)_large tb_sim2_$(t)_small)
+
+$(foreach b,large small,$(foreach t,$(TB_TESTS_BOTH),$(eval $(call tb_rule,$(t),$(b),tb_,tb_$(b)))))
+$(foreach t,$(TB_TESTS_LARGE),$(eval $(call tb_rule,$(t),large,tb_,tb_large)))
+$(foreach b,large small,$(foreach t,$(TB_SIM2_TESTS),$(eval $(call tb_rule,$(t),$(b),tb_sim2_,tb_sim2_$(b)))))
+
+.PHONY: tb_build tb_tests tb_sim2_tests
+tb_build: $(TB_BUILD_DIR)/tb_large/Vgfr_top $(TB_BUILD_DIR)/tb_small/Vgfr_top
+tb_tests: $(TB_TEST_TARGETS)
+tb_sim2_tests: $(TB_SIM2_TARGETS)
+
+TESTS += $(TB_TEST_TARGETS) $(TB_SIM2_TARGETS)

@@ -1,0 +1,378 @@
+// Testbench environment around gfr_top
+
+#ifndef TB_ENV_H
+#define TB_ENV_H
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vgfr_top.h"
+#include "gfr_ref_model.h"
+#include "tb_cfg.h"
+
+class VerilatedContext;
+class VerilatedVcdC;
+
+namespace tb {
+
+class Env;
+
+// Completion status on the wire
+constexpr unsigned STATUS_SC = 0;
+constexpr unsigned STATUS_UR = 1;
+constexpr unsigned STATUS_CRS = 2;
+constexpr unsigned STATUS_CA = 4;
+
+// Kinds of discarded completions the completer can add
+enum BogusKind : unsigned {
+  BOGUS_NONE = 0,
+  BOGUS_WRONG_REQ,
+  BOGUS_BYTE_COUNT,
+  BOGUS_LOWER_ADDR,
+  BOGUS_LENGTH,
+  BOGUS_BOUNDARY,
+  BOGUS_OUT_OF_ORDER,
+  BOGUS_UNEXPECTED
+};
+
+struct Request {
+  unsigned tag = 0;
+  uint64_t addr = 0;
+  uint32_t length = 0;
+  unsigned req_id = 0;
+  unsigned func = 0;
+  uint64_t cycle = 0;
+};
+
+// What the completer does with one request
+struct FaultPlan {
+  bool drop = false;
+  int delay = -1;
+  int poison_piece = -1;
+  int err_piece = -1;
+  unsigned err_status = STATUS_UR;
+  bool final_first = false;
+  bool late = false;
+  bool burst = false;
+  unsigned bogus = BOGUS_NONE;
+  int bogus_piece = 0;
+};
+
+struct CompleterCfg {
+  unsigned rcb = 64;
+  unsigned max_payload = 0;
+  unsigned delay_min = 300;
+  unsigned delay_max = 900;
+  double rate = 1.0;
+  double gap_prob = 0.0;
+  bool in_order = false;
+};
+
+struct Packet {
+  unsigned tag = 0;
+  unsigned req_id = 0;
+  unsigned status = STATUS_SC;
+  bool poisoned = false;
+  uint32_t byte_count = 0;
+  uint64_t addr = 0;
+  uint32_t bytes = 0;
+  uint32_t length_dw = 0;
+  unsigned lower_addr = 0;
+  unsigned bogus = BOGUS_NONE;
+  bool final_piece = false;
+  bool late = false;
+  uint64_t serial = 0;
+};
+
+struct Flow {
+  uint64_t serial = 0;
+  unsigned tag = 0;
+  uint64_t ready = 0;
+  bool burst = false;
+  bool credit_returned = false;
+  bool finished = false;
+  bool records = false;
+  uint64_t read_addr = 0;
+  unsigned issue = 0;
+  uint64_t issue_cycle = 0;
+  gfr_ref::ReadOutcome outcome;
+  std::deque<Packet> packets;
+};
+
+struct CompleterStats {
+  uint64_t requests = 0;
+  uint64_t reissues = 0;
+  uint64_t sent = 0;
+  uint64_t good = 0;
+  uint64_t poisoned = 0;
+  uint64_t ur = 0;
+  uint64_t ca = 0;
+  uint64_t late = 0;
+  uint64_t bogus[8] = {};
+  uint64_t drops = 0;
+};
+
+// PCIe controller: request port and non-posted credit limit
+class Controller {
+ public:
+  unsigned initial_limit = 32;
+  double ready_prob = 0.8;
+  bool credit_at_forward = false;
+  unsigned forward_delay = 40;
+
+  void reset();
+  void drive(Env& env);
+  void observe(Env& env);
+  void give_back(uint64_t when) { returns_.push_back(when); }
+  unsigned limit() const { return limit_; }
+  unsigned outstanding() const { return outstanding_; }
+
+ private:
+  uint8_t limit_ = 0;
+  uint8_t consumed_ = 0;
+  unsigned outstanding_ = 0;
+  bool ready_ = false;
+  std::deque<uint64_t> returns_;
+};
+
+// Completer and switch
+class Completer {
+ public:
+  CompleterCfg cfg;
+  CompleterStats stats;
+  std::function<FaultPlan(const Request&, const gfr_ref::RequestView&)> policy;
+  uint64_t last_finish = 0;
+  uint64_t last_finish_serial = 0;
+  std::map<uint64_t, uint64_t> issued_at;
+  std::map<uint64_t, uint64_t> finished_at;
+
+  void reset();
+  void accept(Env& env, const Request& request);
+  void inject_unexpected(Env& env, unsigned tag, uint64_t when);
+  bool retime(uint64_t read_addr, unsigned issue, uint64_t ready);
+  void drive(Env& env);
+  void observe(Env& env);
+  size_t pending() const;
+  bool idle() const { return pending() == 0 && !active_; }
+  std::string describe() const;
+
+ private:
+  void finish_flow(Env& env, Flow& flow);
+  void start_packet(Env& env);
+
+  std::vector<std::unique_ptr<Flow>> flows_;
+  std::vector<unsigned> tag_pending_;
+  uint64_t next_serial_ = 1;
+  double tokens_ = 0.0;
+  bool active_ = false;
+  Packet packet_;
+  unsigned beat_ = 0;
+  unsigned beats_ = 0;
+  bool valid_ = false;
+  Flow* active_flow_ = nullptr;
+};
+
+// Credit consumer on the output stream
+class Consumer {
+ public:
+  std::vector<unsigned> window;
+  double ready_prob = 1.0;
+  double return_prob = 1.0;
+  unsigned max_chunk = 255;
+  bool stall = false;
+
+  void reset();
+  void drive(Env& env);
+  void on_beat(Env& env, unsigned stream);
+  int64_t available(unsigned stream) const { return granted_[stream] - received_[stream]; }
+  uint64_t received(unsigned stream) const { return received_[stream]; }
+
+ private:
+  std::vector<int64_t> granted_;
+  std::vector<int64_t> received_;
+  std::vector<uint64_t> owed_;
+  unsigned next_ = 0;
+  bool ready_ = true;
+};
+
+// Descriptor producer counting queue slots per stream
+class Producer {
+ public:
+  double valid_prob = 1.0;
+  std::vector<std::deque<gfr_ref::Descriptor>> pending;
+  std::deque<gfr_ref::Descriptor> loose;
+
+  void reset();
+  void drive(Env& env);
+  void observe(Env& env);
+  bool idle() const;
+  size_t queued() const;
+  unsigned slots(unsigned stream) const { return slots_[stream]; }
+  uint64_t accepted = 0;
+  uint64_t returned = 0;
+
+ private:
+  std::vector<int> slots_;
+  bool holding_ = false;
+  bool holding_loose_ = false;
+  gfr_ref::Descriptor current_;
+  unsigned next_ = 0;
+  std::map<unsigned, unsigned> loose_returns_;
+};
+
+// AXI4-Lite master
+class RegDriver {
+ public:
+  struct Op {
+    bool write = false;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+    unsigned resp = 0;
+    bool done = false;
+    bool addr_done = false;
+    bool data_done = false;
+  };
+  double ready_prob = 0.7;
+
+  void reset();
+  std::shared_ptr<Op> start(bool write, uint32_t addr, uint32_t data);
+  void drive(Env& env);
+  void observe(Env& env);
+  bool idle() const { return ops_.empty(); }
+
+ private:
+  std::deque<std::shared_ptr<Op>> ops_;
+  bool bready_ = false;
+  bool rready_ = false;
+};
+
+// Expected statistics, counted by the testbench
+struct Expect {
+  uint64_t desc_accepted = 0;
+  uint64_t desc_malformed = 0;
+  uint64_t desc_done = 0;
+};
+
+class Env {
+ public:
+  Env(int argc, char** argv, const std::string& name);
+  ~Env();
+
+  // Clocking
+  void tick();
+  void run(uint64_t cycles);
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
+  void hold_reset(unsigned cycles);
+  void release_reset() { rst_n_ = true; }
+  bool reset_and_init(unsigned cycles = 20);
+  bool wait_init();
+
+  // Registers
+  uint32_t reg_read(uint32_t addr, unsigned* resp = nullptr);
+  void reg_write(uint32_t addr, uint32_t data, unsigned* resp = nullptr);
+  bool configure(bool enable_all = true);
+  void enable_stream(unsigned stream, bool on);
+  void enable_func(unsigned func, bool on);
+  bool commit_func(unsigned func);
+  bool set_mrrs(unsigned func, unsigned code);
+  uint32_t counter(unsigned bank, unsigned event) ;
+
+  // Traffic
+  uint64_t alloc_addr(uint32_t length, unsigned offset);
+  void queue_desc(const gfr_ref::Descriptor& desc) { producer.pending[desc.stream].push_back(desc); }
+  void queue_loose(const gfr_ref::Descriptor& desc) { producer.loose.push_back(desc); }
+  gfr_ref::Descriptor make_desc(unsigned stream, uint32_t length, unsigned offset);
+  bool drain(uint64_t limit);
+  bool idle() const;
+
+  // Checks
+  void error(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
+  void note(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
+  bool ok() const { return errors_ == 0; }
+  unsigned errors() const { return errors_; }
+  bool check_counters(bool exact_reads = true);
+  bool expect_counter(unsigned bank, unsigned event, uint64_t expected, const char* what);
+  int finish();
+
+  // Hooks for the models
+  void progress() { last_progress_ = cycle; }
+  void on_request(const Request& request);
+  void on_descriptor(const gfr_ref::Descriptor& desc);
+
+  Vgfr_top* top = nullptr;
+  std::string name;
+  uint64_t cycle = 0;
+  uint64_t seed = 1;
+  std::mt19937_64 rng;
+  uint64_t watchdog = 20000;
+  bool in_reset() const { return !rst_n_; }
+  bool init_seen = false;
+
+  gfr_ref::RefModel ref;
+  Controller controller;
+  Completer completer;
+  Consumer consumer;
+  Producer producer;
+  RegDriver regs;
+  Expect expect;
+
+  std::vector<unsigned> req_id;
+  uint64_t beats_out = 0;
+  uint64_t full_beats_out = 0;
+  std::vector<uint64_t> first_beat_cycle;
+  std::vector<uint64_t> last_beat_cycle;
+  uint64_t null_beats = 0;
+  bool allow_reissue = true;
+  bool check_init_ports = false;
+  bool no_status_faults = false;
+  std::function<void()> on_tick;
+
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
+  uint64_t range(uint64_t low, uint64_t high) {
+    return std::uniform_int_distribution<uint64_t>(low, high)(rng);
+  }
+
+ private:
+  void observe_output();
+  void check_quiet_in_reset();
+  void dump_state();
+
+  std::unique_ptr<VerilatedContext> context_;
+  VerilatedVcdC* trace_ = nullptr;
+  FILE* port_log_ = nullptr;
+  bool rst_n_ = false;
+  unsigned errors_ = 0;
+  uint64_t last_progress_ = 0;
+  uint64_t next_addr_ = 0;
+  bool cpl_ready_seen_ = false;
+  bool early_ready_reported_ = false;
+  uint64_t reset_release_ = 0;
+  unsigned reset_cycles_ = 0;
+  bool out_hold_ = false;
+  std::vector<uint32_t> out_hold_data_;
+  bool req_hold_ = false;
+  uint64_t req_hold_addr_ = 0;
+  unsigned req_hold_tag_ = 0;
+  uint64_t report_every_ = 100000;
+  uint64_t next_report_ = 100000;
+
+  friend class Controller;
+  friend class Completer;
+  friend class Consumer;
+  friend class Producer;
+  friend class RegDriver;
+};
+
+// Test entry points
+typedef bool (*TestFn)(Env& env);
+TestFn find_test(const std::string& name);
+
+}  // namespace tb
+
+#endif

@@ -1,0 +1,669 @@
+// Controller, completer, consumer, producer and register models
+
+#include <algorithm>
+#include <cstdio>
+
+#include "gfr_host_mem.h"
+#include "tb_bits.h"
+#include "tb_env.h"
+
+namespace tb {
+
+using gfr_ref::u128;
+
+// Request struct fields, from the least significant bit
+constexpr int REQ_FUNC_LSB = 0;
+constexpr int REQ_ID_LSB = 4;
+constexpr int REQ_LEN_LSB = 20;
+constexpr int REQ_ADDR_LSB = 33;
+constexpr int REQ_TAG_LSB = 97;
+
+// Completion header fields
+constexpr int HDR_LEN_DW_LSB = 0;
+constexpr int HDR_LOWER_ADDR_LSB = 11;
+constexpr int HDR_BYTE_COUNT_LSB = 18;
+constexpr int HDR_POISONED_LSB = 31;
+constexpr int HDR_STATUS_LSB = 32;
+constexpr int HDR_REQ_ID_LSB = 35;
+constexpr int HDR_TAG_LSB = 51;
+
+// Descriptor fields
+constexpr int DESC_ADDR_LSB = 0;
+constexpr int DESC_LEN_LSB = 64;
+constexpr int DESC_STREAM_LSB = 96;
+constexpr int DESC_FUNC_LSB = 104;
+constexpr int DESC_IRQ_LSB = 112;
+constexpr int DESC_USER_LSB = 120;
+
+// Bytes of a DW that the request did not cover
+constexpr uint8_t FILL_BYTE = 0xEE;
+
+//
+// Controller
+//
+
+void Controller::reset() {
+  limit_ = static_cast<uint8_t>(initial_limit);
+  consumed_ = 0;
+  outstanding_ = 0;
+  ready_ = false;
+  returns_.clear();
+}
+
+void Controller::drive(Env& env) {
+  for (auto it = returns_.begin(); it != returns_.end();) {
+    if (*it <= env.cycle) {
+      limit_++;
+      if (outstanding_ > 0) outstanding_--;
+      it = returns_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+  ready_ = !env.in_reset() && env.uniform() < ready_prob;
+  env.top->rd_req_ready = ready_;
+  env.top->np_credit_limit = limit_;
+}
+
+void Controller::observe(Env& env) {
+  Vgfr_top& top = *env.top;
+  Request request;
+  request.func = static_cast<unsigned>(get_bits(top.rd_req, REQ_FUNC_LSB, 4));
+  request.req_id = static_cast<unsigned>(get_bits(top.rd_req, REQ_ID_LSB, 16));
+  request.length = static_cast<uint32_t>(get_bits(top.rd_req, REQ_LEN_LSB, 13));
+  request.addr = get_bits(top.rd_req, REQ_ADDR_LSB, 64);
+  request.tag = static_cast<unsigned>(get_bits(top.rd_req, REQ_TAG_LSB, 10));
+  request.cycle = env.cycle;
+
+  // Check valid held and request stable
+  if (env.req_hold_ && (!top.rd_req_valid || request.addr != env.req_hold_addr_ || request.tag != env.req_hold_tag_)) {
+    env.error("read request withdrawn or changed before ready (tag %u)", env.req_hold_tag_);
+  }
+  env.req_hold_ = top.rd_req_valid && !top.rd_req_ready;
+  env.req_hold_addr_ = request.addr;
+  env.req_hold_tag_ = request.tag;
+  if (!top.rd_req_valid || !top.rd_req_ready) return;
+
+  // Check the engine stays inside its NP credit window
+  const unsigned window = static_cast<uint8_t>(limit_ - consumed_);
+  if (window < 1 || window > NP_WINDOW) {
+    env.error("read request sent with NP limit %u and %u consumed", limit_, consumed_);
+  }
+  consumed_++;
+  outstanding_++;
+  if (credit_at_forward) give_back(env.cycle + forward_delay);
+  env.progress();
+  env.on_request(request);
+}
+
+//
+// Completer and switch
+//
+
+void Completer::reset() {
+  flows_.clear();
+  tag_pending_.assign(1024, 0);
+  tokens_ = 0.0;
+  active_ = false;
+  valid_ = false;
+  active_flow_ = nullptr;
+}
+
+size_t Completer::pending() const {
+  size_t total = 0;
+  for (const auto& flow : flows_) total += flow->packets.size() + 1;
+  return total;
+}
+
+std::string Completer::describe() const {
+  std::string text;
+  char line[160];
+  for (const auto& flow : flows_) {
+    std::snprintf(line, sizeof line, "  flow tag %u ready %llu packets %zu read 0x%llx issue %u\n", flow->tag,
+                  static_cast<unsigned long long>(flow->ready), flow->packets.size(),
+                  static_cast<unsigned long long>(flow->read_addr), flow->issue);
+    text += line;
+  }
+  return text;
+}
+
+void Completer::accept(Env& env, const Request& request) {
+  stats.requests++;
+  gfr_ref::RequestView view;
+  const std::string problem = env.ref.on_request(request.addr, request.length, request.func, view);
+  const bool tag_in_range = request.tag >= TAG_BASE && request.tag < TAG_BASE + CFG.tags;
+  if (!tag_in_range) {
+    env.error("read request tag %u outside the issued range", request.tag);
+  } else if (tag_pending_[request.tag] > 0) {
+    env.error("tag %u issued again while %u of its completions are still to come", request.tag,
+              tag_pending_[request.tag]);
+  }
+  if (request.func < CFG.funcs && request.req_id != env.req_id[request.func]) {
+    env.error("read request of function %u carries requester ID 0x%04x, expected 0x%04x", request.func,
+              request.req_id, env.req_id[request.func]);
+  }
+
+  std::unique_ptr<Flow> flow(new Flow);
+  flow->serial = next_serial_++;
+  flow->tag = request.tag;
+  flow->read_addr = request.addr;
+  flow->issue_cycle = env.cycle;
+  if (!problem.empty()) {
+    env.error("bad read request tag %u: %s", request.tag, problem.c_str());
+    flow->ready = env.cycle + cfg.delay_min;
+    flows_.push_back(std::move(flow));
+    return;
+  }
+  flow->issue = view.read->issues;
+  if (!view.reissue) issued_at[request.addr] = env.cycle;
+  if (view.reissue) {
+    stats.reissues++;
+    if (!env.allow_reissue) env.error("unexpected reissue of read 0x%llx", static_cast<unsigned long long>(request.addr));
+  }
+
+  FaultPlan plan;
+  if (policy) plan = policy(request, view);
+  const unsigned delay =
+      plan.delay >= 0 ? static_cast<unsigned>(plan.delay) : static_cast<unsigned>(env.range(cfg.delay_min, cfg.delay_max));
+  flow->ready = env.cycle + delay;
+  flow->burst = plan.burst;
+
+  // Cut at the read completion boundary
+  std::vector<Packet> pieces;
+  const u128 end = static_cast<u128>(request.addr) + request.length;
+  u128 start = request.addr;
+  while (start < end) {
+    u128 piece_end = std::min<u128>((start / cfg.rcb + 1) * cfg.rcb, end);
+    if (cfg.max_payload > cfg.rcb) {
+      const unsigned extra = static_cast<unsigned>(env.range(0, cfg.max_payload / cfg.rcb - 1));
+      piece_end = std::min<u128>(piece_end + static_cast<u128>(extra) * cfg.rcb, end);
+    }
+    Packet packet;
+    packet.tag = request.tag;
+    packet.req_id = request.req_id;
+    packet.addr = static_cast<uint64_t>(start);
+    packet.bytes = static_cast<uint32_t>(piece_end - start);
+    packet.byte_count = static_cast<uint32_t>(end - start);
+    packet.lower_addr = static_cast<unsigned>(start & 0x7F);
+    packet.length_dw = static_cast<uint32_t>((piece_end + 3) / 4 - start / 4);
+    packet.final_piece = piece_end == end;
+    packet.serial = flow->serial;
+    pieces.push_back(packet);
+    start = piece_end;
+  }
+
+  // Apply the faults
+  gfr_ref::ReadOutcome outcome;
+  outcome.err_off = request.length;
+  bool complete = !plan.drop && !plan.final_first && !plan.late;
+  if (plan.poison_piece >= 0 && plan.poison_piece < static_cast<int>(pieces.size())) {
+    Packet& piece = pieces[plan.poison_piece];
+    piece.poisoned = true;
+    const uint32_t offset = static_cast<uint32_t>(piece.addr - request.addr);
+    outcome.poisoned.push_back(std::make_pair(offset, offset + piece.bytes));
+  }
+  if (plan.err_piece >= 0 && plan.err_piece < static_cast<int>(pieces.size())) {
+    Packet& piece = pieces[plan.err_piece];
+    piece.status = plan.err_status;
+    piece.poisoned = false;
+    piece.length_dw = 0;
+    piece.bytes = 0;
+    piece.final_piece = true;
+    outcome.err_off = static_cast<uint32_t>(piece.addr - request.addr);
+    outcome.err = plan.err_status == STATUS_UR ? gfr_ref::ERR_UR : gfr_ref::ERR_CA;
+    pieces.resize(plan.err_piece + 1);
+    std::vector<std::pair<uint32_t, uint32_t>> kept;
+    for (const auto& range : outcome.poisoned) {
+      if (range.first < outcome.err_off) kept.push_back(range);
+    }
+    outcome.poisoned = kept;
+  }
+  if (plan.drop) {
+    pieces.clear();
+    stats.drops++;
+  }
+  if (plan.final_first && pieces.size() >= 2) {
+    Packet final_piece = pieces.back();
+    pieces.pop_back();
+    pieces.insert(pieces.begin(), final_piece);
+    pieces.front().bogus = BOGUS_OUT_OF_ORDER;
+  }
+  for (auto& piece : pieces) piece.late = plan.late;
+
+  // Add a discarded copy ahead of a real piece
+  if (plan.bogus != BOGUS_NONE && !pieces.empty() && plan.bogus != BOGUS_UNEXPECTED) {
+    const int index = std::min<int>(plan.bogus_piece, static_cast<int>(pieces.size()) - 1);
+    Packet copy = pieces[index];
+    copy.bogus = plan.bogus;
+    copy.final_piece = false;
+    bool usable = copy.status == STATUS_SC;
+    switch (plan.bogus) {
+      case BOGUS_WRONG_REQ:
+        copy.req_id ^= 0x8000;
+        break;
+      case BOGUS_BYTE_COUNT:
+        copy.byte_count += 4;
+        break;
+      case BOGUS_LOWER_ADDR:
+        copy.lower_addr = (copy.lower_addr + 4) & 0x7F;
+        break;
+      case BOGUS_LENGTH:
+        copy.length_dw += 1;
+        break;
+      case BOGUS_BOUNDARY:
+        usable = usable && !pieces[index].final_piece && copy.bytes > 4;
+        copy.bytes -= 4;
+        copy.length_dw -= 1;
+        break;
+      case BOGUS_OUT_OF_ORDER:
+        usable = usable && index + 1 < static_cast<int>(pieces.size()) && pieces[index + 1].status == STATUS_SC;
+        if (usable) {
+          copy = pieces[index + 1];
+          copy.bogus = BOGUS_OUT_OF_ORDER;
+          copy.final_piece = false;
+        }
+        break;
+      default:
+        usable = false;
+        break;
+    }
+    if (usable) pieces.insert(pieces.begin() + index, copy);
+  }
+  if (plan.bogus == BOGUS_UNEXPECTED) inject_unexpected(env, static_cast<unsigned>(env.range(0, 255)), flow->ready);
+
+  flow->records = complete;
+  flow->outcome = outcome;
+  for (auto& piece : pieces) flow->packets.push_back(piece);
+  if (tag_in_range) tag_pending_[request.tag] += static_cast<unsigned>(flow->packets.size());
+  flows_.push_back(std::move(flow));
+}
+
+void Completer::inject_unexpected(Env& env, unsigned tag, uint64_t when) {
+  std::unique_ptr<Flow> flow(new Flow);
+  flow->serial = next_serial_++;
+  flow->tag = tag;
+  flow->ready = when;
+  flow->credit_returned = true;
+  Packet packet;
+  packet.tag = tag;
+  packet.req_id = env.req_id.empty() ? 0x100 : env.req_id[0];
+  packet.addr = 0x1000;
+  packet.bytes = 64;
+  packet.byte_count = 64;
+  packet.lower_addr = 0;
+  packet.length_dw = 16;
+  packet.bogus = BOGUS_UNEXPECTED;
+  packet.serial = flow->serial;
+  flow->packets.push_back(packet);
+  flows_.push_back(std::move(flow));
+}
+
+bool Completer::retime(uint64_t read_addr, unsigned issue, uint64_t ready) {
+  for (auto& flow : flows_) {
+    if (flow->read_addr == read_addr && flow->issue == issue && !flow->packets.empty()) {
+      flow->ready = ready;
+      return true;
+    }
+  }
+  return false;
+}
+
+void Completer::finish_flow(Env& env, Flow& flow) {
+  if (flow.finished) return;
+  flow.finished = true;
+  if (!flow.credit_returned) {
+    flow.credit_returned = true;
+    if (!env.controller.credit_at_forward) env.controller.give_back(env.cycle + 1);
+  }
+  if (!flow.records) return;
+
+  // Record the outcome only for the newest issue of the read
+  gfr_ref::DescEntry* desc = env.ref.find(flow.read_addr);
+  if (desc == nullptr) return;
+  auto it = desc->reads.find(flow.read_addr);
+  if (it == desc->reads.end() || it->second.issues != flow.issue) return;
+  env.ref.record(it->second, flow.outcome);
+  finished_at[flow.read_addr] = env.cycle;
+  last_finish = env.cycle;
+  last_finish_serial = flow.serial;
+}
+
+void Completer::start_packet(Env& env) {
+  Flow* chosen = nullptr;
+  if (active_flow_ != nullptr && active_flow_->burst && !active_flow_->packets.empty()) {
+    chosen = active_flow_;
+  } else {
+    std::vector<Flow*> eligible;
+    for (auto& flow : flows_) {
+      if (flow->ready <= env.cycle && !flow->packets.empty()) eligible.push_back(flow.get());
+    }
+    if (eligible.empty()) return;
+    if (cfg.in_order) {
+      chosen = *std::min_element(eligible.begin(), eligible.end(),
+                                 [](const Flow* a, const Flow* b) { return a->serial < b->serial; });
+    } else {
+      chosen = eligible[env.range(0, eligible.size() - 1)];
+    }
+  }
+  packet_ = chosen->packets.front();
+  chosen->packets.pop_front();
+  active_flow_ = chosen;
+  active_ = true;
+  beat_ = 0;
+  beats_ = std::max<unsigned>(1, (packet_.length_dw * 4 + CFG.data_bytes - 1) / CFG.data_bytes);
+}
+
+void Completer::drive(Env& env) {
+  Vgfr_top& top = *env.top;
+
+  // Finish flows with nothing left to send
+  for (auto it = flows_.begin(); it != flows_.end();) {
+    Flow& flow = **it;
+    const bool sent = flow.finished || flow.ready <= env.cycle;
+    if (flow.packets.empty() && sent && !(active_ && active_flow_ == &flow)) {
+      finish_flow(env, flow);
+      if (active_flow_ == &flow) active_flow_ = nullptr;
+      it = flows_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+
+  tokens_ = std::min(tokens_ + cfg.rate, 1.0 + cfg.rate);
+  if (env.in_reset()) {
+    top.cpl_valid = 0;
+    valid_ = false;
+    return;
+  }
+  if (!active_ && tokens_ >= 1.0) start_packet(env);
+  valid_ = active_ && tokens_ >= 1.0 && !(beat_ > 0 && env.uniform() < cfg.gap_prob);
+  top.cpl_valid = valid_;
+  if (!active_) {
+    top.cpl_last = 0;
+    return;
+  }
+
+  // Header on every beat, payload DW 0 in bytes 3:0 of beat 0
+  uint64_t header = 0;
+  put_bits(header, HDR_LEN_DW_LSB, 11, packet_.length_dw);
+  put_bits(header, HDR_LOWER_ADDR_LSB, 7, packet_.lower_addr);
+  put_bits(header, HDR_BYTE_COUNT_LSB, 13, packet_.byte_count);
+  put_bits(header, HDR_POISONED_LSB, 1, packet_.poisoned ? 1 : 0);
+  put_bits(header, HDR_STATUS_LSB, 3, packet_.status);
+  put_bits(header, HDR_REQ_ID_LSB, 16, packet_.req_id);
+  put_bits(header, HDR_TAG_LSB, 10, packet_.tag);
+  top.cpl_hdr = header;
+  top.cpl_last = beat_ + 1 == beats_;
+  const u128 first = packet_.addr;
+  const u128 last = first + packet_.bytes;
+  const u128 base = first & ~static_cast<u128>(3);
+  const uint32_t payload = packet_.length_dw * 4;
+  for (unsigned i = 0; i < CFG.data_bytes; ++i) {
+    const uint32_t index = beat_ * CFG.data_bytes + i;
+    uint8_t value = 0;
+    if (index < payload) {
+      const u128 addr = base + index;
+      if (addr >= first && addr < last) {
+        value = gfr_ref::host_byte(static_cast<uint64_t>(addr));
+        if (packet_.poisoned) value ^= gfr_ref::POISON_XOR;
+      } else {
+        value = FILL_BYTE;
+      }
+    }
+    put_byte(top.cpl_data, i, value);
+  }
+}
+
+void Completer::observe(Env& env) {
+  if (!valid_ || !env.top->cpl_ready) return;
+  tokens_ -= 1.0;
+  env.progress();
+  beat_++;
+  if (beat_ < beats_) return;
+
+  // Packet sent, count what the engine should do with it
+  active_ = false;
+  stats.sent++;
+  if (env.port_log_ != nullptr) {
+    std::fprintf(env.port_log_,
+                 "%llu completion tag %u addr 0x%llx bytes %u byte_count %u lower 0x%02x dw %u status %u poison %u "
+                 "bogus %u\n",
+                 static_cast<unsigned long long>(env.cycle), packet_.tag, static_cast<unsigned long long>(packet_.addr),
+                 packet_.bytes, packet_.byte_count, packet_.lower_addr, packet_.length_dw, packet_.status,
+                 packet_.poisoned ? 1u : 0u, packet_.bogus);
+  }
+  if (packet_.tag < tag_pending_.size() && tag_pending_[packet_.tag] > 0 && packet_.bogus != BOGUS_UNEXPECTED) {
+    tag_pending_[packet_.tag]--;
+  }
+  if (!packet_.late && packet_.bogus == BOGUS_NONE && active_flow_ != nullptr) {
+    gfr_ref::DescEntry* desc = env.ref.find(active_flow_->read_addr);
+    auto it = desc == nullptr ? decltype(desc->reads.end())() : desc->reads.find(active_flow_->read_addr);
+    packet_.late = desc == nullptr || it == desc->reads.end() || it->second.issues != active_flow_->issue;
+  }
+  if (packet_.bogus != BOGUS_NONE) {
+    stats.bogus[packet_.bogus]++;
+  } else if (packet_.late) {
+    stats.late++;
+  } else if (packet_.status == STATUS_UR) {
+    stats.ur++;
+  } else if (packet_.status != STATUS_SC) {
+    stats.ca++;
+  } else if (packet_.poisoned) {
+    stats.poisoned++;
+  } else {
+    stats.good++;
+  }
+  if (active_flow_ != nullptr && active_flow_->packets.empty()) finish_flow(env, *active_flow_);
+  if (active_flow_ != nullptr && !active_flow_->burst) active_flow_ = nullptr;
+}
+
+//
+// Consumer
+//
+
+void Consumer::reset() {
+  window.resize(TDEST_STREAMS, 64);
+  granted_.assign(TDEST_STREAMS, 0);
+  received_.assign(TDEST_STREAMS, 0);
+  owed_.assign(TDEST_STREAMS, 0);
+  for (unsigned s = 0; s < CFG.streams; ++s) owed_[s] = window[s];
+  next_ = 0;
+}
+
+void Consumer::drive(Env& env) {
+  Vgfr_top& top = *env.top;
+  ready_ = !env.in_reset() && env.uniform() < ready_prob;
+  top.m_axis_tready = ready_;
+  top.credit_valid = 0;
+  if (env.in_reset() || !env.init_seen || stall) return;
+  for (unsigned i = 0; i < CFG.streams; ++i) {
+    const unsigned stream = (next_ + i) % CFG.streams;
+    if (owed_[stream] == 0) continue;
+    next_ = (stream + 1) % CFG.streams;
+    if (env.uniform() >= return_prob) break;
+    const unsigned count = static_cast<unsigned>(std::min<uint64_t>(owed_[stream], std::min(max_chunk, 255u)));
+    top.credit_valid = 1;
+    top.credit_stream = stream;
+    top.credit_count = count;
+    owed_[stream] -= count;
+    granted_[stream] += count;
+    break;
+  }
+}
+
+void Consumer::on_beat(Env& env, unsigned stream) {
+  received_[stream]++;
+  owed_[stream]++;
+  if (received_[stream] > granted_[stream]) {
+    env.error("stream %u received beat %lld with only %lld credits returned", stream,
+              static_cast<long long>(received_[stream]), static_cast<long long>(granted_[stream]));
+  }
+}
+
+//
+// Descriptor producer
+//
+
+void Producer::reset() {
+  pending.resize(TDEST_STREAMS);
+  slots_.assign(TDEST_STREAMS, static_cast<int>(CFG.desc_depth));
+  holding_ = false;
+  holding_loose_ = false;
+  loose_returns_.clear();
+}
+
+bool Producer::idle() const { return !holding_ && queued() == 0; }
+
+size_t Producer::queued() const {
+  size_t total = loose.size();
+  for (const auto& queue : pending) total += queue.size();
+  return total;
+}
+
+void Producer::drive(Env& env) {
+  Vgfr_top& top = *env.top;
+  if (env.in_reset()) {
+    top.s_desc_tvalid = 0;
+    holding_ = false;
+    return;
+  }
+  if (!holding_ && env.uniform() < valid_prob) {
+    if (!loose.empty()) {
+      current_ = loose.front();
+      loose.pop_front();
+      holding_ = true;
+      holding_loose_ = true;
+    } else {
+      for (unsigned i = 0; i < CFG.streams; ++i) {
+        const unsigned stream = (next_ + i) % CFG.streams;
+        if (pending[stream].empty() || slots_[stream] <= 0) continue;
+        current_ = pending[stream].front();
+        pending[stream].pop_front();
+        holding_ = true;
+        holding_loose_ = false;
+        next_ = (stream + 1) % CFG.streams;
+        break;
+      }
+    }
+  }
+  top.s_desc_tvalid = holding_;
+  clear_all(top.s_desc_tdata);
+  if (!holding_) return;
+  put_bits(top.s_desc_tdata, DESC_ADDR_LSB, 64, current_.addr);
+  put_bits(top.s_desc_tdata, DESC_LEN_LSB, 32, current_.length);
+  put_bits(top.s_desc_tdata, DESC_STREAM_LSB, 8, current_.stream);
+  put_bits(top.s_desc_tdata, DESC_FUNC_LSB, 8, current_.func);
+  put_bits(top.s_desc_tdata, DESC_IRQ_LSB, 1, current_.irq_on_done ? 1 : 0);
+  put_bits(top.s_desc_tdata, DESC_USER_LSB, 8, current_.user);
+}
+
+void Producer::observe(Env& env) {
+  Vgfr_top& top = *env.top;
+
+  // Slot return, malformed descriptors first
+  if (top.desc_ret_valid) {
+    returned++;
+    const unsigned stream = top.desc_ret_stream;
+    auto loose_it = loose_returns_.find(stream);
+    if (loose_it != loose_returns_.end() && loose_it->second > 0) {
+      loose_it->second--;
+    } else if (stream >= CFG.streams || slots_[stream] >= static_cast<int>(CFG.desc_depth)) {
+      env.error("slot return for stream %u, which has no descriptor queued", stream);
+    } else {
+      slots_[stream]++;
+    }
+  }
+
+  if (!holding_) return;
+  if (!top.s_desc_tready) {
+    if (env.init_seen) {
+      env.error("descriptor TREADY low for stream %u with %d slots free", current_.stream,
+                current_.stream < TDEST_STREAMS ? slots_[current_.stream] : 0);
+    }
+    return;
+  }
+  holding_ = false;
+  accepted++;
+  if (holding_loose_) {
+    loose_returns_[current_.stream & (TDEST_STREAMS - 1)]++;
+  } else {
+    slots_[current_.stream]--;
+  }
+  env.progress();
+  env.on_descriptor(current_);
+}
+
+//
+// Register driver
+//
+
+void RegDriver::reset() {
+  ops_.clear();
+  bready_ = false;
+  rready_ = false;
+}
+
+std::shared_ptr<RegDriver::Op> RegDriver::start(bool write, uint32_t addr, uint32_t data) {
+  std::shared_ptr<Op> op(new Op);
+  op->write = write;
+  op->addr = addr;
+  op->data = data;
+  ops_.push_back(op);
+  return op;
+}
+
+void RegDriver::drive(Env& env) {
+  Vgfr_top& top = *env.top;
+  top.s_axil_awvalid = 0;
+  top.s_axil_wvalid = 0;
+  top.s_axil_arvalid = 0;
+  top.s_axil_wstrb = 0xF;
+  bready_ = !env.in_reset() && env.uniform() < ready_prob;
+  rready_ = !env.in_reset() && env.uniform() < ready_prob;
+  top.s_axil_bready = bready_;
+  top.s_axil_rready = rready_;
+  if (env.in_reset() || ops_.empty()) return;
+  const Op& op = *ops_.front();
+  if (op.write) {
+    top.s_axil_awvalid = !op.addr_done;
+    top.s_axil_awaddr = op.addr;
+    top.s_axil_wvalid = !op.data_done;
+    top.s_axil_wdata = op.data;
+  } else {
+    top.s_axil_arvalid = !op.addr_done;
+    top.s_axil_araddr = op.addr;
+  }
+}
+
+void RegDriver::observe(Env& env) {
+  Vgfr_top& top = *env.top;
+  Op* op = ops_.empty() ? nullptr : ops_.front().get();
+  if (top.s_axil_bvalid && bready_) {
+    if (op == nullptr || !op->write || !op->addr_done || !op->data_done) {
+      env.error("AXI4-Lite write response with no write outstanding");
+    } else {
+      op->resp = top.s_axil_bresp;
+      op->done = true;
+    }
+  }
+  if (top.s_axil_rvalid && rready_) {
+    if (op == nullptr || op->write || !op->addr_done) {
+      env.error("AXI4-Lite read data with no read outstanding");
+    } else {
+      op->resp = top.s_axil_rresp;
+      op->data = top.s_axil_rdata;
+      op->done = true;
+    }
+  }
+  if (op != nullptr && !op->done) {
+    if (op->write) {
+      if (top.s_axil_awvalid && top.s_axil_awready) op->addr_done = true;
+      if (top.s_axil_wvalid && top.s_axil_wready) op->data_done = true;
+    } else if (top.s_axil_arvalid && top.s_axil_arready) {
+      op->addr_done = true;
+    }
+  }
+  if (op != nullptr && op->done) ops_.pop_front();
+}
+
+}  // namespace tb

@@ -1,0 +1,49 @@
+# Top-level test list
+#
+# Every test runs on both builds unless it is listed as large only. Seeds are
+# fixed. Run lengths: random 300 descriptors (large) and 400 (small, some up to
+# 1 MiB); random_init 100 descriptors; reset two hardware resets under about
+# 200 descriptors each, then 150; dr2 and dr4 about 300 descriptors on one or
+# every stream; dr3 200 descriptors of up to 4 KiB; throughput 30,000 cycles of
+# warm-up and 200,000 measured; quota_shrink about 200 descriptors of up to
+# 8 KiB; every other test is a handful of descriptors.
+#
+# Design review coverage: DR-1 dr1_stall and dr1_race, DR-2 dr2, DR-3 dr3,
+# DR-4 dr4 and edge_4k, DR-5 dr5, DR-7 reset, DR-8 dr8, DR-10 throughput,
+# DR-11 latency.
+
+TB_TESTS_BOTH := \
+	smoke \
+	random \
+	random_init \
+	errors_cpl \
+	errors_desc \
+	reset \
+	final_first \
+	edge_4k \
+	poison_mid \
+	quota_shrink \
+	late \
+	dr1_stall \
+	dr1_race \
+	dr2 \
+	dr3 \
+	dr4 \
+	dr5 \
+	dr8 \
+	latency
+
+TB_TESTS_LARGE := throughput
+
+# Seeds
+TB_SEED_DEFAULT := 1
+TB_SEED_random := 11
+TB_SEED_random_init := 23
+TB_SEED_reset := 5
+TB_SEED_dr1_race := 7
+
+# Extra run-time arguments
+TB_ARGS_random_init := +verilator+rand+reset+2 +verilator+seed+23
+
+# Subset also run under the second simulator
+TB_SIM2_TESTS := smoke random
