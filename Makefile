@@ -146,6 +146,20 @@ model:
 	  if timeout $(MODEL_TIMEOUT) $$out/$$name > $$out/$$name.log 2>&1; then echo "PASS model $$name"; \
 	  else tail -n 40 $$out/$$name.log; echo "FAIL model $$name"; status=1; fi; \
 	done; \
+	while read -r model constant expected; do \
+	  case "$$model" in ''|'#'*) continue;; esac; \
+	  name=$$(basename $$model .m)_no_$$constant; \
+	  out=$(WORK)/model/$$name; \
+	  mkdir -p $$out; \
+	  echo "model $$name: $$constant set to false, expecting \"$$expected\""; \
+	  sed "s/^\( *$$constant:\) true;/\1 false;/" doc/model/$$model > $$out/$$name.m; \
+	  grep -q "^ *$$constant: false;" $$out/$$name.m || { echo "FAIL model $$name: no constant $$constant"; status=1; continue; }; \
+	  $(RUMUR) --output $$out/$$name.c $$out/$$name.m > /dev/null && \
+	  $(CC) -std=c11 -O2 -mcx16 -o $$out/$$name $$out/$$name.c -lpthread || { echo "FAIL model $$name"; status=1; continue; }; \
+	  timeout $(MODEL_TIMEOUT) $$out/$$name > $$out/$$name.log 2>&1; \
+	  if grep -q "$$expected" $$out/$$name.log; then echo "PASS model $$name (counterexample found)"; \
+	  else echo "FAIL model $$name: expected counterexample not found"; status=1; fi; \
+	done < doc/model/variants.txt; \
 	exit $$status
 
 # Mutants of the units that have joined CI

@@ -292,9 +292,16 @@ bool test_errors_desc(Env& env) {
     const uint32_t before = env.counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_DESC_MALFORMED);
     const uint64_t returned = env.producer.returned;
     env.queue_loose(item.desc);
-    env.run_until([&env, returned] { return env.producer.returned > returned && env.producer.idle(); }, 2000,
-                  "slot return of a malformed descriptor");
-    env.run(20);
+    if (item.desc.stream < CFG.streams) {
+      env.run_until([&env, returned] { return env.producer.returned > returned && env.producer.idle(); }, 2000,
+                    "slot return of a malformed descriptor");
+      env.run(20);
+    } else {
+      // A stream out of range holds no slot, so no slot return may follow
+      env.run_until([&env] { return env.producer.idle(); }, 2000, "handshake of a malformed descriptor");
+      env.run(200);
+      if (env.producer.returned != returned) env.error("%s: slot return for a stream out of range", item.name);
+    }
     const uint32_t after = env.counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_DESC_MALFORMED);
     if (after != before + 1) env.error("%s: desc_malformed went from %u to %u", item.name, before, after);
     const uint32_t info = env.reg_read(GFR_DESC_CAP_INFO);
