@@ -101,7 +101,7 @@ First review
        finds.
      - medium
      - A free-block queue refilled by one find a cycle, and reads collect their blocks one a cycle.
-     - not yet covered
+     - synthesis of ``gfr_buf_alloc`` (``make synth-unit``) and ``tb_throughput_large``
 
 Second review
 -------------
@@ -114,7 +114,7 @@ Second review
      - Failing case
      - Severity
      - Fix
-     - synthesis of ``gfr_buf_alloc`` (``make synth-unit``) and ``tb_throughput_large``
+     - Covered by
    * - DR-13
      - A tag leaves quarantine at its final completion, or at a deadline shorter than the longest
        completion delay, while a completion of the quarantined read can still arrive. That
