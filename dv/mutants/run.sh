@@ -5,8 +5,8 @@
 #        run.sh --ci      run the rows whose unit is listed in units_in_ci.txt
 #
 # Each mutant is applied to its own copy of rtl/ in $BUILD_DIR/mutants/<id>, and the row's test
-# runs against that copy. KILLED: the test failed (the testbench watchdog and the time limit
-# included). SURVIVED: the test passed. NOT BUILT: the copy did not compile, which is no kill.
+# runs against that copy. KILLED: the test failed, its cycle watchdog included. SURVIVED: the test
+# passed. NOT BUILT (the copy did not compile) and TIMED OUT (the wall-clock limit) are no kill.
 set -uo pipefail
 
 self=$(realpath "$0")
@@ -60,6 +60,10 @@ run_one() {
     *"not built"*)
       echo "NOT BUILT $id ($test)"
       echo "FAIL $name (not built)" > "$results/$name"
+      ;;
+    *"timed out"*)
+      echo "TIMED OUT $id ($test), which is no kill"
+      echo "FAIL $name (wall-clock time-out, no kill)" > "$results/$name"
       ;;
     "FAIL $test"*)
       echo "KILLED $id ($test)"
