@@ -21,10 +21,15 @@ module gfr_buf_writer
     input issue_t issue,
     // verilator lint_on UNUSEDSIGNAL
 
-    // Accepted completion beats and events
+    // Accepted completion beats, and events behind them
     input logic                 cw_valid,
     input cw_t                  cw,
     input logic [DATA_BITS-1:0] cw_data,
+    input logic                 cwe_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // An event item carries only its kind, slot and function.
+    input cw_t                  cwe,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Writes to the buffer
     output logic     [      1:0]                bwr_valid,
@@ -69,7 +74,9 @@ module gfr_buf_writer
   localparam int unsigned SLOT_W = clog2_min1(CFG.tags);
   localparam int unsigned FUNC_W = clog2_min1(CFG.funcs);
 
-  // Report queue and per-bank write tracking
+  // Report queue and per-bank write tracking. The queue takes two entries a cycle and releases
+  // one, so an event entry pushed while every cycle carries a completion stays until the
+  // completion port has an idle cycle.
   localparam int unsigned REPORT_DEPTH = 16;
   localparam int unsigned REPORT_IDX_W = $clog2(REPORT_DEPTH);
   localparam int unsigned TRACK_DEPTH = 4;
@@ -108,6 +115,10 @@ module gfr_buf_writer
   // Rotate stage
   logic                             s1_valid;
   cw_t                              s1_item;
+  logic                             s1_event_valid;
+  logic                             s1_event_fence;
+  logic          [      SLOT_W-1:0] s1_event_slot;
+  logic          [      FUNC_W-1:0] s1_event_func;
   logic          [ HOST_LANE_W-1:0] s1_end_lane;
   beat_dws_t                        s1_dws;
   logic                             s1_data;
@@ -137,7 +148,7 @@ module gfr_buf_writer
   logic          [      BANK_W-1:0] spill_bank;
 
   // Report queue
-  report_entry_t                    report_entry  [REPORT_DEPTH];
+  report_entry_t                    report_entry   [REPORT_DEPTH];
   logic          [REPORT_DEPTH-1:0] report_closed;
   report_id_t                       report_head;
   report_id_t                       report_tail;
@@ -146,6 +157,12 @@ module gfr_buf_writer
   report_id_t                       write_id;
   logic                             report_push;
   report_entry_t                    push_entry;
+  report_entry_t                    event_entry;
+  report_id_t                       event_id;
+  logic          [REPORT_DEPTH-1:0] tail_hit;
+  logic          [REPORT_DEPTH-1:0] tail_next_hit;
+  logic          [REPORT_DEPTH-1:0] push_hit;
+  logic          [REPORT_DEPTH-1:0] event_hit;
   report_entry_t                    head_entry;
   logic                             head_ready;
 
@@ -220,6 +237,22 @@ module gfr_buf_writer
       if (cw_valid) begin
         s1_item     <= cw;
         s1_end_lane <= in_end_lane;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_event_valid <= 1'b0;
+      s1_event_fence <= 1'b0;
+      s1_event_slot  <= '0;
+      s1_event_func  <= '0;
+    end else begin
+      s1_event_valid <= cwe_valid;
+      if (cwe_valid) begin
+        s1_event_fence <= (cwe.kind == CW_FENCE);
+        s1_event_slot  <= cwe.slot[SLOT_W-1:0];
+        s1_event_func  <= cwe.func[FUNC_W-1:0];
       end
     end
   end
@@ -341,6 +374,21 @@ module gfr_buf_writer
     endcase
   end
 
+  // Queue the event of the same cycle behind the completion's entry
+  always_comb begin
+    event_entry      = '0;
+    event_entry.kind = s1_event_fence ? RPT_FENCE : RPT_RESET;
+    event_entry.slot = MAX_SLOT_W'(s1_event_slot);
+    event_entry.func = MAX_FUNC_W'(s1_event_func);
+  end
+
+  // Select the entries from the tail register alone, to keep the push decision off the decode
+  assign tail_hit      = REPORT_DEPTH'(1) << report_tail;
+  assign tail_next_hit = REPORT_DEPTH'(1) << (report_tail + REPORT_IDX_W'(1));
+  assign push_hit      = report_push ? tail_hit : '0;
+  assign event_hit     = !s1_event_valid ? '0 : (report_push ? tail_next_hit : tail_hit);
+  assign event_id      = report_push ? report_tail + REPORT_IDX_W'(1) : report_tail;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < REPORT_DEPTH; i++) begin
@@ -349,14 +397,20 @@ module gfr_buf_writer
       report_closed <= '0;
       report_tail   <= '0;
       open_id       <= '0;
-    end else if (s1_valid) begin
-      if (report_push) begin
-        report_entry[report_tail]  <= push_entry;
-        report_closed[report_tail] <= !s1_data || s1_item.last;
-        report_tail                <= report_tail + REPORT_IDX_W'(1);
-      end else begin
+    end else begin
+      for (int i = 0; i < REPORT_DEPTH; i++) begin
+        if (push_hit[i]) begin
+          report_entry[i]  <= push_entry;
+          report_closed[i] <= !s1_data || s1_item.last;
+        end else if (event_hit[i]) begin
+          report_entry[i]  <= event_entry;
+          report_closed[i] <= 1'b1;
+        end
+      end
+      if (!report_push && s1_valid) begin
         report_closed[open_id] <= s1_item.last;
       end
+      report_tail <= event_id + REPORT_IDX_W'(s1_event_valid);
       if (s1_data && s1_item.first) begin
         open_id <= report_tail;
       end
@@ -415,7 +469,7 @@ module gfr_buf_writer
         report_head <= report_head + REPORT_IDX_W'(1);
       end
       report_count <= report_count + (REPORT_IDX_W + 1)'(report_push)
-          - (REPORT_IDX_W + 1)'(head_ready);
+          + (REPORT_IDX_W + 1)'(s1_event_valid) - (REPORT_IDX_W + 1)'(head_ready);
     end
   end
 
@@ -477,8 +531,14 @@ module gfr_buf_writer
 
   a_report_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (report_push && !head_ready) |-> (report_count < (REPORT_IDX_W + 1)'(REPORT_DEPTH)))
+      (int'(report_count) + int'(report_push) + int'(s1_event_valid) - int'(head_ready)) <=
+      REPORT_DEPTH)
   else $error("gfr_buf_writer: report queue overflow");
+
+  a_event_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cwe_valid |-> ((cwe.kind == CW_RESET) || (cwe.kind == CW_FENCE)))
+  else $error("gfr_buf_writer: event port item of kind %0d", cwe.kind);
 
   a_report_known :
   assert property (@(posedge clk) disable iff (!rst_n) rpt_valid |-> !$isunknown(rpt))

@@ -50,14 +50,9 @@ module gfr_check_events
     input logic             cpl_valid,
     input logic [TAG_W-1:0] cpl_tag,
     input logic             cpl_received,
-    input logic             cpl_quar_end,
 
-    // Output ports the completion path takes in this cycle
-    input logic cw_busy,
-    input logic arm_busy,
-    input logic quar_end_busy,
-
-    // Deferred outcome leaving in this cycle
+    // Event outcome leaving in this cycle
+    output logic                 quar_end_event,
     output logic                 send_reset,
     output logic                 send_fence,
     output logic                 send_quarantine,
@@ -75,22 +70,12 @@ module gfr_check_events
 );
 
   localparam int unsigned TAGS = CFG.tags;
-  localparam int unsigned DEFER_DEPTH = 8;
-  localparam int unsigned DEFER_COUNT_W = $clog2(DEFER_DEPTH + 1);
 
   typedef enum logic [1:0] {
     EVENT_EXPIRE   = 2'd0,
     EVENT_QUAR_END = 2'd1,
     EVENT_RESET    = 2'd2
   } event_kind_e;
-
-  typedef enum logic [2:0] {
-    DEFER_REISSUE    = 3'd0,
-    DEFER_ABORT      = 3'd1,
-    DEFER_QUARANTINE = 3'd2,
-    DEFER_QUAR_END   = 3'd3,
-    DEFER_FENCE      = 3'd4
-  } defer_kind_e;
 
   // Issue-time fields read by timer events
   typedef struct packed {
@@ -100,46 +85,22 @@ module gfr_check_events
     logic                reissued;
   } event_ctx_t;
 
-  // Event outcome waiting for its output ports
-  typedef struct packed {
-    defer_kind_e          kind;
-    logic [TAG_W-1:0]     tag;
-    logic [SLOT_W-1:0]    slot;
-    logic [FUNC_W-1:0]    func;
-    logic [STREAM_W-1:0]  stream;
-    logic [TIMEOUT_W-1:0] timeout_us;
-  } defer_t;
-
   // Input stage
-  logic        [        FUNCS-1:0] reset_pending;
-  logic        [        FUNCS-1:0] reset_pick;
-  logic        [       FUNC_W-1:0] reset_pick_func;
-  logic                            defer_room;
-  logic                            reset_take;
-  logic                            tmo_fire;
-  logic                            issue_take;
+  logic        [ FUNCS-1:0] reset_pending;
+  logic        [ FUNCS-1:0] reset_pick;
+  logic        [FUNC_W-1:0] reset_pick_func;
+  logic                     reset_take;
+  logic                     tmo_fire;
+  logic                     issue_take;
 
   // Event stage
-  logic                            ev_valid;
-  event_kind_e                     ev_kind;
-  event_ctx_t                      ev_ctx;
-  logic                            same_tag;
-  logic                            seen_quarantined;
-  logic                            seen_received;
-  logic                            defer_push;
-  defer_t                          defer_in;
-
-  // Defer queue
-  defer_t                          defer_head;
-  logic                            defer_empty;
-  logic                            defer_full;
-  logic        [DEFER_COUNT_W-1:0] defer_count;
-  logic                            head_wants_cw;
-  logic                            head_wants_arm;
-  logic                            defer_pop;
+  logic                     ev_valid;
+  event_kind_e              ev_kind;
+  event_ctx_t               ev_ctx;
+  logic                     seen_received;
 
   // Fields this unit does not read
-  logic                            unused_fields;
+  logic                     unused_fields;
 
   assign unused_fields = ^{
     issue.addr_lo,
@@ -160,8 +121,7 @@ module gfr_check_events
     issue.func,
     tag_release_tag,
     tmo.tag,
-    reset_evt_func,
-    defer_full
+    reset_evt_func
   };
 
   // ---------------------------------------------------------------------------------------------
@@ -181,14 +141,12 @@ module gfr_check_events
     end
   end
 
-  // Take a timer event or a function reset only while the defer queue has room for it and for
-  // the event already in the event stage. A reset goes first and holds tmo_ready low for that
-  // cycle, because its port has no ready.
-  assign defer_room = (DEFER_COUNT_W + 1)'(defer_count) + (DEFER_COUNT_W + 1)'(ev_valid) <
-                      (DEFER_COUNT_W + 1)'(DEFER_DEPTH);
-  assign reset_take = (reset_pending != '0) && defer_room;
-  assign tmo_ready = ready && (reset_pending == '0) && defer_room;
-  assign tmo_fire = tmo_valid && tmo_ready;
+  // Take a waiting function reset ahead of a timer event. Its port has no ready, so tmo_ready is
+  // held low for the cycle it takes, and for at most FUNCS cycles in a row when every function
+  // resets at once. Nothing else holds a timer event back.
+  assign reset_take = (reset_pending != '0);
+  assign tmo_ready  = ready && !reset_take;
+  assign tmo_fire   = tmo_valid && tmo_ready;
   assign issue_take = issue_valid && !issue.flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -255,100 +213,61 @@ module gfr_check_events
 
   // A completion and an event that reach this stage together are applied completion first, so
   // an expiry sees the bytes of a completion accepted in the same cycle. Within the events the
-  // order is timer event or function reset, tag release, issue.
-  assign same_tag         = cpl_valid && (cpl_tag == ev_tag);
-  assign seen_quarantined = ev_quarantined && !(same_tag && cpl_quar_end);
-  assign seen_received    = same_tag ? cpl_received : ev_received;
+  // order is timer event or function reset, tag release, issue. The outcome leaves in the next
+  // cycle together with the completion's own items, behind them.
+  assign seen_received  = (cpl_valid && (cpl_tag == ev_tag)) ? cpl_received : ev_received;
+  assign quar_end_event = ev_valid && (ev_kind == EVENT_QUAR_END);
 
   // Decide the event
   always_comb begin
-    ev_quarantine       = 1'b0;
-    ev_free             = 1'b0;
-    doom_valid          = 1'b0;
-    defer_push          = 1'b0;
-    defer_in            = '0;
-    defer_in.tag        = ev_tag;
-    defer_in.slot       = ev_ctx.slot;
-    defer_in.func       = ev_ctx.func;
-    defer_in.stream     = ev_ctx.stream;
-    defer_in.timeout_us = func_cfg[ev_ctx.func].timeout_us;
-    ev_evt              = '0;
+    ev_quarantine   = 1'b0;
+    ev_free         = 1'b0;
+    doom_valid      = 1'b0;
+    send_reset      = 1'b0;
+    send_fence      = 1'b0;
+    send_quarantine = 1'b0;
+    send_abort      = 1'b0;
+    send_quar_end   = 1'b0;
+    send_tag        = ev_tag;
+    send_slot       = ev_ctx.slot;
+    send_func       = ev_ctx.func;
+    send_stream     = ev_ctx.stream;
+    send_timeout_us = func_cfg[ev_ctx.func].timeout_us;
+    ev_evt          = '0;
     if (ev_valid) begin
       case (ev_kind)
         EVENT_EXPIRE: begin
           if (ev_active && !seen_received) begin
-            ev_quarantine = 1'b1;
-            defer_push    = 1'b1;
-            if (ev_doomed) begin
-              defer_in.kind = DEFER_QUARANTINE;
-            end else if ((stream_cfg[ev_ctx.stream].policy == POLICY_REISSUE) &&
-                         !ev_ctx.reissued) begin
-              defer_in.kind       = DEFER_REISSUE;
+            ev_quarantine   = 1'b1;
+            send_quarantine = 1'b1;
+            // A tag cut off by a function reset is only quarantined
+            if (!ev_doomed && (stream_cfg[ev_ctx.stream].policy == POLICY_REISSUE) &&
+                !ev_ctx.reissued) begin
+              send_reset          = 1'b1;
               ev_evt.read_timeout = 1'b1;
-            end else begin
-              defer_in.kind       = DEFER_ABORT;
+            end else if (!ev_doomed) begin
+              send_abort          = 1'b1;
               ev_evt.read_timeout = 1'b1;
               ev_evt.stream_abort = 1'b1;
             end
           end
         end
         EVENT_QUAR_END: begin
-          if (seen_quarantined) begin
+          if (ev_quarantined) begin
             ev_free       = 1'b1;
-            defer_push    = 1'b1;
-            defer_in.kind = DEFER_QUAR_END;
+            send_quar_end = 1'b1;
           end
         end
         default: begin
-          doom_valid    = 1'b1;
-          defer_push    = 1'b1;
-          defer_in.kind = DEFER_FENCE;
-          defer_in.func = doom_func;
+          doom_valid = 1'b1;
+          send_fence = 1'b1;
+          send_func  = doom_func;
         end
       endcase
     end
   end
 
   assign ev_evt_func = ev_ctx.func;
-
-  // ---------------------------------------------------------------------------------------------
-  // Defer queue
-  // ---------------------------------------------------------------------------------------------
-
-  gfr_fifo #(
-      .T    (defer_t),
-      .DEPTH(DEFER_DEPTH)
-  ) u_defer_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (defer_push),
-      .din  (defer_in),
-      .pop  (defer_pop),
-      .dout (defer_head),
-      .empty(defer_empty),
-      .full (defer_full),
-      .count(defer_count)
-  );
-
-  // Send the head when the completion path leaves its ports free
-  assign head_wants_cw = (defer_head.kind == DEFER_REISSUE) || (defer_head.kind == DEFER_FENCE);
-  assign head_wants_arm = (defer_head.kind == DEFER_REISSUE) ||
-                          (defer_head.kind == DEFER_ABORT) ||
-                          (defer_head.kind == DEFER_QUARANTINE);
-  assign defer_pop = !defer_empty && !(head_wants_cw && cw_busy) &&
-                     !(head_wants_arm && arm_busy) &&
-                     !((defer_head.kind == DEFER_QUAR_END) && quar_end_busy);
-
-  assign send_reset = defer_pop && (defer_head.kind == DEFER_REISSUE);
-  assign send_fence = defer_pop && (defer_head.kind == DEFER_FENCE);
-  assign send_quarantine = defer_pop && head_wants_arm;
-  assign send_abort = defer_pop && (defer_head.kind == DEFER_ABORT);
-  assign send_quar_end = defer_pop && (defer_head.kind == DEFER_QUAR_END);
-  assign send_tag = defer_head.tag;
-  assign send_slot = defer_head.slot;
-  assign send_func = defer_head.func;
-  assign send_stream = defer_head.stream;
-  assign send_timeout_us = defer_head.timeout_us;
 
 `ifndef SYNTHESIS
   a_tmo_stable :
@@ -372,9 +291,28 @@ module gfr_check_events
       reset_evt_valid |-> !reset_pending[reset_evt_func[FUNC_W-1:0]])
   else $error("gfr_check_events: second reset of function %0d before the first", reset_evt_func);
 
-  a_defer_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) defer_push |-> !defer_full)
-  else $error("gfr_check_events: defer queue overflow");
+  // Count the cycles a timer event has waited while the checker is ready
+  logic [$clog2(FUNCS + 2)-1:0] tmo_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tmo_wait <= '0;
+    end else if (tmo_valid && ready && !tmo_ready) begin
+      tmo_wait <= tmo_wait + 1'b1;
+    end else begin
+      tmo_wait <= '0;
+    end
+  end
+
+  a_tmo_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(tmo_wait) <= FUNCS)
+  else $error("gfr_check_events: timer event waited %0d cycles", tmo_wait);
+
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {send_reset, send_fence, send_abort, send_quar_end}
+  ) && (!send_quarantine || !send_fence && !send_quar_end))
+  else $error("gfr_check_events: more than one event outcome in a cycle");
 `endif
 
 endmodule

@@ -18,7 +18,6 @@ module gfr_check_tags
     output logic             chk_fresh,
     output logic             chk_received,
     output logic             chk_doomed,
-    output logic             chk_unannounced,
 
     // Event read port
     input  logic [TAG_W-1:0] ev_tag,
@@ -35,10 +34,6 @@ module gfr_check_tags
     // Timer event update of ev_tag
     input logic ev_quarantine,
     input logic ev_free,
-
-    // Quarantine sent to the tag manager and timer wheel
-    input logic             announce_valid,
-    input logic [TAG_W-1:0] announce_tag,
 
     // Function reset, release and issue
     input logic              doom_valid,
@@ -58,15 +53,12 @@ module gfr_check_tags
   logic [  TAGS-1:0] tag_fresh;
   logic [  TAGS-1:0] tag_received;
   logic [  TAGS-1:0] tag_doomed;
-  logic [  TAGS-1:0] tag_unannounced;
   logic [FUNC_W-1:0] tag_func         [TAGS];
   logic [  TAGS-1:0] active_next;
   logic [  TAGS-1:0] quarantined_next;
   logic [  TAGS-1:0] fresh_next;
   logic [  TAGS-1:0] received_next;
   logic [  TAGS-1:0] doomed_next;
-  logic [  TAGS-1:0] unannounced_next;
-  logic [  TAGS-1:0] announce_hit;
   logic [  TAGS-1:0] cpl_hit;
   logic [  TAGS-1:0] ev_hit;
   logic [  TAGS-1:0] rel_hit;
@@ -80,7 +72,6 @@ module gfr_check_tags
   assign chk_fresh       = tag_fresh[chk_tag];
   assign chk_received    = tag_received[chk_tag];
   assign chk_doomed      = tag_doomed[chk_tag];
-  assign chk_unannounced = tag_unannounced[chk_tag];
   assign ev_active       = tag_active[ev_tag];
   assign ev_quarantined  = tag_quarantined[ev_tag];
   assign ev_received     = tag_received[ev_tag];
@@ -91,7 +82,6 @@ module gfr_check_tags
   assign ev_hit          = TAGS'(1) << ev_tag;
   assign rel_hit         = rel_valid ? TAGS'(1) << rel_tag : '0;
   assign iss_hit         = iss_valid ? TAGS'(1) << iss_tag : '0;
-  assign announce_hit    = announce_valid ? TAGS'(1) << announce_tag : '0;
 
   for (genvar i = 0; i < TAGS; i++) begin : g_func_match
     assign func_match[i] = (tag_func[i] == doom_func);
@@ -106,14 +96,12 @@ module gfr_check_tags
     fresh_next       = tag_fresh & ~cpl_hit;
     received_next    = tag_received | (cpl_received ? cpl_hit : '0);
     doomed_next      = tag_doomed;
-    unannounced_next = tag_unannounced & ~announce_hit;
     if (cpl_free) begin
       quarantined_next = quarantined_next & ~cpl_hit;
     end
     if (ev_quarantine) begin
       active_next      = active_next & ~ev_hit;
       quarantined_next = quarantined_next | ev_hit;
-      unannounced_next = unannounced_next | ev_hit;
     end
     if (ev_free) begin
       quarantined_next = quarantined_next & ~ev_hit;
@@ -135,14 +123,12 @@ module gfr_check_tags
       tag_fresh       <= '0;
       tag_received    <= '0;
       tag_doomed      <= '0;
-      tag_unannounced <= '0;
     end else begin
       tag_active      <= active_next;
       tag_quarantined <= quarantined_next;
       tag_fresh       <= fresh_next;
       tag_received    <= received_next;
       tag_doomed      <= doomed_next;
-      tag_unannounced <= unannounced_next;
     end
   end
 
@@ -182,16 +168,6 @@ module gfr_check_tags
   assert property (@(posedge clk) disable iff (!rst_n)
       (cpl_touch && cpl_free) |-> tag_quarantined[chk_tag])
   else $error("gfr_check_tags: quarantine end of tag %0d not in quarantine", chk_tag);
-
-  a_announce_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      announce_valid |-> (tag_unannounced[announce_tag] && tag_quarantined[announce_tag]))
-  else $error("gfr_check_tags: quarantine of tag %0d announced twice", announce_tag);
-
-  a_free_after_announce :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (cpl_touch && cpl_free) |-> !tag_unannounced[chk_tag])
-  else $error("gfr_check_tags: tag %0d freed before its quarantine was sent", chk_tag);
 
   a_received_active :
   assert property (@(posedge clk) disable iff (!rst_n)

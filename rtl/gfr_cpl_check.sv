@@ -40,6 +40,8 @@ module gfr_cpl_check
     output logic                       cw_valid,
     output gfr_cw_t                    cw,
     output logic       [DATA_BITS-1:0] cw_data,
+    output logic                       cwe_valid,
+    output gfr_cw_t                    cwe,
     output logic                       early_valid,
     output gfr_early_t                 early,
 
@@ -140,7 +142,6 @@ module gfr_cpl_check
   logic                        cur_fresh;
   logic                        cur_received;
   logic                        cur_doomed;
-  logic                        cur_unannounced;
 
   // Header arithmetic
   logic                        status_sc;
@@ -193,6 +194,7 @@ module gfr_cpl_check
   logic                        iss_valid;
   logic     [       TAG_W-1:0] iss_tag;
   logic     [      FUNC_W-1:0] iss_func;
+  logic                        quar_end_event;
   logic                        send_reset;
   logic                        send_fence;
   logic                        send_quarantine;
@@ -347,7 +349,6 @@ module gfr_cpl_check
       .chk_fresh      (cur_fresh),
       .chk_received   (cur_received),
       .chk_doomed     (cur_doomed),
-      .chk_unannounced(cur_unannounced),
       .ev_tag         (ev_tag),
       .ev_active      (ev_active),
       .ev_quarantined (ev_quarantined),
@@ -358,8 +359,6 @@ module gfr_cpl_check
       .cpl_free       (cpl_quar_end),
       .ev_quarantine  (ev_quarantine),
       .ev_free        (ev_free),
-      .announce_valid (send_quarantine),
-      .announce_tag   (send_tag),
       .doom_valid     (doom_valid),
       .doom_func      (doom_func),
       .rel_valid      (rel_valid),
@@ -459,9 +458,9 @@ module gfr_cpl_check
         VERDICT_LATE: begin
           cpl_touch     = 1'b1;
           upd_remaining = late_left;
-          // The tag manager and the wheel must see a quarantine before its end, so a tag whose
-          // quarantine is still in the defer queue waits for its deadline instead.
-          cpl_quar_end  = cur_quarantined && (late_left == '0) && !cur_unannounced;
+          // A timer quarantine end in the event stage takes the quar_end port, so a tag whose
+          // count runs out in that cycle stays quarantined until its own deadline.
+          cpl_quar_end  = cur_quarantined && (late_left == '0) && !quar_end_event;
         end
         VERDICT_END: begin
           cpl_touch         = 1'b1;
@@ -575,8 +574,7 @@ module gfr_cpl_check
   // ---------------------------------------------------------------------------------------------
 
   // Timer events, function resets, releases and issues, ordered behind this cycle's completion.
-  // A reset or fence item for the writer waits for the end of an accepted completion, so that the
-  // writer reports that completion before it.
+  // Their writer items leave on their own port, in the same cycle as that completion's item.
   gfr_check_events #(
       .CFG(CFG)
   ) u_events (
@@ -611,10 +609,7 @@ module gfr_cpl_check
       .cpl_valid        (chk_head && chk_in_range),
       .cpl_tag          (chk_tag),
       .cpl_received     (cpl_received_next),
-      .cpl_quar_end     (cpl_quar_end),
-      .cw_busy          (cpl_cw_valid || pkt_open),
-      .arm_busy         (cpl_finish),
-      .quar_end_busy    (cpl_quar_end),
+      .quar_end_event   (quar_end_event),
       .send_reset       (send_reset),
       .send_fence       (send_fence),
       .send_quarantine  (send_quarantine),
@@ -645,6 +640,8 @@ module gfr_cpl_check
     if (!rst_n) begin
       cw_valid       <= 1'b0;
       cw             <= '0;
+      cwe_valid      <= 1'b0;
+      cwe            <= '0;
       early_valid    <= 1'b0;
       early          <= '0;
       arm_valid      <= 1'b0;
@@ -663,23 +660,27 @@ module gfr_cpl_check
       cap_valid      <= 1'b0;
       cap            <= '0;
     end else begin
-      // Writer item
-      cw_valid    <= cpl_cw_valid || send_reset || send_fence;
-      cw          <= cpl_cw_valid ? cpl_cw : event_cw;
+      // Writer items, the completion's older than the event's
+      cw_valid    <= cpl_cw_valid;
+      cw          <= cpl_cw;
+      cwe_valid   <= send_reset || send_fence;
+      cwe         <= event_cw;
 
-      // Early notice and deadline
+      // Early notice and deadline. A quarantine takes the arm port from a disarm in the same
+      // cycle, and the disarm is dropped. The read's deadline then expires later, and the event
+      // stage drops that expiry because the tag has all its bytes, is free or was issued again.
       early_valid <= cpl_finish;
       early.slot  <= to_slot(ctx.slot);
       early.tag   <= to_tag(chk_tag);
       arm_valid   <= cpl_finish || send_quarantine;
-      if (cpl_finish) begin
-        arm.kind       <= ARM_DISARM;
-        arm.tag        <= to_tag(chk_tag);
-        arm.timeout_us <= '0;
-      end else begin
+      if (send_quarantine) begin
         arm.kind       <= ARM_QUARANTINE;
         arm.tag        <= to_tag(send_tag);
         arm.timeout_us <= send_timeout_us;
+      end else begin
+        arm.kind       <= ARM_DISARM;
+        arm.tag        <= to_tag(chk_tag);
+        arm.timeout_us <= '0;
       end
 
       // Tag manager and splitter
@@ -772,8 +773,13 @@ module gfr_cpl_check
 
   a_early_with_disarm :
   assert property (@(posedge clk) disable iff (!rst_n)
-      early_valid |-> (arm_valid && (arm.kind == ARM_DISARM) && (arm.tag == early.tag)))
+      early_valid |-> (arm_valid && ((arm.kind == ARM_QUARANTINE) || (arm.tag == early.tag))))
   else $error("gfr_cpl_check: early notice without its disarm");
+
+  a_disarm_with_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (arm_valid && (arm.kind == ARM_DISARM)) |-> early_valid)
+  else $error("gfr_cpl_check: disarm without its early notice");
 
   a_quar_with_arm :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -782,13 +788,23 @@ module gfr_cpl_check
 
   a_reissue_with_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reissue_valid |-> (cw_valid && (cw.kind == CW_RESET) && (cw.slot == reissue.slot)))
+      reissue_valid |-> (cwe_valid && (cwe.kind == CW_RESET) && (cwe.slot == reissue.slot)))
   else $error("gfr_cpl_check: reissue without its reset item");
 
   a_no_item_inside_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cw_valid && out_open) |-> ((cw.kind == CW_DATA) && !cw.first))
   else $error("gfr_cpl_check: writer item inside an accepted completion");
+
+  a_event_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!cwe_valid || (cwe.kind == CW_RESET) || (cwe.kind == CW_FENCE)) &&
+      (!cw_valid || (cw.kind == CW_DATA) || (cw.kind == CW_END)))
+  else $error("gfr_cpl_check: writer item on the wrong port");
+
+  a_one_quar_end :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cpl_quar_end && send_quar_end))
+  else $error("gfr_cpl_check: two quarantine ends in one cycle");
 
   a_accept_needs_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)

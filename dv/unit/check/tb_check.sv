@@ -18,8 +18,13 @@ module tb_check;
   // Run shape
   localparam int unsigned RANDOM_CYCLES = 12000;
   localparam int unsigned SATURATED_CYCLES = 600;
+  localparam int unsigned BUSY_CYCLES = 4000;
   localparam int unsigned DRAIN_LIMIT = 60000;
   localparam int unsigned WRITER_DELAY_MAX = 6;
+
+  // A timer event waits only while a function reset takes the event stage, one cycle for each,
+  // and the environment sends one reset at a time
+  localparam int unsigned TMO_WAIT_LIMIT = 1;
 
   // Issue rate that keeps the completion channel below its capacity
   localparam int unsigned BASE_ISSUE_PERCENT = (DB >= 128) ? 8 : 3;
@@ -52,6 +57,7 @@ module tb_check;
   // Writer report in flight, or a slot to free once the reports before it have left
   class report_c;
     int          ready;
+    bit          closed;
     bit          to_scoreboard;
     gfr_sb_rpt_t rpt;
     read_c       free_read;
@@ -89,6 +95,8 @@ module tb_check;
   logic                                cw_valid;
   gfr_cw_t                             cw;
   logic            [    DATA_BITS-1:0] cw_data;
+  logic                                cwe_valid;
+  gfr_cw_t                             cwe;
   logic                                early_valid;
   gfr_early_t                          early;
   logic                                arm_valid;
@@ -141,6 +149,8 @@ module tb_check;
       .cw_valid         (cw_valid),
       .cw               (cw),
       .cw_data          (cw_data),
+      .cwe_valid        (cwe_valid),
+      .cwe              (cwe),
       .early_valid      (early_valid),
       .early            (early),
       .arm_valid        (arm_valid),
@@ -210,6 +220,7 @@ module tb_check;
   pending_c   release_q              [$];
   pending_c   reissue_q              [$];
   report_c    writer_q               [$];
+  report_c    open_report;
   int         slot_length            [int];
 
   // Writer items seen on the checker's output, per slot and per function
@@ -230,13 +241,24 @@ module tb_check;
   int         forced_tmo_kind;
   int         reset_delayed;
   read_c      directed_issue;
+  bit         cut_64;
+  bit         busy_window;
+  int         tmo_wait_run;
 
   // Coverage beyond the model's own counts
   int         back_to_back;
   int         races                  [int];
   int         tmo_waits;
   int         saturated_events;
-  int         gaps_with_event;
+  int         events_inside;
+  int         disarms_dropped;
+  int         busy_cycles;
+  int         busy_beats;
+  int         busy_events;
+  int         busy_reissues;
+  int         busy_qends;
+  int         busy_fences;
+  int         held_races;
 
   function automatic int urand(int limit);
     return (limit <= 0) ? 0 : int'($urandom % limit);
@@ -302,15 +324,15 @@ module tb_check;
     int   ur_at;
     cpl_c list  [$];
     cpl_c swap;
-    rcb  = chance(50) ? 64 : 128;
+    rcb  = (cut_64 || chance(50)) ? 64 : 128;
     cur  = r.addr_lo;
     last = r.addr_lo + r.length;
     while (cur < last) begin
       stop = ((cur / rcb) + 1) * rcb;
-      if (chance(30)) begin
+      if (!cut_64 && chance(30)) begin
         stop += rcb * urand(4);
       end
-      if (chance(5)) begin
+      if (!cut_64 && chance(5)) begin
         stop = last;
       end
       if (stop > last) begin
@@ -604,31 +626,47 @@ module tb_check;
            it.cpl.beat_cycle[it.beat]
            ));
     end
-    seen_items_slot[int'(cw.slot)] = (seen_items_slot.exists(int'(cw.slot)) ?
-                                      seen_items_slot[int'(cw.slot)] : 0) + 1;
-    seen_items_func[int'(cw.func)] = (seen_items_func.exists(int'(cw.func)) ?
-                                      seen_items_func[int'(cw.func)] : 0) + 1;
+    if (cw.first) begin
+      seen_items_slot[int'(cw.slot)] = (seen_items_slot.exists(int'(cw.slot)) ?
+                                        seen_items_slot[int'(cw.slot)] : 0) + 1;
+      seen_items_func[int'(cw.func)] = (seen_items_func.exists(int'(cw.func)) ?
+                                        seen_items_func[int'(cw.func)] : 0) + 1;
+    end
   endfunction
 
-  // Outputs of one deferred event leave together, in event order
-  function automatic void check_deferred(bit qend_from_event);
-    defer_c d;
-    bit     want_cw;
-    bit     want_arm;
-    bit     want_reissue;
-    bit     want_abort;
-    bit     cw_event;
-    int     seen;
-    cw_event = cw_valid && (cw.kind == CW_RESET || cw.kind == CW_FENCE);
+  // Outputs of one event leave together, in event order, a fixed time after the event is taken
+  function automatic void check_outcome(bit qend_from_event);
+    outcome_c d;
+    bit       want_cw;
+    bit       want_arm;
+    bit       want_reissue;
+    bit       want_abort;
+    bit       cw_event;
+    int       seen;
+    cw_event = cwe_valid;
     if (!(cw_event || quar_valid || reissue_valid || abort_valid || qend_from_event ||
           (arm_valid && arm.kind == ARM_QUARANTINE))) begin
       return;
     end
-    if (model.exp_defer.size() == 0) begin
+    if (model.exp_outcome.size() == 0) begin
       fail("event outputs with no event outcome expected");
       return;
     end
-    d = model.exp_defer.pop_front();
+    d = model.exp_outcome.pop_front();
+    if (busy_window) begin
+      busy_reissues += (d.kind == D_REISSUE);
+      busy_qends += (d.kind == D_QUAR_END);
+      busy_fences += (d.kind == D_FENCE);
+    end
+    if (cycle != d.cycle) begin
+      fail($sformatf(
+           "event outcome %s of tag %0d at cycle %0d, expected at %0d",
+           d.kind.name(),
+           d.tag,
+           cycle,
+           d.cycle
+           ));
+    end
     want_cw = (d.kind == D_REISSUE) || (d.kind == D_FENCE);
     want_arm = (d.kind == D_REISSUE) || (d.kind == D_ABORT) || (d.kind == D_QUARANTINE);
     want_reissue = (d.kind == D_REISSUE);
@@ -663,13 +701,13 @@ module tb_check;
       end
     end
     if (want_reissue) begin
-      if (cw.kind != CW_RESET || int'(cw.slot) != d.slot || int'(cw.func) != d.func ||
+      if (cwe.kind != CW_RESET || int'(cwe.slot) != d.slot || int'(cwe.func) != d.func ||
           int'(reissue.slot) != d.slot || int'(reissue.func) != d.func ||
           int'(reissue.stream) != d.stream) begin
         fail($sformatf(
              "reissue %p with %p, expected slot %0d func %0d stream %0d",
              reissue,
-             cw,
+             cwe,
              d.slot,
              d.func,
              d.stream
@@ -678,7 +716,10 @@ module tb_check;
       seen = seen_items_slot.exists(d.slot) ? seen_items_slot[d.slot] : 0;
       if (seen != d.items_before) begin
         fail($sformatf(
-             "reset of slot %0d after %0d of its items, expected %0d", d.slot, seen, d.items_before
+             "reset of slot %0d after %0d of its completions, expected %0d",
+             d.slot,
+             seen,
+             d.items_before
              ));
       end
     end
@@ -690,12 +731,12 @@ module tb_check;
     end
     if (d.kind == D_FENCE) begin
       seen = seen_items_func.exists(d.func) ? seen_items_func[d.func] : 0;
-      if (cw.kind != CW_FENCE || int'(cw.func) != d.func) begin
-        fail($sformatf("fence item %p, expected function %0d", cw, d.func));
+      if (cwe.kind != CW_FENCE || int'(cwe.func) != d.func) begin
+        fail($sformatf("fence item %p, expected function %0d", cwe, d.func));
       end
       if (seen != d.items_before) begin
         fail($sformatf(
-             "fence of function %0d after %0d of its items, expected %0d",
+             "fence of function %0d after %0d of its completions, expected %0d",
              d.func,
              seen,
              d.items_before
@@ -714,44 +755,59 @@ module tb_check;
     read_c    r;
     pending_c p;
 
-    // Writer items and the writer stand-in
+    // Writer items and the writer stand-in. Like the writer, it queues a completion's report at
+    // its first beat and closes it at the last, and queues an event behind the completion item of
+    // its cycle.
+    if (cwe_valid && (open_report != null || (cw_valid && cw.kind == CW_DATA && !cw.last))) begin
+      events_inside++;
+    end
     if (cw_valid) begin
-      rp = new();
-      rp.ready = cycle + 1 + urand(WRITER_DELAY_MAX);
-      rp.to_scoreboard = 1'b0;
-      rp.free_read = null;
-      rp.rpt = '0;
-      rp.rpt.slot = cw.slot;
-      rp.rpt.func = cw.func;
-      case (cw.kind)
-        CW_DATA: begin
-          check_item();
-          if (cw.last) begin
-            rp.to_scoreboard = 1'b1;
-            rp.rpt.kind = RPT_BYTES;
-            rp.rpt.bytes = cw.bytes;
-            rp.rpt.poisoned = cw.poisoned;
-          end
+      if (cw.kind == CW_DATA && !cw.first) begin
+        check_item();
+        if (open_report == null) begin
+          fail("completion beat with no report open");
+        end else if (cw.last) begin
+          open_report.closed = 1'b1;
+          open_report.ready = cycle + 1 + urand(WRITER_DELAY_MAX);
+          open_report = null;
         end
-        CW_END: begin
-          check_item();
-          rp.to_scoreboard = 1'b1;
+      end else begin
+        rp = new();
+        rp.ready = cycle + 1 + urand(WRITER_DELAY_MAX);
+        rp.closed = 1'b1;
+        rp.to_scoreboard = 1'b1;
+        rp.free_read = null;
+        rp.rpt = '0;
+        rp.rpt.slot = cw.slot;
+        rp.rpt.func = cw.func;
+        check_item();
+        if (cw.kind == CW_DATA) begin
+          rp.rpt.kind = RPT_BYTES;
+          rp.rpt.bytes = cw.bytes;
+          rp.rpt.poisoned = cw.poisoned;
+          if (!cw.last) begin
+            rp.closed   = 1'b0;
+            open_report = rp;
+          end
+        end else begin
           rp.rpt.kind = RPT_END;
           rp.rpt.err = cw.err;
           rp.rpt.err_off = READ_LEN_W'(slot_length[int'(cw.slot)] - int'(cw.bytes));
         end
-        CW_RESET: begin
-          rp.to_scoreboard = 1'b1;
-          rp.rpt.kind = RPT_RESET;
-        end
-        default: begin
-          rp.to_scoreboard = 1'b1;
-          rp.rpt.kind = RPT_FENCE;
-        end
-      endcase
-      if (rp.to_scoreboard) begin
         writer_q.push_back(rp);
       end
+    end
+    if (cwe_valid) begin
+      rp = new();
+      rp.ready = cycle + 1 + urand(WRITER_DELAY_MAX);
+      rp.closed = 1'b1;
+      rp.to_scoreboard = 1'b1;
+      rp.free_read = null;
+      rp.rpt = '0;
+      rp.rpt.slot = cwe.slot;
+      rp.rpt.func = cwe.func;
+      rp.rpt.kind = (cwe.kind == CW_RESET) ? RPT_RESET : RPT_FENCE;
+      writer_q.push_back(rp);
     end
 
     // Early notice and disarm
@@ -768,10 +824,14 @@ module tb_check;
           fail($sformatf("early notice %p, expected tag %0d slot %0d", early, m.tag, m.slot));
         end
       end
-      if (!(arm_valid && arm.kind == ARM_DISARM && arm.tag == early.tag)) begin
+      // A quarantine takes the arm port from a disarm, and the read's deadline stays armed
+      if (arm_valid && arm.kind == ARM_QUARANTINE) begin
+        disarms_dropped++;
+      end else if (!(arm_valid && arm.kind == ARM_DISARM && arm.tag == early.tag)) begin
         fail("early notice without its disarm");
+      end else begin
+        wheel_kind[int'(early.tag)] = W_NONE;
       end
-      wheel_kind[int'(early.tag)] = W_NONE;
     end else if (arm_valid && arm.kind == ARM_DISARM) begin
       fail($sformatf("disarm of tag %0d without an early notice", arm.tag));
     end
@@ -792,7 +852,7 @@ module tb_check;
         qend_from_event = 1'b1;
       end
     end
-    check_deferred(qend_from_event);
+    check_outcome(qend_from_event);
 
     // Environment reactions to the event outputs
     if (arm_valid && arm.kind == ARM_QUARANTINE) begin
@@ -803,7 +863,6 @@ module tb_check;
     if (quar_valid) begin
       int tag;
       tag = int'(quar_tag);
-      model.announce(tag);
       if (tag_slot.exists(tag)) begin
         r = reads[tag_slot[tag]];
         if (reissue_valid) begin
@@ -956,19 +1015,16 @@ module tb_check;
       head = sending;
     end
     // A completion may pause between its beats
-    if (sending != null && head == null && chance(gap_percent)) begin
-      if (model.exp_defer.size() > 0 &&
-          (model.exp_defer[0].kind == D_REISSUE || model.exp_defer[0].kind == D_FENCE) &&
-          model.verdicts.exists(
-              V_ACCEPT
-          ) && sending.verdict == V_ACCEPT) begin
-        gaps_with_event++;
-      end
-    end else if (sending != null) begin
+    if (sending != null && (head != null || !chance(gap_percent))) begin
       cpl_valid = 1'b1;
       cpl_hdr   = (sending_beat == 0) ? sending.hdr : 'x;
       cpl_data  = sending.beats[sending_beat][DATA_BITS-1:0];
       cpl_last  = (sending_beat == sending.nbeats() - 1);
+    end
+
+    if (busy_window) begin
+      busy_cycles++;
+      busy_beats += cpl_valid;
     end
 
     // Timer event, held until taken
@@ -1022,7 +1078,7 @@ module tb_check;
       rp = writer_q.pop_front();
       free_read(rp.free_read);
     end
-    if (writer_q.size() > 0 && writer_q[0].ready <= cycle) begin
+    if (writer_q.size() > 0 && writer_q[0].closed && writer_q[0].ready <= cycle) begin
       rp = writer_q.pop_front();
       rpt_valid = 1'b1;
       rpt = rp.rpt;
@@ -1048,7 +1104,7 @@ module tb_check;
       end
     end
     if (reset_delayed >= 0) begin
-      model.func_reset(reset_delayed);
+      model.func_reset(reset_delayed, cycle);
       reset_delayed = -1;
     end
     if (tmo_valid && tmo_ready) begin
@@ -1058,14 +1114,22 @@ module tb_check;
         wheel_kind[int'(tmo.tag)] = W_NONE;
       end
       tmo_busy = 1'b0;
+      tmo_wait_run = 0;
       if (forced_tmo_tag >= 0) begin
         forced_tmo_tag = -1;
       end
       if (send_percent == 100) begin
         saturated_events++;
       end
+      if (busy_window) begin
+        busy_events++;
+      end
     end else if (tmo_valid) begin
       tmo_waits++;
+      tmo_wait_run++;
+      if (tmo_wait_run > TMO_WAIT_LIMIT) begin
+        fail($sformatf("timer event for tag %0d waited %0d cycles", tmo.tag, tmo_wait_run));
+      end
     end
     if (do_release) begin
       model.release_tag(release_tag);
@@ -1125,7 +1189,7 @@ module tb_check;
     while (cycle - start < DRAIN_LIMIT) begin
       if (reads.size() == 0 && sending == null && writer_q.size() == 0 &&
           release_q.size() == 0 && reissue_q.size() == 0 && !tmo_busy &&
-          model.exp_defer.size() == 0 && model.exp_items.size() == 0 &&
+          model.exp_outcome.size() == 0 && model.exp_items.size() == 0 &&
           free_tags.size() == TAGS && model.exp_done.size() == 0) begin
         break;
       end
@@ -1317,18 +1381,10 @@ module tb_check;
     drain("pauses inside completions");
   endtask
 
-  // Function reset in the middle of reads
-  task automatic case_func_reset();
+  // Cut off the function with the most reads waiting for bytes
+  task automatic reset_busiest_func();
     int func;
     int waiting[int];
-    $display("[%0d] case: function reset", cycle);
-    // Build up reads in flight, then cut off the function with the most of them
-    allow_issue   = 1'b1;
-    issue_percent = 4 * BASE_ISSUE_PERCENT;
-    send_percent  = 20;
-    run_cycles(300);
-    issue_percent = BASE_ISSUE_PERCENT;
-    send_percent = 70;
     func = 0;
     foreach (reads[s]) begin
       if (!reads[s].flush && model.tag_tab[reads[s].tag].state == M_ACTIVE &&
@@ -1351,8 +1407,127 @@ module tb_check;
         reads[s].state = R_ABANDONED;
       end
     end
+  endtask
+
+  // Function reset in the middle of reads
+  task automatic case_func_reset();
+    $display("[%0d] case: function reset", cycle);
+    allow_issue   = 1'b1;
+    issue_percent = 4 * BASE_ISSUE_PERCENT;
+    send_percent  = 20;
+    run_cycles(300);
+    issue_percent = BASE_ISSUE_PERCENT;
+    send_percent  = 70;
+    reset_busiest_func();
     run_cycles(600);
     drain("function reset");
+  endtask
+
+  // A late completion that uses up a quarantined tag's count in the same cycle as a timer
+  // quarantine end of another tag
+  task automatic case_quar_end_race();
+    int slot_a;
+    int slot_b;
+    int tag_a;
+    int tag_b;
+    int addr;
+    int len;
+    $display("[%0d] case: late completion against a quarantine end of another tag", cycle);
+    allow_issue = 1'b0;
+    send_percent = 0;
+    short_deadline_percent = 0;
+    late_keep_percent = 100;
+    for (int k = 0; k < 4; k++) begin
+      addr = 64 * urand(32);
+      len  = 1 + urand(60);
+      issue_read(addr, len, urand(FUNCS), urand(STREAMS), slot_a);
+      tag_a = reads[slot_a].tag;
+      issue_read(64 * urand(32), 64, urand(FUNCS), urand(STREAMS), slot_b);
+      tag_b = reads[slot_b].tag;
+
+      // Hold all of A in one completion, and nothing of B
+      pending[tag_a].delete();
+      pending[tag_a].push_back(make_cpl(tag_a, reads[slot_a].func, addr, addr + len, addr + len));
+      pending[tag_b].delete();
+
+      // Expire both
+      while (tmo_busy) begin
+        step();
+      end
+      forced_tmo_tag  = tag_a;
+      forced_tmo_kind = TMO_EXPIRE;
+      step();
+      while (tmo_busy) begin
+        step();
+      end
+      forced_tmo_tag  = tag_b;
+      forced_tmo_kind = TMO_EXPIRE;
+      step();
+      run_cycles(4);
+      while (tmo_busy) begin
+        step();
+      end
+
+      // Line up the late completion of A with the quarantine end of B
+      forced_tmo_tag  = tag_b;
+      forced_tmo_kind = TMO_QUAR_END;
+      forced_cpl_tag  = tag_a;
+      step();
+      held_races++;
+      run_cycles(10);
+    end
+    send_percent = 70;
+    short_deadline_percent = 8;
+    late_keep_percent = 60;
+    drain("quarantine end race");
+  endtask
+
+  // One completion beat in every cycle for several thousand cycles, while reads expire and are
+  // reissued, quarantines end and a function is reset
+  task automatic case_busy();
+    int saved_policy[int];
+    $display("[%0d] case: a completion beat in every cycle with timer events and a reset", cycle);
+
+    // Reissue on every stream, so that most expiries send a reset item
+    for (int st = 0; st < STREAMS; st++) begin
+      saved_policy[st] = model.policy[st];
+      stream_cfg[st].policy = POLICY_REISSUE;
+      model.policy[st] = int'(POLICY_REISSUE);
+    end
+
+    // Fill the completer with reads cut at 64 bytes
+    cut_64 = 1'b1;
+    allow_issue = 1'b1;
+    issue_percent = 40;
+    send_percent = 0;
+    gap_percent = 0;
+    short_deadline_percent = 30;
+    run_cycles(400);
+
+    send_percent = 100;
+    busy_window  = 1'b1;
+    run_cycles(BUSY_CYCLES / 2);
+    reset_busiest_func();
+    run_cycles(BUSY_CYCLES / 2);
+    busy_window = 1'b0;
+    $display(
+        "[%0d] busy window: %0d beats in %0d cycles, %0d timer events, %0d reissues, %0d quarantine ends, %0d fences",
+        cycle, busy_beats, busy_cycles, busy_events, busy_reissues, busy_qends, busy_fences);
+    if (busy_beats != busy_cycles) begin
+      fail($sformatf(
+           "completion port idle in %0d cycles of the busy window", busy_cycles - busy_beats));
+    end
+
+    cut_64 = 1'b0;
+    issue_percent = BASE_ISSUE_PERCENT;
+    send_percent = 70;
+    gap_percent = 3;
+    short_deadline_percent = 8;
+    drain("busy completion port");
+    for (int st = 0; st < STREAMS; st++) begin
+      stream_cfg[st].policy = gfr_policy_e'(saved_policy[st]);
+      model.policy[st] = saved_policy[st];
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1376,6 +1551,10 @@ module tb_check;
     last_head_cycle = -10;
     sending = null;
     tmo_busy = 1'b0;
+    tmo_wait_run = 0;
+    open_report = null;
+    cut_64 = 1'b0;
+    busy_window = 1'b0;
     model = new(TAGS, FUNCS, STREAMS, DB);
 
     // Live settings
@@ -1437,6 +1616,7 @@ module tb_check;
 
     case_back_to_back();
     case_expiry_race();
+    case_quar_end_race();
 
     $display("[%0d] case: random traffic", cycle);
     allow_issue = 1'b1;
@@ -1448,6 +1628,7 @@ module tb_check;
     drain("random traffic");
 
     case_saturated();
+    case_busy();
     case_gaps();
     case_func_reset();
 
@@ -1481,7 +1662,9 @@ module tb_check;
     $display(
         "races: before %0d, same cycle %0d, after %0d; timer waits %0d; events while saturated %0d",
         races[-1], races[0], races[1], tmo_waits, saturated_events);
-    $display("pauses inside a completion with a reset item waiting %0d", gaps_with_event);
+    $display("event items inside a completion %0d; disarms dropped for a quarantine %0d",
+             events_inside, disarms_dropped);
+    $display("late completions lined up with a quarantine end of another tag %0d", held_races);
     need(model.verdicts[V_ACCEPT] > 0, "accepted completion");
     need(model.verdicts[V_UNEXPECTED] > 0, "unexpected completion");
     need(model.verdicts[V_LATE] > 0, "late completion");
@@ -1497,12 +1680,16 @@ module tb_check;
     need(model.expiry_doomed > 0, "expiry after a function reset");
     need(model.late_quar_end > 0, "quarantine ended by its late completions");
     need(model.timer_quar_end > 0, "quarantine ended by its deadline");
-    need(model.late_held > 0, "late completions used up before the quarantine was sent");
+    need(model.late_held > 0, "late completions used up against a quarantine end of another tag");
     need(model.fences > 0, "function reset");
     need(back_to_back > 0, "back-to-back completions of one tag");
     need(saturated_events > 0, "timer events during a saturated stream");
-    need(gaps_with_event > 0, "a pause inside a completion with a reset item waiting");
-    if (model.exp_items.size() != 0 || model.exp_defer.size() != 0 ||
+    need(events_inside > 0, "an event item inside an accepted completion");
+    need(disarms_dropped > 0, "a disarm dropped for a quarantine in the same cycle");
+    need(busy_reissues > 0, "reissue while the completion port is busy");
+    need(busy_qends > 0, "quarantine end while the completion port is busy");
+    need(busy_fences > 0, "function reset while the completion port is busy");
+    if (model.exp_items.size() != 0 || model.exp_outcome.size() != 0 ||
         model.exp_done.size() != 0 || model.exp_early.size() != 0 ||
         model.exp_qend.size() != 0 || model.exp_cap.size() != 0) begin
       fail("expected outputs left over at the end");

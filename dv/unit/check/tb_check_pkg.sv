@@ -29,7 +29,7 @@ package tb_check_pkg;
     D_QUARANTINE,
     D_QUAR_END,
     D_FENCE
-  } defer_kind_e;
+  } outcome_kind_e;
 
   // One completion as the completer sends it
   class cpl_c;
@@ -56,15 +56,16 @@ package tb_check_pkg;
     int      beat;
   endclass
 
-  // Deferred event outcome the model expects
-  class defer_c;
-    defer_kind_e kind;
-    int          tag;
-    int          slot;
-    int          func;
-    int          stream;
-    int          timeout_us;
-    int          items_before;
+  // Event outcome the model expects
+  class outcome_c;
+    outcome_kind_e kind;
+    int            tag;
+    int            slot;
+    int            func;
+    int            stream;
+    int            timeout_us;
+    int            items_before;
+    int            cycle;
   endclass
 
   // Done the model expects from the scoreboard
@@ -95,7 +96,6 @@ package tb_check_pkg;
     bit         reissued;
     bit         received;
     bit         doomed;
-    bit         announced;
     int         zero_cycle;
   endclass
 
@@ -122,7 +122,7 @@ package tb_check_pkg;
 
     // Expected outputs
     item_c     exp_items        [$        ];
-    defer_c    exp_defer        [$        ];
+    outcome_c  exp_outcome      [$        ];
     timed_c    exp_early        [$        ];
     timed_c    exp_qend         [$        ];
     timed_c    exp_cap          [$        ];
@@ -130,7 +130,10 @@ package tb_check_pkg;
     gfr_evt_t  exp_evt[int];
     int        exp_evt_func[int]            [EVT_COUNT];
 
-    // Writer items so far, per slot and per function
+    // Last cycle a timer quarantine end was taken
+    int        qend_event_cycle;
+
+    // Completions with writer items so far, per slot and per function
     int        items_slot[int];
     int        items_func[int];
 
@@ -149,15 +152,16 @@ package tb_check_pkg;
     int        poisoned_accepts;
 
     function new(int tags, int funcs, int streams, int data_bytes);
-      this.tags       = tags;
-      this.funcs      = funcs;
-      this.streams    = streams;
-      this.data_bytes = data_bytes;
-      req_id          = new[funcs];
-      timeout_us      = new[funcs];
-      policy          = new[streams];
-      tag_tab         = new[tags];
-      slot_tab        = new[tags];
+      this.tags        = tags;
+      this.funcs       = funcs;
+      this.streams     = streams;
+      this.data_bytes  = data_bytes;
+      qend_event_cycle = -10;
+      req_id           = new[funcs];
+      timeout_us       = new[funcs];
+      policy           = new[streams];
+      tag_tab          = new[tags];
+      slot_tab         = new[tags];
       foreach (tag_tab[i]) begin
         tag_tab[i] = new();
         tag_tab[i].state = M_FREE;
@@ -190,8 +194,8 @@ package tb_check_pkg;
       exp_done[slot] = d;
     endfunction
 
-    function void push_defer(defer_kind_e kind, int tag, int count_key);
-      defer_c d;
+    function void push_outcome(outcome_kind_e kind, int tag, int out);
+      outcome_c d;
       d = new();
       d.kind = kind;
       d.tag = tag;
@@ -200,10 +204,11 @@ package tb_check_pkg;
       d.stream = tag_tab[tag].stream;
       d.timeout_us = timeout_us[tag_tab[tag].func];
       d.items_before = 0;
+      d.cycle = out;
       if (kind == D_REISSUE) begin
         d.items_before = items_slot.exists(d.slot) ? items_slot[d.slot] : 0;
       end
-      exp_defer.push_back(d);
+      exp_outcome.push_back(d);
     endfunction
 
     // Completion header seen at the port in this cycle
@@ -289,8 +294,8 @@ package tb_check_pkg;
             payload = bc;
           end
           t.remaining = (t.remaining > payload) ? t.remaining - payload : 0;
-          // Whether this ends the quarantine depends on whether the quarantine has been sent by
-          // the next cycle, which resolve() learns from the outputs
+          // Whether this ends the quarantine depends on a timer quarantine end taken in the same
+          // cycle, which resolve() learns in the next one
           if (t.state == M_QUARANTINED && t.remaining == 0 && t.zero_cycle < 0) begin
             t.zero_cycle = cycle;
           end
@@ -346,7 +351,7 @@ package tb_check_pkg;
             it.beat = b;
             exp_items.push_back(it);
           end
-          add_items(t.slot, t.func, c.nbeats());
+          add_items(t.slot, t.func, 1);
           t.remaining -= bytes;
           slot_tab[t.slot].accepted += bytes;
           slot_tab[t.slot].poisoned |= c.hdr.poisoned;
@@ -365,19 +370,15 @@ package tb_check_pkg;
       endcase
     endfunction
 
-    // The quarantine of a tag has left the checker
-    function void announce(int tag);
-      tag_tab[tag].announced = 1'b1;
-    endfunction
-
     // Settle the late completions of the previous cycle that used up a quarantined tag's count.
-    // The tag is free only if its quarantine was sent before the completion was checked.
+    // A timer quarantine end taken in the same cycle holds the port, and the tag then waits for
+    // its own deadline.
     function void resolve(int cycle);
       timed_c m;
       for (int i = 0; i < tags; i++) begin
         if (tag_tab[i].zero_cycle >= 0 && tag_tab[i].zero_cycle == cycle - 1) begin
           tag_tab[i].zero_cycle = -1;
-          if (tag_tab[i].announced) begin
+          if (qend_event_cycle != cycle - 1) begin
             tag_tab[i].state = M_FREE;
             late_quar_end++;
             m = new();
@@ -405,27 +406,29 @@ package tb_check_pkg;
       if (t.zero_cycle >= 0) begin
         $error("model: timer event for tag %0d in the cycle after its last late completion", tag);
       end
+      if (kind != TMO_EXPIRE) begin
+        qend_event_cycle = cycle;
+      end
       if (kind == TMO_EXPIRE) begin
         if (t.state != M_ACTIVE || t.received) begin
           expiry_dropped++;
           return 0;
         end
         t.state = M_QUARANTINED;
-        t.announced = 1'b0;
         if (t.doomed) begin
           expiry_doomed++;
-          push_defer(D_QUARANTINE, tag, 0);
+          push_outcome(D_QUARANTINE, tag, out);
         end else if (policy[t.stream] == POLICY_REISSUE && !t.reissued) begin
           expiry_reissue++;
           count(out, EVT_READ_TIMEOUT, t.func);
-          push_defer(D_REISSUE, tag, 0);
+          push_outcome(D_REISSUE, tag, out);
           slot_tab[t.slot].accepted = 0;
           slot_tab[t.slot].poisoned = 1'b0;
         end else begin
           expiry_abort++;
           count(out, EVT_READ_TIMEOUT, t.func);
           count(out, EVT_STREAM_ABORT, t.func);
-          push_defer(D_ABORT, tag, 0);
+          push_outcome(D_ABORT, tag, out);
           slot_tab[t.slot].open = 1'b0;
         end
         return 1;
@@ -436,13 +439,13 @@ package tb_check_pkg;
       end
       t.state = M_FREE;
       timer_quar_end++;
-      push_defer(D_QUAR_END, tag, 0);
+      push_outcome(D_QUAR_END, tag, out);
       return 1;
     endfunction
 
     // Function reset applied behind the completions of this cycle
-    function void func_reset(int func);
-      defer_c d;
+    function void func_reset(int func, int cycle);
+      outcome_c d;
       for (int i = 0; i < tags; i++) begin
         if (tag_tab[i].state == M_ACTIVE && !tag_tab[i].received && tag_tab[i].func == func) begin
           tag_tab[i].doomed = 1'b1;
@@ -453,8 +456,9 @@ package tb_check_pkg;
       d = new();
       d.kind = D_FENCE;
       d.func = func;
+      d.cycle = cycle + OUT_DELAY;
       d.items_before = items_func.exists(func) ? items_func[func] : 0;
-      exp_defer.push_back(d);
+      exp_outcome.push_back(d);
     endfunction
 
     function void release_tag(int tag);

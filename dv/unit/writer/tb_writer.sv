@@ -86,6 +86,8 @@ module tb_writer;
   logic                                           cw_valid;
   gfr_cw_t                                        cw;
   logic         [ DATA_BITS-1:0]                  cw_data;
+  logic                                           cwe_valid;
+  gfr_cw_t                                        cwe;
   logic         [           1:0]                  bwr_valid;
   gfr_bank_wr_t [           1:0]                  bwr;
   logic         [           1:0][  DATA_BITS-1:0] bwr_data;
@@ -138,7 +140,9 @@ module tb_writer;
   int                                             pressure;
   int                                             density;
   int                                             ctrl_rate;
+  int                                             side_rate;
   bit                                             defer_checks;
+  bit                                             cw_sent;
 
   // Tallies
   int                                             n_issued;
@@ -149,6 +153,10 @@ module tb_writer;
   int                                             n_reset;
   int                                             n_fence;
   int                                             n_interleaved;
+  int                                             n_side_events;
+  int                                             n_two_items;
+  int                                             n_two_inside;
+  int                                             max_reports;
   int                                             n_writes;
   int                                             n_pairs;
   int                                             n_checks;
@@ -173,6 +181,8 @@ module tb_writer;
       .cw_valid        (cw_valid),
       .cw              (cw),
       .cw_data         (cw_data),
+      .cwe_valid       (cwe_valid),
+      .cwe             (cwe),
       .bwr_valid       (bwr_valid),
       .bwr             (bwr),
       .bwr_data        (bwr_data),
@@ -427,6 +437,41 @@ module tb_writer;
     cw_valid <= 1'b1;
     cw <= item;
     cw_data <= {(DATA_BITS / 32) {$urandom}};
+    cw_sent = 1'b1;
+  endfunction
+
+  // Event on its own port, behind the item of the same cycle
+  function automatic void send_side_event();
+    gfr_cw_t item;
+    expect_c e;
+    item = gfr_cw_t'({$urandom, $urandom});
+    e = new;
+    e.slot = int'($urandom_range(CFG.tags - 1, 0));
+    e.func = int'($urandom_range(CFG.funcs - 1, 0));
+    e.bytes = 0;
+    e.err = 0;
+    e.poisoned = 1'b0;
+    e.item_cycle = cycle;
+    e.cpl = null;
+    item.slot = MAX_SLOT_W'(e.slot);
+    item.func = MAX_FUNC_W'(e.func);
+    if (rand_pct() < 50) begin
+      item.kind = CW_RESET;
+      e.kind = RPT_RESET;
+    end else begin
+      item.kind = CW_FENCE;
+      e.kind = RPT_FENCE;
+    end
+    expected.push_back(e);
+    cwe_valid <= 1'b1;
+    cwe <= item;
+    n_side_events++;
+    if (cw_sent) begin
+      n_two_items++;
+      if (sending != null) begin
+        n_two_inside++;
+      end
+    end
   endfunction
 
   // Next beat of the completion on the wire
@@ -444,6 +489,7 @@ module tb_writer;
     cw_valid <= 1'b1;
     cw <= item;
     cw_data <= sending.beat_data[send_beat];
+    cw_sent = 1'b1;
     send_beat++;
     if (item.last) begin
       sending_expect.item_cycle = cycle;
@@ -879,6 +925,9 @@ module tb_writer;
     issue_valid <= 1'b0;
     cw_valid <= 1'b0;
     cw <= gfr_cw_t'({$urandom, $urandom});
+    cwe_valid <= 1'b0;
+    cwe <= gfr_cw_t'({$urandom, $urandom});
+    cw_sent = 1'b0;
     brd_valid <= '0;
 
     if (reset_left > 0) begin
@@ -908,6 +957,7 @@ module tb_writer;
       after_reset = 1'b0;
       void'(new_read());
       send_event();
+      send_side_event();
     end else begin
       if (traffic_on && active.size() < 24 && rand_pct() < 40) begin
         void'(new_read());
@@ -931,6 +981,13 @@ module tb_writer;
       end
     end
 
+    // Events on their own port, alone or beside an item. An event beside an item delays the
+    // reports behind it by a cycle, so none are sent while latency is measured. The scoreboard
+    // takes one report a cycle, so none are sent either while items come in every cycle.
+    if (traffic_on && !defer_checks && density < 100 && rand_pct() < side_rate) begin
+      send_side_event();
+    end
+
     // Read-back first, then read pressure
     for (int b = 0; b < BANKS; b++) begin
       req_chk[b] = null;
@@ -948,6 +1005,9 @@ module tb_writer;
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
+      if (int'(u_buf_writer.report_count) > max_reports) begin
+        max_reports = int'(u_buf_writer.report_count);
+      end
       check_report();
       check_banks();
       check_reads();
@@ -970,6 +1030,8 @@ module tb_writer;
     cw_valid = 1'b0;
     cw = '0;
     cw_data = '0;
+    cwe_valid = 1'b0;
+    cwe = '0;
     brd_valid = '0;
     brd_addr = '0;
     cycle = 0;
@@ -982,6 +1044,7 @@ module tb_writer;
     phase = -1;
     phase_start = -int'(PHASE_CYCLES);
     ctrl_rate = 8;
+    side_rate = 4;
     clear_model();
 
     // Page-end, lane-end and beat-end corners
@@ -1022,6 +1085,9 @@ module tb_writer;
              n_mark_wins, n_aged_wins, n_pressure_grants);
     $display("largest bank queue %0d, ignored issues %0d, interleaved events %0d, resets %0d",
              max_queue, n_ignored_issues, n_interleaved, n_resets);
+    $display("events on the event port %0d, beside an item %0d, inside a completion %0d",
+             n_side_events, n_two_items, n_two_inside);
+    $display("largest report queue %0d", max_reports);
     $display("latency with free banks: %0d reports, worst %0d cycles", n_latency, max_latency);
     for (int i = 0; i < 16; i++) begin
       if (latency_hist[i] != 0) begin
@@ -1033,7 +1099,8 @@ module tb_writer;
     if (n_data_reports < 1000 || n_poison_reports < 20 || n_end < 10 || n_reset < 10
         || n_fence < 10 || n_pairs < 100 || n_mark_wins < 50 || n_aged_wins < 5
         || n_page_end < 2 || n_ignored_issues < 10 || n_interleaved < 5 || n_resets < 1
-        || n_latency < 100 || max_queue < int'(MARK)) begin
+        || n_latency < 100 || max_queue < int'(MARK) || n_two_items < 50
+        || n_two_inside < 10) begin
       fail("run did not reach every case");
     end
 
