@@ -95,6 +95,7 @@ module gfr_scoreboard
     rpt.func,
     sc_rpt.slot,
     sc_rpt.func,
+    sc_rpt.err_off,
     flush_full,
     flush_count
   };
