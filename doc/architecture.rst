@@ -39,7 +39,7 @@ large build. Their sizes and tiling are listed under `Arrays`_.
      - Issue map, reissue map (RAM)
    * - ``gfr_cpl_check``, ``gfr_check_tags``, ``gfr_check_events``
      - Checks completions and applies expiry, quarantine and reset events to tag state
-     - Tag state bits, forwarding registers, defer queue (flops)
+     - Tag state bits and forwarding registers (flops)
      - Completion context, event context, progress (RAM)
    * - ``gfr_buf_writer``
      - Rotates data to host lanes, writes banks, reports each completion once written
@@ -195,15 +195,20 @@ completion checked one cycle earlier, and the past register, which holds the one
 matches are found in the input stage by comparing tag indices. The fresh bit, set at issue and
 cleared by the first accepted completion, selects the read length instead of the RAM value, so
 issue never writes the progress RAM. Tag state (active, quarantined, fresh, all bytes received,
-doomed by a function reset, quarantine not yet announced) is in flops and is updated in the order
-completion, timer event, function reset, release, issue.
+doomed by a function reset) is in flops and is updated in the order completion, timer event,
+function reset, release, issue.
 
 Timer and function-reset events enter their own input stage in ``gfr_check_events``, which reads
 the event context (slot, function, stream, reissued) when the event is taken. A waiting function
-reset goes first and holds ``tmo_ready`` low for that cycle. They are decided alongside the check
-stage and see a completion of that cycle for the same tag first. Their outcomes wait in an eight-
-entry defer queue until the output ports are free. An event's writer item waits for the end of an
-accepted completion, so it always follows the data of earlier completions.
+reset goes first and holds ``tmo_ready`` low for that cycle, so ``tmo_ready`` is low for at most
+one cycle per function in a row. Events are decided alongside the check stage and see a completion
+of that cycle for the same tag first. Their outcomes leave one cycle after the event stage, beside
+that cycle's completion items: the writer item of an event (``CW_RESET`` or ``CW_FENCE``) goes on
+its own port, ``cwe``, and in one cycle the ``cw`` item is older than the ``cwe`` item, so an
+event never waits for a free completion cycle and still follows the data of earlier completions.
+When a quarantine and a completion's disarm want the deadline port in the same cycle, the
+quarantine wins. The read's deadline then expires later and the checker drops that expiry,
+because the tag has all its bytes.
 
 Buffer writer
 ~~~~~~~~~~~~~
