@@ -15,6 +15,7 @@ module gfr_reconfig
     input  gfr_stream_cfg_t [STREAMS-1:0] sh_stream_cfg,
     input  logic            [  FUNCS-1:0] commit_req,
     output logic            [  FUNCS-1:0] commit_pending,
+    output logic            [  FUNCS-1:0] func_hold,
     input  logic            [  FUNCS-1:0] split_func_busy,
 
     // Live settings
@@ -73,6 +74,12 @@ module gfr_reconfig
   end
 
   assign commit_pending = pending_q;
+
+  // Hold new reads of a function while its commit waits
+  // Under steady traffic the splitter always holds a read of a busy function, so the commit
+  // would wait without bound. The hold stops new picks of the function and lets those
+  // already picked drain. It drops with the commit, and other functions are never held.
+  assign func_hold = pending_q;
 
   // Committed function settings
   logic [FUNCS-1:0][QUOTA_W-1:0] tag_quota_q;
@@ -317,6 +324,13 @@ module gfr_reconfig
         commit_fire[f] |=> func_cfg[f].timeout_us == $past(
         sh_func_cfg[f].timeout_us
     ));
+
+    // The splitter is held from the commit request until the copy, and no longer
+    assert property (@(posedge clk) disable iff (!rst_n) commit_req[f] |=> func_hold[f]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_fire[f] && !commit_req[f] |=> !func_hold[f]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        func_hold[f] && !commit_fire[f] |=> func_hold[f]);
 
     // The function stays quiet from the request to reset done
     assert property (@(posedge clk) disable iff (!rst_n)

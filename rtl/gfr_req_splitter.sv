@@ -16,6 +16,7 @@ module gfr_req_splitter
     input  gfr_func_cfg_t   [  FUNCS-1:0] func_cfg,
     input  gfr_stream_cfg_t [STREAMS-1:0] stream_cfg,
     input  logic            [  FUNCS-1:0] func_quiesce,
+    input  logic            [  FUNCS-1:0] func_hold,
     input  logic            [STREAMS-1:0] stream_halted,
     output logic            [  FUNCS-1:0] func_busy,
 
@@ -166,7 +167,8 @@ module gfr_req_splitter
   // Function checks
   // Headroom and settings reach the pick from registers. Headroom is registered from the next
   // reservation counts, so it is exact for the next pick. A quota, limit or MRRS changed in the
-  // last cycle is not yet in them, so its function or stream waits for one cycle.
+  // last cycle is not yet in them, so its function or stream waits for one cycle. A held
+  // function is not picked at all, while its reads already picked go on and drain.
   logic          [        FUNCS-1:0]                      func_ok;
   logic          [        FUNCS-1:0]                      func_live_q;
   logic          [        FUNCS-1:0][    MRRS_CODE_W-1:0] mrrs_q;
@@ -187,7 +189,7 @@ module gfr_req_splitter
 
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
-      func_ok[f] = func_live_q[f] && !(p1_valid && (p1_func == FUNC_W'(f))) &&
+      func_ok[f] = func_live_q[f] && !func_hold[f] && !(p1_valid && (p1_func == FUNC_W'(f))) &&
           (func_cfg[f].tag_quota == tag_quota_q[f]) &&
           (func_cfg[f].blk_quota == blk_quota_q[f]) && (func_cfg[f].mrrs == mrrs_q[f]);
     end
@@ -615,11 +617,17 @@ module gfr_req_splitter
     end
   end
 
-  // Commit safe point
+  // Commit and reset safe point
+  // Under a hold, the reads of the function still to leave are at most the 8 of the cut queue
+  // and its front stages, one collecting, 2 ready and one in the output register. With NP
+  // credit, free blocks and a ready controller, each leaves at most 17 cycles after the one
+  // ahead (16 blocks of a 4 KiB read one a cycle, plus its start), so busy falls within about
+  // 220 cycles of the hold. A reissue sends a recorded read and uses no shadowed setting, so
+  // only a function reset, which must cancel its reissues, waits for them.
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
       func_busy[f] = (p1_valid && (p1_kind == PICK_READ) && (p1_func == FUNC_W'(f))) ||
-          (held[f] != '0) || reissue_busy[f];
+          (held[f] != '0) || (reissue_busy[f] && func_quiesce[f]);
     end
   end
 
@@ -693,6 +701,10 @@ module gfr_req_splitter
       p1_valid && fin_valid |-> p1_stream != fin_stream)
   else $error("gfr_req_splitter: pick and cut of stream %0d in one cycle", p1_stream);
 
+  a_hold_no_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> !func_hold[pick_func])
+  else $error("gfr_req_splitter: stream %0d of held function %0d picked", pick_idx, pick_func);
+
   a_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(cut_count) + 32'(front_reads) <= CUT_DEPTH)
@@ -704,6 +716,15 @@ module gfr_req_splitter
         (int'(tag_infl[f]) <= CUT_DEPTH + 4) && (int'(held[f]) <= CUT_DEPTH + 8) &&
         (int'(func_blk_infl[f]) <= (CUT_DEPTH + 4) * MAX_READ_BLOCKS))
     else $error("gfr_req_splitter: reservation count of function %0d out of range", f);
+
+    // A function held since two cycles back takes on no new read
+    a_hold_no_growth :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        func_hold[f], 2
+    ) |-> held[f] <= $past(
+        held[f]
+    ))
+    else $error("gfr_req_splitter: held function %0d took on a read", f);
   end
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream_check

@@ -124,6 +124,7 @@ module gfr_top
   logic [  FUNCS-1:0] reset_busy;
   logic [  FUNCS-1:0] reset_done;
   logic [  FUNCS-1:0] func_quiesce;
+  logic [  FUNCS-1:0] func_hold;
   logic [  FUNCS-1:0] split_func_busy;
   logic [  FUNCS-1:0] eg_func_busy;
   logic [STREAMS-1:0] halt_clear;
@@ -198,6 +199,8 @@ module gfr_top
   logic               cw_valid;
   gfr_cw_t            cw;
   logic [DATA_BITS-1:0] cw_data;
+  logic               cwe_valid;
+  gfr_cw_t            cwe;
   logic               early_valid;
   gfr_early_t         early;
 
@@ -304,6 +307,7 @@ module gfr_top
       .func_cfg        (func_cfg),
       .stream_cfg      (stream_cfg),
       .func_quiesce    (func_quiesce),
+      .func_hold       (func_hold),
       .stream_halted   (stream_halted),
       .func_busy       (split_func_busy),
       .q_nonempty      (q_nonempty),
@@ -430,6 +434,8 @@ module gfr_top
       .cw_valid         (cw_valid),
       .cw               (cw),
       .cw_data          (cw_data),
+      .cwe_valid        (cwe_valid),
+      .cwe              (cwe),
       .early_valid      (early_valid),
       .early            (early),
       .arm_valid        (arm_valid),
@@ -460,6 +466,8 @@ module gfr_top
       .cw_valid        (cw_valid),
       .cw              (cw),
       .cw_data         (cw_data),
+      .cwe_valid       (cwe_valid),
+      .cwe             (cwe),
       .bwr_valid       (bwr_valid),
       .bwr             (bwr),
       .bwr_data        (bwr_data),
@@ -604,6 +612,7 @@ module gfr_top
       .sh_stream_cfg   (sh_stream_cfg),
       .commit_req      (commit_req),
       .commit_pending  (commit_pending),
+      .func_hold       (func_hold),
       .split_func_busy (split_func_busy),
       .func_cfg        (func_cfg),
       .stream_cfg      (stream_cfg),

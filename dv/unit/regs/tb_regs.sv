@@ -140,7 +140,9 @@ module tb_regs;
   logic [FUNCS-1:0] reset_busy;
   logic [FUNCS-1:0] reset_done;
   logic [FUNCS-1:0] func_quiesce;
-  logic [FUNCS-1:0] split_func_busy = '0;
+  logic [FUNCS-1:0] func_hold;
+  logic [FUNCS-1:0] split_func_busy;
+  logic [FUNCS-1:0] busy_forced = '0;
   logic [FUNCS-1:0] eg_func_busy = '0;
   logic [STREAMS-1:0] halt_clear;
   logic [STREAMS-1:0] stream_halted;
@@ -313,6 +315,7 @@ module tb_regs;
       .sh_stream_cfg   (sh_stream_cfg),
       .commit_req      (commit_req),
       .commit_pending  (commit_pending),
+      .func_hold       (func_hold),
       .split_func_busy (split_func_busy),
       .func_cfg        (func_cfg),
       .stream_cfg      (stream_cfg),
@@ -333,6 +336,28 @@ module tb_regs;
       .halt_clear      (halt_clear),
       .stream_halted   (stream_halted)
   );
+
+  // Splitter stand-in
+  // A function under steady traffic always has a read in the splitter. Once the hold is seen,
+  // its reads already picked drain and busy falls after a fixed time.
+  localparam int unsigned STANDIN_DRAIN = 40;
+  logic [FUNCS-1:0] standin_on = '0;
+  logic [FUNCS-1:0] standin_busy;
+  int unsigned hold_cycles[FUNCS] = '{default: 0};
+
+  always @(posedge clk) begin
+    for (int f = 0; f < FUNCS; f++) begin
+      hold_cycles[f] <= func_hold[f] ? hold_cycles[f] + 1 : 0;
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      standin_busy[f] = standin_on[f] && (hold_cycles[f] < STANDIN_DRAIN);
+    end
+  end
+
+  assign split_func_busy = busy_forced | standin_busy;
 
   // Checks
   int unsigned errors = 0;
@@ -1275,7 +1300,7 @@ module tb_regs;
     end
 
     // Hold the splitter busy for one function and commit two
-    split_func_busy[busy_func] = 1'b1;
+    busy_forced[busy_func] = 1'b1;
     write_reg(fn_reg(busy_func, FN_CTRL), 32'h2);
     write_reg(fn_reg(free_func, FN_CTRL), 32'h2);
     idle(30);
@@ -1297,7 +1322,7 @@ module tb_regs;
 
     // A shadow write while pending is taken by the late commit
     write_reg(fn_reg(busy_func, FN_SH_WEIGHT), 77);
-    split_func_busy[busy_func] = 1'b0;
+    busy_forced[busy_func] = 1'b0;
     model_commit(busy_func);
     idle(3);
     check_outputs();
@@ -1309,21 +1334,94 @@ module tb_regs;
     end
 
     // Busy flickering, commit lands in the first idle cycle
-    split_func_busy[free_func] = 1'b1;
+    busy_forced[free_func] = 1'b1;
     write_reg(fn_reg(free_func, FN_SH_MRRS), 0);
     write_reg(fn_reg(free_func, FN_CTRL), 32'h2);
     for (int i = 0; i < 20; i++) begin
       check(func_cfg[free_func].mrrs == m_live_mrrs[free_func], "live MRRS moved while busy");
       idle(1);
     end
-    split_func_busy[free_func] = 1'b0;
+    busy_forced[free_func] = 1'b0;
     @(negedge clk);
-    split_func_busy[free_func] = 1'b1;
+    busy_forced[free_func] = 1'b1;
     model_commit(free_func);
     idle(4);
-    split_func_busy[free_func] = 1'b0;
+    busy_forced[free_func] = 1'b0;
     check_outputs();
     read_check(fn_reg(free_func, FN_STATUS));
+  endtask
+
+  // Shadowed fields only, because enable and requester ID pass straight through
+  function automatic bit same_bank(gfr_func_cfg_t a, gfr_func_cfg_t b);
+    return (a.tag_quota == b.tag_quota) && (a.blk_quota == b.blk_quota) && (a.mrrs == b.mrrs) &&
+        (a.weight == b.weight) && (a.timeout_us == b.timeout_us);
+  endfunction
+
+  // Watch one function's commit cycle by cycle
+  bit watch_commit = 0;
+  int unsigned watch_func = 0;
+  gfr_func_cfg_t watch_cfg;
+  longint unsigned hold_seen_at;
+  longint unsigned busy_fell_at;
+  longint unsigned live_changed_at;
+  int unsigned other_held;
+
+  always @(posedge clk) begin
+    if (watch_commit) begin
+      if (func_hold[watch_func] && (hold_seen_at == 0)) hold_seen_at = cycle;
+      if ((hold_seen_at != 0) && !split_func_busy[watch_func] && (busy_fell_at == 0)) begin
+        busy_fell_at = cycle;
+      end
+      if (!same_bank(func_cfg[watch_func], watch_cfg) && (live_changed_at == 0)) begin
+        live_changed_at = cycle;
+      end
+      for (int f = 0; f < FUNCS; f++) begin
+        if ((f != watch_func) && func_hold[f]) other_held++;
+      end
+    end
+  end
+
+  task automatic test_commit_traffic();
+    int unsigned f = FUNCS - 1;
+    longint unsigned start;
+    $display("tb_regs: commit under steady traffic holds only its own function");
+
+    // Every function keeps the splitter busy
+    standin_on = '1;
+    write_reg(fn_reg(f, FN_SH_TAG_QUOTA), (m_live_tag_quota[f] == 2) ? 3 : 2);
+    write_reg(fn_reg(f, FN_SH_BLK_QUOTA), 8);
+    write_reg(fn_reg(f, FN_SH_WEIGHT), 1 + m_sh_weight[f] % 200);
+    write_reg(fn_reg(f, FN_SH_TIMEOUT_US), 10 + m_sh_timeout[f] % 30000);
+    idle(5);
+
+    // Commit and wait for the copy
+    watch_func = f;
+    watch_cfg = func_cfg[f];
+    hold_seen_at = 0;
+    busy_fell_at = 0;
+    live_changed_at = 0;
+    other_held = 0;
+    watch_commit = 1;
+    start = cycle;
+    write_reg(fn_reg(f, FN_CTRL), 32'h2);
+    while (commit_pending[f] && (cycle - start < STANDIN_DRAIN + 40)) idle(1);
+    idle(2);
+    watch_commit = 0;
+    $display("tb_regs: hold at %0d, splitter idle at %0d, live settings at %0d (write at %0d)",
+             hold_seen_at, busy_fell_at, live_changed_at, start);
+    check(!commit_pending[f], "commit under steady traffic did not complete");
+    check(hold_seen_at != 0, "commit did not hold its function");
+    check(busy_fell_at != 0 && live_changed_at == busy_fell_at + 1,
+          "live settings not copied in the first cycle the splitter was idle");
+    check(!func_hold[f], "hold kept after the commit");
+    check(other_held == 0, "a commit held another function");
+    model_commit(f);
+    check_outputs();
+    read_check(fn_reg(f, FN_STATUS));
+    read_check(fn_reg(f, FN_LIVE_TAG_QUOTA));
+    read_check(fn_reg(f, FN_LIVE_BLK_QUOTA));
+    read_check(fn_reg(f, FN_LIVE_TIMEOUT_US));
+    standin_on = '0;
   endtask
 
   task automatic test_counters();
@@ -1583,7 +1681,7 @@ module tb_regs;
     directed.push_back(one);
 
     // Start with the splitter busy
-    split_func_busy[f] = 1'b1;
+    busy_forced[f] = 1'b1;
     start = cycle;
     write_reg(fn_reg(f, FN_CTRL), 32'h5);
     idle(10);
@@ -1609,7 +1707,7 @@ module tb_regs;
     write_reg(st_reg(other_stream, ST_CTRL), 1);
 
     // Splitter drains, a fence of another function does not count
-    split_func_busy[f] = 1'b0;
+    busy_forced[f] = 1'b0;
     idle(6);
     check(reset_evt_seen[f] == 1 && reset_evt_seen[other] == 0, "one reset event");
     one = empty_stimulus();
@@ -1731,6 +1829,7 @@ module tb_regs;
     test_stream_func();
     test_random_access(1500);
     test_commit();
+    test_commit_traffic();
     test_interrupts();
     test_captures();
     test_halt();

@@ -21,6 +21,15 @@ module tb_splitter;
   // varying amount, so the rate is checked over the whole phase.
   localparam int unsigned FLUSH_GAP = 64;
 
+  // A held function drains within 12 reads of 17 cycles each while the pools and the
+  // controller keep up. A commit under random backpressure must still leave most of the
+  // 1,000 cycles of a live change for the buffer to come back.
+  localparam int unsigned HOLD_DRAIN_LIMIT = 12 * 17 + 16;
+  localparam int unsigned HOLD_QUIET = 600;
+  // Every stream gets a 4 KiB read before a released function comes round again
+  localparam int unsigned HOLD_RESUME_LIMIT = STREAMS * 17 + HOLD_DRAIN_LIMIT;
+  localparam int unsigned COMMIT_WAIT_LIMIT = 600;
+
   // A reissue goes ahead of new reads. Reads may pass it only while it is picked, its record
   // is read and its tag taken, and while each reissue served before it goes through the same.
   localparam int unsigned REISSUE_PASSED = 8;
@@ -64,6 +73,7 @@ module tb_splitter;
   logic                                             cap_valid;
   gfr_capture_t                                     cap;
   logic            [        FUNCS-1:0]              func_quiesce;
+  logic            [        FUNCS-1:0]              func_hold;
   logic            [      STREAMS-1:0]              stream_halted;
   logic            [        FUNCS-1:0]              func_busy;
   logic                                             tag_avail;
@@ -140,6 +150,7 @@ module tb_splitter;
       .func_cfg        (func_cfg),
       .stream_cfg      (stream_cfg),
       .func_quiesce    (func_quiesce),
+      .func_hold       (func_hold),
       .stream_halted   (stream_halted),
       .func_busy       (func_busy),
       .q_nonempty      (q_nonempty),
@@ -277,6 +288,11 @@ module tb_splitter;
   int unsigned     mrrs_old        [  FUNCS];
   bit              after_commit    [  FUNCS];
   int              commit_to       [  FUNCS];
+  longint unsigned commit_at       [  FUNCS];
+  longint unsigned commit_wait_max;
+  int unsigned     commits_done;
+  bit              hold_tb         [  FUNCS];
+  bit              hold_quiet      [  FUNCS];
   bit              gated_tb        [STREAMS];
   bit              dropping        [STREAMS];
 
@@ -284,6 +300,8 @@ module tb_splitter;
   int unsigned     issued_reads;
   int unsigned     issued_flush;
   int unsigned     issued_reissue;
+  int unsigned     issued_func     [  FUNCS];
+  int unsigned     reissued_func   [  FUNCS];
   int unsigned     accepted_descs;
   int unsigned     malformed_descs;
   int unsigned     evt_accepted;
@@ -421,6 +439,7 @@ module tb_splitter;
     rd_req_ready = rand_pct(ready_gate);
     for (int f = 0; f < FUNCS; f++) begin
       func_cfg[f].mrrs = MRRS_CODE_W'(mrrs_live[f]);
+      func_hold[f] = (commit_to[f] >= 0) || hold_tb[f];
     end
 
     // Reissue one read a cycle at most
@@ -461,6 +480,7 @@ module tb_splitter;
     f = issue.func;
     if (issue.reissue) begin
       issued_reissue++;
+      reissued_func[f]++;
       if (!outstanding.exists(issue.slot)) begin
         fail($sformatf("reissue of slot %0d that holds no read", issue.slot));
         return;
@@ -509,6 +529,7 @@ module tb_splitter;
       flush_count[s]++;
     end else begin
       issued_reads++;
+      issued_func[f]++;
       if (rate_on) rate_count++;
       foreach (outstanding[slot]) begin
         if (outstanding[slot].reissue_asked && !outstanding[slot].reissued) begin
@@ -523,6 +544,7 @@ module tb_splitter;
       return;
     end
     if (f != stream_cfg[s].func) fail($sformatf("read of stream %0d under function %0d", s, f));
+    if (hold_quiet[f]) fail($sformatf("read of held function %0d after its reads drained", f));
     r  = next_cut(s, bytes_of(mrrs_live[f]));
     ok = cut_matches(r, issue, issue.flush);
     if (!ok && after_commit[f]) begin
@@ -773,6 +795,10 @@ module tb_splitter;
       np_limit++;
     end
 
+    for (int f = 0; f < FUNCS; f++) begin
+      if (hold_quiet[f] && func_busy[f]) fail($sformatf("held function %0d busy again", f));
+    end
+
     if (issue_valid) check_issue();
     release_reads();
   endtask
@@ -791,6 +817,8 @@ module tb_splitter;
     #0.75;
     for (int f = 0; f < FUNCS; f++) begin
       if ((commit_to[f] >= 0) && !func_busy[f]) begin
+        if (cycle - commit_at[f] > commit_wait_max) commit_wait_max = cycle - commit_at[f];
+        commits_done++;
         mrrs_old[f] = mrrs_live[f];
         mrrs_live[f] = commit_to[f];
         after_commit[f] = 1'b1;
@@ -872,6 +900,9 @@ module tb_splitter;
       mrrs_old[f] = mrrs_live[f];
       after_commit[f] = 1'b0;
       commit_to[f] = -1;
+      commit_at[f] = 0;
+      hold_tb[f] = 1'b0;
+      hold_quiet[f] = 1'b0;
     end
     for (int s = 0; s < STREAMS; s++) begin
       stream_cfg[s] = '0;
@@ -980,6 +1011,12 @@ module tb_splitter;
       exp_off[s] = 0;
       flush_count[s] = 0;
     end
+    for (int f = 0; f < FUNCS; f++) begin
+      issued_func[f] = 0;
+      reissued_func[f] = 0;
+    end
+    commit_wait_max = 0;
+    commits_done = 0;
     descs = (BUILD == BUILD_FORMAL) ? 300 : 1500;
 
     rst_n = 1'b0;
@@ -1027,16 +1064,25 @@ module tb_splitter;
     // Live MRRS changes under traffic
     start_phase("commit");
     default_config();
+    commit_wait_max = 0;
+    commits_done = 0;
     fork
       phase_random(descs, 20000);
       begin
         repeat (descs / 4) begin
+          int unsigned f;
           repeat ($urandom_range(60, 5)) @(posedge clk);
-          commit_to[$urandom_range(FUNCS-1)] = $urandom_range(MAX_CODE);
+          f = $urandom_range(FUNCS - 1);
+          if (commit_to[f] < 0) commit_at[f] = cycle;
+          commit_to[f] = $urandom_range(MAX_CODE);
         end
       end
     join
     drain();
+    $display("[%0d] %0d commits, the longest waited %0d cycles for the splitter (limit %0d)",
+             cycle, commits_done, commit_wait_max, COMMIT_WAIT_LIMIT);
+    if (commits_done == 0) fail("no commit took effect");
+    if (commit_wait_max > COMMIT_WAIT_LIMIT) fail("a commit waited too long for the splitter");
 
     // Malformed descriptors among valid ones
     start_phase("malformed");
@@ -1127,6 +1173,67 @@ module tb_splitter;
       if (issued_reads + issued_flush != issued_before)
         fail("reads issued after the traffic drained");
     end
+
+    // A held function starts no new read and loses none, and the others go on
+    start_phase("hold");
+    default_config();
+    ideal_resources();
+    open_credits();
+    reissue_rate = 300;
+    for (int f = 0; f < FUNCS; f++) mrrs_live[f] = MAX_CODE;
+    long_traffic(0, STREAMS, (BUILD == BUILD_FORMAL) ? 262144 : 65536);
+    repeat (400) @(posedge clk);
+    for (int round = 0; round < 2; round++) begin
+      int unsigned     held_func;
+      longint unsigned hold_start;
+      int unsigned     issued_other;
+      int unsigned     reissued_held;
+      held_func = round * (FUNCS - 1);
+      @(negedge clk);
+      hold_tb[held_func] = 1'b1;
+      hold_start = cycle;
+      @(posedge clk);
+      while (func_busy[held_func] && (cycle - hold_start < HOLD_DRAIN_LIMIT)) @(posedge clk);
+      if (func_busy[held_func]) begin
+        fail($sformatf("held function %0d still busy after %0d cycles", held_func,
+                       HOLD_DRAIN_LIMIT));
+      end
+      $display("[%0d] function %0d held, its reads drained in %0d cycles (limit %0d)", cycle,
+               held_func, cycle - hold_start, HOLD_DRAIN_LIMIT);
+
+      // Keep the hold and watch the function stay idle
+      @(negedge clk);
+      hold_quiet[held_func] = 1'b1;
+      issued_other = issued_reads - issued_func[held_func];
+      reissued_held = reissued_func[held_func];
+      repeat (HOLD_QUIET) @(posedge clk);
+      issued_other = issued_reads - issued_func[held_func] - issued_other;
+      reissued_held = reissued_func[held_func] - reissued_held;
+      $display("[%0d] %0d reads of other functions and %0d reissues of function %0d while held",
+               cycle, issued_other, reissued_held, held_func);
+      if ((FUNCS > 1) && (issued_other == 0)) fail("other functions stopped under the hold");
+
+      // Release and see the function resume
+      @(negedge clk);
+      hold_quiet[held_func] = 1'b0;
+      hold_tb[held_func] = 1'b0;
+      begin
+        int unsigned     issued_before;
+        longint unsigned release_at;
+        issued_before = issued_func[held_func];
+        release_at = cycle;
+        while ((issued_func[held_func] == issued_before) &&
+               (cycle - release_at < HOLD_RESUME_LIMIT)) begin
+          @(posedge clk);
+        end
+        if (issued_func[held_func] == issued_before) begin
+          fail($sformatf("function %0d did not resume after the hold", held_func));
+        end
+        $display("[%0d] function %0d resumed %0d cycles after the release (limit %0d)", cycle,
+                 held_func, cycle - release_at, HOLD_RESUME_LIMIT);
+      end
+    end
+    drain();
 
     // Throughput with ideal pools and controller
     // The formal build has too few tags and blocks to sustain a rate, so it is not measured.
