@@ -233,12 +233,13 @@ module gfr_cpl_check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_done <= 1'b0;
-      cpl_ready <= 1'b0;
     end else begin
       init_done <= 1'b1;
-      cpl_ready <= all_init_done;
     end
   end
+
+  // Ready rises with every other input port of the block
+  assign cpl_ready = all_init_done;
 
   // ---------------------------------------------------------------------------------------------
   // Input stage
