@@ -439,7 +439,10 @@ When a read's deadline expires and bytes are still expected, the stream's policy
   the abort code from their received offset, their tags are quarantined, and its queued and newly
   arriving descriptors are released as zero-filled, abort-marked bytes of full length. The stream
   stays halted, with the function's ``HALTED`` interrupt, until you write ``HALT_CLEAR``, which
-  takes effect once the stream has no read left from before the abort.
+  takes effect once the stream has no read left from before the abort. A halted stream has at
+  most two flush reads in its list at a time, so a stalled consumer cannot make it hold every
+  request slot. An abort cancels the stream's queued reissues and unsent cuts before it takes
+  effect.
 
 A quarantined tag is charged to no function. It keeps the count of bytes it still expected, and
 each late completion for it is discarded and its payload subtracted from that count. The tag
@@ -460,7 +463,8 @@ functions are not paused. A quota lowered below the function's current use block
 until its use falls below the quota. Nothing is evicted.
 
 Writing 1 to ``FN_CTRL.RESET`` resets one function under traffic. The function stops taking
-descriptors, its reads are no longer cut or released, completions for its tags are discarded and
+descriptors, its queued reissues and unsent cuts are cancelled (a request already offered to the
+controller keeps its tag, which is then quarantined), its reads are no longer cut or released, completions for its tags are discarded and
 its tags quarantined, and once its in-flight writes and grants are finished its buffer blocks,
 request slots and queued descriptors are freed. Each discarded descriptor still gets its
 slot-return pulse. Consumer credits are kept. A stream that was part way through a descriptor gets

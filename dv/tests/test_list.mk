@@ -10,7 +10,23 @@
 #
 # Design review coverage: DR-1 dr1_stall and dr1_race, DR-2 dr2, DR-3 dr3,
 # DR-4 dr4 and edge_4k, DR-5 dr5, DR-7 reset, DR-8 dr8, DR-10 throughput,
-# DR-11 latency.
+# DR-11 latency, DR-13 late, DR-16 errors_cpl.
+#
+# Planned for the parts not built yet (function reset and stream abort):
+#   func_reset_egress  DR-6: a function reset during a long egress grant and
+#                      during queued bank writes; no block is freed twice
+#   func_reset_idle    DR-9: a reset of an idle stream with queued descriptors
+#                      and banked credits; slot returns come and traffic resumes
+#   abort_flush_slots  DR-14: a halted stream with a stalled consumer and four
+#                      1 MiB descriptors holds at most two flush reads, and the
+#                      other streams keep their rate
+#   reset_reissue      DR-15: a function reset while a reissue waits for NP
+#                      credit; the reissue is cancelled and no other function's
+#                      slot receives its data
+#   reset_null_beat    DR-17: a reset with the stream's consumer window full;
+#                      the null beat waits for a credit and no stream stalls
+#   live_change_rate   other streams' egress rate within 5 % across a quota
+#                      change and a function reset
 
 TB_TESTS_BOTH := \
 	smoke \
