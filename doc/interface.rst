@@ -457,9 +457,10 @@ Live reconfiguration and function reset
 
 A function's tag quota, block quota, MRRS, weight and timeout, and the block limit and expiry
 policy of each of its streams, are written to shadow registers. They take effect when you write 1
-to ``FN_CTRL.COMMIT``. The engine copies them into the live registers in the first cycle in which
-its splitter holds no read of that function, and then clears the commit-pending bit. Other
-functions are not paused. A quota lowered below the function's current use blocks its new reads
+to ``FN_CTRL.COMMIT``. While the commit is pending, the splitter starts no new read of the
+function, and reads it has already started drain. The engine copies the settings into the live
+registers in the first cycle in which the splitter holds no read of that function, and then
+clears the commit-pending bit. Reissues are not held. Other functions are not paused. A quota lowered below the function's current use blocks its new reads
 until its use falls below the quota. Nothing is evicted.
 
 Writing 1 to ``FN_CTRL.RESET`` resets one function under traffic. The function stops taking
