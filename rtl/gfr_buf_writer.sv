@@ -37,9 +37,11 @@ module gfr_buf_writer
     output logic     [      1:0][DATA_BITS-1:0] bwr_data,
     input  logic     [BANKS-1:0]                bwr_done,
 
-    // Reports to the scoreboard
+    // Reports to the scoreboard, the event lane younger in each cycle
     output logic                  rpt_valid,
     output rpt_t                  rpt,
+    output logic                  rpte_valid,
+    output rpt_t                  rpte,
     output logic                  fence_done_valid,
     output logic [MAX_FUNC_W-1:0] fence_done_func
 );
@@ -74,10 +76,16 @@ module gfr_buf_writer
   localparam int unsigned SLOT_W = clog2_min1(CFG.tags);
   localparam int unsigned FUNC_W = clog2_min1(CFG.funcs);
 
-  // Report queue and per-bank write tracking. The queue takes two entries a cycle and releases
-  // one, so an event entry pushed while every cycle carries a completion stays until the
-  // completion port has an idle cycle.
-  localparam int unsigned REPORT_DEPTH = 16;
+  // Report queue and per-bank write tracking. A cycle pushes at most a completion entry and an
+  // event entry, and a ready head leaves with the event entry behind it. An entry is ready within
+  // the beats of its completion plus 10 cycles of write latency, so the queue holds at most
+  // CPL_BEATS + 21 entries: 22 with one-beat completions, 54 with 4,096-byte completions on the
+  // large bus. On the narrow bus only a completion over 1,300 bytes with an event in nearly every
+  // cycle of it can fill the 64 entries.
+  localparam int unsigned WRITE_WAIT = 10;
+  localparam int unsigned CPL_BEATS = CFG.max_mrrs / CFG.data_bytes + 1;
+  localparam int unsigned REPORT_BOUND = CPL_BEATS + 2 * WRITE_WAIT + 1;
+  localparam int unsigned REPORT_DEPTH = 64;
   localparam int unsigned REPORT_IDX_W = $clog2(REPORT_DEPTH);
   localparam int unsigned TRACK_DEPTH = 4;
   localparam int unsigned TRACK_IDX_W = $clog2(TRACK_DEPTH);
@@ -165,6 +173,14 @@ module gfr_buf_writer
   logic          [REPORT_DEPTH-1:0] event_hit;
   report_entry_t                    head_entry;
   logic                             head_ready;
+  logic                             head_fence;
+  report_id_t                       behind_id;
+  logic          [             1:0] second_kind;
+  logic          [  MAX_SLOT_W-1:0] second_slot;
+  logic          [  MAX_FUNC_W-1:0] second_func;
+  logic                             second_event;
+  logic                             second_fence;
+  logic                             second_ready;
 
   // Write tracking
   logic          [       BANKS-1:0] track_push;
@@ -459,38 +475,62 @@ module gfr_buf_writer
   // Release the head report once its writes are performed
   assign head_entry = report_entry[report_head];
   assign head_ready = (report_count != '0) && report_closed[report_head] && (&head_clear);
+  assign head_fence = (head_entry.kind == RPT_FENCE);
+
+  // Release an event entry behind the head in the same cycle. Events have no writes, so they are
+  // closed and clear from the push on. Two fences wait a cycle, because fence_done carries one.
+  assign behind_id = report_head + REPORT_IDX_W'(1);
+  assign second_kind = report_entry[behind_id].kind;
+  assign second_slot = report_entry[behind_id].slot;
+  assign second_func = report_entry[behind_id].func;
+  assign second_fence = (second_kind == RPT_FENCE);
+  assign second_event = (second_kind == RPT_RESET) || second_fence;
+  assign second_ready = head_ready && (report_count > (REPORT_IDX_W + 1)'(1)) && second_event
+      && !(head_fence && second_fence);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_head  <= '0;
       report_count <= '0;
     end else begin
-      if (head_ready) begin
-        report_head <= report_head + REPORT_IDX_W'(1);
-      end
+      report_head <= report_head + REPORT_IDX_W'(head_ready) + REPORT_IDX_W'(second_ready);
       report_count <= report_count + (REPORT_IDX_W + 1)'(report_push)
-          + (REPORT_IDX_W + 1)'(s1_event_valid) - (REPORT_IDX_W + 1)'(head_ready);
+          + (REPORT_IDX_W + 1)'(s1_event_valid) - (REPORT_IDX_W + 1)'(head_ready)
+          - (REPORT_IDX_W + 1)'(second_ready);
     end
   end
 
+  // Send the head on rpt and the event behind it on rpte
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rpt_valid        <= 1'b0;
       rpt              <= '0;
+      rpte_valid       <= 1'b0;
+      rpte             <= '0;
       fence_done_valid <= 1'b0;
       fence_done_func  <= '0;
     end else begin
       rpt_valid        <= head_ready;
-      fence_done_valid <= head_ready && (head_entry.kind == RPT_FENCE);
+      rpte_valid       <= second_ready;
+      fence_done_valid <= (head_ready && head_fence) || (second_ready && second_fence);
       if (head_ready) begin
-        rpt.kind        <= head_entry.kind;
-        rpt.slot        <= head_entry.slot;
-        rpt.func        <= head_entry.func;
-        rpt.bytes       <= head_entry.bytes;
-        rpt.poisoned    <= head_entry.poisoned;
-        rpt.err         <= head_entry.err;
-        rpt.err_off     <= '0;
+        rpt.kind     <= head_entry.kind;
+        rpt.slot     <= head_entry.slot;
+        rpt.func     <= head_entry.func;
+        rpt.bytes    <= head_entry.bytes;
+        rpt.poisoned <= head_entry.poisoned;
+        rpt.err      <= head_entry.err;
+        rpt.err_off  <= '0;
+      end
+      if (second_ready) begin
+        rpte.kind <= second_kind;
+        rpte.slot <= second_slot;
+        rpte.func <= second_func;
+      end
+      if (head_ready && head_fence) begin
         fence_done_func <= head_entry.func;
+      end else if (second_ready && second_fence) begin
+        fence_done_func <= second_func;
       end
     end
   end
@@ -531,9 +571,23 @@ module gfr_buf_writer
 
   a_report_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (int'(report_count) + int'(report_push) + int'(s1_event_valid) - int'(head_ready)) <=
-      REPORT_DEPTH)
+      (int'(report_count) + int'(report_push) + int'(s1_event_valid) - int'(head_ready)
+      - int'(second_ready)) <= REPORT_DEPTH)
   else $error("gfr_buf_writer: report queue overflow");
+
+  a_report_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(report_count) <= REPORT_BOUND)
+  else $error("gfr_buf_writer: report queue holds %0d entries", report_count);
+
+  a_event_lane_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpte_valid |-> (rpt_valid && ((rpte.kind == RPT_RESET) || (rpte.kind == RPT_FENCE))))
+  else $error("gfr_buf_writer: event lane report of kind %0d", rpte.kind);
+
+  a_one_fence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpte_valid |-> !((rpt.kind == RPT_FENCE) && (rpte.kind == RPT_FENCE)))
+  else $error("gfr_buf_writer: two fences in one cycle");
 
   a_event_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -544,9 +598,14 @@ module gfr_buf_writer
   assert property (@(posedge clk) disable iff (!rst_n) rpt_valid |-> !$isunknown(rpt))
   else $error("gfr_buf_writer: report with unknown fields");
 
+  a_event_report_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rpte_valid |-> !$isunknown(rpte))
+  else $error("gfr_buf_writer: event report with unknown fields");
+
   a_fence_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fence_done_valid |-> (rpt_valid && (rpt.kind == RPT_FENCE)))
+      fence_done_valid |-> ((rpt_valid && (rpt.kind == RPT_FENCE))
+      || (rpte_valid && (rpte.kind == RPT_FENCE))))
   else $error("gfr_buf_writer: fence done without its report");
 
   for (genvar b = 0; b < BANKS; b++) begin : g_track_checks

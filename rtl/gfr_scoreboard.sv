@@ -12,6 +12,8 @@ module gfr_scoreboard
     input  gfr_issue_t  issue,
     input  logic        rpt_valid,
     input  gfr_sb_rpt_t rpt,
+    input  logic        rpte_valid,
+    input  gfr_sb_rpt_t rpte,
     output logic        done_valid,
     output gfr_done_t   done
 );
@@ -57,6 +59,8 @@ module gfr_scoreboard
   logic                            sc_restart;
   logic                            sc_done;
   gfr_done_t                       sc_done_msg;
+  logic                            sce_restart;
+  logic        [       SLOT_W-1:0] sce_slot;
 
   // Progress write and forwarding
   logic                            write_valid;
@@ -93,6 +97,12 @@ module gfr_scoreboard
     issue.row,
     rpt.slot,
     rpt.func,
+    rpte.slot,
+    rpte.func,
+    rpte.bytes,
+    rpte.poisoned,
+    rpte.err,
+    rpte.err_off,
     sc_rpt.slot,
     sc_rpt.func,
     sc_rpt.err_off,
@@ -161,6 +171,19 @@ module gfr_scoreboard
         sc_slot      <= rpt_slot;
         sc_fwd_write <= (rpt_slot == sc_slot);
         sc_fwd_past  <= (rpt_slot == write_slot);
+      end
+    end
+  end
+
+  // Register the event lane beside it. A fence changes no slot, and a reset needs no RAM read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sce_restart <= 1'b0;
+      sce_slot    <= '0;
+    end else begin
+      sce_restart <= rpte_valid && (rpte.kind == RPT_RESET);
+      if (rpte_valid) begin
+        sce_slot <= rpte.slot[SLOT_W-1:0];
       end
     end
   end
@@ -244,7 +267,9 @@ module gfr_scoreboard
   end
 
   // Mark fresh slots. An issue and a report never meet on one slot, because a slot is issued
-  // again only after its done.
+  // again only after its done. The event lane's reset is younger than the report beside it, so it
+  // is applied last and the slot stays fresh over that report's update. The fresh bit then hides
+  // every older update, in the forwarding registers or the RAM, from the reports after the reset.
   always_comb begin
     fresh_next = slot_fresh;
     if (upd_valid) begin
@@ -252,6 +277,9 @@ module gfr_scoreboard
     end
     if (sc_restart) begin
       fresh_next[sc_slot] = 1'b1;
+    end
+    if (sce_restart) begin
+      fresh_next[sce_slot] = 1'b1;
     end
     if (issue_take) begin
       fresh_next[issue.slot[SLOT_W-1:0]] = 1'b1;
@@ -331,6 +359,32 @@ module gfr_scoreboard
   assert property (@(posedge clk) disable iff (!rst_n)
       (rpt_valid && (rpt.kind != RPT_FENCE)) |-> slot_open[rpt_slot])
   else $error("gfr_scoreboard: report for slot %0d that is not waiting", rpt.slot);
+
+  a_event_lane_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpte_valid |-> ((rpte.kind == RPT_RESET) || (rpte.kind == RPT_FENCE)))
+  else $error("gfr_scoreboard: event lane report of kind %0d", rpte.kind);
+
+  a_event_lane_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) rpte_valid |-> rpt_valid)
+  else $error("gfr_scoreboard: event lane report without a report before it");
+
+  a_reset_open_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rpte_valid && (rpte.kind == RPT_RESET)) |-> slot_open[rpte.slot[SLOT_W-1:0]])
+  else $error("gfr_scoreboard: reset for slot %0d that is not waiting", rpte.slot);
+
+  // A read that the report beside a reset finishes is never reset, since the checker drops an
+  // expiry once the tag has all its bytes
+  a_reset_not_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sc_done && sce_restart) |-> (sce_slot != sc_slot))
+  else $error("gfr_scoreboard: slot %0d reset in the cycle it is done", sc_slot);
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_done |-> (slot_open[sc_slot] && !(done_valid && (done.slot[SLOT_W-1:0] == sc_slot))))
+  else $error("gfr_scoreboard: slot %0d done twice", sc_slot);
 
   a_done_open_slot :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -221,6 +221,8 @@ module gfr_top
   // Scoreboard
   logic               rpt_valid;
   gfr_sb_rpt_t        rpt;
+  logic               rpte_valid;
+  gfr_sb_rpt_t        rpte;
   logic               done_valid;
   gfr_done_t          done;
 
@@ -474,6 +476,8 @@ module gfr_top
       .bwr_done        (bwr_done),
       .rpt_valid       (rpt_valid),
       .rpt             (rpt),
+      .rpte_valid      (rpte_valid),
+      .rpte            (rpte),
       .fence_done_valid(fence_done_valid),
       .fence_done_func (fence_done_func)
   );
@@ -507,6 +511,8 @@ module gfr_top
       .issue      (issue),
       .rpt_valid  (rpt_valid),
       .rpt        (rpt),
+      .rpte_valid (rpte_valid),
+      .rpte       (rpte),
       .done_valid (done_valid),
       .done       (done)
   );

@@ -22,6 +22,13 @@ module tb_check;
   localparam int unsigned DRAIN_LIMIT = 60000;
   localparam int unsigned WRITER_DELAY_MAX = 6;
 
+  // The writer stand-in sometimes holds the report before a reset long enough for the reissue's
+  // first completions to queue behind it, so the reset meets reports of its slot on both sides
+  localparam int unsigned RESET_HOLD_PERCENT = 50;
+  localparam int unsigned RESET_HOLD_MIN = 20;
+  localparam int unsigned RESET_HOLD_SPAN = 80;
+  localparam int unsigned MEET_WINDOW = 2;
+
   // A timer event waits only while a function reset takes the event stage, one cycle for each,
   // and the environment sends one reset at a time
   localparam int unsigned TMO_WAIT_LIMIT = 1;
@@ -119,6 +126,8 @@ module tb_check;
   logic                                sb_init_done;
   logic                                rpt_valid;
   gfr_sb_rpt_t                         rpt;
+  logic                                rpte_valid;
+  gfr_sb_rpt_t                         rpte;
   logic                                done_valid;
   gfr_done_t                           done;
 
@@ -180,6 +189,8 @@ module tb_check;
       .issue      (issue),
       .rpt_valid  (rpt_valid),
       .rpt        (rpt),
+      .rpte_valid (rpte_valid),
+      .rpte       (rpte),
       .done_valid (done_valid),
       .done       (done)
   );
@@ -259,6 +270,15 @@ module tb_check;
   int         busy_qends;
   int         busy_fences;
   int         held_races;
+  int         lane_events;
+  int         lane_fences;
+  int         meet_same;
+  int         meet_hold_slot;
+  int         meet_hold_limit;
+  int         meet_before;
+  int         meet_after;
+  int         count_slot_hist        [int] [int];
+  int         reset_slot_hist        [int] [int];
 
   function automatic int urand(int limit);
     return (limit <= 0) ? 0 : int'($urandom % limit);
@@ -798,6 +818,12 @@ module tb_check;
       end
     end
     if (cwe_valid) begin
+      // Hold the report just before a reset
+      if (cwe.kind == CW_RESET && writer_q.size() > 0 && writer_q[$].to_scoreboard) begin
+        if (chance(RESET_HOLD_PERCENT)) begin
+          writer_q[$].ready += RESET_HOLD_MIN + urand(RESET_HOLD_SPAN);
+        end
+      end
       rp = new();
       rp.ready = cycle + 1 + urand(WRITER_DELAY_MAX);
       rp.closed = 1'b1;
@@ -1071,21 +1097,40 @@ module tb_check;
     reset_evt_valid = do_reset;
     reset_evt_func = MAX_FUNC_W'(reset_func);
 
-    // Writer reports, one a cycle in checker order
+    // Writer reports in checker order, the head on rpt and an event right behind it on rpte
     rpt_valid = 1'b0;
     rpt = '0;
+    rpte_valid = 1'b0;
+    rpte = '0;
     while (writer_q.size() > 0 && writer_q[0].ready <= cycle && !writer_q[0].to_scoreboard) begin
       rp = writer_q.pop_front();
       free_read(rp.free_read);
     end
-    if (writer_q.size() > 0 && writer_q[0].closed && writer_q[0].ready <= cycle) begin
+    if (meet_hold_slot >= 0 && (meet_queued() || cycle > meet_hold_limit)) begin
+      meet_hold_slot = -1;
+    end
+    if (meet_hold_slot < 0 && writer_q.size() > 0 && writer_q[0].closed
+        && writer_q[0].ready <= cycle) begin
       rp = writer_q.pop_front();
       rpt_valid = 1'b1;
       rpt = rp.rpt;
       if (rp.rpt.kind == RPT_FENCE) begin
         free_reset_slots(int'(rp.rpt.func));
       end
+      if (writer_q.size() > 0 && writer_q[0].to_scoreboard && writer_q[0].ready <= cycle
+          && (writer_q[0].rpt.kind == RPT_RESET
+          || (writer_q[0].rpt.kind == RPT_FENCE && rpt.kind != RPT_FENCE))) begin
+        rp = writer_q.pop_front();
+        rpte_valid = 1'b1;
+        rpte = rp.rpt;
+        lane_events++;
+        if (rp.rpt.kind == RPT_FENCE) begin
+          lane_fences++;
+          free_reset_slots(int'(rp.rpt.func));
+        end
+      end
     end
+    note_meetings();
 
     // Feed the model in the order the checker applies them
     if (cpl_valid && cpl_ready) begin
@@ -1157,6 +1202,53 @@ module tb_check;
         tag_slot.delete(r.tag);
       end
     end
+  endfunction
+
+  // A held stand-in waits for a reset of the held slot with a report of the slot behind it
+  function automatic bit meet_queued();
+    bit reset_seen;
+    reset_seen = 1'b0;
+    foreach (writer_q[i]) begin
+      if (writer_q[i].to_scoreboard && int'(writer_q[i].rpt.slot) == meet_hold_slot) begin
+        if (reset_seen && writer_q[i].closed && writer_q[i].rpt.kind == RPT_BYTES) begin
+          return 1'b1;
+        end
+        if (writer_q[i].rpt.kind == RPT_RESET) begin
+          reset_seen = 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Count resets on the event lane that meet a counting report of their slot in the same cycle
+  // or within MEET_WINDOW cycles before or after it
+  function automatic void note_meetings();
+    int slot;
+    if (rpt_valid && (rpt.kind == RPT_BYTES || rpt.kind == RPT_END)) begin
+      slot = int'(rpt.slot);
+      count_slot_hist[cycle][slot] = 1;
+      for (int d = 1; d <= int'(MEET_WINDOW); d++) begin
+        if (reset_slot_hist.exists(cycle - d) && reset_slot_hist[cycle-d].exists(slot)) begin
+          meet_after++;
+        end
+      end
+    end
+    if (rpte_valid && rpte.kind == RPT_RESET) begin
+      slot = int'(rpte.slot);
+      reset_slot_hist[cycle][slot] = 1;
+      if (rpt_valid && (rpt.kind == RPT_BYTES || rpt.kind == RPT_END) && int'(rpt.slot) == slot)
+      begin
+        meet_same++;
+      end
+      for (int d = 1; d <= int'(MEET_WINDOW); d++) begin
+        if (count_slot_hist.exists(cycle - d) && count_slot_hist[cycle-d].exists(slot)) begin
+          meet_before++;
+        end
+      end
+    end
+    count_slot_hist.delete(cycle - int'(MEET_WINDOW));
+    reset_slot_hist.delete(cycle - int'(MEET_WINDOW));
   endfunction
 
   // Reads cut off by a function reset are freed once its fence has reached the scoreboard
@@ -1345,6 +1437,54 @@ module tb_check;
     end
     short_deadline_percent = 8;
     drain("expiry race");
+  endtask
+
+  // Reset of a reissue between reports of its slot. The writer stand-in holds its reports until
+  // the reissue's first report has queued behind the reset, then releases them back to back.
+  task automatic case_reset_meets();
+    int slot;
+    int tag;
+    int hits;
+    $display("[%0d] case: reissue reset between reports of its slot", cycle);
+    allow_issue = 1'b0;
+    short_deadline_percent = 0;
+    hits = 0;
+    for (int k = 0; k < 24 && hits < 4; k++) begin
+      send_percent = 0;
+      issue_read(64 * urand(32), 256 + urand(700), urand(FUNCS), urand(STREAMS), slot);
+      tag = reads[slot].tag;
+      meet_hold_slot = slot;
+      meet_hold_limit = cycle + 400;
+
+      // Deliver all but the last completion, then expire the tag
+      send_percent = 100;
+      while (pending[tag].size() > 1 || sending != null) begin
+        step();
+      end
+      send_percent = 0;
+      run_cycles(2);
+      while (tmo_busy) begin
+        step();
+      end
+      forced_tmo_tag  = tag;
+      forced_tmo_kind = TMO_EXPIRE;
+      step();
+      run_cycles(4);
+      if (reads.exists(slot) && reads[slot].state == R_REISSUE) begin
+        hits++;
+      end
+
+      // Let the reissue complete while the stand-in holds
+      send_percent = 100;
+      while (meet_hold_slot >= 0) begin
+        step();
+      end
+      run_cycles(20);
+    end
+    $display("[%0d] %0d reissues lined up", cycle, hits);
+    send_percent = 70;
+    short_deadline_percent = 8;
+    drain("reset meetings");
   endtask
 
   // No idle completion cycle while deadlines expire
@@ -1544,6 +1684,7 @@ module tb_check;
     next_cpl_id = 0;
     forced_cpl_tag = -1;
     forced_tmo_tag = -1;
+    meet_hold_slot = -1;
     reset_func_pending = -1;
     reset_delayed = -1;
     directed_issue = null;
@@ -1592,6 +1733,8 @@ module tb_check;
     reset_evt_func = '0;
     rpt_valid = 1'b0;
     rpt = '0;
+    rpte_valid = 1'b0;
+    rpte = '0;
 
     // Reset, then initialization
     repeat (4) @(negedge clk);
@@ -1616,6 +1759,7 @@ module tb_check;
 
     case_back_to_back();
     case_expiry_race();
+    case_reset_meets();
     case_quar_end_race();
 
     $display("[%0d] case: random traffic", cycle);
@@ -1665,6 +1809,9 @@ module tb_check;
     $display("event items inside a completion %0d; disarms dropped for a quarantine %0d",
              events_inside, disarms_dropped);
     $display("late completions lined up with a quarantine end of another tag %0d", held_races);
+    $display("event lane: %0d reports, %0d fences; resets meeting their slot's report %s %0d, %s",
+             lane_events, lane_fences, "in the same cycle", meet_same,
+             $sformatf("%0d before, %0d after", meet_before, meet_after));
     need(model.verdicts[V_ACCEPT] > 0, "accepted completion");
     need(model.verdicts[V_UNEXPECTED] > 0, "unexpected completion");
     need(model.verdicts[V_LATE] > 0, "late completion");
@@ -1689,6 +1836,10 @@ module tb_check;
     need(busy_reissues > 0, "reissue while the completion port is busy");
     need(busy_qends > 0, "quarantine end while the completion port is busy");
     need(busy_fences > 0, "function reset while the completion port is busy");
+    need(lane_events > 0 && lane_fences > 0, "resets and fences on the event lane");
+    need(meet_same > 0, "a reset on the event lane beside a report of its slot");
+    need(meet_before > 0, "a reset on the event lane just after a report of its slot");
+    need(meet_after > 0, "a reset on the event lane just before a report of its slot");
     if (model.exp_items.size() != 0 || model.exp_outcome.size() != 0 ||
         model.exp_done.size() != 0 || model.exp_early.size() != 0 ||
         model.exp_qend.size() != 0 || model.exp_cap.size() != 0) begin

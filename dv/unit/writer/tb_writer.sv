@@ -23,9 +23,15 @@ module tb_writer;
   localparam int unsigned QUEUE_BOUND = MARK + 1;
   localparam int unsigned LATENCY_BUDGET = 5;
 
+  // Report queue bound with an event beside every item: two entries for each cycle that the head
+  // waits, which is its completion's beats and the write latency of a lone write
+  localparam int unsigned CPL_BEATS = 128 / DB + 1;
+  localparam int unsigned REPORT_BOUND = CPL_BEATS + 2 * (WAIT_LIMIT + 2) + 1;
+
   // Run shape
   localparam int unsigned PHASE_CYCLES = 1500;
-  localparam int unsigned PHASES = 6;
+  localparam int unsigned BURST_CYCLES = 3000;
+  localparam int unsigned PHASES = 7;
   localparam int unsigned SETTLE_CYCLES = 64;
   localparam int unsigned DRAIN_LIMIT = 20000;
   localparam int unsigned RESET_CYCLES = 4;
@@ -94,6 +100,8 @@ module tb_writer;
   logic         [     BANKS-1:0]                  bwr_done;
   logic                                           rpt_valid;
   gfr_sb_rpt_t                                    rpt;
+  logic                                           rpte_valid;
+  gfr_sb_rpt_t                                    rpte;
   logic                                           fence_done_valid;
   logic         [MAX_FUNC_W-1:0]                  fence_done_func;
   logic         [     BANKS-1:0]                  brd_valid;
@@ -137,6 +145,8 @@ module tb_writer;
   int                                             drain_start;
   int                                             phase;
   int                                             phase_start;
+  int                                             phase_cycles;
+  bit                                             event_burst;
   int                                             pressure;
   int                                             density;
   int                                             ctrl_rate;
@@ -157,6 +167,10 @@ module tb_writer;
   int                                             n_two_items;
   int                                             n_two_inside;
   int                                             max_reports;
+  int                                             max_burst_reports;
+  int                                             n_event_lane;
+  int                                             n_burst_events;
+  int                                             n_burst_items;
   int                                             n_writes;
   int                                             n_pairs;
   int                                             n_checks;
@@ -189,6 +203,8 @@ module tb_writer;
       .bwr_done        (bwr_done),
       .rpt_valid       (rpt_valid),
       .rpt             (rpt),
+      .rpte_valid      (rpte_valid),
+      .rpte            (rpte),
       .fence_done_valid(fence_done_valid),
       .fence_done_func (fence_done_func)
   );
@@ -599,34 +615,53 @@ module tb_writer;
     end
   endfunction
 
-  // Reports leave in item order, each after all of its writes
+  // Reports leave in item order on both lanes, each after all of its writes
   function automatic void check_report();
+    bit fence_seen;
+    fence_seen = (rpt_valid && rpt.kind == RPT_FENCE) || (rpte_valid && rpte.kind == RPT_FENCE);
+    if (fence_done_valid != fence_seen) begin
+      fail($sformatf("fence done %0d with fence reports %0d", fence_done_valid, fence_seen));
+    end
+    if (rpte_valid && !rpt_valid) begin
+      fail("event lane report without a report on the first lane");
+    end
+    if (rpt_valid) begin
+      check_one(rpt, 1'b0);
+    end
+
+    // The event lane carries the report right behind the first lane's
+    if (rpte_valid) begin
+      n_event_lane++;
+      if (rpte.kind != RPT_RESET && rpte.kind != RPT_FENCE) begin
+        fail($sformatf("event lane report of kind %0d", rpte.kind));
+      end
+      check_one(rpte, 1'b1);
+    end
+  endfunction
+
+  // Match one report against the oldest expected one
+  function automatic void check_one(input gfr_sb_rpt_t report, input bit event_lane);
     expect_c e;
     int latency;
-    if (fence_done_valid && !(rpt_valid && rpt.kind == RPT_FENCE)) begin
-      fail("fence done without a fence report");
-    end
-    if (!rpt_valid) begin
-      return;
-    end
     n_reports++;
     if (expected.size() == 0) begin
-      fail($sformatf("report kind %0d slot %0d with none expected", rpt.kind, rpt.slot));
+      fail($sformatf("report kind %0d slot %0d with none expected", report.kind, report.slot));
       return;
     end
     e = expected.pop_front();
-    if (rpt.kind != e.kind || int'(rpt.slot) != e.slot || int'(rpt.func) != e.func
-        || int'(rpt.bytes) != e.bytes || rpt.poisoned != e.poisoned || int'(rpt.err) != e.err
-        || rpt.err_off != '0) begin
+    if (report.kind != e.kind || int'(report.slot) != e.slot || int'(report.func) != e.func
+        || int'(report.bytes) != e.bytes || report.poisoned != e.poisoned || int'(report.err) != e.err
+        || report.err_off != '0) begin
       fail($sformatf(
-           "report kind %0d slot %0d func %0d bytes %0d poison %0d err %0d off %0d, %s",
-           rpt.kind,
-           rpt.slot,
-           rpt.func,
-           rpt.bytes,
-           rpt.poisoned,
-           rpt.err,
-           rpt.err_off,
+           "lane %0d report kind %0d slot %0d func %0d bytes %0d poison %0d err %0d off %0d, %s",
+           event_lane,
+           report.kind,
+           report.slot,
+           report.func,
+           report.bytes,
+           report.poisoned,
+           report.err,
+           report.err_off,
            $sformatf(
                "expected kind %0d slot %0d func %0d bytes %0d poison %0d err %0d",
                e.kind,
@@ -638,7 +673,7 @@ module tb_writer;
            )
            ));
     end
-    if (rpt.kind == RPT_FENCE && !(fence_done_valid && int'(fence_done_func) == e.func)) begin
+    if (report.kind == RPT_FENCE && !(fence_done_valid && int'(fence_done_func) == e.func)) begin
       fail("fence report without fence done");
     end
     case (e.kind)
@@ -879,16 +914,27 @@ module tb_writer;
 
   // Phase settings cycle through read pressure and item density
   function automatic void set_phase();
-    if (cycle - phase_start < int'(PHASE_CYCLES)) begin
+    if (cycle - phase_start < phase_cycles) begin
       return;
     end
     phase++;
     phase_start = cycle;
+    phase_cycles = int'(PHASE_CYCLES);
+    side_rate = 4;
+    event_burst = 1'b0;
     case (phase % PHASES)
       0: begin
         pressure = 0;
         density = 60;
         defer_checks = 1'b1;
+      end
+      6: begin
+        pressure = 30;
+        density = 100;
+        defer_checks = 1'b0;
+        side_rate = 20;
+        event_burst = 1'b1;
+        phase_cycles = int'(BURST_CYCLES);
       end
       1: begin
         pressure = 30;
@@ -916,8 +962,8 @@ module tb_writer;
         defer_checks = 1'b0;
       end
     endcase
-    $display("cycle %0d: phase %0d, read pressure %0d%%, item density %0d%%, read-back %s", cycle,
-             phase, pressure, density, defer_checks ? "held" : "on");
+    $display("cycle %0d: phase %0d, read pressure %0d%%, item density %0d%%, events %0d%%, %s %s",
+             cycle, phase, pressure, density, side_rate, "read-back", defer_checks ? "held" : "on");
   endfunction
 
   // Drive the next cycle
@@ -982,10 +1028,17 @@ module tb_writer;
     end
 
     // Events on their own port, alone or beside an item. An event beside an item delays the
-    // reports behind it by a cycle, so none are sent while latency is measured. The scoreboard
-    // takes one report a cycle, so none are sent either while items come in every cycle.
-    if (traffic_on && !defer_checks && density < 100 && rand_pct() < side_rate) begin
+    // reports behind it by a cycle, so none are sent while latency is measured. With items in
+    // every cycle they come only in the burst phase, where they leave on the event lane.
+    if (traffic_on && !defer_checks && (density < 100 || event_burst) && rand_pct() < side_rate)
+    begin
       send_side_event();
+      if (event_burst) begin
+        n_burst_events++;
+      end
+    end
+    if (event_burst && cw_sent) begin
+      n_burst_items++;
     end
 
     // Read-back first, then read pressure
@@ -1007,6 +1060,13 @@ module tb_writer;
     if (rst_n) begin
       if (int'(u_buf_writer.report_count) > max_reports) begin
         max_reports = int'(u_buf_writer.report_count);
+      end
+      if (event_burst && int'(u_buf_writer.report_count) > max_burst_reports) begin
+        max_burst_reports = int'(u_buf_writer.report_count);
+      end
+      if (event_burst && int'(u_buf_writer.report_count) > int'(REPORT_BOUND)) begin
+        fail($sformatf(
+             "report queue holds %0d entries in the event burst", u_buf_writer.report_count));
       end
       check_report();
       check_banks();
@@ -1043,6 +1103,8 @@ module tb_writer;
     draining = 1'b0;
     phase = -1;
     phase_start = -int'(PHASE_CYCLES);
+    phase_cycles = int'(PHASE_CYCLES);
+    event_burst = 1'b0;
     ctrl_rate = 8;
     side_rate = 4;
     clear_model();
@@ -1065,6 +1127,7 @@ module tb_writer;
 
     wait (cycle >= total_cycles);
     traffic_on = 1'b0;
+    event_burst = 1'b0;
     pressure = 0;
     defer_checks = 1'b0;
     drain_start = cycle;
@@ -1087,7 +1150,10 @@ module tb_writer;
              max_queue, n_ignored_issues, n_interleaved, n_resets);
     $display("events on the event port %0d, beside an item %0d, inside a completion %0d",
              n_side_events, n_two_items, n_two_inside);
-    $display("largest report queue %0d", max_reports);
+    $display("largest report queue %0d, in the event burst %0d (bound %0d)", max_reports,
+             max_burst_reports, REPORT_BOUND);
+    $display("event burst: %0d items, %0d events, reports on the event lane %0d", n_burst_items,
+             n_burst_events, n_event_lane);
     $display("latency with free banks: %0d reports, worst %0d cycles", n_latency, max_latency);
     for (int i = 0; i < 16; i++) begin
       if (latency_hist[i] != 0) begin
@@ -1100,7 +1166,8 @@ module tb_writer;
         || n_fence < 10 || n_pairs < 100 || n_mark_wins < 50 || n_aged_wins < 5
         || n_page_end < 2 || n_ignored_issues < 10 || n_interleaved < 5 || n_resets < 1
         || n_latency < 100 || max_queue < int'(MARK) || n_two_items < 50
-        || n_two_inside < 10) begin
+        || n_two_inside < 10 || n_burst_items < 2000 || n_burst_events < 400
+        || n_event_lane < 100) begin
       fail("run did not reach every case");
     end
 
