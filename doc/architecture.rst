@@ -224,9 +224,13 @@ Output     Register up to two writes on ``bwr[0..1]``
 =========  ================================================================================
 
 The spill is written only with a completion's last beat. Each write is recorded with the id of
-its report entry in a four-entry tracking queue of its bank. The report queue holds 16 entries in
-checker order, and its head leaves as ``rpt`` when it is closed and no bank still holds a write of
-it, counting a write performed in the same cycle.
+its report entry in a four-entry tracking queue of its bank. The report queue holds 64 entries in
+checker order, and takes the ``cw`` item and the ``cwe`` event item of one cycle, the event
+behind. Its head leaves as ``rpt`` when it is closed and no bank still holds a write of it,
+counting a write performed in the same cycle. When the entry behind the head is an event report
+(a reset or a fence), it leaves in the same cycle on the event lane ``rpte``, which is younger
+than ``rpt``. At most one fence leaves a cycle. The queue then never holds more than a
+completion's beats plus 21 entries, which is 22 with one-beat completions.
 
 Combining scoreboard
 ~~~~~~~~~~~~~~~~~~~~
@@ -235,7 +239,9 @@ A report reads the length and progress RAMs. One cycle later the score stage app
 the ``done`` register. Same-slot forwarding has the checker's shape, from the write register and
 the past register. The fresh bit selects the read length, so progress is written only by reports
 and length only by issue. An end report (UR or CA) makes the read done with an error offset of its length minus the bytes
-still expected. A reset report marks the slot fresh again. Flush reads wait in an
+still expected. A reset report arrives on the event lane, touches no RAM and marks the slot fresh
+again after the update of the ``rpt`` report of its cycle, so the fresh bit hides every older
+update still in the forwarding registers or the RAM. Flush reads wait in an
 eight-entry queue for a cycle without a scored ``done``.
 
 Release sequencer
