@@ -162,5 +162,8 @@ Second review
        reset events that need a free cycle in the checker's pipeline then never get one.
      - major
      - Tag state and an all-bytes-received bit are held in flops with their own event port, and
-       events are ordered against completions at one pipeline stage.
-     - not yet covered
+       events are ordered against completions at one pipeline stage. Event items go to the writer
+       on their own port, and their reports to the scoreboard on their own lane.
+     - checker testbench ``unit_check`` (one completion every cycle for 4,000 cycles with expiries,
+       reissues, quarantine ends and a function reset) and writer testbench ``unit_writer`` (an
+       item every cycle with 20 % events)
