@@ -1,0 +1,4 @@
+`verilator_config
+// The testbench mixes int, longint and enum arithmetic on purpose
+lint_off -rule WIDTHEXPAND -file "*/tb_release.sv"
+lint_off -rule WIDTHTRUNC -file "*/tb_release.sv"

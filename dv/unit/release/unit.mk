@@ -1,0 +1,29 @@
+# Release sequencer and egress unit tests, on every build, in Verilator and in the simulator
+
+RELEASE_TB_DIR := dv/unit/release
+RELEASE_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_release_seq.sv \
+  $(RTL_DIR)/gfr_egress_pack.sv $(RTL_DIR)/gfr_egress.sv $(RELEASE_TB_DIR)/tb_release.sv
+
+# The testbench waits on clock edges inside its tasks
+RELEASE_VLT_OPTIONS := --timing -O2
+
+TESTS += unit_release unit_release_small unit_release_formal
+TESTS += unit_release_sim unit_release_small_sim unit_release_formal_sim
+
+unit_release:
+	@$(call vlt_test,$@,tb_release,$(RELEASE_TB_DIR)/tb_release.vlt $(RELEASE_SOURCES),,$(RELEASE_VLT_OPTIONS) -GBUILD=0)
+
+unit_release_small:
+	@$(call vlt_test,$@,tb_release,$(RELEASE_TB_DIR)/tb_release.vlt $(RELEASE_SOURCES),,$(RELEASE_VLT_OPTIONS) -GBUILD=1)
+
+unit_release_formal:
+	@$(call vlt_test,$@,tb_release,$(RELEASE_TB_DIR)/tb_release.vlt $(RELEASE_SOURCES),,$(RELEASE_VLT_OPTIONS) -GBUILD=2)
+
+unit_release_sim:
+	@$(call sim_test,$@,tb_release,-G BUILD=0 $(RELEASE_SOURCES))
+
+unit_release_small_sim:
+	@$(call sim_test,$@,tb_release,-G BUILD=1 $(RELEASE_SOURCES))
+
+unit_release_formal_sim:
+	@$(call sim_test,$@,tb_release,-G BUILD=2 $(RELEASE_SOURCES))

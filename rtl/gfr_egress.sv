@@ -1,0 +1,653 @@
+// Egress packer
+
+module gfr_egress
+  import gfr_pkg::*;
+#(
+    parameter gfr_cfg_t CFG = GFR_CFG_LARGE,
+    parameter type eg_user_t = gfr_eg_user_t,
+    localparam int unsigned DATA_BITS = CFG.data_bytes * 8,
+    localparam int unsigned DATA_BYTES = CFG.data_bytes,
+    localparam int unsigned BANKS = CFG.banks,
+    localparam int unsigned LANES = cfg_lanes(CFG),
+    localparam int unsigned BANK_ADDR_W = $clog2(cfg_bank_beats(CFG)),
+    localparam int unsigned FUNCS = CFG.funcs
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic init_done,
+
+    // Read life cycle
+    input logic       issue_valid,
+    input gfr_issue_t issue,
+    input logic       early_valid,
+    input gfr_early_t early,
+    input logic       done_valid,
+    input gfr_done_t  done,
+
+    // Grants from the release sequencer
+    input  logic       grant_valid,
+    output logic       grant_ready,
+    input  gfr_grant_t grant,
+
+    // Buffer reads
+    output logic [BANKS-1:0]                  brd_valid,
+    output logic [BANKS-1:0][BANK_ADDR_W-1:0] brd_addr,
+    input  logic [BANKS-1:0]                  brd_gnt,
+    input  logic [BANKS-1:0]                  brd_rvalid,
+    input  logic [BANKS-1:0][  DATA_BITS-1:0] brd_data,
+    input  logic [BANKS-1:0][      LANES-1:0] brd_poison,
+
+    // Output stream
+    output logic                      m_axis_tvalid,
+    input  logic                      m_axis_tready,
+    output logic     [ DATA_BITS-1:0] m_axis_tdata,
+    output logic     [DATA_BYTES-1:0] m_axis_tkeep,
+    output logic                      m_axis_tlast,
+    output logic     [   TDEST_W-1:0] m_axis_tdest,
+    output eg_user_t                  m_axis_tuser,
+
+    // Completion of reads and descriptors
+    output logic                           eg_done_valid,
+    output gfr_eg_done_t                   eg_done,
+    output logic          [     FUNCS-1:0] func_busy,
+    output logic                           desc_irq_valid,
+    output logic          [MAX_FUNC_W-1:0] desc_irq_func,
+    output gfr_evt_t                       evt,
+    output gfr_evt_func_t                  evt_func
+);
+
+  localparam int unsigned DB = DATA_BYTES;
+  localparam int unsigned DB_W = $clog2(DB);
+  localparam int unsigned KEEP_W = DB_W + 1;
+  localparam int unsigned SLOTS = CFG.tags;
+  localparam int unsigned SLOT_W = clog2_min1(SLOTS);
+  localparam int unsigned STREAMS = CFG.streams;
+  localparam int unsigned STREAM_W = clog2_min1(STREAMS);
+  localparam int unsigned FUNC_W = clog2_min1(FUNCS);
+  localparam int unsigned BANK_W = clog2_min1(BANKS);
+  localparam int unsigned BPB_W = $clog2(cfg_beats_per_block(CFG));
+  localparam int unsigned BLOCK_W = $clog2(cfg_blocks(CFG));
+  localparam int unsigned BEAT_ADDR_W = BLOCK_W + BPB_W;
+  localparam int unsigned ROW_BLOCKS = cfg_read_blocks(CFG);
+  localparam int unsigned ROW_INDEX_W = clog2_min1(ROW_BLOCKS);
+  localparam int unsigned HB_W = HOST_BEATS_W;
+  localparam int unsigned OFF_W = READ_LEN_W + 1;
+  localparam int unsigned JOB_DEPTH = 4;
+  localparam int unsigned JOB_CNT_W = $clog2(JOB_DEPTH + 1);
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned PEND_W = $clog2(OUT_DEPTH + 2);
+  localparam int unsigned BUSY_W = 4;
+
+  // Issue-time facts about a read
+  typedef struct packed {
+    logic [DB_W-1:0]                    start;
+    logic [DB_W-1:0]                    desc_off;
+    logic [READ_LEN_W-1:0]              length;
+    logic [HB_W-1:0]                    host_beats;
+    logic                               desc_first;
+    logic                               desc_last;
+    logic                               irq_on_done;
+    logic [USER_W-1:0]                  user;
+    logic [READ_BLOCKS_W-1:0]           nblocks;
+    logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
+  } slot_info_t;
+
+  // Outcome of a read
+  typedef struct packed {
+    logic [ERR_W-1:0]      err;
+    logic [READ_LEN_W-1:0] err_off;
+  } done_info_t;
+
+  // Grant with everything the sequencer needs
+  typedef struct packed {
+    logic [STREAM_W-1:0]                stream;
+    logic [SLOT_W-1:0]                  slot;
+    logic [FUNC_W-1:0]                  func;
+    logic                               read_last;
+    logic [HB_W-1:0]                    first_beat;
+    logic [HB_W-1:0]                    end_beat;
+    logic [HB_W-1:0]                    skip_beat;
+    logic [HB_W-1:0]                    final_beat;
+    logic [DB_W-1:0]                    start;
+    logic [DB_W-1:0]                    desc_off;
+    logic [KEEP_W-1:0]                  final_end;
+    logic                               lag;
+    logic                               read_flush;
+    logic                               flush;
+    logic                               desc_last;
+    logic [OFF_W-1:0]                   zero_base;
+    logic [ERR_W-1:0]                   err;
+    logic [USER_W-1:0]                  user;
+    logic                               irq_on_done;
+    logic [READ_BLOCKS_W-1:0]           nblocks;
+    logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
+    logic [BEAT_ADDR_W-1:0]             first_addr;
+    logic [BEAT_ADDR_W-1:0]             pair_addr;
+  } job_t;
+
+  // One sequencer step: a pair of host beats, one host beat, a flush or the end of a job
+  typedef struct packed {
+    logic [STREAM_W-1:0]                stream;
+    logic [HB_W-1:0]                    beat;
+    logic                               use_residue;
+    logic                               b_from_y;
+    logic                               b_zero;
+    logic                               write_residue;
+    logic                               emit;
+    logic                               x_read;
+    logic                               y_read;
+    logic [BANK_W-1:0]                  x_bank;
+    logic [BANK_W-1:0]                  y_bank;
+    logic                               is_flush;
+    logic                               final_host;
+    logic                               job_end;
+    logic                               read_end;
+    logic [HB_W-1:0]                    final_beat;
+    logic [DB_W-1:0]                    start;
+    logic [DB_W-1:0]                    desc_off;
+    logic [KEEP_W-1:0]                  final_end;
+    logic [OFF_W-1:0]                   zero_base;
+    logic [ERR_W-1:0]                   err;
+    logic [USER_W-1:0]                  user;
+    logic                               irq_on_done;
+    logic [FUNC_W-1:0]                  func;
+    logic [SLOT_W-1:0]                  slot;
+    logic [READ_BLOCKS_W-1:0]           nblocks;
+    logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
+  } token_t;
+
+  // Read or job that left the sequencer
+  typedef struct packed {
+    logic                               read_end;
+    logic [STREAM_W-1:0]                stream;
+    logic [SLOT_W-1:0]                  slot;
+    logic [FUNC_W-1:0]                  func;
+    logic [READ_BLOCKS_W-1:0]           nblocks;
+    logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
+  } end_t;
+
+  localparam int unsigned INFO_W = $bits(slot_info_t);
+  localparam int unsigned DONE_W = $bits(done_info_t);
+
+  // Grant intake
+  logic                                     lookup_valid;
+  gfr_grant_t                               lookup;
+  logic       [     INFO_W-1:0]             info_rdata;
+  logic       [     DONE_W-1:0]             done_rdata;
+  slot_info_t                               info;
+  done_info_t                               outcome;
+  slot_info_t                               issue_info;
+  done_info_t                               done_info;
+  logic       [    STREAMS-1:0][  HB_W-1:0] next_beat;
+  job_t                                     new_job;
+  logic                                     grant_take;
+  logic       [      SLOTS-1:0]             slot_done;
+
+  // Job queue
+  logic                                     job_push;
+  logic                                     job_pop;
+  job_t                                     job;
+  logic                                     job_empty;
+  logic                                     job_full;
+  logic       [  JOB_CNT_W-1:0]             job_count;
+
+  // Sequencer
+  logic                                     seq_active;
+  logic       [       HB_W-1:0]             seq_beat;
+  logic       [BEAT_ADDR_W-1:0]             seq_addr;
+  logic       [BEAT_ADDR_W-1:0]             single_after_addr;
+  logic       [BEAT_ADDR_W-1:0]             pair_after_addr;
+  logic       [       HB_W-1:0]             cur_beat;
+  logic                                     host_left;
+  logic                                     lag_beat;
+  logic                                     pair_try;
+  logic                                     x_need;
+  logic                                     y_need;
+  logic       [BEAT_ADDR_W-1:0]             x_addr;
+  logic       [BEAT_ADDR_W-1:0]             y_addr;
+  logic       [     BANK_W-1:0]             x_bank;
+  logic       [     BANK_W-1:0]             y_bank;
+  logic                                     space_ok;
+  logic                                     x_request;
+  logic                                     y_request;
+  logic                                     x_ok;
+  logic                                     y_ok;
+  logic                                     take_pair;
+  logic                                     take_single;
+  logic                                     take_flush;
+  logic                                     take_none;
+  logic                                     token_take;
+  logic       [       HB_W-1:0]             after_beat;
+  logic                                     token_job_end;
+  token_t                                   token;
+  logic       [     PEND_W-1:0]             pending_out;
+  logic                                     tk_valid;
+  token_t                                   tk;
+  logic                                     beat_sent;
+
+  // Release tracking
+  logic                                     end_valid;
+  end_t                                     end_token;
+  logic       [      FUNCS-1:0][BUSY_W-1:0] busy_count;
+
+  // Initialization
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= 1'b1;
+    end
+  end
+
+  // Record issue-time facts
+  function automatic logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row_of(input gfr_block_row_t full_row);
+    logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
+    for (int unsigned k = 0; k < ROW_BLOCKS; k++) begin
+      row[k] = full_row[k][BLOCK_W-1:0];
+    end
+    return row;
+  endfunction
+
+  assign issue_info = '{
+          start: issue.addr_lo[DB_W-1:0],
+          desc_off: issue.desc_off[DB_W-1:0],
+          length: issue.length,
+          host_beats: issue.host_beats,
+          desc_first: issue.desc_first,
+          desc_last: issue.desc_last,
+          irq_on_done: issue.irq_on_done,
+          user: issue.user,
+          nblocks: issue.nblocks,
+          row: row_of(issue.row)
+      };
+
+  gfr_ram_1r1w #(
+      .WIDTH(INFO_W),
+      .DEPTH(SLOTS)
+  ) u_info_ram (
+      .clk  (clk),
+      .we   (issue_valid && !issue.reissue),
+      .waddr(issue.slot[SLOT_W-1:0]),
+      .wdata(issue_info),
+      .re   (grant_take),
+      .raddr(grant.slot[SLOT_W-1:0]),
+      .rdata(info_rdata)
+  );
+
+  // Record read outcomes
+  assign done_info = '{err: done.err, err_off: done.err_off};
+
+  gfr_ram_1r1w #(
+      .WIDTH(DONE_W),
+      .DEPTH(SLOTS)
+  ) u_done_ram (
+      .clk  (clk),
+      .we   (done_valid),
+      .waddr(done.slot[SLOT_W-1:0]),
+      .wdata(done_info),
+      .re   (grant_take),
+      .raddr(grant.slot[SLOT_W-1:0]),
+      .rdata(done_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_done <= '0;
+    end else begin
+      if (issue_valid && !issue.reissue) begin
+        slot_done[issue.slot[SLOT_W-1:0]] <= 1'b0;
+      end
+      if (done_valid) begin
+        slot_done[done.slot[SLOT_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Accept grants while the job queue has room
+  assign grant_ready = (32'(job_count) + 32'(lookup_valid)) < JOB_DEPTH;
+  assign grant_take  = grant_valid && grant_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid <= 1'b0;
+      lookup       <= '0;
+    end else begin
+      lookup_valid <= grant_take;
+      if (grant_take) begin
+        lookup <= grant;
+      end
+    end
+  end
+
+  // Locate host beats
+  function automatic logic [BEAT_ADDR_W-1:0] beat_address(
+      input logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row, input logic [HB_W-1:0] beat);
+    logic [ROW_INDEX_W-1:0] index;
+    index = ROW_INDEX_W'(beat >> BPB_W);
+    return {row[index], beat[BPB_W-1:0]};
+  endfunction
+
+  // Build the job from the grant and the slot facts
+  assign info = slot_info_t'(info_rdata);
+  assign outcome = done_info_t'(done_rdata);
+
+  always_comb begin
+    logic [STREAM_W-1:0] stream;
+    logic [OFF_W-1:0] received;
+    logic [KEEP_W-1:0] final_end;
+    logic lag;
+    logic [HB_W-1:0] first_beat;
+    stream = lookup.stream[STREAM_W-1:0];
+    received = (outcome.err == ERR_NONE) ? OFF_W'(info.length) : OFF_W'(outcome.err_off);
+    final_end = KEEP_W'((DB_W + 1)'(info.start) + (DB_W + 1)'(info.length - 1'b1)
+        & (DB_W + 1)'(DB - 1)) + 1'b1;
+    lag = info.desc_first && (info.desc_off != '0);
+    first_beat = lookup.read_first ? '0 : next_beat[stream];
+
+    new_job.stream = stream;
+    new_job.slot = lookup.slot[SLOT_W-1:0];
+    new_job.func = lookup.func[FUNC_W-1:0];
+    new_job.read_last = lookup.read_last;
+    new_job.first_beat = first_beat;
+    new_job.end_beat = lookup.read_last ? info.host_beats :
+        first_beat + HB_W'(lookup.beats) + HB_W'(lag && (first_beat == '0));
+    new_job.zero_base = received + OFF_W'(info.start);
+    new_job.skip_beat = (received == '0) ? '0 : HB_W'((new_job.zero_base + OFF_W'(DB - 1)) >> DB_W);
+    new_job.final_beat = info.host_beats - 1'b1;
+    new_job.start = info.start;
+    new_job.desc_off = info.desc_off;
+    new_job.final_end = final_end;
+    new_job.lag = lag;
+    new_job.read_flush = info.desc_last && (info.desc_off != '0) &&
+        (final_end > KEEP_W'(info.desc_off));
+    new_job.flush = lookup.read_last && new_job.read_flush;
+    new_job.desc_last = info.desc_last;
+    new_job.err = outcome.err;
+    new_job.user = info.user;
+    new_job.irq_on_done = info.irq_on_done;
+    new_job.nblocks = info.nblocks;
+    new_job.row = info.row;
+    new_job.first_addr = beat_address(info.row, first_beat);
+    new_job.pair_addr = beat_address(info.row, HB_W'(1));
+  end
+
+  // Keep the next host beat of each stream
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_beat <= '0;
+    end else if (lookup_valid) begin
+      next_beat[lookup.stream[STREAM_W-1:0]] <= lookup.read_last ? '0 : new_job.end_beat;
+    end
+  end
+
+  assign job_push = lookup_valid;
+
+  gfr_fifo #(
+      .T    (job_t),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (job_push),
+      .din  (new_job),
+      .pop  (job_pop),
+      .dout (job),
+      .empty(job_empty),
+      .full (job_full),
+      .count(job_count)
+  );
+
+  // Widen a row to the message format
+  function automatic gfr_block_row_t widen_row(input logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row);
+    gfr_block_row_t widened;
+    widened = '0;
+    for (int unsigned k = 0; k < ROW_BLOCKS; k++) begin
+      widened[k] = MAX_BLOCK_W'(row[k]);
+    end
+    return widened;
+  endfunction
+
+  assign cur_beat = seq_active ? seq_beat : job.first_beat;
+  assign host_left = cur_beat < job.end_beat;
+  assign lag_beat = job.lag && (cur_beat == '0);
+  assign pair_try = host_left && lag_beat && (job.end_beat >= HB_W'(2));
+  assign x_need = host_left && (cur_beat < job.skip_beat);
+  assign y_need = pair_try && (job.skip_beat >= HB_W'(2));
+  assign x_addr = seq_active ? seq_addr : job.first_addr;
+  assign y_addr = job.pair_addr;
+  assign x_bank = x_addr[BANK_W-1:0];
+  assign y_bank = y_addr[BANK_W-1:0];
+
+  // Reserve output room for every beat in flight. Bank data cannot be held back once read, so a
+  // token that emits a beat starts only while the output queue and register have room for it.
+  assign space_ok = 32'(pending_out) < OUT_DEPTH + 1;
+
+  // Request banks. A lag beat alone needs no output room.
+  assign x_request = !job_empty && x_need && (lag_beat || space_ok);
+  assign y_request = !job_empty && y_need && space_ok;
+
+  always_comb begin
+    brd_valid = '0;
+    brd_addr  = '0;
+    if (x_request) begin
+      brd_valid[x_bank] = 1'b1;
+      brd_addr[x_bank]  = x_addr[BEAT_ADDR_W-1:BANK_W];
+    end
+    if (y_request) begin
+      brd_valid[y_bank] = 1'b1;
+      brd_addr[y_bank]  = y_addr[BEAT_ADDR_W-1:BANK_W];
+    end
+  end
+
+  // Take a token when its banks grant
+  assign x_ok = !x_need || (x_request && brd_gnt[x_bank]);
+  assign y_ok = !y_need || (y_request && brd_gnt[y_bank]);
+  assign take_pair = !job_empty && pair_try && x_ok && y_ok && space_ok;
+  assign take_single = !job_empty && host_left && !take_pair && x_ok && (lag_beat || space_ok);
+  assign take_flush = !job_empty && !host_left && job.flush && space_ok;
+  assign take_none = !job_empty && !host_left && !job.flush;
+  assign token_take = take_pair || take_single || take_flush || take_none;
+  assign after_beat = cur_beat + (take_pair ? HB_W'(2) : HB_W'(1));
+
+  // Address the next host beat ahead of the bank grant, which arrives late in the cycle
+  assign single_after_addr = beat_address(job.row, cur_beat + HB_W'(1));
+  assign pair_after_addr = beat_address(job.row, HB_W'(2));
+  assign token_job_end = take_flush || take_none ||
+      ((take_pair || take_single) && (after_beat == job.end_beat) && !job.flush);
+  assign job_pop = token_take && token_job_end;
+
+  always_comb begin
+    logic residue_used;
+    residue_used = job.desc_off != '0;
+    token.stream = job.stream;
+    token.beat = cur_beat;
+    token.use_residue = (take_single && residue_used && !lag_beat) || take_flush;
+    token.b_from_y = take_pair;
+    token.b_zero = take_flush;
+    token.write_residue = (take_pair || take_single) && residue_used;
+    token.emit = take_pair || (take_single && !lag_beat) || take_flush;
+    token.x_read = (take_pair || take_single) && x_need;
+    token.y_read = take_pair && y_need;
+    token.x_bank = x_bank;
+    token.y_bank = y_bank;
+    token.is_flush = take_flush;
+    token.final_host = job.desc_last && !job.read_flush &&
+        ((take_pair ? HB_W'(1) : cur_beat) == job.final_beat);
+    token.job_end = token_job_end;
+    token.read_end = token_job_end && job.read_last;
+    token.final_beat = job.final_beat;
+    token.start = job.start;
+    token.desc_off = job.desc_off;
+    token.final_end = job.final_end;
+    token.zero_base = job.zero_base;
+    token.err = job.err;
+    token.user = job.user;
+    token.irq_on_done = job.irq_on_done;
+    token.func = job.func;
+    token.slot = job.slot;
+    token.nblocks = job.nblocks;
+    token.row = job.row;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_active  <= 1'b0;
+      seq_beat    <= '0;
+      seq_addr    <= '0;
+      pending_out <= '0;
+      tk_valid    <= 1'b0;
+      tk          <= '0;
+    end else begin
+      if (token_take) begin
+        seq_active <= !token_job_end;
+        seq_beat   <= after_beat;
+        seq_addr   <= take_pair ? pair_after_addr : single_after_addr;
+      end
+      pending_out <= pending_out + PEND_W'(token_take && token.emit) - PEND_W'(beat_sent);
+      tk_valid    <= token_take;
+      if (token_take) begin
+        tk <= token;
+      end
+    end
+  end
+
+  // Mask, mix, rotate and send
+  gfr_egress_pack #(
+      .CFG      (CFG),
+      .eg_user_t(eg_user_t)
+  ) u_pack (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .token_valid        (tk_valid),
+      .token_stream       (tk.stream),
+      .token_beat         (tk.beat),
+      .token_use_residue  (tk.use_residue),
+      .token_b_from_y     (tk.b_from_y),
+      .token_b_zero       (tk.b_zero),
+      .token_write_residue(tk.write_residue),
+      .token_emit         (tk.emit),
+      .token_x_read       (tk.x_read),
+      .token_y_read       (tk.y_read),
+      .token_x_bank       (tk.x_bank),
+      .token_y_bank       (tk.y_bank),
+      .token_is_flush     (tk.is_flush),
+      .token_final_host   (tk.final_host),
+      .token_final_beat   (tk.final_beat),
+      .token_start        (tk.start),
+      .token_desc_off     (tk.desc_off),
+      .token_final_end    (tk.final_end),
+      .token_zero_base    (tk.zero_base),
+      .token_err          (tk.err),
+      .token_user         (tk.user),
+      .token_irq_on_done  (tk.irq_on_done),
+      .token_func         (tk.func),
+      .brd_rvalid         (brd_rvalid),
+      .brd_data           (brd_data),
+      .brd_poison         (brd_poison),
+      .m_axis_tvalid      (m_axis_tvalid),
+      .m_axis_tready      (m_axis_tready),
+      .m_axis_tdata       (m_axis_tdata),
+      .m_axis_tkeep       (m_axis_tkeep),
+      .m_axis_tlast       (m_axis_tlast),
+      .m_axis_tdest       (m_axis_tdest),
+      .m_axis_tuser       (m_axis_tuser),
+      .beat_sent          (beat_sent),
+      .desc_irq_valid     (desc_irq_valid),
+      .desc_irq_func      (desc_irq_func),
+      .evt                (evt),
+      .evt_func           (evt_func)
+  );
+
+  // Release the read once its last host beat is out of the buffer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_valid     <= 1'b0;
+      end_token     <= '0;
+      eg_done_valid <= 1'b0;
+      eg_done       <= '0;
+    end else begin
+      end_valid <= tk_valid && tk.job_end;
+      if (tk_valid && tk.job_end) begin
+        end_token <= '{
+            read_end: tk.read_end,
+            stream: tk.stream,
+            slot: tk.slot,
+            func: tk.func,
+            nblocks: tk.nblocks,
+            row: tk.row
+        };
+      end
+      eg_done_valid <= end_valid && end_token.read_end;
+      if (end_valid && end_token.read_end) begin
+        eg_done.slot    <= MAX_SLOT_W'(end_token.slot);
+        eg_done.stream  <= MAX_STREAM_W'(end_token.stream);
+        eg_done.func    <= MAX_FUNC_W'(end_token.func);
+        eg_done.nblocks <= end_token.nblocks;
+        eg_done.row     <= widen_row(end_token.row);
+      end
+    end
+  end
+
+  // Count grants of each function inside the egress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_count <= '0;
+    end else begin
+      for (int unsigned f = 0; f < FUNCS; f++) begin
+        logic add;
+        logic sub;
+        add = grant_take && (grant.func[FUNC_W-1:0] == FUNC_W'(f));
+        sub = end_valid && (end_token.func == FUNC_W'(f));
+        busy_count[f] <= busy_count[f] + BUSY_W'(add) - BUSY_W'(sub);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < FUNCS; f++) begin
+      func_busy[f] = busy_count[f] != '0;
+    end
+  end
+
+  // Unused inputs
+  logic unused_inputs;
+  assign unused_inputs = ^{issue, early_valid, early, done, grant, job_full};
+
+`ifndef SYNTHESIS
+  // Grant handshake holds until taken
+  // verilog_format: off
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && !grant_ready |=> grant_valid && $stable(grant));
+  // verilog_format: on
+
+  // Only done reads are granted
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_take |-> slot_done[grant.slot[SLOT_W-1:0]]);
+
+  // Queues never overflow
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> !job_full || job_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_out) <= OUT_DEPTH + 1);
+
+  // Jobs stay inside their read
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid |-> new_job.end_beat <= info.host_beats);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid |-> (outcome.err == ERR_NONE) || (outcome.err_off <= info.length));
+  assert property (@(posedge clk) disable iff (!rst_n) token_take |-> !take_none);
+
+  // The addresses prepared ahead match the host beats they stand for
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !job_empty && host_left |-> x_addr == beat_address(
+      job.row, cur_beat
+  ));
+
+  // Two host beats of a pair sit in different banks
+  assert property (@(posedge clk) disable iff (!rst_n) x_request && y_request |-> x_bank != y_bank);
+
+  // Function grant counters never wrap
+  for (genvar f = 0; f < FUNCS; f++) begin : g_busy_checks
+    assert property (@(posedge clk) disable iff (!rst_n) busy_count[f] != '1);
+  end
+`endif
+
+endmodule

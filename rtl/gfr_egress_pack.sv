@@ -1,0 +1,528 @@
+// Egress datapath
+
+module gfr_egress_pack
+  import gfr_pkg::*;
+#(
+    parameter gfr_cfg_t CFG = GFR_CFG_LARGE,
+    parameter type eg_user_t = gfr_eg_user_t,
+    localparam int unsigned DATA_BITS = CFG.data_bytes * 8,
+    localparam int unsigned DATA_BYTES = CFG.data_bytes,
+    localparam int unsigned DB_W = $clog2(CFG.data_bytes),
+    localparam int unsigned BANKS = CFG.banks,
+    localparam int unsigned BANK_W = clog2_min1(CFG.banks),
+    localparam int unsigned LANES = cfg_lanes(CFG),
+    localparam int unsigned STREAM_W = clog2_min1(CFG.streams),
+    localparam int unsigned FUNC_W = clog2_min1(CFG.funcs),
+    localparam int unsigned HB_W = HOST_BEATS_W,
+    localparam int unsigned OFF_W = READ_LEN_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Token entering the mask stage
+    input logic                token_valid,
+    input logic [STREAM_W-1:0] token_stream,
+    input logic [    HB_W-1:0] token_beat,
+    input logic                token_use_residue,
+    input logic                token_b_from_y,
+    input logic                token_b_zero,
+    input logic                token_write_residue,
+    input logic                token_emit,
+    input logic                token_x_read,
+    input logic                token_y_read,
+    input logic [  BANK_W-1:0] token_x_bank,
+    input logic [  BANK_W-1:0] token_y_bank,
+    input logic                token_is_flush,
+    input logic                token_final_host,
+    input logic [    HB_W-1:0] token_final_beat,
+    input logic [    DB_W-1:0] token_start,
+    input logic [    DB_W-1:0] token_desc_off,
+    input logic [      DB_W:0] token_final_end,
+    input logic [   OFF_W-1:0] token_zero_base,
+    input logic [   ERR_W-1:0] token_err,
+    input logic [  USER_W-1:0] token_user,
+    input logic                token_irq_on_done,
+    input logic [  FUNC_W-1:0] token_func,
+
+    // Buffer read data
+    input logic [BANKS-1:0]                brd_rvalid,
+    input logic [BANKS-1:0][DATA_BITS-1:0] brd_data,
+    input logic [BANKS-1:0][    LANES-1:0] brd_poison,
+
+    // Output stream
+    output logic                      m_axis_tvalid,
+    input  logic                      m_axis_tready,
+    output logic     [ DATA_BITS-1:0] m_axis_tdata,
+    output logic     [DATA_BYTES-1:0] m_axis_tkeep,
+    output logic                      m_axis_tlast,
+    output logic     [   TDEST_W-1:0] m_axis_tdest,
+    output eg_user_t                  m_axis_tuser,
+    output logic                      beat_sent,
+
+    // Descriptors that left
+    output logic                           desc_irq_valid,
+    output logic          [MAX_FUNC_W-1:0] desc_irq_func,
+    output gfr_evt_t                       evt,
+    output gfr_evt_func_t                  evt_func
+);
+
+  localparam int unsigned DB = DATA_BYTES;
+  localparam int unsigned KEEP_W = DB_W + 1;
+  localparam int unsigned STREAMS = CFG.streams;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+
+  // Byte masks and error facts of one host beat
+  typedef struct packed {
+    logic [DB-1:0]    received;
+    logic [LANES-1:0] low_lanes;
+    logic [LANES-1:0] high_lanes;
+    logic             low_missing;
+    logic             high_missing;
+  } beat_view_t;
+
+  // Token after mask preparation
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    logic                use_residue;
+    logic                b_from_y;
+    logic                b_zero;
+    logic                write_residue;
+    logic                emit;
+    logic                x_read;
+    logic                y_read;
+    logic [BANK_W-1:0]   x_bank;
+    logic [BANK_W-1:0]   y_bank;
+    logic [DB-1:0]       high_part;
+    beat_view_t          x_view;
+    beat_view_t          y_view;
+    logic [ERR_W-1:0]    err;
+    logic [DB_W-1:0]     desc_off;
+    logic [KEEP_W-1:0]   keep;
+    logic                last;
+    logic [USER_W-1:0]   user;
+    logic                irq_on_done;
+    logic [FUNC_W-1:0]   func;
+  } mix_t;
+
+  // Sideband of an output beat waiting for its final rotation
+  typedef struct packed {
+    logic [2:0]          fine;
+    logic [KEEP_W-1:0]   keep;
+    logic                last;
+    logic [STREAM_W-1:0] dest;
+    logic [USER_W-1:0]   user;
+    logic [ERR_W-1:0]    err;
+    logic                irq_on_done;
+    logic [FUNC_W-1:0]   func;
+  } side_t;
+
+  // Residue of a stream, the last host beat in host alignment
+  typedef struct packed {
+    logic [ERR_W-1:0]     code;
+    logic [DATA_BITS-1:0] data;
+  } residue_t;
+
+  localparam int unsigned RESIDUE_W = $bits(residue_t);
+
+  // Lanes of 32 bytes that overlap the byte range [first, last)
+  function automatic logic [LANES-1:0] lanes_in(input logic [KEEP_W-1:0] first,
+                                                input logic [KEEP_W-1:0] last);
+    logic [LANES-1:0] lanes;
+    for (int unsigned q = 0; q < LANES; q++) begin
+      lanes[q] = (first < last) && (32'(first) < (q + 1) * LANE_BYTES) &&
+          (32'(last) > q * LANE_BYTES);
+    end
+    return lanes;
+  endfunction
+
+  // Bytes below a bound
+  function automatic logic [DB-1:0] bytes_below(input logic [KEEP_W-1:0] bound);
+    logic [DB-1:0] mask;
+    for (int unsigned j = 0; j < DB; j++) begin
+      mask[j] = (32'(bound) > j);
+    end
+    return mask;
+  endfunction
+
+  // Widen a byte mask to bits
+  function automatic logic [DATA_BITS-1:0] bits_of(input logic [DB-1:0] mask);
+    logic [DATA_BITS-1:0] bits;
+    for (int unsigned j = 0; j < DB; j++) begin
+      bits[j*8+:8] = {8{mask[j]}};
+    end
+    return bits;
+  endfunction
+
+  // Error code of a part of a beat
+  function automatic logic [ERR_W-1:0] part_code(input logic missing, input logic poisoned,
+                                                 input logic [ERR_W-1:0] err);
+    if (missing) begin
+      return err;
+    end else if (poisoned) begin
+      return ERR_POISON;
+    end
+    return ERR_NONE;
+  endfunction
+
+  // Larger of two codes
+  function automatic logic [ERR_W-1:0] max_code(input logic [ERR_W-1:0] a,
+                                                input logic [ERR_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Masks of one host beat, whose bytes [low, high) split at the descriptor offset
+  function automatic beat_view_t view_beat(
+      input logic read, input logic [HB_W-1:0] beat, input logic [HB_W-1:0] final_beat,
+      input logic [DB_W-1:0] start, input logic [KEEP_W-1:0] final_end,
+      input logic [OFF_W-1:0] zero_base, input logic [DB_W-1:0] desc_off);
+    beat_view_t view;
+    logic [KEEP_W-1:0] low;
+    logic [KEEP_W-1:0] high;
+    logic [KEEP_W-1:0] split;
+    logic [KEEP_W-1:0] low_end;
+    logic [KEEP_W-1:0] high_start;
+    logic [KEEP_W-1:0] bound;
+    logic signed [OFF_W+1:0] threshold;
+    low = (beat == '0) ? KEEP_W'(start) : '0;
+    high = (beat == final_beat) ? final_end : KEEP_W'(DB);
+    split = KEEP_W'(desc_off);
+    low_end = (split < high) ? split : high;
+    high_start = (split > low) ? split : low;
+    threshold = $signed({2'b00, zero_base}) - $signed((OFF_W + 2)'(beat) << DB_W);
+    if (threshold < 0) begin
+      bound = '0;
+    end else if (threshold > $signed((OFF_W + 2)'(DB))) begin
+      bound = KEEP_W'(DB);
+    end else begin
+      bound = KEEP_W'(threshold);
+    end
+    view.received = read ? bytes_below(bound) : '0;
+    view.low_lanes = lanes_in(low, low_end);
+    view.high_lanes = lanes_in(high_start, high);
+    view.low_missing = (low_end > low) && (low_end > bound);
+    view.high_missing = (high > high_start) && (high > bound);
+    return view;
+  endfunction
+
+  // Mask stage
+  mix_t                     mix_next;
+
+  // Mix stage
+  logic                     mx_valid;
+  mix_t                     mx;
+  logic     [DATA_BITS-1:0] x_data;
+  logic     [DATA_BITS-1:0] y_data;
+  logic     [    LANES-1:0] x_poison;
+  logic     [    LANES-1:0] y_poison;
+  logic     [    ERR_W-1:0] x_low_code;
+  logic     [    ERR_W-1:0] x_high_code;
+  logic     [    ERR_W-1:0] y_low_code;
+  logic     [    ERR_W-1:0] y_high_code;
+  logic     [RESIDUE_W-1:0] residue_rdata;
+  residue_t                 residue;
+  logic                     live_valid;
+  logic     [ STREAM_W-1:0] live_stream;
+  residue_t                 live;
+  residue_t                 residue_new;
+  logic     [DATA_BITS-1:0] a_data;
+  logic     [DATA_BITS-1:0] b_data;
+  logic     [DATA_BITS-1:0] mixed;
+  logic     [DATA_BITS-1:0] coarse_rotated;
+  logic     [    ERR_W-1:0] a_code;
+  logic     [    ERR_W-1:0] b_code;
+  side_t                    side_in;
+
+  // Output
+  logic                     out_push;
+  logic                     out_pop;
+  logic     [DATA_BITS-1:0] out_data;
+  side_t                    out_side;
+  logic                     out_empty;
+  logic                     out_full;
+  logic     [OUT_CNT_W-1:0] out_count;
+  logic                     side_empty;
+  logic                     side_full;
+  logic     [OUT_CNT_W-1:0] side_count;
+  logic                     o_valid;
+  logic     [DATA_BITS-1:0] o_data;
+  logic     [       DB-1:0] o_keep;
+  logic                     o_last;
+  logic     [ STREAM_W-1:0] o_dest;
+  logic     [   USER_W-1:0] o_user;
+  logic     [    ERR_W-1:0] o_err;
+  logic                     o_irq;
+  logic     [   FUNC_W-1:0] o_func;
+  logic                     o_load;
+  logic                     o_pop;
+  logic     [DATA_BITS-1:0] fine_rotated;
+
+  // Prepare byte masks, keep and last
+  always_comb begin
+    logic [KEEP_W-1:0] offset;
+    offset = KEEP_W'(token_desc_off);
+    mix_next.stream = token_stream;
+    mix_next.use_residue = token_use_residue;
+    mix_next.b_from_y = token_b_from_y;
+    mix_next.b_zero = token_b_zero;
+    mix_next.write_residue = token_write_residue;
+    mix_next.emit = token_emit;
+    mix_next.x_read = token_x_read;
+    mix_next.y_read = token_y_read;
+    mix_next.x_bank = token_x_bank;
+    mix_next.y_bank = token_y_bank;
+    mix_next.high_part = ~bytes_below(offset);
+    mix_next.x_view = view_beat(
+      token_x_read,
+      token_beat,
+      token_final_beat,
+      token_start,
+      token_final_end,
+      token_zero_base,
+      token_desc_off
+    );
+    mix_next.y_view = view_beat(
+      token_y_read,
+      HB_W'(1),
+      token_final_beat,
+      token_start,
+      token_final_end,
+      token_zero_base,
+      token_desc_off
+    );
+    mix_next.err = token_err;
+    mix_next.desc_off = token_desc_off;
+    if (token_is_flush) begin
+      mix_next.keep = token_final_end - offset;
+      mix_next.last = 1'b1;
+    end else if (token_final_host) begin
+      mix_next.keep = (offset == '0) ? token_final_end : KEEP_W'(DB) - offset + token_final_end;
+      mix_next.last = 1'b1;
+    end else begin
+      mix_next.keep = KEEP_W'(DB);
+      mix_next.last = 1'b0;
+    end
+    mix_next.user = token_user;
+    mix_next.irq_on_done = token_irq_on_done;
+    mix_next.func = token_func;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mx_valid <= 1'b0;
+      mx       <= '0;
+    end else begin
+      mx_valid <= token_valid;
+      if (token_valid) begin
+        mx <= mix_next;
+      end
+    end
+  end
+
+  // Fetch the stream residue one cycle ahead of the mix
+  gfr_ram_1r1w #(
+      .WIDTH(RESIDUE_W),
+      .DEPTH(STREAMS)
+  ) u_residue_ram (
+      .clk  (clk),
+      .we   (mx_valid && mx.write_residue),
+      .waddr(mx.stream),
+      .wdata(residue_new),
+      .re   (token_valid && token_use_residue),
+      .raddr(token_stream),
+      .rdata(residue_rdata)
+  );
+
+  // Forward the residue written last cycle, which the RAM read missed
+  assign residue = (live_valid && (live_stream == mx.stream)) ? live : residue_t'(residue_rdata);
+
+  // Select and mask host beats
+  assign x_poison = mx.x_read ? brd_poison[mx.x_bank] : '0;
+  assign y_poison = mx.y_read ? brd_poison[mx.y_bank] : '0;
+  assign x_data = brd_data[mx.x_bank] & bits_of(mx.x_view.received);
+  assign y_data = brd_data[mx.y_bank] & bits_of(mx.y_view.received);
+
+  assign x_low_code = part_code(mx.x_view.low_missing, |(x_poison & mx.x_view.low_lanes), mx.err);
+  assign x_high_code = part_code(
+      mx.x_view.high_missing, |(x_poison & mx.x_view.high_lanes), mx.err
+  );
+  assign y_low_code = part_code(mx.y_view.low_missing, |(y_poison & mx.y_view.low_lanes), mx.err);
+  assign y_high_code = part_code(
+      mx.y_view.high_missing, |(y_poison & mx.y_view.high_lanes), mx.err
+  );
+
+  assign residue_new.data = mx.b_from_y ? y_data : x_data;
+  assign residue_new.code = mx.b_from_y ? y_high_code : x_high_code;
+
+  // Merge bytes at and above the offset from A with bytes below it from B. The residue is the
+  // last host beat of the stream kept unrotated, so one rotation by the offset aligns both parts.
+  assign a_data = mx.use_residue ? residue.data : x_data;
+  assign b_data = mx.b_zero ? '0 : (mx.b_from_y ? y_data : x_data);
+  assign mixed = (a_data & bits_of(mx.high_part)) | (b_data & ~bits_of(mx.high_part));
+  assign a_code = mx.use_residue ? residue.code : x_high_code;
+  assign b_code = mx.b_zero ? ERR_NONE : (mx.b_from_y ? y_low_code : x_low_code);
+
+  // Rotate by whole groups of eight bytes
+  always_comb begin
+    logic [2*DATA_BITS-1:0] doubled;
+    logic [DB_W-1:0] coarse;
+    doubled = {mixed, mixed};
+    coarse = {mx.desc_off[DB_W-1:3], 3'b000};
+    coarse_rotated = doubled[32'(coarse)*8+:DATA_BITS];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_valid  <= 1'b0;
+      live_stream <= '0;
+    end else if (mx_valid && mx.write_residue) begin
+      live_valid  <= 1'b1;
+      live_stream <= mx.stream;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mx_valid && mx.write_residue) begin
+      live <= residue_new;
+    end
+  end
+
+  // Queue output beats. The large build's data queue holds exactly the 4,096 bits allowed in
+  // flops, so the sideband has a queue of its own.
+  assign out_push = mx_valid && mx.emit;
+  assign side_in = '{
+          fine: mx.desc_off[2:0],
+          keep: mx.keep,
+          last: mx.last,
+          dest: mx.stream,
+          user: mx.user,
+          err: max_code(a_code, b_code),
+          irq_on_done: mx.irq_on_done,
+          func: mx.func
+      };
+
+  gfr_fifo #(
+      .T    (logic [DATA_BITS-1:0]),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_data_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (out_push),
+      .din  (coarse_rotated),
+      .pop  (out_pop),
+      .dout (out_data),
+      .empty(out_empty),
+      .full (out_full),
+      .count(out_count)
+  );
+
+  gfr_fifo #(
+      .T    (side_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_side_fifo (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .push (out_push),
+      .din  (side_in),
+      .pop  (out_pop),
+      .dout (out_side),
+      .empty(side_empty),
+      .full (side_full),
+      .count(side_count)
+  );
+
+  // Finish the rotation into the output register
+  always_comb begin
+    logic [2*DATA_BITS-1:0] doubled;
+    doubled = {out_data, out_data};
+    fine_rotated = doubled[32'(out_side.fine)*8+:DATA_BITS];
+  end
+
+  assign o_pop = o_valid && m_axis_tready;
+  assign beat_sent = o_pop;
+  assign o_load = !out_empty && (!o_valid || m_axis_tready);
+  assign out_pop = o_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      o_valid <= 1'b0;
+      o_last  <= 1'b0;
+      o_dest  <= '0;
+      o_user  <= '0;
+      o_err   <= '0;
+      o_irq   <= 1'b0;
+      o_func  <= '0;
+      o_keep  <= '0;
+    end else begin
+      if (o_load) begin
+        o_valid <= 1'b1;
+        o_last  <= out_side.last;
+        o_dest  <= out_side.dest;
+        o_user  <= out_side.user;
+        o_err   <= out_side.err;
+        o_irq   <= out_side.irq_on_done;
+        o_func  <= out_side.func;
+        o_keep  <= bytes_below(out_side.keep);
+      end else if (o_pop) begin
+        o_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (o_load) begin
+      o_data <= fine_rotated & bits_of(bytes_below(out_side.keep));
+    end
+  end
+
+  assign m_axis_tvalid = o_valid;
+  assign m_axis_tdata  = o_data;
+  assign m_axis_tkeep  = o_keep;
+  assign m_axis_tlast  = o_last;
+  assign m_axis_tdest  = TDEST_W'(o_dest);
+  assign m_axis_tuser  = eg_user_t'(gfr_eg_user_t'{user: o_user, err: o_err});
+
+  // Report descriptors that left
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_irq_valid <= 1'b0;
+      desc_irq_func  <= '0;
+      evt            <= '0;
+      evt_func       <= '0;
+    end else begin
+      desc_irq_valid          <= o_pop && o_last && o_irq;
+      desc_irq_func           <= MAX_FUNC_W'(o_func);
+      evt.desc_done           <= o_pop && o_last;
+      evt_func[EVT_DESC_DONE] <= MAX_FUNC_W'(o_func);
+    end
+  end
+
+  // Unused inputs
+  logic unused_inputs;
+  assign unused_inputs = ^{brd_rvalid, out_full, out_count, side_empty, side_full, side_count};
+
+`ifndef SYNTHESIS
+  // Output handshake holds until taken
+  // verilog_format: off
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata) &&
+      $stable(m_axis_tkeep) && $stable(m_axis_tlast) && $stable(m_axis_tdest) &&
+      $stable(m_axis_tuser));
+  // verilog_format: on
+
+  // Output queues never overflow and move together
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> !out_full || out_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) out_empty == side_empty);
+
+  // Bank data returns two cycles after the grant
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mx_valid && mx.x_read |-> brd_rvalid[mx.x_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mx_valid && mx.y_read |-> brd_rvalid[mx.y_bank]);
+
+  // Kept bytes of a beat that is not the last are all of it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tlast |-> &m_axis_tkeep);
+`endif
+
+endmodule
