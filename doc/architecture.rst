@@ -407,26 +407,29 @@ Cycle  Unit                Step
 5      Buffer, writer      Write performed, report released
 6      Scoreboard          Length and progress read
 7      Scoreboard          Score stage
-8      Release sequencer   ``done`` arrives, the candidate (loaded in cycle 5) is granted
-9      Egress              Grant taken, slot info and outcome read
-10     Egress              Job built
-11     Egress, buffer      Token taken, bank read granted
-12     Egress              Mask stage, residue read
-13     Egress              Bank data, mix and coarse rotation
-14     Egress              Fine rotation into the output register
-15     Egress              First beat valid on ``m_axis_tvalid``
+8      Release sequencer   ``done`` arrives and is registered
+9      Release sequencer   The candidate (loaded in cycle 5) is granted
+10     Egress              Grant taken, slot info and outcome read
+11     Egress              Job built
+12     Egress, buffer      Token taken, bank read granted
+13     Egress              Mask stage, residue read
+14     Egress              Bank data, mix and coarse rotation
+15     Egress              Fine rotation into the output register
+16     Egress              First beat valid on ``m_axis_tvalid``
 =====  ==================  ==============================================================
 
-The first beat therefore leaves 15 cycles after the last completion beat, one cycle inside the
-16-cycle target. A longer finishing completion gives the same count, because its spill is written
+The first beat therefore leaves 16 cycles after the last completion beat, which meets the
+16-cycle target with no slack. The release sequencer registers ``done`` and the credit returns
+before its pick because the path from ``done`` through the pick missed the clock, and that
+register costs the cycle of slack. A longer finishing completion gives the same count, because its spill is written
 with its last beat. Without the early notice the stream would enter the group pick only after
 ``done``, three cycles later. Under load the first beat can also wait for bank reads ahead of the
 write (up to 8 cycles) and for deficit round-robin.
 
 The measured figures agree. ``make tb_latency_large`` and ``make tb_latency_small`` each find
-15 cycles for a descriptor that starts on a beat, one that starts 0x13 bytes into a beat and one
+16 cycles for a descriptor that starts on a beat, one that starts 0x13 bytes into a beat and one
 that starts off a DW boundary. With 150 descriptors loading the other streams they report a mean
-of 16.4 cycles (worst 21) on the large build and 27.5 cycles (worst 47) on the small build, for
+of 17.1 cycles (worst 20) on the large build and 27.6 cycles (worst 51) on the small build, for
 which there is no target.
 
 Throughput
@@ -457,7 +460,7 @@ Output beats                     1                                0.84
 Issue is also limited to one pick every other cycle per function, and a single stream is granted
 at most one read every three cycles once its list is longer than two, because of the link fetch.
 
-``make tb_throughput_large`` measures 0.8502 full output beats a cycle over 200,000 cycles under
+``make tb_throughput_large`` measures 0.8496 full output beats a cycle over 200,000 cycles under
 the conditions of the target, after 30,000 cycles of warm-up.
 
 Not built yet
