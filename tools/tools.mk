@@ -20,7 +20,7 @@ synth_lint = $(SYNTH_LINT) --top $(1) -G BUILD=$(2) \
   $(addprefix --ours ,$(call tool_list_files,$(4))) -F $(3)
 
 # Event-driven simulator, four-state, registers start unknown
-SIM = $(SIM_TOOL) sim --timescale 1ns/1ps
+SIM = $(SIM_TOOL) sim --timescale 1ns/1ps --stop-after-errors 20
 
 # Simulator build from Verilator's options and a C++ harness; its build folder holds files of
 # its own and stays under build/
