@@ -17,6 +17,8 @@ module tb_splitter;
   localparam int unsigned MAX_CODE = $clog2(CFG.max_mrrs) - 7;
   localparam int unsigned MAX_ERRORS = 10;
   localparam int unsigned DRAIN_LIMIT = 400_000;
+  localparam int unsigned QUIESCE_LIMIT = 20_000;
+  localparam longint unsigned WATCHDOG_CYCLES = 1_500_000;
   // Flush picks of one stream are 64 cycles apart. Reads queued ahead delay an issue by a
   // varying amount, so the rate is checked over the whole phase.
   localparam int unsigned FLUSH_GAP = 64;
@@ -810,6 +812,7 @@ module tb_splitter;
     #0.5;
     sample ();
     cycle++;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: the test did not end in %0d cycles", cycle);
   end
 
   // Commits, applied in a cycle in which the splitter holds no read of the function
@@ -1151,7 +1154,15 @@ module tb_splitter;
       end
     end
     @(posedge clk);
-    while (func_busy[0]) @(posedge clk);
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (func_busy[0] && (waited < QUIESCE_LIMIT)) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (func_busy[0]) fail("splitter stayed busy with a quiesced function");
+    end
     @(negedge clk);
     func_free_valid = 1'b1;
     func_free_func  = '0;
