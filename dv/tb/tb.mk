@@ -29,9 +29,10 @@ TB_VFLAGS = --cc --exe --build -O2 --assert -j $(TB_BUILD_JOBS) \
 
 TB_BUILD_large := 0
 TB_BUILD_small := 1
+TB_BUILD_formal := 2
 
 # Verilator builds, then the second simulator's
-$(TB_BUILD_DIR)/tb_large/Vgfr_top $(TB_BUILD_DIR)/tb_small/Vgfr_top: $(TB_BUILD_DIR)/tb_%/Vgfr_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS)
+$(TB_BUILD_DIR)/tb_large/Vgfr_top $(TB_BUILD_DIR)/tb_small/Vgfr_top $(TB_BUILD_DIR)/tb_formal/Vgfr_top: $(TB_BUILD_DIR)/tb_%/Vgfr_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS)
 	@echo "Building the $* testbench"
 	@mkdir -p $(@D)
 	@$(VERILATOR) $(TB_VFLAGS) -GBUILD=$(TB_BUILD_$*) --Mdir $(@D) \
@@ -61,11 +62,13 @@ endef
 
 TB_TEST_TARGETS := \
 	$(foreach t,$(TB_TESTS_BOTH),tb_$(t)_large tb_$(t)_small) \
-	$(foreach t,$(TB_TESTS_LARGE),tb_$(t)_large)
+	$(foreach t,$(TB_TESTS_LARGE),tb_$(t)_large) \
+	$(foreach t,$(TB_TESTS_FORMAL),tb_$(t)_formal)
 TB_SIM2_TARGETS := $(foreach t,$(TB_SIM2_TESTS),tb_sim2_$(t)_large tb_sim2_$(t)_small)
 
 $(foreach b,large small,$(foreach t,$(TB_TESTS_BOTH),$(eval $(call tb_rule,$(t),$(b),tb_,tb_$(b)))))
 $(foreach t,$(TB_TESTS_LARGE),$(eval $(call tb_rule,$(t),large,tb_,tb_large)))
+$(foreach t,$(TB_TESTS_FORMAL),$(eval $(call tb_rule,$(t),formal,tb_,tb_formal)))
 $(foreach b,large small,$(foreach t,$(TB_SIM2_TESTS),$(eval $(call tb_rule,$(t),$(b),tb_sim2_,tb_sim2_$(b)))))
 
 .PHONY: tb_build tb_tests tb_sim2_tests

@@ -33,6 +33,8 @@ struct BuildCfg {
 
 #if TB_BUILD_SEL == 1
 constexpr BuildCfg CFG = {1, "small", 32, 128, 32768, 256, 16, 4, 4, 4096};
+#elif TB_BUILD_SEL == 2
+constexpr BuildCfg CFG = {2, "formal", 32, 8, 2048, 256, 2, 2, 2, 512};
 #else
 constexpr BuildCfg CFG = {0, "large", 128, 512, 131072, 256, 64, 16, 4, 4096};
 #endif

@@ -51,6 +51,9 @@ TB_TESTS_BOTH := \
 
 TB_TESTS_LARGE := throughput
 
+# The formal configuration runs the main path end to end
+TB_TESTS_FORMAL := smoke
+
 # Seeds
 TB_SEED_DEFAULT := 1
 TB_SEED_random := 11
