@@ -57,7 +57,9 @@ latch, loop, undriven or multiply driven net), the unit and top-level tests, and
 the units whose tests pass. `.ci/run` installs what is missing and runs the same command. Other
 targets: `make lint`, `make elab`, `make test`, `make model` (the Murphi models, outside CI).
 
-Which tool runs each step, and the versions, are listed in `tools/README.rst`.
+The top-level tests run on the large and small builds, and the smoke test also on the formal
+configuration (8 tags, 2 streams). Which tool runs each step, and the versions, are listed in
+`tools/README.rst`.
 
 ## Measured results
 
