@@ -43,8 +43,10 @@ tenant functions.
   until their bytes are accounted for.
 - Live reconfiguration through shadow registers committed at a safe point.
 
-The specification is in `doc/interface.rst`, the review findings in `doc/design_review.rst`, and
-the register header in `include/gfr_regs.h`.
+The documents are in `doc/`: the interface specification (ports, registers, errors and every
+rule that verification needs), the architecture as built, synthesis and timing, and the design
+review. The register header for software is `include/gfr_regs.h`, and the Murphi models are in
+`doc/model/`.
 
 ## Running the tests
 
@@ -55,11 +57,12 @@ make ci
 runs lint (Verilator -Wall and slang on each build), the elaboration check of synthesis (no
 latch, loop, undriven or multiply driven net), the unit and top-level tests, and the mutants of
 the units whose tests pass. `.ci/run` installs what is missing and runs the same command. Other
-targets: `make lint`, `make elab`, `make test`, `make model` (the Murphi models, outside CI).
+targets: `make lint`, `make elab`, `make test`, `make model` (the Murphi models and their
+variants, outside CI), `make synth` and `make synth-unit UNIT=name` (outside CI).
 
 The top-level tests run on the large and small builds, and the smoke test also on the formal
 configuration (8 tags, 2 streams). Which tool runs each step, and the versions, are listed in
-`tools/README.rst`.
+the tool notes in `tools/`.
 
 ## Measured results
 
@@ -76,7 +79,7 @@ requirements.
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
 same netlist timed with ideal clocks and unbuffered nets shows a worst slack of -399 ps. No
-layout has been run, and hold is not timed. See `doc/synthesis.rst`.
+layout has been run, and hold is not timed. See the synthesis and timing document in `doc/`.
 
 ## Known issues
 
