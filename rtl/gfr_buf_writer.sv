@@ -43,7 +43,10 @@ module gfr_buf_writer
     output logic                  rpte_valid,
     output rpt_t                  rpte,
     output logic                  fence_done_valid,
-    output logic [MAX_FUNC_W-1:0] fence_done_func
+    output logic [MAX_FUNC_W-1:0] fence_done_func,
+
+    // Report queue near full, hold events
+    output logic rpt_hold
 );
 
   // Bus geometry
@@ -534,6 +537,9 @@ module gfr_buf_writer
       end
     end
   end
+
+  // Event hold, not built yet
+  assign rpt_hold = 1'b0;
 
 `ifndef SYNTHESIS
   logic cpl_open;

@@ -62,7 +62,18 @@ module gfr_cpl_check
     output gfr_evt_t      evt,
     output gfr_evt_func_t evt_func,
     output logic          cap_valid,
-    output gfr_capture_t  cap
+    output gfr_capture_t  cap,
+
+    // Stream abort, function reset and report queue room
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                  ri_cancel_valid,
+    input  gfr_reissue_t          ri_cancel,
+    input  logic                  rpt_hold,
+    input  logic [CFG.streams-1:0] stream_halted,
+    input  logic                  func_free_valid,
+    input  logic [MAX_FUNC_W-1:0] func_free_func,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [  CFG.funcs-1:0] sweep_busy
 );
 
   localparam int unsigned TAGS = CFG.tags;
@@ -732,6 +743,9 @@ module gfr_cpl_check
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
+
+  // Quarantine sweep of a function reset, not built yet
+  assign sweep_busy = '0;
 
 `ifndef SYNTHESIS
   logic [LEN_DW_W-1:0] beats_left;

@@ -53,7 +53,10 @@ module gfr_egress
     output logic                           desc_irq_valid,
     output logic          [MAX_FUNC_W-1:0] desc_irq_func,
     output gfr_evt_t                       evt,
-    output gfr_evt_func_t                  evt_func
+    output gfr_evt_func_t                  evt_func,
+
+    // Streams part way through a descriptor on the output
+    output logic [CFG.streams-1:0] stream_open
 );
 
   localparam int unsigned DB = DATA_BYTES;
@@ -612,6 +615,9 @@ module gfr_egress
   // Unused inputs
   logic unused_inputs;
   assign unused_inputs = ^{issue, early_valid, early, done, grant, job_full};
+
+  // Open streams, not built yet
+  assign stream_open = '0;
 
 `ifndef SYNTHESIS
   // Grant handshake holds until taken

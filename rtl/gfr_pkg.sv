@@ -239,6 +239,7 @@ package gfr_pkg;
   typedef struct packed {
     logic reissue;
     logic flush;
+    logic has_tag;
     logic [MAX_TAG_IDX_W-1:0] tag;
     logic [MAX_SLOT_W-1:0] slot;
     logic [MAX_STREAM_W-1:0] stream;
@@ -325,6 +326,7 @@ package gfr_pkg;
     logic [OUT_BEATS_W-1:0] beats;
     logic read_first;
     logic read_last;
+    logic close;
   } gfr_grant_t;
 
   // Egress finished with a read
@@ -340,6 +342,8 @@ package gfr_pkg;
   typedef struct packed {
     logic [MAX_SLOT_W-1:0] slot;
     logic [MAX_FUNC_W-1:0] func;
+    logic [MAX_STREAM_W-1:0] stream;
+    logic flush;
     logic free_tag;
   } gfr_slot_free_t;
 
@@ -366,7 +370,8 @@ package gfr_pkg;
     logic [TIMEOUT_W-1:0] timeout_us;
   } gfr_arm_t;
 
-  // Checker to splitter, send a read again under a new tag
+  // Checker to splitter, send a read again under a new tag. The same message goes back from
+  // the splitter to the checker when a stream abort cancels a queued reissue.
   typedef struct packed {
     logic [MAX_SLOT_W-1:0] slot;
     logic [MAX_FUNC_W-1:0] func;

@@ -43,7 +43,15 @@ module gfr_reconfig
     input  logic [MAX_STREAM_W-1:0] abort_stream,
     // verilator lint_on UNUSEDSIGNAL
     input  logic [     STREAMS-1:0] halt_clear,
-    output logic [     STREAMS-1:0] stream_halted
+    output logic [     STREAMS-1:0] stream_halted,
+
+    // Reset sweep, halt clear and stream close
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [  FUNCS-1:0] sweep_busy,
+    input  logic [STREAMS-1:0] stream_reads_left,
+    input  logic [STREAMS-1:0] stream_closing,
+    input  logic [STREAMS-1:0] split_stream_busy
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned FUNC_W = clog2_min1(FUNCS);
@@ -301,6 +309,7 @@ module gfr_reconfig
       stream_halted <= halt_set | (stream_halted & ~halt_drop);
     end
   end
+
 
 `ifndef SYNTHESIS
   for (genvar f = 0; f < FUNCS; f++) begin : g_func_check

@@ -48,7 +48,14 @@ module gfr_release_seq
 
     // Events
     output gfr_evt_t      evt,
-    output gfr_evt_func_t evt_func
+    output gfr_evt_func_t evt_func,
+
+    // Stream close and halt clear
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [STREAMS-1:0] stream_open,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [STREAMS-1:0] stream_reads_left,
+    output logic [STREAMS-1:0] stream_closing
 );
 
   localparam int unsigned SLOTS = CFG.tags;
@@ -818,6 +825,8 @@ module gfr_release_seq
       slot_free_valid             <= eg_done_valid;
       slot_free.slot              <= eg_done.slot;
       slot_free.func              <= eg_done.func;
+      slot_free.stream            <= eg_done.stream;
+      slot_free.flush             <= 1'b0;
       slot_free.free_tag          <= 1'b1;
       evt.read_released           <= eg_done_valid;
       evt_func[EVT_READ_RELEASED] <= eg_done.func;
@@ -855,6 +864,10 @@ module gfr_release_seq
       func_cfg,
       stream_cfg
   };
+
+  // Null beat and halt clear, not built yet
+  assign stream_reads_left = '0;
+  assign stream_closing    = '0;
 
 `ifndef SYNTHESIS
   // Grant handshake holds until taken

@@ -70,7 +70,19 @@ module gfr_req_splitter
 
     // Events
     output gfr_evt_t      evt,
-    output gfr_evt_func_t evt_func
+    output gfr_evt_func_t evt_func,
+
+    // Function reset and stream abort
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                  func_free_valid,
+    input  logic [MAX_FUNC_W-1:0] func_free_func,
+    input  logic                  slot_free_valid,
+    input  gfr_slot_free_t        slot_free,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [   STREAMS-1:0] split_stream_busy,
+    output logic                  ri_cancel_valid,
+    output gfr_reissue_t          ri_cancel,
+    output logic                  alloc_tag
 );
 
   localparam int unsigned STREAM_W = clog2_min1(STREAMS);
@@ -685,6 +697,12 @@ module gfr_req_splitter
       .evt             (evt),
       .evt_func        (evt_func)
   );
+
+  // Stream abort and flush reads, not built yet
+  assign split_stream_busy = '0;
+  assign ri_cancel_valid   = 1'b0;
+  assign ri_cancel         = '0;
+  assign alloc_tag         = 1'b1;
 
 `ifndef SYNTHESIS
   a_pop_nonempty :

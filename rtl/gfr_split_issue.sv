@@ -415,6 +415,7 @@ module gfr_split_issue
     if (reissue_load) begin
       out_issue            <= '0;
       out_issue.reissue    <= 1'b1;
+      out_issue.has_tag    <= 1'b1;
       out_issue.tag        <= reissue_tag;
       out_issue.slot       <= realloc_slot;
       out_issue.stream     <= reissue_record.stream;
@@ -430,6 +431,7 @@ module gfr_split_issue
     end else if (ready_pop) begin
       out_issue.reissue     <= 1'b0;
       out_issue.flush       <= ready_head.read.flush;
+      out_issue.has_tag     <= 1'b1;
       out_issue.tag         <= ready_head.tag;
       out_issue.slot        <= ready_head.slot;
       out_issue.stream      <= ready_head.read.stream;

@@ -41,7 +41,12 @@ module gfr_tag_mgr
 
     // Function reset
     input logic                  func_free_valid,
-    input logic [MAX_FUNC_W-1:0] func_free_func
+    input logic [MAX_FUNC_W-1:0] func_free_func,
+
+    // Slot-only allocation of flush reads
+    // verilator lint_off UNUSEDSIGNAL
+    input logic alloc_tag
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned TAGS = CFG.tags;
@@ -325,6 +330,7 @@ module gfr_tag_mgr
       func_tags_used <= func_tags_used_d;
     end
   end
+
 
 `ifndef SYNTHESIS
   int   tags_out;

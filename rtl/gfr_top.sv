@@ -138,6 +138,15 @@ module gfr_top
   logic [MAX_FUNC_W-1:0] func_free_func;
   logic               abort_valid;
   logic [MAX_STREAM_W-1:0] abort_stream;
+  logic [  FUNCS-1:0] sweep_busy;
+  logic [STREAMS-1:0] stream_reads_left;
+  logic [STREAMS-1:0] stream_closing;
+  logic [STREAMS-1:0] stream_open;
+  logic [STREAMS-1:0] split_stream_busy;
+  logic               ri_cancel_valid;
+  gfr_reissue_t       ri_cancel;
+  logic               alloc_tag;
+  logic               rpt_hold;
 
   // Intake to splitter
   logic [STREAMS-1:0] q_nonempty;
@@ -349,7 +358,15 @@ module gfr_top
       .issue_valid     (issue_valid),
       .issue           (issue),
       .evt             (split_evt),
-      .evt_func        (split_evt_func)
+      .evt_func        (split_evt_func),
+      .func_free_valid  (func_free_valid),
+      .func_free_func   (func_free_func),
+      .slot_free_valid  (slot_free_valid),
+      .slot_free        (slot_free),
+      .split_stream_busy(split_stream_busy),
+      .ri_cancel_valid  (ri_cancel_valid),
+      .ri_cancel        (ri_cancel),
+      .alloc_tag        (alloc_tag)
   );
 
   // Tag and request-slot pools
@@ -381,7 +398,8 @@ module gfr_top
       .tag_release_valid(tag_release_valid),
       .tag_release_tag  (tag_release_tag),
       .func_free_valid  (func_free_valid),
-      .func_free_func   (func_free_func)
+      .func_free_func   (func_free_func),
+      .alloc_tag        (alloc_tag)
   );
 
   // Block pool
@@ -454,7 +472,14 @@ module gfr_top
       .evt              (check_evt),
       .evt_func         (check_evt_func),
       .cap_valid        (cpl_cap_valid),
-      .cap              (cpl_cap)
+      .cap              (cpl_cap),
+      .ri_cancel_valid  (ri_cancel_valid),
+      .ri_cancel        (ri_cancel),
+      .rpt_hold         (rpt_hold),
+      .stream_halted    (stream_halted),
+      .func_free_valid  (func_free_valid),
+      .func_free_func   (func_free_func),
+      .sweep_busy       (sweep_busy)
   );
 
   // Buffer writer
@@ -479,7 +504,8 @@ module gfr_top
       .rpte_valid      (rpte_valid),
       .rpte            (rpte),
       .fence_done_valid(fence_done_valid),
-      .fence_done_func (fence_done_func)
+      .fence_done_func (fence_done_func),
+      .rpt_hold        (rpt_hold)
   );
 
   // Banked buffer
@@ -548,7 +574,10 @@ module gfr_top
       .func_free_valid(func_free_valid),
       .func_free_func (func_free_func),
       .evt            (rel_evt),
-      .evt_func       (rel_evt_func)
+      .evt_func       (rel_evt_func),
+      .stream_open      (stream_open),
+      .stream_reads_left(stream_reads_left),
+      .stream_closing   (stream_closing)
   );
 
   // Egress packer
@@ -587,7 +616,8 @@ module gfr_top
       .desc_irq_valid(desc_irq_valid),
       .desc_irq_func(desc_irq_func),
       .evt          (eg_evt),
-      .evt_func     (eg_evt_func)
+      .evt_func     (eg_evt_func),
+      .stream_open  (stream_open)
   );
 
   // Timer wheel
@@ -637,7 +667,11 @@ module gfr_top
       .abort_valid     (abort_valid),
       .abort_stream    (abort_stream),
       .halt_clear      (halt_clear),
-      .stream_halted   (stream_halted)
+      .stream_halted   (stream_halted),
+      .sweep_busy       (sweep_busy),
+      .stream_reads_left(stream_reads_left),
+      .stream_closing   (stream_closing),
+      .split_stream_busy(split_stream_busy)
   );
 
   // Register file
