@@ -30,7 +30,10 @@ module gfr_tag_mgr
 
     // Returns
     input  logic                               slot_free_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The stream and the flush bit are for the splitter.
     input  gfr_slot_free_t                     slot_free,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                               quar_valid,
     input  logic           [MAX_TAG_IDX_W-1:0] quar_tag,
     input  logic           [   MAX_FUNC_W-1:0] quar_func,
@@ -44,9 +47,7 @@ module gfr_tag_mgr
     input logic [MAX_FUNC_W-1:0] func_free_func,
 
     // Slot-only allocation of flush reads
-    // verilator lint_off UNUSEDSIGNAL
     input logic alloc_tag
-    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned TAGS = CFG.tags;
@@ -82,6 +83,13 @@ module gfr_tag_mgr
   logic [  TAG_W-1:0]              return_tag;
   logic [ FUNC_W-1:0]              return_func;
 
+  // Slot owners
+  logic [   TAGS-1:0][ FUNC_W-1:0] slot_func;
+  logic                            take_tag;
+  logic [   TAGS-1:0]              slot_bulk_mask;
+  logic [   TAGS-1:0]              tag_bulk_mask;
+  logic [ FREE_W-1:0]              bulk_tags;
+
   // Charges
   logic [   TAGS-1:0]              charged;
   logic [   TAGS-1:0][ FUNC_W-1:0] tag_func;
@@ -103,6 +111,7 @@ module gfr_tag_mgr
   logic [  FUNCS-1:0][QUOTA_W-1:0] func_tags_used_d;
 
   assign alloc_idx   = alloc_func[FUNC_W-1:0];
+  assign take_tag    = alloc_valid && alloc_tag;
   assign realloc_idx = realloc_func[FUNC_W-1:0];
   assign free_slot   = slot_free.slot[TAG_W-1:0];
 
@@ -128,16 +137,31 @@ module gfr_tag_mgr
     end
   end
 
+  // Find what a function free returns
+  // Every in-use slot the function owns and every tag still charged to it go back in one
+  // cycle. A tag that the checker quarantines in the same cycle stays out, because its
+  // quarantine takes it over.
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      slot_bulk_mask[t] = clear_valid && slots_in_use[t] && slot_func[t] == clear_idx;
+      tag_bulk_mask[t]  = clear_valid && charged[t] && tag_func[t] == clear_idx &&
+          !(quar_q_valid && quar_q_tag == TAG_W'(t));
+    end
+  end
+
+  assign bulk_tags = clear_valid ? FREE_W'(func_tags_used[clear_idx]) -
+      FREE_W'(quar_uncharge && quar_owner == clear_idx) : '0;
+
   // Return tags and slots
   always_comb begin
-    tag_release_mask = '0;
+    tag_release_mask = tag_bulk_mask;
     if (return_valid) begin
       tag_release_mask[return_tag] = 1'b1;
     end
     if (quar_end_q_valid) begin
       tag_release_mask[quar_end_q_tag] = 1'b1;
     end
-    slot_release_mask = '0;
+    slot_release_mask = slot_bulk_mask;
     if (slot_free_valid) begin
       slot_release_mask[free_slot] = 1'b1;
     end
@@ -151,7 +175,7 @@ module gfr_tag_mgr
       .clk         (clk),
       .rst_n       (rst_n),
       .release_mask(tag_release_mask),
-      .take0       (alloc_valid),
+      .take0       (take_tag),
       .take1       (realloc_valid),
       .head0       (tag_head0),
       .head1       (tag_head1),
@@ -182,8 +206,8 @@ module gfr_tag_mgr
     if (!rst_n) begin
       free_tags <= FREE_W'(TAGS);
     end else begin
-      free_tags <= free_tags - FREE_W'(alloc_valid) - FREE_W'(realloc_valid) +
-                   FREE_W'(return_valid) + FREE_W'(quar_end_q_valid);
+      free_tags <= free_tags - FREE_W'(take_tag) - FREE_W'(realloc_valid) +
+                   FREE_W'(return_valid) + FREE_W'(quar_end_q_valid) + bulk_tags;
     end
   end
 
@@ -213,7 +237,7 @@ module gfr_tag_mgr
       .DEPTH(TAGS)
   ) u_issue_map (
       .clk  (clk),
-      .we   (alloc_valid),
+      .we   (take_tag),
       .waddr(slot_head0),
       .wdata(tag_head0),
       .re   (map_read),
@@ -234,11 +258,15 @@ module gfr_tag_mgr
       .rdata(reissue_map_tag)
   );
 
-  // Track which map holds the current tag of each slot
+  // Track which map holds the current tag of each slot, and its owner
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reissued <= '0;
+      reissued  <= '0;
+      slot_func <= '0;
     end else begin
+      if (alloc_valid) begin
+        slot_func[slot_head0] <= alloc_idx;
+      end
       if (alloc_valid) begin
         reissued[slot_head0] <= 1'b0;
       end
@@ -293,7 +321,7 @@ module gfr_tag_mgr
     if (return_valid) begin
       charged_d[return_tag] = 1'b0;
     end
-    if (alloc_valid) begin
+    if (take_tag) begin
       charged_d[tag_head0]  = 1'b1;
       tag_func_d[tag_head0] = alloc_idx;
     end
@@ -314,7 +342,7 @@ module gfr_tag_mgr
         kept = kept - QUOTA_W'(quar_uncharge && (quar_owner == FUNC_W'(f)))
                     - QUOTA_W'(return_uncharge && (return_owner == FUNC_W'(f)));
       end
-      func_tags_used_d[f] = kept + QUOTA_W'(alloc_valid && (alloc_idx == FUNC_W'(f)))
+      func_tags_used_d[f] = kept + QUOTA_W'(take_tag && (alloc_idx == FUNC_W'(f)))
                                  + QUOTA_W'(realloc_valid && (realloc_idx == FUNC_W'(f)));
     end
   end
@@ -407,8 +435,14 @@ module gfr_tag_mgr
   end
 
   a_alloc_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> tag_avail && slot_avail)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> slot_avail && (tag_avail || !alloc_tag))
   else $error("gfr_tag_mgr: alloc without a free tag above the reserve or a free slot");
+
+  a_realloc_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      realloc_valid |-> slot_func[realloc_slot[TAG_W-1:0]] == realloc_idx)
+  else $error("gfr_tag_mgr: reissue for slot %0d names another function", realloc_slot);
 
   a_realloc_avail :
   assert property (@(posedge clk) disable iff (!rst_n) realloc_valid |-> realloc_avail)
@@ -477,6 +511,58 @@ module gfr_tag_mgr
   assert property (@(posedge clk) disable iff (!rst_n)
       (free_tags <= FREE_W'(TAGS)) && (int'(free_tags) == TAGS - tags_out))
   else $error("gfr_tag_mgr: free tag count %0d out of step with the pool", free_tags);
+
+  // Track quarantined tags
+  logic [TAGS-1:0] quarantined;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quarantined <= '0;
+    end else begin
+      if (quar_end_q_valid) begin
+        quarantined[quar_end_q_tag] <= 1'b0;
+      end
+      if (quar_q_valid) begin
+        quarantined[quar_q_tag] <= 1'b1;
+      end
+    end
+  end
+
+  a_bulk_not_quarantined :
+  assert property (@(posedge clk) disable iff (!rst_n) (tag_bulk_mask & quarantined) == '0)
+  else $error("gfr_tag_mgr: function free of a quarantined tag");
+
+  a_bulk_tags_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(bulk_tags) == $countones(tag_bulk_mask))
+  else $error("gfr_tag_mgr: function free returns %0d tags, count says %0d",
+              $countones(tag_bulk_mask), bulk_tags);
+
+  // Check no tag or slot is returned twice in one cycle
+  a_bulk_tag_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(return_valid && tag_bulk_mask[return_tag]) &&
+      !(quar_end_q_valid && tag_bulk_mask[quar_end_q_tag]))
+  else $error("gfr_tag_mgr: tag returned by a function free and by another path");
+
+  a_bulk_slot_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(slot_free_valid && slot_bulk_mask[free_slot]))
+  else $error("gfr_tag_mgr: slot %0d freed by a function free and by a slot free", free_slot);
+
+  // Check no return of the function is under way when it is freed
+  // A tag on its way back would be freed again one or two cycles later.
+  a_free_after_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_valid |-> !(slot_free_valid && slot_free.free_tag &&
+      slot_free.func[FUNC_W-1:0] == clear_idx) && !(release_pending && release_func == clear_idx) &&
+      !(return_valid && return_func == clear_idx))
+  else $error("gfr_tag_mgr: function %0d freed with a tag return under way", clear_idx);
+
+  // Check a tag returned by a slot free is still charged
+  a_return_charged :
+  assert property (@(posedge clk) disable iff (!rst_n) return_valid |-> charged[return_tag])
+  else $error("gfr_tag_mgr: slot free returns tag %0d, which is not charged", return_tag);
 
   a_index_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) index_in_range)

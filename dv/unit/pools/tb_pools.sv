@@ -57,6 +57,7 @@ module tb_pools;
   logic [MAX_TAG_IDX_W-1:0] tag_release_tag;
   logic func_free_valid;
   logic [MAX_FUNC_W-1:0] func_free_func;
+  logic alloc_tag;
 
   // Block allocator ports
   logic alloc_init_done;
@@ -116,7 +117,8 @@ module tb_pools;
       .tag_release_valid(tag_release_valid),
       .tag_release_tag  (tag_release_tag),
       .func_free_valid  (func_free_valid),
-      .func_free_func   (func_free_func)
+      .func_free_func   (func_free_func),
+      .alloc_tag        (alloc_tag)
   );
 
   gfr_buf_alloc #(
@@ -192,6 +194,7 @@ module tb_pools;
   task automatic idle_inputs();
     alloc_valid         = 1'b0;
     alloc_func          = '0;
+    alloc_tag           = 1'b1;
     realloc_valid       = 1'b0;
     realloc_func        = '0;
     realloc_slot        = '0;
@@ -237,6 +240,10 @@ module tb_pools;
   int slot_tag[TAGS];
   int slot_func[TAGS];
   bit slot_tag_active[TAGS];
+  bit slot_flush[TAGS];
+  int slot_freed_at[FUNCS];
+  int flush_percent;
+  int only_func;
   int tags_used_model[FUNCS];
   int free_tags_model;
   int free_slots_model;
@@ -251,6 +258,10 @@ module tb_pools;
   int tag_frees;
   int tag_quars;
   int tag_quar_ends;
+  int flush_allocs;
+  int func_frees;
+  int bulk_slots;
+  int bulk_tags;
 
   task automatic tag_model_reset();
     for (int t = 0; t < TAGS; t++) begin
@@ -261,9 +272,11 @@ module tb_pools;
       slot_tag[t] = 0;
       slot_func[t] = 0;
       slot_tag_active[t] = 1'b0;
+      slot_flush[t] = 1'b0;
     end
     for (int f = 0; f < FUNCS; f++) begin
       tags_used_model[f] = 0;
+      slot_freed_at[f] = -10;
     end
     free_tags_model  = TAGS;
     free_slots_model = TAGS;
@@ -364,11 +377,14 @@ module tb_pools;
 
     // Collect candidates
     for (int s = 0; s < TAGS; s++) begin
+      if ((only_func >= 0) && (slot_func[s] != only_func)) begin
+        continue;
+      end
       if (slot_live[s]) begin
         live_slots.push_back(s);
         if (slot_tag_active[s]) begin
           active_slots.push_back(s);
-        end else begin
+        end else if (!slot_flush[s]) begin
           quar_slots.push_back(s);
         end
       end
@@ -379,34 +395,27 @@ module tb_pools;
       end
     end
 
-    // Function reset applies before the other requests of the cycle
+    // Choose a function to free
+    // A slot free of the function in this cycle or the one before would still be returning its
+    // tag when the free lands, which the reset sequence rules out with its drain.
     clear_func = -1;
     if (chance(p_func_free)) begin
-      clear_func = pick(FUNCS);
-      func_free_valid = 1'b1;
-      func_free_func = MAX_FUNC_W'(clear_func);
-      tags_used_model[clear_func] = 0;
-      for (int t = 0; t < TAGS; t++) begin
-        if (tag_owner[t] == clear_func) begin
-          tag_charged[t] = 1'b0;
-        end
+      clear_func = (only_func >= 0) ? only_func : pick(FUNCS);
+      if (slot_freed_at[clear_func] >= cycle - 1) begin
+        clear_func = -1;
       end
-      for (int i = late_dec_at.size() - 1; i >= 0; i--) begin
-        if (late_dec_func[i] == clear_func) begin
-          late_dec_func.delete(i);
-          late_dec_at.delete(i);
-        end
-      end
-
-      // The clear lands a cycle later, so its count is not compared in between
-      tag_skip_func = clear_func;
-      tag_skip_at   = cycle + 1;
     end
 
     // Free a slot
     free_slot_idx = -1;
     if ((live_slots.size() != 0) && chance(p_free)) begin
       free_slot_idx = live_slots[pick(live_slots.size())];
+      if (slot_func[free_slot_idx] == clear_func) begin
+        free_slot_idx = -1;
+      end
+    end
+    if (free_slot_idx >= 0) begin
+      slot_freed_at[slot_func[free_slot_idx]] = cycle;
       slot_free_valid = 1'b1;
       slot_free.slot = MAX_SLOT_W'(free_slot_idx);
       slot_free.func = MAX_FUNC_W'(slot_func[free_slot_idx]);
@@ -427,6 +436,7 @@ module tb_pools;
       end
       slot_live[free_slot_idx] = 1'b0;
       slot_tag_active[free_slot_idx] = 1'b0;
+      slot_flush[free_slot_idx] = 1'b0;
       free_slots_model++;
       tag_frees++;
     end
@@ -486,29 +496,71 @@ module tb_pools;
       end
     end
 
-    // Issue a new read
-    if (tag_avail && slot_avail && chance(p_alloc)) begin
+    // Issue a new read, or a flush read that takes a slot only
+    if (slot_avail && chance(p_alloc)) begin
       int f;
       int t;
       int s;
-      f = pick(FUNCS);
-      if (f != clear_func) begin
-        t = int'(tag_head);
+      bit flush;
+      f = (only_func >= 0) ? only_func : pick(FUNCS);
+      flush = chance(flush_percent);
+      if ((f != clear_func) && (flush || tag_avail)) begin
         s = int'(slot_head);
         alloc_valid = 1'b1;
         alloc_func = MAX_FUNC_W'(f);
-        tag_state[t] = TAG_ACTIVE;
-        tag_owner[t] = f;
-        tag_charged[t] = 1'b1;
-        tags_used_model[f]++;
-        free_tags_model--;
+        alloc_tag = !flush;
         slot_live[s] = 1'b1;
-        slot_tag[s] = t;
         slot_func[s] = f;
-        slot_tag_active[s] = 1'b1;
+        slot_flush[s] = flush;
+        slot_tag_active[s] = !flush;
         free_slots_model--;
-        tag_allocs++;
+        if (flush) begin
+          flush_allocs++;
+        end else begin
+          t = int'(tag_head);
+          tag_state[t] = TAG_ACTIVE;
+          tag_owner[t] = f;
+          tag_charged[t] = 1'b1;
+          tags_used_model[f]++;
+          free_tags_model--;
+          slot_tag[s] = t;
+          tag_allocs++;
+        end
       end
+    end
+
+    // Free the function's slots and every tag still charged to it, after the requests above
+    if (clear_func >= 0) begin
+      func_free_valid = 1'b1;
+      func_free_func = MAX_FUNC_W'(clear_func);
+      for (int i = 0; i < TAGS; i++) begin
+        if (slot_live[i] && (slot_func[i] == clear_func)) begin
+          slot_live[i] = 1'b0;
+          slot_tag_active[i] = 1'b0;
+          slot_flush[i] = 1'b0;
+          free_slots_model++;
+          bulk_slots++;
+        end
+        if (tag_charged[i] && (tag_owner[i] == clear_func)) begin
+          tag_charged[i] = 1'b0;
+          tag_state[i] = TAG_FREE;
+          free_tags_model++;
+          late_ret_at.push_back(cycle + 2);
+          bulk_tags++;
+        end
+      end
+      tags_used_model[clear_func] = 0;
+      for (int i = late_dec_at.size() - 1; i >= 0; i--) begin
+        if (late_dec_func[i] == clear_func) begin
+          late_dec_func.delete(i);
+          late_dec_at.delete(i);
+        end
+      end
+
+      // The clear lands a cycle later, so its count is not compared in between
+      tag_skip_func = clear_func;
+      tag_skip_at   = cycle + 1;
+      func_frees++;
     end
   endtask
 
@@ -528,6 +580,7 @@ module tb_pools;
 
   task automatic tag_random_test(input int steps);
     $display("tag manager: random alloc, reissue, quarantine and free, %0d cycles", steps);
+    flush_percent = 20;
     for (int i = 0; i < steps; i++) begin
       int phase;
       next_cycle();
@@ -543,6 +596,9 @@ module tb_pools;
     end
     $display("tag manager: %0d allocs, %0d reallocs, %0d slot frees, %0d quarantines, %0d ends",
              tag_allocs, tag_reallocs, tag_frees, tag_quars, tag_quar_ends);
+    flush_percent = 0;
+    $display("tag manager: %0d flush reads, %0d function frees of %0d slots and %0d tags",
+             flush_allocs, func_frees, bulk_slots, bulk_tags);
   endtask
 
   task automatic tag_drain();
@@ -593,6 +649,121 @@ module tb_pools;
     next_cycle();
     tag_step(0, 0, 0, 0, 100, 0);
     tag_settle_check("one tag back");
+    tag_drain();
+  endtask
+
+  // Count tags and slots that can still be taken, through the heads
+  task automatic tag_fill_check(input int f, input string where);
+    int low_cycles;
+    only_func = f;
+    flush_percent = 0;
+    low_cycles = 0;
+    while (low_cycles < 12) begin
+      next_cycle();
+      tag_step(100, 0, 0, 0, 0, 0);
+      low_cycles = tag_avail ? 0 : low_cycles + 1;
+    end
+    check(free_tags_model == RESERVE, $sformatf(
+          "%s: issue stopped with %0d free tags in the model, reserve %0d", where,
+          free_tags_model, RESERVE));
+    flush_percent = 100;
+    low_cycles = 0;
+    while (low_cycles < 12) begin
+      next_cycle();
+      tag_step(100, 0, 0, 0, 0, 0);
+      low_cycles = slot_avail ? 0 : low_cycles + 1;
+    end
+    check(free_slots_model == 0, $sformatf(
+          "%s: slots ran out with %0d free in the model", where, free_slots_model));
+    flush_percent = 0;
+    only_func = -1;
+  endtask
+
+  // Free one function holding done reads, flush reads, quarantined tags and a reissue
+  task automatic tag_func_free_test();
+    int f;
+    int g;
+    int reads;
+    int quar_before;
+    int quar_after;
+    int tags_before;
+    int slots_before;
+    int charged_before;
+    $display("tag manager: function free of slots, charged tags and flush reads");
+    tag_drain();
+    f = FUNCS - 1;
+    g = 0;
+    reads = (TAGS / 4 < 24) ? TAGS / 4 : 24;
+
+    // Reads of both functions, flush reads of the freed one
+    only_func = g;
+    for (int i = 0; i < reads; i++) begin
+      next_cycle();
+      tag_step(100, 0, 0, 0, 0, 0);
+    end
+    only_func = f;
+    for (int i = 0; i < reads; i++) begin
+      next_cycle();
+      tag_step(100, 0, 0, 0, 0, 0);
+    end
+    flush_percent = 100;
+    for (int i = 0; i < 3; i++) begin
+      next_cycle();
+      tag_step(100, 0, 0, 0, 0, 0);
+    end
+    flush_percent = 0;
+
+    // Quarantine two tags of the function and reissue one of the reads
+    for (int i = 0; i < 2; i++) begin
+      next_cycle();
+      tag_step(0, 0, 100, 0, 0, 0);
+    end
+    next_cycle();
+    tag_step(0, 100, 0, 0, 0, 0);
+    for (int i = 0; i < 4; i++) begin
+      next_cycle();
+      tag_step(0, 0, 0, 0, 0, 0);
+    end
+    quar_before = 0;
+    for (int t = 0; t < TAGS; t++) begin
+      quar_before += (tag_state[t] == TAG_QUAR) ? 1 : 0;
+    end
+    check(tags_used_model[f] >= reads - 1 && tags_used_model[g] == reads, $sformatf(
+          "setup: function %0d holds %0d tags, function %0d holds %0d", f,
+          tags_used_model[f], g, tags_used_model[g]));
+    check(quar_before == 1 || quar_before == 2, $sformatf(
+          "setup: %0d quarantined tags", quar_before));
+
+    // Free, with a quarantine of the function's tag in the same cycle
+    tags_before = bulk_tags;
+    slots_before = bulk_slots;
+    charged_before = tags_used_model[f];
+    next_cycle();
+    tag_step(0, 0, 100, 0, 0, 100);
+    for (int i = 0; i < 6; i++) begin
+      next_cycle();
+      tag_step(0, 0, 0, 0, 0, 0);
+    end
+    quar_after = 0;
+    for (int t = 0; t < TAGS; t++) begin
+      quar_after += (tag_state[t] == TAG_QUAR) ? 1 : 0;
+    end
+    check(int'(func_tags_used[f]) == 0, $sformatf(
+          "function %0d still holds %0d tags after its free", f, func_tags_used[f]));
+    check(int'(func_tags_used[g]) == reads, $sformatf(
+          "function %0d holds %0d tags after another function's free, expected %0d", g,
+          func_tags_used[g], reads));
+    check(slots_before + reads + 3 == bulk_slots, $sformatf(
+          "free returned %0d slots, expected %0d", bulk_slots - slots_before, reads + 3));
+    check(bulk_tags - tags_before == charged_before - (quar_after - quar_before), $sformatf(
+          "free returned %0d tags, expected %0d", bulk_tags - tags_before,
+          charged_before - (quar_after - quar_before)));
+    check(quar_after == quar_before + 1, "quarantine in the cycle of the free did not land");
+    $display("tag manager: free returned %0d slots and %0d tags, %0d tags stay quarantined",
+             bulk_slots - slots_before, bulk_tags - tags_before, quar_after);
+
+    // Every other tag and slot can be taken again, and the quarantined tags come back once
+    tag_fill_check(g, "after function free");
     tag_drain();
   endtask
 
@@ -1373,6 +1544,12 @@ module tb_pools;
     tag_frees = 0;
     tag_quars = 0;
     tag_quar_ends = 0;
+    flush_allocs = 0;
+    func_frees = 0;
+    bulk_slots = 0;
+    bulk_tags = 0;
+    flush_percent = 0;
+    only_func = -1;
     blk_takes = 0;
     blk_frees = 0;
     blk_bulk_frees = 0;
@@ -1397,6 +1574,7 @@ module tb_pools;
 
     tag_random_test(12000);
     tag_reserve_test();
+    tag_func_free_test();
     blk_random_test(12000);
     blk_full_take_check();
     tmr_random_test(12 * TICK * 8);
