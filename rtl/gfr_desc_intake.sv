@@ -169,7 +169,8 @@ module gfr_desc_intake
   // Rank the causes
   // Only the low 21 bits of the length matter here, because a longer length is already
   // malformed. The end is then past 2^64 when the low part carries into all-ones high bits
-  // and the sum is not exactly 2^64.
+  // and the sum is not exactly 2^64. A function reset clears the enables, so the reset is
+  // ranked above a disabled stream, or its cause would never be reported.
   logic       addr_wrap;
   logic [3:0] cause;
   logic       drop;
@@ -189,10 +190,10 @@ module gfr_desc_intake
       cause = DCAP_STREAM_RANGE;
     end else if (decide_func_mismatch) begin
       cause = DCAP_FUNC_MISMATCH;
-    end else if (decide_disabled) begin
-      cause = DCAP_STREAM_DISABLED;
     end else if (decide_in_reset) begin
       cause = DCAP_STREAM_RESET;
+    end else if (decide_disabled) begin
+      cause = DCAP_STREAM_DISABLED;
     end
   end
 
