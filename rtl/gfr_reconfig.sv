@@ -46,16 +46,16 @@ module gfr_reconfig
     output logic [     STREAMS-1:0] stream_halted,
 
     // Reset sweep, halt clear and stream close
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic [  FUNCS-1:0] sweep_busy,
-    input  logic [STREAMS-1:0] stream_reads_left,
-    input  logic [STREAMS-1:0] stream_closing,
-    input  logic [STREAMS-1:0] split_stream_busy
-    // verilator lint_on UNUSEDSIGNAL
+    input logic [  FUNCS-1:0] sweep_busy,
+    input logic [STREAMS-1:0] stream_reads_left,
+    input logic [STREAMS-1:0] stream_closing,
+    input logic [STREAMS-1:0] split_stream_busy
 );
 
   localparam int unsigned FUNC_W = clog2_min1(FUNCS);
   localparam int unsigned STREAM_W = clog2_min1(STREAMS);
+  localparam int unsigned DRAIN_CYCLES = 4;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES);
 
   // Reset values, equal to the shadow reset values
   localparam int unsigned MRRS_MAX_CODE = $clog2(CFG.max_mrrs / 128);
@@ -146,7 +146,8 @@ module gfr_reconfig
   end
 
   // Live settings
-  // Enable, requester ID and stream function are not shadowed and pass straight through.
+  // Enable, requester ID and stream function are not shadowed and pass straight through. A
+  // stream stays disabled while its null beat waits, so its new descriptors cannot overtake it.
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
       func_cfg[f].enable     = sh_func_cfg[f].enable;
@@ -158,7 +159,7 @@ module gfr_reconfig
       func_cfg[f].timeout_us = timeout_q[f];
     end
     for (int s = 0; s < STREAMS; s++) begin
-      stream_cfg[s].enable    = sh_stream_cfg[s].enable;
+      stream_cfg[s].enable    = sh_stream_cfg[s].enable && !stream_closing[s];
       stream_cfg[s].func      = sh_stream_cfg[s].func;
       stream_cfg[s].blk_limit = limit_q[s];
       stream_cfg[s].policy    = policy_q[s];
@@ -166,18 +167,21 @@ module gfr_reconfig
   end
 
   // Function reset sequence
-  typedef enum logic [2:0] {
-    RESET_IDLE    = 3'd0,
-    RESET_QUIESCE = 3'd1,
-    RESET_SPLIT   = 3'd2,
-    RESET_EVENT   = 3'd3,
-    RESET_FENCE   = 3'd4,
-    RESET_EGRESS  = 3'd5,
-    RESET_FREE    = 3'd6,
-    RESET_REPORT   = 3'd7
+  typedef enum logic [3:0] {
+    RESET_IDLE    = 4'd0,
+    RESET_QUIESCE = 4'd1,
+    RESET_SPLIT   = 4'd2,
+    RESET_EVENT   = 4'd3,
+    RESET_FENCE   = 4'd4,
+    RESET_EGRESS  = 4'd5,
+    RESET_DRAIN   = 4'd6,
+    RESET_FREE    = 4'd7,
+    RESET_REPORT  = 4'd8
   } reset_state_e;
 
   reset_state_e                  reset_state_q [FUNCS];
+  logic         [   DRAIN_W-1:0] drain_count_q [FUNCS];
+  logic         [     FUNCS-1:0] drain_done;
   logic         [     FUNCS-1:0] event_request;
   logic         [     FUNCS-1:0] free_request;
   logic         [     FUNCS-1:0] event_grant;
@@ -190,6 +194,7 @@ module gfr_reconfig
       event_request[f] = reset_state_q[f] == RESET_EVENT;
       free_request[f]  = reset_state_q[f] == RESET_FREE;
       reset_busy[f]    = reset_state_q[f] != RESET_IDLE;
+      drain_done[f]    = drain_count_q[f] == DRAIN_W'(DRAIN_CYCLES - 1);
     end
   end
 
@@ -215,10 +220,14 @@ module gfr_reconfig
   end
 
   // Advance each function
+  // The drain covers the path from the egress's last eg_done of the function to the tag
+  // manager's slot return, which the egress busy count does not see. The sweep of doomed tags
+  // must also be over, so that the free never meets a tag still on its way to quarantine.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int f = 0; f < FUNCS; f++) begin
         reset_state_q[f] <= RESET_IDLE;
+        drain_count_q[f] <= '0;
       end
     end else begin
       for (int f = 0; f < FUNCS; f++) begin
@@ -246,7 +255,15 @@ module gfr_reconfig
             end
           end
           RESET_EGRESS: begin
+            drain_count_q[f] <= '0;
             if (!eg_func_busy[f]) begin
+              reset_state_q[f] <= RESET_DRAIN;
+            end
+          end
+          RESET_DRAIN: begin
+            if (!drain_done[f]) begin
+              drain_count_q[f] <= drain_count_q[f] + DRAIN_W'(1);
+            end else if (!sweep_busy[f]) begin
               reset_state_q[f] <= RESET_FREE;
             end
           end
@@ -290,28 +307,44 @@ module gfr_reconfig
   end
 
   // Stream halt
-  // A new abort wins over a clear in the same cycle. The free step of a function reset
-  // clears the halt of the function's streams.
+  // A clear request waits in clear_pending_q until the stream has no read from before the
+  // abort left, in its list or in the splitter. An abort in the same cycle wins and cancels
+  // the waiting clear. The free step of a function reset ends the halts of its streams.
+  logic [STREAMS-1:0] clear_pending_q;
+  logic [STREAMS-1:0] clear_ready;
   logic [STREAMS-1:0] halt_set;
   logic [STREAMS-1:0] halt_drop;
+  logic [STREAMS-1:0] halt_freed;
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      halt_set[s]  = abort_valid && abort_stream[STREAM_W-1:0] == STREAM_W'(s);
-      halt_drop[s] = halt_clear[s] || (func_free_valid && sh_stream_cfg[s].func == func_free_func);
+      halt_set[s]    = abort_valid && abort_stream[STREAM_W-1:0] == STREAM_W'(s);
+      clear_ready[s] = !stream_reads_left[s] && !split_stream_busy[s];
+      halt_freed[s]  = func_free_valid && sh_stream_cfg[s].func == func_free_func;
+      halt_drop[s]   = halt_freed[s] || ((clear_pending_q[s] || halt_clear[s]) && clear_ready[s]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stream_halted <= '0;
+      stream_halted   <= '0;
+      clear_pending_q <= '0;
     end else begin
-      stream_halted <= halt_set | (stream_halted & ~halt_drop);
+      stream_halted   <= halt_set | (stream_halted & ~halt_drop);
+      clear_pending_q <= (clear_pending_q | halt_clear) & stream_halted & ~halt_drop & ~halt_set;
     end
   end
 
 
 `ifndef SYNTHESIS
+  logic [FUNCS-1:0][3:0] state_view;
+
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      state_view[f] = reset_state_q[f];
+    end
+  end
+
   for (genvar f = 0; f < FUNCS; f++) begin : g_func_check
     // Live settings change only after a cycle with the splitter idle for the function
     assert property (@(posedge clk) disable iff (!rst_n) !commit_fire[f] |=> $stable(
@@ -347,8 +380,54 @@ module gfr_reconfig
     assert property (@(posedge clk) disable iff (!rst_n) reset_done[f] |-> !reset_busy[f] && $past(
         reset_busy[f]
     ));
-    // Blocks are freed only once the egress holds no grant of the function
-    assert property (@(posedge clk) disable iff (!rst_n) free_grant[f] |-> !eg_func_busy[f]);
+    // Blocks, slots and tags are freed only after the egress has been idle for the function
+    // through the drain and the sweep has ended
+    assert property (@(posedge clk) disable iff (!rst_n)
+        free_grant[f] |-> !eg_func_busy[f] && !sweep_busy[f]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_view[f] == RESET_FREE && $past(state_view[f]) == RESET_DRAIN |->
+        $past(state_view[f] == RESET_DRAIN, DRAIN_CYCLES) && $past(!sweep_busy[f]));
+
+    // Steps are taken in order and none is skipped
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_view[f] != $past(state_view[f]) |->
+        state_view[f] == $past(state_view[f]) + 4'd1 ||
+        (state_view[f] == RESET_IDLE && $past(state_view[f]) == RESET_REPORT));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_view[f] == RESET_EVENT && $past(state_view[f]) == RESET_SPLIT |->
+        $past(!split_func_busy[f]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_view[f] == RESET_EGRESS && $past(state_view[f]) == RESET_FENCE |->
+        $past(fence_done_valid && fence_done_func == MAX_FUNC_W'(f)));
+  end
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream_check
+    // A stream waiting for its null beat is never enabled
+    assert property (@(posedge clk) disable iff (!rst_n) stream_closing[s] |-> !stream_cfg[s].enable);
+
+    // A halt drops only with no old read left, or at the free step of its function
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stream_halted[s] && !halt_set[s] && !halt_freed[s] && !clear_ready[s] |=>
+        stream_halted[s]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stream_halted[s] && !halt_set[s] && !halt_freed[s] && !clear_pending_q[s] &&
+        !halt_clear[s] |=> stream_halted[s]);
+
+    // A waiting clear acts in the first cycle the stream is ready
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stream_halted[s] && (clear_pending_q[s] || halt_clear[s]) && clear_ready[s] &&
+        !halt_set[s] |=> !stream_halted[s]);
+
+    // An abort wins over a clear and over the free in the same cycle
+    assert property (@(posedge clk) disable iff (!rst_n) halt_set[s] |=> stream_halted[s] &&
+        !clear_pending_q[s]);
+
+    // A clear waits only while the stream is halted
+    assert property (@(posedge clk) disable iff (!rst_n) clear_pending_q[s] |-> stream_halted[s]);
+
+    // The free step of a function reset ends the halts of its streams
+    assert property (@(posedge clk) disable iff (!rst_n)
+        halt_freed[s] && !halt_set[s] |=> !stream_halted[s]);
   end
 
   // Reset messages name a function that is in reset
@@ -362,10 +441,6 @@ module gfr_reconfig
       free_grant
   ));
 
-  // An abort always leaves its stream halted
-  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |=> stream_halted[$past(
-      abort_stream[STREAM_W-1:0]
-  )]);
 `endif
 
 endmodule

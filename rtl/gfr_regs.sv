@@ -309,6 +309,10 @@ module gfr_regs
   // Requester ID and stream function write rules
   logic req_id_accept;
   logic func_accept;
+  logic reset_write;
+
+  assign reset_write = write_function && write_word == WORD_FN_CTRL && write_strb_q[0] &&
+      write_data_q[CTRL_RESET];
 
   always_comb begin
     req_id_accept = !fn_enable_q[write_func] && func_tags_used[write_func] == '0;
@@ -375,8 +379,8 @@ module gfr_regs
   end
 
   // Function registers
-  // A function in reset keeps its enable clear, so software enables it again only after
-  // reset done.
+  // The reset write clears the function's enable and those of its streams at once, and a
+  // function in reset keeps them clear, so software enables them again only after reset done.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int f = 0; f < FUNCS; f++) begin
@@ -455,7 +459,8 @@ module gfr_regs
             default: ;
           endcase
         end
-        if (reset_busy[st_func_q[s][FUNC_W-1:0]]) begin
+        if (reset_busy[st_func_q[s][FUNC_W-1:0]] ||
+            (reset_write && write_func == st_func_q[s][FUNC_W-1:0])) begin
           st_enable_q[s] <= 1'b0;
         end
       end
@@ -487,8 +492,7 @@ module gfr_regs
     end else begin
       commit_req_q <= write_function && write_word == WORD_FN_CTRL && write_strb_q[0] &&
           write_data_q[CTRL_COMMIT];
-      reset_req_q <= write_function && write_word == WORD_FN_CTRL && write_strb_q[0] &&
-          write_data_q[CTRL_RESET];
+      reset_req_q <= reset_write;
       reject_q <= write_function && write_word == WORD_FN_REQ_ID && !req_id_accept;
       func_w1c_q <= write_function && write_word == WORD_FN_IRQ_STATUS && write_strb_q[0];
       glb_w1c_q <= write_global && write_word == WORD_GLB_IRQ_STATUS && write_strb_q[0];
@@ -656,6 +660,11 @@ module gfr_regs
         32'(sh_mrrs_q[f]) <= MRRS_MAX_CODE && sh_weight_q[f] != '0 &&
         32'(sh_timeout_q[f]) >= TIMEOUT_MIN && 32'(sh_timeout_q[f]) <= TIMEOUT_MAX);
 
+    // The enables of a function in reset and of its streams stay clear
+    a_reset_disables :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reset_write && write_func == FUNC_W'(f) || reset_busy[f] |=> !fn_enable_q[f]);
+
     // The requester ID never changes while the function is enabled or holds tags
     a_req_id_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -668,6 +677,11 @@ module gfr_regs
     a_stream_clamped :
     assert property (@(posedge clk) disable iff (!rst_n)
         sh_limit_q[s] >= 1 && 32'(sh_limit_q[s]) <= BLOCKS && 32'(st_func_q[s]) < FUNCS);
+
+    a_reset_disables_stream :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (reset_write && write_func == st_func_q[s][FUNC_W-1:0]) ||
+        reset_busy[st_func_q[s][FUNC_W-1:0]] |=> !st_enable_q[s]);
 
     // The function of an enabled stream never changes
     a_stream_func_rule :

@@ -146,6 +146,10 @@ module tb_regs;
   logic [FUNCS-1:0] eg_func_busy = '0;
   logic [STREAMS-1:0] halt_clear;
   logic [STREAMS-1:0] stream_halted;
+  logic [FUNCS-1:0] sweep_busy = '0;
+  logic [STREAMS-1:0] stream_reads_left = '0;
+  logic [STREAMS-1:0] stream_closing = '0;
+  logic [STREAMS-1:0] split_stream_busy = '0;
   logic [STREAMS-1:0] stream_in_reset;
   logic reset_evt_valid;
   logic [MAX_FUNC_W-1:0] reset_evt_func;
@@ -334,7 +338,11 @@ module tb_regs;
       .abort_valid     (abort_valid),
       .abort_stream    (abort_stream),
       .halt_clear      (halt_clear),
-      .stream_halted   (stream_halted)
+      .stream_halted   (stream_halted),
+      .sweep_busy       (sweep_busy),
+      .stream_reads_left(stream_reads_left),
+      .stream_closing   (stream_closing),
+      .split_stream_busy(split_stream_busy)
   );
 
   // Splitter stand-in
@@ -401,6 +409,7 @@ module tb_regs;
   int unsigned m_live_limit[STREAMS];
   bit m_live_policy[STREAMS];
   bit m_halted[STREAMS];
+  bit m_clear_pending[STREAMS];
   bit m_desc_cap_held;
   bit [3:0] m_desc_cap_cause;
   bit [127:0] m_desc_cap_data;
@@ -440,6 +449,7 @@ module tb_regs;
       m_live_limit[s] = BLOCKS;
       m_live_policy[s] = 0;
       m_halted[s] = 0;
+      m_clear_pending[s] = 0;
     end
     m_desc_cap_held  = 0;
     m_desc_cap_cause = 0;
@@ -644,8 +654,8 @@ module tb_regs;
             if (!m_reset_busy[m_st_func[s]]) begin
               m_st_enable[s] = data[0];
             end
-            if (data[1]) begin
-              m_halted[s] = 0;
+            if (data[1] && m_halted[s]) begin
+              m_clear_pending[s] = 1;
             end
           end
         end
@@ -763,6 +773,7 @@ module tb_regs;
     end
     if (stimulus.abort) begin
       m_halted[stimulus.abort_stream] = 1;
+      m_clear_pending[stimulus.abort_stream] = 0;
       m_fn_irq[m_st_func[stimulus.abort_stream]][FIRQ_HALTED] = 1;
     end
     if (stimulus.desc_cap && !m_desc_cap_held) begin
@@ -844,9 +855,13 @@ module tb_regs;
   longint unsigned reset_evt_cycle[FUNCS];
   longint unsigned func_free_cycle[FUNCS];
   longint unsigned reset_done_cycle[FUNCS];
+  longint unsigned fence_cycle[FUNCS];
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (fence_done_valid && fence_done_func < FUNCS) begin
+        fence_cycle[fence_done_func] = cycle;
+      end
       if (reset_evt_valid) begin
         reset_evt_seen[reset_evt_func]++;
         reset_evt_cycle[reset_evt_func] = cycle;
@@ -857,11 +872,21 @@ module tb_regs;
         func_free_seen[func_free_func]++;
         func_free_cycle[func_free_func] = cycle;
         check(!eg_func_busy[func_free_func], "function freed while the egress is busy");
+        check(!sweep_busy[func_free_func], "function freed while its sweep is busy");
         check(fence_seen[func_free_func], "function freed before its fence");
         for (int s = 0; s < STREAMS; s++) begin
           if (m_st_func[s] == func_free_func) begin
             m_halted[s] = 0;
+            m_clear_pending[s] = 0;
           end
+        end
+      end
+
+      // A halt clear acts once the stream has no old read left
+      for (int s = 0; s < STREAMS; s++) begin
+        if (m_clear_pending[s] && !stream_reads_left[s] && !split_stream_busy[s]) begin
+          m_halted[s] = 0;
+          m_clear_pending[s] = 0;
         end
       end
       for (int f = 0; f < FUNCS; f++) begin
@@ -1028,7 +1053,8 @@ module tb_regs;
     end
     for (int s = 0; s < STREAMS; s++) begin
       check(
-          stream_cfg[s].enable == m_st_enable[s] && stream_cfg[s].func == m_st_func[s] &&
+          stream_cfg[s].enable == (m_st_enable[s] && !stream_closing[s]) &&
+                stream_cfg[s].func == m_st_func[s] &&
                 stream_cfg[s].blk_limit == m_live_limit[s] &&
                 stream_cfg[s].policy == m_live_policy[s],
           $sformatf("live settings of stream %0d", s));
@@ -1630,6 +1656,130 @@ module tb_regs;
     check_outputs();
   endtask
 
+  // A halt clear waits for the stream's old reads
+  task automatic test_halt_clear();
+    int unsigned s = STREAMS - 1;
+    stimulus_t   one;
+    $display("tb_regs: halt clear waits for old reads");
+    one = empty_stimulus();
+    one.abort = 1;
+    one.abort_stream = 6'(s);
+
+    // Old reads in the list, then a cut or reissue in the splitter
+    directed.push_back(one);
+    idle(4);
+    stream_reads_left[s] = 1'b1;
+    write_reg(st_reg(s, ST_CTRL), 32'h2);
+    idle(20);
+    read_check(st_reg(s, ST_STATUS));
+    check(m_halted[s] && stream_halted[s], "halt cleared with reads left");
+    split_stream_busy[s] = 1'b1;
+    stream_reads_left[s] = 1'b0;
+    idle(20);
+    read_check(st_reg(s, ST_STATUS));
+    check(m_halted[s] && stream_halted[s], "halt cleared with the splitter busy");
+    split_stream_busy[s] = 1'b0;
+    idle(3);
+    read_check(st_reg(s, ST_STATUS));
+    check(!m_halted[s] && !stream_halted[s], "halt kept once the old reads were gone");
+
+    // A clear of a stream that is not halted is not kept for a later abort
+    stream_reads_left[s] = 1'b1;
+    write_reg(st_reg(s, ST_CTRL), 32'h2);
+    directed.push_back(one);
+    idle(4);
+    stream_reads_left[s] = 1'b0;
+    idle(10);
+    read_check(st_reg(s, ST_STATUS));
+    check(m_halted[s] && stream_halted[s], "clear written before the abort ended it");
+
+    // An abort in the cycle the waiting clear would act wins and ends the clear
+    stream_reads_left[s] = 1'b1;
+    write_reg(st_reg(s, ST_CTRL), 32'h2);
+    idle(4);
+    directed.push_back(one);
+    @(negedge clk);
+    stream_reads_left[s] = 1'b0;
+    idle(10);
+    read_check(st_reg(s, ST_STATUS));
+    check(m_halted[s] && stream_halted[s], "abort in the cycle of the clear lost");
+    write_reg(st_reg(s, ST_CTRL), 32'h2);
+    idle(3);
+    read_check(st_reg(s, ST_STATUS));
+    check(!m_halted[s] && !stream_halted[s], "second clear not taken");
+    read_check(fn_reg(m_st_func[s], FN_IRQ_STATUS));
+    write_reg(fn_reg(m_st_func[s], FN_IRQ_STATUS), 32'hFF);
+    check_outputs();
+  endtask
+
+  // A stream waiting for its null beat stays disabled
+  task automatic test_stream_closing();
+    int unsigned s = 0;
+    $display("tb_regs: stream enable held off while the stream closes");
+    write_reg(fn_reg(m_st_func[s], FN_CTRL), 1);
+    write_reg(st_reg(s, ST_CTRL), 1);
+    stream_closing[s] = 1'b1;
+    check_outputs();
+    check(!stream_cfg[s].enable, "closing stream enabled");
+    read_check(st_reg(s, ST_CTRL));
+    stream_closing[s] = 1'b0;
+    check_outputs();
+    check(stream_cfg[s].enable, "stream not enabled after its null beat");
+    write_reg(st_reg(s, ST_CTRL), 0);
+    write_reg(fn_reg(m_st_func[s], FN_CTRL), 0);
+  endtask
+
+  // Enable a function in the first cycle after its reset ends
+  task automatic test_access_after_function_reset();
+    int unsigned f = 0;
+    stimulus_t one;
+    bit accepted;
+    bit [1:0] response;
+    $display("tb_regs: register write in the first cycle after a function reset");
+    sweep_busy[f] = 1'b1;
+    write_reg(fn_reg(f, FN_CTRL), 32'h5);
+    idle(10);
+    one = empty_stimulus();
+    one.fence = 1;
+    one.fence_func = 4'(f);
+    directed.push_back(one);
+    idle(20);
+    check(m_reset_busy[f] && reset_busy[f], "reset not held by the sweep");
+    sweep_busy[f] = 1'b0;
+    while (!reset_done[f]) begin
+      @(negedge clk);
+    end
+    check(!reset_busy[f], "reset busy in the cycle of reset done");
+
+    // Present address and data in this cycle
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = 16'(fn_reg(f, FN_CTRL));
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = 32'h1;
+    s_axil_wstrb   = 4'hF;
+    s_axil_bready  = 1'b1;
+    #1;
+    accepted = s_axil_awready && s_axil_wready;
+    @(negedge clk);
+    check(accepted, "write not accepted in the first cycle after the reset");
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    while (!s_axil_bvalid) begin
+      @(negedge clk);
+    end
+    response = s_axil_bresp;
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+    check(response == OKAY, "write after the reset refused");
+    void'(model_write(fn_reg(f, FN_CTRL), 32'h1, 4'hF));
+    read_check(fn_reg(f, FN_CTRL));
+    read_check(fn_reg(f, FN_IRQ_STATUS));
+    check(m_fn_enable[f] && func_cfg[f].enable, "enable written after the reset not taken");
+    write_reg(fn_reg(f, FN_IRQ_STATUS), 32'hFF);
+    write_reg(fn_reg(f, FN_CTRL), 0);
+    check_outputs();
+  endtask
+
   task automatic test_stream_func();
     int unsigned s = 0;
     $display("tb_regs: stream function write rule");
@@ -1680,9 +1830,22 @@ module tb_regs;
     one.abort_stream = 6'(other_stream);
     directed.push_back(one);
 
-    // Start with the splitter busy
+    // Start with the splitter busy. The enables are clear when the write is answered.
     busy_forced[f] = 1'b1;
     start = cycle;
+    fork
+      begin
+        @(posedge s_axil_bvalid);
+        #1;
+        check(!func_cfg[f].enable, "function enabled when its reset write is answered");
+        for (int s = 0; s < STREAMS; s++) begin
+          if (m_st_func[s] == f) begin
+            check(!stream_cfg[s].enable, $sformatf(
+                  "stream %0d enabled when its function's reset write is answered", s));
+          end
+        end
+      end
+    join_none
     write_reg(fn_reg(f, FN_CTRL), 32'h5);
     idle(10);
     check_outputs();
@@ -1717,14 +1880,18 @@ module tb_regs;
     idle(10);
     check(func_free_seen[f] == 0, "free after the fence of another function");
 
-    // The egress holds a grant past the fence
+    // The egress holds a grant past the fence, and the sweep outlasts the egress
     eg_func_busy[f] = 1'b1;
+    sweep_busy[f] = 1'b1;
     one.fence_func  = 4'(f);
     directed.push_back(one);
     idle(20);
     check(func_free_seen[f] == 0, "free while the egress holds a grant");
     check_outputs();
     eg_func_busy[f] = 1'b0;
+    idle(20);
+    check(func_free_seen[f] == 0, "free while the sweep is busy");
+    sweep_busy[f] = 1'b0;
     idle(6);
     check(func_free_seen[f] == 1 && reset_done_seen[f] == 1, "free and done once");
     check(reset_evt_cycle[f] < func_free_cycle[f] && func_free_cycle[f] < reset_done_cycle[f],
@@ -1738,7 +1905,8 @@ module tb_regs;
     read_check(st_reg(other_stream, ST_STATUS));
     check(irq_func[f], "reset done interrupt line");
 
-    // Two functions at once share the reset event and free ports
+    // Two functions at once share the reset event and free ports. With the egress idle, the
+    // free still waits for the egress step and four cycles of drain after the fence.
     write_reg(fn_reg(other, FN_CTRL), 32'h4);
     write_reg(fn_reg(f, FN_CTRL), 32'h4);
     idle(8);
@@ -1749,8 +1917,11 @@ module tb_regs;
     directed.push_back(one);
     one.fence_func = 4'(other);
     directed.push_back(one);
-    idle(10);
+    idle(16);
     check(reset_done_seen[other] == 1 && reset_done_seen[f] == 2, "both resets done");
+    check(func_free_cycle[f] >= fence_cycle[f] + 5 && func_free_cycle[other] >= fence_cycle[other] + 5,
+          $sformatf("free %0d and %0d cycles after the fences, drain is 4 cycles",
+                    func_free_cycle[f] - fence_cycle[f], func_free_cycle[other] - fence_cycle[other]));
     check_outputs();
     for (int s = 0; s < STREAMS; s++) begin
       read_check(st_reg(s, ST_CTRL));
@@ -1833,7 +2004,10 @@ module tb_regs;
     test_interrupts();
     test_captures();
     test_halt();
+    test_halt_clear();
+    test_stream_closing();
     test_function_reset();
+    test_access_after_function_reset();
     test_counters();
     test_random_access(500);
     test_reset_mid_traffic();
