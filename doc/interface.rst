@@ -407,8 +407,9 @@ Errors
 
 A descriptor is malformed when, checked in this order, its length is zero (cause 1), its length is
 over 1 MiB (2), ``addr`` plus ``length`` exceeds 2^64 (3), its stream is out of range (4), its
-function is not the stream's function (5), the stream or its function is disabled (6), or the stream
-is in a function reset (7).
+function is not the stream's function (5), the stream is in a function reset (7), or the stream or
+its function is disabled (6). A function reset clears the enables, so the reset is checked before
+them.
 
 The completion checks are made in this order, and the first that fails gives the capture cause:
 tag out of range or free (1), tag quarantined (not captured), requester ID (2), byte count (3),
@@ -435,14 +436,27 @@ When a read's deadline expires and bytes are still expected, the stream's policy
 - Reissue (policy 0). A read that has not been reissued gets a new tag, taken from a reserve of
   max(2, tags / 64) tags that new reads never use, and is sent again ahead of new reads. It keeps
   its slot and buffer blocks. The old tag is quarantined.
-- Abort (policy 1), or a second expiry. The stream halts: its remaining reads are released with
-  the abort code from their received offset, their tags are quarantined, and its queued and newly
-  arriving descriptors are released as zero-filled, abort-marked bytes of full length. The stream
-  stays halted, with the function's ``HALTED`` interrupt, until you write ``HALT_CLEAR``, which
-  takes effect once the stream has no read left from before the abort. A halted stream has at
-  most two flush reads in its list at a time, so a stalled consumer cannot make it hold every
-  request slot. An abort cancels the stream's queued reissues and unsent cuts before it takes
-  effect.
+- Abort (policy 1), or a second expiry. The stream halts, the function's ``HALTED`` interrupt is
+  raised and ``STREAM_ABORT`` counts. The expired read and every other read of the stream that
+  still expects bytes end with the abort code from their received offset, and their tags are
+  quarantined, so completions for them are discarded and counted late. A read whose last
+  completion was accepted before the abort leaves unmarked. Reissues of the stream not yet
+  presented on ``rd_req`` are cancelled and end the same way. Reads that were cut but not yet
+  presented leave as zero bytes marked abort from their first byte.
+
+While the stream is halted, its queued descriptors and any that arrive are still accepted. They are
+cut at the function's MRRS into flush reads, which take a request slot but no tag, no buffer block,
+no NP credit and no request. Each descriptor leaves at its full length as zero bytes with every
+beat marked abort (code 4) and TLAST on its last beat, against consumer credits as usual. At most
+two flush reads of a halted stream are held at a time, so a stalled consumer keeps at most two
+request slots.
+
+The stream stays halted (``ST_STATUS`` bit 0) until you write ``HALT_CLEAR``. The clear takes
+effect once no read from before the abort is left, neither in the stream's list nor waiting to be
+sent, and until then the stream stays halted. Descriptors that follow are cut as normal reads and
+leave behind any flush reads still in the list. An abort that comes while a clear waits, or in the
+same cycle, wins and cancels the clear, so you must write ``HALT_CLEAR`` again. A ``HALT_CLEAR``
+of a stream that is not halted has no effect. A function reset ends the halts of its streams.
 
 A quarantined tag is charged to no function. It keeps the count of bytes it still expected, and
 each late completion for it is discarded and its payload subtracted from that count. The tag
@@ -463,18 +477,36 @@ registers in the first cycle in which the splitter holds no read of that functio
 clears the commit-pending bit. Reissues are not held. Other functions are not paused. A quota lowered below the function's current use blocks its new reads
 until its use falls below the quota. Nothing is evicted.
 
-Writing 1 to ``FN_CTRL.RESET`` resets one function under traffic. The function stops taking
-descriptors, its queued reissues and unsent cuts are cancelled (a request already offered to the
-controller keeps its tag, which is then quarantined), its reads are no longer cut or released, completions for its tags are discarded and
-its tags quarantined, and once its in-flight writes and grants are finished its buffer blocks,
-request slots and queued descriptors are freed. Each discarded descriptor still gets its
-slot-return pulse. Consumer credits are kept. A stream that was part way through a descriptor gets
-one null beat (TKEEP zero, TLAST, error code 5), which waits for one credit and uses it. The
-function then raises ``RESET_DONE``, and the function and its streams stay disabled until you
-enable them. The buffer is returned within 1,000 cycles, and other streams' output is not paused.
+Writing 1 to ``FN_CTRL.RESET`` resets one function under traffic. Other functions and their
+streams are not paused. The reset runs these steps, as seen at the ports.
 
-Function reset and stream abort are not built yet in this release; see the known issues in the
-README.
+#. The write clears the function's ``FN_CTRL.ENABLE`` and the ``ST_CTRL.ENABLE`` of each of its
+   streams, and ``FN_STATUS`` bit 1 (reset busy) reads 1 until the reset ends. While the reset
+   runs, these enables read zero and writes to them are ignored.
+#. Descriptors for the function's streams are dropped as malformed (cause 7), each with its
+   slot-return pulse. The function's streams are no longer cut or granted. A request already
+   presented on ``rd_req`` stays valid until it is accepted. Every other read of the function not
+   yet presented, including a reissue that waits for NP credit, is cancelled.
+#. Completions for the function's reads that still expect bytes are discarded and counted late
+   (``CPL_LATE``), and their tags are quarantined. These reads raise no timeout and leave no data.
+#. Output beats already granted to the function's streams still leave. Then the function's
+   buffer blocks, its request slots and the tags of its done reads are freed in one cycle, and the
+   done reads are dropped without leaving. Its queued descriptors are discarded with one
+   slot-return pulse each, one a cycle. Consumer credits are kept. ``FN_BLKS_USED`` and
+   ``FN_TAGS_USED`` then read zero, within 1,000 cycles of the register write with 64 reads
+   outstanding.
+#. The function raises ``RESET_DONE`` (``FN_IRQ_STATUS`` bit 5) and reset busy reads zero. Its
+   streams are no longer halted. The function and its streams stay disabled until you enable them,
+   and a write from the first cycle after the reset on takes effect.
+
+A stream of the function that was part way through a descriptor on the output (a beat of it left
+without TLAST) is closed with one null beat once the function's resources are freed: TKEEP all
+zero, TLAST, TDEST the stream, error code 5, user field zero and data zero. The null beat waits for
+one consumer credit and takes it, but it never waits behind another stream, and ``RESET_DONE``
+does not wait for it. Until it has left, the stream stays disabled even after you enable it again,
+and its descriptors are dropped with cause 6.
+
+A second ``FN_CTRL.RESET`` write while the function is in reset is ignored.
 
 Registers
 ---------
@@ -790,6 +822,21 @@ outcome is as follows.
      - The capture is cleared and armed, and the new error is captured
    * - A descriptor for a stream whose function is in reset
      - Dropped as malformed (cause 7), with its slot-return pulse
+   * - A descriptor in the first cycle after a function reset ends
+     - Dropped as malformed (cause 6), with its slot-return pulse, because the function and the
+       stream stay disabled until you enable them
+   * - A ``FN_CTRL.ENABLE`` or ``ST_CTRL.ENABLE`` write while the function is in reset
+     - Ignored. The enable reads zero
+   * - A request presented on ``rd_req`` when its function's reset starts
+     - It stays valid until accepted. Its tag is quarantined, and its completions are discarded
+       and counted late
+   * - A completion that finishes a read of a stream and the abort of that stream in one cycle
+     - The order is free. The read leaves unmarked, or marked abort from its received offset
+   * - A ``HALT_CLEAR`` and a new abort of one stream, in one cycle or while the clear waits
+     - The abort wins and the clear is dropped. You must write ``HALT_CLEAR`` again
+   * - A function reset and a halted stream of the function
+     - The halt ends when the function's resources are freed, so the stream is not halted when
+       ``RESET_DONE`` is raised
    * - Two descriptors for streams of one function in one cycle
      - Not possible, one descriptor a beat
    * - A quota write and the function's own reads
