@@ -21,3 +21,15 @@ unit_regs_sim:
 
 unit_regs_small_sim:
 	@$(call sim_test,$@,tb_regs,-G BUILD=1 $(UNIT_REGS_SOURCES))
+
+# Descriptor intake around a function reset, on the large and small builds in Verilator
+UNIT_INTAKE_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_pick_tree.sv \
+  $(RTL_DIR)/gfr_desc_intake.sv dv/unit/regs/tb_intake.sv
+
+TESTS += unit_intake unit_intake_small
+
+unit_intake:
+	@$(call vlt_test,$@,tb_intake,$(UNIT_INTAKE_SOURCES),,-GBUILD=0)
+
+unit_intake_small:
+	@$(call vlt_test,$@,tb_intake,$(UNIT_INTAKE_SOURCES),,-GBUILD=1)
