@@ -266,9 +266,7 @@ module gfr_tag_mgr
     end else begin
       if (alloc_valid) begin
         slot_func[slot_head0] <= alloc_idx;
-      end
-      if (alloc_valid) begin
-        reissued[slot_head0] <= 1'b0;
+        reissued[slot_head0]  <= 1'b0;
       end
       if (realloc_valid) begin
         reissued[realloc_slot[TAG_W-1:0]] <= 1'b1;
