@@ -117,6 +117,7 @@ module gfr_egress
     logic                               lag;
     logic                               read_flush;
     logic                               flush;
+    logic                               close;
     logic                               desc_last;
     logic [OFF_W-1:0]                   zero_base;
     logic [ERR_W-1:0]                   err;
@@ -142,6 +143,7 @@ module gfr_egress
     logic [BANK_W-1:0]                  x_bank;
     logic [BANK_W-1:0]                  y_bank;
     logic                               is_flush;
+    logic                               close;
     logic                               final_host;
     logic                               job_end;
     logic                               read_end;
@@ -218,6 +220,7 @@ module gfr_egress
   logic                                     take_pair;
   logic                                     take_single;
   logic                                     take_flush;
+  logic                                     take_close;
   logic                                     take_none;
   logic                                     token_take;
   logic       [       HB_W-1:0]             after_beat;
@@ -226,6 +229,7 @@ module gfr_egress
   logic       [     PEND_W-1:0]             pending_out;
   logic                                     tk_valid;
   token_t                                   tk;
+  logic                                     tk_last;
   logic                                     beat_sent;
 
   // Release tracking
@@ -341,7 +345,15 @@ module gfr_egress
     logic lag;
     logic [HB_W-1:0] first_beat;
     stream = lookup.stream[STREAM_W-1:0];
-    received = (outcome.err == ERR_NONE) ? OFF_W'(info.length) : OFF_W'(outcome.err_off);
+
+    // Read nothing of a read without blocks, whatever its outcome says
+    if (info.nblocks == '0) begin
+      received = '0;
+    end else if (outcome.err == ERR_NONE) begin
+      received = OFF_W'(info.length);
+    end else begin
+      received = OFF_W'(outcome.err_off);
+    end
     final_end = KEEP_W'((DB_W + 1)'(info.start) + (DB_W + 1)'(info.length - 1'b1)
         & (DB_W + 1)'(DB - 1)) + 1'b1;
     lag = info.desc_first && (info.desc_off != '0);
@@ -364,6 +376,7 @@ module gfr_egress
     new_job.read_flush = info.desc_last && (info.desc_off != '0) &&
         (final_end > KEEP_W'(info.desc_off));
     new_job.flush = lookup.read_last && new_job.read_flush;
+    new_job.close = 1'b0;
     new_job.desc_last = info.desc_last;
     new_job.err = outcome.err;
     new_job.user = info.user;
@@ -372,6 +385,25 @@ module gfr_egress
     new_job.row = info.row;
     new_job.first_addr = beat_address(info.row, first_beat);
     new_job.pair_addr = beat_address(info.row, HB_W'(1));
+
+    // Turn a close grant into a job of one null beat
+    if (lookup.close) begin
+      new_job.read_last = 1'b0;
+      new_job.first_beat = '0;
+      new_job.end_beat = '0;
+      new_job.skip_beat = '0;
+      new_job.start = '0;
+      new_job.desc_off = '0;
+      new_job.lag = 1'b0;
+      new_job.read_flush = 1'b0;
+      new_job.flush = 1'b0;
+      new_job.close = 1'b1;
+      new_job.desc_last = 1'b0;
+      new_job.err = ERR_RESET;
+      new_job.user = '0;
+      new_job.irq_on_done = 1'b0;
+      new_job.nblocks = '0;
+    end
   end
 
   // Keep the next host beat of each stream
@@ -448,14 +480,15 @@ module gfr_egress
   assign take_pair = !job_empty && pair_try && x_ok && y_ok && space_ok;
   assign take_single = !job_empty && host_left && !take_pair && x_ok && (lag_beat || space_ok);
   assign take_flush = !job_empty && !host_left && job.flush && space_ok;
-  assign take_none = !job_empty && !host_left && !job.flush;
-  assign token_take = take_pair || take_single || take_flush || take_none;
+  assign take_close = !job_empty && job.close && space_ok;
+  assign take_none = !job_empty && !host_left && !job.flush && !job.close;
+  assign token_take = take_pair || take_single || take_flush || take_close || take_none;
   assign after_beat = cur_beat + (take_pair ? HB_W'(2) : HB_W'(1));
 
   // Address the next host beat ahead of the bank grant, which arrives late in the cycle
   assign single_after_addr = beat_address(job.row, cur_beat + HB_W'(1));
   assign pair_after_addr = beat_address(job.row, HB_W'(2));
-  assign token_job_end = take_flush || take_none ||
+  assign token_job_end = take_flush || take_close || take_none ||
       ((take_pair || take_single) && (after_beat == job.end_beat) && !job.flush);
   assign job_pop = token_take && token_job_end;
 
@@ -466,14 +499,15 @@ module gfr_egress
     token.beat = cur_beat;
     token.use_residue = (take_single && residue_used && !lag_beat) || take_flush;
     token.b_from_y = take_pair;
-    token.b_zero = take_flush;
-    token.write_residue = (take_pair || take_single) && residue_used;
-    token.emit = take_pair || (take_single && !lag_beat) || take_flush;
+    token.b_zero = take_flush || take_close;
+    token.write_residue = ((take_pair || take_single) && residue_used) || take_close;
+    token.emit = take_pair || (take_single && !lag_beat) || take_flush || take_close;
     token.x_read = (take_pair || take_single) && x_need;
     token.y_read = take_pair && y_need;
     token.x_bank = x_bank;
     token.y_bank = y_bank;
     token.is_flush = take_flush;
+    token.close = take_close;
     token.final_host = job.desc_last && !job.read_flush &&
         ((take_pair ? HB_W'(1) : cur_beat) == job.final_beat);
     token.job_end = token_job_end;
@@ -534,6 +568,7 @@ module gfr_egress
       .token_x_bank       (tk.x_bank),
       .token_y_bank       (tk.y_bank),
       .token_is_flush     (tk.is_flush),
+      .token_close        (tk.close),
       .token_final_host   (tk.final_host),
       .token_final_beat   (tk.final_beat),
       .token_start        (tk.start),
@@ -569,7 +604,7 @@ module gfr_egress
       eg_done_valid <= 1'b0;
       eg_done       <= '0;
     end else begin
-      end_valid <= tk_valid && tk.job_end;
+      end_valid <= tk_valid && tk.job_end && !tk.close;
       if (tk_valid && tk.job_end) begin
         end_token <= '{
             read_end: tk.read_end,
@@ -599,7 +634,7 @@ module gfr_egress
       for (int unsigned f = 0; f < FUNCS; f++) begin
         logic add;
         logic sub;
-        add = grant_take && (grant.func[FUNC_W-1:0] == FUNC_W'(f));
+        add = grant_take && !grant.close && (grant.func[FUNC_W-1:0] == FUNC_W'(f));
         sub = end_valid && (end_token.func == FUNC_W'(f));
         busy_count[f] <= busy_count[f] + BUSY_W'(add) - BUSY_W'(sub);
       end
@@ -616,8 +651,18 @@ module gfr_egress
   logic unused_inputs;
   assign unused_inputs = ^{issue, early_valid, early, done, grant, job_full};
 
-  // Open streams, not built yet
-  assign stream_open = '0;
+  // Track streams part way through a descriptor. A beat is counted when its token enters the
+  // datapath rather than when it leaves, so the flag is already exact when the function's grants
+  // have finished, even while beats wait in the output queue behind a low m_axis_tready.
+  assign tk_last = tk.close || tk.is_flush || tk.final_host;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_open <= '0;
+    end else if (tk_valid && tk.emit) begin
+      stream_open[tk.stream] <= !tk_last;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Grant handshake holds until taken
@@ -628,7 +673,20 @@ module gfr_egress
 
   // Only done reads are granted
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_take |-> slot_done[grant.slot[SLOT_W-1:0]]);
+      grant_take && !grant.close |-> slot_done[grant.slot[SLOT_W-1:0]]);
+
+  // A read without blocks is a flush read, done with the abort code from offset 0
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && !lookup.close && (info.nblocks == '0) |->
+      (outcome.err == ERR_ABORT) && (outcome.err_off == '0));
+
+  // Reads without blocks and null beats never read the buffer
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !job_empty && (job.close || (job.nblocks == '0)) |-> !x_request && !y_request);
+
+  // A null beat makes no eg_done
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tk_valid && tk.close |-> tk.emit && tk.job_end && !tk.read_end);
 
   // Queues never overflow
   assert property (@(posedge clk) disable iff (!rst_n) job_push |-> !job_full || job_pop);
@@ -638,7 +696,8 @@ module gfr_egress
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_valid |-> new_job.end_beat <= info.host_beats);
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_valid |-> (outcome.err == ERR_NONE) || (outcome.err_off <= info.length));
+      lookup_valid && !lookup.close |->
+      (outcome.err == ERR_NONE) || (outcome.err_off <= info.length));
   assert property (@(posedge clk) disable iff (!rst_n) token_take |-> !take_none);
 
   // The addresses prepared ahead match the host beats they stand for

@@ -33,6 +33,7 @@ module gfr_egress_pack
     input logic [  BANK_W-1:0] token_x_bank,
     input logic [  BANK_W-1:0] token_y_bank,
     input logic                token_is_flush,
+    input logic                token_close,
     input logic                token_final_host,
     input logic [    HB_W-1:0] token_final_beat,
     input logic [    DB_W-1:0] token_start,
@@ -97,6 +98,7 @@ module gfr_egress_pack
     beat_view_t          x_view;
     beat_view_t          y_view;
     logic [ERR_W-1:0]    err;
+    logic                close;
     logic [DB_W-1:0]     desc_off;
     logic [KEEP_W-1:0]   keep;
     logic                last;
@@ -113,6 +115,7 @@ module gfr_egress_pack
     logic [STREAM_W-1:0] dest;
     logic [USER_W-1:0]   user;
     logic [ERR_W-1:0]    err;
+    logic                close;
     logic                irq_on_done;
     logic [FUNC_W-1:0]   func;
   } side_t;
@@ -252,6 +255,7 @@ module gfr_egress_pack
   logic     [   USER_W-1:0] o_user;
   logic     [    ERR_W-1:0] o_err;
   logic                     o_irq;
+  logic                     o_close;
   logic     [   FUNC_W-1:0] o_func;
   logic                     o_load;
   logic                     o_pop;
@@ -291,8 +295,12 @@ module gfr_egress_pack
       token_desc_off
     );
     mix_next.err = token_err;
+    mix_next.close = token_close;
     mix_next.desc_off = token_desc_off;
-    if (token_is_flush) begin
+    if (token_close) begin
+      mix_next.keep = '0;
+      mix_next.last = 1'b1;
+    end else if (token_is_flush) begin
       mix_next.keep = token_final_end - offset;
       mix_next.last = 1'b1;
     end else if (token_final_host) begin
@@ -351,8 +359,9 @@ module gfr_egress_pack
       mx.y_view.high_missing, |(y_poison & mx.y_view.high_lanes), mx.err
   );
 
-  assign residue_new.data = mx.b_from_y ? y_data : x_data;
-  assign residue_new.code = mx.b_from_y ? y_high_code : x_high_code;
+  // Clear the residue at a null beat so the stream's next descriptor starts clean
+  assign residue_new.data = mx.close ? '0 : (mx.b_from_y ? y_data : x_data);
+  assign residue_new.code = mx.close ? ERR_NONE : (mx.b_from_y ? y_high_code : x_high_code);
 
   // Merge bytes at and above the offset from A with bytes below it from B. The residue is the
   // last host beat of the stream kept unrotated, so one rotation by the offset aligns both parts.
@@ -396,7 +405,8 @@ module gfr_egress_pack
           last: mx.last,
           dest: mx.stream,
           user: mx.user,
-          err: max_code(a_code, b_code),
+          err: mx.close ? ERR_RESET : max_code(a_code, b_code),
+          close: mx.close,
           irq_on_done: mx.irq_on_done,
           func: mx.func
       };
@@ -451,6 +461,7 @@ module gfr_egress_pack
       o_user  <= '0;
       o_err   <= '0;
       o_irq   <= 1'b0;
+      o_close <= 1'b0;
       o_func  <= '0;
       o_keep  <= '0;
     end else begin
@@ -461,6 +472,7 @@ module gfr_egress_pack
         o_user  <= out_side.user;
         o_err   <= out_side.err;
         o_irq   <= out_side.irq_on_done;
+        o_close <= out_side.close;
         o_func  <= out_side.func;
         o_keep  <= bytes_below(out_side.keep);
       end else if (o_pop) begin
@@ -492,7 +504,7 @@ module gfr_egress_pack
     end else begin
       desc_irq_valid          <= o_pop && o_last && o_irq;
       desc_irq_func           <= MAX_FUNC_W'(o_func);
-      evt.desc_done           <= o_pop && o_last;
+      evt.desc_done           <= o_pop && o_last && !o_close;
       evt_func[EVT_DESC_DONE] <= MAX_FUNC_W'(o_func);
     end
   end
@@ -523,6 +535,13 @@ module gfr_egress_pack
   // Kept bytes of a beat that is not the last are all of it
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !m_axis_tlast |-> &m_axis_tkeep);
+
+  // Only a null beat has no kept byte, and it carries the reset code and nothing else
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && (m_axis_tkeep == '0) |-> o_close);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && o_close |-> m_axis_tlast && (m_axis_tkeep == '0) && (m_axis_tdata == '0) &&
+      (o_err == ERR_RESET) && (o_user == '0));
 `endif
 
 endmodule

@@ -20,8 +20,7 @@ module gfr_scoreboard
 
   localparam int unsigned SLOTS = CFG.tags;
   localparam int unsigned SLOT_W = clog2_min1(SLOTS);
-  localparam int unsigned FLUSH_DEPTH = 8;
-  localparam int unsigned FLUSH_COUNT_W = $clog2(FLUSH_DEPTH + 1);
+  localparam int unsigned FLUSH_GROUP = (SLOTS < 8) ? SLOTS : 8;
 
   // Progress of one read
   typedef struct packed {
@@ -70,16 +69,16 @@ module gfr_scoreboard
   progress_t                       past_progress;
 
   // Flush reads
-  logic        [       SLOT_W-1:0] flush_head;
-  logic                            flush_empty;
-  logic                            flush_full;
-  logic        [FLUSH_COUNT_W-1:0] flush_count;
+  logic        [        SLOTS-1:0] flush_pending;
+  logic                            flush_pick_valid;
+  logic        [       SLOT_W-1:0] flush_pick;
   logic                            flush_pop;
 
   // Fields this unit does not read
   logic                            unused_fields;
 
   assign unused_fields = ^{
+    issue.has_tag,
     issue.tag,
     issue.slot,
     issue.stream,
@@ -105,9 +104,7 @@ module gfr_scoreboard
     rpte.err_off,
     sc_rpt.slot,
     sc_rpt.func,
-    sc_rpt.err_off,
-    flush_full,
-    flush_count
+    sc_rpt.err_off
   };
 
   // Initialization
@@ -123,9 +120,11 @@ module gfr_scoreboard
   // Input stage
   // ---------------------------------------------------------------------------------------------
 
-  // Sort issues. A reissue keeps the slot's length and is restarted by its reset report.
+  // Sort issues. A reissue keeps the slot's length and is restarted by its reset report. A flush
+  // read, with or without a tag, is done at once, and a dead reissue (reissue and flush) of a
+  // function in reset is ignored.
   assign issue_take = issue_valid && !issue.flush && !issue.reissue;
-  assign flush_take = issue_valid && issue.flush;
+  assign flush_take = issue_valid && issue.flush && !issue.reissue;
   assign rpt_slot   = rpt.slot[SLOT_W-1:0];
 
   // Read length, written only at issue
@@ -298,23 +297,34 @@ module gfr_scoreboard
   // Done
   // ---------------------------------------------------------------------------------------------
 
-  // Flush reads wait for a cycle without a scored done
-  gfr_fifo #(
-      .T    (logic [SLOT_W-1:0]),
-      .DEPTH(FLUSH_DEPTH)
-  ) u_flush_fifo (
+  // Keep one pending bit per slot for flush reads, so the wait for a cycle without a scored done
+  // can never overflow, however many streams are halted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_pending <= '0;
+    end else begin
+      if (flush_pop) begin
+        flush_pending[flush_pick] <= 1'b0;
+      end
+      if (flush_take) begin
+        flush_pending[issue.slot[SLOT_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  gfr_pick_tree #(
+      .N    (SLOTS),
+      .GROUP(FLUSH_GROUP)
+  ) u_flush_pick (
       .clk  (clk),
       .rst_n(rst_n),
-      .push (flush_take),
-      .din  (issue.slot[SLOT_W-1:0]),
-      .pop  (flush_pop),
-      .dout (flush_head),
-      .empty(flush_empty),
-      .full (flush_full),
-      .count(flush_count)
+      .req  (flush_pending),
+      .take (flush_pop),
+      .valid(flush_pick_valid),
+      .index(flush_pick)
   );
 
-  assign flush_pop = !flush_empty && !sc_done;
+  assign flush_pop = flush_pick_valid && !sc_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -325,7 +335,7 @@ module gfr_scoreboard
       if (sc_done) begin
         done <= sc_done_msg;
       end else begin
-        done.slot     <= to_slot(flush_head);
+        done.slot     <= to_slot(flush_pick);
         done.err      <= ERR_ABORT;
         done.err_off  <= '0;
         done.poisoned <= 1'b0;
@@ -339,18 +349,21 @@ module gfr_scoreboard
 
 `ifndef SYNTHESIS
   logic [SLOTS-1:0] slot_open;
+  logic [SLOTS-1:0] slot_flush;
 
-  // Track which slots wait for their done
+  // Track which slots wait for their done. A function reset frees a slot without a done, so an
+  // issue may reopen an open slot.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_open <= '0;
+      slot_open  <= '0;
+      slot_flush <= '0;
     end else begin
       if (done_valid) begin
         slot_open[done.slot[SLOT_W-1:0]] <= 1'b0;
       end
-      // An aborted read leaves without a done, so an issue reopens its slot
       if (issue_valid && !issue.reissue) begin
-        slot_open[issue.slot[SLOT_W-1:0]] <= 1'b1;
+        slot_open[issue.slot[SLOT_W-1:0]]  <= 1'b1;
+        slot_flush[issue.slot[SLOT_W-1:0]] <= issue.flush;
       end
     end
   end
@@ -359,6 +372,26 @@ module gfr_scoreboard
   assert property (@(posedge clk) disable iff (!rst_n)
       (rpt_valid && (rpt.kind != RPT_FENCE)) |-> slot_open[rpt_slot])
   else $error("gfr_scoreboard: report for slot %0d that is not waiting", rpt.slot);
+
+  // Reports beside a done of the same slot, in the score stage, come after it
+  a_report_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rpt_valid && (rpt.kind != RPT_FENCE)) |->
+      !(done_valid && (done.slot[SLOT_W-1:0] == rpt_slot)) &&
+      !(sc_valid && sc_done && (sc_slot == rpt_slot)))
+  else $error("gfr_scoreboard: report for slot %0d after its done", rpt.slot);
+
+  // A flush read expects no bytes, so no report ever names it
+  a_report_not_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rpt_valid && (rpt.kind != RPT_FENCE)) |-> !slot_flush[rpt_slot])
+  else $error("gfr_scoreboard: report for flush read in slot %0d", rpt.slot);
+
+  // A slot is issued again only after its flush done has left
+  a_flush_before_reissue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (issue_valid && !issue.reissue) |-> !flush_pending[issue.slot[SLOT_W-1:0]])
+  else $error("gfr_scoreboard: slot %0d issued with a flush done pending", issue.slot);
 
   a_event_lane_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -403,9 +436,12 @@ module gfr_scoreboard
         base.remaining
     );
 
-  a_flush_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_take |-> !flush_full)
-  else $error("gfr_scoreboard: flush queue overflow");
+  // Flush dones carry the abort code from offset 0
+  a_flush_done_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_valid && slot_flush[done.slot[SLOT_W-1:0]]) |->
+      ((done.err == ERR_ABORT) && (done.err_off == '0)))
+  else $error("gfr_scoreboard: flush read in slot %0d done with code %0d", done.slot, done.err);
 `endif
 
 endmodule
