@@ -4,7 +4,8 @@ module tb_egress;
   import gfr_pkg::*;
 
   parameter int unsigned BUILD = BUILD_LARGE;
-  parameter int unsigned RANDOM_DESCS = 600;
+  parameter int unsigned RANDOM_DESCS = 2000;
+  parameter longint WATCHDOG_CYCLES = 400000;
 
   localparam gfr_cfg_t CFG = build_cfg(BUILD);
   localparam int unsigned DB = CFG.data_bytes;
@@ -207,6 +208,7 @@ module tb_egress;
   int cov_poison_beats;
   int cov_backpressure;
   int cov_open_checks;
+  int cov_open_held;
   int beats_out;
 
   // Report a failure
@@ -678,6 +680,11 @@ module tb_egress;
       grant_hold = 1'b0;
     end else begin
       cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        fail($sformatf("watchdog: still running after %0d cycles", WATCHDOG_CYCLES));
+        $display("FAIL %s", test_name);
+        $fatal(1, "%s: watchdog", test_name);
+      end
 
       // Output stream
       if (m_axis_tvalid && !m_axis_tready) begin
@@ -775,6 +782,7 @@ module tb_egress;
         if (!func_busy[f] && close_inflight[s] == 0 &&
             !(grant_valid && grant_ready && int'(grant.func) == f)) begin
           cov_open_checks++;
+          if (open_model[s] && m_axis_tvalid && !m_axis_tready) cov_open_held++;
           if (stream_open[s] != open_model[s]) begin
             fail($sformatf("stream_open[%0d] is %0d with function %0d idle, expected %0d", s,
                            stream_open[s], f, open_model[s]));
@@ -1065,11 +1073,11 @@ module tb_egress;
     // Cover points
     $display("cover: null beats %0d (part way %0d), flush reads %0d, converted cuts %0d",
              cov_null_beats, cov_null_open, cov_flush_reads, cov_cut_reads);
-    $display("cover: abort beats %0d, poison beats %0d, stalled %0d, open checks %0d",
-             cov_abort_beats, cov_poison_beats, cov_backpressure, cov_open_checks);
+    $display("cover: abort beats %0d, poison beats %0d, stalled %0d, open checks %0d (%0d stalled)",
+             cov_abort_beats, cov_poison_beats, cov_backpressure, cov_open_checks, cov_open_held);
     if (cov_null_beats < 3 || cov_flush_reads == 0 || cov_cut_reads == 0 ||
         cov_abort_beats == 0 || cov_poison_beats == 0 || cov_backpressure == 0 ||
-        cov_open_checks == 0) begin
+        cov_open_checks == 0 || cov_open_held == 0) begin
       fail("a cover point was never reached");
     end
     $display("%s: %0d descriptors, %0d beats, %0d errors", test_name, desc_count, beats_out,
