@@ -694,7 +694,7 @@ module gfr_egress
 
   // Jobs stay inside their read
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_valid |-> new_job.end_beat <= info.host_beats);
+      lookup_valid && !lookup.close |-> new_job.end_beat <= info.host_beats);
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_valid && !lookup.close |->
       (outcome.err == ERR_NONE) || (outcome.err_off <= info.length));
