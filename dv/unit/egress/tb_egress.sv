@@ -83,37 +83,37 @@ module tb_egress;
   end
 
   // Unit ports
-  logic                                     init_done;
-  logic                                     issue_valid;
-  gfr_issue_t                               issue;
-  logic                                     early_valid;
-  gfr_early_t                               early;
-  logic                                     done_valid;
-  gfr_done_t                                done;
-  logic                                     grant_valid;
-  logic                                     grant_ready;
-  gfr_grant_t                               grant;
-  logic          [BANKS-1:0]                brd_valid;
-  logic          [BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
-  logic          [BANKS-1:0]                brd_gnt;
-  logic          [BANKS-1:0]                brd_rvalid;
-  logic          [BANKS-1:0][  DATA_BITS-1:0] brd_data;
-  logic          [BANKS-1:0][      LANES-1:0] brd_poison;
-  logic                                     m_axis_tvalid;
-  logic                                     m_axis_tready;
-  logic          [DATA_BITS-1:0]            m_axis_tdata;
-  logic          [       DB-1:0]            m_axis_tkeep;
-  logic                                     m_axis_tlast;
-  logic          [  TDEST_W-1:0]            m_axis_tdest;
-  gfr_eg_user_t                             m_axis_tuser;
-  logic                                     eg_done_valid;
-  gfr_eg_done_t                             eg_done;
-  logic          [    FUNCS-1:0]            func_busy;
-  logic                                     desc_irq_valid;
-  logic          [MAX_FUNC_W-1:0]           desc_irq_func;
-  gfr_evt_t                                 evt;
-  gfr_evt_func_t                            evt_func;
-  logic          [  STREAMS-1:0]            stream_open;
+  logic                                            init_done;
+  logic                                            issue_valid;
+  gfr_issue_t                                      issue;
+  logic                                            early_valid;
+  gfr_early_t                                      early;
+  logic                                            done_valid;
+  gfr_done_t                                       done;
+  logic                                            grant_valid;
+  logic                                            grant_ready;
+  gfr_grant_t                                      grant;
+  logic          [     BANKS-1:0]                  brd_valid;
+  logic          [     BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
+  logic          [     BANKS-1:0]                  brd_gnt;
+  logic          [     BANKS-1:0]                  brd_rvalid;
+  logic          [     BANKS-1:0][  DATA_BITS-1:0] brd_data;
+  logic          [     BANKS-1:0][      LANES-1:0] brd_poison;
+  logic                                            m_axis_tvalid;
+  logic                                            m_axis_tready;
+  logic          [ DATA_BITS-1:0]                  m_axis_tdata;
+  logic          [        DB-1:0]                  m_axis_tkeep;
+  logic                                            m_axis_tlast;
+  logic          [   TDEST_W-1:0]                  m_axis_tdest;
+  gfr_eg_user_t                                    m_axis_tuser;
+  logic                                            eg_done_valid;
+  gfr_eg_done_t                                    eg_done;
+  logic          [     FUNCS-1:0]                  func_busy;
+  logic                                            desc_irq_valid;
+  logic          [MAX_FUNC_W-1:0]                  desc_irq_func;
+  gfr_evt_t                                        evt;
+  gfr_evt_func_t                                   evt_func;
+  logic          [   STREAMS-1:0]                  stream_open;
 
   gfr_egress #(
       .CFG      (CFG),
@@ -265,7 +265,7 @@ module tb_egress;
     index = 0;
     at = address;
     while (offset < length) begin
-      read_t read;
+      read_t  read;
       longint boundary;
       boundary = (at / MRRS + 1) * MRRS;
       read = '0;
@@ -351,7 +351,7 @@ module tb_egress;
       if (fill == DB || k == length - 1) begin
         beat.last = (k == length - 1);
         beat.user = user;
-        beat.irq = irq;
+        beat.irq  = irq;
         beat.func = stream % FUNCS;
         desc_beats[stream].push_back(beat);
         beat = '0;
@@ -472,8 +472,7 @@ module tb_egress;
     foreach (parked_slots[i]) begin
       read_t read;
       read = live[parked_slots[i]];
-      if (!all && read.granted_any && (cycle <= read.grant_cycle + 3 || func_busy[read.func]))
-      begin
+      if (!all && read.granted_any && (cycle <= read.grant_cycle + 3 || func_busy[read.func])) begin
         keep.push_back(read.slot);
         continue;
       end
@@ -579,7 +578,7 @@ module tb_egress;
     end else begin
       int slot;
       int beats;
-      slot = list_q[s][0];
+      slot  = list_q[s][0];
       beats = int'(grant.beats);
       for (int b = 0; b < beats; b++) begin
         beat_t beat;
@@ -744,8 +743,11 @@ module tb_egress;
               fail($sformatf("bank read of slot %0d before its done", slot));
             end else if (beat_index < 0 ||
                          beat_index * DB >= int'(read.addr % DB) + read.received) begin
-              fail($sformatf("bank read of beat %0d of slot %0d, which holds no received byte",
-                             beat_index, slot));
+              fail($sformatf(
+                   "bank read of beat %0d of slot %0d, which holds no received byte",
+                   beat_index,
+                   slot
+                   ));
             end
           end
         end
@@ -760,9 +762,15 @@ module tb_egress;
           read = free_expect.pop_front();
           if (int'(eg_done.slot) != read.slot || int'(eg_done.stream) != read.stream ||
               int'(eg_done.func) != read.func || int'(eg_done.nblocks) != read.nblocks ||
-              eg_done.row != row_of(read)) begin
-            fail($sformatf("eg_done slot %0d, expected slot %0d with %0d blocks", eg_done.slot,
-                           read.slot, read.nblocks));
+              eg_done.row != row_of(
+                  read
+              )) begin
+            fail($sformatf(
+                 "eg_done slot %0d, expected slot %0d with %0d blocks",
+                 eg_done.slot,
+                 read.slot,
+                 read.nblocks
+                 ));
           end
           for (int k = 0; k < read.nblocks; k++) begin
             for (int v = 0; v < BPB; v++) begin
@@ -784,8 +792,13 @@ module tb_egress;
           cov_open_checks++;
           if (open_model[s] && m_axis_tvalid && !m_axis_tready) cov_open_held++;
           if (stream_open[s] != open_model[s]) begin
-            fail($sformatf("stream_open[%0d] is %0d with function %0d idle, expected %0d", s,
-                           stream_open[s], f, open_model[s]));
+            fail($sformatf(
+                 "stream_open[%0d] is %0d with function %0d idle, expected %0d",
+                 s,
+                 stream_open[s],
+                 f,
+                 open_model[s]
+                 ));
           end
         end
       end
@@ -834,7 +847,7 @@ module tb_egress;
           t = (start + k) % SLOTS;
           if (live_valid[t] && !live[t].dropped && !live[t].done_sent &&
               live[t].done_cycle <= cycle) begin
-            live[t].done_sent = 1'b1;
+            live[t].done_sent  = 1'b1;
             live[t].done_cycle = cycle;
             done_valid <= 1'b1;
             done <= '{
@@ -884,8 +897,13 @@ module tb_egress;
     // Once every beat has left, the open flags follow the last beat of each stream
     for (int s = 0; s < STREAMS; s++) begin
       if (stream_open[s] != open_out[s]) begin
-        fail($sformatf("%s: stream_open[%0d] is %0d after the last beat, expected %0d", phase, s,
-                       stream_open[s], open_out[s]));
+        fail($sformatf(
+             "%s: stream_open[%0d] is %0d after the last beat, expected %0d",
+             phase,
+             s,
+             stream_open[s],
+             open_out[s]
+             ));
       end
     end
     for (int f = 0; f < FUNCS; f++) begin
@@ -902,7 +920,7 @@ module tb_egress;
     int func;
     bit busy_seen;
     stream = STREAMS - 1;
-    func = stream % FUNCS;
+    func   = stream % FUNCS;
     $display("phase null beat: stream %0d", stream);
 
     // A close on a stream at a descriptor boundary still sends its beat, uncounted
@@ -993,7 +1011,7 @@ module tb_egress;
       end
       if (chance(15)) address = address & ~64'(DB - 1);
       reads = int'(((address % MRRS) + length + MRRS - 1) / MRRS);
-      kind = $urandom % 100;
+      kind  = $urandom % 100;
       if (kind < 15) begin
         normal_reads = 0;
       end else if (kind < 30) begin
@@ -1001,8 +1019,8 @@ module tb_egress;
       end else begin
         normal_reads = 99;
       end
-      add_desc(s, address, length, normal_reads, chance(30), 15, 15,
-               chance(10) ? int'($urandom % reads) : -1);
+      add_desc(s, address, length, normal_reads, chance(30), 15, 15, chance(10
+               ) ? int'($urandom % reads) : -1);
       @(negedge clk);
     end
     wait_idle(name, 40000);
@@ -1064,9 +1082,9 @@ module tb_egress;
     knob_partial_pct = 30;
     random_case("random", RANDOM_DESCS / 2);
 
-    knob_ready_pct = 40;
-    knob_refuse_pct = 40;
-    knob_max_delay = 40;
+    knob_ready_pct   = 40;
+    knob_refuse_pct  = 40;
+    knob_max_delay   = 40;
     knob_outstanding = 8;
     random_case("pressure", RANDOM_DESCS / 2);
 

@@ -225,8 +225,11 @@ module tb_scoreboard;
               worst_flush_wait = int'(cycle - model[slot].due_cycle);
             end
           end else if (cycle - model[slot].due_cycle > 4) begin
-            fail($sformatf("slot %0d done %0d cycles after its last report", slot,
-                           cycle - model[slot].due_cycle));
+            fail($sformatf(
+                 "slot %0d done %0d cycles after its last report",
+                 slot,
+                 cycle - model[slot].due_cycle
+                 ));
           end
           if (model[slot].err == ERR_ABORT) abort_dones++;
           model[slot].active = 1'b0;
@@ -268,8 +271,8 @@ module tb_scoreboard;
       if (chance(knob_end_pct)) begin
         int pick;
         pick = $urandom % 3;
-        plan_report(slot, RPT_END, 0,
-                    (pick == 0) ? ERR_ABORT : ((pick == 1) ? ERR_UR : ERR_CA), 1'b0);
+        plan_report(slot, RPT_END, 0, (pick == 0) ? ERR_ABORT : ((pick == 1) ? ERR_UR : ERR_CA),
+                    1'b0);
       end else begin
         int bytes;
         bytes = 1 + $urandom % model[slot].remaining;
@@ -407,10 +410,10 @@ module tb_scoreboard;
     $display("phase random: %0d cycles", RANDOM_CYCLES);
     knob_issue_pct = 40;
     knob_flush_pct = 20;
-    knob_rpt_pct = 90;
-    knob_end_pct = 10;
+    knob_rpt_pct   = 90;
+    knob_end_pct   = 10;
     knob_reset_pct = 5;
-    knob_dead_pct = 10;
+    knob_dead_pct  = 10;
     for (int c = 0; c < RANDOM_CYCLES; c++) begin
       random_step();
       @(negedge clk);
