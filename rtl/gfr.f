@@ -18,6 +18,7 @@ gfr_tag_mgr.sv
 gfr_buf_alloc.sv
 gfr_timeout.sv
 gfr_check_events.sv
+gfr_check_verdict.sv
 gfr_cpl_check.sv
 gfr_scoreboard.sv
 gfr_buf_writer.sv

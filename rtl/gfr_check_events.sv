@@ -4,6 +4,7 @@ module gfr_check_events
   import gfr_pkg::*;
 #(
     parameter gfr_cfg_t CFG = GFR_CFG_LARGE,
+    localparam int unsigned TAGS = CFG.tags,
     localparam int unsigned FUNCS = CFG.funcs,
     localparam int unsigned STREAMS = CFG.streams,
     localparam int unsigned TAG_W = clog2_min1(CFG.tags),
@@ -14,10 +15,12 @@ module gfr_check_events
     input logic clk,
     input logic rst_n,
     input logic ready,
+    input logic rpt_hold,
 
-    // Live settings
+    // Live settings and halts
     input gfr_func_cfg_t   [  FUNCS-1:0] func_cfg,
     input gfr_stream_cfg_t [STREAMS-1:0] stream_cfg,
+    input logic            [STREAMS-1:0] stream_halted,
 
     // Event ports
     input  logic                             issue_valid,
@@ -29,22 +32,35 @@ module gfr_check_events
     input  gfr_tmo_evt_t                     tmo,
     input  logic                             reset_evt_valid,
     input  logic         [   MAX_FUNC_W-1:0] reset_evt_func,
+    input  logic                             ri_cancel_valid,
+    input  gfr_reissue_t                     ri_cancel,
+    input  logic                             func_free_valid,
+    input  logic         [   MAX_FUNC_W-1:0] func_free_func,
+
+    // Doomed tags waiting for the sweep
+    input logic [TAGS-1:0] sweep_req,
 
     // Tag table read port and updates
-    output logic [ TAG_W-1:0] ev_tag,
-    input  logic              ev_active,
-    input  logic              ev_quarantined,
-    input  logic              ev_received,
-    input  logic              ev_doomed,
-    output logic              ev_quarantine,
-    output logic              ev_free,
-    output logic              doom_valid,
-    output logic [FUNC_W-1:0] doom_func,
-    output logic              rel_valid,
-    output logic [ TAG_W-1:0] rel_tag,
-    output logic              iss_valid,
-    output logic [ TAG_W-1:0] iss_tag,
-    output logic [FUNC_W-1:0] iss_func,
+    output logic [   TAG_W-1:0] ev_tag,
+    input  logic                ev_active,
+    input  logic                ev_quarantined,
+    input  logic                ev_received,
+    input  logic                ev_doomed,
+    input  logic                ev_abort_doom,
+    output logic                ev_quarantine,
+    output logic                ev_free,
+    output logic                doom_valid,
+    output logic [  FUNC_W-1:0] doom_func,
+    output logic                rel_valid,
+    output logic [   TAG_W-1:0] rel_tag,
+    output logic                iss_valid,
+    output logic [   TAG_W-1:0] iss_tag,
+    output logic [  FUNC_W-1:0] iss_func,
+    output logic [STREAM_W-1:0] iss_stream,
+    output logic                iss_received,
+    output logic                iss_doom,
+    output logic                free_valid,
+    output logic [  FUNC_W-1:0] free_func,
 
     // Completion checked in the same cycle
     input logic             cpl_valid,
@@ -55,6 +71,7 @@ module gfr_check_events
     output logic                 quar_end_event,
     output logic                 send_reset,
     output logic                 send_fence,
+    output logic                 send_end,
     output logic                 send_quarantine,
     output logic                 send_abort,
     output logic                 send_quar_end,
@@ -69,15 +86,17 @@ module gfr_check_events
     output logic     [FUNC_W-1:0] ev_evt_func
 );
 
-  localparam int unsigned TAGS = CFG.tags;
+  localparam int unsigned PICK_GROUP = (TAGS >= 64) ? 16 : 4;
 
-  typedef enum logic [1:0] {
-    EVENT_EXPIRE   = 2'd0,
-    EVENT_QUAR_END = 2'd1,
-    EVENT_RESET    = 2'd2
+  typedef enum logic [2:0] {
+    EVENT_EXPIRE   = 3'd0,
+    EVENT_QUAR_END = 3'd1,
+    EVENT_RESET    = 3'd2,
+    EVENT_SWEEP    = 3'd3,
+    EVENT_CANCEL   = 3'd4
   } event_kind_e;
 
-  // Issue-time fields read by timer events
+  // Issue-time fields read by timer events and the sweep
   typedef struct packed {
     logic [SLOT_W-1:0]   slot;
     logic [FUNC_W-1:0]   func;
@@ -86,21 +105,47 @@ module gfr_check_events
   } event_ctx_t;
 
   // Input stage
-  logic        [ FUNCS-1:0] reset_pending;
-  logic        [ FUNCS-1:0] reset_pick;
-  logic        [FUNC_W-1:0] reset_pick_func;
-  logic                     reset_take;
-  logic                     tmo_fire;
-  logic                     issue_take;
+  logic        [   FUNCS-1:0] reset_pending;
+  logic        [   FUNCS-1:0] reset_pick;
+  logic        [  FUNC_W-1:0] reset_pick_func;
+  logic                       reset_waiting;
+  logic                       take_ok;
+  logic                       cancel_take;
+  logic                       reset_take;
+  logic                       sweep_take;
+  logic                       tmo_fire;
+  logic                       issue_take;
+  logic                       ctx_read;
+  logic        [   TAG_W-1:0] ctx_tag;
+
+  // Reissue cancels, one pending bit per slot
+  logic        [    TAGS-1:0] cancel_pending;
+  logic                       cancel_valid;
+  logic        [  SLOT_W-1:0] cancel_slot;
+  logic        [  FUNC_W-1:0] cancel_func;
+
+  // Sweep of doomed tags
+  logic        [    TAGS-1:0] sweep_busy_mask;
+  logic        [    TAGS-1:0] sweep_live;
+  logic                       sweep_valid;
+  logic        [   TAG_W-1:0] sweep_tag;
 
   // Event stage
-  logic                     ev_valid;
-  event_kind_e              ev_kind;
-  event_ctx_t               ev_ctx;
-  logic                     seen_received;
+  logic                       ev_valid;
+  event_kind_e                ev_kind;
+  event_ctx_t                 ev_ctx;
+  logic        [  SLOT_W-1:0] ev_cancel_slot;
+  logic                       seen_received;
+  logic                       stream_abort;
+
+  // Halted streams, as this unit sees them
+  logic        [ STREAMS-1:0] halted;
+  logic        [ STREAMS-1:0] halted_input_q;
+  logic        [ STREAMS-1:0] halt_set;
+  logic        [ STREAMS-1:0] halt_drop;
 
   // Fields this unit does not read
-  logic                     unused_fields;
+  logic                       unused_fields;
 
   assign unused_fields = ^{
     issue.addr_lo,
@@ -121,7 +166,9 @@ module gfr_check_events
     issue.func,
     tag_release_tag,
     tmo.tag,
-    reset_evt_func
+    reset_evt_func,
+    func_free_func,
+    ri_cancel
   };
 
   // ---------------------------------------------------------------------------------------------
@@ -141,14 +188,6 @@ module gfr_check_events
     end
   end
 
-  // Take a waiting function reset ahead of a timer event. Its port has no ready, so tmo_ready is
-  // held low for the cycle it takes, and for at most FUNCS cycles in a row when every function
-  // resets at once. Nothing else holds a timer event back.
-  assign reset_take = (reset_pending != '0);
-  assign tmo_ready  = ready && !reset_take;
-  assign tmo_fire   = tmo_valid && tmo_ready;
-  assign issue_take = issue_valid && !issue.flush;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_pending <= '0;
@@ -158,7 +197,74 @@ module gfr_check_events
     end
   end
 
-  // Issue-time fields for timer events
+  // Keep each cancelled reissue until the event stage takes it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_pending <= '0;
+    end else begin
+      cancel_pending <= (cancel_pending & ~(cancel_take ? TAGS'(1) << cancel_slot : '0)) |
+                        (ri_cancel_valid ? TAGS'(1) << ri_cancel.slot[SLOT_W-1:0] : '0);
+    end
+  end
+
+  gfr_pick_tree #(
+      .N    (TAGS),
+      .GROUP(PICK_GROUP)
+  ) u_cancel_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (cancel_pending),
+      .take (cancel_take),
+      .valid(cancel_valid),
+      .index(cancel_slot)
+  );
+
+  // Function of each cancelled reissue, read when it is taken
+  gfr_ram_1r1w #(
+      .WIDTH(FUNC_W),
+      .DEPTH(TAGS)
+  ) u_cancel_func_ram (
+      .clk  (clk),
+      .we   (ri_cancel_valid),
+      .waddr(ri_cancel.slot[SLOT_W-1:0]),
+      .wdata(ri_cancel.func[FUNC_W-1:0]),
+      .re   (cancel_take),
+      .raddr(cancel_slot),
+      .rdata(cancel_func)
+  );
+
+  // Sweep the doomed tags, leaving out the tag in the event stage, whose state changes only at
+  // the end of this cycle
+  assign sweep_busy_mask = ev_valid ? TAGS'(1) << ev_tag : '0;
+  assign sweep_live = sweep_req & ~sweep_busy_mask;
+
+  gfr_pick_tree #(
+      .N    (TAGS),
+      .GROUP(PICK_GROUP)
+  ) u_sweep_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (sweep_live),
+      .take (sweep_take),
+      .valid(sweep_valid),
+      .index(sweep_tag)
+  );
+
+  // Take one event a cycle: a cancel, a function reset, a swept tag, then a timer event. While
+  // the writer's report queue is near full, none is taken, because each can make a report.
+  assign take_ok       = ready && !rpt_hold;
+  assign reset_waiting = (reset_pending != '0);
+  assign cancel_take   = take_ok && cancel_valid;
+  assign reset_take    = take_ok && !cancel_valid && reset_waiting;
+  assign sweep_take    = take_ok && !cancel_valid && !reset_waiting && sweep_valid;
+  assign tmo_ready     = take_ok && !cancel_valid && !reset_waiting && !sweep_valid;
+  assign tmo_fire      = tmo_valid && tmo_ready;
+  assign issue_take    = issue_valid && issue.has_tag;
+
+  // Issue-time fields for timer events and the sweep
+  assign ctx_read = sweep_take || tmo_fire;
+  assign ctx_tag  = sweep_take ? sweep_tag : tmo.tag[TAG_W-1:0];
+
   gfr_ram_1r1w #(
       .WIDTH($bits(event_ctx_t)),
       .DEPTH(TAGS)
@@ -169,40 +275,57 @@ module gfr_check_events
       .wdata({
         issue.slot[SLOT_W-1:0], issue.func[FUNC_W-1:0], issue.stream[STREAM_W-1:0], issue.reissue
       }),
-      .re(tmo_fire),
-      .raddr(tmo.tag[TAG_W-1:0]),
+      .re(ctx_read),
+      .raddr(ctx_tag),
       .rdata(ev_ctx)
   );
 
   // Register the events for the event stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_valid  <= 1'b0;
-      ev_kind   <= EVENT_EXPIRE;
-      ev_tag    <= '0;
-      doom_func <= '0;
-      iss_valid <= 1'b0;
-      iss_tag   <= '0;
-      iss_func  <= '0;
-      rel_valid <= 1'b0;
-      rel_tag   <= '0;
+      ev_valid       <= 1'b0;
+      ev_kind        <= EVENT_EXPIRE;
+      ev_tag         <= '0;
+      ev_cancel_slot <= '0;
+      doom_func      <= '0;
+      iss_valid      <= 1'b0;
+      iss_tag        <= '0;
+      iss_func       <= '0;
+      iss_stream     <= '0;
+      iss_received   <= 1'b0;
+      rel_valid      <= 1'b0;
+      rel_tag        <= '0;
+      free_valid     <= 1'b0;
+      free_func      <= '0;
     end else begin
-      ev_valid  <= reset_take || tmo_fire;
-      iss_valid <= issue_take;
-      rel_valid <= tag_release_valid;
-      if (reset_take) begin
+      ev_valid   <= cancel_take || reset_take || sweep_take || tmo_fire;
+      iss_valid  <= issue_take;
+      rel_valid  <= tag_release_valid;
+      free_valid <= func_free_valid;
+      if (cancel_take) begin
+        ev_kind        <= EVENT_CANCEL;
+        ev_cancel_slot <= cancel_slot;
+      end else if (reset_take) begin
         ev_kind   <= EVENT_RESET;
         doom_func <= reset_pick_func;
+      end else if (sweep_take) begin
+        ev_kind <= EVENT_SWEEP;
+        ev_tag  <= sweep_tag;
       end else if (tmo_fire) begin
         ev_kind <= (tmo.kind == TMO_QUAR_END) ? EVENT_QUAR_END : EVENT_EXPIRE;
         ev_tag  <= tmo.tag[TAG_W-1:0];
       end
       if (issue_take) begin
-        iss_tag  <= issue.tag[TAG_W-1:0];
-        iss_func <= issue.func[FUNC_W-1:0];
+        iss_tag      <= issue.tag[TAG_W-1:0];
+        iss_func     <= issue.func[FUNC_W-1:0];
+        iss_stream   <= issue.stream[STREAM_W-1:0];
+        iss_received <= issue.flush;
       end
       if (tag_release_valid) begin
         rel_tag <= tag_release_tag[TAG_W-1:0];
+      end
+      if (func_free_valid) begin
+        free_func <= func_free_func[FUNC_W-1:0];
       end
     end
   end
@@ -213,10 +336,11 @@ module gfr_check_events
 
   // A completion and an event that reach this stage together are applied completion first, so
   // an expiry sees the bytes of a completion accepted in the same cycle. Within the events the
-  // order is timer event or function reset, tag release, issue. The outcome leaves in the next
+  // order is the taken event, tag release, function free, issue. The outcome leaves in the next
   // cycle together with the completion's own items, behind them.
   assign seen_received  = (cpl_valid && (cpl_tag == ev_tag)) ? cpl_received : ev_received;
   assign quar_end_event = ev_valid && (ev_kind == EVENT_QUAR_END);
+  assign stream_abort   = (stream_cfg[ev_ctx.stream].policy == POLICY_ABORT) || ev_ctx.reissued;
 
   // Decide the event
   always_comb begin
@@ -225,6 +349,7 @@ module gfr_check_events
     doom_valid      = 1'b0;
     send_reset      = 1'b0;
     send_fence      = 1'b0;
+    send_end        = 1'b0;
     send_quarantine = 1'b0;
     send_abort      = 1'b0;
     send_quar_end   = 1'b0;
@@ -240,17 +365,31 @@ module gfr_check_events
           if (ev_active && !seen_received) begin
             ev_quarantine   = 1'b1;
             send_quarantine = 1'b1;
-            // A tag cut off by a function reset is only quarantined
-            if (!ev_doomed && (stream_cfg[ev_ctx.stream].policy == POLICY_REISSUE) &&
-                !ev_ctx.reissued) begin
+            // A doomed tag is handled as the sweep would handle it
+            if (ev_doomed) begin
+              send_end = ev_abort_doom;
+            end else if (!stream_abort) begin
               send_reset          = 1'b1;
               ev_evt.read_timeout = 1'b1;
-            end else if (!ev_doomed) begin
+            end else begin
               send_abort          = 1'b1;
+              send_end            = 1'b1;
               ev_evt.read_timeout = 1'b1;
               ev_evt.stream_abort = 1'b1;
             end
           end
+        end
+        EVENT_SWEEP: begin
+          if (ev_active && ev_doomed && !seen_received) begin
+            ev_quarantine   = 1'b1;
+            send_quarantine = 1'b1;
+            send_end        = ev_abort_doom;
+          end
+        end
+        EVENT_CANCEL: begin
+          send_end  = 1'b1;
+          send_slot = ev_cancel_slot;
+          send_func = cancel_func;
         end
         EVENT_QUAR_END: begin
           if (ev_quarantined) begin
@@ -268,6 +407,25 @@ module gfr_check_events
   end
 
   assign ev_evt_func = ev_ctx.func;
+
+  // Halt a stream with its abort, and follow the halt input down when software clears it. A read
+  // issued for a halted stream is doomed at once, the abort of this cycle included.
+  always_comb begin
+    halt_set  = send_abort ? STREAMS'(1) << send_stream : '0;
+    halt_drop = halted_input_q & ~stream_halted;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted         <= '0;
+      halted_input_q <= '0;
+    end else begin
+      halted         <= (halted & ~halt_drop) | halt_set;
+      halted_input_q <= stream_halted;
+    end
+  end
+
+  assign iss_doom = !iss_received && (halted[iss_stream] || halt_set[iss_stream]);
 
 `ifndef SYNTHESIS
   a_tmo_stable :
@@ -291,27 +449,45 @@ module gfr_check_events
       reset_evt_valid |-> !reset_pending[reset_evt_func[FUNC_W-1:0]])
   else $error("gfr_check_events: second reset of function %0d before the first", reset_evt_func);
 
-  // Count the cycles a timer event has waited while the checker is ready
-  logic [$clog2(FUNCS + 2)-1:0] tmo_wait;
+  a_cancel_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ri_cancel_valid |-> !cancel_pending[ri_cancel.slot[SLOT_W-1:0]])
+  else $error("gfr_check_events: second cancel of slot %0d before the first", ri_cancel.slot);
+
+  a_sweep_doomed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_take |-> (sweep_req[sweep_tag] && !(ev_valid && (ev_tag == sweep_tag))))
+  else $error("gfr_check_events: sweep of tag %0d that is not waiting", sweep_tag);
+
+  a_hold_takes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpt_hold |-> !(cancel_take || reset_take || sweep_take || tmo_fire))
+  else $error("gfr_check_events: event taken while the report queue is held");
+
+  // Count the cycles a timer event has waited while nothing holds the event stage. Cancels and
+  // doomed tags go first, and there are at most one of each per slot and tag.
+  localparam int unsigned TMO_WAIT_BOUND = 2 * TAGS + FUNCS;
+
+  logic [$clog2(TMO_WAIT_BOUND + 2)-1:0] tmo_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tmo_wait <= '0;
-    end else if (tmo_valid && ready && !tmo_ready) begin
+    end else if (tmo_valid && take_ok && !tmo_ready) begin
       tmo_wait <= tmo_wait + 1'b1;
-    end else begin
+    end else if (!tmo_valid || tmo_ready) begin
       tmo_wait <= '0;
     end
   end
 
   a_tmo_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(tmo_wait) <= FUNCS)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(tmo_wait) <= TMO_WAIT_BOUND)
   else $error("gfr_check_events: timer event waited %0d cycles", tmo_wait);
 
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {send_reset, send_fence, send_abort, send_quar_end}
-  ) && (!send_quarantine || !send_fence && !send_quar_end))
+      {send_reset, send_fence, send_end, send_quar_end}
+  ) && (!send_quarantine || !send_fence && !send_quar_end) && (!send_abort || send_end))
   else $error("gfr_check_events: more than one event outcome in a cycle");
 `endif
 

@@ -4,8 +4,11 @@ module gfr_check_tags
   import gfr_pkg::*;
 #(
     parameter gfr_cfg_t CFG = GFR_CFG_LARGE,
+    localparam int unsigned TAGS = CFG.tags,
+    localparam int unsigned FUNCS = CFG.funcs,
     localparam int unsigned TAG_W = clog2_min1(CFG.tags),
-    localparam int unsigned FUNC_W = clog2_min1(CFG.funcs)
+    localparam int unsigned FUNC_W = clog2_min1(CFG.funcs),
+    localparam int unsigned STREAM_W = clog2_min1(CFG.streams)
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,45 +28,65 @@ module gfr_check_tags
     output logic             ev_quarantined,
     output logic             ev_received,
     output logic             ev_doomed,
+    output logic             ev_abort_doom,
 
     // Completion update of chk_tag
     input logic cpl_touch,
     input logic cpl_received,
     input logic cpl_free,
 
-    // Timer event update of ev_tag
+    // Event update of ev_tag
     input logic ev_quarantine,
     input logic ev_free,
 
-    // Function reset, release and issue
-    input logic              doom_valid,
-    input logic [FUNC_W-1:0] doom_func,
-    input logic              rel_valid,
-    input logic [ TAG_W-1:0] rel_tag,
-    input logic              iss_valid,
-    input logic [ TAG_W-1:0] iss_tag,
-    input logic [FUNC_W-1:0] iss_func
+    // Function reset and stream abort
+    input logic                doom_valid,
+    input logic [  FUNC_W-1:0] doom_func,
+    input logic                abort_valid,
+    input logic [STREAM_W-1:0] abort_stream,
+
+    // Release, function free and issue
+    input logic                rel_valid,
+    input logic [   TAG_W-1:0] rel_tag,
+    input logic                free_valid,
+    input logic [  FUNC_W-1:0] free_func,
+    input logic                iss_valid,
+    input logic [   TAG_W-1:0] iss_tag,
+    input logic [  FUNC_W-1:0] iss_func,
+    input logic [STREAM_W-1:0] iss_stream,
+    input logic                iss_received,
+    input logic                iss_doom,
+
+    // Doomed tags still to sweep
+    output logic [ TAGS-1:0] sweep_req,
+    output logic [FUNCS-1:0] sweep_busy
 );
 
-  localparam int unsigned TAGS = CFG.tags;
-
   // A tag is free when it is neither active nor quarantined
-  logic [  TAGS-1:0] tag_active;
-  logic [  TAGS-1:0] tag_quarantined;
-  logic [  TAGS-1:0] tag_fresh;
-  logic [  TAGS-1:0] tag_received;
-  logic [  TAGS-1:0] tag_doomed;
-  logic [FUNC_W-1:0] tag_func         [TAGS];
-  logic [  TAGS-1:0] active_next;
-  logic [  TAGS-1:0] quarantined_next;
-  logic [  TAGS-1:0] fresh_next;
-  logic [  TAGS-1:0] received_next;
-  logic [  TAGS-1:0] doomed_next;
-  logic [  TAGS-1:0] cpl_hit;
-  logic [  TAGS-1:0] ev_hit;
-  logic [  TAGS-1:0] rel_hit;
-  logic [  TAGS-1:0] iss_hit;
-  logic [  TAGS-1:0] func_match;
+  logic [    TAGS-1:0] tag_active;
+  logic [    TAGS-1:0] tag_quarantined;
+  logic [    TAGS-1:0] tag_fresh;
+  logic [    TAGS-1:0] tag_received;
+  logic [    TAGS-1:0] tag_doomed;
+  logic [    TAGS-1:0] tag_abort;
+  logic [  FUNC_W-1:0] tag_func         [TAGS];
+  logic [STREAM_W-1:0] tag_stream       [TAGS];
+  logic [    TAGS-1:0] active_next;
+  logic [    TAGS-1:0] quarantined_next;
+  logic [    TAGS-1:0] fresh_next;
+  logic [    TAGS-1:0] received_next;
+  logic [    TAGS-1:0] doomed_next;
+  logic [    TAGS-1:0] abort_next;
+  logic [    TAGS-1:0] cpl_hit;
+  logic [    TAGS-1:0] ev_hit;
+  logic [    TAGS-1:0] rel_hit;
+  logic [    TAGS-1:0] iss_hit;
+  logic [    TAGS-1:0] reset_match;
+  logic [    TAGS-1:0] abort_match;
+  logic [    TAGS-1:0] free_match;
+  logic [    TAGS-1:0] reset_doom;
+  logic [    TAGS-1:0] abort_doom;
+  logic [   FUNCS-1:0] busy_next;
 
   // Read ports
   assign chk_free        = !tag_active[chk_tag] && !tag_quarantined[chk_tag];
@@ -76,6 +99,7 @@ module gfr_check_tags
   assign ev_quarantined  = tag_quarantined[ev_tag];
   assign ev_received     = tag_received[ev_tag];
   assign ev_doomed       = tag_doomed[ev_tag];
+  assign ev_abort_doom   = tag_abort[ev_tag];
 
   // Decode the tags of this cycle's updates
   assign cpl_hit         = cpl_touch ? TAGS'(1) << chk_tag : '0;
@@ -83,19 +107,23 @@ module gfr_check_tags
   assign rel_hit         = rel_valid ? TAGS'(1) << rel_tag : '0;
   assign iss_hit         = iss_valid ? TAGS'(1) << iss_tag : '0;
 
-  for (genvar i = 0; i < TAGS; i++) begin : g_func_match
-    assign func_match[i] = (tag_func[i] == doom_func);
+  for (genvar i = 0; i < TAGS; i++) begin : g_match
+    assign reset_match[i] = doom_valid && (tag_func[i] == doom_func);
+    assign abort_match[i] = abort_valid && (tag_stream[i] == abort_stream);
+    assign free_match[i]  = free_valid && (tag_func[i] == free_func);
   end
 
-  // Apply the updates of one cycle in order: completion, timer event, function reset, release,
-  // issue. A reset marks a tag of the function that still waits for bytes, so that its later
-  // completions are discarded and its expiry only quarantines it.
+  // Apply the updates of one cycle in order: completion, event, doom, release, function free,
+  // issue. A doom marks a tag that still waits for bytes, so that its later completions are
+  // discarded and the sweep quarantines it. A reset doom wins over an abort doom, because the
+  // reset frees the read's slot and no end item may reach the slot after that.
   always_comb begin
     active_next      = tag_active;
     quarantined_next = tag_quarantined;
     fresh_next       = tag_fresh & ~cpl_hit;
     received_next    = tag_received | (cpl_received ? cpl_hit : '0);
     doomed_next      = tag_doomed;
+    abort_next       = tag_abort;
     if (cpl_free) begin
       quarantined_next = quarantined_next & ~cpl_hit;
     end
@@ -106,14 +134,18 @@ module gfr_check_tags
     if (ev_free) begin
       quarantined_next = quarantined_next & ~ev_hit;
     end
-    if (doom_valid) begin
-      doomed_next = doomed_next | (func_match & active_next & ~received_next);
-    end
-    active_next      = (active_next & ~rel_hit) | iss_hit;
+    reset_doom  = reset_match & active_next & ~received_next;
+    abort_doom  = abort_match & active_next & ~received_next & ~doomed_next;
+    doomed_next = doomed_next | reset_doom | abort_doom;
+    abort_next  = (abort_next & ~reset_doom) | abort_doom;
+    active_next = active_next & ~rel_hit & ~(free_match & ~quarantined_next);
     quarantined_next = quarantined_next & ~rel_hit & ~iss_hit;
-    fresh_next       = fresh_next | iss_hit;
-    received_next    = received_next & ~iss_hit;
-    doomed_next      = doomed_next & ~iss_hit;
+    doomed_next = doomed_next & active_next;
+    active_next = active_next | iss_hit;
+    fresh_next = fresh_next | iss_hit;
+    received_next = (received_next & ~iss_hit) | (iss_received ? iss_hit : '0);
+    doomed_next = (doomed_next & ~iss_hit) | (iss_doom ? iss_hit : '0);
+    abort_next = abort_next | iss_hit;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -123,23 +155,46 @@ module gfr_check_tags
       tag_fresh       <= '0;
       tag_received    <= '0;
       tag_doomed      <= '0;
+      tag_abort       <= '0;
     end else begin
       tag_active      <= active_next;
       tag_quarantined <= quarantined_next;
       tag_fresh       <= fresh_next;
       tag_received    <= received_next;
       tag_doomed      <= doomed_next;
+      tag_abort       <= abort_next;
     end
   end
 
-  // Remember each tag's function for a function reset
+  // Remember each tag's function and stream for resets and aborts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned i = 0; i < TAGS; i++) begin
-        tag_func[i] <= '0;
+        tag_func[i]   <= '0;
+        tag_stream[i] <= '0;
       end
     end else if (iss_valid) begin
-      tag_func[iss_tag] <= iss_func;
+      tag_func[iss_tag]   <= iss_func;
+      tag_stream[iss_tag] <= iss_stream;
+    end
+  end
+
+  // Doomed tags still active wait for the sweep
+  assign sweep_req = tag_doomed & tag_active;
+
+  // Report per function whether the sweep has work left, one cycle behind the table
+  always_comb begin
+    busy_next = '0;
+    for (int unsigned i = 0; i < TAGS; i++) begin
+      busy_next = busy_next | (sweep_req[i] ? FUNCS'(1) << tag_func[i] : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_busy <= '0;
+    end else begin
+      sweep_busy <= busy_next;
     end
   end
 
@@ -173,6 +228,23 @@ module gfr_check_tags
   assert property (@(posedge clk) disable iff (!rst_n)
       (cpl_touch && cpl_received) |-> tag_active[chk_tag])
   else $error("gfr_check_tags: bytes received for tag %0d that is not active", chk_tag);
+
+  a_doomed_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) (tag_doomed & tag_received) == '0)
+  else $error("gfr_check_tags: doomed tag that has all its bytes");
+
+  a_doomed_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (tag_doomed & ~tag_active) == '0)
+  else $error("gfr_check_tags: doomed tag that is not active");
+
+  a_flush_issue_not_doomed :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid |-> !(iss_received && iss_doom))
+  else $error("gfr_check_tags: flush read of tag %0d doomed at issue", iss_tag);
+
+  a_free_not_swept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid |-> !sweep_busy[free_func])
+  else $error("gfr_check_tags: function %0d freed with doomed tags left", free_func);
 `endif
 
 endmodule

@@ -65,15 +65,13 @@ module gfr_cpl_check
     output gfr_capture_t  cap,
 
     // Stream abort, function reset and report queue room
-    // verilator lint_off UNUSEDSIGNAL
     input  logic                  ri_cancel_valid,
     input  gfr_reissue_t          ri_cancel,
     input  logic                  rpt_hold,
-    input  logic [CFG.streams-1:0] stream_halted,
+    input  logic [   STREAMS-1:0] stream_halted,
     input  logic                  func_free_valid,
     input  logic [MAX_FUNC_W-1:0] func_free_func,
-    // verilator lint_on UNUSEDSIGNAL
-    output logic [  CFG.funcs-1:0] sweep_busy
+    output logic [     FUNCS-1:0] sweep_busy
 );
 
   localparam int unsigned TAGS = CFG.tags;
@@ -81,17 +79,6 @@ module gfr_cpl_check
   localparam int unsigned SLOT_W = clog2_min1(CFG.tags);
   localparam int unsigned FUNC_W = clog2_min1(FUNCS);
   localparam int unsigned STREAM_W = clog2_min1(STREAMS);
-  localparam int unsigned BEAT_OFF_W = $clog2(CFG.data_bytes);
-  localparam int unsigned NEED_DW_W = BYTE_COUNT_W - 1;
-
-  typedef enum logic [2:0] {
-    VERDICT_UNEXPECTED = 3'd0,
-    VERDICT_LATE       = 3'd1,
-    VERDICT_WRONG_REQ  = 3'd2,
-    VERDICT_MISSIZED   = 3'd3,
-    VERDICT_END        = 3'd4,
-    VERDICT_ACCEPT     = 3'd5
-  } verdict_e;
 
   // Issue-time fields read by completions
   typedef struct packed {
@@ -145,8 +132,6 @@ module gfr_cpl_check
   logic                        chk_head;
   cpl_ctx_t                    ctx;
   logic     [  READ_LEN_W-1:0] progress_rdata;
-  logic     [  READ_LEN_W-1:0] prior_remaining;
-  logic     [  READ_LEN_W-1:0] remaining;
   logic                        cur_free;
   logic                        cur_active;
   logic                        cur_quarantined;
@@ -154,41 +139,20 @@ module gfr_cpl_check
   logic                        cur_received;
   logic                        cur_doomed;
 
-  // Header arithmetic
-  logic                        status_sc;
-  logic                        status_ur;
-  logic                        has_data;
-  logic     [  READ_LEN_W-1:0] payload;
-  logic     [   NEED_DW_W-1:0] need_dw;
-  logic                        is_final;
-  logic                        too_long;
-  logic                        ends_aligned;
-  logic     [  READ_LEN_W-1:0] late_bytes;
-  logic     [  READ_LEN_W-1:0] late_left;
-  logic     [LOWER_ADDR_W-1:0] expect_lower;
-  logic     [  READ_LEN_W-1:0] host_off;
-  logic                        req_id_ok;
-
   // Verdict
-  verdict_e                    verdict;
   logic     [             3:0] miss_cause;
   logic                        cpl_touch;
-  logic     [  READ_LEN_W-1:0] upd_remaining;
   logic                        cpl_received_next;
   logic                        cpl_finish;
   logic                        cpl_quar_end;
   logic                        cpl_cw_valid;
   gfr_cw_t                     cpl_cw;
   gfr_evt_t                    cpl_evt;
-  logic                        pkt_open;
-  gfr_cw_t                     pkt_item;
 
-  // Progress write and forwarding
+  // Progress write
   logic                        write_valid;
   logic     [       TAG_W-1:0] write_tag;
   logic     [  READ_LEN_W-1:0] write_remaining;
-  logic                        past_valid;
-  logic     [  READ_LEN_W-1:0] past_remaining;
 
   // Events
   logic     [       TAG_W-1:0] ev_tag;
@@ -196,6 +160,7 @@ module gfr_cpl_check
   logic                        ev_quarantined;
   logic                        ev_received;
   logic                        ev_doomed;
+  logic                        ev_abort_doom;
   logic                        ev_quarantine;
   logic                        ev_free;
   logic                        doom_valid;
@@ -205,9 +170,16 @@ module gfr_cpl_check
   logic                        iss_valid;
   logic     [       TAG_W-1:0] iss_tag;
   logic     [      FUNC_W-1:0] iss_func;
+  logic     [    STREAM_W-1:0] iss_stream;
+  logic                        iss_received;
+  logic                        iss_doom;
+  logic                        free_valid;
+  logic     [      FUNC_W-1:0] free_func;
+  logic     [        TAGS-1:0] sweep_req;
   logic                        quar_end_event;
   logic                        send_reset;
   logic                        send_fence;
+  logic                        send_end;
   logic                        send_quarantine;
   logic                        send_abort;
   logic                        send_quar_end;
@@ -274,8 +246,9 @@ module gfr_cpl_check
   assign cpl_tag = tag_offset[TAG_W-1:0];
   assign ctx_read = first_beat && tag_in_range;
 
-  // Issue-time fields for completions, written at issue and never by a completion
-  assign issue_take = issue_valid && !issue.flush;
+  // Issue-time fields for completions, written at issue and never by a completion. A flush read
+  // that holds a tag writes them too, so a completion for its tag is counted against its function.
+  assign issue_take = issue_valid && issue.has_tag;
 
   gfr_ram_1r1w #(
       .WIDTH($bits(cpl_ctx_t)),
@@ -366,6 +339,7 @@ module gfr_cpl_check
       .ev_quarantined (ev_quarantined),
       .ev_received    (ev_received),
       .ev_doomed      (ev_doomed),
+      .ev_abort_doom  (ev_abort_doom),
       .cpl_touch      (cpl_touch),
       .cpl_received   (cpl_received_next),
       .cpl_free       (cpl_quar_end),
@@ -373,228 +347,80 @@ module gfr_cpl_check
       .ev_free        (ev_free),
       .doom_valid     (doom_valid),
       .doom_func      (doom_func),
+      .abort_valid    (send_abort),
+      .abort_stream   (send_stream),
       .rel_valid      (rel_valid),
       .rel_tag        (rel_tag),
       .iss_valid      (iss_valid),
       .iss_tag        (iss_tag),
-      .iss_func       (iss_func)
+      .iss_func       (iss_func),
+      .iss_stream     (iss_stream),
+      .iss_received   (iss_received),
+      .iss_doom       (iss_doom),
+      .free_valid     (free_valid),
+      .free_func      (free_func),
+      .sweep_req      (sweep_req),
+      .sweep_busy     (sweep_busy)
   );
 
-  // Forward updates that the RAM read did not see
-  always_comb begin
-    if (chk_fwd_write && write_valid) begin
-      prior_remaining = write_remaining;
-    end else if (chk_fwd_past && past_valid) begin
-      prior_remaining = past_remaining;
-    end else begin
-      prior_remaining = progress_rdata;
-    end
-  end
-
-  assign remaining = cur_fresh ? ctx.length : prior_remaining;
-
-  // Decode the status
-  assign status_sc = (chk_hdr.status == CPL_SC);
-  assign status_ur = (chk_hdr.status == CPL_UR);
-
-  // Size the payload
-  assign has_data = (chk_hdr.length_dw != '0);
-  assign payload = {chk_hdr.length_dw, 2'b00} - READ_LEN_W'(chk_hdr.lower_addr[1:0]);
-  assign need_dw = NEED_DW_W'(((BYTE_COUNT_W + 1)'(chk_hdr.byte_count) +
-                               (BYTE_COUNT_W + 1)'(chk_hdr.lower_addr[1:0]) +
-                               (BYTE_COUNT_W + 1)'(3)) >> 2);
-  assign is_final = (NEED_DW_W'(chk_hdr.length_dw) == need_dw);
-  assign too_long = (NEED_DW_W'(chk_hdr.length_dw) > need_dw);
-  assign ends_aligned = (chk_hdr.lower_addr[5:2] + chk_hdr.length_dw[3:0]) == 4'd0;
-
-  // Bytes a late completion takes off its tag's count
-  always_comb begin
-    late_bytes = '0;
-    if (has_data) begin
-      late_bytes = (payload < chk_hdr.byte_count) ? payload : chk_hdr.byte_count;
-    end
-    late_left = (remaining > late_bytes) ? remaining - late_bytes : '0;
-  end
-
-  // Expected position of an accepted completion, from its byte count
-  assign expect_lower = ctx.addr_lo + ctx.length[LOWER_ADDR_W-1:0] -
-                        chk_hdr.byte_count[LOWER_ADDR_W-1:0];
-  assign host_off = READ_LEN_W'(ctx.addr_lo[BEAT_OFF_W-1:0]) + ctx.length - chk_hdr.byte_count;
-  assign req_id_ok = (chk_hdr.req_id == func_cfg[ctx.func].req_id);
-
-  // Check in the order of the error table
-  always_comb begin
-    verdict    = VERDICT_ACCEPT;
-    miss_cause = '0;
-    if (!chk_in_range || cur_free) begin
-      verdict = VERDICT_UNEXPECTED;
-    end else if (cur_quarantined || (cur_active && cur_doomed)) begin
-      verdict = VERDICT_LATE;
-    end else if (!req_id_ok) begin
-      verdict = VERDICT_WRONG_REQ;
-    end else if (!status_sc) begin
-      // A read that has all its bytes cannot end again
-      if (cur_received) begin
-        verdict    = VERDICT_MISSIZED;
-        miss_cause = CCAP_BYTE_COUNT;
-      end else begin
-        verdict = VERDICT_END;
-      end
-    end else if (cur_received || (chk_hdr.byte_count != remaining)) begin
-      verdict    = VERDICT_MISSIZED;
-      miss_cause = CCAP_BYTE_COUNT;
-    end else if (chk_hdr.lower_addr != expect_lower) begin
-      verdict    = VERDICT_MISSIZED;
-      miss_cause = CCAP_LOWER_ADDR;
-    end else if (too_long) begin
-      verdict    = VERDICT_MISSIZED;
-      miss_cause = CCAP_PAYLOAD;
-    end else if (!has_data) begin
-      verdict    = VERDICT_MISSIZED;
-      miss_cause = CCAP_LENGTH;
-    end else if (!is_final && !ends_aligned) begin
-      verdict    = VERDICT_MISSIZED;
-      miss_cause = CCAP_BOUNDARY;
-    end
-  end
-
-  // Work out the tag's new progress
-  always_comb begin
-    cpl_touch         = 1'b0;
-    upd_remaining     = remaining;
-    cpl_received_next = cur_received;
-    cpl_finish        = 1'b0;
-    cpl_quar_end      = 1'b0;
-    if (chk_head) begin
-      case (verdict)
-        VERDICT_LATE: begin
-          cpl_touch     = 1'b1;
-          upd_remaining = late_left;
-          // A timer quarantine end in the event stage takes the quar_end port, so a tag whose
-          // count runs out in that cycle stays quarantined until its own deadline.
-          cpl_quar_end  = cur_quarantined && (late_left == '0) && !quar_end_event;
-        end
-        VERDICT_END: begin
-          cpl_touch         = 1'b1;
-          upd_remaining     = '0;
-          cpl_received_next = 1'b1;
-          cpl_finish        = 1'b1;
-        end
-        VERDICT_ACCEPT: begin
-          cpl_touch = 1'b1;
-          if (is_final) begin
-            upd_remaining     = '0;
-            cpl_received_next = 1'b1;
-            cpl_finish        = 1'b1;
-          end else begin
-            upd_remaining = chk_hdr.byte_count - payload;
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // Build the writer item
-  always_comb begin
-    cpl_cw_valid    = 1'b0;
-    cpl_cw          = '0;
-    cpl_cw.kind     = CW_DATA;
-    cpl_cw.slot     = to_slot(ctx.slot);
-    cpl_cw.func     = to_func(ctx.func);
-    cpl_cw.host_off = host_off;
-    cpl_cw.bytes    = is_final ? chk_hdr.byte_count : payload;
-    cpl_cw.first    = 1'b1;
-    cpl_cw.last     = chk_last;
-    cpl_cw.poisoned = chk_hdr.poisoned;
-    if (chk_head) begin
-      if (verdict == VERDICT_ACCEPT) begin
-        cpl_cw_valid = 1'b1;
-      end else if (verdict == VERDICT_END) begin
-        cpl_cw_valid    = 1'b1;
-        cpl_cw.kind     = CW_END;
-        cpl_cw.host_off = '0;
-        cpl_cw.bytes    = remaining;
-        cpl_cw.last     = 1'b1;
-        cpl_cw.poisoned = 1'b0;
-        cpl_cw.err      = status_ur ? ERR_UR : ERR_CA;
-      end
-    end else if (chk_valid && pkt_open) begin
-      cpl_cw_valid = 1'b1;
-      cpl_cw       = pkt_item;
-      cpl_cw.first = 1'b0;
-      cpl_cw.last  = chk_last;
-    end
-  end
-
-  // Hold the item for the remaining beats of an accepted completion
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pkt_open <= 1'b0;
-      pkt_item <= '0;
-    end else if (chk_head) begin
-      pkt_open <= (verdict == VERDICT_ACCEPT) && !chk_last;
-      pkt_item <= cpl_cw;
-    end else if (chk_valid && chk_last) begin
-      pkt_open <= 1'b0;
-    end
-  end
-
-  // Count the completion
-  always_comb begin
-    cpl_evt = '0;
-    if (chk_head) begin
-      case (verdict)
-        VERDICT_UNEXPECTED: cpl_evt.cpl_unexpected = 1'b1;
-        VERDICT_LATE:       cpl_evt.cpl_late = 1'b1;
-        VERDICT_WRONG_REQ:  cpl_evt.cpl_wrong_req = 1'b1;
-        VERDICT_MISSIZED:   cpl_evt.cpl_missized = 1'b1;
-        VERDICT_END: begin
-          cpl_evt.cpl_ur = status_ur;
-          cpl_evt.cpl_ca = !status_ur;
-        end
-        default: begin
-          cpl_evt.cpl_accepted = 1'b1;
-          cpl_evt.cpl_poisoned = chk_hdr.poisoned;
-        end
-      endcase
-    end
-  end
-
-  // Register the progress write and the one before it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_valid     <= 1'b0;
-      write_tag       <= '0;
-      write_remaining <= '0;
-      past_valid      <= 1'b0;
-      past_remaining  <= '0;
-    end else begin
-      write_valid <= cpl_touch;
-      if (cpl_touch) begin
-        write_tag       <= chk_tag;
-        write_remaining <= upd_remaining;
-      end
-      past_valid     <= write_valid;
-      past_remaining <= write_remaining;
-    end
-  end
+  // Decide the completion and its progress
+  gfr_check_verdict #(
+      .CFG      (CFG),
+      .cpl_hdr_t(cpl_hdr_t)
+  ) u_verdict (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .func_cfg         (func_cfg),
+      .chk_head         (chk_head),
+      .chk_valid        (chk_valid),
+      .chk_last         (chk_last),
+      .chk_in_range     (chk_in_range),
+      .chk_tag          (chk_tag),
+      .chk_hdr          (chk_hdr),
+      .chk_fwd_write    (chk_fwd_write),
+      .chk_fwd_past     (chk_fwd_past),
+      .ctx_slot         (ctx.slot),
+      .ctx_func         (ctx.func),
+      .ctx_length       (ctx.length),
+      .ctx_addr_lo      (ctx.addr_lo),
+      .progress_rdata   (progress_rdata),
+      .cur_free         (cur_free),
+      .cur_active       (cur_active),
+      .cur_quarantined  (cur_quarantined),
+      .cur_fresh        (cur_fresh),
+      .cur_received     (cur_received),
+      .cur_doomed       (cur_doomed),
+      .quar_end_event   (quar_end_event),
+      .cpl_touch        (cpl_touch),
+      .cpl_received_next(cpl_received_next),
+      .cpl_finish       (cpl_finish),
+      .cpl_quar_end     (cpl_quar_end),
+      .cpl_cw_valid     (cpl_cw_valid),
+      .cpl_cw           (cpl_cw),
+      .cpl_evt          (cpl_evt),
+      .miss_cause       (miss_cause),
+      .write_valid      (write_valid),
+      .write_tag        (write_tag),
+      .write_remaining  (write_remaining)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------------------------
 
-  // Timer events, function resets, releases and issues, ordered behind this cycle's completion.
-  // Their writer items leave on their own port, in the same cycle as that completion's item.
+  // Timer events, sweeps, cancels, function resets, releases and issues, ordered behind this
+  // cycle's completion. Their writer items leave on their own port, in the same cycle as that
+  // completion's item.
   gfr_check_events #(
       .CFG(CFG)
   ) u_events (
       .clk              (clk),
       .rst_n            (rst_n),
       .ready            (cpl_ready),
+      .rpt_hold         (rpt_hold),
       .func_cfg         (func_cfg),
       .stream_cfg       (stream_cfg),
+      .stream_halted    (stream_halted),
       .issue_valid      (issue_valid),
       .issue            (issue),
       .tag_release_valid(tag_release_valid),
@@ -604,11 +430,17 @@ module gfr_cpl_check
       .tmo              (tmo),
       .reset_evt_valid  (reset_evt_valid),
       .reset_evt_func   (reset_evt_func),
+      .ri_cancel_valid  (ri_cancel_valid),
+      .ri_cancel        (ri_cancel),
+      .func_free_valid  (func_free_valid),
+      .func_free_func   (func_free_func),
+      .sweep_req        (sweep_req),
       .ev_tag           (ev_tag),
       .ev_active        (ev_active),
       .ev_quarantined   (ev_quarantined),
       .ev_received      (ev_received),
       .ev_doomed        (ev_doomed),
+      .ev_abort_doom    (ev_abort_doom),
       .ev_quarantine    (ev_quarantine),
       .ev_free          (ev_free),
       .doom_valid       (doom_valid),
@@ -618,12 +450,18 @@ module gfr_cpl_check
       .iss_valid        (iss_valid),
       .iss_tag          (iss_tag),
       .iss_func         (iss_func),
+      .iss_stream       (iss_stream),
+      .iss_received     (iss_received),
+      .iss_doom         (iss_doom),
+      .free_valid       (free_valid),
+      .free_func        (free_func),
       .cpl_valid        (chk_head && chk_in_range),
       .cpl_tag          (chk_tag),
       .cpl_received     (cpl_received_next),
       .quar_end_event   (quar_end_event),
       .send_reset       (send_reset),
       .send_fence       (send_fence),
+      .send_end         (send_end),
       .send_quarantine  (send_quarantine),
       .send_abort       (send_abort),
       .send_quar_end    (send_quar_end),
@@ -639,9 +477,18 @@ module gfr_cpl_check
   // Writer item of an event
   always_comb begin
     event_cw      = '0;
-    event_cw.kind = send_fence ? CW_FENCE : CW_RESET;
-    event_cw.slot = send_fence ? '0 : to_slot(send_slot);
+    event_cw.kind = CW_RESET;
+    event_cw.slot = to_slot(send_slot);
     event_cw.func = to_func(send_func);
+    if (send_fence) begin
+      event_cw.kind = CW_FENCE;
+      event_cw.slot = '0;
+    end else if (send_end) begin
+      event_cw.kind  = CW_END;
+      event_cw.first = 1'b1;
+      event_cw.last  = 1'b1;
+      event_cw.err   = ERR_ABORT;
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -675,7 +522,7 @@ module gfr_cpl_check
       // Writer items, the completion's older than the event's
       cw_valid    <= cpl_cw_valid;
       cw          <= cpl_cw;
-      cwe_valid   <= send_reset || send_fence;
+      cwe_valid   <= send_reset || send_fence || send_end;
       cwe         <= event_cw;
 
       // Early notice and deadline. A quarantine takes the arm port from a disarm in the same
@@ -744,9 +591,6 @@ module gfr_cpl_check
   // Assertions
   // ---------------------------------------------------------------------------------------------
 
-  // Quarantine sweep of a function reset, not built yet
-  assign sweep_busy = '0;
-
 `ifndef SYNTHESIS
   logic [LEN_DW_W-1:0] beats_left;
   logic                out_open;
@@ -780,12 +624,6 @@ module gfr_cpl_check
                     (cpl_last == (cpl_hdr.length_dw <= LEN_DW_W'(CFG.data_bytes / 4)))))
   else $error("gfr_cpl_check: completion beats disagree with its DW length");
 
-  a_progress_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (chk_head && (verdict == VERDICT_ACCEPT) && !is_final) |->
-      (chk_hdr.byte_count > payload))
-  else $error("gfr_cpl_check: non-final completion larger than its byte count");
-
   a_early_with_disarm :
   assert property (@(posedge clk) disable iff (!rst_n)
       early_valid |-> (arm_valid && ((arm.kind == ARM_QUARANTINE) || (arm.tag == early.tag))))
@@ -813,7 +651,7 @@ module gfr_cpl_check
 
   a_event_kinds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!cwe_valid || (cwe.kind == CW_RESET) || (cwe.kind == CW_FENCE)) &&
+      (!cwe_valid || (cwe.kind != CW_DATA)) &&
       (!cw_valid || (cw.kind == CW_DATA) || (cw.kind == CW_END)))
   else $error("gfr_cpl_check: writer item on the wrong port");
 
@@ -821,10 +659,15 @@ module gfr_cpl_check
   assert property (@(posedge clk) disable iff (!rst_n) !(cpl_quar_end && send_quar_end))
   else $error("gfr_cpl_check: two quarantine ends in one cycle");
 
-  a_accept_needs_bytes :
+  a_event_end_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (chk_head && (verdict == VERDICT_ACCEPT)) |-> (remaining != '0))
-  else $error("gfr_cpl_check: accepted completion for a read with nothing left");
+      (cwe_valid && (cwe.kind == CW_END)) |-> (cwe.err == ERR_ABORT))
+  else $error("gfr_cpl_check: event end item without the abort code");
+
+  a_abort_ends_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_valid |-> (quar_valid && cwe_valid && (cwe.kind == CW_END)))
+  else $error("gfr_cpl_check: abort without the quarantine and end of its read");
 `endif
 
 endmodule

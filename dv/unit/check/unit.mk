@@ -3,7 +3,8 @@
 
 CHECK_TB_DIR := dv/unit/check
 CHECK_TEST_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) \
-  $(RTL_DIR)/gfr_check_tags.sv $(RTL_DIR)/gfr_check_events.sv $(RTL_DIR)/gfr_cpl_check.sv \
+  $(RTL_DIR)/gfr_pick_tree.sv $(RTL_DIR)/gfr_check_tags.sv $(RTL_DIR)/gfr_check_events.sv \
+  $(RTL_DIR)/gfr_check_verdict.sv $(RTL_DIR)/gfr_cpl_check.sv \
   $(RTL_DIR)/gfr_scoreboard.sv $(CHECK_TB_DIR)/tb_check_pkg.sv $(CHECK_TB_DIR)/tb_check.sv
 
 TESTS += unit_check unit_check_small unit_check_sim unit_check_small_sim
