@@ -80,16 +80,23 @@ module gfr_buf_writer
   localparam int unsigned FUNC_W = clog2_min1(CFG.funcs);
 
   // Report queue and per-bank write tracking. A cycle pushes at most a completion entry and an
-  // event entry, and a ready head leaves with the event entry behind it. An entry is ready within
-  // the beats of its completion plus 10 cycles of write latency, so the queue holds at most
-  // CPL_BEATS + 21 entries: 22 with one-beat completions, 54 with 4,096-byte completions on the
-  // large bus. On the narrow bus only a completion over 1,300 bytes with an event in nearly every
-  // cycle of it can fill the 64 entries.
+  // event entry. An entry is ready within WRITE_WAIT cycles of its last beat, and a ready head
+  // leaves with the event entry behind it.
   localparam int unsigned WRITE_WAIT = 10;
-  localparam int unsigned CPL_BEATS = CFG.max_mrrs / CFG.data_bytes + 1;
-  localparam int unsigned REPORT_BOUND = CPL_BEATS + 2 * WRITE_WAIT + 1;
   localparam int unsigned REPORT_DEPTH = 64;
   localparam int unsigned REPORT_IDX_W = $clog2(REPORT_DEPTH);
+
+  // Hold events while free entries are at or below the margin. Once rpt_hold is up, at most
+  // EVENT_FLIGHT events taken before it are still on their way (checker event stage, cwe and the
+  // rotate stage). Completions never wait. No completion can start while a long one is open, and
+  // once the head has closed it is ready within WRITE_WAIT cycles, so the completions add at most
+  // CPL_FLIGHT entries in the checker and writer stages plus WRITE_WAIT entries before the queue
+  // drains as fast as they arrive. One more entry covers the two pushes of the cycle in which the
+  // count passes the mark.
+  localparam int unsigned EVENT_FLIGHT = 3;
+  localparam int unsigned CPL_FLIGHT = 3;
+  localparam int unsigned HOLD_MARGIN = EVENT_FLIGHT + CPL_FLIGHT + WRITE_WAIT + 1;
+  localparam int unsigned HOLD_LEVEL = REPORT_DEPTH - HOLD_MARGIN;
   localparam int unsigned TRACK_DEPTH = 4;
   localparam int unsigned TRACK_IDX_W = $clog2(TRACK_DEPTH);
 
@@ -127,7 +134,8 @@ module gfr_buf_writer
   logic                             s1_valid;
   cw_t                              s1_item;
   logic                             s1_event_valid;
-  logic                             s1_event_fence;
+  logic          [             1:0] s1_event_kind;
+  logic          [       ERR_W-1:0] s1_event_err;
   logic          [      SLOT_W-1:0] s1_event_slot;
   logic          [      FUNC_W-1:0] s1_event_func;
   logic          [ HOST_LANE_W-1:0] s1_end_lane;
@@ -164,6 +172,7 @@ module gfr_buf_writer
   report_id_t                       report_head;
   report_id_t                       report_tail;
   logic          [  REPORT_IDX_W:0] report_count;
+  logic          [  REPORT_IDX_W:0] report_count_next;
   report_id_t                       open_id;
   report_id_t                       write_id;
   logic                             report_push;
@@ -263,15 +272,17 @@ module gfr_buf_writer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_event_valid <= 1'b0;
-      s1_event_fence <= 1'b0;
+      s1_event_kind  <= CW_RESET;
+      s1_event_err   <= '0;
       s1_event_slot  <= '0;
       s1_event_func  <= '0;
     end else begin
       s1_event_valid <= cwe_valid;
       if (cwe_valid) begin
-        s1_event_fence <= (cwe.kind == CW_FENCE);
-        s1_event_slot  <= cwe.slot[SLOT_W-1:0];
-        s1_event_func  <= cwe.func[FUNC_W-1:0];
+        s1_event_kind <= cwe.kind;
+        s1_event_err  <= cwe.err;
+        s1_event_slot <= cwe.slot[SLOT_W-1:0];
+        s1_event_func <= cwe.func[FUNC_W-1:0];
       end
     end
   end
@@ -393,12 +404,20 @@ module gfr_buf_writer
     endcase
   end
 
-  // Queue the event of the same cycle behind the completion's entry
+  // Queue the event of the same cycle behind the completion's entry. An end item of a stream
+  // abort carries no bytes, because the scoreboard ends the read at its own count.
   always_comb begin
     event_entry      = '0;
-    event_entry.kind = s1_event_fence ? RPT_FENCE : RPT_RESET;
     event_entry.slot = MAX_SLOT_W'(s1_event_slot);
     event_entry.func = MAX_FUNC_W'(s1_event_func);
+    case (s1_event_kind)
+      CW_END: begin
+        event_entry.kind = RPT_END;
+        event_entry.err  = s1_event_err;
+      end
+      CW_FENCE: event_entry.kind = RPT_FENCE;
+      default:  event_entry.kind = RPT_RESET;
+    endcase
   end
 
   // Select the entries from the tail register alone, to keep the push decision off the decode
@@ -491,15 +510,17 @@ module gfr_buf_writer
   assign second_ready = head_ready && (report_count > (REPORT_IDX_W + 1)'(1)) && second_event
       && !(head_fence && second_fence);
 
+  assign report_count_next = report_count + (REPORT_IDX_W + 1)'(report_push)
+      + (REPORT_IDX_W + 1)'(s1_event_valid) - (REPORT_IDX_W + 1)'(head_ready)
+      - (REPORT_IDX_W + 1)'(second_ready);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_head  <= '0;
       report_count <= '0;
     end else begin
-      report_head <= report_head + REPORT_IDX_W'(head_ready) + REPORT_IDX_W'(second_ready);
-      report_count <= report_count + (REPORT_IDX_W + 1)'(report_push)
-          + (REPORT_IDX_W + 1)'(s1_event_valid) - (REPORT_IDX_W + 1)'(head_ready)
-          - (REPORT_IDX_W + 1)'(second_ready);
+      report_head  <= report_head + REPORT_IDX_W'(head_ready) + REPORT_IDX_W'(second_ready);
+      report_count <= report_count_next;
     end
   end
 
@@ -538,8 +559,14 @@ module gfr_buf_writer
     end
   end
 
-  // Event hold, not built yet
-  assign rpt_hold = 1'b0;
+  // Hold events near full, from the count of the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rpt_hold <= 1'b0;
+    end else begin
+      rpt_hold <= (int'(report_count_next) >= HOLD_LEVEL);
+    end
+  end
 
 `ifndef SYNTHESIS
   logic cpl_open;
@@ -582,8 +609,14 @@ module gfr_buf_writer
   else $error("gfr_buf_writer: report queue overflow");
 
   a_report_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(report_count) <= REPORT_BOUND)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(report_count) <= REPORT_DEPTH)
   else $error("gfr_buf_writer: report queue holds %0d entries", report_count);
+
+  initial begin
+    a_hold_level :
+    assert (HOLD_MARGIN < REPORT_DEPTH / 2)
+    else $error("gfr_buf_writer: hold margin of %0d entries leaves no room", HOLD_MARGIN);
+  end
 
   a_event_lane_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -597,7 +630,7 @@ module gfr_buf_writer
 
   a_event_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cwe_valid |-> ((cwe.kind == CW_RESET) || (cwe.kind == CW_FENCE)))
+      cwe_valid |-> ((cwe.kind != CW_DATA) && ((cwe.kind != CW_END) || (cwe.err == ERR_ABORT))))
   else $error("gfr_buf_writer: event port item of kind %0d", cwe.kind);
 
   a_report_known :
