@@ -29,9 +29,16 @@ module tb_check;
   localparam int unsigned RESET_HOLD_SPAN = 80;
   localparam int unsigned MEET_WINDOW = 2;
 
-  // A timer event waits only while a function reset takes the event stage, one cycle for each,
-  // and the environment sends one reset at a time
-  localparam int unsigned TMO_WAIT_LIMIT = 1;
+  // A timer event waits while cancels, function resets and doomed tags take the event stage,
+  // each once
+  localparam int unsigned TMO_WAIT_LIMIT = 2 * TAGS + FUNCS;
+
+  // Stream halts last this long before the environment clears them
+  localparam int unsigned HALT_MIN = 100;
+  localparam int unsigned HALT_SPAN = 500;
+
+  // A converted cut, a flush read that holds a tag, among the flush reads
+  localparam int unsigned FLUSH_TAG_PERCENT = 50;
 
   // Issue rate that keeps the completion channel below its capacity
   localparam int unsigned BASE_ISSUE_PERCENT = (DB >= 128) ? 8 : 3;
@@ -58,6 +65,7 @@ module tb_check;
     int          addr_lo;
     int          length;
     bit          flush;
+    bit          holds_tag;
     read_state_e state;
   endclass
 
@@ -121,6 +129,13 @@ module tb_check;
   gfr_evt_func_t                       evt_func;
   logic                                cap_valid;
   gfr_capture_t                        cap;
+  logic                                ri_cancel_valid;
+  gfr_reissue_t                        ri_cancel;
+  logic                                rpt_hold;
+  logic            [      STREAMS-1:0] stream_halted;
+  logic                                func_free_valid;
+  logic            [   MAX_FUNC_W-1:0] func_free_func;
+  logic            [        FUNCS-1:0] sweep_busy;
 
   // Scoreboard ports
   logic                                sb_init_done;
@@ -176,7 +191,14 @@ module tb_check;
       .evt              (evt),
       .evt_func         (evt_func),
       .cap_valid        (cap_valid),
-      .cap              (cap)
+      .cap              (cap),
+      .ri_cancel_valid  (ri_cancel_valid),
+      .ri_cancel        (ri_cancel),
+      .rpt_hold         (rpt_hold),
+      .stream_halted    (stream_halted),
+      .func_free_valid  (func_free_valid),
+      .func_free_func   (func_free_func),
+      .sweep_busy       (sweep_busy)
   );
 
   gfr_scoreboard #(
@@ -250,7 +272,11 @@ module tb_check;
   int         forced_cpl_tag;
   int         forced_tmo_tag;
   int         forced_tmo_kind;
-  int         reset_delayed;
+  int         free_func_pending;
+  int         held_func;
+  pending_c   held_q                 [$];
+  int         halt_until             [int];
+  pending_c   cancel_q               [$];
   read_c      directed_issue;
   bit         cut_64;
   bit         busy_window;
@@ -277,6 +303,7 @@ module tb_check;
   int         meet_hold_limit;
   int         meet_before;
   int         meet_after;
+  int         max_sweep;
   int         count_slot_hist        [int] [int];
   int         reset_slot_hist        [int] [int];
 
@@ -486,7 +513,8 @@ module tb_check;
     value = '0;
     value.reissue = again;
     value.flush = r.flush;
-    value.tag = MAX_TAG_IDX_W'(r.flush ? 0 : r.tag);
+    value.has_tag = r.holds_tag;
+    value.tag = MAX_TAG_IDX_W'(r.holds_tag ? r.tag : 0);
     value.slot = MAX_SLOT_W'(r.slot);
     value.stream = MAX_STREAM_W'(r.stream);
     value.func = MAX_FUNC_W'(r.func);
@@ -541,6 +569,7 @@ module tb_check;
       free_tags.shuffle();
       r.tag = free_tags.pop_front();
       r.state = R_WAIT;
+      r.holds_tag = 1'b1;
       tag_slot[r.tag] = r.slot;
       value = issue_fields(r, 1'b1);
       arm_wheel(r.tag);
@@ -560,11 +589,12 @@ module tb_check;
     r.func   = func;
     r.stream = func + FUNCS * urand(STREAMS / FUNCS);
     r.flush  = chance(3);
+    r.holds_tag = !r.flush || chance(FLUSH_TAG_PERCENT);
     shape_read(r);
     reads[r.slot] = r;
     slot_length[r.slot] = r.length;
     r.state = R_WAIT;
-    if (r.flush) begin
+    if (!r.holds_tag) begin
       value = issue_fields(r, 1'b0);
       return 1;
     end
@@ -577,6 +607,10 @@ module tb_check;
     r.tag = free_tags.pop_front();
     tag_slot[r.tag] = r.slot;
     value = issue_fields(r, 1'b0);
+    // A converted cut expects nothing and arms no deadline
+    if (r.flush) begin
+      return 1;
+    end
     arm_wheel(r.tag);
     plan_read(r, 4 + urand(80));
     return 1;
@@ -687,7 +721,7 @@ module tb_check;
            d.cycle
            ));
     end
-    want_cw = (d.kind == D_REISSUE) || (d.kind == D_FENCE);
+    want_cw = (d.kind == D_REISSUE) || (d.kind == D_FENCE) || d.end_item;
     want_arm = (d.kind == D_REISSUE) || (d.kind == D_ABORT) || (d.kind == D_QUARANTINE);
     want_reissue = (d.kind == D_REISSUE);
     want_abort = (d.kind == D_ABORT);
@@ -741,6 +775,18 @@ module tb_check;
              seen,
              d.items_before
              ));
+      end
+    end
+    if (d.end_item) begin
+      if (cwe.kind != CW_END || int'(cwe.slot) != d.slot || int'(cwe.func) != d.func ||
+          cwe.err != ERR_ABORT || !cwe.first || !cwe.last) begin
+        fail($sformatf("end item %p of %s, expected slot %0d func %0d with the abort code", cwe,
+                       d.kind.name(), d.slot, d.func));
+      end
+      seen = seen_items_slot.exists(d.slot) ? seen_items_slot[d.slot] : 0;
+      if (seen != d.items_before) begin
+        fail($sformatf("abort end of slot %0d after %0d of its completions, expected %0d", d.slot,
+                       seen, d.items_before));
       end
     end
     if (want_abort && int'(abort_stream) != d.stream) begin
@@ -832,7 +878,12 @@ module tb_check;
       rp.rpt = '0;
       rp.rpt.slot = cwe.slot;
       rp.rpt.func = cwe.func;
-      rp.rpt.kind = (cwe.kind == CW_RESET) ? RPT_RESET : RPT_FENCE;
+      if (cwe.kind == CW_END) begin
+        rp.rpt.kind = RPT_END;
+        rp.rpt.err = cwe.err;
+      end else begin
+        rp.rpt.kind = (cwe.kind == CW_RESET) ? RPT_RESET : RPT_FENCE;
+      end
       writer_q.push_back(rp);
     end
 
@@ -897,20 +948,17 @@ module tb_check;
           p.ready = cycle + 1 + urand(10);
           p.slot = r.slot;
           reissue_q.push_back(p);
-        end else if (abort_valid) begin
-          // Free the slot once the writer has reported what it accepted before the abort
-          r.state = R_ABANDONED;
-          rp = new();
-          rp.ready = cycle + 1;
-          rp.to_scoreboard = 1'b0;
-          rp.free_read = r;
-          writer_q.push_back(rp);
         end
+        // The tag stays in quarantine, and an aborted read is released without it
+        r.holds_tag = 1'b0;
         tag_slot.delete(tag);
       end
       if (!chance(late_keep_percent) && pending.exists(tag)) begin
         pending[tag].delete();
       end
+    end
+    if (abort_valid) begin
+      halt_stream(int'(abort_stream));
     end
     model.resolve(cycle);
     if (quar_end_valid) begin
@@ -987,7 +1035,11 @@ module tb_check;
         p = new();
         p.ready = cycle + urand(20);
         p.slot = slot;
-        release_q.push_back(p);
+        if (reads[slot].func == held_func) begin
+          held_q.push_back(p);
+        end else begin
+          release_q.push_back(p);
+        end
       end
     end
   endfunction
@@ -1069,7 +1121,7 @@ module tb_check;
     if (release_q.size() > 0 && release_q[0].ready <= cycle) begin
       p = release_q.pop_front();
       r = reads[p.slot];
-      if (!r.flush) begin
+      if (r.holds_tag) begin
         do_release  = 1'b1;
         release_tag = r.tag;
         tag_slot.delete(r.tag);
@@ -1086,7 +1138,7 @@ module tb_check;
     issue_valid = do_issue;
     issue = issue_value;
 
-    // Function reset
+    // Function reset and function free
     do_reset = 1'b0;
     reset_func = 0;
     if (reset_func_pending >= 0) begin
@@ -1096,6 +1148,33 @@ module tb_check;
     end
     reset_evt_valid = do_reset;
     reset_evt_func = MAX_FUNC_W'(reset_func);
+    func_free_valid = 1'b0;
+    func_free_func = '0;
+    if (free_func_pending >= 0) begin
+      func_free_valid = 1'b1;
+      func_free_func = MAX_FUNC_W'(free_func_pending);
+      free_func_pending = -1;
+    end
+
+    // Reissue cancels of halted streams, one a cycle
+    ri_cancel_valid = 1'b0;
+    ri_cancel = '0;
+    if (cancel_q.size() > 0) begin
+      p = cancel_q.pop_front();
+      ri_cancel_valid = 1'b1;
+      ri_cancel.slot = MAX_SLOT_W'(p.slot);
+      ri_cancel.func = MAX_FUNC_W'(reads[p.slot].func);
+      ri_cancel.stream = MAX_STREAM_W'(reads[p.slot].stream);
+    end
+
+    // Halts, cleared a while after the abort
+    foreach (halt_until[s]) begin
+      if (stream_halted[s] && cycle >= halt_until[s]) begin
+        stream_halted[s] = 1'b0;
+        model.halted[s] = 1'b0;
+        halt_until.delete(s);
+      end
+    end
 
     // Writer reports in checker order, the head on rpt and an event right behind it on rpte
     rpt_valid = 1'b0;
@@ -1148,9 +1227,16 @@ module tb_check;
         sending = null;
       end
     end
-    if (reset_delayed >= 0) begin
-      model.func_reset(reset_delayed, cycle);
-      reset_delayed = -1;
+    // The design picks the order of cancels, resets and swept tags; the model decides each outcome
+    if (u_cpl_check.u_events.cancel_take) begin
+      model.cancel(int'(u_cpl_check.u_events.cancel_slot),
+                   reads[int'(u_cpl_check.u_events.cancel_slot)].func, cycle);
+    end
+    if (u_cpl_check.u_events.reset_take) begin
+      model.func_reset(int'(u_cpl_check.u_events.reset_pick_func), cycle);
+    end
+    if (u_cpl_check.u_events.sweep_take) begin
+      model.sweep(int'(u_cpl_check.u_events.sweep_tag), cycle);
     end
     if (tmo_valid && tmo_ready) begin
       void'(model.timer(int'(tmo.kind), int'(tmo.tag), cycle));
@@ -1182,15 +1268,32 @@ module tb_check;
     if (do_issue) begin
       if (issue_value.flush) begin
         model.flush(int'(issue_value.slot));
-      end else begin
+      end
+      if (issue_value.has_tag) begin
         model.issue(int'(issue_value.tag), int'(issue_value.slot), int'(issue_value.func),
                     int'(issue_value.stream), int'(issue_value.addr_lo), int'(issue_value.length),
-                    issue_value.reissue);
+                    issue_value.reissue, issue_value.flush);
       end
     end
-    if (do_reset) begin
-      reset_delayed = reset_func;
+    if (func_free_valid) begin
+      model.func_free(int'(func_free_func));
     end
+  endfunction
+
+  // Halt a stream as the reconfiguration controller does, a cycle after the abort. Each queued
+  // reissue of the stream is either cancelled or sent anyway, to be doomed at issue.
+  function automatic void halt_stream(int stream);
+    pending_c kept[$];
+    stream_halted[stream] = 1'b1;
+    halt_until[stream] = cycle + 1 + int'(HALT_MIN) + urand(HALT_SPAN);
+    foreach (reissue_q[i]) begin
+      if (reads[reissue_q[i].slot].stream == stream && chance(60)) begin
+        cancel_q.push_back(reissue_q[i]);
+      end else begin
+        kept.push_back(reissue_q[i]);
+      end
+    end
+    reissue_q = kept;
   endfunction
 
   // Free the slot of a read that will never be done, unless it is already gone
@@ -1279,7 +1382,7 @@ module tb_check;
     start = cycle;
     allow_issue = 1'b0;
     while (cycle - start < DRAIN_LIMIT) begin
-      if (reads.size() == 0 && sending == null && writer_q.size() == 0 &&
+      if (reads.size() == 0 && sending == null && writer_q.size() == 0 && cancel_q.size() == 0 &&
           release_q.size() == 0 && reissue_q.size() == 0 && !tmo_busy &&
           model.exp_outcome.size() == 0 && model.exp_items.size() == 0 &&
           free_tags.size() == TAGS && model.exp_done.size() == 0) begin
@@ -1292,6 +1395,14 @@ module tb_check;
         end
       end
       step();
+    end
+    for (int t = 0; t < TAGS; t++) begin
+      if (model.tag_tab[t].doomed) begin
+        fail($sformatf("tag %0d still doomed after %s", t, what));
+      end
+    end
+    if (sweep_busy != '0) begin
+      fail($sformatf("sweep busy %b after %s", sweep_busy, what));
     end
     if (cycle - start >= DRAIN_LIMIT) begin
       fail($sformatf(
@@ -1325,6 +1436,7 @@ module tb_check;
     r.addr_lo = addr_lo;
     r.length = length;
     r.flush = 1'b0;
+    r.holds_tag = 1'b1;
     r.state = R_WAIT;
     free_tags.shuffle();
     r.tag = free_tags.pop_front();
@@ -1524,6 +1636,8 @@ module tb_check;
   // Cut off the function with the most reads waiting for bytes
   task automatic reset_busiest_func();
     int func;
+    int doomed;
+    int start;
     int waiting[int];
     func = 0;
     foreach (reads[s]) begin
@@ -1541,12 +1655,88 @@ module tb_check;
     reset_func_pending = func;
     // Reads cut off by the reset never end
     run_cycles(2);
+    doomed = 0;
     foreach (reads[s]) begin
       if (reads[s].func == func && !reads[s].flush && reads[s].state == R_WAIT &&
           model.tag_tab[reads[s].tag].state == M_ACTIVE && model.tag_tab[reads[s].tag].doomed) begin
         reads[s].state = R_ABANDONED;
+        doomed++;
       end
     end
+
+    // The sweep quarantines them about one a cycle, and sweep_busy follows the table a cycle late
+    start = cycle;
+    run_cycles(4);
+    while (sweep_busy[func] && cycle - start < 4 * TAGS) begin
+      step();
+    end
+    $display("[%0d] sweep of %0d doomed tags done in %0d cycles", cycle, doomed, cycle - start);
+    if (cycle - start > doomed + 12) begin
+      fail($sformatf("sweep of %0d tags took %0d cycles", doomed, cycle - start));
+    end
+    for (int t = 0; t < TAGS; t++) begin
+      if (model.tag_tab[t].doomed && model.tag_tab[t].func == func) begin
+        fail($sformatf("tag %0d of function %0d still doomed after its sweep", t, func));
+      end
+    end
+    if (doomed > max_sweep) begin
+      max_sweep = doomed;
+    end
+  endtask
+
+  // Function free: reads of one function done but not released lose their tags in one step, and
+  // a completion for such a tag is then unexpected
+  task automatic case_func_free();
+    int   func;
+    int   slot;
+    int   count;
+    int   stale_tag;
+    cpl_c c;
+    $display("[%0d] case: function free of done reads", cycle);
+    func = urand(FUNCS);
+    held_func = func;
+    func_quiet[func] = 1'b1;
+    for (int k = 0; k < 6; k++) begin
+      issue_read(64 * urand(PAGE / 64 - 8), 1 + urand(256), func, func, slot);
+    end
+    while (held_q.size() < 6) begin
+      step();
+    end
+    run_cycles(4);
+
+    // Free the function and hand its slots and tags back without a release
+    count = model.freed_tags;
+    stale_tag = reads[held_q[0].slot].tag;
+    free_func_pending = func;
+    step();
+    foreach (held_q[i]) begin
+      read_c r;
+      r = reads[held_q[i].slot];
+      if (r.holds_tag) begin
+        tag_slot.delete(r.tag);
+        free_tags.push_back(r.tag);
+      end
+      reads.delete(r.slot);
+      free_slots.push_back(r.slot);
+    end
+    held_q.delete();
+    held_func = -1;
+    func_quiet.delete(func);
+    run_cycles(2);
+    if (model.freed_tags - count != 6) begin
+      fail($sformatf("function free released %0d tags, expected 6", model.freed_tags - count));
+    end
+
+    // A completion for a freed tag is unexpected
+    c = make_cpl(stale_tag, func, 0, 64, 64);
+    pending[stale_tag].push_back(c);
+    pending_ready[stale_tag] = cycle;
+    forced_cpl_tag = stale_tag;
+    run_cycles(20);
+    if (c.verdict != V_UNEXPECTED) begin
+      fail($sformatf("completion for freed tag %0d judged %s", stale_tag, c.verdict.name()));
+    end
+    drain("function free");
   endtask
 
   // Function reset in the middle of reads
@@ -1558,6 +1748,8 @@ module tb_check;
     run_cycles(300);
     issue_percent = BASE_ISSUE_PERCENT;
     send_percent  = 70;
+    reset_busiest_func();
+    run_cycles(300);
     reset_busiest_func();
     run_cycles(600);
     drain("function reset");
@@ -1686,7 +1878,8 @@ module tb_check;
     forced_tmo_tag = -1;
     meet_hold_slot = -1;
     reset_func_pending = -1;
-    reset_delayed = -1;
+    free_func_pending = -1;
+    held_func = -1;
     directed_issue = null;
     last_head_tag = -1;
     last_head_cycle = -10;
@@ -1735,6 +1928,12 @@ module tb_check;
     rpt = '0;
     rpte_valid = 1'b0;
     rpte = '0;
+    ri_cancel_valid = 1'b0;
+    ri_cancel = '0;
+    rpt_hold = 1'b0;
+    stream_halted = '0;
+    func_free_valid = 1'b0;
+    func_free_func = '0;
 
     // Reset, then initialization
     repeat (4) @(negedge clk);
@@ -1775,6 +1974,7 @@ module tb_check;
     case_busy();
     case_gaps();
     case_func_reset();
+    case_func_free();
 
     report();
     $finish;
@@ -1800,6 +2000,11 @@ module tb_check;
              model.causes[CCAP_PAYLOAD], model.causes[CCAP_LENGTH], model.causes[CCAP_BOUNDARY]);
     $display("expiries: dropped %0d, reissued %0d, aborted %0d, after reset %0d",
              model.expiry_dropped, model.expiry_reissue, model.expiry_abort, model.expiry_doomed);
+    $display("sweep: reset %0d, abort %0d, dropped %0d; doomed at issue %0d, cancels %0d, %s %0d",
+             model.swept_reset, model.swept_abort, model.sweep_dropped, model.doomed_at_issue,
+             model.cancels, "abort ends", model.abort_ends);
+    $display("flush reads with a tag %0d, tags freed by a function free %0d", model.flush_tags,
+             model.freed_tags);
     $display("quarantine ends: by count %0d, by deadline %0d, held for the deadline %0d",
              model.late_quar_end, model.timer_quar_end, model.late_held);
     $display("fences %0d; back-to-back completions of one tag %0d", model.fences, back_to_back);
@@ -1829,6 +2034,12 @@ module tb_check;
     need(model.timer_quar_end > 0, "quarantine ended by its deadline");
     need(model.late_held > 0, "late completions used up against a quarantine end of another tag");
     need(model.fences > 0, "function reset");
+    need(model.swept_reset > 0 && max_sweep >= 4, "sweep of a function reset");
+    need(model.swept_abort > 0, "sweep of a tag doomed by a stream abort");
+    need(model.doomed_at_issue > 0, "read issued for a halted stream");
+    need(model.cancels > 0, "reissue cancelled by a stream abort");
+    need(model.flush_tags > 0, "flush read that holds a tag");
+    need(model.freed_tags > 0, "function free");
     need(back_to_back > 0, "back-to-back completions of one tag");
     need(saturated_events > 0, "timer events during a saturated stream");
     need(events_inside > 0, "an event item inside an accepted completion");

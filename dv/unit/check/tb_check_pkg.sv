@@ -28,7 +28,8 @@ package tb_check_pkg;
     D_ABORT,
     D_QUARANTINE,
     D_QUAR_END,
-    D_FENCE
+    D_FENCE,
+    D_CANCEL
   } outcome_kind_e;
 
   // One completion as the completer sends it
@@ -66,6 +67,7 @@ package tb_check_pkg;
     int            timeout_us;
     int            items_before;
     int            cycle;
+    bit            end_item;
   endclass
 
   // Done the model expects from the scoreboard
@@ -96,6 +98,7 @@ package tb_check_pkg;
     bit         reissued;
     bit         received;
     bit         doomed;
+    bit         abort_doom;
     int         zero_cycle;
   endclass
 
@@ -116,6 +119,7 @@ package tb_check_pkg;
     int        req_id           [];
     int        timeout_us       [];
     int        policy           [];
+    bit        halted           [];
 
     tag_rec_c  tag_tab          [];
     slot_rec_c slot_tab         [];
@@ -150,6 +154,14 @@ package tb_check_pkg;
     int        quar_end_dropped;
     int        fences;
     int        poisoned_accepts;
+    int        swept_reset;
+    int        swept_abort;
+    int        sweep_dropped;
+    int        doomed_at_issue;
+    int        cancels;
+    int        abort_ends;
+    int        flush_tags;
+    int        freed_tags;
 
     function new(int tags, int funcs, int streams, int data_bytes);
       this.tags        = tags;
@@ -160,6 +172,7 @@ package tb_check_pkg;
       req_id           = new[funcs];
       timeout_us       = new[funcs];
       policy           = new[streams];
+      halted           = new[streams];
       tag_tab          = new[tags];
       slot_tab         = new[tags];
       foreach (tag_tab[i]) begin
@@ -205,10 +218,78 @@ package tb_check_pkg;
       d.timeout_us = timeout_us[tag_tab[tag].func];
       d.items_before = 0;
       d.cycle = out;
+      d.end_item = 1'b0;
       if (kind == D_REISSUE) begin
         d.items_before = items_slot.exists(d.slot) ? items_slot[d.slot] : 0;
       end
       exp_outcome.push_back(d);
+    endfunction
+
+    // End a read with the abort code from what its slot has received, behind its earlier items
+    function void abort_end(outcome_c d);
+      d.end_item = 1'b1;
+      d.items_before = items_slot.exists(d.slot) ? items_slot[d.slot] : 0;
+      expect_done(d.slot, ERR_ABORT, slot_tab[d.slot].accepted, slot_tab[d.slot].poisoned);
+      slot_tab[d.slot].open = 1'b0;
+      abort_ends++;
+    endfunction
+
+    // Doom every active tag of a stream that still waits for bytes, unless a reset doomed it
+    function void abort_stream(int stream);
+      halted[stream] = 1'b1;
+      for (int i = 0; i < tags; i++) begin
+        if (tag_tab[i].state == M_ACTIVE && !tag_tab[i].received && !tag_tab[i].doomed &&
+            tag_tab[i].stream == stream) begin
+          tag_tab[i].doomed = 1'b1;
+          tag_tab[i].abort_doom = 1'b1;
+        end
+      end
+    endfunction
+
+    // Tag taken by the sweep in this cycle
+    function void sweep(int tag, int cycle);
+      tag_rec_c t;
+      t = tag_tab[tag];
+      if (t.state != M_ACTIVE || !t.doomed || t.received) begin
+        sweep_dropped++;
+        return;
+      end
+      t.state = M_QUARANTINED;
+      t.doomed = 1'b0;
+      push_outcome(D_QUARANTINE, tag, cycle + OUT_DELAY);
+      if (t.abort_doom) begin
+        swept_abort++;
+        abort_end(exp_outcome[$]);
+      end else begin
+        swept_reset++;
+      end
+    endfunction
+
+    // Reissue of a slot cancelled by a stream abort, taken in this cycle
+    function void cancel(int slot, int func, int cycle);
+      outcome_c d;
+      d = new();
+      d.kind = D_CANCEL;
+      d.tag = -1;
+      d.slot = slot;
+      d.func = func;
+      d.cycle = cycle + OUT_DELAY;
+      exp_outcome.push_back(d);
+      abort_end(d);
+      cancels++;
+    endfunction
+
+    // Function free: every active tag of the function becomes free
+    function void func_free(int func);
+      for (int i = 0; i < tags; i++) begin
+        if (tag_tab[i].state == M_ACTIVE && tag_tab[i].func == func) begin
+          if (tag_tab[i].doomed) begin
+            $error("model: function %0d freed with tag %0d still doomed", func, i);
+          end
+          tag_tab[i].state = M_FREE;
+          freed_tags++;
+        end
+      end
     endfunction
 
     // Completion header seen at the port in this cycle
@@ -417,7 +498,11 @@ package tb_check_pkg;
         t.state = M_QUARANTINED;
         if (t.doomed) begin
           expiry_doomed++;
+          t.doomed = 1'b0;
           push_outcome(D_QUARANTINE, tag, out);
+          if (t.abort_doom) begin
+            abort_end(exp_outcome[$]);
+          end
         end else if (policy[t.stream] == POLICY_REISSUE && !t.reissued) begin
           expiry_reissue++;
           count(out, EVT_READ_TIMEOUT, t.func);
@@ -429,7 +514,8 @@ package tb_check_pkg;
           count(out, EVT_READ_TIMEOUT, t.func);
           count(out, EVT_STREAM_ABORT, t.func);
           push_outcome(D_ABORT, tag, out);
-          slot_tab[t.slot].open = 1'b0;
+          abort_end(exp_outcome[$]);
+          abort_stream(t.stream);
         end
         return 1;
       end
@@ -449,6 +535,7 @@ package tb_check_pkg;
       for (int i = 0; i < tags; i++) begin
         if (tag_tab[i].state == M_ACTIVE && !tag_tab[i].received && tag_tab[i].func == func) begin
           tag_tab[i].doomed = 1'b1;
+          tag_tab[i].abort_doom = 1'b0;
           slot_tab[tag_tab[i].slot].open = 1'b0;
         end
       end
@@ -467,7 +554,7 @@ package tb_check_pkg;
 
     // Read issued under a tag; a reissue keeps the slot's record
     function void issue(int tag, int slot, int func, int stream, int addr_lo, int length,
-                        bit reissue);
+                        bit reissue, bit flush);
       tag_rec_c t;
       if (tag_tab[tag].state != M_FREE) begin
         $error("model: issue of tag %0d that is not free", tag);
@@ -481,8 +568,11 @@ package tb_check_pkg;
       t.addr_lo = addr_lo;
       t.length = length;
       t.reissued = reissue;
-      t.received = 1'b0;
-      t.doomed = 1'b0;
+      t.received = flush;
+      t.doomed = !flush && halted[stream];
+      t.abort_doom = 1'b1;
+      doomed_at_issue += t.doomed;
+      flush_tags += flush;
       if (!reissue) begin
         slot_tab[slot].open = 1'b1;
         slot_tab[slot].length = length;

@@ -104,6 +104,7 @@ module tb_writer;
   gfr_sb_rpt_t                                    rpte;
   logic                                           fence_done_valid;
   logic         [MAX_FUNC_W-1:0]                  fence_done_func;
+  logic                                           rpt_hold;
   logic         [     BANKS-1:0]                  brd_valid;
   logic         [     BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
   logic         [     BANKS-1:0]                  brd_gnt;
@@ -129,6 +130,14 @@ module tb_writer;
   int                                             directed_len      [    $];
   completion_c                                    sending;
   expect_c                                        sending_expect;
+
+  // Hold run: whole reads, one completion each, and an event offered in every cycle
+  bit                                             hold_mode;
+  bit                                             whole_reads;
+  bit                                             hold_taken;
+  int                                             n_hold_taken;
+  int                                             n_hold_sent;
+  int                                             n_hold_cycles;
   int                                             send_beat;
 
   // Run control
@@ -206,7 +215,8 @@ module tb_writer;
       .rpte_valid      (rpte_valid),
       .rpte            (rpte),
       .fence_done_valid(fence_done_valid),
-      .fence_done_func (fence_done_func)
+      .fence_done_func (fence_done_func),
+      .rpt_hold        (rpt_hold)
   );
 
   gfr_buffer #(
@@ -266,6 +276,11 @@ module tb_writer;
     int offset;
     int room;
     int shape;
+    if (whole_reads) begin
+      addr_lo = int'($urandom_range(PAGE_BYTES / CFG.max_mrrs - 1, 0)) * CFG.max_mrrs;
+      length  = CFG.max_mrrs;
+      return;
+    end
     if (directed_addr.size() != 0) begin
       addr_lo = directed_addr.pop_front();
       length  = directed_len.pop_front();
@@ -307,7 +322,7 @@ module tb_writer;
         if (last > rd.length) begin
           last = rd.length;
         end
-      end while (last < rd.length && rand_pct() >= keep);
+      end while (last < rd.length && (whole_reads || rand_pct() >= keep));
       c            = new;
       c.id         = next_id++;
       c.slot       = rd.slot;
@@ -471,7 +486,12 @@ module tb_writer;
     e.cpl = null;
     item.slot = MAX_SLOT_W'(e.slot);
     item.func = MAX_FUNC_W'(e.func);
-    if (rand_pct() < 50) begin
+    if (hold_mode && rand_pct() < 40) begin
+      item.kind = CW_END;
+      item.err = ERR_ABORT;
+      e.kind = RPT_END;
+      e.err = int'(ERR_ABORT);
+    end else if (rand_pct() < 50) begin
       item.kind = CW_RESET;
       e.kind = RPT_RESET;
     end else begin
@@ -994,12 +1014,14 @@ module tb_writer;
       return;
     end
 
-    if (traffic_on) begin
+    if (traffic_on && !hold_mode) begin
       set_phase();
     end
 
     // Use the first cycle after reset
-    if (after_reset) begin
+    if (hold_mode) begin
+      drive_hold();
+    end else if (after_reset) begin
       after_reset = 1'b0;
       void'(new_read());
       send_event();
@@ -1030,8 +1052,8 @@ module tb_writer;
     // Events on their own port, alone or beside an item. An event beside an item delays the
     // reports behind it by a cycle, so none are sent while latency is measured. With items in
     // every cycle they come only in the burst phase, where they leave on the event lane.
-    if (traffic_on && !defer_checks && (density < 100 || event_burst) && rand_pct() < side_rate)
-    begin
+    if (!hold_mode && traffic_on && !defer_checks && (density < 100 || event_burst)
+        && rand_pct() < side_rate) begin
       send_side_event();
       if (event_burst) begin
         n_burst_events++;
@@ -1052,6 +1074,32 @@ module tb_writer;
         brd_valid[b] <= 1'b1;
         brd_addr[b]  <= BANK_ADDR_W'($urandom_range(BANK_ROWS - 1, 0));
       end
+    end
+  endfunction
+
+  // Send whole completions back to back and offer an event in every cycle. As in the checker,
+  // an event is taken only in a cycle with rpt_hold low and reaches cwe two cycles later.
+  function automatic void drive_hold();
+    after_reset = 1'b0;
+    if (traffic_on && active.size() < 2) begin
+      void'(new_read());
+    end
+    if (sending != null) begin
+      send_data_beat();
+    end else begin
+      start_completion();
+    end
+
+    // The event of this cycle is younger than the completion item beside it
+    if (hold_taken) begin
+      send_side_event();
+      n_hold_sent++;
+    end
+    hold_taken = traffic_on && !rpt_hold;
+    if (hold_taken) begin
+      n_hold_taken++;
+    end else if (traffic_on) begin
+      n_hold_cycles++;
     end
   endfunction
 
@@ -1081,6 +1129,10 @@ module tb_writer;
     total_cycles = 30000;
     test_name = "tb_writer";
     void'($value$plusargs("test=%s", test_name));
+    hold_mode = $test$plusargs("hold");
+    if (hold_mode) begin
+      total_cycles = 8000;
+    end
     void'($value$plusargs("cycles=%d", total_cycles));
     $display("tb_writer: build %0d, %0d-byte bus, %0d banks, %0d lanes, %0d cycles", BUILD, DB,
              BANKS, LANES, total_cycles);
@@ -1098,7 +1150,7 @@ module tb_writer;
     errors = 0;
     next_id = 0;
     reset_left = 5;
-    reset_at = total_cycles * 3 / 5;
+    reset_at = hold_mode ? -1 : total_cycles * 3 / 5;
     traffic_on = 1'b1;
     draining = 1'b0;
     phase = -1;
@@ -1107,6 +1159,14 @@ module tb_writer;
     event_burst = 1'b0;
     ctrl_rate = 8;
     side_rate = 4;
+    whole_reads = hold_mode;
+    hold_taken = 1'b0;
+    n_hold_taken = 0;
+    n_hold_sent = 0;
+    n_hold_cycles = 0;
+    pressure = hold_mode ? 30 : 0;
+    defer_checks = 1'b0;
+    density = 100;
     clear_model();
 
     // Page-end, lane-end and beat-end corners
@@ -1161,8 +1221,21 @@ module tb_writer;
       end
     end
 
-    // The run must have reached every case it is meant to cover
-    if (n_data_reports < 1000 || n_poison_reports < 20 || n_end < 10 || n_reset < 10
+    // The hold run must have filled the queue to the mark and still handled every event
+    if (hold_mode) begin
+      $display("hold run: %0d whole completions, %0d events taken, %0d sent, %0d cycles held",
+               n_data_reports, n_hold_taken, n_hold_sent, n_hold_cycles);
+      if (max_reports > 64) begin
+        fail($sformatf("report queue reached %0d entries", max_reports));
+      end
+      if (n_hold_sent != n_hold_taken) begin
+        fail($sformatf("%0d events taken, %0d sent", n_hold_taken, n_hold_sent));
+      end
+      if (n_hold_cycles < 100 || n_hold_taken < 1000 || n_data_reports < 20 || n_end < 100
+          || max_reports < 40) begin
+        fail("hold run did not reach every case");
+      end
+    end else if (n_data_reports < 1000 || n_poison_reports < 20 || n_end < 10 || n_reset < 10
         || n_fence < 10 || n_pairs < 100 || n_mark_wins < 50 || n_aged_wins < 5
         || n_page_end < 2 || n_ignored_issues < 10 || n_interleaved < 5 || n_resets < 1
         || n_latency < 100 || max_queue < int'(MARK) || n_two_items < 50

@@ -37,3 +37,12 @@ unit_buffer_small_sim:
 
 unit_buffer_formal_sim:
 	@$(call sim_test,$@,tb_buffer,-GBUILD=2 $(BUFFER_TEST_SOURCES) $(BUFFER_TB))
+
+# Whole 4 KiB completions back to back with an event offered in every cycle
+TESTS += unit_writer_hold unit_writer_hold_small
+
+unit_writer_hold:
+	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(WRITER_TB),+hold,-GBUILD=0)
+
+unit_writer_hold_small:
+	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(WRITER_TB),+hold,-GBUILD=1)
