@@ -1691,22 +1691,36 @@ module tb_check;
     int   slot;
     int   count;
     int   stale_tag;
+    int   start;
+    int   holding;
     cpl_c c;
     $display("[%0d] case: function free of done reads", cycle);
     func = urand(FUNCS);
     held_func = func;
-    func_quiet[func] = 1'b1;
+    allow_issue = 1'b0;
     for (int k = 0; k < 6; k++) begin
       issue_read(64 * urand(PAGE / 64 - 8), 1 + urand(256), func, func, slot);
     end
-    while (held_q.size() < 6) begin
+    start = cycle;
+    while (held_q.size() < 6 && cycle - start < DRAIN_LIMIT) begin
       step();
+    end
+    if (held_q.size() < 6) begin
+      fail($sformatf("only %0d of 6 reads done for the function free", held_q.size()));
     end
     run_cycles(4);
 
     // Free the function and hand its slots and tags back without a release
+    // Reads ended by an abort have left their tags in quarantine, and those stay there
     count = model.freed_tags;
-    stale_tag = reads[held_q[0].slot].tag;
+    holding = 0;
+    stale_tag = -1;
+    foreach (held_q[i]) begin
+      if (reads[held_q[i].slot].holds_tag) begin
+        holding++;
+        stale_tag = reads[held_q[i].slot].tag;
+      end
+    end
     free_func_pending = func;
     step();
     foreach (held_q[i]) begin
@@ -1721,20 +1735,22 @@ module tb_check;
     end
     held_q.delete();
     held_func = -1;
-    func_quiet.delete(func);
     run_cycles(2);
-    if (model.freed_tags - count != 6) begin
-      fail($sformatf("function free released %0d tags, expected 6", model.freed_tags - count));
+    if (model.freed_tags - count != holding) begin
+      fail($sformatf("function free released %0d tags, expected %0d", model.freed_tags - count,
+                     holding));
     end
 
     // A completion for a freed tag is unexpected
-    c = make_cpl(stale_tag, func, 0, 64, 64);
-    pending[stale_tag].push_back(c);
-    pending_ready[stale_tag] = cycle;
-    forced_cpl_tag = stale_tag;
-    run_cycles(20);
-    if (c.verdict != V_UNEXPECTED) begin
-      fail($sformatf("completion for freed tag %0d judged %s", stale_tag, c.verdict.name()));
+    if (stale_tag >= 0) begin
+      c = make_cpl(stale_tag, func, 0, 64, 64);
+      pending[stale_tag].push_back(c);
+      pending_ready[stale_tag] = cycle;
+      forced_cpl_tag = stale_tag;
+      run_cycles(20);
+      if (c.verdict != V_UNEXPECTED) begin
+        fail($sformatf("completion for freed tag %0d judged %s", stale_tag, c.verdict.name()));
+      end
     end
     drain("function free");
   endtask

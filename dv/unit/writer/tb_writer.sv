@@ -1231,9 +1231,16 @@ module tb_writer;
       if (n_hold_sent != n_hold_taken) begin
         fail($sformatf("%0d events taken, %0d sent", n_hold_taken, n_hold_sent));
       end
-      if (n_hold_cycles < 100 || n_hold_taken < 1000 || n_data_reports < 20 || n_end < 100
-          || max_reports < 40) begin
+      // Only a bus narrow enough for a 4 KiB completion to outlast the free entries reaches the
+      // hold; on a wide bus every offered event must be taken
+      if (n_data_reports < 20 || n_end < 100) begin
         fail("hold run did not reach every case");
+      end
+      if (CFG.max_mrrs / DB > 64 && (n_hold_cycles < 100 || max_reports < 40)) begin
+        fail("hold run never filled the report queue to the mark");
+      end
+      if (CFG.max_mrrs / DB <= 64 && n_hold_taken < total_cycles * 9 / 10) begin
+        fail($sformatf("only %0d of %0d events taken", n_hold_taken, total_cycles));
       end
     end else if (n_data_reports < 1000 || n_poison_reports < 20 || n_end < 10 || n_reset < 10
         || n_fence < 10 || n_pairs < 100 || n_mark_wins < 50 || n_aged_wins < 5
