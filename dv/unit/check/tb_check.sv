@@ -1695,6 +1695,10 @@ module tb_check;
     int   holding;
     cpl_c c;
     $display("[%0d] case: function free of done reads", cycle);
+    if (reads.size() != 0 || free_slots.size() < 6 || free_tags.size() <= RESERVE + 6) begin
+      fail("no free slots and tags left for the function free case");
+      return;
+    end
     func = urand(FUNCS);
     held_func = func;
     allow_issue = 1'b0;
