@@ -22,6 +22,9 @@ module tb_check;
   localparam int unsigned DRAIN_LIMIT = 60000;
   localparam int unsigned WRITER_DELAY_MAX = 6;
 
+  // A failing run stops early so that it keeps a short log
+  localparam int unsigned ERROR_LIMIT = 50;
+
   // The writer stand-in sometimes holds the report before a reset long enough for the reissue's
   // first completions to queue behind it, so the reset meets reports of its slot on both sides
   localparam int unsigned RESET_HOLD_PERCENT = 50;
@@ -318,6 +321,10 @@ module tb_check;
   function automatic void fail(string msg);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors >= ERROR_LIMIT) begin
+      $display("FAIL %s: stopped after %0d errors", test_name, errors);
+      $finish;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------------
