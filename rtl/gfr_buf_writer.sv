@@ -167,7 +167,7 @@ module gfr_buf_writer
   logic          [      BANK_W-1:0] spill_bank;
 
   // Report queue
-  report_entry_t                    report_entry   [REPORT_DEPTH];
+  report_entry_t                    report_entry      [REPORT_DEPTH];
   logic          [REPORT_DEPTH-1:0] report_closed;
   report_id_t                       report_head;
   report_id_t                       report_tail;

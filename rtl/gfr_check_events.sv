@@ -105,47 +105,47 @@ module gfr_check_events
   } event_ctx_t;
 
   // Input stage
-  logic        [   FUNCS-1:0] reset_pending;
-  logic        [   FUNCS-1:0] reset_pick;
-  logic        [  FUNC_W-1:0] reset_pick_func;
-  logic                       reset_waiting;
-  logic                       take_ok;
-  logic                       cancel_take;
-  logic                       reset_take;
-  logic                       sweep_take;
-  logic                       tmo_fire;
-  logic                       issue_take;
-  logic                       ctx_read;
-  logic        [   TAG_W-1:0] ctx_tag;
+  logic        [  FUNCS-1:0] reset_pending;
+  logic        [  FUNCS-1:0] reset_pick;
+  logic        [ FUNC_W-1:0] reset_pick_func;
+  logic                      reset_waiting;
+  logic                      take_ok;
+  logic                      cancel_take;
+  logic                      reset_take;
+  logic                      sweep_take;
+  logic                      tmo_fire;
+  logic                      issue_take;
+  logic                      ctx_read;
+  logic        [  TAG_W-1:0] ctx_tag;
 
   // Reissue cancels, one pending bit per slot
-  logic        [    TAGS-1:0] cancel_pending;
-  logic                       cancel_valid;
-  logic        [  SLOT_W-1:0] cancel_slot;
-  logic        [  FUNC_W-1:0] cancel_func;
+  logic        [   TAGS-1:0] cancel_pending;
+  logic                      cancel_valid;
+  logic        [ SLOT_W-1:0] cancel_slot;
+  logic        [ FUNC_W-1:0] cancel_func;
 
   // Sweep of doomed tags
-  logic        [    TAGS-1:0] sweep_busy_mask;
-  logic        [    TAGS-1:0] sweep_live;
-  logic                       sweep_valid;
-  logic        [   TAG_W-1:0] sweep_tag;
+  logic        [   TAGS-1:0] sweep_busy_mask;
+  logic        [   TAGS-1:0] sweep_live;
+  logic                      sweep_valid;
+  logic        [  TAG_W-1:0] sweep_tag;
 
   // Event stage
-  logic                       ev_valid;
-  event_kind_e                ev_kind;
-  event_ctx_t                 ev_ctx;
-  logic        [  SLOT_W-1:0] ev_cancel_slot;
-  logic                       seen_received;
-  logic                       stream_abort;
+  logic                      ev_valid;
+  event_kind_e               ev_kind;
+  event_ctx_t                ev_ctx;
+  logic        [ SLOT_W-1:0] ev_cancel_slot;
+  logic                      seen_received;
+  logic                      stream_abort;
 
   // Halted streams, as this unit sees them
-  logic        [ STREAMS-1:0] halted;
-  logic        [ STREAMS-1:0] halted_input_q;
-  logic        [ STREAMS-1:0] halt_set;
-  logic        [ STREAMS-1:0] halt_drop;
+  logic        [STREAMS-1:0] halted;
+  logic        [STREAMS-1:0] halted_input_q;
+  logic        [STREAMS-1:0] halt_set;
+  logic        [STREAMS-1:0] halt_drop;
 
   // Fields this unit does not read
-  logic                       unused_fields;
+  logic                      unused_fields;
 
   assign unused_fields = ^{
     issue.addr_lo,
@@ -262,8 +262,8 @@ module gfr_check_events
   assign issue_take    = issue_valid && issue.has_tag;
 
   // Issue-time fields for timer events and the sweep
-  assign ctx_read = sweep_take || tmo_fire;
-  assign ctx_tag  = sweep_take ? sweep_tag : tmo.tag[TAG_W-1:0];
+  assign ctx_read      = sweep_take || tmo_fire;
+  assign ctx_tag       = sweep_take ? sweep_tag : tmo.tag[TAG_W-1:0];
 
   gfr_ram_1r1w #(
       .WIDTH($bits(event_ctx_t)),

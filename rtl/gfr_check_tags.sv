@@ -134,10 +134,10 @@ module gfr_check_tags
     if (ev_free) begin
       quarantined_next = quarantined_next & ~ev_hit;
     end
-    reset_doom  = reset_match & active_next & ~received_next;
-    abort_doom  = abort_match & active_next & ~received_next & ~doomed_next;
+    reset_doom = reset_match & active_next & ~received_next;
+    abort_doom = abort_match & active_next & ~received_next & ~doomed_next;
     doomed_next = doomed_next | reset_doom | abort_doom;
-    abort_next  = (abort_next & ~reset_doom) | abort_doom;
+    abort_next = (abort_next & ~reset_doom) | abort_doom;
     active_next = active_next & ~rel_hit & ~(free_match & ~quarantined_next);
     quarantined_next = quarantined_next & ~rel_hit & ~iss_hit;
     doomed_next = doomed_next & active_next;
@@ -242,8 +242,7 @@ module gfr_check_tags
   else $error("gfr_check_tags: flush read of tag %0d doomed at issue", iss_tag);
 
   a_free_not_swept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid |-> !sweep_busy[free_func])
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> !sweep_busy[free_func])
   else $error("gfr_check_tags: function %0d freed with doomed tags left", free_func);
 `endif
 

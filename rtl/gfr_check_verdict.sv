@@ -45,19 +45,19 @@ module gfr_check_verdict
     input logic quar_end_event,
 
     // Outcome of the completion
-    output logic                  cpl_touch,
-    output logic                  cpl_received_next,
-    output logic                  cpl_finish,
-    output logic                  cpl_quar_end,
-    output logic                  cpl_cw_valid,
-    output gfr_cw_t               cpl_cw,
-    output gfr_evt_t              cpl_evt,
-    output logic     [       3:0] miss_cause,
+    output logic           cpl_touch,
+    output logic           cpl_received_next,
+    output logic           cpl_finish,
+    output logic           cpl_quar_end,
+    output logic           cpl_cw_valid,
+    output gfr_cw_t        cpl_cw,
+    output gfr_evt_t       cpl_evt,
+    output logic     [3:0] miss_cause,
 
     // Progress write
     output logic                  write_valid,
-    output logic     [ TAG_W-1:0] write_tag,
-    output logic     [READ_LEN_W-1:0] write_remaining
+    output logic [     TAG_W-1:0] write_tag,
+    output logic [READ_LEN_W-1:0] write_remaining
 );
 
   localparam int unsigned BEAT_OFF_W = $clog2(CFG.data_bytes);

@@ -65,13 +65,13 @@ module gfr_cpl_check
     output gfr_capture_t  cap,
 
     // Stream abort, function reset and report queue room
-    input  logic                  ri_cancel_valid,
-    input  gfr_reissue_t          ri_cancel,
-    input  logic                  rpt_hold,
-    input  logic [   STREAMS-1:0] stream_halted,
-    input  logic                  func_free_valid,
-    input  logic [MAX_FUNC_W-1:0] func_free_func,
-    output logic [     FUNCS-1:0] sweep_busy
+    input  logic                          ri_cancel_valid,
+    input  gfr_reissue_t                  ri_cancel,
+    input  logic                          rpt_hold,
+    input  logic         [   STREAMS-1:0] stream_halted,
+    input  logic                          func_free_valid,
+    input  logic         [MAX_FUNC_W-1:0] func_free_func,
+    output logic         [     FUNCS-1:0] sweep_busy
 );
 
   localparam int unsigned TAGS = CFG.tags;
@@ -110,90 +110,90 @@ module gfr_cpl_check
   endfunction
 
   // Input stage
-  logic                        cpl_fire;
-  logic                        in_packet;
-  logic                        first_beat;
-  logic     [  WIRE_TAG_W-1:0] tag_offset;
-  logic                        tag_in_range;
-  logic     [       TAG_W-1:0] cpl_tag;
-  logic                        ctx_read;
-  logic                        issue_take;
+  logic                      cpl_fire;
+  logic                      in_packet;
+  logic                      first_beat;
+  logic     [WIRE_TAG_W-1:0] tag_offset;
+  logic                      tag_in_range;
+  logic     [     TAG_W-1:0] cpl_tag;
+  logic                      ctx_read;
+  logic                      issue_take;
 
   // Check stage
-  logic                        chk_valid;
-  logic                        chk_first;
-  logic                        chk_last;
-  logic                        chk_in_range;
-  logic     [       TAG_W-1:0] chk_tag;
-  cpl_hdr_t                    chk_hdr;
-  logic     [   DATA_BITS-1:0] chk_data;
-  logic                        chk_fwd_write;
-  logic                        chk_fwd_past;
-  logic                        chk_head;
-  cpl_ctx_t                    ctx;
-  logic     [  READ_LEN_W-1:0] progress_rdata;
-  logic                        cur_free;
-  logic                        cur_active;
-  logic                        cur_quarantined;
-  logic                        cur_fresh;
-  logic                        cur_received;
-  logic                        cur_doomed;
+  logic                      chk_valid;
+  logic                      chk_first;
+  logic                      chk_last;
+  logic                      chk_in_range;
+  logic     [     TAG_W-1:0] chk_tag;
+  cpl_hdr_t                  chk_hdr;
+  logic     [ DATA_BITS-1:0] chk_data;
+  logic                      chk_fwd_write;
+  logic                      chk_fwd_past;
+  logic                      chk_head;
+  cpl_ctx_t                  ctx;
+  logic     [READ_LEN_W-1:0] progress_rdata;
+  logic                      cur_free;
+  logic                      cur_active;
+  logic                      cur_quarantined;
+  logic                      cur_fresh;
+  logic                      cur_received;
+  logic                      cur_doomed;
 
   // Verdict
-  logic     [             3:0] miss_cause;
-  logic                        cpl_touch;
-  logic                        cpl_received_next;
-  logic                        cpl_finish;
-  logic                        cpl_quar_end;
-  logic                        cpl_cw_valid;
-  gfr_cw_t                     cpl_cw;
-  gfr_evt_t                    cpl_evt;
+  logic     [           3:0] miss_cause;
+  logic                      cpl_touch;
+  logic                      cpl_received_next;
+  logic                      cpl_finish;
+  logic                      cpl_quar_end;
+  logic                      cpl_cw_valid;
+  gfr_cw_t                   cpl_cw;
+  gfr_evt_t                  cpl_evt;
 
   // Progress write
-  logic                        write_valid;
-  logic     [       TAG_W-1:0] write_tag;
-  logic     [  READ_LEN_W-1:0] write_remaining;
+  logic                      write_valid;
+  logic     [     TAG_W-1:0] write_tag;
+  logic     [READ_LEN_W-1:0] write_remaining;
 
   // Events
-  logic     [       TAG_W-1:0] ev_tag;
-  logic                        ev_active;
-  logic                        ev_quarantined;
-  logic                        ev_received;
-  logic                        ev_doomed;
-  logic                        ev_abort_doom;
-  logic                        ev_quarantine;
-  logic                        ev_free;
-  logic                        doom_valid;
-  logic     [      FUNC_W-1:0] doom_func;
-  logic                        rel_valid;
-  logic     [       TAG_W-1:0] rel_tag;
-  logic                        iss_valid;
-  logic     [       TAG_W-1:0] iss_tag;
-  logic     [      FUNC_W-1:0] iss_func;
-  logic     [    STREAM_W-1:0] iss_stream;
-  logic                        iss_received;
-  logic                        iss_doom;
-  logic                        free_valid;
-  logic     [      FUNC_W-1:0] free_func;
-  logic     [        TAGS-1:0] sweep_req;
-  logic                        quar_end_event;
-  logic                        send_reset;
-  logic                        send_fence;
-  logic                        send_end;
-  logic                        send_quarantine;
-  logic                        send_abort;
-  logic                        send_quar_end;
-  logic     [       TAG_W-1:0] send_tag;
-  logic     [      SLOT_W-1:0] send_slot;
-  logic     [      FUNC_W-1:0] send_func;
-  logic     [    STREAM_W-1:0] send_stream;
-  logic     [   TIMEOUT_W-1:0] send_timeout_us;
-  gfr_evt_t                    ev_evt;
-  logic     [      FUNC_W-1:0] ev_evt_func;
-  gfr_cw_t                     event_cw;
+  logic     [     TAG_W-1:0] ev_tag;
+  logic                      ev_active;
+  logic                      ev_quarantined;
+  logic                      ev_received;
+  logic                      ev_doomed;
+  logic                      ev_abort_doom;
+  logic                      ev_quarantine;
+  logic                      ev_free;
+  logic                      doom_valid;
+  logic     [    FUNC_W-1:0] doom_func;
+  logic                      rel_valid;
+  logic     [     TAG_W-1:0] rel_tag;
+  logic                      iss_valid;
+  logic     [     TAG_W-1:0] iss_tag;
+  logic     [    FUNC_W-1:0] iss_func;
+  logic     [  STREAM_W-1:0] iss_stream;
+  logic                      iss_received;
+  logic                      iss_doom;
+  logic                      free_valid;
+  logic     [    FUNC_W-1:0] free_func;
+  logic     [      TAGS-1:0] sweep_req;
+  logic                      quar_end_event;
+  logic                      send_reset;
+  logic                      send_fence;
+  logic                      send_end;
+  logic                      send_quarantine;
+  logic                      send_abort;
+  logic                      send_quar_end;
+  logic     [     TAG_W-1:0] send_tag;
+  logic     [    SLOT_W-1:0] send_slot;
+  logic     [    FUNC_W-1:0] send_func;
+  logic     [  STREAM_W-1:0] send_stream;
+  logic     [ TIMEOUT_W-1:0] send_timeout_us;
+  gfr_evt_t                  ev_evt;
+  logic     [    FUNC_W-1:0] ev_evt_func;
+  gfr_cw_t                   event_cw;
 
   // Fields this unit does not read
-  logic                        unused_fields;
+  logic                      unused_fields;
 
   assign unused_fields = ^{
     issue.addr_lo[PAGE_BITS-1:LOWER_ADDR_W],
@@ -222,7 +222,7 @@ module gfr_cpl_check
   end
 
   // Ready rises with every other input port of the block
-  assign cpl_ready = all_init_done;
+  assign cpl_ready  = all_init_done;
 
   // ---------------------------------------------------------------------------------------------
   // Input stage

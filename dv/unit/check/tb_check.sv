@@ -592,10 +592,10 @@ module tb_check;
     end
     r = new();
     free_slots.shuffle();
-    r.slot   = free_slots.pop_front();
-    r.func   = func;
+    r.slot = free_slots.pop_front();
+    r.func = func;
     r.stream = func + FUNCS * urand(STREAMS / FUNCS);
-    r.flush  = chance(3);
+    r.flush = chance(3);
     r.holds_tag = !r.flush || chance(FLUSH_TAG_PERCENT);
     shape_read(r);
     reads[r.slot] = r;
@@ -787,13 +787,22 @@ module tb_check;
     if (d.end_item) begin
       if (cwe.kind != CW_END || int'(cwe.slot) != d.slot || int'(cwe.func) != d.func ||
           cwe.err != ERR_ABORT || !cwe.first || !cwe.last) begin
-        fail($sformatf("end item %p of %s, expected slot %0d func %0d with the abort code", cwe,
-                       d.kind.name(), d.slot, d.func));
+        fail($sformatf(
+             "end item %p of %s, expected slot %0d func %0d with the abort code",
+             cwe,
+             d.kind.name(),
+             d.slot,
+             d.func
+             ));
       end
       seen = seen_items_slot.exists(d.slot) ? seen_items_slot[d.slot] : 0;
       if (seen != d.items_before) begin
-        fail($sformatf("abort end of slot %0d after %0d of its completions, expected %0d", d.slot,
-                       seen, d.items_before));
+        fail($sformatf(
+             "abort end of slot %0d after %0d of its completions, expected %0d",
+             d.slot,
+             seen,
+             d.items_before
+             ));
       end
     end
     if (want_abort && int'(abort_stream) != d.stream) begin
@@ -887,7 +896,7 @@ module tb_check;
       rp.rpt.func = cwe.func;
       if (cwe.kind == CW_END) begin
         rp.rpt.kind = RPT_END;
-        rp.rpt.err = cwe.err;
+        rp.rpt.err  = cwe.err;
       end else begin
         rp.rpt.kind = (cwe.kind == CW_RESET) ? RPT_RESET : RPT_FENCE;
       end
@@ -1154,9 +1163,9 @@ module tb_check;
       reset_func_pending = -1;
     end
     reset_evt_valid = do_reset;
-    reset_evt_func = MAX_FUNC_W'(reset_func);
+    reset_evt_func  = MAX_FUNC_W'(reset_func);
     func_free_valid = 1'b0;
-    func_free_func = '0;
+    func_free_func  = '0;
     if (free_func_pending >= 0) begin
       func_free_valid = 1'b1;
       func_free_func = MAX_FUNC_W'(free_func_pending);
@@ -1178,7 +1187,7 @@ module tb_check;
     foreach (halt_until[s]) begin
       if (stream_halted[s] && cycle >= halt_until[s]) begin
         stream_halted[s] = 1'b0;
-        model.halted[s] = 1'b0;
+        model.halted[s]  = 1'b0;
         halt_until.delete(s);
       end
     end
@@ -1748,8 +1757,8 @@ module tb_check;
     held_func = -1;
     run_cycles(2);
     if (model.freed_tags - count != holding) begin
-      fail($sformatf("function free released %0d tags, expected %0d", model.freed_tags - count,
-                     holding));
+      fail($sformatf(
+           "function free released %0d tags, expected %0d", model.freed_tags - count, holding));
     end
 
     // A completion for a freed tag is unexpected

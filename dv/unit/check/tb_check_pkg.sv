@@ -254,7 +254,7 @@ package tb_check_pkg;
         sweep_dropped++;
         return;
       end
-      t.state = M_QUARANTINED;
+      t.state  = M_QUARANTINED;
       t.doomed = 1'b0;
       push_outcome(D_QUARANTINE, tag, cycle + OUT_DELAY);
       if (t.abort_doom) begin
