@@ -49,7 +49,8 @@ module gfr_reconfig
     input logic [  FUNCS-1:0] sweep_busy,
     input logic [STREAMS-1:0] stream_reads_left,
     input logic [STREAMS-1:0] stream_closing,
-    input logic [STREAMS-1:0] split_stream_busy
+    input logic [STREAMS-1:0] split_stream_busy,
+    input logic [STREAMS-1:0] stream_queued
 );
 
   localparam int unsigned FUNC_W = clog2_min1(FUNCS);
@@ -308,7 +309,8 @@ module gfr_reconfig
 
   // Stream halt
   // A clear request waits in clear_pending_q until the stream has no read from before the
-  // abort left, in its list or in the splitter. An abort in the same cycle wins and cancels
+  // abort left, in its list or in the splitter, and no queued descriptor, so that every
+  // descriptor taken while halted is flushed. An abort in the same cycle wins and cancels
   // the waiting clear. The free step of a function reset ends the halts of its streams.
   logic [STREAMS-1:0] clear_pending_q;
   logic [STREAMS-1:0] clear_ready;
@@ -319,7 +321,7 @@ module gfr_reconfig
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
       halt_set[s]    = abort_valid && abort_stream[STREAM_W-1:0] == STREAM_W'(s);
-      clear_ready[s] = !stream_reads_left[s] && !split_stream_busy[s];
+      clear_ready[s] = !stream_reads_left[s] && !split_stream_busy[s] && !stream_queued[s];
       halt_freed[s]  = func_free_valid && sh_stream_cfg[s].func == func_free_func;
       halt_drop[s]   = halt_freed[s] || ((clear_pending_q[s] || halt_clear[s]) && clear_ready[s]);
     end

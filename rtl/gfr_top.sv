@@ -671,7 +671,8 @@ module gfr_top
       .sweep_busy       (sweep_busy),
       .stream_reads_left(stream_reads_left),
       .stream_closing   (stream_closing),
-      .split_stream_busy(split_stream_busy)
+      .split_stream_busy(split_stream_busy),
+      .stream_queued    (q_nonempty)
   );
 
   // Register file

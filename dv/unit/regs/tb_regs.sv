@@ -150,6 +150,7 @@ module tb_regs;
   logic [STREAMS-1:0] stream_reads_left = '0;
   logic [STREAMS-1:0] stream_closing = '0;
   logic [STREAMS-1:0] split_stream_busy = '0;
+  logic [STREAMS-1:0] stream_queued = '0;
   logic [STREAMS-1:0] stream_in_reset;
   logic reset_evt_valid;
   logic [MAX_FUNC_W-1:0] reset_evt_func;
@@ -342,7 +343,8 @@ module tb_regs;
       .sweep_busy       (sweep_busy),
       .stream_reads_left(stream_reads_left),
       .stream_closing   (stream_closing),
-      .split_stream_busy(split_stream_busy)
+      .split_stream_busy(split_stream_busy),
+      .stream_queued    (stream_queued)
   );
 
   // Splitter stand-in
@@ -884,7 +886,8 @@ module tb_regs;
 
       // A halt clear acts once the stream has no old read left
       for (int s = 0; s < STREAMS; s++) begin
-        if (m_clear_pending[s] && !stream_reads_left[s] && !split_stream_busy[s]) begin
+        if (m_clear_pending[s] && !stream_reads_left[s] && !split_stream_busy[s] &&
+            !stream_queued[s]) begin
           m_halted[s] = 0;
           m_clear_pending[s] = 0;
         end
@@ -1678,7 +1681,12 @@ module tb_regs;
     idle(20);
     read_check(st_reg(s, ST_STATUS));
     check(m_halted[s] && stream_halted[s], "halt cleared with the splitter busy");
+    stream_queued[s] = 1'b1;
     split_stream_busy[s] = 1'b0;
+    idle(20);
+    read_check(st_reg(s, ST_STATUS));
+    check(m_halted[s] && stream_halted[s], "halt cleared with a descriptor queued");
+    stream_queued[s] = 1'b0;
     idle(3);
     read_check(st_reg(s, ST_STATUS));
     check(!m_halted[s] && !stream_halted[s], "halt kept once the old reads were gone");
