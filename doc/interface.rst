@@ -453,8 +453,10 @@ request slots.
 
 The stream stays halted (``ST_STATUS`` bit 0) until you write ``HALT_CLEAR``. The clear takes
 effect once no read from before the abort is left, neither in the stream's list nor waiting to be
-sent, and until then the stream stays halted. Descriptors that follow are cut as normal reads and
-leave behind any flush reads still in the list. An abort that comes while a clear waits, or in the
+sent, and no descriptor waits in the stream's queue. Until then the stream stays halted, so every
+descriptor accepted before the clear takes effect leaves flushed. To resume a stream, stop sending
+it descriptors, write ``HALT_CLEAR`` and wait for ``ST_STATUS`` bit 0 to read zero. Descriptors
+that follow are cut as normal reads and leave behind any flush reads still in the list. An abort that comes while a clear waits, or in the
 same cycle, wins and cancels the clear, so you must write ``HALT_CLEAR`` again. A ``HALT_CLEAR``
 of a stream that is not halted has no effect. A function reset ends the halts of its streams.
 
