@@ -22,6 +22,7 @@ gfr_cpl_check.sv
 gfr_scoreboard.sv
 gfr_buf_writer.sv
 gfr_buffer.sv
+gfr_release_list.sv
 gfr_release_seq.sv
 gfr_egress_pack.sv
 gfr_egress.sv

@@ -51,9 +51,7 @@ module gfr_release_seq
     output gfr_evt_func_t evt_func,
 
     // Stream close and halt clear
-    // verilator lint_off UNUSEDSIGNAL
     input  logic [STREAMS-1:0] stream_open,
-    // verilator lint_on UNUSEDSIGNAL
     output logic [STREAMS-1:0] stream_reads_left,
     output logic [STREAMS-1:0] stream_closing
 );
@@ -62,17 +60,14 @@ module gfr_release_seq
   localparam int unsigned SLOT_W = clog2_min1(SLOTS);
   localparam int unsigned STREAM_W = clog2_min1(STREAMS);
   localparam int unsigned FUNC_W = clog2_min1(FUNCS);
-  localparam int unsigned DB = CFG.data_bytes;
-  localparam int unsigned DB_W = $clog2(DB);
   localparam int unsigned BEATS_W = OUT_BEATS_W;
-  localparam int unsigned SPAN_W = READ_LEN_W + 1;
   localparam int unsigned DEF_W = WEIGHT_W + 2;
   localparam int unsigned GROUP_SIZE = (STREAMS < 8) ? STREAMS : 8;
   localparam int unsigned GROUPS = STREAMS / GROUP_SIZE;
   localparam int unsigned MEMBER_W = clog2_min1(GROUP_SIZE);
   localparam int unsigned GROUP_W = clog2_min1(GROUPS);
 
-  // Read waiting in a stream window, beats count what is left to grant
+  // What a stream offers to the arbiter, its head read or its null beat
   typedef struct packed {
     logic [SLOT_W-1:0]  slot;
     logic [BEATS_W-1:0] beats;
@@ -81,14 +76,6 @@ module gfr_release_seq
     logic               early;
   } entry_t;
 
-  // Link entry, describes the read that follows the addressed slot
-  typedef struct packed {
-    logic [SLOT_W-1:0]  slot;
-    logic [BEATS_W-1:0] beats;
-    logic [FUNC_W-1:0]  func;
-  } link_t;
-
-  localparam int unsigned LINK_W = $bits(link_t);
   localparam int unsigned ENTRY_W = $bits(entry_t);
 
   // Select by a one-hot vector, as an AND-OR tree that needs no decoder on the way
@@ -168,20 +155,6 @@ module gfr_release_seq
     return upper_found ? {1'b1, upper_index} : {lower_found, lower_index};
   endfunction
 
-  // Output beats that a read completes, from its place in the descriptor, for the check of the
-  // splitter's count
-  function automatic logic [BEATS_W-1:0] read_out_beats(
-      input logic desc_first, input logic desc_last, input logic [DB_W-1:0] desc_off,
-      input logic [READ_LEN_W-1:0] length);
-    logic [DB_W-1:0] start_lane;
-    logic [SPAN_W-1:0] span;
-    logic [BEATS_W-1:0] full_beats;
-    start_lane = desc_first ? '0 : DB_W'(-desc_off);
-    span = SPAN_W'(start_lane) + SPAN_W'(length);
-    full_beats = BEATS_W'(span >> DB_W);
-    return full_beats + BEATS_W'(desc_last && (span[DB_W-1:0] != '0));
-  endfunction
-
   // A grant and the state it leaves behind
   typedef struct packed {
     logic [BEATS_W-1:0]  beats;
@@ -228,66 +201,40 @@ module gfr_release_seq
     return sizing;
   endfunction
 
-  // Per-stream window and list state
-  logic       [ STREAMS-1:0]               hd_valid;
-  entry_t     [ STREAMS-1:0]               hd;
-  logic       [ STREAMS-1:0]               hd_first;
-  logic       [ STREAMS-1:0]               nx_valid;
-  entry_t     [ STREAMS-1:0]               nx;
-  logic       [ STREAMS-1:0][  SLOT_W-1:0] tail;
-  logic       [ STREAMS-1:0]               tail_in_window;
-  logic       [ STREAMS-1:0]               busy;
-  logic       [ STREAMS-1:0][CREDIT_W-1:0] credits;
-  logic       [ STREAMS-1:0]               has_credit;
-
-  logic       [ STREAMS-1:0]               hd_valid_next;
-  entry_t     [ STREAMS-1:0]               hd_next;
-  logic       [ STREAMS-1:0]               hd_first_next;
-  logic       [ STREAMS-1:0]               nx_valid_next;
-  entry_t     [ STREAMS-1:0]               nx_next;
-  logic       [ STREAMS-1:0][  SLOT_W-1:0] tail_next;
-  logic       [ STREAMS-1:0]               tail_in_window_next;
-  logic       [ STREAMS-1:0]               busy_next;
-  logic       [ STREAMS-1:0][CREDIT_W-1:0] credits_next;
-  logic       [ STREAMS-1:0]               has_credit_next;
-
-  // Registered done and credit returns
+  // Stream lists as seen by the arbiter
+  logic       [ STREAMS-1:0]               head_valid;
+  logic       [ STREAMS-1:0][  SLOT_W-1:0] head_slot;
+  logic       [ STREAMS-1:0][ BEATS_W-1:0] head_beats;
+  logic       [ STREAMS-1:0][  FUNC_W-1:0] head_func;
+  logic       [ STREAMS-1:0]               head_done;
+  logic       [ STREAMS-1:0]               head_early;
+  logic       [ STREAMS-1:0]               head_first;
   logic                                    done_seen;
   logic       [  SLOT_W-1:0]               done_slot;
+  logic                                    pop_valid;
+  logic       [ STREAMS-1:0]               pop_onehot;
+  logic       [ BEATS_W-1:0]               pop_left;
+
+  // Credits and null beats
+  logic       [ STREAMS-1:0][CREDIT_W-1:0] credits;
+  logic       [ STREAMS-1:0]               has_credit;
+  logic       [ STREAMS-1:0][CREDIT_W-1:0] credits_next;
+  logic       [ STREAMS-1:0]               has_credit_next;
   logic                                    return_valid;
   logic       [STREAM_W-1:0]               return_stream;
   logic       [CREDIT_W-1:0]               return_count;
-
-  // Per-slot flags
-  logic       [   SLOTS-1:0]               slot_done;
-  logic       [   SLOTS-1:0]               slot_early;
-
-  // Link fetch pipeline
-  logic                                    fetch_start;
-  logic       [  SLOT_W-1:0]               fetch_addr;
-  logic                                    fetch_wait_valid;
-  logic       [STREAM_W-1:0]               fetch_wait_stream;
-  logic                                    fetch_ret_valid;
-  logic       [STREAM_W-1:0]               fetch_ret_stream;
-  link_t                                   fetch_ret;
-  logic       [  LINK_W-1:0]               link_rdata;
-  logic                                    fetch_ret_done;
-  logic                                    fetch_ret_early;
-
-  // Appends
-  logic                                    append;
-  logic       [STREAM_W-1:0]               append_stream;
-  logic       [ BEATS_W-1:0]               append_beats;
-  link_t                                   append_link;
-  logic                                    link_we;
+  logic       [ STREAMS-1:0]               pending_close;
 
   // Function reset
+  logic                                    free_valid;
+  logic       [  FUNC_W-1:0]               free_func;
   logic       [ STREAMS-1:0]               kill;
 
   // Arbitration
   logic       [ STREAMS-1:0]               blocked;
+  entry_t     [ STREAMS-1:0]               offer;
+  logic       [ STREAMS-1:0]               offer_ok;
   logic       [ STREAMS-1:0]               base_ok;
-  logic       [ STREAMS-1:0]               hold;
   logic       [ STREAMS-1:0]               early_ok;
   logic       [ STREAMS-1:0]               in_use;
   logic       [ STREAMS-1:0]               tree_done;
@@ -298,8 +245,6 @@ module gfr_release_seq
   logic       [  GROUPS-1:0][MEMBER_W-1:0] member_pointer;
   logic       [  GROUPS-1:0][   DEF_W-1:0] member_quantum;
   logic       [ STREAMS-1:0][   DEF_W-1:0] stream_quantum;
-  logic                                    free_valid;
-  logic       [  FUNC_W-1:0]               free_func;
   logic       [ GROUP_W-1:0]               group_pointer;
 
   logic       [  GROUPS-1:0]               offer_done;
@@ -315,6 +260,8 @@ module gfr_release_seq
   logic       [STREAM_W-1:0]               cur_stream;
   logic       [ STREAMS-1:0]               cur_onehot;
   logic       [   DEF_W-1:0]               cur_deficit;
+  logic       [   DEF_W-1:0]               cur_quantum;
+  logic       [   DEF_W-1:0]               cur_budget;
   logic                                    cand_valid;
   logic       [STREAM_W-1:0]               cand_stream;
   logic       [ STREAMS-1:0]               cand_onehot;
@@ -322,9 +269,11 @@ module gfr_release_seq
 
   entry_t                                  cur_head;
   logic                                    cur_ready;
+  logic                                    cur_close;
   sizing_t                                 cur_size;
   entry_t                                  cand_head;
   logic                                    cand_ready;
+  logic                                    cand_close;
   sizing_t                                 cand_size;
   logic                                    out_free;
   logic                                    out_push;
@@ -333,13 +282,13 @@ module gfr_release_seq
   gfr_grant_t                              spare;
   gfr_grant_t                              grant_new;
   logic                                    cur_ok;
-  logic                                    cur_wait;
   logic                                    cand_ok;
   logic                                    cand_keep;
   logic                                    cand_load;
   logic                                    fire_cur;
   logic                                    fire_cand;
   logic                                    grant_fire;
+  logic                                    grant_close;
   logic       [STREAM_W-1:0]               sel_stream;
   logic       [ BEATS_W-1:0]               grant_beats;
   logic                                    grant_last;
@@ -353,32 +302,18 @@ module gfr_release_seq
     end
   end
 
-  // Register done and credit returns, which keeps the ports off the grant decision
+  // Register credit returns, which keeps the port off the grant decision
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_seen     <= 1'b0;
-      done_slot     <= '0;
       return_valid  <= 1'b0;
       return_stream <= '0;
       return_count  <= '0;
     end else begin
-      done_seen     <= done_valid;
-      done_slot     <= done.slot[SLOT_W-1:0];
       return_valid  <= credit_valid;
       return_stream <= credit_stream[STREAM_W-1:0];
       return_count  <= CREDIT_W'(credit_count);
     end
   end
-
-  // Decode appends
-  assign append = issue_valid && !issue.reissue;
-  assign append_stream = issue.stream[STREAM_W-1:0];
-  assign append_beats = issue.out_beats;
-  assign append_link = '{
-          slot: issue.slot[SLOT_W-1:0],
-          beats: append_beats,
-          func: issue.func[FUNC_W-1:0]
-      };
 
   // Decode function reset, a cycle late, which is safe because the function is quiesced
   always_ff @(posedge clk or negedge rst_n) begin
@@ -397,24 +332,39 @@ module gfr_release_seq
     end
   end
 
-  // Track done and early per slot
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_done  <= '0;
-      slot_early <= '0;
-    end else begin
-      if (append) begin
-        slot_done[issue.slot[SLOT_W-1:0]]  <= 1'b0;
-        slot_early[issue.slot[SLOT_W-1:0]] <= 1'b0;
-      end
-      if (done_seen) begin
-        slot_done[done_slot] <= 1'b1;
-      end
-      if (early_valid) begin
-        slot_early[early.slot[SLOT_W-1:0]] <= 1'b1;
-      end
-    end
-  end
+  // Keep the stream lists
+  gfr_release_list #(
+      .CFG(CFG)
+  ) u_list (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .issue_valid      (issue_valid),
+      .issue            (issue),
+      .early_valid      (early_valid),
+      .early            (early),
+      .done_valid       (done_valid),
+      .done             (done),
+      .done_seen        (done_seen),
+      .done_slot        (done_slot),
+      .head_valid       (head_valid),
+      .head_slot        (head_slot),
+      .head_beats       (head_beats),
+      .head_func        (head_func),
+      .head_done        (head_done),
+      .head_early       (head_early),
+      .head_first       (head_first),
+      .pop_valid        (pop_valid),
+      .pop_onehot       (pop_onehot),
+      .pop_stream       (sel_stream),
+      .pop_last         (grant_last),
+      .pop_left         (pop_left),
+      .kill             (kill),
+      .eg_done_valid    (eg_done_valid),
+      .eg_done          (eg_done),
+      .slot_free_valid  (slot_free_valid),
+      .slot_free        (slot_free),
+      .stream_reads_left(stream_reads_left)
+  );
 
   // Register the quantum of each stream, the function weight times four beats. A weight of zero
   // counts as one.
@@ -433,13 +383,39 @@ module gfr_release_seq
     end
   end
 
-  // Register quiesce and halt per stream
+  // Register quiesce per stream. A halted stream is granted as usual, because its reads come
+  // done with the abort code.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blocked <= '0;
     end else begin
       for (int unsigned s = 0; s < STREAMS; s++) begin
-        blocked[s] <= func_quiesce[stream_cfg[s].func[FUNC_W-1:0]] || stream_halted[s];
+        blocked[s] <= func_quiesce[stream_cfg[s].func[FUNC_W-1:0]];
+      end
+    end
+  end
+
+  // Offer the null beat ahead of the list. It needs one credit and nothing else.
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      if (pending_close[s]) begin
+        offer_ok[s] = 1'b1;
+        offer[s] = '{
+            slot: '0,
+            beats: BEATS_W'(1),
+            func: stream_cfg[s].func[FUNC_W-1:0],
+            done: 1'b1,
+            early: 1'b0
+        };
+      end else begin
+        offer_ok[s] = head_valid[s] && !blocked[s];
+        offer[s] = '{
+            slot: head_slot[s],
+            beats: head_beats[s],
+            func: head_func[s],
+            done: head_done[s],
+            early: head_early[s]
+        };
       end
     end
   end
@@ -447,11 +423,10 @@ module gfr_release_seq
   // Classify streams
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      base_ok[s] = hd_valid[s] && !blocked[s] && (has_credit[s] || (hd[s].beats == '0));
-      hold[s] = base_ok[s] && busy[s] && hd[s].done;
-      early_ok[s] = base_ok[s] && !busy[s] && !hd[s].done && hd[s].early;
+      base_ok[s] = offer_ok[s] && (has_credit[s] || (offer[s].beats == '0));
+      early_ok[s] = base_ok[s] && !offer[s].done && offer[s].early;
       in_use[s] = (cur_valid && cur_onehot[s]) || (cand_valid && cand_onehot[s]);
-      tree_done[s] = base_ok[s] && !busy[s] && hd[s].done && !in_use[s];
+      tree_done[s] = base_ok[s] && offer[s].done && !in_use[s];
       tree_early[s] = early_ok[s] && !in_use[s];
     end
   end
@@ -506,20 +481,25 @@ module gfr_release_seq
   end
 
   // Size both possible grants before the choice. A done arriving in this cycle already counts,
-  // which saves a cycle of latency.
-  assign cur_head = select_entry(cur_onehot, hd);
-  assign cur_ready = |(cur_onehot & base_ok & ~busy) &&
+  // which saves a cycle of latency. The current stream starts a new quantum when its deficit is
+  // spent and no candidate can take the turn, so a lone stream never waits for the candidate
+  // pipeline.
+  assign cur_head = select_entry(cur_onehot, offer);
+  assign cur_close = |(cur_onehot & pending_close);
+  assign cur_ready = |(cur_onehot & base_ok) &&
       (cur_head.done || (done_seen && (done_slot == cur_head.slot)));
+  assign cur_budget = (cur_deficit != '0) ? cur_deficit : cur_quantum;
   assign cur_size = size_grant(
       cur_head.beats,
       select_count(
           cur_onehot, credits
       ),
       (return_valid && (return_stream == cur_stream)) ? return_count : '0,
-      cur_deficit
+      cur_budget
   );
-  assign cand_head = select_entry(cand_onehot, hd);
-  assign cand_ready = |(cand_onehot & base_ok & ~busy) &&
+  assign cand_head = select_entry(cand_onehot, offer);
+  assign cand_close = |(cand_onehot & pending_close);
+  assign cand_ready = |(cand_onehot & base_ok) &&
       (cand_head.done || (done_seen && (done_slot == cand_head.slot)));
   assign cand_size = size_grant(
       cand_head.beats,
@@ -533,30 +513,35 @@ module gfr_release_seq
   // Choose the grant. The two-entry output queue takes a grant whenever it is not full, so
   // the choice never waits on grant_ready.
   assign out_free = !spare_valid;
-  assign cur_ok = cur_valid && (cur_deficit != '0) && cur_ready;
-  assign cur_wait = cur_valid && (cur_deficit != '0) && !cur_ready && |(cur_onehot & hold);
   assign cand_ok = cand_valid && cand_ready;
+  assign cur_ok = cur_valid && cur_ready && ((cur_deficit != '0) || !cand_ok);
   assign fire_cur = out_free && cur_ok;
-  assign fire_cand = out_free && !cur_ok && !cur_wait && cand_ok;
+  assign fire_cand = out_free && !cur_ok && cand_ok;
   assign grant_fire = fire_cur || fire_cand;
+  assign grant_close = fire_cur ? cur_close : cand_close;
 
   assign sel_stream = fire_cur ? cur_stream : cand_stream;
   assign grant_beats = fire_cur ? cur_size.beats : cand_size.beats;
   assign grant_last = fire_cur ? cur_size.last : cand_size.last;
 
+  // Take granted beats from the list, null beats aside
+  assign pop_valid = grant_fire && !grant_close;
+  assign pop_onehot = fire_cur ? cur_onehot : cand_onehot;
+  assign pop_left = fire_cur ? cur_size.left : cand_size.left;
+
   // Keep the candidate while it can still be granted soon
   assign cand_keep = cand_valid && !fire_cand && !(|(cand_onehot & kill)) &&
-      (cand_ready || |(cand_onehot & hold) ||
-       (|(cand_onehot & early_ok) && !(offer_valid && offer_is_done)));
+      (cand_ready || (|(cand_onehot & early_ok) && !(offer_valid && offer_is_done)));
   assign cand_load = !cand_keep;
 
-  // Serve the current stream and load candidates
+  // Serve the current stream and load candidates. A null beat is not a turn.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid      <= 1'b0;
       cur_stream     <= '0;
       cur_onehot     <= '0;
       cur_deficit    <= '0;
+      cur_quantum    <= '0;
       cand_valid     <= 1'b0;
       cand_stream    <= '0;
       cand_onehot    <= '0;
@@ -565,13 +550,14 @@ module gfr_release_seq
       member_pointer <= '0;
     end else begin
       if (fire_cand) begin
-        cur_valid   <= 1'b1;
+        cur_valid   <= !cand_close;
         cur_stream  <= cand_stream;
         cur_onehot  <= cand_onehot;
         cur_deficit <= cand_size.deficit_after;
+        cur_quantum <= cand_quantum;
       end else if (fire_cur) begin
         cur_deficit <= cur_size.deficit_after;
-      end else if (out_free && !cur_wait) begin
+      end else if (out_free) begin
         cur_valid <= 1'b0;
       end
       if (cur_valid && |(cur_onehot & kill)) begin
@@ -603,8 +589,9 @@ module gfr_release_seq
     grant_new.slot = MAX_SLOT_W'(fire_cur ? cur_head.slot : cand_head.slot);
     grant_new.func = MAX_FUNC_W'(fire_cur ? cur_head.func : cand_head.func);
     grant_new.beats = grant_beats;
-    grant_new.read_first = fire_cur ? |(cur_onehot & hd_first) : |(cand_onehot & hd_first);
-    grant_new.read_last = grant_last;
+    grant_new.read_first = !grant_close && |(pop_onehot & head_first);
+    grant_new.read_last = !grant_close && grant_last;
+    grant_new.close = grant_close;
   end
 
   assign out_push = grant_fire;
@@ -628,151 +615,13 @@ module gfr_release_seq
     end
   end
 
-  // Start a link fetch when the head leaves and more reads sit in the RAM
-  assign fetch_start =
-      (fire_cur && cur_size.last && |(cur_onehot & nx_valid & ~tail_in_window & ~kill)) ||
-      (fire_cand && cand_size.last && |(cand_onehot & nx_valid & ~tail_in_window & ~kill));
-  assign fetch_addr = fire_cur ? select_entry(
-      cur_onehot, nx
-  ).slot : select_entry(
-      cand_onehot, nx
-  ).slot;
-  assign link_we = append && hd_valid[append_stream];
-
-  gfr_ram_1r1w #(
-      .WIDTH(LINK_W),
-      .DEPTH(SLOTS)
-  ) u_link_ram (
-      .clk  (clk),
-      .we   (link_we),
-      .waddr(tail[append_stream]),
-      .wdata(append_link),
-      .re   (fetch_start),
-      .raddr(fetch_addr),
-      .rdata(link_rdata)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_wait_valid  <= 1'b0;
-      fetch_wait_stream <= '0;
-      fetch_ret_valid   <= 1'b0;
-      fetch_ret_stream  <= '0;
-      fetch_ret         <= '0;
-    end else begin
-      fetch_wait_valid  <= fetch_start;
-      fetch_wait_stream <= sel_stream;
-      fetch_ret_valid   <= fetch_wait_valid && !kill[fetch_wait_stream];
-      fetch_ret_stream  <= fetch_wait_stream;
-      fetch_ret         <= link_t'(link_rdata);
-    end
-  end
-
-  assign fetch_ret_done = slot_done[fetch_ret.slot] || (done_seen && (done_slot == fetch_ret.slot));
-  assign fetch_ret_early = slot_early[fetch_ret.slot] ||
-      (early_valid && (early.slot[SLOT_W-1:0] == fetch_ret.slot));
-
-  // Update stream windows
+  // Count credits
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
       logic granted;
       logic returning;
-      logic appended;
-      logic returned;
-
-      granted = (fire_cur && cur_onehot[s]) || (fire_cand && cand_onehot[s]);
+      granted   = grant_fire && pop_onehot[s];
       returning = return_valid && (return_stream == STREAM_W'(s));
-      appended = append && (append_stream == STREAM_W'(s));
-      returned = fetch_ret_valid && (fetch_ret_stream == STREAM_W'(s)) && !kill[s];
-
-      hd_valid_next[s] = hd_valid[s];
-      hd_next[s] = hd[s];
-      hd_first_next[s] = hd_first[s];
-      nx_valid_next[s] = nx_valid[s];
-      nx_next[s] = nx[s];
-      tail_next[s] = tail[s];
-      tail_in_window_next[s] = tail_in_window[s];
-      busy_next[s] = busy[s];
-
-      // Mark done and early reads in the window
-      if (done_seen && (done_slot == hd[s].slot)) begin
-        hd_next[s].done = 1'b1;
-      end
-      if (early_valid && (early.slot[SLOT_W-1:0] == hd[s].slot)) begin
-        hd_next[s].early = 1'b1;
-      end
-      if (done_seen && (done_slot == nx[s].slot)) begin
-        nx_next[s].done = 1'b1;
-      end
-      if (early_valid && (early.slot[SLOT_W-1:0] == nx[s].slot)) begin
-        nx_next[s].early = 1'b1;
-      end
-
-      // Consume granted beats and advance past a finished head
-      if (granted) begin
-        hd_next[s].beats = fire_cur ? cur_size.left : cand_size.left;
-        hd_first_next[s] = 1'b0;
-        if (grant_last) begin
-          hd_valid_next[s] = nx_valid[s];
-          hd_next[s] = nx_next[s];
-          hd_first_next[s] = 1'b1;
-          nx_valid_next[s] = 1'b0;
-          busy_next[s] = nx_valid[s] && !tail_in_window[s];
-        end
-      end
-
-      // Append behind the tail
-      if (appended) begin
-        tail_next[s] = issue.slot[SLOT_W-1:0];
-        if (!hd_valid_next[s] && !busy_next[s]) begin
-          hd_valid_next[s] = 1'b1;
-          hd_next[s] = '{
-              slot: append_link.slot,
-              beats: append_link.beats,
-              func: append_link.func,
-              done: 1'b0,
-              early: 1'b0
-          };
-          hd_first_next[s] = 1'b1;
-          tail_in_window_next[s] = 1'b1;
-        end else if (!nx_valid_next[s] && !busy_next[s]) begin
-          nx_valid_next[s] = 1'b1;
-          nx_next[s] = '{
-              slot: append_link.slot,
-              beats: append_link.beats,
-              func: append_link.func,
-              done: 1'b0,
-              early: 1'b0
-          };
-          tail_in_window_next[s] = 1'b1;
-        end else begin
-          tail_in_window_next[s] = 1'b0;
-        end
-      end
-
-      // Take a fetched link into the window
-      if (returned) begin
-        nx_valid_next[s] = 1'b1;
-        nx_next[s] = '{
-            slot: fetch_ret.slot,
-            beats: fetch_ret.beats,
-            func: fetch_ret.func,
-            done: fetch_ret_done,
-            early: fetch_ret_early
-        };
-        busy_next[s] = 1'b0;
-        tail_in_window_next[s] = (fetch_ret.slot == tail_next[s]);
-      end
-
-      // Drop the lists of a function under reset
-      if (kill[s]) begin
-        hd_valid_next[s] = 1'b0;
-        nx_valid_next[s] = 1'b0;
-        busy_next[s] = 1'b0;
-        tail_in_window_next[s] = 1'b1;
-      end
-
-      // Count credits
       if (granted) begin
         credits_next[s] = fire_cur ? cur_size.credits_after : cand_size.credits_after;
         has_credit_next[s] = fire_cur ? cur_size.credits_left : cand_size.credits_left;
@@ -788,46 +637,39 @@ module gfr_release_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hd_valid       <= '0;
-      hd             <= '0;
-      hd_first       <= '0;
-      nx_valid       <= '0;
-      nx             <= '0;
-      tail           <= '0;
-      tail_in_window <= '1;
-      busy           <= '0;
-      credits        <= '0;
-      has_credit     <= '0;
+      credits    <= '0;
+      has_credit <= '0;
     end else begin
-      hd_valid       <= hd_valid_next;
-      hd             <= hd_next;
-      hd_first       <= hd_first_next;
-      nx_valid       <= nx_valid_next;
-      nx             <= nx_next;
-      tail           <= tail_next;
-      tail_in_window <= tail_in_window_next;
-      busy           <= busy_next;
-      credits        <= credits_next;
-      has_credit     <= has_credit_next;
+      credits    <= credits_next;
+      has_credit <= has_credit_next;
     end
   end
 
   assign stream_credits = credits;
 
-  // Free the slot and tag of a released read
+  // Owe a null beat to every open stream of a function under reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_free_valid <= 1'b0;
-      slot_free       <= '0;
-      evt             <= '0;
-      evt_func        <= '0;
+      pending_close <= '0;
     end else begin
-      slot_free_valid             <= eg_done_valid;
-      slot_free.slot              <= eg_done.slot;
-      slot_free.func              <= eg_done.func;
-      slot_free.stream            <= eg_done.stream;
-      slot_free.flush             <= 1'b0;
-      slot_free.free_tag          <= 1'b1;
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        if (kill[s]) begin
+          pending_close[s] <= stream_open[s];
+        end else if (grant_fire && grant_close && pop_onehot[s]) begin
+          pending_close[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign stream_closing = pending_close;
+
+  // Count released reads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt      <= '0;
+      evt_func <= '0;
+    end else begin
       evt.read_released           <= eg_done_valid;
       evt_func[EVT_READ_RELEASED] <= eg_done.func;
     end
@@ -838,36 +680,11 @@ module gfr_release_seq
   assign unused_inputs = ^{
       cur_head.early,
       cand_head.early,
-      issue.tag,
-      issue.addr_lo,
-      issue.host_beats,
-      issue.nblocks,
-      issue.irq_on_done,
-      issue.user,
-      issue.timeout_us,
-      issue.row,
-      issue.flush,
-      issue.slot,
-      issue.stream,
-      issue.func,
-      early.tag,
-      early.slot,
-      done.err,
-      done.err_off,
-      done.poisoned,
-      done.slot,
-      eg_done.stream,
-      eg_done.nblocks,
-      eg_done.row,
+      eg_done,
       credit_stream,
       func_free_func,
-      func_cfg,
-      stream_cfg
+      stream_halted
   };
-
-  // Null beat and halt clear, not built yet
-  assign stream_reads_left = '0;
-  assign stream_closing    = '0;
 
 `ifndef SYNTHESIS
   // Grant handshake holds until taken
@@ -876,41 +693,36 @@ module gfr_release_seq
       grant_valid && !grant_ready |=> grant_valid && $stable(grant));
   // verilog_format: on
 
-  // A granted read is done and its beats fit the stream credits
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_fire |-> hd_valid[sel_stream] && !busy[sel_stream]);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid |-> slot_done[grant.slot[SLOT_W-1:0]]);
+  // A granted stream was ready and its beats fit the stream credits
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> base_ok[sel_stream]);
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_fire |-> CREDIT_W'(grant_beats) <= credits[sel_stream]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_fire && (hd[sel_stream].beats != '0) |-> grant_beats != '0);
+      grant_fire && (offer[sel_stream].beats != '0) |-> grant_beats != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> pop_onehot == onehot_of(
+      sel_stream
+  ));
+
+  // A null beat is one beat on an empty list, taken from a credit
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && grant.close |-> grant.beats == BEATS_W'(1));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_fire && grant_close |-> credits[sel_stream] != '0);
+  for (genvar s = 0; s < STREAMS; s++) begin : g_close_checks
+    assert property (@(posedge clk) disable iff (!rst_n) pending_close[s] |-> !head_valid[s]);
+  end
+
+  // A turn never starts a new quantum while a candidate is ready
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire_cur && (cur_deficit == '0) |-> !cand_ok);
 
   // Credit counters never wrap
   assert property (@(posedge clk) disable iff (!rst_n)
       return_valid |-> {1'b0, credits[return_stream]} + (CREDIT_W + 1)'(return_count) <
           (CREDIT_W + 1)'(1 << CREDIT_W));
-
-  // Window and credit invariants
-  for (genvar s = 0; s < STREAMS; s++) begin : g_window_checks
+  for (genvar s = 0; s < STREAMS; s++) begin : g_credit_checks
     assert property (@(posedge clk) disable iff (!rst_n) has_credit[s] == (credits[s] != '0));
-    assert property (@(posedge clk) disable iff (!rst_n) busy[s] |-> hd_valid[s] && !nx_valid[s]);
-    assert property (@(posedge clk) disable iff (!rst_n)
-        nx_valid[s] |-> hd_valid[s] && (hd[s].slot != nx[s].slot));
-    assert property (@(posedge clk) disable iff (!rst_n) !hd_valid[s] |-> tail_in_window[s]);
   end
-
-  // Fetches return only to waiting streams
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_ret_valid |-> busy[fetch_ret_stream]);
-
-  // The splitter counts the output beats of each read from its offset in the descriptor
-  assert property (@(posedge clk) disable iff (!rst_n) append |-> issue.out_beats == read_out_beats(
-      issue.desc_first, issue.desc_last, issue.desc_off[DB_W-1:0], issue.length
-  ));
-
-  // A done never arrives in the cycle its slot is issued
-  assert property (@(posedge clk) disable iff (!rst_n)
-      append && done_seen |-> done_slot != issue.slot[SLOT_W-1:0]);
 
   // The output queue never overflows
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> !spare_valid);

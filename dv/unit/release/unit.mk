@@ -1,7 +1,7 @@
 # Release sequencer and egress unit tests, on every build, in Verilator and in the simulator
 
 RELEASE_TB_DIR := dv/unit/release
-RELEASE_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_release_seq.sv \
+RELEASE_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_release_list.sv $(RTL_DIR)/gfr_release_seq.sv \
   $(RTL_DIR)/gfr_egress_pack.sv $(RTL_DIR)/gfr_egress.sv $(RELEASE_TB_DIR)/tb_release.sv
 
 # The testbench waits on clock edges inside its tasks

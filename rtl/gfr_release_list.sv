@@ -1,0 +1,501 @@
+// Release stream lists
+
+module gfr_release_list
+  import gfr_pkg::*;
+#(
+    parameter gfr_cfg_t CFG = GFR_CFG_LARGE,
+    localparam int unsigned STREAMS = CFG.streams,
+    localparam int unsigned SLOTS = CFG.tags,
+    localparam int unsigned SLOT_W = clog2_min1(SLOTS),
+    localparam int unsigned STREAM_W = clog2_min1(STREAMS),
+    localparam int unsigned FUNC_W = clog2_min1(CFG.funcs),
+    localparam int unsigned BEATS_W = OUT_BEATS_W,
+    localparam int unsigned DB_W = $clog2(CFG.data_bytes)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Read life cycle
+    input logic       issue_valid,
+    input gfr_issue_t issue,
+    input logic       early_valid,
+    input gfr_early_t early,
+    input logic       done_valid,
+    input gfr_done_t  done,
+
+    // Registered done, for the grant bypass
+    output logic              done_seen,
+    output logic [SLOT_W-1:0] done_slot,
+
+    // Head of every stream list
+    output logic [STREAMS-1:0]              head_valid,
+    output logic [STREAMS-1:0][ SLOT_W-1:0] head_slot,
+    output logic [STREAMS-1:0][BEATS_W-1:0] head_beats,
+    output logic [STREAMS-1:0][ FUNC_W-1:0] head_func,
+    output logic [STREAMS-1:0]              head_done,
+    output logic [STREAMS-1:0]              head_early,
+    output logic [STREAMS-1:0]              head_first,
+
+    // Grant of the head, last when the read leaves the list
+    input logic                pop_valid,
+    input logic [ STREAMS-1:0] pop_onehot,
+    input logic [STREAM_W-1:0] pop_stream,
+    input logic                pop_last,
+    input logic [ BEATS_W-1:0] pop_left,
+
+    // Function reset
+    input logic [STREAMS-1:0] kill,
+
+    // Release of finished reads
+    input  logic           eg_done_valid,
+    input  gfr_eg_done_t   eg_done,
+    output logic           slot_free_valid,
+    output gfr_slot_free_t slot_free,
+
+    // Streams whose list holds a read that is not a flush read
+    output logic [STREAMS-1:0] stream_reads_left
+);
+
+  // Entries of each stream kept in flops, enough to cover the link fetch at one grant a cycle
+  localparam int unsigned WINDOW = 3;
+  localparam int unsigned INDEX_W = 2;
+  localparam int unsigned COUNT_W = SLOT_W + 1;
+  localparam int unsigned SPAN_W = READ_LEN_W + 1;
+
+  // Read waiting in a stream window, beats count what is left to grant
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;
+    logic [BEATS_W-1:0] beats;
+    logic [FUNC_W-1:0]  func;
+    logic               flush;
+    logic               done;
+    logic               early;
+  } entry_t;
+
+  // Link entry, the read two places after the addressed slot in its list
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;
+    logic [BEATS_W-1:0] beats;
+    logic [FUNC_W-1:0]  func;
+    logic               flush;
+  } link_t;
+
+  localparam int unsigned LINK_W = $bits(link_t);
+
+  // Output beats that a read completes, from its place in the descriptor, for the check of the
+  // splitter's count
+  function automatic logic [BEATS_W-1:0] read_out_beats(
+      input logic desc_first, input logic desc_last, input logic [DB_W-1:0] desc_off,
+      input logic [READ_LEN_W-1:0] length);
+    logic [DB_W-1:0] start_lane;
+    logic [SPAN_W-1:0] span;
+    logic [BEATS_W-1:0] full_beats;
+    start_lane = desc_first ? '0 : DB_W'(-desc_off);
+    span = SPAN_W'(start_lane) + SPAN_W'(length);
+    full_beats = BEATS_W'(span >> DB_W);
+    return full_beats + BEATS_W'(desc_last && (span[DB_W-1:0] != '0));
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] step(input logic [INDEX_W-1:0] index,
+                                              input logic [INDEX_W-1:0] amount);
+    logic [INDEX_W:0] sum;
+    sum = {1'b0, index} + {1'b0, amount};
+    return (sum >= (INDEX_W + 1)'(WINDOW)) ? INDEX_W'(sum - (INDEX_W + 1)'(WINDOW)) : INDEX_W'(sum);
+  endfunction
+
+  // Per-stream windows
+  entry_t [ STREAMS-1:0][ WINDOW-1:0] ring;
+  logic   [ STREAMS-1:0][ WINDOW-1:0] filled;
+  logic   [ STREAMS-1:0][INDEX_W-1:0] head_index;
+  logic   [ STREAMS-1:0][INDEX_W-1:0] held;
+  logic   [ STREAMS-1:0][COUNT_W-1:0] behind;
+  logic   [ STREAMS-1:0][COUNT_W-1:0] normal_reads;
+  logic   [ STREAMS-1:0][ SLOT_W-1:0] tail;
+  logic   [ STREAMS-1:0][ SLOT_W-1:0] tail_before;
+  logic   [ STREAMS-1:0]              first;
+
+  entry_t [ STREAMS-1:0][ WINDOW-1:0] ring_next;
+  logic   [ STREAMS-1:0][ WINDOW-1:0] filled_next;
+  logic   [ STREAMS-1:0][INDEX_W-1:0] head_index_next;
+  logic   [ STREAMS-1:0][INDEX_W-1:0] held_next;
+  logic   [ STREAMS-1:0][COUNT_W-1:0] behind_next;
+  logic   [ STREAMS-1:0][COUNT_W-1:0] normal_reads_next;
+  logic   [ STREAMS-1:0][ SLOT_W-1:0] tail_next;
+  logic   [ STREAMS-1:0][ SLOT_W-1:0] tail_before_next;
+  logic   [ STREAMS-1:0]              first_next;
+
+  // Per-slot flags
+  logic   [   SLOTS-1:0]              slot_done;
+  logic   [   SLOTS-1:0]              slot_early;
+  logic   [   SLOTS-1:0]              slot_flush;
+  logic   [   SLOTS-1:0]              slot_has_tag;
+  logic   [   SLOTS-1:0]              slot_abort;
+  logic                               done_abort;
+
+  // Appends
+  logic                               append;
+  logic   [STREAM_W-1:0]              append_stream;
+  logic   [  SLOT_W-1:0]              append_slot;
+  link_t                              append_link;
+  logic                               append_to_ram;
+  logic                               link_we;
+  logic   [  SLOT_W-1:0]              link_waddr;
+
+  // Link fetch pipeline
+  logic                               fetch_start;
+  logic   [  SLOT_W-1:0]              fetch_addr;
+  logic   [ INDEX_W-1:0]              fetch_index;
+  logic                               fetch_wait_valid;
+  logic   [STREAM_W-1:0]              fetch_wait_stream;
+  logic   [ INDEX_W-1:0]              fetch_wait_index;
+  logic                               fetch_ret_valid;
+  logic   [STREAM_W-1:0]              fetch_ret_stream;
+  logic   [ INDEX_W-1:0]              fetch_ret_index;
+  link_t                              fetch_ret;
+  logic   [  LINK_W-1:0]              link_rdata;
+  logic                               fetch_ret_done;
+  logic                               fetch_ret_early;
+
+  // Register done, which keeps the port off the grant decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_seen  <= 1'b0;
+      done_slot  <= '0;
+      done_abort <= 1'b0;
+    end else begin
+      done_seen  <= done_valid;
+      done_slot  <= done.slot[SLOT_W-1:0];
+      done_abort <= done.err == ERR_W'(ERR_ABORT);
+    end
+  end
+
+  // Decode appends, reissues stay out of the lists
+  assign append = issue_valid && !issue.reissue;
+  assign append_stream = issue.stream[STREAM_W-1:0];
+  assign append_slot = issue.slot[SLOT_W-1:0];
+  assign append_link = '{
+          slot: append_slot,
+          beats: issue.out_beats,
+          func: issue.func[FUNC_W-1:0],
+          flush: issue.flush
+      };
+
+  // Track per-slot flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_done    <= '0;
+      slot_early   <= '0;
+      slot_flush   <= '0;
+      slot_has_tag <= '0;
+      slot_abort   <= '0;
+    end else begin
+      if (append) begin
+        slot_done[issue.slot[SLOT_W-1:0]] <= 1'b0;
+        slot_early[issue.slot[SLOT_W-1:0]] <= 1'b0;
+
+        slot_flush[issue.slot[SLOT_W-1:0]] <= issue.flush;
+        slot_has_tag[issue.slot[SLOT_W-1:0]] <= issue.has_tag;
+        slot_abort[issue.slot[SLOT_W-1:0]] <= 1'b0;
+      end
+      if (done_seen) begin
+        slot_done[done_slot]  <= 1'b1;
+        slot_abort[done_slot] <= done_abort;
+      end
+      if (early_valid) begin
+        slot_early[early.slot[SLOT_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Show the head of each window
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      head_valid[s] = held[s] != '0;
+      head_slot[s]  = ring[s][head_index[s]].slot;
+      head_beats[s] = ring[s][head_index[s]].beats;
+      head_func[s]  = ring[s][head_index[s]].func;
+      head_done[s]  = ring[s][head_index[s]].done;
+      head_early[s] = ring[s][head_index[s]].early;
+    end
+  end
+
+  assign head_first  = first;
+
+  // Start a fetch when a read leaves a full window with more of its list in the RAM. The new
+  // read lands in the slot of the leaving head, and its link sits at the read behind the head,
+  // which is either in the window or on the fetch return in this cycle.
+  assign fetch_start = pop_valid && pop_last && (behind[pop_stream] != '0) && !kill[pop_stream];
+  assign fetch_index = head_index[pop_stream];
+
+  always_comb begin
+    logic [INDEX_W-1:0] link_index;
+    link_index = step(head_index[pop_stream], INDEX_W'(1));
+    if (filled[pop_stream][link_index]) begin
+      fetch_addr = ring[pop_stream][link_index].slot;
+    end else begin
+      fetch_addr = fetch_ret.slot;
+    end
+  end
+
+  // Write the link of the read two places ahead when an append goes to the RAM
+  assign append_to_ram = append && ((behind[append_stream] != '0) ||
+      (held[append_stream] == INDEX_W'(WINDOW) &&
+       !(pop_valid && pop_last && (pop_stream == append_stream))));
+  assign link_we = append_to_ram && !kill[append_stream];
+  assign link_waddr = tail_before[append_stream];
+
+  gfr_ram_1r1w #(
+      .WIDTH(LINK_W),
+      .DEPTH(SLOTS)
+  ) u_link_ram (
+      .clk  (clk),
+      .we   (link_we),
+      .waddr(link_waddr),
+      .wdata(append_link),
+      .re   (fetch_start),
+      .raddr(fetch_addr),
+      .rdata(link_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_wait_valid  <= 1'b0;
+      fetch_wait_stream <= '0;
+      fetch_wait_index  <= '0;
+      fetch_ret_valid   <= 1'b0;
+      fetch_ret_stream  <= '0;
+      fetch_ret_index   <= '0;
+      fetch_ret         <= '0;
+    end else begin
+      fetch_wait_valid  <= fetch_start;
+      fetch_wait_stream <= pop_stream;
+      fetch_wait_index  <= fetch_index;
+      fetch_ret_valid   <= fetch_wait_valid && !kill[fetch_wait_stream];
+      fetch_ret_stream  <= fetch_wait_stream;
+      fetch_ret_index   <= fetch_wait_index;
+      fetch_ret         <= link_t'(link_rdata);
+    end
+  end
+
+  assign fetch_ret_done = slot_done[fetch_ret.slot] || (done_seen && (done_slot == fetch_ret.slot));
+  assign fetch_ret_early = slot_early[fetch_ret.slot] ||
+      (early_valid && (early.slot[SLOT_W-1:0] == fetch_ret.slot));
+
+  // Update stream windows
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      logic popped;
+      logic leaving;
+      logic appended;
+      logic landed;
+      logic [INDEX_W-1:0] held_after_pop;
+      logic [INDEX_W-1:0] append_index;
+
+      popped = pop_valid && pop_onehot[s];
+      leaving = popped && pop_last;
+      appended = append && (append_stream == STREAM_W'(s));
+      landed = fetch_ret_valid && (fetch_ret_stream == STREAM_W'(s));
+
+      ring_next[s] = ring[s];
+      filled_next[s] = filled[s];
+      head_index_next[s] = head_index[s];
+      held_next[s] = held[s];
+      behind_next[s] = behind[s];
+      normal_reads_next[s] = normal_reads[s];
+      tail_next[s] = tail[s];
+      tail_before_next[s] = tail_before[s];
+      first_next[s] = first[s];
+
+      // Mark done and early reads in the window
+      for (int unsigned k = 0; k < WINDOW; k++) begin
+        if (done_seen && (done_slot == ring[s][k].slot)) begin
+          ring_next[s][k].done = 1'b1;
+        end
+        if (early_valid && (early.slot[SLOT_W-1:0] == ring[s][k].slot)) begin
+          ring_next[s][k].early = 1'b1;
+        end
+      end
+
+      // Consume granted beats and advance past a finished head
+      if (popped) begin
+        ring_next[s][head_index[s]].beats = pop_left;
+        first_next[s] = 1'b0;
+      end
+      if (leaving) begin
+        filled_next[s][head_index[s]] = 1'b0;
+        head_index_next[s] = step(head_index[s], INDEX_W'(1));
+        first_next[s] = 1'b1;
+        if (!ring[s][head_index[s]].flush) begin
+          normal_reads_next[s] = normal_reads_next[s] - COUNT_W'(1);
+        end
+        if (behind[s] != '0) begin
+          behind_next[s] = behind[s] - COUNT_W'(1);
+        end else begin
+          held_next[s] = held[s] - INDEX_W'(1);
+        end
+      end
+      held_after_pop = held_next[s];
+      append_index   = step(head_index[s], (held[s] == INDEX_W'(WINDOW)) ? '0 : held[s]);
+
+      // Append behind the tail, into the window while the list fits
+      if (appended) begin
+        tail_next[s] = append_slot;
+        tail_before_next[s] = tail[s];
+        if (!issue.flush) begin
+          normal_reads_next[s] = normal_reads_next[s] + COUNT_W'(1);
+        end
+        if ((behind[s] == '0) && (held_after_pop != INDEX_W'(WINDOW))) begin
+          ring_next[s][append_index] = '{
+              slot: append_link.slot,
+              beats: append_link.beats,
+              func: append_link.func,
+              flush: append_link.flush,
+              done: 1'b0,
+              early: 1'b0
+          };
+          filled_next[s][append_index] = 1'b1;
+          held_next[s] = held_after_pop + INDEX_W'(1);
+        end else begin
+          behind_next[s] = behind_next[s] + COUNT_W'(1);
+        end
+      end
+
+      // Take a fetched read into the slot kept for it
+      if (landed) begin
+        ring_next[s][fetch_ret_index] = '{
+            slot: fetch_ret.slot,
+            beats: fetch_ret.beats,
+            func: fetch_ret.func,
+            flush: fetch_ret.flush,
+            done: fetch_ret_done,
+            early: fetch_ret_early
+        };
+        filled_next[s][fetch_ret_index] = 1'b1;
+      end
+
+      // Drop the list of a function under reset
+      if (kill[s]) begin
+        filled_next[s] = '0;
+        held_next[s] = '0;
+        behind_next[s] = '0;
+        normal_reads_next[s] = '0;
+        first_next[s] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring         <= '0;
+      filled       <= '0;
+      head_index   <= '0;
+      held         <= '0;
+      behind       <= '0;
+      normal_reads <= '0;
+      tail         <= '0;
+      tail_before  <= '0;
+      first        <= '1;
+    end else begin
+      ring         <= ring_next;
+      filled       <= filled_next;
+      head_index   <= head_index_next;
+      held         <= held_next;
+      behind       <= behind_next;
+      normal_reads <= normal_reads_next;
+      tail         <= tail_next;
+      tail_before  <= tail_before_next;
+      first        <= first_next;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      stream_reads_left[s] = normal_reads[s] != '0;
+    end
+  end
+
+  // Free the slot and tag of a released read. A read ended by an abort keeps its tag in
+  // quarantine, and a flush read without a tag has none to free.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_free_valid <= 1'b0;
+      slot_free       <= '0;
+    end else begin
+      slot_free_valid <= eg_done_valid;
+      slot_free.slot <= eg_done.slot;
+      slot_free.func <= eg_done.func;
+      slot_free.stream <= eg_done.stream;
+      slot_free.flush <= slot_flush[eg_done.slot[SLOT_W-1:0]];
+      slot_free.free_tag <= slot_has_tag[eg_done.slot[SLOT_W-1:0]] &&
+          !(slot_abort[eg_done.slot[SLOT_W-1:0]] && !slot_flush[eg_done.slot[SLOT_W-1:0]]);
+    end
+  end
+
+  // Unused inputs
+  logic unused_inputs;
+  assign unused_inputs = ^{
+      issue.tag,
+      issue.addr_lo,
+      issue.host_beats,
+      issue.nblocks,
+      issue.desc_off,
+      issue.irq_on_done,
+      issue.user,
+      issue.timeout_us,
+      issue.row,
+      early.tag,
+      done.err_off,
+      done.poisoned,
+      eg_done.nblocks,
+      eg_done.row
+  };
+
+`ifndef SYNTHESIS
+  // A read leaves only from a filled head
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid |-> head_valid[pop_stream] && filled[pop_stream][head_index[pop_stream]]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid |-> pop_onehot == (STREAMS'(1) << pop_stream));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid |-> slot_done[head_slot[pop_stream]] ||
+          (done_seen && (done_slot == head_slot[pop_stream])));
+
+  // The link of a fetch is in the window or on the fetch return
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_start && !filled[pop_stream][step(
+      head_index[pop_stream], INDEX_W'(1)
+  )] |-> fetch_ret_valid && (fetch_ret_stream == pop_stream) && (fetch_ret_index == step(
+      head_index[pop_stream], INDEX_W'(1)
+  )));
+
+  // A fetch lands in an empty slot of its window
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_ret_valid |-> !filled[fetch_ret_stream][fetch_ret_index]);
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_window_checks
+    // Reads sit in the RAM only behind a full window
+    assert property (@(posedge clk) disable iff (!rst_n)
+        behind[s] != '0 |-> held[s] == INDEX_W'(WINDOW));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        normal_reads[s] <= COUNT_W'(held[s]) + behind[s]);
+
+    // The head of a window is always filled
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held[s] != '0 |-> filled[s][head_index[s]]);
+    assert property (@(posedge clk) disable iff (!rst_n) head_index[s] < INDEX_W'(WINDOW));
+  end
+
+  // The splitter counts the output beats of each read from its offset in the descriptor
+  assert property (@(posedge clk) disable iff (!rst_n) append |-> issue.out_beats == read_out_beats(
+      issue.desc_first, issue.desc_last, issue.desc_off[DB_W-1:0], issue.length
+  ));
+
+  // Counters never wrap
+  assert property (@(posedge clk) disable iff (!rst_n)
+      append |-> behind[append_stream] != '1 && normal_reads[append_stream] != '1);
+
+  // A done never arrives in the cycle its slot is issued
+  assert property (@(posedge clk) disable iff (!rst_n)
+      append && done_seen |-> done_slot != append_slot);
+`endif
+
+endmodule
