@@ -37,6 +37,7 @@ module tb_release;
     bit                first;
     bit                last;
     bit                flush;
+    bit                has_tag;
     int                err;
     int                received;
     bit                poisoned;
@@ -121,6 +122,12 @@ module tb_release;
   logic            [  MAX_FUNC_W-1:0]                  desc_irq_func;
   gfr_evt_t                                            eg_evt;
   gfr_evt_func_t                                       eg_evt_func;
+  logic            [     STREAMS-1:0]                  stream_open;
+  logic            [     STREAMS-1:0]                  eg_stream_open;
+  logic            [     STREAMS-1:0]                  stream_reads_left;
+  logic            [     STREAMS-1:0]                  stream_closing;
+  logic                                                eg_grant_valid;
+  logic                                                eg_grant_ready;
 
   gfr_release_seq #(
       .CFG(CFG)
@@ -151,9 +158,23 @@ module tb_release;
       .slot_free      (slot_free),
       .func_free_valid(func_free_valid),
       .func_free_func (func_free_func),
-      .evt            (rel_evt),
-      .evt_func       (rel_evt_func)
+      .evt              (rel_evt),
+      .evt_func         (rel_evt_func),
+      .stream_open      (stream_open),
+      .stream_reads_left(stream_reads_left),
+      .stream_closing   (stream_closing)
   );
+
+  // Open descriptors come from the model, because the egress does not track them
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_open[s] = open_model[s];
+    end
+  end
+
+  // Null beats stop at the testbench, which checks them, because the egress does not take them
+  assign eg_grant_valid = grant_valid && !grant.close;
+  assign grant_ready = grant.close ? 1'b1 : eg_grant_ready;
 
   gfr_egress #(
       .CFG      (CFG),
@@ -168,8 +189,8 @@ module tb_release;
       .early         (early),
       .done_valid    (done_valid),
       .done          (done),
-      .grant_valid   (grant_valid),
-      .grant_ready   (grant_ready),
+      .grant_valid   (eg_grant_valid),
+      .grant_ready   (eg_grant_ready),
       .grant         (grant),
       .brd_valid     (brd_valid),
       .brd_addr      (brd_addr),
@@ -190,7 +211,8 @@ module tb_release;
       .desc_irq_valid(desc_irq_valid),
       .desc_irq_func (desc_irq_func),
       .evt           (eg_evt),
-      .evt_func      (eg_evt_func)
+      .evt_func      (eg_evt_func),
+      .stream_open   (eg_stream_open)
   );
 
   // Model state
@@ -212,6 +234,21 @@ module tb_release;
   read_t free_expect[$];
   int desc_done_expect[$];
   int irq_expect[$];
+
+  // Open descriptors, owed null beats and reads left per stream
+  bit open_model[STREAMS];
+  bit closing_model[STREAMS];
+  int normal_left[STREAMS];
+  int flush_left[STREAMS];
+  bit hold_returns[STREAMS];
+  int closes_seen;
+  int closes_of[STREAMS];
+  int close_credits[STREAMS];
+  int rate_stream;
+  int rate_grants;
+  longint rate_first;
+  longint rate_last;
+  longint free_cycle;
 
   // Consumer credits
   longint returned[STREAMS];
@@ -265,6 +302,10 @@ module tb_release;
   int cov_one_byte;
   int cov_reset_mid_read;
   int cov_unaligned_b2b;
+  int cov_abort_end;
+  int cov_converted;
+  int cov_tagless;
+  int cov_flush_only;
   int last_grant_stream;
   longint last_grant_cycle;
   bit last_job_end;
@@ -335,6 +376,7 @@ module tb_release;
       read.first = (offset == 0);
       read.last = (offset + read.length == length);
       read.flush = flush;
+      read.has_tag = !flush || chance(40);
       read.manual = manual;
       read.early_wanted = chance(knob_early_pct);
       read.err = ERR_NONE;
@@ -344,7 +386,11 @@ module tb_release;
         read.received = 0;
       end else if (chance(knob_err_pct)) begin
         longint cut;
-        read.err = chance(50) ? ERR_UR : ERR_CA;
+        case ($urandom % 3)
+          0: read.err = ERR_UR;
+          1: read.err = ERR_CA;
+          default: read.err = ERR_ABORT;
+        endcase
         // Data stops at a 64-byte host boundary inside the read, or before its first byte
         cut = ((at / 64) + 1 + ($urandom % ((read.length / 64) + 1))) * 64;
         if (chance(20) || cut >= at + read.length) begin
@@ -447,7 +493,7 @@ module tb_release;
   // Outstanding work
   function automatic bit idle();
     for (int s = 0; s < STREAMS; s++) begin
-      if (pend_q[s].size() != 0 || exp_q[s].size() != 0) begin
+      if (pend_q[s].size() != 0 || exp_q[s].size() != 0 || closing_model[s]) begin
         return 1'b0;
       end
     end
@@ -474,9 +520,9 @@ module tb_release;
         if (pend_q[s].size() != 0 || exp_q[s].size() != 0) begin
           $display("  stream %0d: %0d reads to issue, %0d beats expected, credits %0d", s,
                    pend_q[s].size(), exp_q[s].size(), stream_credits[s]);
-          $display("    head slot %0d valid %0d done %0d busy %0d, %0d live reads",
-                   u_release_seq.hd[s].slot, u_release_seq.hd_valid[s], u_release_seq.hd[s].done,
-                   u_release_seq.busy[s], stream_live[s]);
+          $display("    head slot %0d valid %0d done %0d, %0d live reads",
+                   u_release_seq.head_slot[s], u_release_seq.head_valid[s],
+                   u_release_seq.head_done[s], stream_live[s]);
         end
       end
     end
@@ -532,6 +578,11 @@ module tb_release;
       exp_q[s].delete();
       stream_live[s] = 0;
       stream_cap[s] = SLOTS;
+      normal_left[s] = 0;
+      flush_left[s] = 0;
+      open_model[s] = 1'b0;
+      closing_model[s] = 1'b0;
+      hold_returns[s] = 1'b0;
       returned[s] = 0;
       consumed[s] = 0;
       to_return[s] = window[s];
@@ -553,7 +604,7 @@ module tb_release;
     read.slot = free_slots[pick];
     free_slots.delete(pick);
     read.host_beats = host_beats_of(read.addr, read.length);
-    read.nblocks = read.flush ? 0 : (read.host_beats + BPB - 1) / BPB;
+    read.nblocks = (read.flush && !read.has_tag) ? 0 : (read.host_beats + BPB - 1) / BPB;
     block_list = '0;
     for (int k = 0; k < read.nblocks; k++) begin
       int block;
@@ -593,6 +644,11 @@ module tb_release;
       read.early_cycle = read.early_wanted ? cycle + delay : NEVER;
       read.done_cycle  = cycle + delay + 3 + ($urandom % 4);
     end
+    if (read.flush) begin
+      flush_left[stream]++;
+    end else begin
+      normal_left[stream]++;
+    end
     live[read.slot] = read;
     live_valid[read.slot] = 1'b1;
     dropped[read.slot] = 1'b0;
@@ -602,6 +658,7 @@ module tb_release;
     issue <= '{
         reissue: 1'b0,
         flush: read.flush,
+        has_tag: read.has_tag,
         tag: MAX_TAG_IDX_W'(read.slot),
         slot: MAX_SLOT_W'(read.slot),
         stream: MAX_STREAM_W'(stream),
@@ -716,6 +773,7 @@ module tb_release;
            expect_beat.err
            ));
     end
+    open_model[stream] = !m_axis_tlast;
     consumed[stream]++;
     if (consumed[stream] > returned[stream]) begin
       fail($sformatf("stream %0d sent more beats than credits", stream));
@@ -820,11 +878,21 @@ module tb_release;
           fail("slot_free without eg_done");
         end else begin
           read_t read;
+          bit tag_expected;
           read = free_expect.pop_front();
+          // The tag of a read ended by an abort stays quarantined, and a tagless flush read has none
+          tag_expected = read.has_tag && !(read.err == ERR_ABORT && !read.flush);
           if (int'(slot_free.slot) != read.slot || int'(slot_free.func) != read.func ||
-              !slot_free.free_tag) begin
+              int'(slot_free.stream) != read.stream || slot_free.flush != read.flush) begin
             fail($sformatf("slot_free %0d, expected slot %0d", slot_free.slot, read.slot));
           end
+          if (slot_free.free_tag != tag_expected) begin
+            fail($sformatf("slot_free of slot %0d has free_tag %0d, expected %0d", read.slot,
+                           slot_free.free_tag, tag_expected));
+          end
+          if (read.flush && read.has_tag) cov_converted++;
+          if (read.flush && !read.has_tag) cov_tagless++;
+          if (!read.flush && read.err == ERR_ABORT) cov_abort_end++;
           if (!rel_evt.read_released || int'(rel_evt_func[EVT_READ_RELEASED]) != read.func) begin
             fail("read_released event missing or of the wrong function");
           end
@@ -876,8 +944,58 @@ module tb_release;
         end
       end
 
+      // Null beats, each owed by a reset of a stream part way through a descriptor
+      if (grant_valid && grant_ready && grant.close) begin
+        int stream;
+        stream = int'(grant.stream);
+        closes_seen++;
+        closes_of[stream]++;
+        if (!closing_model[stream]) begin
+          fail($sformatf("null beat for stream %0d that owes none", stream));
+        end
+        if (grant.beats != 1) begin
+          fail($sformatf("null beat of stream %0d has %0d beats", stream, grant.beats));
+        end
+        closing_model[stream] = 1'b0;
+        open_model[stream] = 1'b0;
+        consumed[stream]++;
+        if (consumed[stream] > returned[stream]) begin
+          fail($sformatf("null beat of stream %0d sent without credit", stream));
+        end
+        close_credits[stream] = int'(returned[stream] - consumed[stream]);
+        to_return[stream]++;
+      end else if (grant_valid && grant_ready && int'(grant.stream) == rate_stream) begin
+        rate_grants++;
+        if (rate_first < 0) rate_first = cycle;
+        rate_last = cycle;
+      end
+      if (grant_valid && grant_ready && !grant.close && grant.read_last) begin
+        if (live_valid[grant.slot] && !live[grant.slot].flush) begin
+          normal_left[live[grant.slot].stream]--;
+        end else if (live_valid[grant.slot]) begin
+          flush_left[live[grant.slot].stream]--;
+        end
+      end
+
+      // Reads left and null beats owed, with the grant queue between the model and the unit
+      for (int s = 0; s < STREAMS; s++) begin
+        if (normal_left[s] == 0 && stream_reads_left[s] && cycle > free_cycle + 3) begin
+          fail($sformatf("stream %0d shows reads left with none in its list", s));
+        end
+        if (normal_left[s] > 3 && !stream_reads_left[s] && cycle > free_cycle + 3) begin
+          fail($sformatf("stream %0d shows no reads left with %0d in its list", s,
+                         normal_left[s]));
+        end
+        if (stream_closing[s] && !closing_model[s]) begin
+          fail($sformatf("stream %0d shows a null beat owed", s));
+        end
+        if (normal_left[s] == 0 && flush_left[s] > 1 && !stream_reads_left[s]) begin
+          cov_flush_only++;
+        end
+      end
+
       // Count grant cover points and check quiesce
-      if (grant_valid && grant_ready) begin
+      if (grant_valid && grant_ready && !grant.close) begin
         if (grant.beats == 0) cov_zero_grant++;
         if (!grant.read_last) cov_partial_grant++;
         if (last_grant_cycle == cycle - 1 && last_grant_stream == int'(grant.stream)) begin
@@ -889,13 +1007,12 @@ module tb_release;
         last_grant_stream = int'(grant.stream);
         last_grant_cycle  = cycle;
       end
-      if (u_release_seq.grant_fire) begin
+      if (u_release_seq.grant_fire && !u_release_seq.grant_close) begin
         int stream;
         stream = int'(u_release_seq.sel_stream);
-        if ((func_quiesce[stream%FUNCS] && quiesce_before[stream%FUNCS]) ||
-            (stream_halted[stream] && halted_before[stream])) begin
+        if (func_quiesce[stream%FUNCS] && quiesce_before[stream%FUNCS]) begin
           quiet_grants++;
-          fail($sformatf("grant for quiesced or halted stream %0d", stream));
+          fail($sformatf("grant for quiesced stream %0d", stream));
         end
       end
       if (u_egress.token_take) begin
@@ -929,7 +1046,7 @@ module tb_release;
           s = (issue_pointer + k) % STREAMS;
           if (pend_q[s].size() != 0 && stream_live[s] < stream_cap[s]) begin
             int need;
-            need = pend_q[s][0].flush ?
+            need = (pend_q[s][0].flush && !pend_q[s][0].has_tag) ?
                 0 : (host_beats_of(pend_q[s][0].addr, pend_q[s][0].length) + BPB - 1) / BPB;
             if (free_blocks.size() >= need) begin
               issue_read(s);
@@ -949,7 +1066,8 @@ module tb_release;
           issue_valid <= 1'b1;
           issue <= '{
               reissue: 1'b1,
-              flush: 1'b0,
+              flush: 1'($urandom),
+              has_tag: 1'b1,
               tag: MAX_TAG_IDX_W'($urandom),
               slot: MAX_SLOT_W'(slot),
               stream: MAX_STREAM_W'(live[slot].stream),
@@ -1017,7 +1135,7 @@ module tb_release;
         for (int k = 0; k < STREAMS; k++) begin
           int s;
           s = (credit_pointer + k) % STREAMS;
-          if (to_return[s] > 0) begin
+          if (to_return[s] > 0 && !hold_returns[s]) begin
             int count;
             count = 1 + ($urandom % 255);
             if (count > to_return[s]) count = to_return[s];
@@ -1245,6 +1363,94 @@ module tb_release;
     stream_cap[stream] = SLOTS;
   endtask
 
+  // Free a quiesced function as the reset's free step does: its lists go, its credits stay, and
+  // each of its streams part way through a descriptor owes one null beat
+  task automatic free_function(input int func);
+    int credits_before[STREAMS];
+    int closes_before[STREAMS];
+    bit open_before[STREAMS];
+    bit hold_before[STREAMS];
+    for (int s = 0; s < STREAMS; s++) begin
+      hold_before[s] = hold_returns[s];
+      if (s % FUNCS == func) begin
+        hold_returns[s] = 1'b1;
+      end
+    end
+    repeat (4) @(negedge clk);
+    for (int s = 0; s < STREAMS; s++) begin
+      credits_before[s] = int'(stream_credits[s]);
+      closes_before[s]  = closes_of[s];
+      open_before[s]    = open_model[s];
+    end
+    func_free_valid = 1'b1;
+    func_free_func  = MAX_FUNC_W'(func);
+    free_cycle = cycle;
+    for (int t = 0; t < SLOTS; t++) begin
+      if (live_valid[t] && live[t].func == func) begin
+        read_t read;
+        read = live[t];
+        dropped[t] = 1'b1;
+        live_valid[t] = 1'b0;
+        stream_live[read.stream]--;
+        for (int k = 0; k < read.nblocks; k++) begin
+          for (int v = 0; v < BPB; v++) begin
+            owner[int'(read.blocks[k])*BPB+v] = -1;
+          end
+          free_blocks.push_back(int'(read.blocks[k]));
+        end
+        free_slots.push_back(t);
+      end
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      if (s % FUNCS == func) begin
+        pend_q[s].delete();
+        exp_q[s].delete();
+        normal_left[s] = 0;
+        flush_left[s] = 0;
+        closing_model[s] = open_model[s];
+        if (open_model[s]) begin
+          cov_reset_mid_read++;
+        end
+      end
+    end
+    @(negedge clk);
+    func_free_valid = 1'b0;
+
+    // Let every null beat that has credit leave
+    repeat (4) @(negedge clk);
+    for (int s = 0; s < STREAMS; s++) begin
+      int waited;
+      waited = 0;
+      while (s % FUNCS == func && closing_model[s] && credits_before[s] != 0 && waited < 500) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    repeat (4) @(negedge clk);
+
+    // Credits are kept, less one for each null beat already sent
+    for (int s = 0; s < STREAMS; s++) begin
+      if (s % FUNCS == func) begin
+        int expected;
+        expected = credits_before[s] - (closes_of[s] - closes_before[s]);
+        if (int'(stream_credits[s]) != expected) begin
+          fail($sformatf("stream %0d holds %0d credits after the free, expected %0d", s,
+                         stream_credits[s], expected));
+        end
+        if (stream_reads_left[s]) begin
+          fail($sformatf("stream %0d shows reads left after the free", s));
+        end
+        if (credits_before[s] == 0 && closing_model[s] && !stream_closing[s]) begin
+          fail($sformatf("stream %0d owes a null beat but does not show it", s));
+        end
+        if (!open_before[s] && closes_of[s] != closes_before[s]) begin
+          fail($sformatf("stream %0d sent a null beat without an open descriptor", s));
+        end
+        hold_returns[s] = hold_before[s];
+      end
+    end
+  endtask
+
   // Reset a function, whose lists are dropped, then start clean reads on its streams
   task automatic function_reset_case();
     int func;
@@ -1293,47 +1499,16 @@ module tb_release;
 
     // Let the beats already granted leave
     repeat (40) @(negedge clk);
-    for (int s = 0; s < STREAMS; s++) begin
-      if (s % FUNCS == func && exp_q[s].size() != 0) begin
-        cov_reset_mid_read++;
-      end
-    end
 
     // Drop its reads as the reset does
     knob_issue = 1'b0;
-    @(negedge clk);
-    func_free_valid = 1'b1;
-    func_free_func  = MAX_FUNC_W'(func);
-    for (int t = 0; t < SLOTS; t++) begin
-      if (live_valid[t] && live[t].func == func) begin
-        read_t read;
-        read = live[t];
-        dropped[t] = 1'b1;
-        live_valid[t] = 1'b0;
-        stream_live[read.stream]--;
-        for (int k = 0; k < read.nblocks; k++) begin
-          for (int v = 0; v < BPB; v++) begin
-            owner[int'(read.blocks[k])*BPB+v] = -1;
-          end
-          free_blocks.push_back(int'(read.blocks[k]));
-        end
-        free_slots.push_back(t);
-      end
-    end
-    for (int s = 0; s < STREAMS; s++) begin
-      if (s % FUNCS == func) begin
-        pend_q[s].delete();
-        exp_q[s].delete();
-      end
-    end
+    free_function(func);
     for (int s = 0; s < STREAMS; s++) begin
       if (s % FUNCS == func) begin
         to_return[s] += saved_window[s] - window[s];
         window[s] = saved_window[s];
       end
     end
-    @(negedge clk);
-    func_free_valid = 1'b0;
     func_quiesce[func] = 1'b0;
     knob_issue = 1'b1;
     repeat (50) @(negedge clk);
@@ -1345,6 +1520,129 @@ module tb_release;
       end
     end
     wait_idle("function reset", 20000);
+  endtask
+
+  // One stream of done one-beat reads, with ample credit, is granted one read a cycle
+  task automatic grant_rate_case();
+    int stream;
+    int count;
+    int cycles;
+    stream = 0;
+    count = (SLOTS < BLOCKS) ? SLOTS : BLOCKS;
+    if (count > 96) count = 96;
+    $display("phase grant rate: %0d aligned %0d-byte reads on stream %0d", count, DB, stream);
+
+    // Hold grants while every read becomes done
+    func_quiesce[stream%FUNCS] = 1'b1;
+    for (int k = 0; k < count; k++) begin
+      add_desc(stream, 64'h3_0000_0000 + 64'(k * DB), DB, 1'b0, 1'b1, 1'b0, 4);
+    end
+    while (pend_q[stream].size() != 0) @(negedge clk);
+    repeat (5) @(negedge clk);
+    for (int t = 0; t < SLOTS; t++) begin
+      if (live_valid[t] && live[t].stream == stream && live[t].manual) begin
+        live[t].manual = 1'b0;
+        live[t].done_cycle = cycle;
+      end
+    end
+    for (int t = 0; t < SLOTS; t++) begin
+      while (live_valid[t] && live[t].stream == stream && !live[t].done_sent) @(negedge clk);
+    end
+    repeat (5) @(negedge clk);
+
+    // Count the grants from the first to the last
+    rate_stream = stream;
+    rate_grants = 0;
+    rate_first = -1;
+    rate_last = -1;
+    func_quiesce[stream%FUNCS] = 1'b0;
+    wait_idle("grant rate", 5000);
+    rate_stream = -1;
+    cycles = int'(rate_last - rate_first + 1);
+    $display("grant rate: %0d reads granted in %0d cycles, %0.3f grants a cycle against 1",
+             rate_grants, cycles, real'(rate_grants) / real'(cycles));
+    if (rate_grants != count || cycles != count) begin
+      fail($sformatf("%0d one-beat reads took %0d cycles of grants", count, cycles));
+    end
+  endtask
+
+  // A null beat waits for one credit of its own and never holds back another stream
+  task automatic close_case();
+    int func;
+    int stream;
+    int held;
+    int owed;
+    int closes_before;
+    int waited;
+    longint beats_before;
+    stream = 0;
+    func = stream % FUNCS;
+    $display("phase null beat: stream %0d", stream);
+
+    // Run the stream out of credit part way through a descriptor
+    hold_returns[stream] = 1'b1;
+    repeat (4) @(negedge clk);
+    held = int'(stream_credits[stream]);
+    add_desc(stream, 64'h5_0000_0000, (held + 3) * DB, 1'b0, 1'b0, 1'b0, 6);
+    waited = 0;
+    while ((stream_credits[stream] != 0 || exp_q[stream].size() != 3) && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!open_model[stream] || stream_credits[stream] != 0) begin
+      fail("null beat case: stream did not stop part way through its descriptor");
+    end
+
+    // Quiesce and free the function
+    func_quiesce[func] = 1'b1;
+    waited = 0;
+    while (func_busy[func] && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (10) @(negedge clk);
+    closes_before = closes_of[stream];
+    free_function(func);
+    if (!stream_closing[stream]) begin
+      fail("stream without credit does not show its null beat owed");
+    end
+
+    // Other streams carry on while the null beat waits
+    beats_before = total_beats;
+    for (int k = 0; k < 4 * STREAMS; k++) begin
+      int other;
+      other = $urandom % STREAMS;
+      if (other % FUNCS != func) begin
+        add_random_desc(other, 3000);
+      end
+    end
+    repeat (3000) @(negedge clk);
+    if (total_beats == beats_before) begin
+      fail("other streams stalled behind a null beat without credit");
+    end
+    if (!stream_closing[stream] || closes_of[stream] != closes_before) begin
+      fail("null beat left without credit");
+    end
+
+    // One credit is enough, and the quiesce does not hold the null beat
+    owed = to_return[stream];
+    to_return[stream] = 1;
+    hold_returns[stream] = 1'b0;
+    waited = 0;
+    while (closes_of[stream] == closes_before && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (4) @(negedge clk);
+    if (closes_of[stream] != closes_before + 1 || stream_closing[stream]) begin
+      fail("null beat did not leave on one credit");
+    end
+    if (close_credits[stream] != 0) begin
+      fail($sformatf("null beat left %0d credits, expected 0", close_credits[stream]));
+    end
+    to_return[stream] += owed - 1;
+    func_quiesce[func] = 1'b0;
+    wait_idle("null beat", 20000);
   endtask
 
   // Hardware reset in mid-traffic, then traffic from the first cycle after it
@@ -1396,6 +1694,9 @@ module tb_release;
     latency_stream = -1;
     latency_done_cycle = -1;
     last_grant_cycle = -10;
+    rate_stream = -1;
+    free_cycle = -10;
+    closes_seen = 0;
     for (int f = 0; f < FUNCS; f++) begin
       func_cfg[f] = '0;
       func_cfg[f].enable = 1'b1;
@@ -1475,7 +1776,9 @@ module tb_release;
     knob_flush_pct = 0;
     knob_ready_pct = 100;
     knob_refuse_pct = 0;
+    close_case();
     set_windows(4096, 4096);
+    grant_rate_case();
     measure_weights();
 
     function_reset_case();
@@ -1499,12 +1802,16 @@ module tb_release;
     $display("cover: beats UR %0d CA %0d abort %0d poison %0d, stalled %0d, 1-byte %0d",
              cov_ur_beats, cov_ca_beats, cov_abort_beats, cov_poison_beats, cov_backpressure,
              cov_one_byte);
-    $display("cover: streams reset part way through a descriptor %0d", cov_reset_mid_read);
+    $display("cover: streams reset part way through a descriptor %0d, null beats %0d",
+             cov_reset_mid_read, closes_seen);
+    $display("cover: abort ends %0d, converted cuts %0d, tagless flush reads %0d, flush-only lists %0d",
+             cov_abort_end, cov_converted, cov_tagless, cov_flush_only);
     if (cov_b2b_grants == 0 || cov_unaligned_b2b == 0 || cov_cross_job_forward == 0 ||
         cov_pair == 0 || cov_refused == 0 || cov_zero_grant == 0 || cov_partial_grant == 0 ||
         cov_ur_beats == 0 || cov_ca_beats == 0 || cov_abort_beats == 0 ||
         cov_poison_beats == 0 || cov_backpressure == 0 || cov_one_byte == 0 ||
-        cov_reset_mid_read == 0) begin
+        cov_reset_mid_read == 0 || closes_seen == 0 || cov_abort_end == 0 ||
+        cov_converted == 0 || cov_tagless == 0 || cov_flush_only == 0) begin
       fail("a cover point was never reached");
     end
     $display("%s: %0d reads released, %0d descriptors, %0d beats, %0d errors", test_name,
