@@ -245,6 +245,8 @@ module tb_release;
   int closes_of[STREAMS];
   int close_credits[STREAMS];
   int rate_stream;
+  int deficit_stream;
+  int deficit_grants[$];
   int rate_grants;
   longint rate_first;
   longint rate_last;
@@ -969,6 +971,9 @@ module tb_release;
         if (rate_first < 0) rate_first = cycle;
         rate_last = cycle;
       end
+      if (grant_valid && grant_ready && !grant.close && int'(grant.stream) == deficit_stream) begin
+        deficit_grants.push_back(int'(grant.beats));
+      end
       if (grant_valid && grant_ready && !grant.close && grant.read_last) begin
         if (live_valid[grant.slot] && !live[grant.slot].flush) begin
           normal_left[live[grant.slot].stream]--;
@@ -1566,6 +1571,38 @@ module tb_release;
     end
   endtask
 
+  // A stream that stops being ready loses the deficit it has left, so its next read starts on a
+  // full quantum of four beats (weight one)
+  task automatic deficit_case();
+    int stream;
+    int waited;
+    int expected[$];
+    stream = (STREAMS > 1) ? 1 : 0;
+    $display("phase deficit: stream %0d, a two-beat read then an eight-beat read", stream);
+    deficit_stream = stream;
+    deficit_grants.delete();
+    add_desc(stream, 64'h6_0000_0000, 2 * DB, 1'b0, 1'b0, 1'b0, 8);
+    add_desc(stream, 64'h6_0001_0000, 8 * DB, 1'b0, 1'b1, 1'b0, 8);
+    waited = 0;
+    while ((pend_q[stream].size() != 0 || deficit_grants.size() == 0) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (50) @(negedge clk);
+    for (int t = 0; t < SLOTS; t++) begin
+      if (live_valid[t] && live[t].stream == stream && live[t].manual) begin
+        live[t].manual = 1'b0;
+        live[t].done_cycle = cycle;
+      end
+    end
+    wait_idle("deficit", 2000);
+    deficit_stream = -1;
+    expected = '{2, 4, 4};
+    if (deficit_grants != expected) begin
+      fail($sformatf("deficit case granted %p beats, expected %p", deficit_grants, expected));
+    end
+  endtask
+
   // A null beat waits for one credit of its own and never holds back another stream
   task automatic close_case();
     int func;
@@ -1695,6 +1732,7 @@ module tb_release;
     latency_done_cycle = -1;
     last_grant_cycle = -10;
     rate_stream = -1;
+    deficit_stream = -1;
     free_cycle = -10;
     closes_seen = 0;
     for (int f = 0; f < FUNCS; f++) begin
@@ -1779,6 +1817,7 @@ module tb_release;
     close_case();
     set_windows(4096, 4096);
     grant_rate_case();
+    deficit_case();
     measure_weights();
 
     function_reset_case();
