@@ -56,9 +56,10 @@ module gfr_release_list
     output logic [STREAMS-1:0] stream_reads_left
 );
 
-  // Entries of each stream kept in flops, enough to cover the link fetch at one grant a cycle
-  localparam int unsigned WINDOW = 3;
+  // Reads of each stream kept in flops, enough to cover the link fetch at one grant a cycle
+  localparam int unsigned WINDOW = 4;
   localparam int unsigned INDEX_W = 2;
+  localparam int unsigned HELD_W = 3;
   localparam int unsigned COUNT_W = SLOT_W + 1;
   localparam int unsigned SPAN_W = READ_LEN_W + 1;
 
@@ -96,18 +97,11 @@ module gfr_release_list
     return full_beats + BEATS_W'(desc_last && (span[DB_W-1:0] != '0));
   endfunction
 
-  function automatic logic [INDEX_W-1:0] step(input logic [INDEX_W-1:0] index,
-                                              input logic [INDEX_W-1:0] amount);
-    logic [INDEX_W:0] sum;
-    sum = {1'b0, index} + {1'b0, amount};
-    return (sum >= (INDEX_W + 1)'(WINDOW)) ? INDEX_W'(sum - (INDEX_W + 1)'(WINDOW)) : INDEX_W'(sum);
-  endfunction
-
   // Per-stream windows
   entry_t [ STREAMS-1:0][ WINDOW-1:0] ring;
   logic   [ STREAMS-1:0][ WINDOW-1:0] filled;
   logic   [ STREAMS-1:0][INDEX_W-1:0] head_index;
-  logic   [ STREAMS-1:0][INDEX_W-1:0] held;
+  logic   [ STREAMS-1:0][ HELD_W-1:0] held;
   logic   [ STREAMS-1:0][COUNT_W-1:0] behind;
   logic   [ STREAMS-1:0][COUNT_W-1:0] normal_reads;
   logic   [ STREAMS-1:0][ SLOT_W-1:0] tail;
@@ -117,7 +111,7 @@ module gfr_release_list
   entry_t [ STREAMS-1:0][ WINDOW-1:0] ring_next;
   logic   [ STREAMS-1:0][ WINDOW-1:0] filled_next;
   logic   [ STREAMS-1:0][INDEX_W-1:0] head_index_next;
-  logic   [ STREAMS-1:0][INDEX_W-1:0] held_next;
+  logic   [ STREAMS-1:0][ HELD_W-1:0] held_next;
   logic   [ STREAMS-1:0][COUNT_W-1:0] behind_next;
   logic   [ STREAMS-1:0][COUNT_W-1:0] normal_reads_next;
   logic   [ STREAMS-1:0][ SLOT_W-1:0] tail_next;
@@ -143,8 +137,12 @@ module gfr_release_list
 
   // Link fetch pipeline
   logic                               fetch_start;
+  logic                               fetch_req_valid;
+  logic   [STREAM_W-1:0]              fetch_req_stream;
+  logic   [ INDEX_W-1:0]              fetch_req_index;
+  logic   [ INDEX_W-1:0]              fetch_req_link;
+  logic                               fetch_read;
   logic   [  SLOT_W-1:0]              fetch_addr;
-  logic   [ INDEX_W-1:0]              fetch_index;
   logic                               fetch_wait_valid;
   logic   [STREAM_W-1:0]              fetch_wait_stream;
   logic   [ INDEX_W-1:0]              fetch_wait_index;
@@ -222,24 +220,33 @@ module gfr_release_list
   assign head_first  = first;
 
   // Start a fetch when a read leaves a full window with more of its list in the RAM. The new
-  // read lands in the slot of the leaving head, and its link sits at the read behind the head,
-  // which is either in the window or on the fetch return in this cycle.
+  // read lands in the slot of the leaving head. The fetch is registered before the RAM, which
+  // keeps the grant decision off the RAM address, and the fourth window slot covers that cycle.
   assign fetch_start = pop_valid && pop_last && (behind[pop_stream] != '0) && !kill[pop_stream];
-  assign fetch_index = head_index[pop_stream];
 
-  always_comb begin
-    logic [INDEX_W-1:0] link_index;
-    link_index = step(head_index[pop_stream], INDEX_W'(1));
-    if (filled[pop_stream][link_index]) begin
-      fetch_addr = ring[pop_stream][link_index].slot;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_req_valid  <= 1'b0;
+      fetch_req_stream <= '0;
+      fetch_req_index  <= '0;
+      fetch_req_link   <= '0;
     end else begin
-      fetch_addr = fetch_ret.slot;
+      fetch_req_valid  <= fetch_start;
+      fetch_req_stream <= pop_stream;
+      fetch_req_index  <= head_index[pop_stream];
+      fetch_req_link   <= head_index[pop_stream] + INDEX_W'(2);
     end
   end
 
+  // Read the link of the read two places ahead, from the window or from the fetch return of
+  // this cycle
+  assign fetch_read = fetch_req_valid && !kill[fetch_req_stream];
+  assign fetch_addr = filled[fetch_req_stream][fetch_req_link] ?
+      ring[fetch_req_stream][fetch_req_link].slot : fetch_ret.slot;
+
   // Write the link of the read two places ahead when an append goes to the RAM
   assign append_to_ram = append && ((behind[append_stream] != '0) ||
-      (held[append_stream] == INDEX_W'(WINDOW) &&
+      (held[append_stream] == HELD_W'(WINDOW) &&
        !(pop_valid && pop_last && (pop_stream == append_stream))));
   assign link_we = append_to_ram && !kill[append_stream];
   assign link_waddr = tail_before[append_stream];
@@ -252,7 +259,7 @@ module gfr_release_list
       .we   (link_we),
       .waddr(link_waddr),
       .wdata(append_link),
-      .re   (fetch_start),
+      .re   (fetch_read),
       .raddr(fetch_addr),
       .rdata(link_rdata)
   );
@@ -267,9 +274,9 @@ module gfr_release_list
       fetch_ret_index   <= '0;
       fetch_ret         <= '0;
     end else begin
-      fetch_wait_valid  <= fetch_start;
-      fetch_wait_stream <= pop_stream;
-      fetch_wait_index  <= fetch_index;
+      fetch_wait_valid  <= fetch_read;
+      fetch_wait_stream <= fetch_req_stream;
+      fetch_wait_index  <= fetch_req_index;
       fetch_ret_valid   <= fetch_wait_valid && !kill[fetch_wait_stream];
       fetch_ret_stream  <= fetch_wait_stream;
       fetch_ret_index   <= fetch_wait_index;
@@ -288,7 +295,7 @@ module gfr_release_list
       logic leaving;
       logic appended;
       logic landed;
-      logic [INDEX_W-1:0] held_after_pop;
+      logic [HELD_W-1:0] held_after_pop;
       logic [INDEX_W-1:0] append_index;
 
       popped = pop_valid && pop_onehot[s];
@@ -323,7 +330,7 @@ module gfr_release_list
       end
       if (leaving) begin
         filled_next[s][head_index[s]] = 1'b0;
-        head_index_next[s] = step(head_index[s], INDEX_W'(1));
+        head_index_next[s] = head_index[s] + INDEX_W'(1);
         first_next[s] = 1'b1;
         if (!ring[s][head_index[s]].flush) begin
           normal_reads_next[s] = normal_reads_next[s] - COUNT_W'(1);
@@ -331,11 +338,11 @@ module gfr_release_list
         if (behind[s] != '0) begin
           behind_next[s] = behind[s] - COUNT_W'(1);
         end else begin
-          held_next[s] = held[s] - INDEX_W'(1);
+          held_next[s] = held[s] - HELD_W'(1);
         end
       end
       held_after_pop = held_next[s];
-      append_index   = step(head_index[s], (held[s] == INDEX_W'(WINDOW)) ? '0 : held[s]);
+      append_index   = head_index[s] + INDEX_W'(held[s]);
 
       // Append behind the tail, into the window while the list fits
       if (appended) begin
@@ -344,7 +351,7 @@ module gfr_release_list
         if (!issue.flush) begin
           normal_reads_next[s] = normal_reads_next[s] + COUNT_W'(1);
         end
-        if ((behind[s] == '0) && (held_after_pop != INDEX_W'(WINDOW))) begin
+        if ((behind[s] == '0) && (held_after_pop != HELD_W'(WINDOW))) begin
           ring_next[s][append_index] = '{
               slot: append_link.slot,
               beats: append_link.beats,
@@ -354,7 +361,7 @@ module gfr_release_list
               early: 1'b0
           };
           filled_next[s][append_index] = 1'b1;
-          held_next[s] = held_after_pop + INDEX_W'(1);
+          held_next[s] = held_after_pop + HELD_W'(1);
         end else begin
           behind_next[s] = behind_next[s] + COUNT_W'(1);
         end
@@ -461,11 +468,10 @@ module gfr_release_list
           (done_seen && (done_slot == head_slot[pop_stream])));
 
   // The link of a fetch is in the window or on the fetch return
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_start && !filled[pop_stream][step(
-      head_index[pop_stream], INDEX_W'(1)
-  )] |-> fetch_ret_valid && (fetch_ret_stream == pop_stream) && (fetch_ret_index == step(
-      head_index[pop_stream], INDEX_W'(1)
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_read && !filled[fetch_req_stream][fetch_req_link] |->
+          fetch_ret_valid && (fetch_ret_stream == fetch_req_stream) &&
+          (fetch_ret_index == fetch_req_link));
 
   // A fetch lands in an empty slot of its window
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -474,14 +480,14 @@ module gfr_release_list
   for (genvar s = 0; s < STREAMS; s++) begin : g_window_checks
     // Reads sit in the RAM only behind a full window
     assert property (@(posedge clk) disable iff (!rst_n)
-        behind[s] != '0 |-> held[s] == INDEX_W'(WINDOW));
+        behind[s] != '0 |-> held[s] == HELD_W'(WINDOW));
     assert property (@(posedge clk) disable iff (!rst_n)
         normal_reads[s] <= COUNT_W'(held[s]) + behind[s]);
 
     // The head of a window is always filled
     assert property (@(posedge clk) disable iff (!rst_n)
         held[s] != '0 |-> filled[s][head_index[s]]);
-    assert property (@(posedge clk) disable iff (!rst_n) head_index[s] < INDEX_W'(WINDOW));
+    assert property (@(posedge clk) disable iff (!rst_n) held[s] <= HELD_W'(WINDOW));
   end
 
   // The splitter counts the output beats of each read from its offset in the descriptor
