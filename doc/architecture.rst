@@ -53,9 +53,11 @@ large build. Their sizes and tiling are listed under `Arrays`_.
      - Counts bytes still expected per read, sends ``done``
      - Fresh bit per slot, forwarding registers, flush queue (flops)
      - Read length, progress (RAM)
-   * - ``gfr_release_seq``
-     - Keeps each stream's reads in order, counts credits, grants by deficit round-robin
-     - Two-entry window, tail, credits per stream, done and early bit per slot (flops)
+   * - ``gfr_release_seq``, ``gfr_release_list``
+     - Keeps each stream's reads in order, counts credits, grants by deficit round-robin, sends
+       null beats, frees slots and tags
+     - Four-entry window, tails, counts, credits and owed null beat per stream, done, early, flush,
+       tag and abort bit per slot (flops)
      - Link (RAM)
    * - ``gfr_egress``, ``gfr_egress_pack``
      - Reads granted beats, aligns them to the descriptor, marks errors, emits, frees reads
@@ -247,10 +249,18 @@ eight-entry queue for a cycle without a scored ``done``.
 Release sequencer
 ~~~~~~~~~~~~~~~~~
 
-Each stream keeps its two oldest reads (head and next) in flops with their remaining output beats
-and their done and early bits. Later reads are linked in the link RAM, written at the slot of the
-stream's tail on append and read when the head leaves and the next read is not the tail. The fetch
-takes two cycles, during which the stream keeps its turn but cannot be granted.
+``gfr_release_list`` keeps each stream's four oldest reads in a ring of flops, with their
+remaining output beats and their done and early bits. While a stream's list fits in its ring, an
+issued read goes straight into it. Later reads wait in the link RAM, and each link, written at the
+slot of the read before the tail, names the read two places after that slot. When the head leaves
+a full ring and reads wait in the RAM, the read that is to land in the freed ring slot is fetched
+through the link of the read two places ahead of the head, which is in the ring or on the fetch
+return of that cycle. The fetch is registered once before the RAM and lands three cycles after the
+head left, before the ring drains, so a stream whose reads are done is granted one read a cycle
+however long its list is. A per-stream count of reads that are not flush reads drives
+``stream_reads_left``.
+
+``gfr_release_seq`` holds the arbiter below, the credits and the null beats.
 
 ===========  ==============================================================================
 Stage        Work
@@ -265,7 +275,22 @@ Grant        Serve the current stream while its deficit lasts and its head is do
 ===========  ==============================================================================
 
 Credits are taken at grant. Unused deficit is dropped when a stream's turn ends, so every turn
-starts from one quantum. ``eg_done`` is registered into ``slot_free`` for the tag manager.
+starts from one quantum. When the current stream has spent its deficit and is still ready, it
+starts a new quantum in place if no candidate is ready, so a lone stream never waits for the
+candidate pipeline. A stream of a function under reset is not granted. A halted stream is granted
+as usual, because its reads come done with the abort code.
+
+The function free drops the lists, counts and current turn of the function's streams and keeps
+their credits. Each of them whose ``stream_open`` is set then owes a null beat, shown on
+``stream_closing``. Such a stream offers its null beat to the arbiter instead of a read, as a done
+one-beat read that needs one credit and neither the function's enable nor a deficit. It is granted
+with ``close`` set, takes one credit and is not a turn. A stream without credit is not ready, so
+it holds back no other stream.
+
+``eg_done`` is registered into ``slot_free``, with the read's stream and flush bit. ``free_tag``
+is low for a read that came done with the abort code and is not a flush read, because its tag is
+quarantined, and for a flush read without a tag. A converted cut frees its tag. Reissue
+broadcasts, dead reissues included, never enter a list.
 
 Egress packer
 ~~~~~~~~~~~~~
@@ -336,7 +361,7 @@ Checker progress               512 x 13        4 ``fakeregfile_128x64``    128 x
 Writer block map               512 x 144       12 ``fakeregfile_128x64``   128 x 112   2 ``fakeregfile_128x64``
 Scoreboard length              512 x 13        4 ``fakeregfile_128x64``    128 x 13    flops
 Scoreboard progress            512 x 14        4 ``fakeregfile_128x64``    128 x 14    flops
-Link                           512 x 21        4 ``fakeregfile_128x64``    128 x 17    flops
+Link                           512 x 22        4 ``fakeregfile_128x64``    128 x 18    flops
 Egress slot info               512 x 195       16 ``fakeregfile_128x64``   128 x 159   3 ``fakeregfile_128x64``
 Egress read outcome            512 x 17        4 ``fakeregfile_128x64``    128 x 17    flops
 Egress residue                 64 x 1,027      17 ``fakeregfile_64x64``    16 x 259    6 ``fakeregfile_32x46``
@@ -457,8 +482,9 @@ Grants                           1                                0.21, one gran
 Output beats                     1                                0.84
 ===============================  ===============================  ===========================
 
-Issue is also limited to one pick every other cycle per function, and a single stream is granted
-at most one read every three cycles once its list is longer than two, because of the link fetch.
+Issue is also limited to one pick every other cycle per function. A single stream is granted up
+to one read a cycle, which the release testbench measures with 96 done one-beat reads of one
+stream (one grant a cycle on every build).
 
 ``make tb_throughput_large`` measures 0.8496 full output beats a cycle over 200,000 cycles under
 the conditions of the target, after 30,000 cycles of warm-up.
@@ -484,9 +510,9 @@ These parts are missing:
 - A doomed tag is quarantined only when its own deadline expires, not within one revolution of
   the wheel.
 - Slots and tags of the function's unreleased reads never return to their pools.
-- The null beat is not sent, and ``ERR_RESET`` is not used.
+- The release sequencer grants the null beat, but the egress does not send it yet, and
+  ``ERR_RESET`` is not used.
 - Completions for an aborted stream's other tags are still accepted.
-- An aborted read never gets ``done`` and a halted stream is never granted, so its reads and flush
-  reads stay in its list.
+- An aborted read never gets ``done``, so it stays in its stream's list.
 - Flush reads take a tag and a slot, and their number per stream is not limited.
 - ``HALT_CLEAR`` acts at once, without waiting for the stream's older reads.
