@@ -117,6 +117,12 @@ module gfr_release_list
   logic   [ STREAMS-1:0][ SLOT_W-1:0] tail_next;
   logic   [ STREAMS-1:0][ SLOT_W-1:0] tail_before_next;
   logic   [ STREAMS-1:0]              first_next;
+  logic   [ STREAMS-1:0][ HELD_W-1:0] held_more;
+  logic   [ STREAMS-1:0][ HELD_W-1:0] held_less;
+  logic   [ STREAMS-1:0][COUNT_W-1:0] behind_more;
+  logic   [ STREAMS-1:0][COUNT_W-1:0] behind_less;
+  logic   [ STREAMS-1:0][COUNT_W-1:0] normal_more;
+  logic   [ STREAMS-1:0][COUNT_W-1:0] normal_less;
 
   // Per-slot flags
   logic   [   SLOTS-1:0]              slot_done;
@@ -288,14 +294,19 @@ module gfr_release_list
   assign fetch_ret_early = slot_early[fetch_ret.slot] ||
       (early_valid && (early.slot[SLOT_W-1:0] == fetch_ret.slot));
 
-  // Update stream windows
+  // Update stream windows. The pop arrives late in the cycle, so every count is worked out both
+  // ways beforehand and the pop only selects.
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
       logic popped;
       logic leaving;
       logic appended;
       logic landed;
-      logic [HELD_W-1:0] held_after_pop;
+      logic to_window;
+      logic to_ram;
+      logic refill;
+      logic normal_add;
+      logic normal_drop;
       logic [INDEX_W-1:0] append_index;
 
       popped = pop_valid && pop_onehot[s];
@@ -306,9 +317,6 @@ module gfr_release_list
       ring_next[s] = ring[s];
       filled_next[s] = filled[s];
       head_index_next[s] = head_index[s];
-      held_next[s] = held[s];
-      behind_next[s] = behind[s];
-      normal_reads_next[s] = normal_reads[s];
       tail_next[s] = tail[s];
       tail_before_next[s] = tail_before[s];
       first_next[s] = first[s];
@@ -332,39 +340,26 @@ module gfr_release_list
         filled_next[s][head_index[s]] = 1'b0;
         head_index_next[s] = head_index[s] + INDEX_W'(1);
         first_next[s] = 1'b1;
-        if (!ring[s][head_index[s]].flush) begin
-          normal_reads_next[s] = normal_reads_next[s] - COUNT_W'(1);
-        end
-        if (behind[s] != '0) begin
-          behind_next[s] = behind[s] - COUNT_W'(1);
-        end else begin
-          held_next[s] = held[s] - HELD_W'(1);
-        end
       end
-      held_after_pop = held_next[s];
-      append_index   = head_index[s] + INDEX_W'(held[s]);
 
       // Append behind the tail, into the window while the list fits
+      to_window = appended && (behind[s] == '0) && ((held[s] != HELD_W'(WINDOW)) || leaving);
+      to_ram = appended && !to_window;
+      append_index = head_index[s] + INDEX_W'(held[s]);
       if (appended) begin
         tail_next[s] = append_slot;
         tail_before_next[s] = tail[s];
-        if (!issue.flush) begin
-          normal_reads_next[s] = normal_reads_next[s] + COUNT_W'(1);
-        end
-        if ((behind[s] == '0) && (held_after_pop != HELD_W'(WINDOW))) begin
-          ring_next[s][append_index] = '{
-              slot: append_link.slot,
-              beats: append_link.beats,
-              func: append_link.func,
-              flush: append_link.flush,
-              done: 1'b0,
-              early: 1'b0
-          };
-          filled_next[s][append_index] = 1'b1;
-          held_next[s] = held_after_pop + HELD_W'(1);
-        end else begin
-          behind_next[s] = behind_next[s] + COUNT_W'(1);
-        end
+      end
+      if (to_window) begin
+        ring_next[s][append_index] = '{
+            slot: append_link.slot,
+            beats: append_link.beats,
+            func: append_link.func,
+            flush: append_link.flush,
+            done: 1'b0,
+            early: 1'b0
+        };
+        filled_next[s][append_index] = 1'b1;
       end
 
       // Take a fetched read into the slot kept for it
@@ -380,6 +375,32 @@ module gfr_release_list
         filled_next[s][fetch_ret_index] = 1'b1;
       end
 
+      // Count held, waiting and normal reads
+      refill = leaving && (behind[s] != '0);
+      normal_add = appended && !issue.flush;
+      normal_drop = leaving && !ring[s][head_index[s]].flush;
+      if (to_window && !(leaving && !refill)) begin
+        held_next[s] = held_more[s];
+      end else if (!to_window && leaving && !refill) begin
+        held_next[s] = held_less[s];
+      end else begin
+        held_next[s] = held[s];
+      end
+      if (to_ram && !refill) begin
+        behind_next[s] = behind_more[s];
+      end else if (!to_ram && refill) begin
+        behind_next[s] = behind_less[s];
+      end else begin
+        behind_next[s] = behind[s];
+      end
+      if (normal_add && !normal_drop) begin
+        normal_reads_next[s] = normal_more[s];
+      end else if (!normal_add && normal_drop) begin
+        normal_reads_next[s] = normal_less[s];
+      end else begin
+        normal_reads_next[s] = normal_reads[s];
+      end
+
       // Drop the list of a function under reset
       if (kill[s]) begin
         filled_next[s] = '0;
@@ -388,6 +409,17 @@ module gfr_release_list
         normal_reads_next[s] = '0;
         first_next[s] = 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      held_more[s]   = held[s] + HELD_W'(1);
+      held_less[s]   = held[s] - HELD_W'(1);
+      behind_more[s] = behind[s] + COUNT_W'(1);
+      behind_less[s] = behind[s] - COUNT_W'(1);
+      normal_more[s] = normal_reads[s] + COUNT_W'(1);
+      normal_less[s] = normal_reads[s] - COUNT_W'(1);
     end
   end
 
