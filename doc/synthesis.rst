@@ -194,12 +194,12 @@ in the whole design, so a unit that misses alone can meet the clock at the top.
      - 856
    * - ``gfr_release_seq``
      - ``make synth-unit UNIT=gfr_release_seq``
-     - 42,942
-     - 6,067
+     - 83,443
+     - 13,969
      - 4
-     - 7,364
-     - -25
-     - --
+     - 13,659
+     - 7
+     - 591
    * - ``gfr_egress``
      - ``make synth-unit UNIT=gfr_egress``
      - 47,521
@@ -264,6 +264,7 @@ of them runs from a register into the release sequencer's stream pick.
      - ``u_release_seq.cand_quantum``
      - 21
 
-``make synth-unit UNIT=gfr_release_seq`` misses the clock by 25 ps on the path from its ``done``
-input to ``hd``, because the unit's input budget leaves less time than the scoreboard's register
-does at the top.
+``make synth-unit UNIT=gfr_release_seq`` meets the clock with 7 ps to spare. Its tightest path
+runs from the current stream register through the grant sizing into the deficit register. The
+figures of ``make synth`` above were taken before the release list store was added, which roughly
+doubles the release sequencer, and have not been taken again since.
