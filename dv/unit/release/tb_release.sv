@@ -5,6 +5,8 @@ module tb_release;
 
   parameter int unsigned BUILD = BUILD_LARGE;
   parameter int unsigned RANDOM_CYCLES = 20000;
+  // Pass null beats to an egress that sends them, and check them on the output
+  parameter bit CLOSE_TO_EGRESS = 1'b0;
 
   localparam gfr_cfg_t CFG = build_cfg(BUILD);
   localparam int unsigned DB = CFG.data_bytes;
@@ -65,6 +67,7 @@ module tb_release;
     int            err;
     bit            irq;
     int            func;
+    bit            null_beat;
   } beat_t;
 
   // Clock and reset
@@ -172,9 +175,9 @@ module tb_release;
     end
   end
 
-  // Null beats stop at the testbench, which checks them, because the egress does not take them
-  assign eg_grant_valid = grant_valid && !grant.close;
-  assign grant_ready = grant.close ? 1'b1 : eg_grant_ready;
+  // Null beats stop at the testbench unless the egress takes them
+  assign eg_grant_valid = grant_valid && (CLOSE_TO_EGRESS || !grant.close);
+  assign grant_ready = (grant.close && !CLOSE_TO_EGRESS) ? 1'b1 : eg_grant_ready;
 
   gfr_egress #(
       .CFG      (CFG),
@@ -780,10 +783,13 @@ module tb_release;
     if (consumed[stream] > returned[stream]) begin
       fail($sformatf("stream %0d sent more beats than credits", stream));
     end
+    if (expect_beat.null_beat) begin
+      close_credits[stream] = int'(returned[stream] - consumed[stream]);
+    end
     to_return[stream]++;
     beats_out[stream]++;
     total_beats++;
-    if (expect_beat.last) begin
+    if (expect_beat.last && !expect_beat.null_beat) begin
       desc_done_expect.push_back(expect_beat.func);
       if (expect_beat.irq) begin
         irq_expect.push_back(expect_beat.func);
@@ -959,13 +965,22 @@ module tb_release;
           fail($sformatf("null beat of stream %0d has %0d beats", stream, grant.beats));
         end
         closing_model[stream] = 1'b0;
-        open_model[stream] = 1'b0;
-        consumed[stream]++;
-        if (consumed[stream] > returned[stream]) begin
-          fail($sformatf("null beat of stream %0d sent without credit", stream));
+        if (CLOSE_TO_EGRESS) begin
+          beat_t beat;
+          beat = '0;
+          beat.last = 1'b1;
+          beat.err = ERR_RESET;
+          beat.null_beat = 1'b1;
+          exp_q[stream].push_back(beat);
+        end else begin
+          open_model[stream] = 1'b0;
+          consumed[stream]++;
+          if (consumed[stream] > returned[stream]) begin
+            fail($sformatf("null beat of stream %0d sent without credit", stream));
+          end
+          close_credits[stream] = int'(returned[stream] - consumed[stream]);
+          to_return[stream]++;
         end
-        close_credits[stream] = int'(returned[stream] - consumed[stream]);
-        to_return[stream]++;
       end else if (grant_valid && grant_ready && int'(grant.stream) == rate_stream) begin
         rate_grants++;
         if (rate_first < 0) rate_first = cycle;
@@ -1666,7 +1681,7 @@ module tb_release;
     to_return[stream] = 1;
     hold_returns[stream] = 1'b0;
     waited = 0;
-    while (closes_of[stream] == closes_before && waited < 200) begin
+    while ((closes_of[stream] == closes_before || exp_q[stream].size() != 0) && waited < 200) begin
       @(negedge clk);
       waited++;
     end
