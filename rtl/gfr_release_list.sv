@@ -250,7 +250,7 @@ module gfr_release_list
   assign fetch_addr = filled[fetch_req_stream][fetch_req_link] ?
       ring[fetch_req_stream][fetch_req_link].slot : fetch_ret.slot;
 
-  // Write the link of the read two places ahead when an append goes to the RAM
+  // Link a read that goes to the RAM from the read two places before it
   assign append_to_ram = append && ((behind[append_stream] != '0) ||
       (held[append_stream] == HELD_W'(WINDOW) &&
        !(pop_valid && pop_last && (pop_stream == append_stream))));
