@@ -135,32 +135,32 @@ module tb_release;
   gfr_release_seq #(
       .CFG(CFG)
   ) u_release_seq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_done      (rel_init_done),
-      .func_cfg       (func_cfg),
-      .stream_cfg     (stream_cfg),
-      .func_quiesce   (func_quiesce),
-      .stream_halted  (stream_halted),
-      .issue_valid    (issue_valid),
-      .issue          (issue),
-      .early_valid    (early_valid),
-      .early          (early),
-      .done_valid     (done_valid),
-      .done           (done),
-      .credit_valid   (credit_valid),
-      .credit_stream  (credit_stream),
-      .credit_count   (credit_count),
-      .stream_credits (stream_credits),
-      .grant_valid    (grant_valid),
-      .grant_ready    (grant_ready),
-      .grant          (grant),
-      .eg_done_valid  (eg_done_valid),
-      .eg_done        (eg_done),
-      .slot_free_valid(slot_free_valid),
-      .slot_free      (slot_free),
-      .func_free_valid(func_free_valid),
-      .func_free_func (func_free_func),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (rel_init_done),
+      .func_cfg         (func_cfg),
+      .stream_cfg       (stream_cfg),
+      .func_quiesce     (func_quiesce),
+      .stream_halted    (stream_halted),
+      .issue_valid      (issue_valid),
+      .issue            (issue),
+      .early_valid      (early_valid),
+      .early            (early),
+      .done_valid       (done_valid),
+      .done             (done),
+      .credit_valid     (credit_valid),
+      .credit_stream    (credit_stream),
+      .credit_count     (credit_count),
+      .stream_credits   (stream_credits),
+      .grant_valid      (grant_valid),
+      .grant_ready      (grant_ready),
+      .grant            (grant),
+      .eg_done_valid    (eg_done_valid),
+      .eg_done          (eg_done),
+      .slot_free_valid  (slot_free_valid),
+      .slot_free        (slot_free),
+      .func_free_valid  (func_free_valid),
+      .func_free_func   (func_free_func),
       .evt              (rel_evt),
       .evt_func         (rel_evt_func),
       .stream_open      (stream_open),
@@ -895,8 +895,12 @@ module tb_release;
             fail($sformatf("slot_free %0d, expected slot %0d", slot_free.slot, read.slot));
           end
           if (slot_free.free_tag != tag_expected) begin
-            fail($sformatf("slot_free of slot %0d has free_tag %0d, expected %0d", read.slot,
-                           slot_free.free_tag, tag_expected));
+            fail($sformatf(
+                 "slot_free of slot %0d has free_tag %0d, expected %0d",
+                 read.slot,
+                 slot_free.free_tag,
+                 tag_expected
+                 ));
           end
           if (read.flush && read.has_tag) cov_converted++;
           if (read.flush && !read.has_tag) cov_tagless++;
@@ -1003,8 +1007,7 @@ module tb_release;
           fail($sformatf("stream %0d shows reads left with none in its list", s));
         end
         if (normal_left[s] > 3 && !stream_reads_left[s] && cycle > free_cycle + 3) begin
-          fail($sformatf("stream %0d shows no reads left with %0d in its list", s,
-                         normal_left[s]));
+          fail($sformatf("stream %0d shows no reads left with %0d in its list", s, normal_left[s]));
         end
         if (stream_closing[s] && !closing_model[s]) begin
           fail($sformatf("stream %0d shows a null beat owed", s));
@@ -1403,7 +1406,7 @@ module tb_release;
       open_before[s]    = open_model[s];
     end
     func_free_valid = 1'b1;
-    func_free_func  = MAX_FUNC_W'(func);
+    func_free_func = MAX_FUNC_W'(func);
     free_cycle = cycle;
     for (int t = 0; t < SLOTS; t++) begin
       if (live_valid[t] && live[t].func == func) begin
@@ -1454,8 +1457,12 @@ module tb_release;
         int expected;
         expected = credits_before[s] - (closes_of[s] - closes_before[s]);
         if (int'(stream_credits[s]) != expected) begin
-          fail($sformatf("stream %0d holds %0d credits after the free, expected %0d", s,
-                         stream_credits[s], expected));
+          fail($sformatf(
+               "stream %0d holds %0d credits after the free, expected %0d",
+               s,
+               stream_credits[s],
+               expected
+               ));
         end
         if (stream_reads_left[s]) begin
           fail($sformatf("stream %0d shows reads left after the free", s));
@@ -1548,7 +1555,7 @@ module tb_release;
     int count;
     int cycles;
     stream = 0;
-    count = (SLOTS < BLOCKS) ? SLOTS : BLOCKS;
+    count  = (SLOTS < BLOCKS) ? SLOTS : BLOCKS;
     if (count > 96) count = 96;
     $display("phase grant rate: %0d aligned %0d-byte reads on stream %0d", count, DB, stream);
 
@@ -1628,7 +1635,7 @@ module tb_release;
     int waited;
     longint beats_before;
     stream = 0;
-    func = stream % FUNCS;
+    func   = stream % FUNCS;
     $display("phase null beat: stream %0d", stream);
 
     // Run the stream out of credit part way through a descriptor
@@ -1858,8 +1865,9 @@ module tb_release;
              cov_one_byte);
     $display("cover: streams reset part way through a descriptor %0d, null beats %0d",
              cov_reset_mid_read, closes_seen);
-    $display("cover: abort ends %0d, converted cuts %0d, tagless flush reads %0d, flush-only lists %0d",
-             cov_abort_end, cov_converted, cov_tagless, cov_flush_only);
+    $display(
+        "cover: abort ends %0d, converted cuts %0d, tagless flush reads %0d, flush-only lists %0d",
+        cov_abort_end, cov_converted, cov_tagless, cov_flush_only);
     if (cov_b2b_grants == 0 || cov_unaligned_b2b == 0 || cov_cross_job_forward == 0 ||
         cov_pair == 0 || cov_refused == 0 || cov_zero_grant == 0 || cov_partial_grant == 0 ||
         cov_ur_beats == 0 || cov_ca_beats == 0 || cov_abort_beats == 0 ||
