@@ -15,7 +15,13 @@ module gfr_scoreboard
     input  logic        rpte_valid,
     input  gfr_sb_rpt_t rpte,
     output logic        done_valid,
-    output gfr_done_t   done
+    output gfr_done_t   done,
+
+    // Function reset free step
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                  func_free_valid,
+    input logic [MAX_FUNC_W-1:0] func_free_func
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned SLOTS = CFG.tags;
@@ -346,6 +352,7 @@ module gfr_scoreboard
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
+
 
 `ifndef SYNTHESIS
   logic [SLOTS-1:0] slot_open;

@@ -540,7 +540,9 @@ module gfr_top
       .rpte_valid (rpte_valid),
       .rpte       (rpte),
       .done_valid (done_valid),
-      .done       (done)
+      .done       (done),
+      .func_free_valid(func_free_valid),
+      .func_free_func (func_free_func)
   );
 
   // Release sequencer

@@ -217,7 +217,9 @@ module tb_check;
       .rpte_valid (rpte_valid),
       .rpte       (rpte),
       .done_valid (done_valid),
-      .done       (done)
+      .done       (done),
+      .func_free_valid(func_free_valid),
+      .func_free_func (func_free_func)
   );
 
   // ---------------------------------------------------------------------------------------------

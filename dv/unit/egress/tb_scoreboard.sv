@@ -57,7 +57,9 @@ module tb_scoreboard;
       .rpte_valid (rpte_valid),
       .rpte       (rpte),
       .done_valid (done_valid),
-      .done       (done)
+      .done       (done),
+      .func_free_valid(1'b0),
+      .func_free_func ('0)
   );
 
   // Model state
