@@ -9,10 +9,12 @@ lib/gfr_ram_1r1w.sv
 gfr_free_pool.sv
 gfr_pick_tree.sv
 gfr_bank.sv
+gfr_split_reissue.sv
 gfr_split_issue.sv
 gfr_check_tags.sv
 gfr_desc_intake.sv
 gfr_split_cut.sv
+gfr_split_room.sv
 gfr_req_splitter.sv
 gfr_tag_mgr.sv
 gfr_buf_alloc.sv

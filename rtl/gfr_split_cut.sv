@@ -8,7 +8,8 @@ module gfr_split_cut
     localparam int unsigned STREAMS = CFG.streams,
     localparam int unsigned FUNCS = CFG.funcs,
     localparam int unsigned STREAM_W = clog2_min1(STREAMS),
-    localparam int unsigned FUNC_W = clog2_min1(FUNCS)
+    localparam int unsigned FUNC_W = clog2_min1(FUNCS),
+    localparam int unsigned ENTRY_W = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +22,7 @@ module gfr_split_cut
     input logic                     read_go,
     input logic                     recut_go,
     input logic [     STREAM_W-1:0] pick_stream,
+    input logic [      ENTRY_W-1:0] pick_entry,
     input logic [       FUNC_W-1:0] pick_func,
     input logic                     pick_flush,
     input logic [   READ_LEN_W-1:0] pick_len,
@@ -44,6 +46,7 @@ module gfr_split_cut
     output logic                     fin_valid,
     output logic                     fin_recut,
     output logic [     STREAM_W-1:0] fin_stream,
+    output logic [      ENTRY_W-1:0] fin_entry,
     output logic [   READ_LEN_W-1:0] fin_len,
     output logic [   DESC_LEN_W-1:0] fin_after,
     output logic [READ_BLOCKS_W-1:0] fin_nblocks,
@@ -68,6 +71,7 @@ module gfr_split_cut
   logic                                p2_valid;
   logic                                p2_recut;
   logic       [          STREAM_W-1:0] p2_stream;
+  logic       [           ENTRY_W-1:0] p2_entry;
   logic       [            FUNC_W-1:0] p2_func;
   logic                                p2_flush;
   logic       [        READ_LEN_W-1:0] p2_len;
@@ -80,6 +84,7 @@ module gfr_split_cut
   logic                                p3_valid;
   logic                                p3_recut;
   logic       [          STREAM_W-1:0] p3_stream;
+  logic       [           ENTRY_W-1:0] p3_entry;
   logic       [            FUNC_W-1:0] p3_func;
   logic                                p3_flush;
   logic       [        READ_LEN_W-1:0] p3_len;
@@ -111,24 +116,36 @@ module gfr_split_cut
   logic       [         TIMEOUT_W-1:0] p4_timeout;
 
   // Descriptor store
+  // Each stream has four entries, used in turn. A stream holds at most three descriptors
+  // between its pop and the read of its last cut, so a load never meets an entry in use.
   logic       [$bits(gfr_qdesc_t)-1:0] desc_rdata;
   gfr_qdesc_t                          stored_desc;
   logic                                load_valid;
   logic       [          STREAM_W-1:0] load_stream;
   gfr_qdesc_t                          load_desc;
+  logic       [STREAMS-1:0][ENTRY_W-1:0] load_entry;
 
   gfr_ram_1r1w #(
       .WIDTH($bits(gfr_qdesc_t)),
-      .DEPTH(STREAMS)
+      .DEPTH(STREAMS << ENTRY_W)
   ) u_desc_ram (
       .clk  (clk),
       .we   (load_valid),
-      .waddr(load_stream),
+      .waddr({load_stream, load_entry[load_stream]}),
       .wdata(load_desc),
       .re   (read_go || recut_go),
-      .raddr(pick_stream),
+      .raddr({pick_stream, pick_entry}),
       .rdata(desc_rdata)
   );
+
+  // Step the stream's entry at each load
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_entry <= '0;
+    end else if (load_valid) begin
+      load_entry[load_stream] <= load_entry[load_stream] + ENTRY_W'(1);
+    end
+  end
 
   assign stored_desc = gfr_qdesc_t'(desc_rdata);
 
@@ -146,6 +163,7 @@ module gfr_split_cut
   always_ff @(posedge clk) begin
     if (read_go || recut_go) begin
       p2_stream  <= pick_stream;
+      p2_entry   <= pick_entry;
       p2_func    <= pick_func;
       p2_flush   <= pick_flush;
       p2_len     <= pick_len;
@@ -170,6 +188,7 @@ module gfr_split_cut
   always_ff @(posedge clk) begin
     if (p2_valid || p2_recut) begin
       p3_stream  <= p2_stream;
+      p3_entry   <= p2_entry;
       p3_func    <= p2_func;
       p3_flush   <= p2_flush;
       p3_len     <= p2_len;
@@ -247,6 +266,7 @@ module gfr_split_cut
   // Cut again after an MRRS change
   logic                   recut_hold_valid;
   logic [   STREAM_W-1:0] recut_hold_stream;
+  logic [    ENTRY_W-1:0] recut_hold_entry;
   logic [  PAGE_BITS-1:0] recut_hold_low;
   logic [ DESC_LEN_W-1:0] recut_hold_rem;
   logic                   recut_hold_first;
@@ -255,6 +275,7 @@ module gfr_split_cut
   logic                   prep_valid;
   logic                   prep_recut;
   logic [   STREAM_W-1:0] prep_stream;
+  logic [    ENTRY_W-1:0] prep_entry;
   logic [  PAGE_BITS-1:0] prep_low;
   logic [ DESC_LEN_W-1:0] prep_rem;
   logic                   prep_first;
@@ -266,6 +287,7 @@ module gfr_split_cut
   assign prep_valid = load_valid || recut_hold_valid;
   assign prep_recut = !load_valid;
   assign prep_stream = load_valid ? load_stream : recut_hold_stream;
+  assign prep_entry = load_valid ? load_entry[load_stream] : recut_hold_entry;
   assign prep_low = load_valid ? load_desc.addr[PAGE_BITS-1:0] : recut_hold_low;
   assign prep_rem = load_valid ? load_desc.length : recut_hold_rem;
   assign prep_first = load_valid || recut_hold_first;
@@ -296,6 +318,7 @@ module gfr_split_cut
     end
     if (p3_recut) begin
       recut_hold_stream <= p3_stream;
+      recut_hold_entry  <= p3_entry;
       recut_hold_low    <= low_sum[PAGE_BITS-1:0];
       recut_hold_rem    <= p3_rem;
       recut_hold_first  <= p3_first;
@@ -319,6 +342,7 @@ module gfr_split_cut
   always_ff @(posedge clk) begin
     if (prep_valid) begin
       fin_stream <= prep_stream;
+      fin_entry  <= prep_entry;
       fin_low    <= prep_low[DB_W-1:0];
       fin_rem    <= prep_rem;
       fin_len    <= prep_last ? prep_rem[READ_LEN_W-1:0] : prep_to_edge;

@@ -8,6 +8,7 @@ module gfr_split_issue
     parameter type cut_t = gfr_rd_req_t,
     parameter int unsigned CUT_DEPTH = 8,
     localparam int unsigned FUNCS = CFG.funcs,
+    localparam int unsigned STREAMS = CFG.streams,
     localparam int unsigned FUNC_W = clog2_min1(FUNCS),
     localparam int unsigned STREAM_W = clog2_min1(CFG.streams),
     localparam int unsigned CUT_COUNT_W = $clog2(CUT_DEPTH + 1)
@@ -16,8 +17,9 @@ module gfr_split_issue
     input logic rst_n,
 
     // Live settings
-    input gfr_func_cfg_t [FUNCS-1:0] func_cfg,
-    input logic          [FUNCS-1:0] func_quiesce,
+    input gfr_func_cfg_t [  FUNCS-1:0] func_cfg,
+    input logic          [  FUNCS-1:0] func_quiesce,
+    input logic          [STREAMS-1:0] stream_halted,
 
     // Cut reads from the front
     input  logic                   push_valid,
@@ -30,6 +32,7 @@ module gfr_split_issue
     input  logic [MAX_TAG_IDX_W-1:0] tag_head,
     input  logic [   MAX_SLOT_W-1:0] slot_head,
     output logic                     alloc_valid,
+    output logic                     alloc_tag,
     output logic [   MAX_FUNC_W-1:0] alloc_func,
     input  logic                     realloc_avail,
     input  logic [MAX_TAG_IDX_W-1:0] realloc_tag_head,
@@ -54,12 +57,11 @@ module gfr_split_issue
     input  logic                      rd_req_ready,
     output rd_req_t                   rd_req,
 
-    // Reissue requests
-    // The stream of a reissue is taken from the slot's record.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic         reissue_valid,
-    input gfr_reissue_t reissue,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Reissue requests and cancels
+    input  logic         reissue_valid,
+    input  gfr_reissue_t reissue,
+    output logic         ri_cancel_valid,
+    output gfr_reissue_t ri_cancel,
 
     // Issue broadcast
     output logic       issue_valid,
@@ -75,6 +77,8 @@ module gfr_split_issue
     output logic                     fire_valid,
     output logic [       FUNC_W-1:0] fire_func,
     output logic [        FUNCS-1:0] reissue_busy,
+    output logic                     ri_drop_valid,
+    output logic [     STREAM_W-1:0] ri_drop_stream,
 
     // Events
     output gfr_evt_t      evt,
@@ -84,19 +88,8 @@ module gfr_split_issue
   localparam int unsigned TAGS = CFG.tags;
   localparam int unsigned SLOT_W = clog2_min1(TAGS);
   localparam int unsigned READY_DEPTH = 2;
-  localparam int unsigned REISSUE_GROUP = (TAGS < 8) ? TAGS : 8;
-  localparam int unsigned PENDING_W = $clog2(TAGS + 1);
   localparam int unsigned NP_WINDOW = 128;
   localparam int PAGE_BYTES = 1 << PAGE_BITS;
-
-  // Request record kept per slot for a reissue
-  typedef struct packed {
-    logic [ADDR_W-1:0]       addr;
-    logic [READ_LEN_W-1:0]   length;
-    logic [TIMEOUT_W-1:0]    timeout_us;
-    logic [MAX_STREAM_W-1:0] stream;
-    logic [MAX_FUNC_W-1:0]   func;
-  } record_t;
 
   // Read with everything reserved
   typedef struct packed {
@@ -105,16 +98,6 @@ module gfr_split_issue
     logic [MAX_SLOT_W-1:0]    slot;
     gfr_block_row_t           row;
   } ready_t;
-
-  typedef enum logic [2:0] {
-    RI_IDLE,
-    RI_ADDR,
-    RI_READ,
-    RI_TAG,
-    RI_SEND
-  } reissue_state_e;
-
-  localparam int unsigned RECORD_W = $bits(record_t);
 
   // Cut queue
   cut_t head_read;
@@ -145,7 +128,8 @@ module gfr_split_issue
   assign head_flush = head_read.flush;
 
   // Reserve slot, tag and blocks
-  // A read of a function being reset is dropped here unless it already holds its tag.
+  // A read of a function being reset is dropped here unless it already holds its tag. A
+  // flush read takes a slot only.
   logic collect_valid;
   cut_t collect_read;
   logic [MAX_TAG_IDX_W-1:0] collect_tag;
@@ -158,10 +142,12 @@ module gfr_split_issue
   logic ready_empty;
 
   assign cancel_valid = head_valid && func_quiesce[head_func];
-  assign start_valid = head_valid && !cancel_valid && collect_free && slot_avail && tag_avail;
+  assign start_valid = head_valid && !cancel_valid && collect_free && slot_avail &&
+      (tag_avail || head_read.flush);
   assign head_pop = cancel_valid || start_valid;
 
   assign alloc_valid = start_valid;
+  assign alloc_tag = !head_read.flush;
   assign alloc_func = head_read.func;
   assign charge_valid = start_valid && !head_read.flush;
   assign charge_func = head_read.func;
@@ -246,115 +232,61 @@ module gfr_split_issue
       .count(ready_count)
   );
 
-  // Request records
-  record_t                record_in;
-  logic                   record_re;
-  logic    [  SLOT_W-1:0] record_raddr;
-  logic    [RECORD_W-1:0] record_rdata;
+  // Reissues
+  logic                     ri_send_valid;
+  logic                     reissue_load;
+  logic [MAX_TAG_IDX_W-1:0] ri_tag;
+  logic [   MAX_SLOT_W-1:0] ri_slot;
+  logic [       ADDR_W-1:0] ri_addr;
+  logic [   READ_LEN_W-1:0] ri_length;
+  logic [    TIMEOUT_W-1:0] ri_timeout;
+  logic [ MAX_STREAM_W-1:0] ri_stream;
+  logic [   MAX_FUNC_W-1:0] ri_func;
+  logic [       FUNC_W-1:0] record_func;
+  logic                     fire;
+  logic                     out_reissue;
+  logic [       FUNC_W-1:0] out_func;
 
-  assign record_in.addr = head_read.addr;
-  assign record_in.length = head_read.length;
-  assign record_in.timeout_us = head_read.timeout_us;
-  assign record_in.stream = head_read.stream;
-  assign record_in.func = head_read.func;
+  assign record_func = ri_func[FUNC_W-1:0];
 
-  gfr_ram_1r1w #(
-      .WIDTH(RECORD_W),
-      .DEPTH(TAGS)
-  ) u_record_ram (
-      .clk  (clk),
-      .we   (start_valid),
-      .waddr(slot_head[SLOT_W-1:0]),
-      .wdata(record_in),
-      .re   (record_re),
-      .raddr(record_raddr),
-      .rdata(record_rdata)
+  gfr_split_reissue #(
+      .CFG(CFG)
+  ) u_reissue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .func_quiesce    (func_quiesce),
+      .stream_halted   (stream_halted),
+      .reissue_valid   (reissue_valid),
+      .reissue         (reissue),
+      .record_we       (start_valid),
+      .record_slot     (slot_head[SLOT_W-1:0]),
+      .record_addr     (head_read.addr),
+      .record_length   (head_read.length),
+      .record_timeout  (head_read.timeout_us),
+      .record_stream   (head_read.stream),
+      .record_func     (head_read.func),
+      .realloc_avail   (realloc_avail),
+      .realloc_tag_head(realloc_tag_head),
+      .realloc_valid   (realloc_valid),
+      .realloc_func    (realloc_func),
+      .realloc_slot    (realloc_slot),
+      .send_valid      (ri_send_valid),
+      .send_take       (reissue_load),
+      .send_tag        (ri_tag),
+      .send_slot       (ri_slot),
+      .send_addr       (ri_addr),
+      .send_length     (ri_length),
+      .send_timeout    (ri_timeout),
+      .send_stream     (ri_stream),
+      .send_func       (ri_func),
+      .sent_valid      (fire && out_reissue),
+      .sent_func       (out_func),
+      .drop_valid      (ri_drop_valid),
+      .drop_stream     (ri_drop_stream),
+      .ri_cancel_valid (ri_cancel_valid),
+      .ri_cancel       (ri_cancel),
+      .reissue_busy    (reissue_busy)
   );
-
-  // Pending reissues
-  logic           [         TAGS-1:0] pending;
-  logic                               pending_pick_valid;
-  logic           [       SLOT_W-1:0] pending_pick;
-  reissue_state_e                     reissue_state;
-  logic           [       SLOT_W-1:0] reissue_slot;
-  record_t                            reissue_record;
-  logic           [MAX_TAG_IDX_W-1:0] reissue_tag;
-  logic                               reissue_take;
-  logic                               reissue_drop;
-  logic                               reissue_load;
-  logic           [       FUNC_W-1:0] record_func;
-
-  gfr_pick_tree #(
-      .N    (TAGS),
-      .GROUP(REISSUE_GROUP)
-  ) u_reissue_pick (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (pending),
-      .take (reissue_take),
-      .valid(pending_pick_valid),
-      .index(pending_pick)
-  );
-
-  assign reissue_take = (reissue_state == RI_IDLE) && pending_pick_valid;
-  assign record_re = reissue_state == RI_ADDR;
-  assign record_raddr = reissue_slot;
-  assign record_func = reissue_record.func[FUNC_W-1:0];
-  assign reissue_drop = (reissue_state == RI_TAG) && func_quiesce[record_func];
-  assign realloc_valid = (reissue_state == RI_TAG) && !func_quiesce[record_func] && realloc_avail;
-  assign realloc_func = reissue_record.func;
-  always_comb begin
-    realloc_slot = '0;
-    realloc_slot[SLOT_W-1:0] = reissue_slot;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending       <= '0;
-      reissue_state <= RI_IDLE;
-    end else begin
-      for (int i = 0; i < TAGS; i++) begin
-        if (reissue_valid && (reissue.slot[SLOT_W-1:0] == SLOT_W'(i))) begin
-          pending[i] <= 1'b1;
-        end else if ((reissue_state == RI_ADDR) && (reissue_slot == SLOT_W'(i))) begin
-          pending[i] <= 1'b0;
-        end
-      end
-      case (reissue_state)
-        RI_IDLE: begin
-          if (reissue_take) begin
-            reissue_state <= RI_ADDR;
-          end
-        end
-        RI_ADDR: reissue_state <= RI_READ;
-        RI_READ: reissue_state <= RI_TAG;
-        RI_TAG: begin
-          if (reissue_drop) begin
-            reissue_state <= RI_IDLE;
-          end else if (realloc_valid) begin
-            reissue_state <= RI_SEND;
-          end
-        end
-        default: begin
-          if (reissue_load) begin
-            reissue_state <= RI_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (reissue_take) begin
-      reissue_slot <= pending_pick;
-    end
-    if (reissue_state == RI_READ) begin
-      reissue_record <= record_t'(record_rdata);
-    end
-    if (realloc_valid) begin
-      reissue_tag <= realloc_tag_head;
-    end
-  end
 
   // Non-posted credit
   logic [NP_CREDIT_W-1:0] np_limit_q;
@@ -365,22 +297,31 @@ module gfr_split_issue
   assign np_ok   = (np_room != '0) && (int'(np_room) <= NP_WINDOW);
 
   // Output register
-  logic                    out_valid;
-  logic                    out_flush;
-  logic                    out_reissue;
-  logic       [FUNC_W-1:0] out_func;
-  gfr_issue_t              out_issue;
-  rd_req_t                 out_req;
-  logic                    fire;
-  logic                    out_load;
-  logic       [FUNC_W-1:0] ready_func;
+  // A read that has not been offered to the controller is turned into a flush broadcast
+  // when its stream halts (it keeps its tag and blocks), and a reissue when its function is
+  // reset (a dead reissue), so neither waits for NP credit. Once offered, a request stays up
+  // until it is accepted.
+  logic                      out_valid;
+  logic                      out_flush;
+  logic       [STREAM_W-1:0] out_stream;
+  gfr_issue_t                out_issue;
+  rd_req_t                   out_req;
+  logic                      out_load;
+  logic                      out_kill;
+  logic       [  FUNC_W-1:0] ready_func;
+  logic       [STREAM_W-1:0] ready_stream;
+  logic                      ready_halted;
 
   assign rd_req_valid = out_valid && !out_flush && np_ok;
   assign fire = out_valid && (out_flush || (np_ok && rd_req_ready));
   assign out_load = !out_valid || fire;
-  assign reissue_load = out_load && (reissue_state == RI_SEND);
+  assign reissue_load = out_load && ri_send_valid;
   assign ready_pop = out_load && !reissue_load && !ready_empty;
   assign ready_func = ready_head.read.func[FUNC_W-1:0];
+  assign ready_stream = ready_head.read.stream[STREAM_W-1:0];
+  assign ready_halted = stream_halted[ready_stream];
+  assign out_kill = out_valid && !out_flush && !rd_req_valid &&
+      (out_reissue ? func_quiesce[out_func] : stream_halted[out_stream]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,6 +329,7 @@ module gfr_split_issue
       out_flush   <= 1'b0;
       out_reissue <= 1'b0;
       out_func    <= '0;
+      out_stream  <= '0;
       np_limit_q  <= '0;
       np_consumed <= '0;
     end else begin
@@ -397,16 +339,20 @@ module gfr_split_issue
       end
       if (reissue_load) begin
         out_valid   <= 1'b1;
-        out_flush   <= 1'b0;
+        out_flush   <= func_quiesce[record_func];
         out_reissue <= 1'b1;
         out_func    <= record_func;
+        out_stream  <= ri_stream[STREAM_W-1:0];
       end else if (ready_pop) begin
         out_valid   <= 1'b1;
-        out_flush   <= ready_head.read.flush;
+        out_flush   <= ready_head.read.flush || ready_halted;
         out_reissue <= 1'b0;
         out_func    <= ready_func;
+        out_stream  <= ready_stream;
       end else if (fire) begin
         out_valid <= 1'b0;
+      end else if (out_kill) begin
+        out_flush <= 1'b1;
       end
     end
   end
@@ -415,23 +361,24 @@ module gfr_split_issue
     if (reissue_load) begin
       out_issue            <= '0;
       out_issue.reissue    <= 1'b1;
+      out_issue.flush      <= func_quiesce[record_func];
       out_issue.has_tag    <= 1'b1;
-      out_issue.tag        <= reissue_tag;
-      out_issue.slot       <= realloc_slot;
-      out_issue.stream     <= reissue_record.stream;
-      out_issue.func       <= reissue_record.func;
-      out_issue.addr_lo    <= reissue_record.addr[PAGE_BITS-1:0];
-      out_issue.length     <= reissue_record.length;
-      out_issue.timeout_us <= reissue_record.timeout_us;
-      out_req.tag          <= WIRE_TAG_W'(TAG_BASE) + WIRE_TAG_W'(reissue_tag);
-      out_req.addr         <= reissue_record.addr;
-      out_req.length       <= reissue_record.length;
+      out_issue.tag        <= ri_tag;
+      out_issue.slot       <= ri_slot;
+      out_issue.stream     <= ri_stream;
+      out_issue.func       <= ri_func;
+      out_issue.addr_lo    <= ri_addr[PAGE_BITS-1:0];
+      out_issue.length     <= ri_length;
+      out_issue.timeout_us <= ri_timeout;
+      out_req.tag          <= WIRE_TAG_W'(TAG_BASE) + WIRE_TAG_W'(ri_tag);
+      out_req.addr         <= ri_addr;
+      out_req.length       <= ri_length;
       out_req.req_id       <= func_cfg[record_func].req_id;
-      out_req.func         <= reissue_record.func;
+      out_req.func         <= ri_func;
     end else if (ready_pop) begin
       out_issue.reissue     <= 1'b0;
-      out_issue.flush       <= ready_head.read.flush;
-      out_issue.has_tag     <= 1'b1;
+      out_issue.flush       <= ready_head.read.flush || ready_halted;
+      out_issue.has_tag     <= !ready_head.read.flush;
       out_issue.tag         <= ready_head.tag;
       out_issue.slot        <= ready_head.slot;
       out_issue.stream      <= ready_head.read.stream;
@@ -453,6 +400,8 @@ module gfr_split_issue
       out_req.length        <= ready_head.read.length;
       out_req.req_id        <= func_cfg[ready_func].req_id;
       out_req.func          <= ready_head.read.func;
+    end else if (!fire && out_kill) begin
+      out_issue.flush <= 1'b1;
     end
   end
 
@@ -461,28 +410,6 @@ module gfr_split_issue
   assign issue = out_issue;
   assign fire_valid = fire && !out_reissue;
   assign fire_func = out_func;
-
-  // Reissues held per function
-  logic [FUNCS-1:0][PENDING_W-1:0] reissue_count;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reissue_count <= '0;
-    end else begin
-      for (int f = 0; f < FUNCS; f++) begin
-        reissue_count[f] <= reissue_count[f] +
-            PENDING_W'(reissue_valid && (reissue.func[FUNC_W-1:0] == FUNC_W'(f))) -
-            PENDING_W'(reissue_drop && (record_func == FUNC_W'(f))) -
-            PENDING_W'(fire && out_reissue && (out_func == FUNC_W'(f)));
-      end
-    end
-  end
-
-  always_comb begin
-    for (int f = 0; f < FUNCS; f++) begin
-      reissue_busy[f] = reissue_count[f] != '0;
-    end
-  end
 
   // Events
   logic [MAX_FUNC_W-1:0] out_func_full;
@@ -500,7 +427,7 @@ module gfr_split_issue
       evt                         <= '0;
       evt_func                    <= '0;
       evt.read_issued             <= fire && !out_flush && !out_reissue;
-      evt.read_reissued           <= fire && out_reissue;
+      evt.read_reissued           <= fire && !out_flush && out_reissue;
       evt_func[EVT_READ_ISSUED]   <= out_func_full;
       evt_func[EVT_READ_REISSUED] <= out_func_full;
     end
@@ -529,12 +456,9 @@ module gfr_split_issue
     );
 
   a_alloc_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> tag_avail && slot_avail)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> slot_avail && (tag_avail || !alloc_tag))
   else $error("gfr_split_issue: allocation without a free tag and slot");
-
-  a_realloc_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) realloc_valid |-> realloc_avail)
-  else $error("gfr_split_issue: reissue tag taken from an empty pool");
 
   a_take_avail :
   assert property (@(posedge clk) disable iff (!rst_n) blk_take |-> blk_avail)
@@ -545,12 +469,16 @@ module gfr_split_issue
       blk_take |-> collect_valid && !collect_read.flush && (collect_taken < collect_read.nblocks))
   else $error("gfr_split_issue: block taken beyond the charged count");
 
-  a_reissue_once :
+  a_flush_slot_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reissue_valid |-> !pending[reissue.slot[SLOT_W-1:0]] &&
-      !((reissue_state != RI_IDLE) && (reissue_slot == reissue.slot[SLOT_W-1:0])))
-  else
-    $error("gfr_split_issue: second reissue for slot %0d before the first was sent", reissue.slot);
+      issue_valid && issue.flush && !issue.has_tag |->
+      !issue.reissue && (issue.nblocks == '0) && !rd_req_valid)
+  else $error("gfr_split_issue: tagless flush read of stream %0d holds more than a slot",
+              issue.stream);
+
+  a_flush_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_flush |-> !rd_req_valid)
+  else $error("gfr_split_issue: flush broadcast offered to the controller");
 
   a_issue_length :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -566,7 +494,7 @@ module gfr_split_issue
 
   a_issue_blocks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid && !issue.reissue && !issue.flush |->
+      issue_valid && !issue.reissue && issue.has_tag |->
       (issue.nblocks != '0) && (int'(issue.nblocks) <= cfg_read_blocks(
       CFG
   )))

@@ -19,9 +19,10 @@ module tb_splitter;
   localparam int unsigned DRAIN_LIMIT = 400_000;
   localparam int unsigned QUIESCE_LIMIT = 20_000;
   localparam longint unsigned WATCHDOG_CYCLES = 1_500_000;
-  // Flush picks of one stream are 64 cycles apart. Reads queued ahead delay an issue by a
-  // varying amount, so the rate is checked over the whole phase.
-  localparam int unsigned FLUSH_GAP = 64;
+  // A halted stream holds at most two flush reads between pick and slot free
+  localparam int unsigned FLUSH_LIMIT = 2;
+  localparam int unsigned STALL_WAIT = 600;
+  localparam int unsigned ABORT_WAIT = 400;
 
   // A held function drains within 12 reads of 17 cycles each while the pools and the
   // controller keep up. A commit under random backpressure must still leave most of the
@@ -41,6 +42,7 @@ module tb_splitter;
   localparam real RATE_ACROSS = 0.95;
   localparam real RATE_SINGLE = 0.48;
   localparam real RATE_512 = 0.21;
+  localparam real RATE_ONE_READ = 0.48;
 
   // Clock and reset
   logic clk;
@@ -110,6 +112,12 @@ module tb_splitter;
   gfr_issue_t                                       issue;
   gfr_evt_t                                         split_evt;
   gfr_evt_func_t                                    split_evt_func;
+  logic                                             free_valid;
+  gfr_slot_free_t                                   free_info;
+  logic            [      STREAMS-1:0]              split_stream_busy;
+  logic                                             ri_cancel_valid;
+  gfr_reissue_t                                     ri_cancel;
+  logic                                             alloc_tag;
 
   // Units under test
   gfr_desc_intake #(
@@ -191,8 +199,16 @@ module tb_splitter;
       .reissue         (reissue),
       .issue_valid     (issue_valid),
       .issue           (issue),
-      .evt             (split_evt),
-      .evt_func        (split_evt_func)
+      .evt              (split_evt),
+      .evt_func         (split_evt_func),
+      .func_free_valid  (func_free_valid),
+      .func_free_func   (func_free_func),
+      .slot_free_valid  (free_valid),
+      .slot_free        (free_info),
+      .split_stream_busy(split_stream_busy),
+      .ri_cancel_valid  (ri_cancel_valid),
+      .ri_cancel        (ri_cancel),
+      .alloc_tag        (alloc_tag)
   );
 
   // Descriptor as the model keeps it
@@ -226,6 +242,7 @@ module tb_splitter;
     int unsigned     length;
     int unsigned     timeout;
     bit              flush;
+    bit              has_tag;
     bit              reissue_asked;
     bit              reissued;
     int unsigned     passed_reads;
@@ -237,6 +254,7 @@ module tb_splitter;
     int unsigned tag;
     int unsigned slot;
     int unsigned func;
+    bit          has_tag;
   } alloc_t;
 
   // Run state
@@ -254,6 +272,8 @@ module tb_splitter;
   int unsigned     np_window;
   int unsigned     np_delay;
   int unsigned     reissue_rate;
+  int unsigned     realloc_gate;
+  bit              stall_free      [STREAMS];
   int unsigned     tag_pool_limit;
   int unsigned     blk_pool_limit;
 
@@ -284,6 +304,8 @@ module tb_splitter;
   int unsigned     np_limit;
   int unsigned     np_window_set;
   int unsigned     reissue_q       [      $];
+  gfr_slot_free_t  free_q          [      $];
+  int unsigned     flush_held      [STREAMS];
 
   // Live settings held by the model
   int unsigned     mrrs_live       [  FUNCS];
@@ -312,9 +334,11 @@ module tb_splitter;
   int unsigned     evt_reissued;
   int unsigned     rate_count;
   bit              rate_on;
-  longint unsigned first_flush     [STREAMS];
-  longint unsigned last_flush      [STREAMS];
   int unsigned     flush_count     [STREAMS];
+  int unsigned     converted_count [STREAMS];
+  int unsigned     cancel_count    [STREAMS];
+  int unsigned     dead_reissues;
+  int unsigned     reads_after_halt;
 
   // Report a failed check
   function automatic void fail(input string msg);
@@ -426,7 +450,7 @@ module tb_splitter;
     slot_avail = slot_free.size() > 0;
     tag_head = (tag_free.size() > 0) ? tag_free[0] : 0;
     slot_head = (slot_free.size() > 0) ? slot_free[0] : 0;
-    realloc_avail = tag_free.size() >= 2;
+    realloc_avail = (tag_free.size() >= 2) && rand_pct(realloc_gate);
     realloc_tag_head = (tag_free.size() >= 2) ? tag_free[1] : 0;
     blk_avail = (blk_free.size() > BLOCKS - blk_pool_limit) && rand_pct(blk_gate);
     blk_head = (blk_free.size() > 0) ? blk_free[0] : 0;
@@ -443,6 +467,10 @@ module tb_splitter;
       func_cfg[f].mrrs = MRRS_CODE_W'(mrrs_live[f]);
       func_hold[f] = (commit_to[f] >= 0) || hold_tb[f];
     end
+
+    // Free one slot a cycle to the splitter
+    free_valid = free_q.size() > 0;
+    free_info  = (free_q.size() > 0) ? free_q.pop_front() : '0;
 
     // Reissue one read a cycle at most
     reissue_valid = 1'b0;
@@ -481,8 +509,11 @@ module tb_splitter;
     s = issue.stream;
     f = issue.func;
     if (issue.reissue) begin
-      issued_reissue++;
-      reissued_func[f]++;
+      // A dead reissue is not sent, so it is not counted as reissued
+      if (!issue.flush) begin
+        issued_reissue++;
+        reissued_func[f]++;
+      end
       if (!outstanding.exists(issue.slot)) begin
         fail($sformatf("reissue of slot %0d that holds no read", issue.slot));
         return;
@@ -507,8 +538,14 @@ module tb_splitter;
           (issue.timeout_us != o.timeout)) begin
         fail($sformatf("reissue of slot %0d differs from the first issue", issue.slot));
       end
-      if (!rd_req_valid || (rd_req.addr != o.addr) || (rd_req.length != o.length) ||
-          (rd_req.tag != TAG_BASE + issue.tag)) begin
+      if (!issue.has_tag) fail($sformatf("reissue of slot %0d without its tag", issue.slot));
+      if (issue.flush) begin
+        // A dead reissue of a function being reset is never offered to the controller
+        dead_reissues++;
+        if (rd_req_valid) fail($sformatf("dead reissue of slot %0d sent a request", issue.slot));
+        if (!func_quiesce[f]) fail($sformatf("dead reissue of slot %0d outside a reset", issue.slot));
+      end else if (!rd_req_valid || (rd_req.addr != o.addr) || (rd_req.length != o.length) ||
+                   (rd_req.tag != TAG_BASE + issue.tag)) begin
         fail($sformatf("reissue request of slot %0d wrong", issue.slot));
       end
 
@@ -526,10 +563,20 @@ module tb_splitter;
     if (issue.flush) begin
       issued_flush++;
       if (rd_req_valid) fail("flush read sent to the controller");
-      if (flush_count[s] == 0) first_flush[s] = cycle;
-      last_flush[s] = cycle;
-      flush_count[s]++;
+      if (s < STREAMS) begin
+        if (!stream_halted[s]) fail($sformatf("flush read on running stream %0d", s));
+        flush_count[s]++;
+        if (issue.has_tag) begin
+          converted_count[s]++;
+        end else begin
+          flush_held[s]++;
+          if (flush_held[s] > FLUSH_LIMIT) begin
+            fail($sformatf("stream %0d holds %0d flush reads", s, flush_held[s]));
+          end
+        end
+      end
     end else begin
+      if ((s < STREAMS) && stream_halted[s]) reads_after_halt++;
       issued_reads++;
       issued_func[f]++;
       if (rate_on) rate_count++;
@@ -548,10 +595,10 @@ module tb_splitter;
     if (f != stream_cfg[s].func) fail($sformatf("read of stream %0d under function %0d", s, f));
     if (hold_quiet[f]) fail($sformatf("read of held function %0d after its reads drained", f));
     r  = next_cut(s, bytes_of(mrrs_live[f]));
-    ok = cut_matches(r, issue, issue.flush);
+    ok = cut_matches(r, issue, !issue.has_tag);
     if (!ok && after_commit[f]) begin
       r  = next_cut(s, bytes_of(mrrs_old[f]));
-      ok = cut_matches(r, issue, issue.flush);
+      ok = cut_matches(r, issue, !issue.has_tag);
     end
     after_commit[f] = 1'b0;
     if (!ok) begin
@@ -603,7 +650,13 @@ module tb_splitter;
       return;
     end
     a = alloc_q.pop_front();
-    if ((a.tag != issue.tag) || (a.slot != issue.slot) || (a.func != f)) begin
+    if (a.has_tag != issue.has_tag) begin
+      fail($sformatf("read with has_tag %0d took a tag %0d", issue.has_tag, a.has_tag));
+    end
+    if (!issue.has_tag && ((issue.nblocks != 0) || !issue.flush)) begin
+      fail("tagless read is not a flush read of no blocks");
+    end
+    if (((a.tag != issue.tag) && a.has_tag) || (a.slot != issue.slot) || (a.func != f)) begin
       fail($sformatf(
            "read took tag %0d slot %0d, allocation gave %0d %0d",
            issue.tag,
@@ -617,6 +670,7 @@ module tb_splitter;
     o.func = f;
     o.stream = s;
     o.flush = issue.flush;
+    o.has_tag = issue.has_tag;
     o.addr = r.addr;
     o.length = issue.length;
     o.timeout = issue.timeout_us;
@@ -656,23 +710,33 @@ module tb_splitter;
     int unsigned done_slots[$];
     foreach (outstanding[slot]) begin
       if ((outstanding[slot].release_at <= cycle) &&
-          (!outstanding[slot].reissue_asked || outstanding[slot].reissued)) begin
+          (!outstanding[slot].reissue_asked || outstanding[slot].reissued) &&
+          !(outstanding[slot].flush && stall_free[outstanding[slot].stream])) begin
         done_slots.push_back(slot);
       end
     end
     foreach (done_slots[i]) begin
-      outstanding_t o;
+      outstanding_t   o;
+      gfr_slot_free_t fr;
       o = outstanding[done_slots[i]];
-      tag_free.push_back(o.tag);
+      if (o.has_tag) begin
+        tag_free.push_back(o.tag);
+        tags_used[o.func]--;
+      end
       slot_free.push_back(done_slots[i]);
-      tags_used[o.func]--;
       for (int b = 0; b < int'(o.nblocks); b++) begin
         blk_free.push_back(o.row[b]);
       end
-      if (!o.flush) begin
-        fblk_used[o.func] -= o.nblocks;
-        sblk_used[o.stream] -= o.nblocks;
-      end
+      fblk_used[o.func] -= o.nblocks;
+      sblk_used[o.stream] -= o.nblocks;
+      fr = '0;
+      fr.slot = done_slots[i];
+      fr.func = o.func;
+      fr.stream = o.stream;
+      fr.flush = o.flush;
+      fr.free_tag = o.has_tag;
+      free_q.push_back(fr);
+      if (o.flush && !o.has_tag) flush_held[o.stream]--;
       outstanding.delete(done_slots[i]);
     end
   endtask
@@ -746,10 +810,19 @@ module tb_splitter;
       tag_free.delete(1);
       tags_used[realloc_func]++;
     end
-    if (alloc_valid) begin
+    if (alloc_valid && !alloc_tag) begin
+      alloc_t a;
+      if (!slot_avail) fail("slot taken while the pool is not available");
+      a.tag = 0;
+      a.has_tag = 1'b0;
+      a.slot = slot_free.pop_front();
+      a.func = alloc_func;
+      alloc_q.push_back(a);
+    end else if (alloc_valid) begin
       alloc_t a;
       if (!tag_avail || !slot_avail) fail("allocation while the pool is not available");
       a.tag  = tag_free.pop_front();
+      a.has_tag = 1'b1;
       a.slot = slot_free.pop_front();
       a.func = alloc_func;
       alloc_q.push_back(a);
@@ -799,6 +872,30 @@ module tb_splitter;
 
     for (int f = 0; f < FUNCS; f++) begin
       if (hold_quiet[f] && func_busy[f]) fail($sformatf("held function %0d busy again", f));
+    end
+
+    // Reissues handed back by a stream abort
+    if (ri_cancel_valid) begin
+      int unsigned slot;
+      slot = ri_cancel.slot;
+      if (!outstanding.exists(slot)) begin
+        fail($sformatf("cancel of slot %0d that holds no read", slot));
+      end else begin
+        outstanding_t o;
+        o = outstanding[slot];
+        if (!o.reissue_asked || o.reissued) fail($sformatf("cancel of slot %0d not queued", slot));
+        if ((ri_cancel.func != o.func) || (ri_cancel.stream != o.stream)) begin
+          fail($sformatf("cancel of slot %0d names function %0d stream %0d", slot, ri_cancel.func,
+                         ri_cancel.stream));
+        end
+        if (!stream_halted[o.stream]) fail($sformatf("cancel of slot %0d of a running stream", slot));
+        if (realloc_tag.exists(slot)) fail($sformatf("cancelled slot %0d took a new tag", slot));
+        cancel_count[o.stream]++;
+        // The checker ends the read, and its old tag stays in quarantine in this model
+        o.reissued = 1'b1;
+        o.release_at = cycle + 10;
+        outstanding[slot] = o;
+      end
     end
 
     if (issue_valid) check_issue();
@@ -926,6 +1023,8 @@ module tb_splitter;
     np_window = 32;
     np_delay = 40;
     reissue_rate = 0;
+    realloc_gate = 100;
+    for (int s = 0; s < STREAMS; s++) stall_free[s] = 1'b0;
     tag_pool_limit = TAGS;
     blk_pool_limit = BLOCKS;
   endtask
@@ -993,6 +1092,205 @@ module tb_splitter;
     np_window_set = np_window;
   endtask
 
+  // Nothing held for any stream once traffic has drained
+  task automatic check_idle();
+    if (split_stream_busy != '0) begin
+      fail($sformatf("stream busy %h with nothing left to issue", split_stream_busy));
+    end
+  endtask
+
+  // Reads of one stream kept outstanding for a long time
+  task automatic stream_traffic(input int unsigned s, input int unsigned count,
+                                input int unsigned length);
+    for (int i = 0; i < count; i++) begin
+      gfr_desc_t d;
+      d = '0;
+      d.stream = s;
+      d.func = stream_cfg[s].func;
+      d.addr = 64'h0000_0050_0000_0000 + 64'(s) * 64'h100_0000 + 64'(i * length);
+      d.length = length;
+      send_q.push_back(d);
+    end
+  endtask
+
+  // Up to count outstanding reads of a stream asked for a reissue
+  function automatic int unsigned ask_reissues(input int unsigned s, input int unsigned count);
+    int unsigned asked;
+    asked = 0;
+    foreach (outstanding[slot]) begin
+      if ((asked < count) && (outstanding[slot].stream == s) && !outstanding[slot].flush &&
+          !outstanding[slot].reissue_asked) begin
+        outstanding[slot].reissue_asked = 1'b1;
+        reissue_q.push_back(slot);
+        asked++;
+      end
+    end
+    return asked;
+  endfunction
+
+  // Wait for the splitter to let go of a halted stream, then clear the halt
+  task automatic clear_halt(input int unsigned s);
+    int unsigned waited;
+    waited = 0;
+    while (split_stream_busy[s] && (waited < ABORT_WAIT)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (split_stream_busy[s]) fail($sformatf("stream %0d stayed busy after its abort", s));
+    @(negedge clk);
+    stream_halted[s] = 1'b0;
+  endtask
+
+  task automatic phase_cancel();
+    int unsigned asked_halted;
+    int unsigned asked_running;
+    int unsigned reissued_before;
+    start_phase("cancel");
+    default_config();
+    ideal_resources();
+    open_credits();
+    lat_min = 3000;
+    lat_max = 4000;
+    // Let every read go before asking, so no new read passes the reissues held back
+    stream_traffic(0, (BUILD == BUILD_FORMAL) ? 1 : 8, (BUILD == BUILD_FORMAL) ? 1024 : 2048);
+    stream_traffic(1, (BUILD == BUILD_FORMAL) ? 1 : 8, (BUILD == BUILD_FORMAL) ? 1024 : 2048);
+    repeat (300) @(posedge clk);
+    @(negedge clk);
+    realloc_gate = 0;
+    asked_halted = ask_reissues(0, 6);
+    asked_running = ask_reissues(1, 3);
+    repeat (50) @(posedge clk);
+    if (!split_stream_busy[1]) fail("stream busy low while its reissues wait for a tag");
+    reissued_before = issued_reissue;
+    @(negedge clk);
+    stream_halted[0] = 1'b1;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    realloc_gate = 100;
+    repeat (ABORT_WAIT) @(posedge clk);
+    $display("[%0d] %0d reissues of the halted stream cancelled of %0d asked, %0d of the other sent",
+             cycle, cancel_count[0], asked_halted, issued_reissue - reissued_before);
+    if (cancel_count[0] != asked_halted) begin
+      fail($sformatf("%0d of %0d reissues of the halted stream cancelled", cancel_count[0],
+                     asked_halted));
+    end
+    if (issued_reissue - reissued_before != asked_running) begin
+      fail($sformatf("%0d of %0d reissues of the running stream sent",
+                     issued_reissue - reissued_before, asked_running));
+    end
+    if (asked_halted == 0) fail("no reissue of the halted stream was asked");
+    clear_halt(0);
+    drain();
+    check_idle();
+  endtask
+
+  task automatic phase_convert();
+    int unsigned normal_before;
+    int unsigned expect_min;
+    start_phase("convert");
+    default_config();
+    ideal_resources();
+    np_window = 4;
+    open_credits();
+    // The output register, the ready queue and the read collecting blocks hold a tag each.
+    // The formal build runs out of tags after two of them.
+    expect_min = (BUILD == BUILD_FORMAL) ? 2 : 4;
+    lat_min = 50;
+    lat_max = 100;
+    for (int f = 0; f < FUNCS; f++) mrrs_live[f] = MRRS_128;
+    // Stop credit returns, so reads of the stream wait in the issue stages
+    np_delay = 1_000_000;
+    stream_traffic(0, 12, 1024);
+    repeat (400) @(posedge clk);
+    normal_before = issued_reads;
+    reads_after_halt = 0;
+    if (!split_stream_busy[0]) fail("stream busy low while its reads wait for credit");
+    @(negedge clk);
+    stream_halted[0] = 1'b1;
+    repeat (ABORT_WAIT) @(posedge clk);
+    $display("[%0d] %0d waiting reads of the halted stream broadcast as flush, %0d sent",
+             cycle, converted_count[0], reads_after_halt);
+    if (converted_count[0] < expect_min) begin
+      fail($sformatf("%0d reads converted, expected at least %0d", converted_count[0],
+                     expect_min));
+    end
+    if (reads_after_halt != 0) fail("read of a halted stream sent after the halt");
+    if (issued_reads != normal_before) fail("read sent while no credit was left");
+    clear_halt(0);
+    // Give back the credits held by the requests already accepted
+    @(negedge clk);
+    np_return_at.delete();
+    np_limit = np_limit + np_window;
+    np_delay = 24;
+    drain();
+    check_idle();
+  endtask
+
+  task automatic phase_dead();
+    int unsigned asked;
+    int unsigned dead_before;
+    longint unsigned slot_asked;
+    start_phase("dead reissue");
+    default_config();
+    ideal_resources();
+    np_window = 4;
+    open_credits();
+    lat_min = 3000;
+    lat_max = 4000;
+    for (int f = 0; f < FUNCS; f++) mrrs_live[f] = MRRS_128;
+    np_delay = 1_000_000;
+    stream_traffic(0, 12, 1024);
+    repeat (400) @(posedge clk);
+    if (rd_req_valid) fail("request offered with no credit left");
+    @(negedge clk);
+    asked = ask_reissues(0, 1);
+    repeat (50) @(posedge clk);
+    // One credit lets the waiting read go, and the reissue takes its place
+    @(negedge clk);
+    np_limit = np_limit + 1;
+    repeat (20) @(posedge clk);
+    dead_before = dead_reissues;
+    @(negedge clk);
+    func_quiesce[stream_cfg[0].func] = 1'b1;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (stream_cfg[s].func == stream_cfg[0].func) begin
+        stream_in_reset[s] = 1'b1;
+        dropping[s] = 1'b1;
+      end
+    end
+    repeat (20) @(posedge clk);
+    $display("[%0d] %0d dead reissue broadcast in the reset (expected %0d)", cycle,
+             dead_reissues - dead_before, asked);
+    if ((asked != 1) || (dead_reissues - dead_before != 1)) fail("no dead reissue in the reset");
+    @(negedge clk);
+    np_return_at.delete();
+    np_limit = np_limit + np_window;
+    np_delay = 24;
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (func_busy[stream_cfg[0].func] && (waited < QUIESCE_LIMIT)) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (func_busy[stream_cfg[0].func]) fail("splitter stayed busy in the reset");
+    end
+    @(negedge clk);
+    func_free_valid = 1'b1;
+    func_free_func  = stream_cfg[0].func;
+    @(negedge clk);
+    func_free_valid = 1'b0;
+    repeat (STREAMS * DEPTH + 50) @(posedge clk);
+    for (int s = 0; s < STREAMS; s++) begin
+      if (dropping[s]) begin
+        exp_q[s].delete();
+        exp_off[s] = 0;
+      end
+    end
+    drain();
+    check_idle();
+  endtask
+
   // Test sequence
   initial begin
     int unsigned descs;
@@ -1013,6 +1311,9 @@ module tb_splitter;
       slots_free[s] = DEPTH;
       exp_off[s] = 0;
       flush_count[s] = 0;
+      converted_count[s] = 0;
+      cancel_count[s] = 0;
+      flush_held[s] = 0;
     end
     for (int f = 0; f < FUNCS; f++) begin
       issued_func[f] = 0;
@@ -1128,17 +1429,51 @@ module tb_splitter;
     phase_random(descs / 4, 3000);
     drain();
     for (int s = 0; s < STREAMS; s++) begin
-      if ((flush_count[s] > 2) &&
-          ((flush_count[s] - 2) * FLUSH_GAP > last_flush[s] - first_flush[s])) begin
-        fail($sformatf(
-             "stream %0d sent %0d flush reads in %0d cycles",
-             s,
-             flush_count[s],
-             last_flush[s] - first_flush[s]
-             ));
-      end
       if (!stream_halted[s] && (flush_count[s] != 0)) fail("flush read on a running stream");
     end
+    check_idle();
+
+    // A stalled consumer holds two flush slots of a halted stream, and no tag is needed
+    start_phase("flush stall");
+    default_config();
+    stream_halted[0] = 1'b1;
+    stall_free[0] = 1'b1;
+    tag_gate = 0;
+    flush_count[0] = 0;
+    for (int f = 0; f < FUNCS; f++) mrrs_live[f] = MRRS_128;
+    for (int i = 0; i < 3; i++) begin
+      gfr_desc_t d;
+      d = '0;
+      d.stream = 0;
+      d.func = stream_cfg[0].func;
+      d.addr = 64'h0000_0040_0000_0000 + 64'(i * 4096);
+      d.length = 1024;
+      send_q.push_back(d);
+    end
+    repeat (STALL_WAIT) @(posedge clk);
+    $display("[%0d] stalled stream holds %0d flush reads (expected %0d)", cycle, flush_held[0],
+             FLUSH_LIMIT);
+    if (flush_held[0] != FLUSH_LIMIT) begin
+      fail($sformatf("stalled halted stream holds %0d flush reads, expected %0d", flush_held[0],
+                     FLUSH_LIMIT));
+    end
+    @(negedge clk);
+    stall_free[0] = 1'b0;
+    drain();
+    if (flush_count[0] != 3 * 1024 / 128) begin
+      fail($sformatf("halted stream sent %0d flush reads, expected %0d", flush_count[0],
+                     3 * 1024 / 128));
+    end
+    check_idle();
+
+    // Reissues of a halted stream are handed back before they take a tag
+    if (STREAMS > 1) phase_cancel();
+
+    // Reads of a halted stream waiting for credit leave as flush broadcasts
+    phase_convert();
+
+    // A reissue waiting for credit in a reset leaves as a dead reissue
+    phase_dead();
 
     // Function reset: quiesce, wait for the safe point, free the queues
     start_phase("reset");
@@ -1272,6 +1607,23 @@ module tb_splitter;
       for (int f = 0; f < FUNCS; f++) mrrs_live[f] = MRRS_512;
       long_traffic(0, STREAMS, 65536);
       measure("across streams, 512 B reads", RATE_512, 3000);
+      drain();
+
+      @(negedge clk);
+      default_config();
+      ideal_resources();
+      for (int s = 0; s < STREAMS; s++) stream_cfg[s].func = 0;
+      for (int f = 0; f < FUNCS; f++) mrrs_live[f] = MRRS_128;
+      long_traffic(0, STREAMS, (BUILD == BUILD_LARGE) ? 8192 : 32768);
+      measure("every stream on one function, 128 B reads", RATE_ACROSS, 3000);
+      drain();
+
+      @(negedge clk);
+      default_config();
+      ideal_resources();
+      for (int f = 0; f < FUNCS; f++) mrrs_live[f] = MRRS_512;
+      stream_traffic(0, 2500, 512);
+      measure("one stream, 512 B one-read descriptors", RATE_ONE_READ, 3000);
       drain();
     end
 

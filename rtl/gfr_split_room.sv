@@ -1,0 +1,320 @@
+// Splitter headroom and reservations
+
+module gfr_split_room
+  import gfr_pkg::*;
+#(
+    parameter gfr_cfg_t CFG = GFR_CFG_LARGE,
+    parameter int unsigned CUT_DEPTH = 8,
+    localparam int unsigned STREAMS = CFG.streams,
+    localparam int unsigned FUNCS = CFG.funcs,
+    localparam int unsigned STREAM_W = clog2_min1(STREAMS),
+    localparam int unsigned FUNC_W = clog2_min1(FUNCS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Live settings and pool counts
+    input gfr_func_cfg_t   [  FUNCS-1:0]              func_cfg,
+    input gfr_stream_cfg_t [STREAMS-1:0]              stream_cfg,
+    input logic            [  FUNCS-1:0]              func_quiesce,
+    input logic            [  FUNCS-1:0]              func_hold,
+    input logic            [  FUNCS-1:0][QUOTA_W-1:0] func_tags_used,
+    input logic            [  FUNCS-1:0][QUOTA_W-1:0] func_blks_used,
+    input logic            [STREAMS-1:0][QUOTA_W-1:0] stream_blks_used,
+
+    // Stream progress
+    input logic [STREAMS-1:0][READ_BLOCKS_W-1:0] st_nblocks,
+    input logic [STREAMS-1:0][  MRRS_CODE_W-1:0] st_mrrs_next,
+
+    // Read in the second pick stage
+    input logic                     p1_read,
+    input logic                     p1_charge,
+    input logic [       FUNC_W-1:0] p1_func,
+    input logic [     STREAM_W-1:0] p1_stream,
+    input logic [READ_BLOCKS_W-1:0] p1_nblocks,
+
+    // Back end
+    input logic                     start_valid,
+    input logic                     cancel_valid,
+    input logic [       FUNC_W-1:0] head_func,
+    input logic [     STREAM_W-1:0] head_stream,
+    input logic [READ_BLOCKS_W-1:0] head_nblocks,
+    input logic                     head_flush,
+    input logic                     fire_valid,
+    input logic [       FUNC_W-1:0] fire_func,
+    input logic [        FUNCS-1:0] reissue_busy,
+
+    // To the pick
+    output logic [  FUNCS-1:0]                func_ok,
+    output logic [STREAMS-1:0][ FUNC_W-1:0]   st_func_q,
+    output logic [STREAMS-1:0]                st_enable_q,
+    output logic [STREAMS-1:0]                mrrs_ok_q,
+    output logic [STREAMS-1:0]                read_fits,
+    output logic [  FUNCS-1:0][TIMEOUT_W-1:0] timeout_q,
+    output logic [  FUNCS-1:0]                func_busy
+);
+
+  localparam int unsigned ROOM_W = QUOTA_W + 2;
+  localparam int unsigned FIT_W = 2 * MAX_READ_BLOCKS;
+  localparam int unsigned TAG_INFL_W = 5;
+  localparam int unsigned BLK_INFL_W = 8;
+  localparam int unsigned BUSY_W = 5;
+  localparam int unsigned RELEASE_DELAY = 2;
+
+  // Reservations not yet seen in the pools' counts
+  logic [  FUNCS-1:0][TAG_INFL_W-1:0] tag_infl;
+  logic [  FUNCS-1:0][BLK_INFL_W-1:0] func_blk_infl;
+  logic [STREAMS-1:0][BLK_INFL_W-1:0] stream_blk_infl;
+  logic [  FUNCS-1:0][    BUSY_W-1:0] held;
+  logic [  FUNCS-1:0][TAG_INFL_W-1:0] tag_infl_next;
+  logic [  FUNCS-1:0][BLK_INFL_W-1:0] func_blk_infl_next;
+  logic [STREAMS-1:0][BLK_INFL_W-1:0] stream_blk_infl_next;
+
+  // Headroom and settings
+  // Headroom is registered from the next reservation counts, so it covers every read picked
+  // up to the last cycle. The read in the second pick stage is not in it yet, and its charge
+  // is taken off its function's headroom below. A quota, limit or MRRS changed in the last
+  // cycle is not in the registers, so its function or stream waits for one cycle.
+  logic [  FUNCS-1:0]                 func_live_q;
+  logic [  FUNCS-1:0][MRRS_CODE_W-1:0] mrrs_q;
+  logic [  FUNCS-1:0]                 tag_ok_q;
+  logic [  FUNCS-1:0]                 tag_ok_more_q;
+  logic [  FUNCS-1:0][      FIT_W-1:0] func_fit_q;
+  logic [  FUNCS-1:0][    QUOTA_W-1:0] tag_quota_q;
+  logic [  FUNCS-1:0][    QUOTA_W-1:0] blk_quota_q;
+  logic [STREAMS-1:0][     ROOM_W-1:0] stream_room_q;
+  logic [STREAMS-1:0][    QUOTA_W-1:0] limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_ok_q      <= '0;
+      tag_ok_more_q <= '0;
+      func_fit_q    <= '0;
+      tag_quota_q   <= '0;
+      blk_quota_q   <= '0;
+      stream_room_q <= '0;
+      limit_q       <= '0;
+      func_live_q   <= '0;
+      mrrs_q        <= '0;
+      st_func_q     <= '0;
+      st_enable_q   <= '0;
+      mrrs_ok_q     <= '0;
+      timeout_q     <= '0;
+    end else begin
+      for (int f = 0; f < FUNCS; f++) begin
+        logic [ROOM_W-1:0] room;
+        logic [ROOM_W-1:0] tags_held;
+        room = ROOM_W'(func_cfg[f].blk_quota) - ROOM_W'(func_blks_used[f]) -
+            ROOM_W'(func_blk_infl_next[f]);
+        for (int k = 0; k < FIT_W; k++) begin
+          func_fit_q[f][k] <= !room[ROOM_W-1] && (room > ROOM_W'(k));
+        end
+        tags_held = ROOM_W'(func_tags_used[f]) + ROOM_W'(tag_infl_next[f]);
+        tag_ok_q[f] <= tags_held < ROOM_W'(func_cfg[f].tag_quota);
+        tag_ok_more_q[f] <= (tags_held + ROOM_W'(1)) < ROOM_W'(func_cfg[f].tag_quota);
+        tag_quota_q[f] <= func_cfg[f].tag_quota;
+        blk_quota_q[f] <= func_cfg[f].blk_quota;
+        mrrs_q[f] <= func_cfg[f].mrrs;
+        func_live_q[f] <= func_cfg[f].enable && !func_quiesce[f];
+        timeout_q[f] <= func_cfg[f].timeout_us;
+      end
+      for (int s = 0; s < STREAMS; s++) begin
+        logic [FUNC_W-1:0] f;
+        f = stream_cfg[s].func[FUNC_W-1:0];
+        stream_room_q[s] <= ROOM_W'(stream_cfg[s].blk_limit) - ROOM_W'(stream_blks_used[s]) -
+            ROOM_W'(stream_blk_infl_next[s]);
+        limit_q[s] <= stream_cfg[s].blk_limit;
+        st_func_q[s] <= f;
+        st_enable_q[s] <= stream_cfg[s].enable;
+        mrrs_ok_q[s] <= st_mrrs_next[s] == func_cfg[f].mrrs;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      func_ok[f] = func_live_q[f] && !func_hold[f] && (func_cfg[f].tag_quota == tag_quota_q[f]) &&
+          (func_cfg[f].blk_quota == blk_quota_q[f]) && (func_cfg[f].mrrs == mrrs_q[f]);
+    end
+  end
+
+  // Forward the charge of the read in the second stage
+  // Block headroom is a thermometer (bit k set while more than k blocks are free), so taking
+  // n blocks off is a shift right by n.
+  logic [FUNCS-1:0][MAX_READ_BLOCKS-1:0] func_fit;
+  logic [FUNCS-1:0]                      tag_ok;
+
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      logic [MAX_READ_BLOCKS-1:0] shifted;
+      logic                       charged;
+      charged = p1_charge && (p1_func == FUNC_W'(f));
+      shifted = MAX_READ_BLOCKS'(func_fit_q[f] >> p1_nblocks);
+      func_fit[f] = charged ? shifted : func_fit_q[f][MAX_READ_BLOCKS-1:0];
+      tag_ok[f] = charged ? tag_ok_more_q[f] : tag_ok_q[f];
+    end
+  end
+
+  // Check each stream's pending read
+  // The stream in the second stage is not picked again in this cycle, so its own block
+  // limit needs no forwarding.
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      logic [FUNC_W-1:0] f;
+      logic              fits;
+      f = st_func_q[s];
+      fits = (st_nblocks[s] != '0) &&
+          func_fit[f][st_nblocks[s][READ_BLOCKS_W-2:0]-(READ_BLOCKS_W-1)'(1)] &&
+          !stream_room_q[s][ROOM_W-1] && (stream_room_q[s] >= ROOM_W'(st_nblocks[s])) &&
+          (stream_cfg[s].blk_limit == limit_q[s]);
+      read_fits[s] = fits && tag_ok[f];
+    end
+  end
+
+  // Keep a reservation until the pools' counts have taken it over
+  // The pools update their counts within two cycles of a take. A dropped read gives its
+  // reservation back one cycle later, which only delays headroom.
+  logic [RELEASE_DELAY-1:0]                    start_q;
+  logic [RELEASE_DELAY-1:0][       FUNC_W-1:0] start_func_q;
+  logic [RELEASE_DELAY-1:0][     STREAM_W-1:0] start_stream_q;
+  logic [RELEASE_DELAY-1:0][READ_BLOCKS_W-1:0] start_nblocks_q;
+  logic                                        cancel_q;
+  logic [       FUNC_W-1:0]                    cancel_func_q;
+  logic [     STREAM_W-1:0]                    cancel_stream_q;
+  logic [READ_BLOCKS_W-1:0]                    cancel_nblocks_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q          <= '0;
+      start_func_q     <= '0;
+      start_stream_q   <= '0;
+      start_nblocks_q  <= '0;
+      cancel_q         <= 1'b0;
+      cancel_func_q    <= '0;
+      cancel_stream_q  <= '0;
+      cancel_nblocks_q <= '0;
+    end else begin
+      start_q[0]         <= start_valid && !head_flush;
+      start_func_q[0]    <= head_func;
+      start_stream_q[0]  <= head_stream;
+      start_nblocks_q[0] <= head_nblocks;
+      for (int i = 1; i < RELEASE_DELAY; i++) begin
+        start_q[i]         <= start_q[i-1];
+        start_func_q[i]    <= start_func_q[i-1];
+        start_stream_q[i]  <= start_stream_q[i-1];
+        start_nblocks_q[i] <= start_nblocks_q[i-1];
+      end
+      cancel_q         <= cancel_valid && !head_flush;
+      cancel_func_q    <= head_func;
+      cancel_stream_q  <= head_stream;
+      cancel_nblocks_q <= head_nblocks;
+    end
+  end
+
+  // Next reservation counts
+  logic                     release_valid;
+  logic [       FUNC_W-1:0] release_func;
+  logic [     STREAM_W-1:0] release_stream;
+  logic [READ_BLOCKS_W-1:0] release_nblocks;
+
+  assign release_valid   = start_q[RELEASE_DELAY-1];
+  assign release_func    = start_func_q[RELEASE_DELAY-1];
+  assign release_stream  = start_stream_q[RELEASE_DELAY-1];
+  assign release_nblocks = start_nblocks_q[RELEASE_DELAY-1];
+
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      logic add_here;
+      logic release_here;
+      logic cancel_here;
+
+      add_here = p1_charge && (p1_func == FUNC_W'(f));
+      release_here = release_valid && (release_func == FUNC_W'(f));
+      cancel_here = cancel_q && (cancel_func_q == FUNC_W'(f));
+
+      tag_infl_next[f] = tag_infl[f] + TAG_INFL_W'(add_here) - TAG_INFL_W'(release_here) -
+          TAG_INFL_W'(cancel_here);
+      func_blk_infl_next[f] = func_blk_infl[f] + (add_here ? BLK_INFL_W'(p1_nblocks) : '0) -
+          (release_here ? BLK_INFL_W'(release_nblocks) : '0) -
+          (cancel_here ? BLK_INFL_W'(cancel_nblocks_q) : '0);
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      logic add_here;
+      logic release_here;
+      logic cancel_here;
+
+      add_here = p1_charge && (p1_stream == STREAM_W'(s));
+      release_here = release_valid && (release_stream == STREAM_W'(s));
+      cancel_here = cancel_q && (cancel_stream_q == STREAM_W'(s));
+
+      stream_blk_infl_next[s] = stream_blk_infl[s] +
+          (add_here ? BLK_INFL_W'(p1_nblocks) : '0) -
+          (release_here ? BLK_INFL_W'(release_nblocks) : '0) -
+          (cancel_here ? BLK_INFL_W'(cancel_nblocks_q) : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_infl        <= '0;
+      func_blk_infl   <= '0;
+      stream_blk_infl <= '0;
+      held            <= '0;
+    end else begin
+      tag_infl        <= tag_infl_next;
+      func_blk_infl   <= func_blk_infl_next;
+      stream_blk_infl <= stream_blk_infl_next;
+      for (int f = 0; f < FUNCS; f++) begin
+        held[f] <= held[f] + BUSY_W'(p1_read && (p1_func == FUNC_W'(f))) -
+            BUSY_W'(fire_valid && (fire_func == FUNC_W'(f))) -
+            BUSY_W'(cancel_valid && (head_func == FUNC_W'(f)));
+      end
+    end
+  end
+
+  // Commit and reset safe point
+  // Under a hold, the reads of the function still to leave are at most the 8 of the cut queue
+  // and its front stages, one collecting, 2 ready and one in the output register. With NP
+  // credit, free blocks and a ready controller, each leaves at most 17 cycles after the one
+  // ahead (16 blocks of a 4 KiB read one a cycle, plus its start), so busy falls within about
+  // 220 cycles of the hold. A reissue sends a recorded read and uses no shadowed setting, so
+  // only a function reset, which must cancel its reissues, waits for them.
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      func_busy[f] = (p1_read && (p1_func == FUNC_W'(f))) || (held[f] != '0) ||
+          (reissue_busy[f] && func_quiesce[f]);
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar f = 0; f < FUNCS; f++) begin : g_func_check
+    a_counts_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (int'(tag_infl[f]) <= CUT_DEPTH + 4) && (int'(held[f]) <= CUT_DEPTH + 8) &&
+        (int'(func_blk_infl[f]) <= (CUT_DEPTH + 4) * MAX_READ_BLOCKS))
+    else $error("gfr_split_room: reservation count of function %0d out of range", f);
+
+    // A function held since two cycles back takes on no new read
+    a_hold_no_growth :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        func_hold[f], 2
+    ) |-> held[f] <= $past(
+        held[f]
+    ))
+    else $error("gfr_split_room: held function %0d took on a read", f);
+
+    a_fit_thermometer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((func_fit_q[f] + FIT_W'(1)) & func_fit_q[f]) == '0)
+    else $error("gfr_split_room: block headroom of function %0d is not a thermometer", f);
+  end
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream_check
+    a_stream_count_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(stream_blk_infl[s]) <= (CUT_DEPTH + 4) * MAX_READ_BLOCKS)
+    else $error("gfr_split_room: block reservation of stream %0d out of range", s);
+  end
+`endif
+
+endmodule
