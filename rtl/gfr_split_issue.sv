@@ -297,10 +297,10 @@ module gfr_split_issue
   assign np_ok   = (np_room != '0) && (int'(np_room) <= NP_WINDOW);
 
   // Output register
-  // A read that has not been offered to the controller is turned into a flush broadcast
-  // when its stream halts (it keeps its tag and blocks), and a reissue when its function is
-  // reset (a dead reissue), so neither waits for NP credit. Once offered, a request stays up
-  // until it is accepted.
+  // A read or reissue that has not been offered to the controller is broadcast as a flush
+  // when its function is reset, and a read also when its stream halts. It keeps its tag and
+  // blocks, which the reset or its release frees, so neither waits for NP credit. Once
+  // offered, a request stays up until it is accepted.
   logic                      out_valid;
   logic                      out_flush;
   logic       [STREAM_W-1:0] out_stream;
@@ -311,6 +311,7 @@ module gfr_split_issue
   logic       [  FUNC_W-1:0] ready_func;
   logic       [STREAM_W-1:0] ready_stream;
   logic                      ready_halted;
+  logic                      ready_dead;
 
   assign rd_req_valid = out_valid && !out_flush && np_ok;
   assign fire = out_valid && (out_flush || (np_ok && rd_req_ready));
@@ -320,8 +321,9 @@ module gfr_split_issue
   assign ready_func = ready_head.read.func[FUNC_W-1:0];
   assign ready_stream = ready_head.read.stream[STREAM_W-1:0];
   assign ready_halted = stream_halted[ready_stream];
+  assign ready_dead = ready_head.read.flush || ready_halted || func_quiesce[ready_func];
   assign out_kill = out_valid && !out_flush && !rd_req_valid &&
-      (out_reissue ? func_quiesce[out_func] : stream_halted[out_stream]);
+      (func_quiesce[out_func] || (!out_reissue && stream_halted[out_stream]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,7 +347,7 @@ module gfr_split_issue
         out_stream  <= ri_stream[STREAM_W-1:0];
       end else if (ready_pop) begin
         out_valid   <= 1'b1;
-        out_flush   <= ready_head.read.flush || ready_halted;
+        out_flush   <= ready_dead;
         out_reissue <= 1'b0;
         out_func    <= ready_func;
         out_stream  <= ready_stream;
@@ -377,7 +379,7 @@ module gfr_split_issue
       out_req.func         <= ri_func;
     end else if (ready_pop) begin
       out_issue.reissue     <= 1'b0;
-      out_issue.flush       <= ready_head.read.flush || ready_halted;
+      out_issue.flush       <= ready_dead;
       out_issue.has_tag     <= !ready_head.read.flush;
       out_issue.tag         <= ready_head.tag;
       out_issue.slot        <= ready_head.slot;

@@ -320,6 +320,11 @@ module tb_splitter;
   bit              gated_tb        [STREAMS];
   bit              dropping        [STREAMS];
   bit              halt_seen       [STREAMS];
+  bit              fence_on;
+  int unsigned     fence_func;
+  bit              fence_offered;
+  int unsigned     fence_tag;
+  int unsigned     reset_flushed;
 
   // Counters
   int unsigned     issued_reads;
@@ -566,7 +571,10 @@ module tb_splitter;
       if (rd_req_valid) fail("flush read sent to the controller");
       if (s < STREAMS) begin
         // A flush read cut before the halt was cleared may still leave after it
-        if (!halt_seen[s]) fail($sformatf("flush read on running stream %0d", s));
+        if (!halt_seen[s] && !func_quiesce[f]) begin
+          fail($sformatf("flush read on running stream %0d", s));
+        end
+        if (func_quiesce[f]) reset_flushed++;
         flush_count[s]++;
         if (issue.has_tag) begin
           converted_count[s]++;
@@ -634,6 +642,15 @@ module tb_splitter;
       fail("descriptor user field or interrupt flag lost");
     end
     if (issue.timeout_us != func_cfg[f].timeout_us) fail("timeout not the function's");
+
+    // Only a request offered before the reset may leave after it
+    if (fence_on && (f == fence_func) && !issue.flush) begin
+      if (fence_offered && (issue.tag == fence_tag)) begin
+        fence_offered = 1'b0;
+      end else begin
+        fail($sformatf("read of tag %0d of function %0d sent after its reset", issue.tag, f));
+      end
+    end
 
     // Request to the controller
     if (!issue.flush) begin
@@ -1099,6 +1116,56 @@ module tb_splitter;
     np_window_set = np_window;
   endtask
 
+  // Start a function reset, noting the request already offered
+  task automatic quiesce_function(input int unsigned f);
+    @(negedge clk);
+    func_quiesce[f] = 1'b1;
+    fence_on = 1'b1;
+    fence_func = f;
+    fence_offered = rd_req_valid && (rd_req.func == f);
+    fence_tag = rd_req.tag - TAG_BASE;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (stream_cfg[s].func == f) begin
+        stream_in_reset[s] = 1'b1;
+        dropping[s] = 1'b1;
+      end
+    end
+  endtask
+
+  // Free step of a function reset
+  // Every slot free of the function reaches the splitter before the free step, and the free
+  // step returns what the function still holds without one.
+  task automatic free_function(input int unsigned f);
+    int unsigned done_slots[$];
+    while (free_q.size() > 0) @(posedge clk);
+    @(negedge clk);
+    func_free_valid = 1'b1;
+    func_free_func  = f;
+    foreach (outstanding[slot]) begin
+      if (outstanding[slot].func == f) done_slots.push_back(slot);
+    end
+    foreach (done_slots[i]) begin
+      outstanding_t o;
+      o = outstanding[done_slots[i]];
+      if (o.has_tag) begin
+        tag_free.push_back(o.tag);
+        tags_used[o.func]--;
+      end
+      slot_free.push_back(done_slots[i]);
+      for (int b = 0; b < int'(o.nblocks); b++) blk_free.push_back(o.row[b]);
+      fblk_used[o.func] -= o.nblocks;
+      sblk_used[o.stream] -= o.nblocks;
+      if (o.flush && !o.has_tag) flush_held[o.stream]--;
+      realloc_tag.delete(done_slots[i]);
+      outstanding.delete(done_slots[i]);
+    end
+    $display("[%0d] function %0d freed, %0d reads released by the free step", cycle, f,
+             done_slots.size());
+    @(negedge clk);
+    func_free_valid = 1'b0;
+    fence_on = 1'b0;
+  endtask
+
   // Nothing held for any stream once traffic has drained
   task automatic check_idle();
     if (split_stream_busy != '0) begin
@@ -1257,15 +1324,12 @@ module tb_splitter;
     np_limit = np_limit + 1;
     repeat (20) @(posedge clk);
     dead_before = dead_reissues;
-    @(negedge clk);
-    func_quiesce[stream_cfg[0].func] = 1'b1;
-    for (int s = 0; s < STREAMS; s++) begin
-      if (stream_cfg[s].func == stream_cfg[0].func) begin
-        stream_in_reset[s] = 1'b1;
-        dropping[s] = 1'b1;
-      end
-    end
+    reset_flushed = 0;
+    quiesce_function(stream_cfg[0].func);
     repeat (20) @(posedge clk);
+    $display("[%0d] %0d reads of the function holding a tag broadcast as flush in the reset",
+             cycle, reset_flushed);
+    if (reset_flushed == 0) fail("no waiting read was broadcast as flush in the reset");
     $display("[%0d] %0d dead reissue broadcast in the reset (expected %0d)", cycle,
              dead_reissues - dead_before, asked);
     if ((asked != 1) || (dead_reissues - dead_before != 1)) fail("no dead reissue in the reset");
@@ -1282,11 +1346,7 @@ module tb_splitter;
       end
       if (func_busy[stream_cfg[0].func]) fail("splitter stayed busy in the reset");
     end
-    @(negedge clk);
-    func_free_valid = 1'b1;
-    func_free_func  = stream_cfg[0].func;
-    @(negedge clk);
-    func_free_valid = 1'b0;
+    free_function(stream_cfg[0].func);
     repeat (STREAMS * DEPTH + 50) @(posedge clk);
     for (int s = 0; s < STREAMS; s++) begin
       if (dropping[s]) begin
@@ -1312,6 +1372,7 @@ module tb_splitter;
     np_window_set = 0;
     func_free_valid = 1'b0;
     func_free_func = '0;
+    fence_on = 1'b0;
     default_config();
     reset_pools();
     for (int s = 0; s < STREAMS; s++) begin
@@ -1487,14 +1548,7 @@ module tb_splitter;
     default_config();
     phase_random(descs / 2, 20000);
     repeat (300) @(posedge clk);
-    @(negedge clk);
-    func_quiesce[0] = 1'b1;
-    for (int s = 0; s < STREAMS; s++) begin
-      if (stream_cfg[s].func == 0) begin
-        stream_in_reset[s] = 1'b1;
-        dropping[s] = 1'b1;
-      end
-    end
+    quiesce_function(0);
     @(posedge clk);
     begin
       int unsigned waited;
@@ -1505,11 +1559,7 @@ module tb_splitter;
       end
       if (func_busy[0]) fail("splitter stayed busy with a quiesced function");
     end
-    @(negedge clk);
-    func_free_valid = 1'b1;
-    func_free_func  = '0;
-    @(negedge clk);
-    func_free_valid = 1'b0;
+    free_function(0);
     repeat (STREAMS * DEPTH + 50) @(posedge clk);
     for (int s = 0; s < STREAMS; s++) begin
       if (dropping[s]) begin
