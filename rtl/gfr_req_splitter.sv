@@ -73,17 +73,17 @@ module gfr_req_splitter
     output gfr_evt_func_t evt_func,
 
     // Function reset and stream abort
-    input  logic                  func_free_valid,
-    input  logic [MAX_FUNC_W-1:0] func_free_func,
-    input  logic                  slot_free_valid,
+    input  logic                            func_free_valid,
+    input  logic           [MAX_FUNC_W-1:0] func_free_func,
+    input  logic                            slot_free_valid,
     // The slot, function and tag flag of a freed read are not needed here
     // verilator lint_off UNUSEDSIGNAL
-    input  gfr_slot_free_t        slot_free,
+    input  gfr_slot_free_t                  slot_free,
     // verilator lint_on UNUSEDSIGNAL
-    output logic [   STREAMS-1:0] split_stream_busy,
-    output logic                  ri_cancel_valid,
-    output gfr_reissue_t          ri_cancel,
-    output logic                  alloc_tag
+    output logic           [   STREAMS-1:0] split_stream_busy,
+    output logic                            ri_cancel_valid,
+    output gfr_reissue_t                    ri_cancel,
+    output logic                            alloc_tag
 );
 
   localparam int unsigned STREAM_W = clog2_min1(STREAMS);
@@ -140,51 +140,51 @@ module gfr_req_splitter
   // read cut ahead, so a pick needs no arithmetic on the stream's address and a descriptor
   // of one read is followed at once by the next. Descriptors still on their way from the
   // queue count against the three.
-  next_t      [STREAMS-1:0][SPOTS-1:0]              st_next;
-  logic       [STREAMS-1:0][            1:0]        st_count;
-  logic       [STREAMS-1:0][            1:0]        st_loading;
-  logic       [STREAMS-1:0]                         st_first;
-  logic       [STREAMS-1:0]                         st_recut;
-  logic       [STREAMS-1:0][FLUSH_COUNT_W-1:0]      flush_count;
-  logic       [STREAMS-1:0][STREAM_BUSY_W-1:0]      stream_busy_count;
+  next_t      [            STREAMS-1:0][        SPOTS-1:0] st_next;
+  logic       [            STREAMS-1:0][              1:0] st_count;
+  logic       [            STREAMS-1:0][              1:0] st_loading;
+  logic       [            STREAMS-1:0]                    st_first;
+  logic       [            STREAMS-1:0]                    st_recut;
+  logic       [            STREAMS-1:0][FLUSH_COUNT_W-1:0] flush_count;
+  logic       [            STREAMS-1:0][STREAM_BUSY_W-1:0] stream_busy_count;
 
   // Stage registers
-  logic                                             p1_valid;
-  pick_kind_e                                       p1_kind;
-  logic                                             p1_flush;
-  logic                                             p1_pop;
-  logic       [STREAMS-1:0]                         p1_gnt;
-  logic       [ STREAM_W-1:0]                       p1_stream;
-  logic       [   FUNC_W-1:0]                       p1_func;
-  logic       [READ_BLOCKS_W-1:0]                   p1_nblocks;
+  logic                                                    p1_valid;
+  pick_kind_e                                              p1_kind;
+  logic                                                    p1_flush;
+  logic                                                    p1_pop;
+  logic       [            STREAMS-1:0]                    p1_gnt;
+  logic       [           STREAM_W-1:0]                    p1_stream;
+  logic       [             FUNC_W-1:0]                    p1_func;
+  logic       [      READ_BLOCKS_W-1:0]                    p1_nblocks;
 
   // Back-end status
-  logic       [$clog2(CUT_DEPTH+1)-1:0]             cut_count;
-  logic       [            1:0]                     cut_reads;
-  logic                                             np_ok;
-  logic                                             start_valid;
-  logic                                             cancel_valid;
-  logic       [   FUNC_W-1:0]                       head_func;
-  logic       [ STREAM_W-1:0]                       head_stream;
-  logic       [READ_BLOCKS_W-1:0]                   head_nblocks;
-  logic                                             head_flush;
-  logic                                             fire_valid;
-  logic       [   FUNC_W-1:0]                       fire_func;
-  logic       [    FUNCS-1:0]                       reissue_busy;
-  logic                                             ri_drop_valid;
-  logic       [ STREAM_W-1:0]                       ri_drop_stream;
+  logic       [$clog2(CUT_DEPTH+1)-1:0]                    cut_count;
+  logic       [                    1:0]                    cut_reads;
+  logic                                                    np_ok;
+  logic                                                    start_valid;
+  logic                                                    cancel_valid;
+  logic       [             FUNC_W-1:0]                    head_func;
+  logic       [           STREAM_W-1:0]                    head_stream;
+  logic       [      READ_BLOCKS_W-1:0]                    head_nblocks;
+  logic                                                    head_flush;
+  logic                                                    fire_valid;
+  logic       [             FUNC_W-1:0]                    fire_func;
+  logic       [              FUNCS-1:0]                    reissue_busy;
+  logic                                                    ri_drop_valid;
+  logic       [           STREAM_W-1:0]                    ri_drop_stream;
 
   // Headroom, settings and reservations
-  logic                                             read_go;
-  logic                                             recut_go;
-  logic       [    FUNCS-1:0]                       func_ok;
-  logic       [  STREAMS-1:0][     FUNC_W-1:0]      st_func_q;
-  logic       [  STREAMS-1:0]                       st_enable_q;
-  logic       [  STREAMS-1:0]                       mrrs_ok_q;
-  logic       [  STREAMS-1:0]                       read_fits;
-  logic       [    FUNCS-1:0][  TIMEOUT_W-1:0]      timeout_q;
-  logic       [  STREAMS-1:0][READ_BLOCKS_W-1:0]    st_nblocks;
-  logic       [  STREAMS-1:0][MRRS_CODE_W-1:0]      st_mrrs_next;
+  logic                                                    read_go;
+  logic                                                    recut_go;
+  logic       [              FUNCS-1:0]                    func_ok;
+  logic       [            STREAMS-1:0][       FUNC_W-1:0] st_func_q;
+  logic       [            STREAMS-1:0]                    st_enable_q;
+  logic       [            STREAMS-1:0]                    mrrs_ok_q;
+  logic       [            STREAMS-1:0]                    read_fits;
+  logic       [              FUNCS-1:0][    TIMEOUT_W-1:0] timeout_q;
+  logic       [            STREAMS-1:0][READ_BLOCKS_W-1:0] st_nblocks;
+  logic       [            STREAMS-1:0][  MRRS_CODE_W-1:0] st_mrrs_next;
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
@@ -340,14 +340,14 @@ module gfr_req_splitter
   // Advance the picked stream
   // The next read starts on an MRRS boundary of the code the stream was cut with, so it is
   // the smaller of that MRRS and what is left.
-  next_t                    cur;
-  logic                     cur_first;
-  logic [   READ_LEN_W-1:0] cur_mrrs_bytes;
-  logic                     after_full;
-  logic [   READ_LEN_W-1:0] next_len;
-  logic [   DESC_LEN_W-1:0] next_after;
-  logic                     next_last;
-  logic [READ_BLOCKS_W-1:0] next_nblocks;
+  next_t                     cur;
+  logic                      cur_first;
+  logic  [   READ_LEN_W-1:0] cur_mrrs_bytes;
+  logic                      after_full;
+  logic  [   READ_LEN_W-1:0] next_len;
+  logic  [   DESC_LEN_W-1:0] next_after;
+  logic                      next_last;
+  logic  [READ_BLOCKS_W-1:0] next_nblocks;
 
   assign cur = st_next[p1_stream][0];
   assign cur_first = st_first[p1_stream];
@@ -368,20 +368,20 @@ module gfr_req_splitter
   end
 
   // Offsets, addresses and first cuts
-  logic                     fin_valid;
-  logic                     fin_recut;
-  logic [     STREAM_W-1:0] fin_stream;
-  logic [      ENTRY_W-1:0] fin_entry;
-  logic [   READ_LEN_W-1:0] fin_len;
-  logic [   DESC_LEN_W-1:0] fin_after;
-  logic [READ_BLOCKS_W-1:0] fin_nblocks;
-  logic                     fin_first;
-  logic                     fin_last;
-  logic [  MRRS_CODE_W-1:0] fin_mrrs;
-  logic                     fin_drop;
-  next_t                    fin_next;
-  logic                     push_valid;
-  cut_t                     push_read;
+  logic                      fin_valid;
+  logic                      fin_recut;
+  logic  [     STREAM_W-1:0] fin_stream;
+  logic  [      ENTRY_W-1:0] fin_entry;
+  logic  [   READ_LEN_W-1:0] fin_len;
+  logic  [   DESC_LEN_W-1:0] fin_after;
+  logic  [READ_BLOCKS_W-1:0] fin_nblocks;
+  logic                      fin_first;
+  logic                      fin_last;
+  logic  [  MRRS_CODE_W-1:0] fin_mrrs;
+  logic                      fin_drop;
+  next_t                     fin_next;
+  logic                      push_valid;
+  cut_t                      push_read;
 
   gfr_split_cut #(
       .CFG  (CFG),
@@ -484,18 +484,18 @@ module gfr_req_splitter
         count = count + 2'd1;
       end else if (here_fin && fin_recut && st_recut[s]) begin
         st_next_d[s][0] = fin_next;
-        st_first_d[s] = fin_first;
-        st_recut_d[s] = 1'b0;
+        st_first_d[s]   = fin_first;
+        st_recut_d[s]   = 1'b0;
       end
 
       st_loading_d[s] = st_loading[s] + 2'(here_p1 && p1_pop) - 2'(here_fin && !fin_recut);
 
       // Drop everything on a reset
-      if (func_quiesce[f] || (func_free_valid && (func_free_func[FUNC_W-1:0] == f))) begin
+      if (func_quiesce[f] || (func_free_valid && (func_free_func == MAX_FUNC_W'(f)))) begin
         count = '0;
         st_recut_d[s] = 1'b0;
       end
-      st_count_d[s] = count;
+      st_count_d[s]   = count;
       st_mrrs_next[s] = st_next_d[s][0].mrrs;
     end
   end
@@ -551,13 +551,14 @@ module gfr_req_splitter
         logic sub_issue;
         logic sub_cancel;
         logic sub_drop;
+        logic freed;
 
         add_pick = read_go && p1_flush && p1_gnt[s];
         add_converted = issue_converted && (issue_stream == STREAM_W'(s));
         sub_free = slot_free_valid && slot_free.flush &&
             (slot_free.stream[STREAM_W-1:0] == STREAM_W'(s));
-        if (func_free_valid && (func_free_func[FUNC_W-1:0] == stream_cfg[s].func[FUNC_W-1:0]))
-        begin
+        freed = func_free_valid && (func_free_func == MAX_FUNC_W'(stream_cfg[s].func[FUNC_W-1:0]));
+        if (freed) begin
           flush_count[s] <= '0;
         end else begin
           flush_count[s] <= flush_count[s] + FLUSH_COUNT_W'(add_pick) +

@@ -68,62 +68,62 @@ module gfr_split_cut
   endfunction
 
   // Stage registers
-  logic                                p2_valid;
-  logic                                p2_recut;
-  logic       [          STREAM_W-1:0] p2_stream;
-  logic       [           ENTRY_W-1:0] p2_entry;
-  logic       [            FUNC_W-1:0] p2_func;
-  logic                                p2_flush;
-  logic       [        READ_LEN_W-1:0] p2_len;
-  logic       [     READ_BLOCKS_W-1:0] p2_nblocks;
-  logic                                p2_first;
-  logic                                p2_last;
-  logic       [        DESC_LEN_W-1:0] p2_rem;
-  logic       [         TIMEOUT_W-1:0] p2_timeout;
+  logic                                             p2_valid;
+  logic                                             p2_recut;
+  logic       [          STREAM_W-1:0]              p2_stream;
+  logic       [           ENTRY_W-1:0]              p2_entry;
+  logic       [            FUNC_W-1:0]              p2_func;
+  logic                                             p2_flush;
+  logic       [        READ_LEN_W-1:0]              p2_len;
+  logic       [     READ_BLOCKS_W-1:0]              p2_nblocks;
+  logic                                             p2_first;
+  logic                                             p2_last;
+  logic       [        DESC_LEN_W-1:0]              p2_rem;
+  logic       [         TIMEOUT_W-1:0]              p2_timeout;
 
-  logic                                p3_valid;
-  logic                                p3_recut;
-  logic       [          STREAM_W-1:0] p3_stream;
-  logic       [           ENTRY_W-1:0] p3_entry;
-  logic       [            FUNC_W-1:0] p3_func;
-  logic                                p3_flush;
-  logic       [        READ_LEN_W-1:0] p3_len;
-  logic       [     READ_BLOCKS_W-1:0] p3_nblocks;
-  logic                                p3_first;
-  logic                                p3_last;
-  logic       [        DESC_LEN_W-1:0] p3_rem;
-  logic       [        DESC_LEN_W-1:0] p3_off;
-  logic       [         TIMEOUT_W-1:0] p3_timeout;
-  logic       [            ADDR_W-1:0] p3_addr;
-  logic                                p3_irq;
-  logic       [            USER_W-1:0] p3_user;
+  logic                                             p3_valid;
+  logic                                             p3_recut;
+  logic       [          STREAM_W-1:0]              p3_stream;
+  logic       [           ENTRY_W-1:0]              p3_entry;
+  logic       [            FUNC_W-1:0]              p3_func;
+  logic                                             p3_flush;
+  logic       [        READ_LEN_W-1:0]              p3_len;
+  logic       [     READ_BLOCKS_W-1:0]              p3_nblocks;
+  logic                                             p3_first;
+  logic                                             p3_last;
+  logic       [        DESC_LEN_W-1:0]              p3_rem;
+  logic       [        DESC_LEN_W-1:0]              p3_off;
+  logic       [         TIMEOUT_W-1:0]              p3_timeout;
+  logic       [            ADDR_W-1:0]              p3_addr;
+  logic                                             p3_irq;
+  logic       [            USER_W-1:0]              p3_user;
 
-  logic                                p4_valid;
-  logic       [          STREAM_W-1:0] p4_stream;
-  logic       [            FUNC_W-1:0] p4_func;
-  logic                                p4_flush;
-  logic       [        READ_LEN_W-1:0] p4_len;
-  logic       [     READ_BLOCKS_W-1:0] p4_nblocks;
-  logic                                p4_first;
-  logic                                p4_last;
-  logic       [              DB_W-1:0] p4_out_pos;
-  logic       [             SUM_W-1:0] p4_addr_low;
-  logic                                p4_carry;
-  logic       [            HIGH_W-1:0] p4_addr_high;
-  logic       [              DB_W-1:0] p4_desc_off;
-  logic                                p4_irq;
-  logic       [            USER_W-1:0] p4_user;
-  logic       [         TIMEOUT_W-1:0] p4_timeout;
+  logic                                             p4_valid;
+  logic       [          STREAM_W-1:0]              p4_stream;
+  logic       [            FUNC_W-1:0]              p4_func;
+  logic                                             p4_flush;
+  logic       [        READ_LEN_W-1:0]              p4_len;
+  logic       [     READ_BLOCKS_W-1:0]              p4_nblocks;
+  logic                                             p4_first;
+  logic                                             p4_last;
+  logic       [              DB_W-1:0]              p4_out_pos;
+  logic       [             SUM_W-1:0]              p4_addr_low;
+  logic                                             p4_carry;
+  logic       [            HIGH_W-1:0]              p4_addr_high;
+  logic       [              DB_W-1:0]              p4_desc_off;
+  logic                                             p4_irq;
+  logic       [            USER_W-1:0]              p4_user;
+  logic       [         TIMEOUT_W-1:0]              p4_timeout;
 
   // Descriptor store
   // Each stream has four entries, used in turn. A stream holds at most three descriptors
   // between its pop and the read of its last cut, so a load never meets an entry in use.
-  logic       [$bits(gfr_qdesc_t)-1:0] desc_rdata;
-  gfr_qdesc_t                          stored_desc;
-  logic                                load_valid;
-  logic       [          STREAM_W-1:0] load_stream;
-  gfr_qdesc_t                          load_desc;
-  logic       [STREAMS-1:0][ENTRY_W-1:0] load_entry;
+  logic       [$bits(gfr_qdesc_t)-1:0]              desc_rdata;
+  gfr_qdesc_t                                       stored_desc;
+  logic                                             load_valid;
+  logic       [          STREAM_W-1:0]              load_stream;
+  gfr_qdesc_t                                       load_desc;
+  logic       [           STREAMS-1:0][ENTRY_W-1:0] load_entry;
 
   gfr_ram_1r1w #(
       .WIDTH($bits(gfr_qdesc_t)),

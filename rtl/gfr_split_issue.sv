@@ -475,8 +475,10 @@ module gfr_split_issue
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_valid && issue.flush && !issue.has_tag |->
       !issue.reissue && (issue.nblocks == '0) && !rd_req_valid)
-  else $error("gfr_split_issue: tagless flush read of stream %0d holds more than a slot",
-              issue.stream);
+  else
+    $error(
+        "gfr_split_issue: tagless flush read of stream %0d holds more than a slot", issue.stream
+    );
 
   a_flush_no_request :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_flush |-> !rd_req_valid)

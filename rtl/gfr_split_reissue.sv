@@ -45,21 +45,21 @@ module gfr_split_reissue
     input  logic                     send_take,
     output logic [MAX_TAG_IDX_W-1:0] send_tag,
     output logic [   MAX_SLOT_W-1:0] send_slot,
-    output logic [      ADDR_W-1:0] send_addr,
-    output logic [  READ_LEN_W-1:0] send_length,
-    output logic [   TIMEOUT_W-1:0] send_timeout,
-    output logic [MAX_STREAM_W-1:0] send_stream,
-    output logic [  MAX_FUNC_W-1:0] send_func,
+    output logic [       ADDR_W-1:0] send_addr,
+    output logic [   READ_LEN_W-1:0] send_length,
+    output logic [    TIMEOUT_W-1:0] send_timeout,
+    output logic [ MAX_STREAM_W-1:0] send_stream,
+    output logic [   MAX_FUNC_W-1:0] send_func,
 
     // Reissue left the output register
     input logic              sent_valid,
     input logic [FUNC_W-1:0] sent_func,
 
     // Reissue dropped at its tag step
-    output logic                drop_valid,
-    output logic [STREAM_W-1:0] drop_stream,
-    output logic                ri_cancel_valid,
-    output gfr_reissue_t        ri_cancel,
+    output logic                        drop_valid,
+    output logic         [STREAM_W-1:0] drop_stream,
+    output logic                        ri_cancel_valid,
+    output gfr_reissue_t                ri_cancel,
 
     output logic [FUNCS-1:0] reissue_busy
 );
@@ -157,9 +157,9 @@ module gfr_split_reissue
     realloc_slot[SLOT_W-1:0] = reissue_slot;
   end
 
-  assign ri_cancel_valid = halt_drop;
-  assign ri_cancel.slot = realloc_slot;
-  assign ri_cancel.func = reissue_record.func;
+  assign ri_cancel_valid  = halt_drop;
+  assign ri_cancel.slot   = realloc_slot;
+  assign ri_cancel.func   = reissue_record.func;
   assign ri_cancel.stream = reissue_record.stream;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -251,7 +251,9 @@ module gfr_split_reissue
       reissue_valid |-> !pending[reissue.slot[SLOT_W-1:0]] &&
       !((reissue_state != RI_IDLE) && (reissue_slot == reissue.slot[SLOT_W-1:0])))
   else
-    $error("gfr_split_reissue: second reissue for slot %0d before the first was sent", reissue.slot);
+    $error(
+        "gfr_split_reissue: second reissue for slot %0d before the first was sent", reissue.slot
+    );
 
   a_take_ready :
   assert property (@(posedge clk) disable iff (!rst_n) send_take |-> send_valid)

@@ -46,7 +46,7 @@ module gfr_split_room
 
     // To the pick
     output logic [  FUNCS-1:0]                func_ok,
-    output logic [STREAMS-1:0][ FUNC_W-1:0]   st_func_q,
+    output logic [STREAMS-1:0][   FUNC_W-1:0] st_func_q,
     output logic [STREAMS-1:0]                st_enable_q,
     output logic [STREAMS-1:0]                mrrs_ok_q,
     output logic [STREAMS-1:0]                read_fits,
@@ -62,23 +62,23 @@ module gfr_split_room
   localparam int unsigned RELEASE_DELAY = 2;
 
   // Reservations not yet seen in the pools' counts
-  logic [  FUNCS-1:0][TAG_INFL_W-1:0] tag_infl;
-  logic [  FUNCS-1:0][BLK_INFL_W-1:0] func_blk_infl;
-  logic [STREAMS-1:0][BLK_INFL_W-1:0] stream_blk_infl;
-  logic [  FUNCS-1:0][    BUSY_W-1:0] held;
-  logic [  FUNCS-1:0][TAG_INFL_W-1:0] tag_infl_next;
-  logic [  FUNCS-1:0][BLK_INFL_W-1:0] func_blk_infl_next;
-  logic [STREAMS-1:0][BLK_INFL_W-1:0] stream_blk_infl_next;
+  logic [  FUNCS-1:0][ TAG_INFL_W-1:0] tag_infl;
+  logic [  FUNCS-1:0][ BLK_INFL_W-1:0] func_blk_infl;
+  logic [STREAMS-1:0][ BLK_INFL_W-1:0] stream_blk_infl;
+  logic [  FUNCS-1:0][     BUSY_W-1:0] held;
+  logic [  FUNCS-1:0][ TAG_INFL_W-1:0] tag_infl_next;
+  logic [  FUNCS-1:0][ BLK_INFL_W-1:0] func_blk_infl_next;
+  logic [STREAMS-1:0][ BLK_INFL_W-1:0] stream_blk_infl_next;
 
   // Headroom and settings
   // Headroom is registered from the next reservation counts, so it covers every read picked
   // up to the last cycle. The read in the second pick stage is not in it yet, and its charge
   // is taken off its function's headroom below. A quota, limit or MRRS changed in the last
   // cycle is not in the registers, so its function or stream waits for one cycle.
-  logic [  FUNCS-1:0]                 func_live_q;
+  logic [  FUNCS-1:0]                  func_live_q;
   logic [  FUNCS-1:0][MRRS_CODE_W-1:0] mrrs_q;
-  logic [  FUNCS-1:0]                 tag_ok_q;
-  logic [  FUNCS-1:0]                 tag_ok_more_q;
+  logic [  FUNCS-1:0]                  tag_ok_q;
+  logic [  FUNCS-1:0]                  tag_ok_more_q;
   logic [  FUNCS-1:0][      FIT_W-1:0] func_fit_q;
   logic [  FUNCS-1:0][    QUOTA_W-1:0] tag_quota_q;
   logic [  FUNCS-1:0][    QUOTA_W-1:0] blk_quota_q;

@@ -154,51 +154,51 @@ module tb_splitter;
       .CFG     (CFG),
       .rd_req_t(gfr_rd_req_t)
   ) u_req_splitter (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .all_init_done   (all_init_done),
-      .func_cfg        (func_cfg),
-      .stream_cfg      (stream_cfg),
-      .func_quiesce    (func_quiesce),
-      .func_hold       (func_hold),
-      .stream_halted   (stream_halted),
-      .func_busy       (func_busy),
-      .q_nonempty      (q_nonempty),
-      .pop_valid       (pop_valid),
-      .pop_stream      (pop_stream),
-      .pop_rd_valid    (pop_rd_valid),
-      .pop_rd_stream   (pop_rd_stream),
-      .pop_rd_desc     (pop_rd_desc),
-      .tag_avail       (tag_avail),
-      .slot_avail      (slot_avail),
-      .tag_head        (tag_head),
-      .slot_head       (slot_head),
-      .alloc_valid     (alloc_valid),
-      .alloc_func      (alloc_func),
-      .realloc_avail   (realloc_avail),
-      .realloc_tag_head(realloc_tag_head),
-      .realloc_valid   (realloc_valid),
-      .realloc_func    (realloc_func),
-      .realloc_slot    (realloc_slot),
-      .func_tags_used  (func_tags_used),
-      .blk_avail       (blk_avail),
-      .blk_head        (blk_head),
-      .blk_take        (blk_take),
-      .blk_take_func   (blk_take_func),
-      .charge_valid    (charge_valid),
-      .charge_func     (charge_func),
-      .charge_stream   (charge_stream),
-      .charge_count    (charge_count),
-      .func_blks_used  (func_blks_used),
-      .stream_blks_used(stream_blks_used),
-      .np_credit_limit (np_credit_limit),
-      .rd_req_valid    (rd_req_valid),
-      .rd_req_ready    (rd_req_ready),
-      .rd_req          (rd_req),
-      .reissue_valid   (reissue_valid),
-      .reissue         (reissue),
-      .issue_valid     (issue_valid),
-      .issue           (issue),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .all_init_done    (all_init_done),
+      .func_cfg         (func_cfg),
+      .stream_cfg       (stream_cfg),
+      .func_quiesce     (func_quiesce),
+      .func_hold        (func_hold),
+      .stream_halted    (stream_halted),
+      .func_busy        (func_busy),
+      .q_nonempty       (q_nonempty),
+      .pop_valid        (pop_valid),
+      .pop_stream       (pop_stream),
+      .pop_rd_valid     (pop_rd_valid),
+      .pop_rd_stream    (pop_rd_stream),
+      .pop_rd_desc      (pop_rd_desc),
+      .tag_avail        (tag_avail),
+      .slot_avail       (slot_avail),
+      .tag_head         (tag_head),
+      .slot_head        (slot_head),
+      .alloc_valid      (alloc_valid),
+      .alloc_func       (alloc_func),
+      .realloc_avail    (realloc_avail),
+      .realloc_tag_head (realloc_tag_head),
+      .realloc_valid    (realloc_valid),
+      .realloc_func     (realloc_func),
+      .realloc_slot     (realloc_slot),
+      .func_tags_used   (func_tags_used),
+      .blk_avail        (blk_avail),
+      .blk_head         (blk_head),
+      .blk_take         (blk_take),
+      .blk_take_func    (blk_take_func),
+      .charge_valid     (charge_valid),
+      .charge_func      (charge_func),
+      .charge_stream    (charge_stream),
+      .charge_count     (charge_count),
+      .func_blks_used   (func_blks_used),
+      .stream_blks_used (stream_blks_used),
+      .np_credit_limit  (np_credit_limit),
+      .rd_req_valid     (rd_req_valid),
+      .rd_req_ready     (rd_req_ready),
+      .rd_req           (rd_req),
+      .reissue_valid    (reissue_valid),
+      .reissue          (reissue),
+      .issue_valid      (issue_valid),
+      .issue            (issue),
       .evt              (split_evt),
       .evt_func         (split_evt_func),
       .func_free_valid  (func_free_valid),
@@ -273,53 +273,53 @@ module tb_splitter;
   int unsigned     np_delay;
   int unsigned     reissue_rate;
   int unsigned     realloc_gate;
-  bit              stall_free      [STREAMS];
+  bit              stall_free       [STREAMS];
   int unsigned     tag_pool_limit;
   int unsigned     blk_pool_limit;
 
   // Model of the producer and the expected reads
-  gfr_desc_t       send_q          [      $];
-  model_desc_t     exp_q           [STREAMS]      [$];
-  int unsigned     exp_off         [STREAMS];
-  int unsigned     slots_free      [STREAMS];
-  int unsigned     cause_q         [      $];
-  gfr_desc_t       cause_desc_q    [      $];
+  gfr_desc_t       send_q           [      $];
+  model_desc_t     exp_q            [STREAMS]      [$];
+  int unsigned     exp_off          [STREAMS];
+  int unsigned     slots_free       [STREAMS];
+  int unsigned     cause_q          [      $];
+  gfr_desc_t       cause_desc_q     [      $];
   bit              send_busy;
   gfr_desc_t       send_now;
   bit              check_busy;
   gfr_desc_t       check_now;
 
   // Model of the pools and the controller
-  int unsigned     tag_free        [      $];
-  int unsigned     slot_free       [      $];
-  int unsigned     blk_free        [      $];
-  int unsigned     tags_used       [  FUNCS];
-  int unsigned     fblk_used       [  FUNCS];
-  int unsigned     sblk_used       [STREAMS];
-  int unsigned     taken_q         [      $];
-  alloc_t          alloc_q         [      $];
-  int unsigned     realloc_tag     [int unsigned];
-  outstanding_t    outstanding     [int unsigned];
-  longint unsigned np_return_at    [      $];
+  int unsigned     tag_free         [      $];
+  int unsigned     slot_free        [      $];
+  int unsigned     blk_free         [      $];
+  int unsigned     tags_used        [  FUNCS];
+  int unsigned     fblk_used        [  FUNCS];
+  int unsigned     sblk_used        [STREAMS];
+  int unsigned     taken_q          [      $];
+  alloc_t          alloc_q          [      $];
+  int unsigned     realloc_tag      [int unsigned];
+  outstanding_t    outstanding      [int unsigned];
+  longint unsigned np_return_at     [      $];
   int unsigned     np_limit;
   int unsigned     np_window_set;
-  int unsigned     reissue_q       [      $];
-  gfr_slot_free_t  free_q          [      $];
-  int unsigned     flush_held      [STREAMS];
+  int unsigned     reissue_q        [      $];
+  gfr_slot_free_t  free_q           [      $];
+  int unsigned     flush_held       [STREAMS];
 
   // Live settings held by the model
-  int unsigned     mrrs_live       [  FUNCS];
-  int unsigned     mrrs_old        [  FUNCS];
-  bit              after_commit    [  FUNCS];
-  int              commit_to       [  FUNCS];
-  longint unsigned commit_at       [  FUNCS];
+  int unsigned     mrrs_live        [  FUNCS];
+  int unsigned     mrrs_old         [  FUNCS];
+  bit              after_commit     [  FUNCS];
+  int              commit_to        [  FUNCS];
+  longint unsigned commit_at        [  FUNCS];
   longint unsigned commit_wait_max;
   int unsigned     commits_done;
-  bit              hold_tb         [  FUNCS];
-  bit              hold_quiet      [  FUNCS];
-  bit              gated_tb        [STREAMS];
-  bit              dropping        [STREAMS];
-  bit              halt_seen       [STREAMS];
+  bit              hold_tb          [  FUNCS];
+  bit              hold_quiet       [  FUNCS];
+  bit              gated_tb         [STREAMS];
+  bit              dropping         [STREAMS];
+  bit              halt_seen        [STREAMS];
   bit              fence_on;
   int unsigned     fence_func;
   bit              fence_offered;
@@ -330,8 +330,8 @@ module tb_splitter;
   int unsigned     issued_reads;
   int unsigned     issued_flush;
   int unsigned     issued_reissue;
-  int unsigned     issued_func     [  FUNCS];
-  int unsigned     reissued_func   [  FUNCS];
+  int unsigned     issued_func      [  FUNCS];
+  int unsigned     reissued_func    [  FUNCS];
   int unsigned     accepted_descs;
   int unsigned     malformed_descs;
   int unsigned     evt_accepted;
@@ -340,9 +340,9 @@ module tb_splitter;
   int unsigned     evt_reissued;
   int unsigned     rate_count;
   bit              rate_on;
-  int unsigned     flush_count     [STREAMS];
-  int unsigned     converted_count [STREAMS];
-  int unsigned     cancel_count    [STREAMS];
+  int unsigned     flush_count      [STREAMS];
+  int unsigned     converted_count  [STREAMS];
+  int unsigned     cancel_count     [STREAMS];
   int unsigned     dead_reissues;
   int unsigned     reads_after_halt;
 
@@ -476,7 +476,7 @@ module tb_splitter;
 
     // Free one slot a cycle to the splitter
     free_valid = free_q.size() > 0;
-    free_info  = (free_q.size() > 0) ? free_q.pop_front() : '0;
+    free_info = (free_q.size() > 0) ? free_q.pop_front() : '0;
 
     // Reissue one read a cycle at most
     reissue_valid = 1'b0;
@@ -549,7 +549,8 @@ module tb_splitter;
         // A dead reissue of a function being reset is never offered to the controller
         dead_reissues++;
         if (rd_req_valid) fail($sformatf("dead reissue of slot %0d sent a request", issue.slot));
-        if (!func_quiesce[f]) fail($sformatf("dead reissue of slot %0d outside a reset", issue.slot));
+        if (!func_quiesce[f])
+          fail($sformatf("dead reissue of slot %0d outside a reset", issue.slot));
       end else if (!rd_req_valid || (rd_req.addr != o.addr) || (rd_req.length != o.length) ||
                    (rd_req.tag != TAG_BASE + issue.tag)) begin
         fail($sformatf("reissue request of slot %0d wrong", issue.slot));
@@ -844,7 +845,7 @@ module tb_splitter;
     end else if (alloc_valid) begin
       alloc_t a;
       if (!tag_avail || !slot_avail) fail("allocation while the pool is not available");
-      a.tag  = tag_free.pop_front();
+      a.tag = tag_free.pop_front();
       a.has_tag = 1'b1;
       a.slot = slot_free.pop_front();
       a.func = alloc_func;
@@ -908,10 +909,15 @@ module tb_splitter;
         o = outstanding[slot];
         if (!o.reissue_asked || o.reissued) fail($sformatf("cancel of slot %0d not queued", slot));
         if ((ri_cancel.func != o.func) || (ri_cancel.stream != o.stream)) begin
-          fail($sformatf("cancel of slot %0d names function %0d stream %0d", slot, ri_cancel.func,
-                         ri_cancel.stream));
+          fail($sformatf(
+               "cancel of slot %0d names function %0d stream %0d",
+               slot,
+               ri_cancel.func,
+               ri_cancel.stream
+               ));
         end
-        if (!stream_halted[o.stream]) fail($sformatf("cancel of slot %0d of a running stream", slot));
+        if (!stream_halted[o.stream])
+          fail($sformatf("cancel of slot %0d of a running stream", slot));
         if (realloc_tag.exists(slot)) fail($sformatf("cancelled slot %0d took a new tag", slot));
         cancel_count[o.stream]++;
         // The checker ends the read, and its old tag stays in quarantine in this model
@@ -1230,8 +1236,8 @@ module tb_splitter;
     stream_traffic(1, (BUILD == BUILD_FORMAL) ? 1 : 8, (BUILD == BUILD_FORMAL) ? 1024 : 2048);
     repeat (300) @(posedge clk);
     @(negedge clk);
-    realloc_gate = 0;
-    asked_halted = ask_reissues(0, 6);
+    realloc_gate  = 0;
+    asked_halted  = ask_reissues(0, 6);
     asked_running = ask_reissues(1, 3);
     repeat (50) @(posedge clk);
     if (!split_stream_busy[1]) fail("stream busy low while its reissues wait for a tag");
@@ -1242,15 +1248,19 @@ module tb_splitter;
     @(negedge clk);
     realloc_gate = 100;
     repeat (ABORT_WAIT) @(posedge clk);
-    $display("[%0d] %0d reissues of the halted stream cancelled of %0d asked, %0d of the other sent",
-             cycle, cancel_count[0], asked_halted, issued_reissue - reissued_before);
+    $display(
+        "[%0d] %0d reissues of the halted stream cancelled of %0d asked, %0d of the other sent",
+        cycle, cancel_count[0], asked_halted, issued_reissue - reissued_before);
     if (cancel_count[0] != asked_halted) begin
-      fail($sformatf("%0d of %0d reissues of the halted stream cancelled", cancel_count[0],
-                     asked_halted));
+      fail($sformatf(
+           "%0d of %0d reissues of the halted stream cancelled", cancel_count[0], asked_halted));
     end
     if (issued_reissue - reissued_before != asked_running) begin
-      fail($sformatf("%0d of %0d reissues of the running stream sent",
-                     issued_reissue - reissued_before, asked_running));
+      fail($sformatf(
+           "%0d of %0d reissues of the running stream sent",
+           issued_reissue - reissued_before,
+           asked_running
+           ));
     end
     if (asked_halted == 0) fail("no reissue of the halted stream was asked");
     clear_halt(0);
@@ -1282,11 +1292,10 @@ module tb_splitter;
     @(negedge clk);
     stream_halted[0] = 1'b1;
     repeat (ABORT_WAIT) @(posedge clk);
-    $display("[%0d] %0d waiting reads of the halted stream broadcast as flush, %0d sent",
-             cycle, converted_count[0], reads_after_halt);
+    $display("[%0d] %0d waiting reads of the halted stream broadcast as flush, %0d sent", cycle,
+             converted_count[0], reads_after_halt);
     if (converted_count[0] < expect_min) begin
-      fail($sformatf("%0d reads converted, expected at least %0d", converted_count[0],
-                     expect_min));
+      fail($sformatf("%0d reads converted, expected at least %0d", converted_count[0], expect_min));
     end
     if (reads_after_halt != 0) fail("read of a halted stream sent after the halt");
     if (issued_reads != normal_before) fail("read sent while no credit was left");
@@ -1323,7 +1332,7 @@ module tb_splitter;
     @(negedge clk);
     np_limit = np_limit + 1;
     repeat (20) @(posedge clk);
-    dead_before = dead_reissues;
+    dead_before   = dead_reissues;
     reset_flushed = 0;
     quiesce_function(stream_cfg[0].func);
     repeat (20) @(posedge clk);
@@ -1384,7 +1393,7 @@ module tb_splitter;
       flush_held[s] = 0;
     end
     for (int f = 0; f < FUNCS; f++) begin
-      issued_func[f] = 0;
+      issued_func[f]   = 0;
       reissued_func[f] = 0;
     end
     commit_wait_max = 0;
@@ -1522,15 +1531,16 @@ module tb_splitter;
     $display("[%0d] stalled stream holds %0d flush reads (expected %0d)", cycle, flush_held[0],
              FLUSH_LIMIT);
     if (flush_held[0] != FLUSH_LIMIT) begin
-      fail($sformatf("stalled halted stream holds %0d flush reads, expected %0d", flush_held[0],
-                     FLUSH_LIMIT));
+      fail($sformatf(
+           "stalled halted stream holds %0d flush reads, expected %0d", flush_held[0], FLUSH_LIMIT
+           ));
     end
     @(negedge clk);
     stall_free[0] = 1'b0;
     drain();
     if (flush_count[0] != 3 * 1024 / 128) begin
-      fail($sformatf("halted stream sent %0d flush reads, expected %0d", flush_count[0],
-                     3 * 1024 / 128));
+      fail($sformatf(
+           "halted stream sent %0d flush reads, expected %0d", flush_count[0], 3 * 1024 / 128));
     end
     check_idle();
 
@@ -1598,8 +1608,8 @@ module tb_splitter;
       @(posedge clk);
       while (func_busy[held_func] && (cycle - hold_start < HOLD_DRAIN_LIMIT)) @(posedge clk);
       if (func_busy[held_func]) begin
-        fail($sformatf("held function %0d still busy after %0d cycles", held_func,
-                       HOLD_DRAIN_LIMIT));
+        fail($sformatf("held function %0d still busy after %0d cycles", held_func, HOLD_DRAIN_LIMIT
+             ));
       end
       $display("[%0d] function %0d held, its reads drained in %0d cycles (limit %0d)", cycle,
                held_func, cycle - hold_start, HOLD_DRAIN_LIMIT);
@@ -1610,7 +1620,7 @@ module tb_splitter;
       issued_other = issued_reads - issued_func[held_func];
       reissued_held = reissued_func[held_func];
       repeat (HOLD_QUIET) @(posedge clk);
-      issued_other = issued_reads - issued_func[held_func] - issued_other;
+      issued_other  = issued_reads - issued_func[held_func] - issued_other;
       reissued_held = reissued_func[held_func] - reissued_held;
       $display("[%0d] %0d reads of other functions and %0d reissues of function %0d while held",
                cycle, issued_other, reissued_held, held_func);
