@@ -26,9 +26,11 @@ RefModel::RefModel(unsigned data_bytes, unsigned streams, unsigned funcs)
       funcs_(funcs),
       func_enable_(funcs, false),
       stream_enable_(streams, false),
-      stream_reset_(streams, false),
       stream_func_(streams, 0),
       func_mrrs_(funcs, 512),
+      reset_phase_(funcs, RESET_IDLE),
+      null_owed_(streams, false),
+      abort_ok_(streams, false),
       queues_(streams) {
   for (unsigned s = 0; s < streams; ++s) stream_func_[s] = s % funcs;
 }
@@ -39,9 +41,22 @@ unsigned RefModel::validate(const Descriptor& desc) const {
   if (static_cast<u128>(desc.addr) + desc.length > (static_cast<u128>(1) << 64)) return DESC_ADDR_WRAP;
   if (desc.stream >= streams_) return DESC_STREAM_RANGE;
   if (desc.func != stream_func_[desc.stream]) return DESC_FUNC_MISMATCH;
-  if (!stream_enable_[desc.stream] || desc.func >= funcs_ || !func_enable_[desc.func]) return DESC_STREAM_DISABLED;
-  if (stream_reset_[desc.stream]) return DESC_STREAM_RESET;
+  if (desc.func >= funcs_) return DESC_STREAM_DISABLED;
+
+  // A reset in progress reports cause 7 although the enables already read zero
+  if (reset_phase_[desc.func] != RESET_IDLE) return DESC_STREAM_RESET;
+  if (!stream_enable_[desc.stream] || !func_enable_[desc.func] || null_owed_[desc.stream]) return DESC_STREAM_DISABLED;
   return DESC_OK;
+}
+
+void RefModel::set_func_enable(unsigned func, bool on) {
+  if (reset_phase_[func] != RESET_IDLE) return;
+  func_enable_[func] = on;
+}
+
+void RefModel::set_stream_enable(unsigned stream, bool on) {
+  if (reset_phase_[stream_func_[stream]] != RESET_IDLE) return;
+  stream_enable_[stream] = on;
 }
 
 DescEntry& RefModel::accept(const Descriptor& desc) {
@@ -87,6 +102,8 @@ std::string RefModel::on_request(uint64_t addr, uint32_t length, unsigned func, 
     }
     found->second.issues++;
     found->second.has_outcome = false;
+    found->second.has_plan = false;
+    found->second.delivered = 0;
     view.read = &found->second;
     view.reissue = true;
     view.read_index = static_cast<unsigned>(std::distance(entry->reads.begin(), found));
@@ -121,6 +138,181 @@ std::string RefModel::on_request(uint64_t addr, uint32_t length, unsigned func, 
 void RefModel::record(ReadEntry& read, const ReadOutcome& outcome) {
   read.outcome = outcome;
   read.has_outcome = true;
+}
+
+const ReadEntry* RefModel::read_at(const DescEntry& entry, uint64_t addr) const {
+  auto it = entry.reads.upper_bound(addr);
+  if (it == entry.reads.begin()) return nullptr;
+  --it;
+  if (addr - it->second.addr >= it->second.length) return nullptr;
+  return &it->second;
+}
+
+ReadEntry* RefModel::read_at(DescEntry& entry, uint64_t addr) {
+  return const_cast<ReadEntry*>(static_cast<const RefModel*>(this)->read_at(entry, addr));
+}
+
+//
+// Function reset
+//
+
+size_t RefModel::reset_begin(unsigned func) {
+  size_t reads = 0;
+  reset_phase_[func] = RESET_WRITING;
+  func_enable_[func] = false;
+  for (unsigned s = 0; s < streams_; ++s) {
+    if (stream_func_[s] != func) continue;
+    stream_enable_[s] = false;
+    for (auto& entry : queues_[s]) {
+      if (entry->doom == DOOM_NONE) entry->doom = DOOM_UNSURE;
+      reads += entry->reads.size();
+    }
+  }
+  return reads;
+}
+
+void RefModel::reset_written(unsigned func) {
+  reset_phase_[func] = RESET_RUNNING;
+  for (unsigned s = 0; s < streams_; ++s) {
+    if (stream_func_[s] != func) continue;
+    for (auto& entry : queues_[s]) {
+      if (entry->doom != DOOM_NONE) entry->doom = DOOM_SURE;
+    }
+  }
+}
+
+void RefModel::reset_done(unsigned func) {
+  reset_phase_[func] = RESET_IDLE;
+  for (unsigned s = 0; s < streams_; ++s) {
+    if (stream_func_[s] != func || !doomed_head(s)) continue;
+    if (queues_[s].front()->next_beat > 0) {
+      null_owed_[s] = true;
+    } else {
+      drop_doomed(s);
+    }
+  }
+}
+
+bool RefModel::doomed_head(unsigned stream) const {
+  return !queues_[stream].empty() && queues_[stream].front()->doom != DOOM_NONE;
+}
+
+void RefModel::drop_doomed(unsigned stream) {
+  while (doomed_head(stream)) {
+    by_addr_.erase(queues_[stream].front()->desc.addr);
+    queues_[stream].pop_front();
+  }
+}
+
+bool RefModel::take_null_beat(unsigned stream, std::string& why) {
+  if (!doomed_head(stream)) {
+    why = format("null beat on stream %llu, which has no descriptor caught by a function reset", stream);
+    return false;
+  }
+  const DescEntry& entry = *queues_[stream].front();
+  if (entry.next_beat == 0) {
+    why = format("null beat on stream %llu, whose output stopped on a descriptor boundary (descriptor 0x%llx)", stream,
+                 entry.desc.addr);
+    return false;
+  }
+  drop_doomed(stream);
+  null_owed_[stream] = false;
+  return true;
+}
+
+//
+// Stream abort
+//
+
+void RefModel::deliver(ReadEntry& read, uint32_t offset, uint32_t bytes, bool ends_read, const ReadOutcome& plan) {
+  read.plan = plan;
+  read.has_plan = true;
+  if (offset != read.delivered) return;
+  read.delivered = ends_read ? read.length : std::min(read.length, offset + bytes);
+}
+
+bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why) {
+  if (queues_[stream].empty()) {
+    why = "no descriptor expected on this stream";
+    return false;
+  }
+  DescEntry& entry = *queues_[stream].front();
+  const uint32_t first = entry.next_beat * data_bytes_;
+  const uint32_t count = std::min<uint32_t>(data_bytes_, entry.desc.length - first);
+  const bool last = entry.next_beat + 1 == entry.beats;
+  if (seen.last != last) {
+    why = format("TLAST %llu expected %llu", seen.last, last);
+    return false;
+  }
+  if (seen.user != entry.desc.user) {
+    why = format("user 0x%02llx expected 0x%02llx", seen.user, entry.desc.user);
+    return false;
+  }
+  for (uint32_t i = 0; i < data_bytes_; ++i) {
+    if ((seen.keep[i] != 0) != (i < count)) {
+      why = format("TKEEP byte %llu is %llu", i, seen.keep[i]);
+      return false;
+    }
+  }
+
+  // Walk the bytes: correct data until the read's first marked byte, zero from there on
+  unsigned code = ERR_NONE;
+  bool marked = false;
+  for (uint32_t i = 0; i < count; ++i) {
+    const uint64_t addr = entry.desc.addr + first + i;
+    ReadEntry* read = read_at(entry, addr);
+    bool zero_needed = read == nullptr;
+    if (read != nullptr) {
+      const uint32_t offset = static_cast<uint32_t>(addr - read->addr);
+      if (offset < read->mark_from) {
+        unsigned byte_code = ERR_NONE;
+        uint8_t value = host_byte(addr);
+        if (read->has_plan && read->plan.err != ERR_NONE && offset >= read->plan.err_off) {
+          byte_code = read->plan.err;
+          value = 0;
+        } else if (read->has_plan) {
+          for (const auto& range : read->plan.poisoned) {
+            if (offset >= range.first && offset < range.second) {
+              byte_code = ERR_POISON;
+              value ^= POISON_XOR;
+              break;
+            }
+          }
+        }
+        // Bytes never received after a UR or CA are zero either way, so under an abort
+        // marker they count as marked
+        const bool received = read->has_plan && offset < read->delivered;
+        const bool unmarked = seen.err != ERR_ABORT || (seen.data[i] == value && byte_code != ERR_UR && byte_code != ERR_CA);
+        if (received && unmarked) {
+          if (seen.data[i] != value) {
+            why = format("byte %llu is 0x%02llx expected 0x%02llx", i, seen.data[i], value);
+            return false;
+          }
+          code = std::max(code, byte_code);
+          continue;
+        }
+        if (seen.err != ERR_ABORT) {
+          why = format("byte %llu of read 0x%llx left unmarked before it was received", i, read->addr);
+          return false;
+        }
+        read->mark_from = offset;
+      }
+      zero_needed = true;
+    }
+    if (zero_needed) {
+      if (seen.data[i] != 0) {
+        why = format("abort-marked byte %llu is 0x%02llx, not zero", i, seen.data[i]);
+        return false;
+      }
+      marked = true;
+    }
+  }
+  if (marked) code = ERR_ABORT;
+  if (seen.err != code) {
+    why = format("error %llu expected %llu", seen.err, code);
+    return false;
+  }
+  return true;
 }
 
 bool RefModel::predict(unsigned stream, Beat& beat, std::string& why) const {
@@ -210,12 +402,14 @@ void RefModel::clear() {
   by_addr_.clear();
   for (unsigned s = 0; s < streams_; ++s) {
     stream_enable_[s] = false;
-    stream_reset_[s] = false;
     stream_func_[s] = s % funcs_;
+    null_owed_[s] = false;
+    abort_ok_[s] = false;
   }
   for (unsigned f = 0; f < funcs_; ++f) {
     func_enable_[f] = false;
     func_mrrs_[f] = 512;
+    reset_phase_[f] = RESET_IDLE;
   }
 }
 

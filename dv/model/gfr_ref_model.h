@@ -5,6 +5,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <limits>
 #include <map>
 #include <memory>
 #include <string>
@@ -53,12 +54,26 @@ struct ReadOutcome {
   unsigned err = ERR_NONE;
 };
 
+constexpr uint32_t NO_MARK = std::numeric_limits<uint32_t>::max();
+
+// A descriptor caught by a function reset: either its fate depends on when the write
+// reached the engine, or it is certain to be discarded
+enum Doom : unsigned { DOOM_NONE = 0, DOOM_UNSURE = 1, DOOM_SURE = 2 };
+
 struct ReadEntry {
   uint64_t addr = 0;
   uint32_t length = 0;
   unsigned issues = 0;
   bool has_outcome = false;
   ReadOutcome outcome;
+
+  // Bytes received in address order by the newest issue, and its planned outcome
+  uint32_t delivered = 0;
+  bool has_plan = false;
+  ReadOutcome plan;
+
+  // First byte seen abort-marked on the output
+  uint32_t mark_from = NO_MARK;
 };
 
 struct DescEntry {
@@ -69,6 +84,7 @@ struct DescEntry {
   uint64_t next_cut = 0;
   bool cut_done = false;
   bool flushed = false;
+  unsigned doom = DOOM_NONE;
   std::map<uint64_t, ReadEntry> reads;
 
   u128 end() const { return static_cast<u128>(desc.addr) + desc.length; }
@@ -99,10 +115,9 @@ class RefModel {
   RefModel(unsigned data_bytes, unsigned streams, unsigned funcs);
 
   // Settings that decide validation and cutting
-  void set_func_enable(unsigned func, bool on) { func_enable_[func] = on; }
-  void set_stream_enable(unsigned stream, bool on) { stream_enable_[stream] = on; }
+  void set_func_enable(unsigned func, bool on);
+  void set_stream_enable(unsigned stream, bool on);
   void set_stream_func(unsigned stream, unsigned func) { stream_func_[stream] = func; }
-  void set_stream_in_reset(unsigned stream, bool on) { stream_reset_[stream] = on; }
   void set_func_mrrs(unsigned func, unsigned bytes) { func_mrrs_[func] = bytes; }
   void set_mrrs_tolerant(bool on) { mrrs_tolerant_ = on; }
   unsigned func_mrrs(unsigned func) const { return func_mrrs_[func]; }
@@ -112,6 +127,29 @@ class RefModel {
 
   unsigned validate(const Descriptor& desc) const;
   DescEntry& accept(const Descriptor& desc);
+
+  // Function reset. reset_begin is called before the register write starts and
+  // reset_written once it has been answered; reset_done after RESET_DONE has been seen
+  // closes each stream's output prefix. Every queued descriptor of the function is doomed
+  // and leaves only as a prefix of its beats, then one null beat if the prefix stopped
+  // part way through a descriptor.
+  size_t reset_begin(unsigned func);
+  void reset_written(unsigned func);
+  void reset_done(unsigned func);
+  bool func_in_reset(unsigned func) const { return reset_phase_[func] != RESET_IDLE; }
+  bool reset_window(unsigned func) const { return reset_phase_[func] == RESET_WRITING; }
+  bool null_owed(unsigned stream) const { return null_owed_[stream]; }
+  bool doomed_head(unsigned stream) const;
+  bool take_null_beat(unsigned stream, std::string& why);
+
+  // Stream abort. While a stream may abort, each read leaves as a prefix of correct bytes
+  // (no longer than what it has received) followed by zero bytes marked abort, and bytes
+  // never requested leave as zero bytes marked abort.
+  void set_abort_allowed(unsigned stream, bool on) { abort_ok_[stream] = on; }
+  bool abort_allowed(unsigned stream) const { return abort_ok_[stream]; }
+  bool abort_mode(unsigned stream) const { return abort_ok_[stream] && !null_owed_[stream]; }
+  bool match_abort(unsigned stream, const Beat& seen, std::string& why);
+  void deliver(ReadEntry& read, uint32_t offset, uint32_t bytes, bool ends_read, const ReadOutcome& plan);
 
   // Match a request to its descriptor and check the cut; returns an empty string when legal
   std::string on_request(uint64_t addr, uint32_t length, unsigned func, RequestView& view);
@@ -135,15 +173,23 @@ class RefModel {
   void clear();
 
  private:
+  enum ResetPhase : unsigned { RESET_IDLE = 0, RESET_WRITING = 1, RESET_RUNNING = 2 };
+
+  const ReadEntry* read_at(const DescEntry& entry, uint64_t addr) const;
+  ReadEntry* read_at(DescEntry& entry, uint64_t addr);
+  void drop_doomed(unsigned stream);
+
   unsigned data_bytes_;
   unsigned streams_;
   unsigned funcs_;
   bool mrrs_tolerant_ = false;
   std::vector<bool> func_enable_;
   std::vector<bool> stream_enable_;
-  std::vector<bool> stream_reset_;
   std::vector<unsigned> stream_func_;
   std::vector<unsigned> func_mrrs_;
+  std::vector<unsigned> reset_phase_;
+  std::vector<bool> null_owed_;
+  std::vector<bool> abort_ok_;
   std::vector<std::deque<std::unique_ptr<DescEntry>>> queues_;
   std::map<uint64_t, DescEntry*> by_addr_;
   uint64_t next_id_ = 0;

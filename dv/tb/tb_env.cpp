@@ -21,6 +21,13 @@ namespace {
 constexpr unsigned MAX_ERRORS_SHOWN = 25;
 constexpr uint64_t REG_TIMEOUT = 5000;
 
+// Cycles after RESET_DONE is read in which beats already in the output stage may still leave
+constexpr uint64_t RESET_GRACE = 16;
+
+// Read request fields needed for the reset fence
+constexpr int REQ_FUNC_BITS_LSB = 0;
+constexpr int REQ_TAG_BITS_LSB = 97;
+
 const char* plusarg(int argc, char** argv, const char* key) {
   const size_t length = std::strlen(key);
   for (int i = 1; i < argc; ++i) {
@@ -60,6 +67,11 @@ Env::Env(int argc, char** argv, const std::string& test_name)
   for (unsigned f = 0; f < CFG.funcs; ++f) req_id[f] = 0x100 + f;
   first_beat_cycle.assign(TDEST_STREAMS, 0);
   last_beat_cycle.assign(TDEST_STREAMS, 0);
+  stream_beats.assign(TDEST_STREAMS, 0);
+  fence_.assign(CFG.funcs, FENCE_OPEN);
+  offered_tag_.assign(CFG.funcs, -1);
+  reset_write_cycle_.assign(CFG.funcs, 0);
+  reset_done_cycle_.assign(CFG.funcs, 0);
   next_addr_ = 0x0000'4000'0000'0000ull + (range(0, 0xFFFF) << 24);
   controller.reset();
   completer.reset();
@@ -187,6 +199,8 @@ void Env::hold_reset(unsigned cycles) {
   completer.stats = CompleterStats();
   expect = Expect();
   for (unsigned f = 0; f < CFG.funcs; ++f) req_id[f] = 0x100 + f;
+  fence_.assign(CFG.funcs, FENCE_OPEN);
+  offered_tag_.assign(CFG.funcs, -1);
   for (unsigned i = 0; i < cycles; ++i) tick();
 }
 
@@ -253,9 +267,56 @@ void Env::observe_output() {
     return;
   }
   consumer.on_beat(*this, stream);
+  stream_beats[stream]++;
+
+  // Null beat closing a stream at a function reset
   if (err == gfr_ref::ERR_RESET) {
     null_beats++;
-    error("null beat on stream %u with no function reset", stream);
+    expect.null_beats++;
+    bool data_zero = true;
+    for (unsigned i = 0; i < CFG.data_bytes; ++i) data_zero = data_zero && get_byte(out.m_axis_tdata, i) == 0;
+    if (kept != 0 || !last || user != 0 || !data_zero) {
+      error("null beat on stream %u: %u bytes kept, TLAST %u, user 0x%02x, data %s", stream, kept, last, user,
+            data_zero ? "zero" : "not zero");
+    }
+    std::string why;
+    if (!ref.take_null_beat(stream, why)) error("%s", why.c_str());
+    return;
+  }
+  if (ref.null_owed(stream)) {
+    error("stream %u sent a data beat after its reset ended with a null beat still owed", stream);
+    return;
+  }
+
+  // Streams that may abort are checked by the prefix rule
+  if (ref.abort_mode(stream)) {
+    gfr_ref::DescEntry* head = ref.head(stream);
+    gfr_ref::Beat seen;
+    seen.data.assign(CFG.data_bytes, 0);
+    seen.keep.assign(CFG.data_bytes, 0);
+    for (unsigned i = 0; i < CFG.data_bytes; ++i) {
+      seen.data[i] = get_byte(out.m_axis_tdata, i);
+      seen.keep[i] = get_bit(out.m_axis_tkeep, i) ? 1 : 0;
+    }
+    seen.last = last;
+    seen.err = err;
+    seen.user = user;
+    seen.dest = stream;
+    std::string why;
+    if (head == nullptr) {
+      error("stream %u beat at cycle %llu: no descriptor expected on this stream", stream,
+            static_cast<unsigned long long>(cycle));
+      return;
+    }
+    const unsigned beat_index = head->next_beat;
+    if (!ref.match_abort(stream, seen, why)) {
+      error("stream %u descriptor %llu (0x%llx) beat %u: %s", stream, static_cast<unsigned long long>(head->id),
+            static_cast<unsigned long long>(head->desc.addr), beat_index, why.c_str());
+    }
+    if (beat_index == 0) first_beat_cycle[stream] = cycle;
+    last_beat_cycle[stream] = cycle;
+    if (last) expect.desc_done++;
+    ref.advance(stream);
     return;
   }
 
@@ -333,6 +394,17 @@ void Env::on_request(const Request& request) {
                  static_cast<unsigned long long>(cycle), request.tag, static_cast<unsigned long long>(request.addr),
                  request.length, request.func);
   }
+
+  // Only a request already offered when the reset write was answered may follow it
+  if (request.func < CFG.funcs && fence_[request.func] != FENCE_OPEN) {
+    const unsigned func = request.func;
+    if (fence_[func] == FENCE_CLOSED && offered_tag_[func] != static_cast<int>(request.tag)) {
+      error("read request tag %u addr 0x%llx of function %u sent after its reset write", request.tag,
+            static_cast<unsigned long long>(request.addr), func);
+    }
+    if (fence_[func] == FENCE_CLOSED) offered_tag_[func] = -1;
+    expect.reads_unsure++;
+  }
   completer.accept(*this, request);
 }
 
@@ -346,6 +418,11 @@ void Env::on_descriptor(const gfr_ref::Descriptor& desc) {
   if (cause == gfr_ref::DESC_OK) {
     ref.accept(desc);
     expect.desc_accepted++;
+  } else if (cause == gfr_ref::DESC_STREAM_RESET && ref.reset_window(desc.func)) {
+    // Taken or dropped depending on when the reset write lands; either way it never leaves
+    gfr_ref::DescEntry& entry = ref.accept(desc);
+    entry.doom = gfr_ref::DOOM_UNSURE;
+    expect.desc_unsure++;
   } else {
     expect.desc_malformed++;
   }
@@ -404,6 +481,131 @@ void Env::enable_stream(unsigned stream, bool on) {
 void Env::enable_func(unsigned func, bool on) {
   reg_write(GFR_FN_CTRL(func), on ? GFR_FN_CTRL_ENABLE : 0);
   ref.set_func_enable(func, on);
+  if (on && !ref.func_in_reset(func)) fence_[func] = FENCE_OPEN;
+}
+
+//
+// Function reset and stream abort
+//
+
+void Env::reset_write(unsigned func) {
+  note("function reset of function %u at cycle %llu", func, static_cast<unsigned long long>(cycle));
+  expect.reads_unsure += ref.reset_begin(func);
+  expect.resets++;
+  fence_[func] = FENCE_WINDOW;
+  auto op = regs.start(true, GFR_FN_CTRL(func), GFR_FN_CTRL_RESET);
+  run_until([&op] { return op->done; }, REG_TIMEOUT, "function reset write");
+  reset_write_cycle_[func] = op->accept_cycle;
+  if (op->resp != 0) error("FN_CTRL(%u) reset write answered %u", func, op->resp);
+  ref.reset_written(func);
+
+  // The request on the port now, if it is the function's, was offered before the write
+  fence_[func] = FENCE_CLOSED;
+  offered_tag_[func] = -1;
+  if (top->rd_req_valid && get_bits(top->rd_req, REQ_FUNC_BITS_LSB, 4) == func) {
+    offered_tag_[func] = static_cast<int>(get_bits(top->rd_req, REQ_TAG_BITS_LSB, 10));
+  }
+}
+
+bool Env::wait_reset_done(unsigned func, uint64_t limit) {
+  const uint64_t start = cycle;
+  bool busy_seen = false;
+  bool ctrl_idle_seen = false;
+  while (true) {
+    const uint32_t ctrl = reg_read(GFR_FN_CTRL(func));
+    const uint32_t status = reg_read(GFR_FN_STATUS(func));
+    const bool ctrl_busy = (ctrl & GFR_FN_CTRL_RESET) != 0;
+    const bool busy = (status & GFR_FN_STATUS_RESET_BUSY) != 0;
+    if (ctrl & GFR_FN_CTRL_ENABLE) error("FN_CTRL(%u) reads 0x%x, enabled, during its reset", func, ctrl);
+    if (ctrl_idle_seen && (busy || ctrl_busy)) error("function %u reads reset busy again after reading idle", func);
+    if (!ctrl_busy && busy) error("FN_CTRL(%u) bit 2 read 0 before FN_STATUS bit 1 read 1", func);
+    ctrl_idle_seen = ctrl_idle_seen || !ctrl_busy;
+    if (!busy) break;
+    busy_seen = true;
+    if (!ok()) return false;
+    if (cycle - start > limit) {
+      error("function %u still in reset %llu cycles after the write", func, static_cast<unsigned long long>(cycle - start));
+      return false;
+    }
+  }
+  reset_done_cycle_[func] = cycle;
+  note("function %u reset done seen %llu cycles after the write%s", func,
+       static_cast<unsigned long long>(cycle - reset_write_cycle_[func]), busy_seen ? "" : " (never read busy)");
+
+  // Registers of a finished reset
+  const uint32_t irq_status = reg_read(GFR_FN_IRQ_STATUS(func));
+  const uint32_t irq_enable = reg_read(GFR_FN_IRQ_ENABLE(func));
+  if (!(irq_status & GFR_FIRQ_RESET_DONE)) error("FN_IRQ_STATUS(%u) 0x%x lacks RESET_DONE", func, irq_status);
+  if (get_bit(top->irq_func, func) != ((irq_status & irq_enable) != 0)) {
+    error("interrupt line of function %u is %u with status 0x%x and enable 0x%x", func,
+          get_bit(top->irq_func, func) ? 1u : 0u, irq_status, irq_enable);
+  }
+  const uint32_t tags = reg_read(GFR_FN_TAGS_USED(func));
+  const uint32_t blocks = reg_read(GFR_FN_BLKS_USED(func));
+  if (tags != 0 || blocks != 0) error("function %u holds %u tags and %u blocks after its reset", func, tags, blocks);
+  for (unsigned s = 0; s < CFG.streams; ++s) {
+    if (ref.stream_func(s) != func) continue;
+    const uint32_t st_ctrl = reg_read(GFR_ST_CTRL(s));
+    const uint32_t st_status = reg_read(GFR_ST_STATUS(s));
+    if (st_ctrl & GFR_ST_CTRL_ENABLE) error("ST_CTRL(%u) reads enabled after the reset of function %u", s, func);
+    if (st_status & GFR_ST_STATUS_HALTED) error("stream %u still halted after the reset of function %u", s, func);
+    if (GFR_ST_STATUS_BLKS_USED(st_status) != 0) {
+      error("stream %u holds %u blocks after the reset of function %u", s, GFR_ST_STATUS_BLKS_USED(st_status), func);
+    }
+  }
+
+  // Close the output prefixes, then every queued descriptor must have had its slot back
+  run(RESET_GRACE);
+  ref.reset_done(func);
+  for (unsigned s = 0; s < CFG.streams; ++s) {
+    if (ref.stream_func(s) != func || !producer.pending[s].empty()) continue;
+    if (producer.slots(s) != static_cast<int>(CFG.desc_depth)) {
+      error("stream %u has %d of %u descriptor slots back after the reset of function %u", s, producer.slots(s),
+            CFG.desc_depth, func);
+    }
+  }
+  return ok();
+}
+
+bool Env::function_reset(unsigned func, uint64_t limit) {
+  reset_write(func);
+  return wait_reset_done(func, limit);
+}
+
+void Env::allow_abort(unsigned stream, bool on) {
+  ref.set_abort_allowed(stream, on);
+  if (on) expect.abort_used = true;
+}
+
+bool Env::poll_reg(uint32_t addr, const std::function<bool(uint32_t)>& until, uint64_t limit, const char* what,
+                   uint32_t* last) {
+  const uint64_t start = cycle;
+  while (true) {
+    const uint32_t value = reg_read(addr);
+    if (last != nullptr) *last = value;
+    if (until(value)) return true;
+    if (!ok()) return false;
+    if (cycle - start > limit) {
+      error("%s not seen within %llu cycles (register 0x%04x reads 0x%08x)", what, static_cast<unsigned long long>(limit),
+            addr, value);
+      return false;
+    }
+  }
+}
+
+bool Env::check_pools_idle() {
+  for (unsigned f = 0; f < CFG.funcs; ++f) {
+    const uint32_t tags = reg_read(GFR_FN_TAGS_USED(f));
+    const uint32_t blocks = reg_read(GFR_FN_BLKS_USED(f));
+    if (tags != 0 || blocks != 0) error("idle function %u holds %u tags and %u blocks", f, tags, blocks);
+  }
+  for (unsigned s = 0; s < CFG.streams; ++s) {
+    const uint32_t status = reg_read(GFR_ST_STATUS(s));
+    if (GFR_ST_STATUS_BLKS_USED(status) != 0) {
+      error("idle stream %u holds %u blocks", s, GFR_ST_STATUS_BLKS_USED(status));
+    }
+  }
+  return ok();
 }
 
 bool Env::commit_func(unsigned func) {
@@ -442,6 +644,17 @@ bool Env::expect_counter(unsigned bank, unsigned event, uint64_t expected, const
   return true;
 }
 
+bool Env::expect_counter_range(unsigned bank, unsigned event, uint64_t low, uint64_t high, const char* what) {
+  if (low == high) return expect_counter(bank, event, low, what);
+  const uint32_t value = counter(bank, event);
+  if (value < static_cast<uint32_t>(low) || value > static_cast<uint32_t>(high)) {
+    error("counter %s (bank %u) reads %u, expected %llu to %llu", what, bank, value, static_cast<unsigned long long>(low),
+          static_cast<unsigned long long>(high));
+    return false;
+  }
+  return true;
+}
+
 bool Env::check_counters(bool exact_reads) {
   const CompleterStats& st = completer.stats;
   const unsigned bank = GFR_CNT_GLOBAL_BANK;
@@ -449,12 +662,26 @@ bool Env::check_counters(bool exact_reads) {
   std::printf("[%s] checking counters: %llu descriptors, %llu reads, %llu reissues\n", name.c_str(),
               static_cast<unsigned long long>(expect.desc_accepted), static_cast<unsigned long long>(reads),
               static_cast<unsigned long long>(st.reissues));
-  expect_counter(bank, GFR_EVT_DESC_ACCEPTED, expect.desc_accepted, "desc_accepted");
-  expect_counter(bank, GFR_EVT_DESC_MALFORMED, expect.desc_malformed, "desc_malformed");
-  expect_counter(bank, GFR_EVT_DESC_DONE, expect.desc_done, "desc_done");
-  expect_counter(bank, GFR_EVT_CPL_UR, st.ur, "cpl_ur");
-  expect_counter(bank, GFR_EVT_CPL_CA, st.ca, "cpl_ca");
-  expect_counter(bank, GFR_EVT_CPL_POISONED, st.poisoned, "cpl_poisoned");
+
+  // A descriptor in a reset write's window counts as accepted or malformed, never both
+  const uint64_t unsure = expect.desc_unsure;
+  expect_counter_range(bank, GFR_EVT_DESC_ACCEPTED, expect.desc_accepted, expect.desc_accepted + unsure,
+                       "desc_accepted");
+  expect_counter_range(bank, GFR_EVT_DESC_MALFORMED, expect.desc_malformed, expect.desc_malformed + unsure,
+                       "desc_malformed");
+  if (unsure > 0) {
+    const uint32_t total = counter(bank, GFR_EVT_DESC_ACCEPTED) + counter(bank, GFR_EVT_DESC_MALFORMED);
+    if (total != static_cast<uint32_t>(expect.desc_accepted + expect.desc_malformed + unsure)) {
+      error("desc_accepted and desc_malformed add up to %u, expected %llu", total,
+            static_cast<unsigned long long>(expect.desc_accepted + expect.desc_malformed + unsure));
+    }
+  }
+
+  // Whether a descriptor closed by a null beat counts as done is left open
+  expect_counter_range(bank, GFR_EVT_DESC_DONE, expect.desc_done, expect.desc_done + expect.null_beats, "desc_done");
+  expect_counter_range(bank, GFR_EVT_CPL_UR, st.ur, st.ur + st.maybe, "cpl_ur");
+  expect_counter_range(bank, GFR_EVT_CPL_CA, st.ca, st.ca + st.maybe, "cpl_ca");
+  expect_counter_range(bank, GFR_EVT_CPL_POISONED, st.poisoned, st.poisoned + st.maybe, "cpl_poisoned");
   expect_counter(bank, GFR_EVT_CPL_UNEXPECTED, st.bogus[BOGUS_UNEXPECTED], "cpl_unexpected");
   expect_counter(bank, GFR_EVT_CPL_WRONG_REQ, st.bogus[BOGUS_WRONG_REQ], "cpl_wrong_req");
   const uint64_t missized = st.bogus[BOGUS_BYTE_COUNT] + st.bogus[BOGUS_LOWER_ADDR] + st.bogus[BOGUS_LENGTH] +
@@ -462,21 +689,33 @@ bool Env::check_counters(bool exact_reads) {
   expect_counter(bank, GFR_EVT_CPL_MISSIZED, missized, "cpl_missized");
   if (exact_reads) {
     expect_counter(bank, GFR_EVT_READ_REISSUED, st.reissues, "read_reissued");
-    expect_counter(bank, GFR_EVT_READ_TIMEOUT, st.reissues, "read_timeout");
-    expect_counter(bank, GFR_EVT_CPL_LATE, st.late, "cpl_late");
+    if (expect.abort_used) {
+      // A second expiry of a reissued read counts as a timeout too
+      expect_counter_range(bank, GFR_EVT_READ_TIMEOUT, st.reissues, st.reissues + st.drops, "read_timeout");
+    } else {
+      expect_counter(bank, GFR_EVT_READ_TIMEOUT, st.reissues, "read_timeout");
+    }
+    expect_counter_range(bank, GFR_EVT_CPL_LATE, st.late, st.late + st.maybe, "cpl_late");
   }
   const uint32_t issued = counter(bank, GFR_EVT_READ_ISSUED);
-  if (issued != static_cast<uint32_t>(reads) && issued != static_cast<uint32_t>(st.requests)) {
+  const bool issued_exact = issued == static_cast<uint32_t>(reads) || issued == static_cast<uint32_t>(st.requests);
+  if (expect.abort_used ? issued < static_cast<uint32_t>(reads) : !issued_exact) {
     error("counter read_issued reads %u, expected %llu reads (%llu requests)", issued,
           static_cast<unsigned long long>(reads), static_cast<unsigned long long>(st.requests));
   }
-  expect_counter(bank, GFR_EVT_READ_RELEASED, reads, "read_released");
+
+  // Reads cut off by a reset may or may not have been released, and whether the flush
+  // reads of a halted stream count is left open
+  const uint64_t released_low = reads > expect.reads_unsure ? reads - expect.reads_unsure : 0;
+  const uint64_t released_high = expect.abort_used ? 0xFFFFFFFFull : reads;
+  expect_counter_range(bank, GFR_EVT_READ_RELEASED, released_low, released_high, "read_released");
+
   // Without exact reads, completions that raced an expiry may have been discarded
   const uint32_t accepted = counter(bank, GFR_EVT_CPL_ACCEPTED);
   const uint32_t lowest = exact_reads ? static_cast<uint32_t>(st.good) : 0;
-  if (accepted < lowest || accepted > static_cast<uint32_t>(st.good + st.poisoned + st.ur + st.ca)) {
-    error("counter cpl_accepted reads %u, expected %llu to %llu", accepted, static_cast<unsigned long long>(st.good),
-          static_cast<unsigned long long>(st.good + st.poisoned + st.ur + st.ca));
+  const uint64_t highest = st.good + st.poisoned + st.ur + st.ca + st.maybe;
+  if (accepted < lowest || accepted > static_cast<uint32_t>(highest)) {
+    error("counter cpl_accepted reads %u, expected %u to %llu", accepted, lowest, static_cast<unsigned long long>(highest));
   }
 
   // Per-function banks add up to the totals

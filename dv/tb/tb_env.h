@@ -10,6 +10,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vgfr_top.h"
@@ -116,6 +117,10 @@ struct CompleterStats {
   uint64_t late = 0;
   uint64_t bogus[8] = {};
   uint64_t drops = 0;
+
+  // Completions that the engine may either take or discard as late, depending on when a
+  // function reset or a stream abort reached it
+  uint64_t maybe = 0;
 };
 
 // PCIe controller: request port and non-posted credit limit
@@ -125,6 +130,9 @@ class Controller {
   double ready_prob = 0.8;
   bool credit_at_forward = false;
   unsigned forward_delay = 40;
+
+  // Keep the NP credit limit where it is; credits due meanwhile are given when released
+  bool hold_limit = false;
 
   void reset();
   void drive(Env& env);
@@ -187,7 +195,11 @@ class Consumer {
   unsigned max_chunk = 255;
   bool stall = false;
 
+  // Streams whose credits are held back; give() still returns credits on them
+  std::vector<bool> hold;
+
   void reset();
+  void give(unsigned stream, unsigned count) { gifts_.push_back(std::make_pair(stream, count)); }
   void drive(Env& env);
   void on_beat(Env& env, unsigned stream);
   int64_t available(unsigned stream) const { return granted_[stream] - received_[stream]; }
@@ -197,6 +209,7 @@ class Consumer {
   std::vector<int64_t> granted_;
   std::vector<int64_t> received_;
   std::vector<uint64_t> owed_;
+  std::deque<std::pair<unsigned, unsigned>> gifts_;
   unsigned next_ = 0;
   bool ready_ = true;
 };
@@ -237,6 +250,7 @@ class RegDriver {
     bool done = false;
     bool addr_done = false;
     bool data_done = false;
+    uint64_t accept_cycle = 0;
   };
   double ready_prob = 0.7;
 
@@ -257,6 +271,13 @@ struct Expect {
   uint64_t desc_accepted = 0;
   uint64_t desc_malformed = 0;
   uint64_t desc_done = 0;
+
+  // Outcomes that depend on the cycle in which a reset or an abort took effect
+  uint64_t desc_unsure = 0;
+  uint64_t reads_unsure = 0;
+  uint64_t null_beats = 0;
+  uint64_t resets = 0;
+  bool abort_used = false;
 };
 
 class Env {
@@ -298,7 +319,31 @@ class Env {
   unsigned errors() const { return errors_; }
   bool check_counters(bool exact_reads = true);
   bool expect_counter(unsigned bank, unsigned event, uint64_t expected, const char* what);
+  bool expect_counter_range(unsigned bank, unsigned event, uint64_t low, uint64_t high, const char* what);
+  bool check_pools_idle();
   int finish();
+
+  // Function reset. function_reset() is reset_write() followed by wait_reset_done(). The
+  // write dooms every queued descriptor of the function's streams, and from its answer on a
+  // read request of the function is an error unless it was already offered. The wait polls
+  // FN_STATUS until the reset is no longer busy, checks the registers that a finished
+  // reset must show, then closes each stream's output: a stream stopped part way through a
+  // descriptor owes one null beat, and every other beat of its old descriptors is an error.
+  // The function and its streams stay disabled until the test enables them.
+  bool function_reset(unsigned func, uint64_t limit = 20000);
+  void reset_write(unsigned func);
+  bool wait_reset_done(unsigned func, uint64_t limit = 20000);
+  uint64_t reset_write_cycle(unsigned func) const { return reset_write_cycle_[func]; }
+  uint64_t reset_done_cycle(unsigned func) const { return reset_done_cycle_[func]; }
+
+  // Stream abort. From allow_abort() on, the stream's output is checked by the prefix rule
+  // of the reference model and completions of its reads may be counted late. Call it with
+  // false only once the halt has been cleared and the old descriptors have left.
+  void allow_abort(unsigned stream, bool on = true);
+
+  // Poll a register until a condition holds; returns false (with an error) at the limit
+  bool poll_reg(uint32_t addr, const std::function<bool(uint32_t)>& until, uint64_t limit, const char* what,
+                uint32_t* last = nullptr);
 
   // Hooks for the models
   void progress() { last_progress_ = cycle; }
@@ -328,6 +373,7 @@ class Env {
   std::vector<uint64_t> first_beat_cycle;
   std::vector<uint64_t> last_beat_cycle;
   uint64_t null_beats = 0;
+  std::vector<uint64_t> stream_beats;
   bool allow_reissue = true;
   bool check_init_ports = false;
   bool no_status_faults = false;
@@ -361,6 +407,13 @@ class Env {
   unsigned req_hold_tag_ = 0;
   uint64_t report_every_ = 100000;
   uint64_t next_report_ = 100000;
+
+  // Read request fence of a function in reset
+  enum Fence : unsigned { FENCE_OPEN = 0, FENCE_WINDOW = 1, FENCE_CLOSED = 2 };
+  std::vector<unsigned> fence_;
+  std::vector<int> offered_tag_;
+  std::vector<uint64_t> reset_write_cycle_;
+  std::vector<uint64_t> reset_done_cycle_;
 
   friend class Controller;
   friend class Completer;

@@ -52,7 +52,7 @@ void Controller::reset() {
 
 void Controller::drive(Env& env) {
   for (auto it = returns_.begin(); it != returns_.end();) {
-    if (*it <= env.cycle) {
+    if (*it <= env.cycle && !hold_limit) {
       limit_++;
       if (outstanding_ > 0) outstanding_--;
       it = returns_.erase(it);
@@ -317,9 +317,9 @@ void Completer::finish_flow(Env& env, Flow& flow) {
   }
   if (!flow.records) return;
 
-  // Record the outcome only for the newest issue of the read
+  // Record the outcome only for the newest issue of a read the engine still wants
   gfr_ref::DescEntry* desc = env.ref.find(flow.read_addr);
-  if (desc == nullptr) return;
+  if (desc == nullptr || desc->doom == gfr_ref::DOOM_SURE) return;
   auto it = desc->reads.find(flow.read_addr);
   if (it == desc->reads.end() || it->second.issues != flow.issue) return;
   env.ref.record(it->second, flow.outcome);
@@ -435,13 +435,25 @@ void Completer::observe(Env& env) {
   if (packet_.tag < tag_pending_.size() && tag_pending_[packet_.tag] > 0 && packet_.bogus != BOGUS_UNEXPECTED) {
     tag_pending_[packet_.tag]--;
   }
+  bool maybe = false;
   if (!packet_.late && packet_.bogus == BOGUS_NONE && active_flow_ != nullptr) {
     gfr_ref::DescEntry* desc = env.ref.find(active_flow_->read_addr);
     auto it = desc == nullptr ? decltype(desc->reads.end())() : desc->reads.find(active_flow_->read_addr);
-    packet_.late = desc == nullptr || it == desc->reads.end() || it->second.issues != active_flow_->issue;
+    packet_.late = desc == nullptr || it == desc->reads.end() || it->second.issues != active_flow_->issue ||
+                   desc->doom == gfr_ref::DOOM_SURE;
+
+    // Track what the read has received for the abort prefix rule
+    if (!packet_.late) {
+      maybe = desc->doom == gfr_ref::DOOM_UNSURE || env.ref.abort_allowed(desc->desc.stream);
+      const uint32_t offset = static_cast<uint32_t>(packet_.addr - active_flow_->read_addr);
+      env.ref.deliver(it->second, offset, packet_.bytes, packet_.final_piece || packet_.status != STATUS_SC,
+                      active_flow_->outcome);
+    }
   }
   if (packet_.bogus != BOGUS_NONE) {
     stats.bogus[packet_.bogus]++;
+  } else if (maybe) {
+    stats.maybe++;
   } else if (packet_.late) {
     stats.late++;
   } else if (packet_.status == STATUS_UR) {
@@ -467,6 +479,8 @@ void Consumer::reset() {
   received_.assign(TDEST_STREAMS, 0);
   owed_.assign(TDEST_STREAMS, 0);
   for (unsigned s = 0; s < CFG.streams; ++s) owed_[s] = window[s];
+  hold.assign(TDEST_STREAMS, false);
+  gifts_.clear();
   next_ = 0;
 }
 
@@ -475,10 +489,24 @@ void Consumer::drive(Env& env) {
   ready_ = !env.in_reset() && env.uniform() < ready_prob;
   top.m_axis_tready = ready_;
   top.credit_valid = 0;
-  if (env.in_reset() || !env.init_seen || stall) return;
+  if (env.in_reset() || !env.init_seen) return;
+
+  // Credits given by the test go first, whatever the hold
+  if (!gifts_.empty()) {
+    const unsigned stream = gifts_.front().first;
+    const unsigned count = gifts_.front().second;
+    gifts_.pop_front();
+    top.credit_valid = 1;
+    top.credit_stream = stream;
+    top.credit_count = count;
+    owed_[stream] -= std::min<uint64_t>(owed_[stream], count);
+    granted_[stream] += count;
+    return;
+  }
+  if (stall) return;
   for (unsigned i = 0; i < CFG.streams; ++i) {
     const unsigned stream = (next_ + i) % CFG.streams;
-    if (owed_[stream] == 0) continue;
+    if (owed_[stream] == 0 || hold[stream]) continue;
     next_ = (stream + 1) % CFG.streams;
     if (env.uniform() >= return_prob) break;
     const unsigned count = static_cast<unsigned>(std::min<uint64_t>(owed_[stream], std::min(max_chunk, 255u)));
@@ -564,6 +592,9 @@ void Producer::observe(Env& env) {
   if (top.desc_ret_valid) {
     returned++;
     const unsigned stream = top.desc_ret_stream;
+    if (env.port_log_ != nullptr) {
+      std::fprintf(env.port_log_, "%llu slot return stream %u\n", static_cast<unsigned long long>(env.cycle), stream);
+    }
     auto loose_it = loose_returns_.find(stream);
     if (loose_it != loose_returns_.end() && loose_it->second > 0) {
       loose_it->second--;
@@ -659,6 +690,7 @@ void RegDriver::observe(Env& env) {
     if (op->write) {
       if (top.s_axil_awvalid && top.s_axil_awready) op->addr_done = true;
       if (top.s_axil_wvalid && top.s_axil_wready) op->data_done = true;
+      if (op->addr_done && op->data_done && op->accept_cycle == 0) op->accept_cycle = env.cycle;
     } else if (top.s_axil_arvalid && top.s_axil_arready) {
       op->addr_done = true;
     }
