@@ -790,6 +790,17 @@ struct Entry {
   TestFn fn;
 };
 
+}  // namespace
+
+bool test_func_reset_egress(Env& env);
+bool test_func_reset_idle(Env& env);
+bool test_reset_reissue(Env& env);
+bool test_reset_null_beat(Env& env);
+bool test_func_reset_64(Env& env);
+bool test_func_reset_first_cycle(Env& env);
+
+namespace {
+
 const Entry TESTS[] = {
     {"smoke", test_smoke},
     {"random", test_random},
@@ -811,6 +822,12 @@ const Entry TESTS[] = {
     {"dr8", test_dr8},
     {"throughput", test_throughput},
     {"latency", test_latency},
+    {"func_reset_egress", test_func_reset_egress},
+    {"func_reset_idle", test_func_reset_idle},
+    {"reset_reissue", test_reset_reissue},
+    {"reset_null_beat", test_reset_null_beat},
+    {"func_reset_64", test_func_reset_64},
+    {"func_reset_first_cycle", test_func_reset_first_cycle},
 };
 
 }  // namespace

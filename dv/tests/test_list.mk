@@ -12,21 +12,22 @@
 # DR-4 dr4 and edge_4k, DR-5 dr5, DR-7 reset, DR-8 dr8, DR-10 throughput,
 # DR-11 latency, DR-13 late, DR-16 errors_cpl.
 #
-# Planned for the parts not built yet (function reset and stream abort):
-#   func_reset_egress  DR-6: a function reset during a long egress grant and
-#                      during queued bank writes; no block is freed twice
-#   func_reset_idle    DR-9: a reset of an idle stream with queued descriptors
-#                      and banked credits; slot returns come and traffic resumes
+# Function reset: func_reset_egress (DR-6) resets a function while the output
+# is part way through one of its 4 KiB reads and its completions arrive;
+# func_reset_idle (DR-9) resets an idle stream holding four queued descriptors
+# and 200 credits; reset_reissue (DR-15) resets while a reissue waits for NP
+# credit; reset_null_beat (DR-17) resets with the stream's window used up part
+# way through a descriptor; func_reset_64 measures the buffer return with 64
+# reads outstanding and every other stream's rate over at least 12,000 cycles
+# on each side of the write; func_reset_first_cycle writes a register and sends
+# a descriptor in the first cycle after a reset ends.
+#
+# Planned for the parts not built yet (stream abort):
 #   abort_flush_slots  DR-14: a halted stream with a stalled consumer and four
 #                      1 MiB descriptors holds at most two flush reads, and the
 #                      other streams keep their rate
-#   reset_reissue      DR-15: a function reset while a reissue waits for NP
-#                      credit; the reissue is cancelled and no other function's
-#                      slot receives its data
-#   reset_null_beat    DR-17: a reset with the stream's consumer window full;
-#                      the null beat waits for a credit and no stream stalls
 #   live_change_rate   other streams' egress rate within 5 % across a quota
-#                      change and a function reset
+#                      change
 
 TB_TESTS_BOTH := \
 	smoke \
@@ -47,7 +48,13 @@ TB_TESTS_BOTH := \
 	dr4 \
 	dr5 \
 	dr8 \
-	latency
+	latency \
+	func_reset_egress \
+	func_reset_idle \
+	reset_reissue \
+	reset_null_beat \
+	func_reset_64 \
+	func_reset_first_cycle
 
 TB_TESTS_LARGE := throughput
 
