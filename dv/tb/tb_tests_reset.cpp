@@ -364,6 +364,8 @@ bool test_reset_null_beat(Env& env) {
   const unsigned stream = func;
   const unsigned window = 6;
   env.completer.cfg.rcb = 128;
+  env.controller.initial_limit = 128;
+  env.controller.credit_at_forward = true;
   env.consumer.window[stream] = window;
   if (!bring_up(env)) return false;
   env.consumer.hold[stream] = true;
@@ -373,6 +375,8 @@ bool test_reset_null_beat(Env& env) {
   const std::vector<unsigned> others = streams_not_of(env, func);
   Feeder feeder;
   feeder.streams = others;
+  feeder.length_min = 256;
+  feeder.length_max = 2048;
   feeder.install(env);
   env.queue_desc(env.make_desc(stream, 20 * CFG.data_bytes, 0));
   if (!env.run_until([&env, stream, window] { return env.stream_beats[stream] == window; }, 20000,
@@ -387,7 +391,7 @@ bool test_reset_null_beat(Env& env) {
   std::vector<uint64_t> at_write = env.stream_beats;
   env.reset_write(func);
   if (!env.wait_reset_done(func)) return false;
-  env.run(1000);
+  env.run(3000);
   if (env.null_beats != 0) env.error("null beat sent with no credit");
   if (!env.ref.null_owed(stream)) env.error("stream %u owes no null beat after stopping part way through", stream);
   for (unsigned s : others) {
