@@ -72,6 +72,7 @@ Env::Env(int argc, char** argv, const std::string& test_name)
   offered_tag_.assign(CFG.funcs, -1);
   reset_write_cycle_.assign(CFG.funcs, 0);
   reset_done_cycle_.assign(CFG.funcs, 0);
+  reset_answer_cycle_.assign(CFG.funcs, 0);
   next_addr_ = 0x0000'4000'0000'0000ull + (range(0, 0xFFFF) << 24);
   controller.reset();
   completer.reset();
@@ -273,6 +274,7 @@ void Env::observe_output() {
   if (err == gfr_ref::ERR_RESET) {
     null_beats++;
     expect.null_beats++;
+    last_beat_cycle[stream] = cycle;
     bool data_zero = true;
     for (unsigned i = 0; i < CFG.data_bytes; ++i) data_zero = data_zero && get_byte(out.m_axis_tdata, i) == 0;
     if (kept != 0 || !last || user != 0 || !data_zero) {
@@ -399,8 +401,9 @@ void Env::on_request(const Request& request) {
   if (request.func < CFG.funcs && fence_[request.func] != FENCE_OPEN) {
     const unsigned func = request.func;
     if (fence_[func] == FENCE_CLOSED && offered_tag_[func] != static_cast<int>(request.tag)) {
-      error("read request tag %u addr 0x%llx of function %u sent after its reset write", request.tag,
-            static_cast<unsigned long long>(request.addr), func);
+      error("read request tag %u addr 0x%llx of function %u sent after its reset write (taken at cycle %llu, answered at %llu)",
+            request.tag, static_cast<unsigned long long>(request.addr), func,
+            static_cast<unsigned long long>(reset_write_cycle_[func]), static_cast<unsigned long long>(reset_answer_cycle_[func]));
     }
     if (fence_[func] == FENCE_CLOSED) offered_tag_[func] = -1;
     expect.reads_unsure++;
@@ -496,7 +499,12 @@ void Env::reset_write(unsigned func) {
   auto op = regs.start(true, GFR_FN_CTRL(func), GFR_FN_CTRL_RESET);
   run_until([&op] { return op->done; }, REG_TIMEOUT, "function reset write");
   reset_write_cycle_[func] = op->accept_cycle;
+  reset_answer_cycle_[func] = cycle;
   if (op->resp != 0) error("FN_CTRL(%u) reset write answered %u", func, op->resp);
+  if (port_log_ != nullptr) {
+    std::fprintf(port_log_, "%llu reset of function %u taken at %llu\n", static_cast<unsigned long long>(cycle), func,
+                 static_cast<unsigned long long>(op->accept_cycle));
+  }
   ref.reset_written(func);
 
   // The request on the port now, if it is the function's, was offered before the write
@@ -522,7 +530,7 @@ bool Env::wait_reset_done(unsigned func, uint64_t limit) {
     ctrl_idle_seen = ctrl_idle_seen || !ctrl_busy;
     if (!busy) break;
     busy_seen = true;
-    if (!ok()) return false;
+    if (error_limit()) return false;
     if (cycle - start > limit) {
       error("function %u still in reset %llu cycles after the write", func, static_cast<unsigned long long>(cycle - start));
       return false;
@@ -564,7 +572,7 @@ bool Env::wait_reset_done(unsigned func, uint64_t limit) {
             CFG.desc_depth, func);
     }
   }
-  return ok();
+  return !error_limit();
 }
 
 bool Env::function_reset(unsigned func, uint64_t limit) {
@@ -584,7 +592,7 @@ bool Env::poll_reg(uint32_t addr, const std::function<bool(uint32_t)>& until, ui
     const uint32_t value = reg_read(addr);
     if (last != nullptr) *last = value;
     if (until(value)) return true;
-    if (!ok()) return false;
+    if (error_limit()) return false;
     if (cycle - start > limit) {
       error("%s not seen within %llu cycles (register 0x%04x reads 0x%08x)", what, static_cast<unsigned long long>(limit),
             addr, value);
@@ -802,6 +810,8 @@ void Env::note(const char* fmt, ...) {
   std::printf("[%s] %s\n", name.c_str(), text);
   std::fflush(stdout);
 }
+
+bool Env::error_limit() const { return errors_ >= MAX_ERRORS_SHOWN; }
 
 int Env::finish() {
   if (errors_ == 0) {

@@ -316,6 +316,7 @@ class Env {
   void error(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
   void note(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
   bool ok() const { return errors_ == 0; }
+  bool error_limit() const;
   unsigned errors() const { return errors_; }
   bool check_counters(bool exact_reads = true);
   bool expect_counter(unsigned bank, unsigned event, uint64_t expected, const char* what);
@@ -329,7 +330,8 @@ class Env {
   // FN_STATUS until the reset is no longer busy, checks the registers that a finished
   // reset must show, then closes each stream's output: a stream stopped part way through a
   // descriptor owes one null beat, and every other beat of its old descriptors is an error.
-  // The function and its streams stay disabled until the test enables them.
+  // The function and its streams stay disabled until the test enables them. The wait
+  // returns false only if the reset never ended or the run has stopped on errors.
   bool function_reset(unsigned func, uint64_t limit = 20000);
   void reset_write(unsigned func);
   bool wait_reset_done(unsigned func, uint64_t limit = 20000);
@@ -414,6 +416,7 @@ class Env {
   std::vector<int> offered_tag_;
   std::vector<uint64_t> reset_write_cycle_;
   std::vector<uint64_t> reset_done_cycle_;
+  std::vector<uint64_t> reset_answer_cycle_;
 
   friend class Controller;
   friend class Completer;
