@@ -72,7 +72,8 @@ struct Feeder {
 // Other functions' FN_BLKS_USED must stay inside the pool and fall only as their own reads
 // leave. A read frees its blocks as its last host beat is read, so a fall is bounded by two
 // blocks for every beat its streams sent since the last sample, plus one 4 KiB read in the
-// output pipeline.
+// output pipeline. The counts are read one after another while blocks change hands, so
+// their sum is not compared with the pool.
 struct BlockWatch {
   unsigned func = 0;
   std::vector<uint32_t> last;
@@ -84,13 +85,11 @@ struct BlockWatch {
       : func(reset_func), last(CFG.funcs, 0), last_beats(CFG.funcs, 0), seen(CFG.funcs, false) {}
 
   void sample(Env& env) {
-    uint64_t total = 0;
     for (unsigned f = 0; f < CFG.funcs; ++f) {
       if (f == func) continue;
       uint64_t beats = 0;
       for (unsigned s : streams_of(env, f)) beats += env.stream_beats[s];
       const uint32_t value = env.reg_read(GFR_FN_BLKS_USED(f));
-      total += value;
       if (value > CFG.blocks()) env.error("FN_BLKS_USED(%u) reads %u, more blocks than the buffer has", f, value);
       if (seen[f] && value < last[f]) {
         const uint64_t allowed = 16 + 2 * (beats - last_beats[f]);
@@ -103,7 +102,6 @@ struct BlockWatch {
       last_beats[f] = beats;
       seen[f] = true;
     }
-    if (total > CFG.blocks()) env.error("other functions hold %llu blocks, more than the buffer", static_cast<unsigned long long>(total));
     samples++;
   }
 };
