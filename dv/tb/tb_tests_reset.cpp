@@ -258,10 +258,9 @@ bool test_func_reset_idle(Env& env) {
   env.note("stream %u idle with %u descriptors queued and %u credits banked", stream, CFG.desc_depth, credits_before);
 
   // Reset, then let the held read's completions come back late
-  const uint64_t returned = env.producer.returned;
   const uint32_t late_before = env.counter(func, GFR_EVT_CPL_LATE);
   if (!env.function_reset(func)) return false;
-  env.note("%llu slot returns during the reset", static_cast<unsigned long long>(env.producer.returned - returned));
+  env.note("stream %u has %d of %u slots back after the reset", stream, env.producer.slots(stream), CFG.desc_depth);
   if (!get_bit(env.top->irq_func, func)) env.error("interrupt line of function %u low with RESET_DONE enabled", func);
   if (!env.completer.retime(held_addr, 1, env.cycle + 50)) env.error("held read 0x%llx not found", static_cast<unsigned long long>(held_addr));
   env.run(600);
