@@ -15,6 +15,7 @@ TB_SOURCES := \
 	dv/tb/tb_env.cpp \
 	dv/tb/tb_models.cpp \
 	dv/tb/tb_tests.cpp \
+	dv/tb/tb_tests_rates.cpp \
 	dv/model/gfr_ref_model.cpp
 
 TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h) include/gfr_regs.h
@@ -63,11 +64,13 @@ endef
 TB_TEST_TARGETS := \
 	$(foreach t,$(TB_TESTS_BOTH),tb_$(t)_large tb_$(t)_small) \
 	$(foreach t,$(TB_TESTS_LARGE),tb_$(t)_large) \
+	$(foreach t,$(TB_TESTS_SMALL),tb_$(t)_small) \
 	$(foreach t,$(TB_TESTS_FORMAL),tb_$(t)_formal)
 TB_SIM2_TARGETS := $(foreach t,$(TB_SIM2_TESTS),tb_sim2_$(t)_large tb_sim2_$(t)_small)
 
 $(foreach b,large small,$(foreach t,$(TB_TESTS_BOTH),$(eval $(call tb_rule,$(t),$(b),tb_,tb_$(b)))))
 $(foreach t,$(TB_TESTS_LARGE),$(eval $(call tb_rule,$(t),large,tb_,tb_large)))
+$(foreach t,$(TB_TESTS_SMALL),$(eval $(call tb_rule,$(t),small,tb_,tb_small)))
 $(foreach t,$(TB_TESTS_FORMAL),$(eval $(call tb_rule,$(t),formal,tb_,tb_formal)))
 $(foreach b,large small,$(foreach t,$(TB_SIM2_TESTS),$(eval $(call tb_rule,$(t),$(b),tb_sim2_,tb_sim2_$(b)))))
 

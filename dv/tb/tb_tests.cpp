@@ -12,6 +12,12 @@
 
 namespace tb {
 
+// Tests kept in their own files
+bool test_split_rate_func(Env& env);
+bool test_split_rate_single(Env& env);
+bool test_grant_rate_single(Env& env);
+bool test_rptq_events(Env& env);
+
 namespace {
 
 using gfr_ref::Descriptor;
@@ -811,6 +817,10 @@ const Entry TESTS[] = {
     {"dr8", test_dr8},
     {"throughput", test_throughput},
     {"latency", test_latency},
+    {"split_rate_func", test_split_rate_func},
+    {"split_rate_single", test_split_rate_single},
+    {"grant_rate_single", test_grant_rate_single},
+    {"rptq_events", test_rptq_events},
 };
 
 }  // namespace

@@ -1,12 +1,15 @@
 # Top-level test list
 #
-# Every test runs on both builds unless it is listed as large only. Seeds are
-# fixed. Run lengths: random 300 descriptors (large) and 400 (small, some up to
-# 1 MiB); random_init 100 descriptors; reset two hardware resets under about
-# 200 descriptors each, then 150; dr2 and dr4 about 300 descriptors on one or
-# every stream; dr3 200 descriptors of up to 4 KiB; throughput 30,000 cycles of
-# warm-up and 200,000 measured; quota_shrink about 200 descriptors of up to
-# 8 KiB; every other test is a handful of descriptors.
+# Every test runs on both builds unless it is listed as large or small only.
+# Seeds are fixed. Run lengths: random 300 descriptors (large) and 400 (small,
+# some up to 1 MiB); random_init 100 descriptors; reset two hardware resets
+# under about 200 descriptors each, then 150; dr2 and dr4 about 300 descriptors
+# on one or every stream; dr3 200 descriptors of up to 4 KiB; throughput 30,000
+# cycles of warm-up and 200,000 measured; quota_shrink about 200 descriptors of
+# up to 8 KiB; split_rate_func 3,000 cycles of warm-up and 20,000 measured;
+# split_rate_single and grant_rate_single a few hundred reads on one stream;
+# rptq_events three rounds of about 100 short reads and 4 KiB reads for 4,000
+# cycles each; every other test is a handful of descriptors.
 #
 # Design review coverage: DR-1 dr1_stall and dr1_race, DR-2 dr2, DR-3 dr3,
 # DR-4 dr4 and edge_4k, DR-5 dr5, DR-7 reset, DR-8 dr8, DR-10 throughput,
@@ -47,9 +50,14 @@ TB_TESTS_BOTH := \
 	dr4 \
 	dr5 \
 	dr8 \
-	latency
+	latency \
+	split_rate_func \
+	split_rate_single \
+	grant_rate_single
 
 TB_TESTS_LARGE := throughput
+
+TB_TESTS_SMALL := rptq_events
 
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
