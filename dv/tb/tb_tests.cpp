@@ -17,6 +17,11 @@ bool test_split_rate_func(Env& env);
 bool test_split_rate_single(Env& env);
 bool test_grant_rate_single(Env& env);
 bool test_rptq_events(Env& env);
+bool test_abort_policy(Env& env);
+bool test_abort_second(Env& env);
+bool test_halt_clear(Env& env);
+bool test_abort_flush_slots(Env& env);
+bool test_abort_late_reissue(Env& env);
 
 namespace {
 
@@ -821,6 +826,11 @@ const Entry TESTS[] = {
     {"split_rate_single", test_split_rate_single},
     {"grant_rate_single", test_grant_rate_single},
     {"rptq_events", test_rptq_events},
+    {"abort_policy", test_abort_policy},
+    {"abort_second", test_abort_second},
+    {"halt_clear", test_halt_clear},
+    {"abort_flush_slots", test_abort_flush_slots},
+    {"abort_late_reissue", test_abort_late_reissue},
 };
 
 }  // namespace

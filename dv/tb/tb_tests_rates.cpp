@@ -210,6 +210,8 @@ bool test_rptq_events(Env& env) {
   const unsigned big_blocks = 2 * 4096 / CFG.block_bytes;
   const unsigned timeout_us = 10;
   const uint64_t timeout_cycles = static_cast<uint64_t>(timeout_us) * CFG.tags;
+  const unsigned abort_stream = 0;
+  env.reg_write(GFR_ST_SH_POLICY(abort_stream), GFR_POLICY_ABORT);
   env.reg_write(GFR_TICK_CYCLES, CFG.tags);
   env.reg_write(GFR_QUAR_TIME_US, timeout_us);
   for (unsigned f = 0; f < CFG.funcs; ++f) {
@@ -224,6 +226,7 @@ bool test_rptq_events(Env& env) {
       env.error("function %u live MRRS code %u and timeout %u after the commit", f, mrrs, timeout);
     }
   }
+  if (env.reg_read(GFR_ST_LIVE_POLICY(abort_stream)) != GFR_POLICY_ABORT) env.error("stream %u did not take policy 1", abort_stream);
   if (!env.ok()) return false;
 
   // Drop the first issue of most short reads, never a 4 KiB read or a reissue. The first
@@ -231,6 +234,7 @@ bool test_rptq_events(Env& env) {
   // completions arrive back to back through the burst of expiries.
   const double drop_share = 0.9;
   uint64_t dropped = 0;
+  uint64_t dropped_abort = 0;
   uint64_t round_start = 0;
   env.completer.policy = [&](const Request&, const gfr_ref::RequestView& view) {
     FaultPlan plan;
@@ -244,6 +248,7 @@ bool test_rptq_events(Env& env) {
     if (env.uniform() < drop_share) {
       plan.drop = true;
       dropped++;
+      if (view.desc->desc.stream == abort_stream) dropped_abort++;
     }
     return plan;
   };
@@ -265,11 +270,14 @@ bool test_rptq_events(Env& env) {
   env.note("%zu streams of %u-byte descriptors in 128-byte reads, %zu streams of 4 KiB reads", short_streams.size(),
            short_length, big_streams.size());
   const unsigned rounds = 3;
+  unsigned aborts = 0;
   env.regs.ready_prob = 1.0;
   for (unsigned round = 0; round < rounds && env.ok(); ++round) {
     // Start the short reads and the 4 KiB streams together
     const uint64_t dropped_before = dropped;
+    const uint64_t dropped_abort_before = dropped_abort;
     round_start = env.cycle;
+    env.allow_abort(abort_stream);
     for (unsigned s : short_streams) env.queue_desc(env.make_desc(s, short_length, 0));
     env.on_tick = [&env, &big_streams] {
       for (unsigned s : big_streams) {
@@ -286,6 +294,19 @@ bool test_rptq_events(Env& env) {
              static_cast<unsigned long long>(dropped - dropped_before),
              static_cast<unsigned long long>(env.completer.stats.sent));
     if (!env.drain(2000000)) return false;
+
+    // The policy 1 stream halts on its first lost read, then its halt is cleared
+    const bool lost = dropped_abort != dropped_abort_before;
+    const bool halted = (env.reg_read(GFR_ST_STATUS(abort_stream)) & GFR_ST_STATUS_HALTED) != 0;
+    if (halted != lost) env.error("stream %u halted %u after losing %llu reads", abort_stream, halted,
+                                  static_cast<unsigned long long>(dropped_abort - dropped_abort_before));
+    aborts += lost ? 1 : 0;
+    if (halted) {
+      env.reg_write(GFR_ST_CTRL(abort_stream), GFR_ST_CTRL_ENABLE | GFR_ST_CTRL_HALT_CLEAR);
+      env.poll_reg(GFR_ST_STATUS(abort_stream), [](uint32_t value) { return (value & GFR_ST_STATUS_HALTED) == 0; }, 2000,
+                   "halt clear of the policy 1 stream");
+    }
+    env.allow_abort(abort_stream, false);
   }
 
   // Densest tick of expiries
@@ -297,14 +318,17 @@ bool test_rptq_events(Env& env) {
   std::printf("[%s] figure: up to %u read expiries within one tick of %u cycles (reported, no target)\n",
               env.name.c_str(), peak, CFG.tags);
 
-  // Every dropped read expired once and was reissued
-  env.note("%llu reads dropped, %llu reissues", static_cast<unsigned long long>(dropped),
-           static_cast<unsigned long long>(env.completer.stats.reissues));
-  if (env.completer.stats.reissues != dropped) {
-    env.error("%llu reads dropped but %llu reissued", static_cast<unsigned long long>(dropped),
+  // Every dropped read of policy 0 was reissued once, and each of the others expired at most once
+  const uint64_t reissued = dropped - dropped_abort;
+  env.note("%llu reads dropped, %llu of them on the policy 1 stream, %llu reissues, %u aborts",
+           static_cast<unsigned long long>(dropped), static_cast<unsigned long long>(dropped_abort),
+           static_cast<unsigned long long>(env.completer.stats.reissues), aborts);
+  if (env.completer.stats.reissues != reissued) {
+    env.error("%llu reads dropped under policy 0 but %llu reissued", static_cast<unsigned long long>(reissued),
               static_cast<unsigned long long>(env.completer.stats.reissues));
   }
-  env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_STREAM_ABORT, 0, "stream_abort");
+  env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_STREAM_ABORT, aborts, "stream_abort");
+  env.expect_counter_range(GFR_CNT_GLOBAL_BANK, GFR_EVT_READ_TIMEOUT, reissued + aborts, dropped, "read_timeout");
   for (unsigned f = 0; f < CFG.funcs; ++f) {
     const uint32_t tags = env.reg_read(GFR_FN_TAGS_USED(f));
     const uint32_t blocks = env.reg_read(GFR_FN_BLKS_USED(f));

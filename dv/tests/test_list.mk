@@ -9,20 +9,19 @@
 # up to 8 KiB; split_rate_func 3,000 cycles of warm-up and 20,000 measured;
 # split_rate_single and grant_rate_single a few hundred reads on one stream;
 # rptq_events three rounds of about 100 short reads and 4 KiB reads for 4,000
-# cycles each; every other test is a handful of descriptors.
+# cycles each; abort_flush_slots two windows of 40,000 cycles and four 1 MiB
+# descriptors; every other test is a handful of descriptors.
 #
 # Design review coverage: DR-1 dr1_stall and dr1_race, DR-2 dr2, DR-3 dr3,
 # DR-4 dr4 and edge_4k, DR-5 dr5, DR-7 reset, DR-8 dr8, DR-10 throughput,
-# DR-11 latency, DR-13 late, DR-16 errors_cpl.
+# DR-11 latency, DR-13 late and abort_late_reissue, DR-14 abort_flush_slots,
+# DR-16 errors_cpl.
 #
-# Planned for the parts not built yet (function reset and stream abort):
+# Planned for function reset:
 #   func_reset_egress  DR-6: a function reset during a long egress grant and
 #                      during queued bank writes; no block is freed twice
 #   func_reset_idle    DR-9: a reset of an idle stream with queued descriptors
 #                      and banked credits; slot returns come and traffic resumes
-#   abort_flush_slots  DR-14: a halted stream with a stalled consumer and four
-#                      1 MiB descriptors holds at most two flush reads, and the
-#                      other streams keep their rate
 #   reset_reissue      DR-15: a function reset while a reissue waits for NP
 #                      credit; the reissue is cancelled and no other function's
 #                      slot receives its data
@@ -53,7 +52,12 @@ TB_TESTS_BOTH := \
 	latency \
 	split_rate_func \
 	split_rate_single \
-	grant_rate_single
+	grant_rate_single \
+	abort_policy \
+	abort_second \
+	halt_clear \
+	abort_flush_slots \
+	abort_late_reissue
 
 TB_TESTS_LARGE := throughput
 
