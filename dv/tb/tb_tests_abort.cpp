@@ -2,7 +2,9 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <map>
 #include <set>
+#include <string>
 #include <vector>
 
 #include "gfr_host_mem.h"
@@ -99,7 +101,7 @@ struct Expected {
   }
 };
 
-// Compare one descriptor's beats with its expected bytes
+// Compare one descriptor's beats with its expected bytes; report the first bad beat and a count
 void check_descriptor(Env& env, const char* what, const std::vector<SeenBeat>& beats, const Expected& expected) {
   const Descriptor& desc = expected.desc;
   const unsigned count = (desc.length + CFG.data_bytes - 1) / CFG.data_bytes;
@@ -107,6 +109,8 @@ void check_descriptor(Env& env, const char* what, const std::vector<SeenBeat>& b
     env.error("%s: %zu beats for a descriptor of %u bytes, expected %u", what, beats.size(), desc.length, count);
     return;
   }
+  unsigned bad = 0;
+  std::string first_problem;
   for (unsigned b = 0; b < count; ++b) {
     const SeenBeat& beat = beats[b];
     const uint32_t first = b * CFG.data_bytes;
@@ -117,25 +121,30 @@ void check_descriptor(Env& env, const char* what, const std::vector<SeenBeat>& b
       any_abort = any_abort || expected.kinds[first + i] == BYTE_ABORT;
       all_data = all_data && expected.kinds[first + i] == BYTE_DATA;
     }
+    char text[200] = "";
     if (beat.kept != bytes || beat.last != (b + 1 == count) || beat.user != desc.user) {
-      env.error("%s beat %u: %u bytes kept, TLAST %u, user 0x%02x, expected %u, %u, 0x%02x", what, b, beat.kept,
-                beat.last, beat.user, bytes, b + 1 == count, desc.user);
-    }
-    if (any_abort && beat.err != gfr_ref::ERR_ABORT) {
-      env.error("%s beat %u: error code %u, expected abort", what, b, beat.err);
+      std::snprintf(text, sizeof text, "beat %u: %u bytes kept, TLAST %u, user 0x%02x, expected %u, %u, 0x%02x", b,
+                    beat.kept, beat.last, beat.user, bytes, b + 1 == count, desc.user);
+    } else if (any_abort && beat.err != gfr_ref::ERR_ABORT) {
+      std::snprintf(text, sizeof text, "beat %u: error code %u, expected abort", b, beat.err);
     } else if (all_data && beat.err != gfr_ref::ERR_NONE) {
-      env.error("%s beat %u: error code %u on bytes that had all arrived before the abort", what, b, beat.err);
-    }
-    for (unsigned i = 0; i < bytes; ++i) {
-      const uint8_t kind = expected.kinds[first + i];
-      const uint8_t want = kind == BYTE_ABORT ? 0 : gfr_ref::host_byte(desc.addr + first + i);
-      if (kind != BYTE_EITHER && beat.data[i] != want) {
-        env.error("%s beat %u byte %u: 0x%02x, expected 0x%02x (%s)", what, b, i, beat.data[i], want,
-                  kind == BYTE_ABORT ? "abort" : "data");
-        break;
+      std::snprintf(text, sizeof text, "beat %u: error code %u on bytes that had all arrived before the abort", b,
+                    beat.err);
+    } else {
+      for (unsigned i = 0; i < bytes; ++i) {
+        const uint8_t kind = expected.kinds[first + i];
+        const uint8_t want = kind == BYTE_ABORT ? 0 : gfr_ref::host_byte(desc.addr + first + i);
+        if (kind != BYTE_EITHER && beat.data[i] != want) {
+          std::snprintf(text, sizeof text, "beat %u byte %u: 0x%02x, expected 0x%02x (%s)", b, i, beat.data[i], want,
+                        kind == BYTE_ABORT ? "abort" : "data");
+          break;
+        }
       }
     }
+    if (text[0] != 0 && bad++ == 0) first_problem = text;
   }
+  if (bad > 0) env.error("%s (0x%llx, %u bytes): %u of %u beats wrong, first %s", what,
+                         static_cast<unsigned long long>(desc.addr), desc.length, bad, count, first_problem.c_str());
 }
 
 // Reset, initialize and enable every function and stream
@@ -175,14 +184,26 @@ bool set_stream(Env& env, unsigned stream, unsigned policy, unsigned limit) {
 
 bool halted(Env& env, unsigned stream) { return (env.reg_read(GFR_ST_STATUS(stream)) & GFR_ST_STATUS_HALTED) != 0; }
 
-bool wait_halted(Env& env, unsigned stream, uint64_t limit) {
+// Poll the halted bit until it reads as wanted. Earlier errors do not end the wait, so one
+// run reports every later step too.
+bool wait_halt_state(Env& env, unsigned stream, bool want, uint64_t limit, const char* what) {
   const uint64_t start_cycle = env.cycle;
-  const bool seen = env.poll_reg(GFR_ST_STATUS(stream), [](uint32_t value) { return (value & GFR_ST_STATUS_HALTED) != 0; },
-                                 limit, "halt of the stream");
-  if (seen) env.note("stream %u halted, seen %llu cycles after the wait began", stream,
-                     static_cast<unsigned long long>(env.cycle - start_cycle));
-  return seen;
+  uint64_t last_cycle = env.cycle;
+  while (halted(env, stream) != want) {
+    // A read that no longer advances the clock means the run is being stopped
+    if (env.cycle == last_cycle) return false;
+    last_cycle = env.cycle;
+    if (env.cycle - start_cycle > limit) {
+      env.error("%s on stream %u not seen within %llu cycles", what, stream, static_cast<unsigned long long>(limit));
+      return false;
+    }
+  }
+  env.note("%s on stream %u seen %llu cycles after the wait began", what, stream,
+           static_cast<unsigned long long>(env.cycle - start_cycle));
+  return true;
 }
+
+bool wait_halted(Env& env, unsigned stream, uint64_t limit) { return wait_halt_state(env, stream, true, limit, "halt"); }
 
 // Status, line and counters of one function after its stream halted
 void check_halt_registers(Env& env, unsigned func, uint32_t timeouts, uint32_t reissues, uint32_t aborts) {
@@ -204,21 +225,22 @@ bool wait_stream_empty(Env& env, unsigned stream, uint64_t limit, const char* wh
                        limit, what);
 }
 
-// Send a held issue of a read and count its pieces as late
-bool send_late(Env& env, unsigned func, uint64_t addr, unsigned issue, uint32_t pieces, uint64_t delay) {
+// Send the held first issues of reads and count their pieces as late
+bool send_late(Env& env, unsigned func, const std::vector<uint64_t>& addrs, uint32_t pieces, uint64_t delay) {
   const uint32_t before = env.counter(func, GFR_EVT_CPL_LATE);
-  if (!env.completer.retime(addr, issue, env.cycle + delay)) {
-    env.error("no held completions of read 0x%llx issue %u", static_cast<unsigned long long>(addr), issue);
-    return false;
+  for (uint64_t addr : addrs) {
+    if (!env.completer.retime(addr, 1, env.cycle + delay)) {
+      env.error("no held completions of read 0x%llx", static_cast<unsigned long long>(addr));
+      return false;
+    }
   }
-  env.run_until([&env] { return env.completer.idle(); }, 20000 + delay, "late completions sent");
+  if (!env.run_until([&env] { return env.completer.idle(); }, 20000 + delay, "late completions sent")) return false;
   env.run(100);
   const uint32_t after = env.counter(func, GFR_EVT_CPL_LATE);
   if (after - before != pieces) {
-    env.error("cpl_late of function %u rose by %u for %u late completions of read 0x%llx", func, after - before, pieces,
-              static_cast<unsigned long long>(addr));
+    env.error("cpl_late of function %u rose by %u for %u late completions", func, after - before, pieces);
   }
-  return env.ok();
+  return true;
 }
 
 // Refuse a memory read for a descriptor that a halted stream must flush
@@ -288,7 +310,7 @@ bool test_abort_policy(Env& env) {
   if (!halted(env, stream)) env.error("stream %u no longer halted with no halt clear written", stream);
 
   // Late completions of the lost read
-  if (!send_late(env, func, lost, 1, 512 / 64, 10)) return false;
+  if (!send_late(env, func, {lost}, 512 / 64, 10)) return false;
   env.on_tick = nullptr;
 
   // Output of every descriptor of the stream
@@ -363,7 +385,7 @@ bool test_abort_second(Env& env) {
   flushed.insert(expected.back().desc.addr);
   env.queue_desc(expected.back().desc);
   if (!wait_stream_empty(env, stream, 100000, "output of the halted stream")) return false;
-  if (!send_late(env, func, lost, 1, 512 / 64, 10)) return false;
+  if (!send_late(env, func, {lost}, 512 / 64, 10)) return false;
   env.on_tick = nullptr;
 
   const auto groups = log.descriptors(stream);
@@ -448,9 +470,7 @@ bool test_halt_clear(Env& env) {
   env.consumer.hold[stream] = false;
   env.consumer.give(stream, 64);
   if (!wait_stream_empty(env, stream, 100000, "output of the old descriptors")) return false;
-  const bool cleared = env.poll_reg(GFR_ST_STATUS(stream), [](uint32_t value) { return (value & GFR_ST_STATUS_HALTED) == 0; },
-                                    2000, "effect of the early HALT_CLEAR");
-  if (!cleared) return false;
+  if (!wait_halt_state(env, stream, false, 2000, "effect of the early HALT_CLEAR")) return false;
   env.allow_abort(stream, false);
 
   // New descriptors are read from memory again
@@ -473,18 +493,13 @@ bool test_halt_clear(Env& env) {
   env.run(200);
   if (!halted(env, stream)) env.error("stream %u lost its halt with no clear written", stream);
   env.reg_write(GFR_ST_CTRL(stream), GFR_ST_CTRL_ENABLE | GFR_ST_CTRL_HALT_CLEAR);
-  if (!env.poll_reg(GFR_ST_STATUS(stream), [](uint32_t value) { return (value & GFR_ST_STATUS_HALTED) == 0; }, 500,
-                    "effect of a HALT_CLEAR with no old reads left")) {
-    return false;
-  }
+  if (!wait_halt_state(env, stream, false, 500, "effect of a HALT_CLEAR with no old reads left")) return false;
   env.allow_abort(stream, false);
 
   // Normal traffic resumes, then the held completions arrive late
   for (unsigned i = 0; i < 6; ++i) queue(static_cast<uint32_t>(env.range(1, 3000)), static_cast<unsigned>(env.range(0, 4095)), BYTE_DATA);
   if (!wait_stream_empty(env, stream, 200000, "output after the second clear")) return false;
-  for (uint64_t addr : lost) {
-    if (!send_late(env, func, addr, 1, 512 / 64, 10)) return false;
-  }
+  if (!send_late(env, func, std::vector<uint64_t>(lost.begin(), lost.end()), 2 * 512 / 64, 10)) return false;
   env.on_tick = nullptr;
 
   const auto groups = log.descriptors(stream);
@@ -687,7 +702,7 @@ bool test_abort_late_reissue(Env& env) {
   }
   env.run(200);
   if (env.completer.stats.reissues != 0) env.error("reissue sent with no NP credit left");
-  if (!send_late(env, clean_func, waiting.addr, 1, 512 / 64, 10)) return false;
+  if (!send_late(env, clean_func, {waiting.addr}, 512 / 64, 10)) return false;
   if (!env.drain(100000)) return false;
   if (env.completer.stats.reissues != 1) env.error("%llu reissues, expected 1", static_cast<unsigned long long>(env.completer.stats.reissues));
   return env.check_counters(true);

@@ -11,9 +11,7 @@ namespace tb {
 
 namespace {
 
-using gfr_ref::Descriptor;
-
-// Rates of one beat a cycle pass at this fraction of the target
+// Targets of one a cycle pass at this fraction
 constexpr double STEADY_SHARE = 0.95;
 
 // Controller and completer that never hold the engine back
@@ -72,6 +70,11 @@ bool test_split_rate_func(Env& env) {
       if (env.producer.pending[s].size() < 2) env.queue_desc(env.make_desc(s, length, 0));
     }
   };
+  std::vector<uint64_t> issued;
+  env.completer.policy = [&issued](const Request& request, const gfr_ref::RequestView&) {
+    issued.push_back(request.cycle);
+    return FaultPlan();
+  };
 
   // Measure after the pipeline has filled
   const uint64_t warmup = 3000;
@@ -87,6 +90,11 @@ bool test_split_rate_func(Env& env) {
   env.note("output %.4f beats a cycle in the same window, %u tags in use at its end",
            static_cast<double>(beats) / window, tags);
   report_rate(env, "read requests", static_cast<double>(requests) / window, 1.0, STEADY_SHARE, window);
+
+  // Rate before the tags could run short, to tell the splitter from what follows it
+  const size_t early = CFG.tags / 2;
+  std::printf("[%s] figure: read requests %.4f a cycle over the first %zu reads (reported, no target)\n", env.name.c_str(),
+              span_rate(issued, 16, early), early);
 
   if (!env.drain(2000000)) return false;
   return env.check_counters(true);
