@@ -253,7 +253,8 @@ void check_not_read(Env& env, const std::set<uint64_t>& flushed, const gfr_ref::
 
 }  // namespace
 
-// Policy 1: one read loses its completions and the stream halts
+// Policy 1: one read loses its completions and the stream halts. A second stream loses only
+// the last completion of a read, which arrives first and is discarded as out of order.
 bool test_abort_policy(Env& env) {
   env.completer.cfg.rcb = 64;
   env.completer.cfg.delay_min = 40;
@@ -263,16 +264,28 @@ bool test_abort_policy(Env& env) {
   short_timeouts(env, 1000);
   const unsigned stream = 1;
   const unsigned other = 2;
+  const unsigned partial = 3;
   const unsigned func = env.ref.stream_func(stream);
+  const unsigned partial_func = env.ref.stream_func(partial);
 
   // Six blocks hold three 512-byte reads, so the descriptors behind the first stay queued
   if (!set_stream(env, stream, GFR_POLICY_ABORT, 6)) return false;
+  if (!set_stream(env, partial, GFR_POLICY_ABORT, 4)) return false;
   env.reg_write(GFR_FN_IRQ_ENABLE(func), GFR_FIRQ_HALTED | GFR_FIRQ_TIMEOUT);
+  env.reg_write(GFR_FN_IRQ_ENABLE(partial_func), GFR_FIRQ_HALTED | GFR_FIRQ_TIMEOUT);
   env.allow_reissue = false;
   env.allow_abort(stream);
+  env.allow_abort(partial);
   BeatLog log;
   log.watch(stream);
+  log.watch(partial);
   env.on_tick = [&env, &log] { log.sample(env); };
+
+  // Bytes 448 to 511 of the partial stream's first read never arrive
+  Expected partial_desc(env.make_desc(partial, 1024, 0), BYTE_DATA);
+  partial_desc.mark(0, 448, BYTE_EITHER);
+  partial_desc.mark(448, 512, BYTE_ABORT);
+  const uint64_t cut_short = partial_desc.desc.addr;
 
   // Hold back every completion of the second read of the first descriptor
   std::vector<Expected> expected;
@@ -282,22 +295,26 @@ bool test_abort_policy(Env& env) {
   expected[0].mark(512, 1024, BYTE_ABORT);
   const uint64_t lost = expected[0].desc.addr + 512;
   std::set<uint64_t> flushed = {expected[1].desc.addr, expected[2].desc.addr};
-  env.completer.policy = [&env, &flushed, lost](const Request& request, const gfr_ref::RequestView& view) {
+  env.completer.policy = [&env, &flushed, lost, cut_short](const Request& request, const gfr_ref::RequestView& view) {
     FaultPlan plan;
     check_not_read(env, flushed, view);
     if (request.addr == lost) {
       plan.late = true;
       plan.delay = HOLD_DELAY;
     }
+    if (request.addr == cut_short) plan.final_first = true;
     return plan;
   };
   for (const auto& item : expected) env.queue_desc(item.desc);
+  env.queue_desc(partial_desc.desc);
   for (unsigned i = 0; i < 3; ++i) env.queue_desc(env.make_desc(other, 1200, 0x40 * i));
 
   // Halt, status and counters
   if (!wait_halted(env, stream, expiry_bound())) return false;
+  if (!wait_halted(env, partial, expiry_bound())) return false;
   check_halt_registers(env, func, 1, 0, 1);
-  env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_STREAM_ABORT, 1, "stream_abort");
+  check_halt_registers(env, partial_func, 1, 0, 1);
+  env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_STREAM_ABORT, 2, "stream_abort");
 
   // Descriptors that arrive while halted leave as abort without a memory read
   expected.emplace_back(env.make_desc(stream, 1000, 0), BYTE_ABORT);
@@ -321,6 +338,12 @@ bool test_abort_policy(Env& env) {
     std::snprintf(what, sizeof what, "stream %u descriptor %zu", stream, i);
     check_descriptor(env, what, groups[i], expected[i]);
   }
+  const auto partial_groups = log.descriptors(partial);
+  if (partial_groups.size() != 1) {
+    env.error("%zu descriptors seen on stream %u, expected 1", partial_groups.size(), partial);
+  } else {
+    check_descriptor(env, "stream with a missing last completion", partial_groups[0], partial_desc);
+  }
 
   // Clearing the status leaves the stream halted
   env.reg_write(GFR_FN_IRQ_STATUS(func), GFR_FIRQ_HALTED | GFR_FIRQ_TIMEOUT);
@@ -330,7 +353,7 @@ bool test_abort_policy(Env& env) {
   if (!halted(env, stream)) env.error("stream %u lost its halt when the status was cleared", stream);
 
   if (!env.drain(200000)) return false;
-  env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_READ_TIMEOUT, 1, "read_timeout");
+  env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_READ_TIMEOUT, 2, "read_timeout");
   env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_READ_REISSUED, 0, "read_reissued");
   env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_CPL_LATE, env.completer.stats.late, "cpl_late");
   return env.check_counters(false);
