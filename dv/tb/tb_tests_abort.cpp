@@ -188,11 +188,8 @@ bool halted(Env& env, unsigned stream) { return (env.reg_read(GFR_ST_STATUS(stre
 // run reports every later step too.
 bool wait_halt_state(Env& env, unsigned stream, bool want, uint64_t limit, const char* what) {
   const uint64_t start_cycle = env.cycle;
-  uint64_t last_cycle = env.cycle;
   while (halted(env, stream) != want) {
-    // A read that no longer advances the clock means the run is being stopped
-    if (env.cycle == last_cycle) return false;
-    last_cycle = env.cycle;
+    if (env.error_limit()) return false;
     if (env.cycle - start_cycle > limit) {
       env.error("%s on stream %u not seen within %llu cycles", what, stream, static_cast<unsigned long long>(limit));
       return false;
