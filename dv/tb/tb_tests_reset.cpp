@@ -72,7 +72,8 @@ struct Feeder {
 // Other functions' FN_BLKS_USED must stay inside the pool and fall only as their own reads
 // leave. A read frees its blocks as its last host beat is read, so a fall is bounded by two
 // blocks for every beat its streams sent since the last sample, plus one 4 KiB read in the
-// output pipeline.
+// output pipeline. The counts are read one after another while blocks change hands, so
+// their sum is not compared with the pool.
 struct BlockWatch {
   unsigned func = 0;
   std::vector<uint32_t> last;
@@ -84,13 +85,11 @@ struct BlockWatch {
       : func(reset_func), last(CFG.funcs, 0), last_beats(CFG.funcs, 0), seen(CFG.funcs, false) {}
 
   void sample(Env& env) {
-    uint64_t total = 0;
     for (unsigned f = 0; f < CFG.funcs; ++f) {
       if (f == func) continue;
       uint64_t beats = 0;
       for (unsigned s : streams_of(env, f)) beats += env.stream_beats[s];
       const uint32_t value = env.reg_read(GFR_FN_BLKS_USED(f));
-      total += value;
       if (value > CFG.blocks()) env.error("FN_BLKS_USED(%u) reads %u, more blocks than the buffer has", f, value);
       if (seen[f] && value < last[f]) {
         const uint64_t allowed = 16 + 2 * (beats - last_beats[f]);
@@ -103,7 +102,6 @@ struct BlockWatch {
       last_beats[f] = beats;
       seen[f] = true;
     }
-    if (total > CFG.blocks()) env.error("other functions hold %llu blocks, more than the buffer", static_cast<unsigned long long>(total));
     samples++;
   }
 };
@@ -260,10 +258,9 @@ bool test_func_reset_idle(Env& env) {
   env.note("stream %u idle with %u descriptors queued and %u credits banked", stream, CFG.desc_depth, credits_before);
 
   // Reset, then let the held read's completions come back late
-  const uint64_t returned = env.producer.returned;
   const uint32_t late_before = env.counter(func, GFR_EVT_CPL_LATE);
   if (!env.function_reset(func)) return false;
-  env.note("%llu slot returns during the reset", static_cast<unsigned long long>(env.producer.returned - returned));
+  env.note("stream %u has %d of %u slots back after the reset", stream, env.producer.slots(stream), CFG.desc_depth);
   if (!get_bit(env.top->irq_func, func)) env.error("interrupt line of function %u low with RESET_DONE enabled", func);
   if (!env.completer.retime(held_addr, 1, env.cycle + 50)) env.error("held read 0x%llx not found", static_cast<unsigned long long>(held_addr));
   env.run(600);
