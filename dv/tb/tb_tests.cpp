@@ -12,6 +12,17 @@
 
 namespace tb {
 
+// Tests kept in their own files
+bool test_split_rate_func(Env& env);
+bool test_split_rate_single(Env& env);
+bool test_grant_rate_single(Env& env);
+bool test_rptq_events(Env& env);
+bool test_abort_policy(Env& env);
+bool test_abort_second(Env& env);
+bool test_halt_clear(Env& env);
+bool test_abort_flush_slots(Env& env);
+bool test_abort_late_reissue(Env& env);
+
 namespace {
 
 using gfr_ref::Descriptor;
@@ -822,6 +833,15 @@ const Entry TESTS[] = {
     {"dr8", test_dr8},
     {"throughput", test_throughput},
     {"latency", test_latency},
+    {"split_rate_func", test_split_rate_func},
+    {"split_rate_single", test_split_rate_single},
+    {"grant_rate_single", test_grant_rate_single},
+    {"rptq_events", test_rptq_events},
+    {"abort_policy", test_abort_policy},
+    {"abort_second", test_abort_second},
+    {"halt_clear", test_halt_clear},
+    {"abort_flush_slots", test_abort_flush_slots},
+    {"abort_late_reissue", test_abort_late_reissue},
     {"func_reset_egress", test_func_reset_egress},
     {"func_reset_idle", test_func_reset_idle},
     {"reset_reissue", test_reset_reissue},
