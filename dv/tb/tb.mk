@@ -15,6 +15,7 @@ TB_SOURCES := \
 	dv/tb/tb_env.cpp \
 	dv/tb/tb_models.cpp \
 	dv/tb/tb_tests.cpp \
+	dv/tb/tb_tests_live.cpp \
 	dv/model/gfr_ref_model.cpp
 
 TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h) include/gfr_regs.h

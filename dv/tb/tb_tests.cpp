@@ -454,6 +454,26 @@ bool test_quota_shrink(Env& env) {
   const unsigned tag_quota = 2;
   const unsigned blk_quota = 8;
 
+  // Record the function's reads and output beats for the breakdown
+  std::vector<uint64_t> issues;
+  std::set<uint64_t> func_reads;
+  std::vector<uint64_t> releases;
+  std::vector<uint64_t> seen_beats(CFG.streams, 0);
+  env.completer.policy = [&env, &issues, &func_reads, func](const Request& request, const gfr_ref::RequestView&) {
+    if (request.func == func) {
+      issues.push_back(env.cycle);
+      func_reads.insert(request.addr);
+    }
+    return FaultPlan();
+  };
+  env.on_tick = [&env, &releases, &seen_beats, func] {
+    for (unsigned s = func; s < CFG.streams; s += CFG.funcs) {
+      if (env.consumer.received(s) == seen_beats[s]) continue;
+      seen_beats[s] = env.consumer.received(s);
+      releases.push_back(env.last_beat_cycle[s]);
+    }
+  };
+
   // Load function 0 on its own streams, and the others lightly
   for (unsigned i = 0; i < 160; ++i) {
     const unsigned stream = func + CFG.funcs * static_cast<unsigned>(env.range(0, CFG.streams / CFG.funcs - 1));
@@ -470,33 +490,90 @@ bool test_quota_shrink(Env& env) {
   if (tags_before <= tag_quota || blks_before <= blk_quota) env.note("use was already under the new quota");
   env.reg_write(GFR_FN_SH_TAG_QUOTA(func), tag_quota);
   env.reg_write(GFR_FN_SH_BLK_QUOTA(func), blk_quota);
+
+  // Write the commit and poll until it is no longer pending
   const uint64_t commit = env.cycle;
-  if (!env.commit_func(func)) return false;
-  env.note("commit of function %u seen done %llu cycles after the write", func,
-           static_cast<unsigned long long>(env.cycle - commit));
+  env.reg_write(GFR_FN_CTRL(func), GFR_FN_CTRL_ENABLE | GFR_FN_CTRL_COMMIT);
+  uint64_t committed_at = 0;
+  uint64_t poll_worst = 0;
+  const bool committed = env.run_until(
+      [&] {
+        const uint64_t asked = env.cycle;
+        const uint32_t status = env.reg_read(GFR_FN_STATUS(func));
+        poll_worst = std::max(poll_worst, env.cycle - asked);
+        if (status & GFR_FN_STATUS_COMMIT_PENDING) return false;
+        committed_at = env.cycle;
+        return true;
+      },
+      20000, "commit of the shrunk quotas");
+  if (!committed) return false;
+  if (env.reg_read(GFR_FN_CTRL(func)) & GFR_FN_CTRL_COMMIT) env.error("FN_CTRL.COMMIT reads 1 with the commit done");
   if (env.reg_read(GFR_FN_LIVE_TAG_QUOTA(func)) != tag_quota || env.reg_read(GFR_FN_LIVE_BLK_QUOTA(func)) != blk_quota) {
     env.error("live quotas of function %u not updated", func);
   }
 
-  // Poll use until it falls under the quota, then it must stay there
-  bool tags_under = false;
-  bool blks_under = false;
-  uint64_t returned_at = 0;
-  for (unsigned i = 0; i < 400; ++i) {
-    const uint32_t tags = env.reg_read(GFR_FN_TAGS_USED(func));
-    const uint32_t blks = env.reg_read(GFR_FN_BLKS_USED(func));
-    if (tags_under && tags > tag_quota) env.error("function %u took %u tags over its quota of %u", func, tags, tag_quota);
-    if (blks_under && blks > blk_quota) env.error("function %u took %u blocks over its quota of %u", func, blks, blk_quota);
-    tags_under = tags_under || tags <= tag_quota;
-    if (!blks_under && blks <= blk_quota) returned_at = env.cycle;
-    blks_under = blks_under || blks <= blk_quota;
-    env.run(20);
+  // Poll the blocks alone until they fall under the quota
+  uint64_t under_asked = 0;
+  uint64_t under_at = 0;
+  const bool under = env.run_until(
+      [&] {
+        const uint64_t asked = env.cycle;
+        const uint32_t blks = env.reg_read(GFR_FN_BLKS_USED(func));
+        poll_worst = std::max(poll_worst, env.cycle - asked);
+        if (blks > blk_quota) return false;
+        under_asked = asked;
+        under_at = env.cycle;
+        return true;
+      },
+      20000, "function's blocks under the shrunk quota");
+  if (!under) return false;
+
+  // Take the last event of each kind before the poll that saw the buffer back
+  auto last_before = [](const std::vector<uint64_t>& events, uint64_t limit) {
+    uint64_t last = 0;
+    for (uint64_t when : events) {
+      if (when < limit) last = std::max(last, when);
+    }
+    return last;
+  };
+  uint64_t last_completion = 0;
+  for (uint64_t addr : func_reads) {
+    auto found = env.completer.finished_at.find(addr);
+    if (found != env.completer.finished_at.end() && found->second < under_asked) {
+      last_completion = std::max(last_completion, found->second);
+    }
   }
-  if (!tags_under || !blks_under) env.error("function %u use never fell under its new quota", func);
-  const uint64_t figure = returned_at > commit ? returned_at - commit : 0;
+  const uint64_t last_issue = last_before(issues, under_asked);
+  const uint64_t last_release = last_before(releases, under_asked);
+  unsigned issued_after = 0;
+  for (uint64_t when : issues) issued_after += when >= commit && when < under_asked ? 1 : 0;
+  auto offset = [commit](uint64_t when) { return static_cast<long long>(when) - static_cast<long long>(commit); };
+  env.note("breakdown from the commit write, each point sampled within %llu cycles:",
+           static_cast<unsigned long long>(poll_worst));
+  env.note("  commit no longer pending        %+6lld", offset(committed_at));
+  env.note("  last read of function %u issued  %+6lld (%u reads issued after the write)", func, offset(last_issue),
+           issued_after);
+  env.note("  last completion of it in        %+6lld", offset(last_completion));
+  env.note("  last beat of it released        %+6lld", offset(last_release));
+  env.note("  blocks under the quota          %+6lld (read answered at %+lld)", offset(under_asked), offset(under_at));
+  const uint64_t figure = under_at - commit;
   std::printf("[%s] figure: buffer of function %u back under its quota %llu cycles after the commit (target 1000)\n",
               env.name.c_str(), func, static_cast<unsigned long long>(figure));
   if (figure > 1000) env.error("quota change took %llu cycles to return the buffer", static_cast<unsigned long long>(figure));
+  env.on_tick = nullptr;
+  env.completer.policy = nullptr;
+
+  // Use must stay under the quota and the tags follow
+  bool tags_under = false;
+  for (unsigned i = 0; i < 300; ++i) {
+    const uint32_t tags = env.reg_read(GFR_FN_TAGS_USED(func));
+    const uint32_t blks = env.reg_read(GFR_FN_BLKS_USED(func));
+    if (tags_under && tags > tag_quota) env.error("function %u took %u tags over its quota of %u", func, tags, tag_quota);
+    if (blks > blk_quota) env.error("function %u took %u blocks over its quota of %u", func, blks, blk_quota);
+    tags_under = tags_under || tags <= tag_quota;
+    env.run(20);
+  }
+  if (!tags_under) env.error("function %u tag use never fell under its new quota", func);
   if (!env.drain(20000000)) return false;
   return env.check_counters(true);
 }
@@ -785,6 +862,13 @@ bool test_latency(Env& env) {
   return env.check_counters(true);
 }
 
+}  // namespace
+
+bool test_live_change_rate(Env& env);
+bool test_random_live(Env& env);
+
+namespace {
+
 struct Entry {
   const char* name;
   TestFn fn;
@@ -811,6 +895,8 @@ const Entry TESTS[] = {
     {"dr8", test_dr8},
     {"throughput", test_throughput},
     {"latency", test_latency},
+    {"live_change_rate", test_live_change_rate},
+    {"random_live", test_random_live},
 };
 
 }  // namespace

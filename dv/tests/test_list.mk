@@ -6,7 +6,10 @@
 # 200 descriptors each, then 150; dr2 and dr4 about 300 descriptors on one or
 # every stream; dr3 200 descriptors of up to 4 KiB; throughput 30,000 cycles of
 # warm-up and 200,000 measured; quota_shrink about 200 descriptors of up to
-# 8 KiB; every other test is a handful of descriptors.
+# 8 KiB; live_change_rate about 50,000 cycles of paced traffic on every
+# stream; random_live 3,000 descriptors (large) and 1,500 (small) with function
+# resets, quota and weight changes and expiries under both policies; every
+# other test is a handful of descriptors.
 #
 # Design review coverage: DR-1 dr1_stall and dr1_race, DR-2 dr2, DR-3 dr3,
 # DR-4 dr4 and edge_4k, DR-5 dr5, DR-7 reset, DR-8 dr8, DR-10 throughput,
@@ -25,8 +28,6 @@
 #                      slot receives its data
 #   reset_null_beat    DR-17: a reset with the stream's consumer window full;
 #                      the null beat waits for a credit and no stream stalls
-#   live_change_rate   other streams' egress rate within 5 % across a quota
-#                      change and a function reset
 
 TB_TESTS_BOTH := \
 	smoke \
@@ -47,7 +48,9 @@ TB_TESTS_BOTH := \
 	dr4 \
 	dr5 \
 	dr8 \
-	latency
+	latency \
+	live_change_rate \
+	random_live
 
 TB_TESTS_LARGE := throughput
 
@@ -60,6 +63,7 @@ TB_SEED_random := 11
 TB_SEED_random_init := 23
 TB_SEED_reset := 5
 TB_SEED_dr1_race := 7
+TB_SEED_random_live := 31
 
 # Extra run-time arguments
 TB_ARGS_random_init := +verilator+rand+reset+2 +verilator+seed+23

@@ -1,0 +1,407 @@
+// Live change tests
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <set>
+#include <vector>
+
+#include "gfr_regs.h"
+#include "tb_bits.h"
+#include "tb_env.h"
+
+namespace tb {
+
+namespace {
+
+using gfr_ref::Descriptor;
+
+bool start_live(Env& env) {
+  if (!env.reset_and_init()) return false;
+  return env.configure(true);
+}
+
+std::vector<unsigned> func_streams(const Env& env, unsigned func) {
+  std::vector<unsigned> streams;
+  for (unsigned s = 0; s < CFG.streams; ++s) {
+    if (env.ref.stream_func(s) == func) streams.push_back(s);
+  }
+  return streams;
+}
+
+// Poll a register until the condition holds, bounded in cycles
+bool poll_reg(Env& env, uint32_t addr, const std::function<bool(uint32_t)>& done, uint64_t limit, const char* what,
+              uint64_t* seen_at = nullptr) {
+  return env.run_until(
+      [&] {
+        const uint32_t value = env.reg_read(addr);
+        if (!done(value)) return false;
+        if (seen_at != nullptr) *seen_at = env.cycle;
+        return true;
+      },
+      limit, what);
+}
+
+//
+// Model of function reset
+//
+
+// Stop the function's descriptors and tell the model that its streams are in reset
+void model_reset_begin(Env& env, unsigned func) {
+  for (unsigned s : func_streams(env, func)) {
+    env.producer.pending[s].clear();
+    env.ref.set_stream_in_reset(s, true);
+  }
+}
+
+// After RESET_DONE the streams are disabled and their queued descriptors are gone
+void model_reset_end(Env& env, unsigned func) {
+  for (unsigned s : func_streams(env, func)) {
+    env.ref.set_stream_in_reset(s, false);
+    env.ref.set_stream_enable(s, false);
+    while (env.ref.head(s) != nullptr) env.ref.advance(s);
+  }
+  env.ref.set_func_enable(func, false);
+}
+
+struct ResetTimes {
+  uint64_t write = 0;
+  uint64_t blocks_back = 0;
+  uint64_t done = 0;
+};
+
+// Reset one function under traffic and wait for RESET_DONE
+bool func_reset(Env& env, unsigned func, ResetTimes& times) {
+  model_reset_begin(env, func);
+  env.run(2);
+  times.write = env.cycle;
+  env.reg_write(GFR_FN_CTRL(func), GFR_FN_CTRL_RESET);
+  bool ok = poll_reg(env, GFR_FN_BLKS_USED(func), [](uint32_t value) { return value == 0; }, 20000,
+                     "blocks of the function in reset back to zero", &times.blocks_back);
+  ok = ok && poll_reg(env, GFR_FN_STATUS(func), [](uint32_t value) { return !(value & GFR_FN_STATUS_RESET_BUSY); },
+                      20000, "end of the function reset", &times.done);
+  if (!ok) return false;
+  if (env.reg_read(GFR_FN_CTRL(func)) & GFR_FN_CTRL_ENABLE) env.error("function %u enabled after its reset", func);
+  if (!(env.reg_read(GFR_FN_IRQ_STATUS(func)) & GFR_FIRQ_RESET_DONE)) env.error("function %u: no RESET_DONE", func);
+  env.reg_write(GFR_FN_IRQ_STATUS(func), GFR_FIRQ_RESET_DONE);
+  model_reset_end(env, func);
+  return true;
+}
+
+void restart_func(Env& env, unsigned func) {
+  env.enable_func(func, true);
+  for (unsigned s : func_streams(env, func)) env.enable_stream(s, true);
+}
+
+//
+// Rates
+//
+
+// Cumulative beats of one stream at a cycle, interpolated between its beats
+double cumulative(const std::vector<uint64_t>& beats, uint64_t when) {
+  auto after = std::upper_bound(beats.begin(), beats.end(), when);
+  if (after == beats.begin()) return 0.0;
+  const size_t index = static_cast<size_t>(after - beats.begin()) - 1;
+  if (after == beats.end()) return static_cast<double>(index);
+  const double span = static_cast<double>(*after - beats[index]);
+  return static_cast<double>(index) + static_cast<double>(when - beats[index]) / span;
+}
+
+double rate(const std::vector<uint64_t>& beats, uint64_t from, uint64_t to) {
+  return 1000.0 * (cumulative(beats, to) - cumulative(beats, from)) / static_cast<double>(to - from);
+}
+
+constexpr uint64_t MIN_WINDOW = 1000;
+
+// Steady traffic: every stream holds descriptors, the consumer paces credits
+struct Steady {
+  std::vector<std::vector<uint64_t>> beats;
+  std::vector<uint64_t> seen;
+  std::vector<bool> feed;
+  uint32_t length = 4096;
+  uint64_t phase = 0;
+};
+
+void steady_tick(Env& env, Steady& steady) {
+  steady.phase++;
+  env.consumer.stall = steady.phase % 4 == 3;
+  for (unsigned s = 0; s < CFG.streams; ++s) {
+    if (env.consumer.received(s) != steady.seen[s]) {
+      steady.seen[s] = env.consumer.received(s);
+      steady.beats[s].push_back(env.cycle - 1);
+    }
+    if (steady.feed[s] && env.producer.pending[s].size() < 2) env.queue_desc(env.make_desc(s, steady.length, 0));
+  }
+}
+
+// Compare every other stream's rate over the window with an equal window before it
+bool compare_rates(Env& env, const Steady& steady, unsigned func, const char* change, uint64_t from, uint64_t back,
+                   uint64_t steady_since) {
+  // Stretch a short window to the time allowed for the buffer to come back, so that every stream has beats in it
+  const uint64_t window = std::max<uint64_t>(back - from, MIN_WINDOW);
+  const uint64_t to = from + window;
+  env.note("%s: buffer back %llu cycles after the write, rates compared over the %llu cycles from the write (at least "
+           "%llu) and the %llu cycles before it",
+           change, static_cast<unsigned long long>(back - from), static_cast<unsigned long long>(window),
+           static_cast<unsigned long long>(MIN_WINDOW), static_cast<unsigned long long>(window));
+  if (from < steady_since + 2 * window) {
+    env.error("%s: traffic was steady for only %llu cycles before the write", change,
+              static_cast<unsigned long long>(from - steady_since));
+    return false;
+  }
+  double worst = 0.0;
+  double worst_control = 0.0;
+  unsigned worst_stream = 0;
+  env.note("%s: stream, beats per 1000 cycles before and during the window, change", change);
+  for (unsigned s = 0; s < CFG.streams; ++s) {
+    if (env.ref.stream_func(s) == func) continue;
+    const double before = rate(steady.beats[s], from - window, from);
+    const double during = rate(steady.beats[s], from, to);
+    const double earlier = rate(steady.beats[s], from - 2 * window, from - window);
+    const double change_pct = before > 0.0 ? 100.0 * (during - before) / before : 100.0;
+    const double control_pct = before > 0.0 ? 100.0 * (earlier - before) / before : 100.0;
+    env.note("  stream %2u  %7.2f  %7.2f  %+6.2f %%", s, before, during, change_pct);
+    if (std::fabs(change_pct) > std::fabs(worst)) {
+      worst = change_pct;
+      worst_stream = s;
+    }
+    if (std::fabs(control_pct) > std::fabs(worst_control)) worst_control = control_pct;
+  }
+  std::printf("[%s] figure: %s, worst other stream %u changed by %+.2f %% (target 5 %%); two windows before it differ by "
+              "up to %+.2f %%\n",
+              env.name.c_str(), change, worst_stream, worst, worst_control);
+  if (std::fabs(worst) > 5.0) {
+    env.error("%s: stream %u egress rate changed by %+.2f %%", change, worst_stream, worst);
+    return false;
+  }
+  return true;
+}
+
+
+// Random length with a long tail
+uint32_t live_length(Env& env) {
+  const double pick = env.uniform();
+  if (pick < 0.6) return static_cast<uint32_t>(env.range(1, 600));
+  if (pick < 0.93) return static_cast<uint32_t>(env.range(600, 8192));
+  return static_cast<uint32_t>(env.range(8192, 65536));
+}
+
+// Faults at low rates on first issues
+FaultPlan live_fault(Env& env, const gfr_ref::RequestView& view, double rate) {
+  FaultPlan plan;
+  if (view.reissue) return plan;
+  const unsigned pieces = std::max<unsigned>(1, view.length / 64);
+  const int piece = static_cast<int>(env.range(0, pieces - 1));
+  const double pick = env.uniform();
+  if (pick < rate) {
+    plan.poison_piece = piece;
+  } else if (pick < 2 * rate) {
+    plan.err_piece = piece;
+    plan.err_status = env.uniform() < 0.5 ? STATUS_UR : STATUS_CA;
+  } else if (pick < 3 * rate) {
+    plan.bogus = static_cast<unsigned>(env.range(BOGUS_WRONG_REQ, BOGUS_UNEXPECTED));
+    plan.bogus_piece = piece;
+  }
+  return plan;
+}
+
+}  // namespace
+
+bool test_live_change_rate(Env& env) {
+  const unsigned func = 1 % CFG.funcs;
+  const unsigned limit = CFG.blocks() / CFG.streams;
+  env.controller.initial_limit = 128;
+  env.controller.credit_at_forward = true;
+  env.controller.ready_prob = 1.0;
+  env.completer.cfg.rcb = CFG.build == 0 ? 128 : 64;
+  env.completer.cfg.delay_min = 300;
+  env.completer.cfg.delay_max = 600;
+  env.consumer.window.assign(TDEST_STREAMS, 1024);
+  env.consumer.max_chunk = 1;
+  env.consumer.ready_prob = 1.0;
+  if (!start_live(env)) return false;
+
+  // Share the buffer evenly between the streams
+  for (unsigned s = 0; s < CFG.streams; ++s) env.reg_write(GFR_ST_SH_LIMIT(s), limit);
+  for (unsigned f = 0; f < CFG.funcs; ++f) env.commit_func(f);
+  env.note("every stream holds two descriptors of 4096 bytes in the producer and may use %u blocks", limit);
+  env.note("the consumer returns one credit a cycle on three cycles of four, to the streams in turn, so every stream "
+           "is paced at one beat in %.1f cycles whatever the others do",
+           CFG.streams / 0.75);
+  env.note("a rate is a stream's beat count interpolated between its beats, in beats per 1000 cycles");
+
+  Steady steady;
+  steady.beats.resize(CFG.streams);
+  steady.seen.assign(CFG.streams, 0);
+  steady.feed.assign(CFG.streams, true);
+  env.on_tick = [&env, &steady] { steady_tick(env, steady); };
+  env.watchdog = 40000;
+  env.run(4000);
+  const uint64_t steady_since = env.cycle;
+  env.run(6000);
+
+  // Quota change
+  const unsigned tag_quota = 2;
+  const unsigned blk_quota = 8;
+  env.reg_write(GFR_FN_SH_TAG_QUOTA(func), tag_quota);
+  env.reg_write(GFR_FN_SH_BLK_QUOTA(func), blk_quota);
+  const uint32_t blocks_before = env.reg_read(GFR_FN_BLKS_USED(func));
+  const uint64_t quota_write = env.cycle;
+  env.reg_write(GFR_FN_CTRL(func), GFR_FN_CTRL_ENABLE | GFR_FN_CTRL_COMMIT);
+  uint64_t quota_back = 0;
+  if (!poll_reg(env, GFR_FN_BLKS_USED(func), [blk_quota](uint32_t value) { return value <= blk_quota; }, 20000,
+                "blocks of the function under its shrunk quota", &quota_back)) {
+    return false;
+  }
+  env.note("quota change of function %u: %u blocks in use at the write, back under %u after %llu cycles", func,
+           blocks_before, blk_quota, static_cast<unsigned long long>(quota_back - quota_write));
+  env.run(3000);
+  compare_rates(env, steady, func, "quota change", quota_write, quota_back, steady_since);
+
+  // Give the quotas back and let the traffic settle again
+  env.reg_write(GFR_FN_SH_TAG_QUOTA(func), CFG.tags);
+  env.reg_write(GFR_FN_SH_BLK_QUOTA(func), CFG.blocks());
+  if (!env.commit_func(func)) return false;
+  env.run(4000);
+  const uint64_t settled = env.cycle;
+  env.run(6000);
+
+  // Function reset
+  std::vector<unsigned> streams = func_streams(env, func);
+  for (unsigned s : streams) steady.feed[s] = false;
+  ResetTimes reset;
+  if (!func_reset(env, func, reset)) return false;
+  env.note("function reset of function %u: blocks back after %llu cycles, reset done after %llu", func,
+           static_cast<unsigned long long>(reset.blocks_back - reset.write),
+           static_cast<unsigned long long>(reset.done - reset.write));
+  env.run(3000);
+  compare_rates(env, steady, func, "function reset", reset.write, reset.blocks_back, settled);
+
+  // Start the function again, then drain everything
+  restart_func(env, func);
+  for (unsigned s : streams) steady.feed[s] = true;
+  env.run(5000);
+  for (unsigned s = 0; s < CFG.streams; ++s) steady.feed[s] = false;
+  env.on_tick = nullptr;
+  env.consumer.stall = false;
+  if (!env.drain(2000000)) return false;
+  return env.check_counters(false) && env.ok();
+}
+
+bool test_random_live(Env& env) {
+  const unsigned total = CFG.build == 0 ? 3000 : 1500;
+  env.consumer.ready_prob = 0.7;
+  env.consumer.return_prob = 0.5;
+  env.consumer.max_chunk = static_cast<unsigned>(env.range(1, 64));
+  env.consumer.window.assign(TDEST_STREAMS, 0);
+  for (unsigned s = 0; s < TDEST_STREAMS; ++s) env.consumer.window[s] = static_cast<unsigned>(env.range(1, 96));
+  env.controller.ready_prob = 0.7;
+  env.producer.valid_prob = 0.8;
+  env.completer.cfg.rcb = 64;
+  env.completer.cfg.max_payload = 256;
+  env.completer.cfg.gap_prob = 0.05;
+  if (!start_live(env)) return false;
+
+  // Timing as in the other random tests, a third of the streams abort on expiry
+  env.reg_write(GFR_TICK_CYCLES, 575);
+  env.reg_write(GFR_QUAR_TIME_US, 20);
+  std::vector<unsigned> policy(CFG.streams, GFR_POLICY_REISSUE);
+  for (unsigned s = 0; s < CFG.streams; s += 3) {
+    policy[s] = GFR_POLICY_ABORT;
+    env.reg_write(GFR_ST_SH_POLICY(s), GFR_POLICY_ABORT);
+  }
+  for (unsigned f = 0; f < CFG.funcs; ++f) {
+    env.reg_write(GFR_FN_SH_TIMEOUT_US(f), 10);
+    env.reg_write(GFR_FN_SH_MRRS(f), static_cast<uint32_t>(env.range(GFR_MRRS_128, GFR_MRRS_4096)));
+    if (!env.commit_func(f)) return false;
+    env.ref.set_func_mrrs(f, 128u << env.reg_read(GFR_FN_LIVE_MRRS(f)));
+  }
+
+  // Drop the next read of an armed stream, and its reissue too when asked
+  std::vector<unsigned> armed(CFG.streams, 0);
+  std::set<uint64_t> drop_again;
+  uint64_t expiries = 0;
+  env.completer.policy = [&](const Request& request, const gfr_ref::RequestView& view) {
+    const unsigned stream = view.desc->desc.stream;
+    if (view.reissue && drop_again.erase(request.addr) > 0) {
+      FaultPlan plan;
+      plan.drop = true;
+      return plan;
+    }
+    if (!view.reissue && armed[stream] > 0) {
+      FaultPlan plan;
+      plan.drop = true;
+      if (armed[stream] == 2) drop_again.insert(request.addr);
+      armed[stream] = 0;
+      expiries++;
+      return plan;
+    }
+    return live_fault(env, view, 0.002);
+  };
+
+  // Keep about two descriptors a stream waiting in the producer
+  unsigned budget = total;
+  std::vector<bool> feed(CFG.streams, true);
+  env.on_tick = [&] {
+    if (budget == 0 || env.producer.queued() >= 2 * CFG.streams) return;
+    const unsigned stream = static_cast<unsigned>(env.range(0, CFG.streams - 1));
+    if (!feed[stream]) return;
+    env.queue_desc(env.make_desc(stream, live_length(env), static_cast<unsigned>(env.range(0, 4095))));
+    budget--;
+  };
+  env.watchdog = 60000;
+  env.note("%u descriptors on %u streams, streams 0, 3, 6 and so on abort on expiry", total, CFG.streams);
+
+  unsigned resets = 0;
+  unsigned quota_changes = 0;
+  unsigned weight_changes = 0;
+  unsigned halt_clears = 0;
+  const uint64_t limit = env.cycle + 30000000;
+  while ((budget > 0 || !env.idle()) && env.cycle < limit && env.ok()) {
+    env.run(env.range(1500, 5000));
+
+    // Clear every halt that software has seen
+    for (unsigned s = 0; s < CFG.streams; ++s) {
+      if (!(env.reg_read(GFR_ST_STATUS(s)) & GFR_ST_STATUS_HALTED)) continue;
+      env.reg_write(GFR_ST_CTRL(s), (env.ref.stream_enabled(s) ? GFR_ST_CTRL_ENABLE : 0) | GFR_ST_CTRL_HALT_CLEAR);
+      halt_clears++;
+    }
+    if (budget == 0) continue;
+
+    const unsigned func = static_cast<unsigned>(env.range(0, CFG.funcs - 1));
+    const double pick = env.uniform();
+    if (pick < 0.15) {
+      for (unsigned s : func_streams(env, func)) feed[s] = false;
+      ResetTimes times;
+      if (!func_reset(env, func, times)) break;
+      restart_func(env, func);
+      for (unsigned s : func_streams(env, func)) feed[s] = true;
+      resets++;
+      env.note("function %u reset, blocks back after %llu cycles, done after %llu", func,
+               static_cast<unsigned long long>(times.blocks_back - times.write),
+               static_cast<unsigned long long>(times.done - times.write));
+    } else if (pick < 0.35) {
+      const unsigned tags = static_cast<unsigned>(env.range(4, CFG.tags));
+      const unsigned blocks = static_cast<unsigned>(env.range(40, CFG.blocks()));
+      env.reg_write(GFR_FN_SH_TAG_QUOTA(func), tags);
+      env.reg_write(GFR_FN_SH_BLK_QUOTA(func), blocks);
+      if (!env.commit_func(func)) break;
+      quota_changes++;
+    } else if (pick < 0.5) {
+      env.reg_write(GFR_FN_SH_WEIGHT(func), static_cast<uint32_t>(env.range(1, 8)));
+      if (!env.commit_func(func)) break;
+      weight_changes++;
+    } else {
+      const unsigned stream = static_cast<unsigned>(env.range(0, CFG.streams - 1));
+      armed[stream] = policy[stream] == GFR_POLICY_REISSUE && env.uniform() < 0.5 ? 2 : 1;
+    }
+  }
+  env.on_tick = nullptr;
+  env.note("%u function resets, %u quota changes, %u weight changes, %llu planned expiries, %u halt clears", resets,
+           quota_changes, weight_changes, static_cast<unsigned long long>(expiries), halt_clears);
+  if (!env.ok()) return false;
+  if (!env.drain(5000000)) return false;
+  return env.check_counters(false);
+}
+
+}  // namespace tb
