@@ -537,10 +537,12 @@ bool test_quota_shrink(Env& env) {
     return last;
   };
   uint64_t last_completion = 0;
+  uint64_t last_completed_issue = 0;
   for (uint64_t addr : func_reads) {
     auto found = env.completer.finished_at.find(addr);
-    if (found != env.completer.finished_at.end() && found->second < under_asked) {
-      last_completion = std::max(last_completion, found->second);
+    if (found != env.completer.finished_at.end() && found->second < under_asked && found->second > last_completion) {
+      last_completion = found->second;
+      last_completed_issue = env.completer.issued_at[addr];
     }
   }
   const uint64_t last_issue = last_before(issues, under_asked);
@@ -553,7 +555,8 @@ bool test_quota_shrink(Env& env) {
   env.note("  commit no longer pending        %+6lld", offset(committed_at));
   env.note("  last read of function %u issued  %+6lld (%u reads issued after the write)", func, offset(last_issue),
            issued_after);
-  env.note("  last completion of it in        %+6lld", offset(last_completion));
+  env.note("  last completion of it in        %+6lld (its read issued at %+lld)", offset(last_completion),
+           offset(last_completed_issue));
   env.note("  last beat of it released        %+6lld", offset(last_release));
   env.note("  blocks under the quota          %+6lld (read answered at %+lld)", offset(under_asked), offset(under_at));
   const uint64_t figure = under_at - commit;

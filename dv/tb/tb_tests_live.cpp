@@ -152,7 +152,7 @@ bool compare_rates(Env& env, const Steady& steady, unsigned func, const char* ch
   double worst = 0.0;
   double worst_control = 0.0;
   unsigned worst_stream = 0;
-  env.note("%s: stream, beats per 1000 cycles before and during the window, change", change);
+  env.note("%s: stream, beats per 1000 cycles in the two windows before and in the window, change", change);
   for (unsigned s = 0; s < CFG.streams; ++s) {
     if (env.ref.stream_func(s) == func) continue;
     const double before = rate(steady.beats[s], from - window, from);
@@ -160,7 +160,7 @@ bool compare_rates(Env& env, const Steady& steady, unsigned func, const char* ch
     const double earlier = rate(steady.beats[s], from - 2 * window, from - window);
     const double change_pct = before > 0.0 ? 100.0 * (during - before) / before : 100.0;
     const double control_pct = before > 0.0 ? 100.0 * (earlier - before) / before : 100.0;
-    env.note("  stream %2u  %7.2f  %7.2f  %+6.2f %%", s, before, during, change_pct);
+    env.note("  stream %2u  %7.2f  %7.2f  %7.2f  %+6.2f %%", s, earlier, before, during, change_pct);
     if (std::fabs(change_pct) > std::fabs(worst)) {
       worst = change_pct;
       worst_stream = s;
@@ -170,6 +170,21 @@ bool compare_rates(Env& env, const Steady& steady, unsigned func, const char* ch
   std::printf("[%s] figure: %s, worst other stream %u changed by %+.2f %% (target 5 %%); two windows before it differ by "
               "up to %+.2f %%\n",
               env.name.c_str(), change, worst_stream, worst, worst_control);
+
+  // Report the longest pause of any other stream, which a rate over the window can hide
+  uint64_t gap_before = 0;
+  uint64_t gap_during = 0;
+  for (unsigned s = 0; s < CFG.streams; ++s) {
+    if (env.ref.stream_func(s) == func) continue;
+    const std::vector<uint64_t>& beats = steady.beats[s];
+    for (size_t i = 1; i < beats.size(); ++i) {
+      if (beats[i] <= from - window || beats[i - 1] >= to) continue;
+      uint64_t& gap = beats[i] <= from ? gap_before : gap_during;
+      gap = std::max(gap, beats[i] - beats[i - 1]);
+    }
+  }
+  env.note("%s: longest gap between two beats of another stream %llu cycles before, %llu during (no target)", change,
+           static_cast<unsigned long long>(gap_before), static_cast<unsigned long long>(gap_during));
   if (std::fabs(worst) > 5.0) {
     env.error("%s: stream %u egress rate changed by %+.2f %%", change, worst_stream, worst);
     return false;
@@ -219,6 +234,13 @@ bool test_live_change_rate(Env& env) {
   env.consumer.window.assign(TDEST_STREAMS, 1024);
   env.consumer.max_chunk = 1;
   env.consumer.ready_prob = 1.0;
+
+  // Pace the credits from reset on, so that no stream starts with a backlog of them
+  Steady steady;
+  steady.beats.resize(CFG.streams);
+  steady.seen.assign(CFG.streams, 0);
+  steady.feed.assign(CFG.streams, false);
+  env.on_tick = [&env, &steady] { steady_tick(env, steady); };
   if (!start_live(env)) return false;
 
   // Share the buffer evenly between the streams
@@ -230,11 +252,7 @@ bool test_live_change_rate(Env& env) {
            CFG.streams / 0.75);
   env.note("a rate is a stream's beat count interpolated between its beats, in beats per 1000 cycles");
 
-  Steady steady;
-  steady.beats.resize(CFG.streams);
-  steady.seen.assign(CFG.streams, 0);
   steady.feed.assign(CFG.streams, true);
-  env.on_tick = [&env, &steady] { steady_tick(env, steady); };
   env.watchdog = 40000;
   env.run(4000);
   const uint64_t steady_since = env.cycle;
