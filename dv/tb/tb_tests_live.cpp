@@ -88,6 +88,12 @@ bool func_reset(Env& env, unsigned func, ResetTimes& times) {
   return true;
 }
 
+void allow_abort(Env& env, unsigned stream, bool on) {
+  (void)env;
+  (void)stream;
+  (void)on;
+}
+
 void restart_func(Env& env, unsigned func) {
   env.enable_func(func, true);
   for (unsigned s : func_streams(env, func)) env.enable_stream(s, true);
@@ -370,30 +376,57 @@ bool test_random_live(Env& env) {
   env.watchdog = 60000;
   env.note("%u descriptors on %u streams, streams 0, 3, 6 and so on abort on expiry", total, CFG.streams);
 
+  // A stream planned to abort goes through these states until its old descriptors have left
+  enum HaltState : unsigned { HALT_NONE, HALT_ARMED, HALT_CLEARING, HALT_DRAINING };
+  std::vector<unsigned> halt(CFG.streams, HALT_NONE);
+  std::vector<uint64_t> halted_at(CFG.streams, 0);
   unsigned resets = 0;
   unsigned quota_changes = 0;
   unsigned weight_changes = 0;
-  unsigned halt_clears = 0;
+  unsigned aborts = 0;
   const uint64_t limit = env.cycle + 30000000;
   while ((budget > 0 || !env.idle()) && env.cycle < limit && env.ok()) {
     env.run(env.range(1500, 5000));
 
-    // Clear every halt that software has seen
+    // Clear each halt once it is seen, then let the stream's old descriptors leave
     for (unsigned s = 0; s < CFG.streams; ++s) {
-      if (!(env.reg_read(GFR_ST_STATUS(s)) & GFR_ST_STATUS_HALTED)) continue;
-      env.reg_write(GFR_ST_CTRL(s), (env.ref.stream_enabled(s) ? GFR_ST_CTRL_ENABLE : 0) | GFR_ST_CTRL_HALT_CLEAR);
-      halt_clears++;
+      const bool halted = (env.reg_read(GFR_ST_STATUS(s)) & GFR_ST_STATUS_HALTED) != 0;
+      if (halted && halt[s] == HALT_NONE) {
+        env.error("stream %u halted with no planned expiry", s);
+      } else if (halted && halt[s] == HALT_ARMED) {
+        env.reg_write(GFR_ST_CTRL(s), (env.ref.stream_enabled(s) ? GFR_ST_CTRL_ENABLE : 0) | GFR_ST_CTRL_HALT_CLEAR);
+        halt[s] = HALT_CLEARING;
+        halted_at[s] = env.cycle;
+        aborts++;
+      } else if (halted && halt[s] == HALT_CLEARING && env.cycle - halted_at[s] > 500000) {
+        env.error("stream %u still halted %llu cycles after HALT_CLEAR", s,
+                  static_cast<unsigned long long>(env.cycle - halted_at[s]));
+      } else if (!halted && halt[s] == HALT_CLEARING) {
+        halt[s] = HALT_DRAINING;
+        feed[s] = false;
+      } else if (halt[s] == HALT_DRAINING && env.ref.head(s) == nullptr && env.producer.pending[s].empty()) {
+        allow_abort(env, s, false);
+        halt[s] = HALT_NONE;
+        feed[s] = true;
+      }
     }
     if (budget == 0) continue;
 
     const unsigned func = static_cast<unsigned>(env.range(0, CFG.funcs - 1));
     const double pick = env.uniform();
     if (pick < 0.15) {
-      for (unsigned s : func_streams(env, func)) feed[s] = false;
+      // A reset clears the halts and old descriptors of the function's streams
+      const std::vector<unsigned> streams = func_streams(env, func);
+      for (unsigned s : streams) feed[s] = false;
       ResetTimes times;
       if (!func_reset(env, func, times)) break;
+      for (unsigned s : streams) {
+        if (halt[s] != HALT_NONE) allow_abort(env, s, false);
+        armed[s] = 0;
+        halt[s] = HALT_NONE;
+        feed[s] = true;
+      }
       restart_func(env, func);
-      for (unsigned s : func_streams(env, func)) feed[s] = true;
       resets++;
       env.note("function %u reset, blocks back after %llu cycles, done after %llu", func,
                static_cast<unsigned long long>(times.blocks_back - times.write),
@@ -410,15 +443,24 @@ bool test_random_live(Env& env) {
       if (!env.commit_func(func)) break;
       weight_changes++;
     } else {
+      // A drop aborts a stream of policy 1, and of policy 0 when its reissue is dropped too
       const unsigned stream = static_cast<unsigned>(env.range(0, CFG.streams - 1));
-      armed[stream] = policy[stream] == GFR_POLICY_REISSUE && env.uniform() < 0.5 ? 2 : 1;
+      if (halt[stream] != HALT_NONE || armed[stream] != 0) continue;
+      const bool twice = policy[stream] == GFR_POLICY_REISSUE && env.uniform() < 0.5;
+      armed[stream] = twice ? 2 : 1;
+      if (policy[stream] == GFR_POLICY_ABORT || twice) {
+        allow_abort(env, stream, true);
+        halt[stream] = HALT_ARMED;
+      }
     }
   }
   env.on_tick = nullptr;
-  env.note("%u function resets, %u quota changes, %u weight changes, %llu planned expiries, %u halt clears", resets,
-           quota_changes, weight_changes, static_cast<unsigned long long>(expiries), halt_clears);
+  env.note("%u function resets, %u quota changes, %u weight changes, %llu planned expiries, %u aborts cleared", resets,
+           quota_changes, weight_changes, static_cast<unsigned long long>(expiries), aborts);
   if (!env.ok()) return false;
+  if (env.cycle >= limit) env.error("random traffic still running after %llu cycles", static_cast<unsigned long long>(limit));
   if (!env.drain(5000000)) return false;
+  if (aborts == 0 || resets == 0) env.error("the run saw %u aborts and %u resets", aborts, resets);
   return env.check_counters(false);
 }
 
