@@ -29,41 +29,6 @@ std::vector<unsigned> func_streams(const Env& env, unsigned func) {
   return streams;
 }
 
-// Poll a register until the condition holds, bounded in cycles
-bool poll_reg(Env& env, uint32_t addr, const std::function<bool(uint32_t)>& done, uint64_t limit, const char* what,
-              uint64_t* seen_at = nullptr) {
-  return env.run_until(
-      [&] {
-        const uint32_t value = env.reg_read(addr);
-        if (!done(value)) return false;
-        if (seen_at != nullptr) *seen_at = env.cycle;
-        return true;
-      },
-      limit, what);
-}
-
-//
-// Model of function reset
-//
-
-// Stop the function's descriptors and tell the model that its streams are in reset
-void model_reset_begin(Env& env, unsigned func) {
-  for (unsigned s : func_streams(env, func)) {
-    env.producer.pending[s].clear();
-    env.ref.set_stream_in_reset(s, true);
-  }
-}
-
-// After RESET_DONE the streams are disabled and their queued descriptors are gone
-void model_reset_end(Env& env, unsigned func) {
-  for (unsigned s : func_streams(env, func)) {
-    env.ref.set_stream_in_reset(s, false);
-    env.ref.set_stream_enable(s, false);
-    while (env.ref.head(s) != nullptr) env.ref.advance(s);
-  }
-  env.ref.set_func_enable(func, false);
-}
-
 struct ResetTimes {
   uint64_t write = 0;
   uint64_t blocks_back = 0;
@@ -72,26 +37,18 @@ struct ResetTimes {
 
 // Reset one function under traffic and wait for RESET_DONE
 bool func_reset(Env& env, unsigned func, ResetTimes& times) {
-  model_reset_begin(env, func);
-  env.run(2);
+  for (unsigned s : func_streams(env, func)) env.producer.pending[s].clear();
   times.write = env.cycle;
-  env.reg_write(GFR_FN_CTRL(func), GFR_FN_CTRL_RESET);
-  bool ok = poll_reg(env, GFR_FN_BLKS_USED(func), [](uint32_t value) { return value == 0; }, 20000,
-                     "blocks of the function in reset back to zero", &times.blocks_back);
-  ok = ok && poll_reg(env, GFR_FN_STATUS(func), [](uint32_t value) { return !(value & GFR_FN_STATUS_RESET_BUSY); },
-                      20000, "end of the function reset", &times.done);
-  if (!ok) return false;
-  if (env.reg_read(GFR_FN_CTRL(func)) & GFR_FN_CTRL_ENABLE) env.error("function %u enabled after its reset", func);
-  if (!(env.reg_read(GFR_FN_IRQ_STATUS(func)) & GFR_FIRQ_RESET_DONE)) env.error("function %u: no RESET_DONE", func);
+  env.reset_write(func);
+  if (!env.poll_reg(GFR_FN_BLKS_USED(func), [](uint32_t value) { return value == 0; }, 20000,
+                    "blocks of the function in reset back to zero")) {
+    return false;
+  }
+  times.blocks_back = env.cycle;
+  if (!env.wait_reset_done(func)) return false;
+  times.done = env.reset_done_cycle(func);
   env.reg_write(GFR_FN_IRQ_STATUS(func), GFR_FIRQ_RESET_DONE);
-  model_reset_end(env, func);
   return true;
-}
-
-void allow_abort(Env& env, unsigned stream, bool on) {
-  (void)env;
-  (void)stream;
-  (void)on;
 }
 
 void restart_func(Env& env, unsigned func) {
@@ -272,11 +229,11 @@ bool test_live_change_rate(Env& env) {
   const uint32_t blocks_before = env.reg_read(GFR_FN_BLKS_USED(func));
   const uint64_t quota_write = env.cycle;
   env.reg_write(GFR_FN_CTRL(func), GFR_FN_CTRL_ENABLE | GFR_FN_CTRL_COMMIT);
-  uint64_t quota_back = 0;
-  if (!poll_reg(env, GFR_FN_BLKS_USED(func), [blk_quota](uint32_t value) { return value <= blk_quota; }, 20000,
-                "blocks of the function under its shrunk quota", &quota_back)) {
+  if (!env.poll_reg(GFR_FN_BLKS_USED(func), [blk_quota](uint32_t value) { return value <= blk_quota; }, 20000,
+                    "blocks of the function under its shrunk quota")) {
     return false;
   }
+  const uint64_t quota_back = env.cycle;
   env.note("quota change of function %u: %u blocks in use at the write, back under %u after %llu cycles", func,
            blocks_before, blk_quota, static_cast<unsigned long long>(quota_back - quota_write));
   env.run(3000);
@@ -309,7 +266,8 @@ bool test_live_change_rate(Env& env) {
   env.on_tick = nullptr;
   env.consumer.stall = false;
   if (!env.drain(2000000)) return false;
-  return env.check_counters(false) && env.ok();
+  env.check_counters(true);
+  return env.check_pools_idle();
 }
 
 bool test_random_live(Env& env) {
@@ -405,7 +363,7 @@ bool test_random_live(Env& env) {
         halt[s] = HALT_DRAINING;
         feed[s] = false;
       } else if (halt[s] == HALT_DRAINING && env.ref.head(s) == nullptr && env.producer.pending[s].empty()) {
-        allow_abort(env, s, false);
+        env.allow_abort(s, false);
         halt[s] = HALT_NONE;
         feed[s] = true;
       }
@@ -421,7 +379,7 @@ bool test_random_live(Env& env) {
       ResetTimes times;
       if (!func_reset(env, func, times)) break;
       for (unsigned s : streams) {
-        if (halt[s] != HALT_NONE) allow_abort(env, s, false);
+        if (halt[s] != HALT_NONE) env.allow_abort(s, false);
         armed[s] = 0;
         halt[s] = HALT_NONE;
         feed[s] = true;
@@ -449,7 +407,7 @@ bool test_random_live(Env& env) {
       const bool twice = policy[stream] == GFR_POLICY_REISSUE && env.uniform() < 0.5;
       armed[stream] = twice ? 2 : 1;
       if (policy[stream] == GFR_POLICY_ABORT || twice) {
-        allow_abort(env, stream, true);
+        env.allow_abort(stream, true);
         halt[stream] = HALT_ARMED;
       }
     }
@@ -461,7 +419,8 @@ bool test_random_live(Env& env) {
   if (env.cycle >= limit) env.error("random traffic still running after %llu cycles", static_cast<unsigned long long>(limit));
   if (!env.drain(5000000)) return false;
   if (aborts == 0 || resets == 0) env.error("the run saw %u aborts and %u resets", aborts, resets);
-  return env.check_counters(false);
+  env.check_counters(true);
+  return env.check_pools_idle();
 }
 
 }  // namespace tb
