@@ -7,14 +7,11 @@
 #include <vector>
 
 #include "gfr_regs.h"
-#include "tb_bits.h"
 #include "tb_env.h"
 
 namespace tb {
 
 namespace {
-
-using gfr_ref::Descriptor;
 
 bool start_live(Env& env) {
   if (!env.reset_and_init()) return false;
@@ -213,6 +210,7 @@ bool test_live_change_rate(Env& env) {
   env.note("the consumer returns one credit a cycle on three cycles of four, to the streams in turn, so every stream "
            "is paced at one beat in %.1f cycles whatever the others do",
            CFG.streams / 0.75);
+  env.note("with pacing every stream's rate is its own, so it cannot rise when the changed function's streams stop");
   env.note("a rate is a stream's beat count interpolated between its beats, in beats per 1000 cycles");
 
   steady.feed.assign(CFG.streams, true);
