@@ -250,7 +250,8 @@ bool test_live_change_rate(Env& env) {
   for (unsigned s : streams) steady.feed[s] = false;
   ResetTimes reset;
   if (!func_reset(env, func, reset)) return false;
-  env.note("function reset of function %u: blocks back after %llu cycles, reset done after %llu", func,
+  env.note("function reset of function %u, write taken at cycle %llu: blocks back after %llu cycles, reset done after %llu",
+           func, static_cast<unsigned long long>(env.reset_write_cycle(func)),
            static_cast<unsigned long long>(reset.blocks_back - reset.write),
            static_cast<unsigned long long>(reset.done - reset.write));
   env.run(3000);
@@ -332,8 +333,10 @@ bool test_random_live(Env& env) {
   env.watchdog = 60000;
   env.note("%u descriptors on %u streams, streams 0, 3, 6 and so on abort on expiry", total, CFG.streams);
 
-  // A stream planned to abort goes through these states until its old descriptors have left
-  enum HaltState : unsigned { HALT_NONE, HALT_ARMED, HALT_CLEARING, HALT_DRAINING };
+  // A stream planned to abort goes through these states. The halt is cleared once the stream's old
+  // descriptors have left, because where a descriptor cut part way at the abort resumes after an early
+  // clear is not specified.
+  enum HaltState : unsigned { HALT_NONE, HALT_ARMED, HALT_DRAINING, HALT_CLEARING };
   std::vector<unsigned> halt(CFG.streams, HALT_NONE);
   std::vector<uint64_t> halted_at(CFG.streams, 0);
   unsigned resets = 0;
@@ -341,29 +344,32 @@ bool test_random_live(Env& env) {
   unsigned weight_changes = 0;
   unsigned aborts = 0;
   const uint64_t limit = env.cycle + 30000000;
-  while ((budget > 0 || !env.idle()) && env.cycle < limit && env.ok()) {
+  auto halts_open = [&halt] {
+    return std::any_of(halt.begin(), halt.end(), [](unsigned state) { return state == HALT_DRAINING || state == HALT_CLEARING; });
+  };
+  while ((budget > 0 || !env.idle() || halts_open()) && env.cycle < limit && env.ok()) {
     env.run(env.range(1500, 5000));
 
-    // Clear each halt once it is seen, then let the stream's old descriptors leave
+    // Drain each halted stream, then clear its halt
     for (unsigned s = 0; s < CFG.streams; ++s) {
       const bool halted = (env.reg_read(GFR_ST_STATUS(s)) & GFR_ST_STATUS_HALTED) != 0;
       if (halted && halt[s] == HALT_NONE) {
         env.error("stream %u halted with no planned expiry", s);
       } else if (halted && halt[s] == HALT_ARMED) {
+        halt[s] = HALT_DRAINING;
+        halted_at[s] = env.cycle;
+        feed[s] = false;
+        aborts++;
+      } else if (halt[s] == HALT_DRAINING && env.ref.head(s) == nullptr && env.producer.pending[s].empty()) {
         env.reg_write(GFR_ST_CTRL(s), (env.ref.stream_enabled(s) ? GFR_ST_CTRL_ENABLE : 0) | GFR_ST_CTRL_HALT_CLEAR);
         halt[s] = HALT_CLEARING;
-        halted_at[s] = env.cycle;
-        aborts++;
-      } else if (halted && halt[s] == HALT_CLEARING && env.cycle - halted_at[s] > 500000) {
-        env.error("stream %u still halted %llu cycles after HALT_CLEAR", s,
-                  static_cast<unsigned long long>(env.cycle - halted_at[s]));
       } else if (!halted && halt[s] == HALT_CLEARING) {
-        halt[s] = HALT_DRAINING;
-        feed[s] = false;
-      } else if (halt[s] == HALT_DRAINING && env.ref.head(s) == nullptr && env.producer.pending[s].empty()) {
         env.allow_abort(s, false);
         halt[s] = HALT_NONE;
         feed[s] = true;
+      } else if (halted && halt[s] != HALT_ARMED && env.cycle - halted_at[s] > 500000) {
+        env.error("stream %u still halted %llu cycles after its abort", s,
+                  static_cast<unsigned long long>(env.cycle - halted_at[s]));
       }
     }
     if (budget == 0) continue;
@@ -384,7 +390,8 @@ bool test_random_live(Env& env) {
       }
       restart_func(env, func);
       resets++;
-      env.note("function %u reset, blocks back after %llu cycles, done after %llu", func,
+      env.note("function %u reset, write taken at cycle %llu, blocks back after %llu cycles, done after %llu", func,
+               static_cast<unsigned long long>(env.reset_write_cycle(func)),
                static_cast<unsigned long long>(times.blocks_back - times.write),
                static_cast<unsigned long long>(times.done - times.write));
     } else if (pick < 0.35) {
