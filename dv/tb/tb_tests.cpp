@@ -865,17 +865,23 @@ bool test_latency(Env& env) {
   return env.check_counters(true);
 }
 
-}  // namespace
-
-bool test_live_change_rate(Env& env);
-bool test_random_live(Env& env);
-
-namespace {
-
 struct Entry {
   const char* name;
   TestFn fn;
 };
+
+}  // namespace
+
+bool test_func_reset_egress(Env& env);
+bool test_func_reset_idle(Env& env);
+bool test_reset_reissue(Env& env);
+bool test_reset_null_beat(Env& env);
+bool test_func_reset_64(Env& env);
+bool test_func_reset_first_cycle(Env& env);
+bool test_live_change_rate(Env& env);
+bool test_random_live(Env& env);
+
+namespace {
 
 const Entry TESTS[] = {
     {"smoke", test_smoke},
@@ -900,6 +906,12 @@ const Entry TESTS[] = {
     {"latency", test_latency},
     {"live_change_rate", test_live_change_rate},
     {"random_live", test_random_live},
+    {"func_reset_egress", test_func_reset_egress},
+    {"func_reset_idle", test_func_reset_idle},
+    {"reset_reissue", test_reset_reissue},
+    {"reset_null_beat", test_reset_null_beat},
+    {"func_reset_64", test_func_reset_64},
+    {"func_reset_first_cycle", test_func_reset_first_cycle},
 };
 
 }  // namespace
