@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <functional>
 #include <set>
 #include <vector>
 
@@ -26,6 +27,19 @@ std::vector<unsigned> func_streams(const Env& env, unsigned func) {
   return streams;
 }
 
+// Read a register until the condition holds. Unlike the environment's poll it keeps waiting after
+// an earlier error, so that a run goes on to show later failures.
+bool wait_reg(Env& env, uint32_t addr, const std::function<bool(uint32_t)>& done, uint64_t limit, const char* what) {
+  return env.run_until([&] { return done(env.reg_read(addr)); }, limit, what);
+}
+
+// Commit a function's shadow settings and wait until the commit is no longer pending
+bool commit(Env& env, unsigned func) {
+  env.reg_write(GFR_FN_CTRL(func), (env.ref.func_enabled(func) ? GFR_FN_CTRL_ENABLE : 0) | GFR_FN_CTRL_COMMIT);
+  return wait_reg(env, GFR_FN_STATUS(func), [](uint32_t value) { return !(value & GFR_FN_STATUS_COMMIT_PENDING); }, 20000,
+                  "end of a commit");
+}
+
 struct ResetTimes {
   uint64_t write = 0;
   uint64_t blocks_back = 0;
@@ -37,8 +51,8 @@ bool func_reset(Env& env, unsigned func, ResetTimes& times) {
   for (unsigned s : func_streams(env, func)) env.producer.pending[s].clear();
   times.write = env.cycle;
   env.reset_write(func);
-  if (!env.poll_reg(GFR_FN_BLKS_USED(func), [](uint32_t value) { return value == 0; }, 20000,
-                    "blocks of the function in reset back to zero")) {
+  if (!wait_reg(env, GFR_FN_BLKS_USED(func), [](uint32_t value) { return value == 0; }, 20000,
+                "blocks of the function in reset back to zero")) {
     return false;
   }
   times.blocks_back = env.cycle;
@@ -205,7 +219,7 @@ bool test_live_change_rate(Env& env) {
 
   // Share the buffer evenly between the streams
   for (unsigned s = 0; s < CFG.streams; ++s) env.reg_write(GFR_ST_SH_LIMIT(s), limit);
-  for (unsigned f = 0; f < CFG.funcs; ++f) env.commit_func(f);
+  for (unsigned f = 0; f < CFG.funcs; ++f) commit(env, f);
   env.note("every stream holds two descriptors of 4096 bytes in the producer and may use %u blocks", limit);
   env.note("the consumer returns one credit a cycle on three cycles of four, to the streams in turn, so every stream "
            "is paced at one beat in %.1f cycles whatever the others do",
@@ -227,8 +241,8 @@ bool test_live_change_rate(Env& env) {
   const uint32_t blocks_before = env.reg_read(GFR_FN_BLKS_USED(func));
   const uint64_t quota_write = env.cycle;
   env.reg_write(GFR_FN_CTRL(func), GFR_FN_CTRL_ENABLE | GFR_FN_CTRL_COMMIT);
-  if (!env.poll_reg(GFR_FN_BLKS_USED(func), [blk_quota](uint32_t value) { return value <= blk_quota; }, 20000,
-                    "blocks of the function under its shrunk quota")) {
+  if (!wait_reg(env, GFR_FN_BLKS_USED(func), [blk_quota](uint32_t value) { return value <= blk_quota; }, 20000,
+                "blocks of the function under its shrunk quota")) {
     return false;
   }
   const uint64_t quota_back = env.cycle;
@@ -240,7 +254,7 @@ bool test_live_change_rate(Env& env) {
   // Give the quotas back and let the traffic settle again
   env.reg_write(GFR_FN_SH_TAG_QUOTA(func), CFG.tags);
   env.reg_write(GFR_FN_SH_BLK_QUOTA(func), CFG.blocks());
-  if (!env.commit_func(func)) return false;
+  if (!commit(env, func)) return false;
   env.run(4000);
   const uint64_t settled = env.cycle;
   env.run(6000);
@@ -294,7 +308,7 @@ bool test_random_live(Env& env) {
   for (unsigned f = 0; f < CFG.funcs; ++f) {
     env.reg_write(GFR_FN_SH_TIMEOUT_US(f), 10);
     env.reg_write(GFR_FN_SH_MRRS(f), static_cast<uint32_t>(env.range(GFR_MRRS_128, GFR_MRRS_4096)));
-    if (!env.commit_func(f)) return false;
+    if (!commit(env, f)) return false;
     env.ref.set_func_mrrs(f, 128u << env.reg_read(GFR_FN_LIVE_MRRS(f)));
   }
 
@@ -347,7 +361,7 @@ bool test_random_live(Env& env) {
   auto halts_open = [&halt] {
     return std::any_of(halt.begin(), halt.end(), [](unsigned state) { return state == HALT_DRAINING || state == HALT_CLEARING; });
   };
-  while ((budget > 0 || !env.idle() || halts_open()) && env.cycle < limit && env.ok()) {
+  while ((budget > 0 || !env.idle() || halts_open()) && env.cycle < limit && !env.error_limit()) {
     env.run(env.range(1500, 5000));
 
     // Drain each halted stream, then clear its halt
@@ -399,11 +413,11 @@ bool test_random_live(Env& env) {
       const unsigned blocks = static_cast<unsigned>(env.range(40, CFG.blocks()));
       env.reg_write(GFR_FN_SH_TAG_QUOTA(func), tags);
       env.reg_write(GFR_FN_SH_BLK_QUOTA(func), blocks);
-      if (!env.commit_func(func)) break;
+      if (!commit(env, func)) break;
       quota_changes++;
     } else if (pick < 0.5) {
       env.reg_write(GFR_FN_SH_WEIGHT(func), static_cast<uint32_t>(env.range(1, 8)));
-      if (!env.commit_func(func)) break;
+      if (!commit(env, func)) break;
       weight_changes++;
     } else {
       // A drop aborts a stream of policy 1, and of policy 0 when its reissue is dropped too
@@ -420,7 +434,7 @@ bool test_random_live(Env& env) {
   env.on_tick = nullptr;
   env.note("%u function resets, %u quota changes, %u weight changes, %llu planned expiries, %u aborts cleared", resets,
            quota_changes, weight_changes, static_cast<unsigned long long>(expiries), aborts);
-  if (!env.ok()) return false;
+  if (env.error_limit()) return false;
   if (env.cycle >= limit) env.error("random traffic still running after %llu cycles", static_cast<unsigned long long>(limit));
   if (!env.drain(5000000)) return false;
   if (aborts == 0 || resets == 0) env.error("the run saw %u aborts and %u resets", aborts, resets);
