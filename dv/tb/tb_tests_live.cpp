@@ -400,9 +400,11 @@ bool test_random_live(Env& env) {
         if (halt[s] != HALT_NONE) env.allow_abort(s, false);
         armed[s] = 0;
         halt[s] = HALT_NONE;
-        feed[s] = true;
       }
+
+      // Feed the streams again only once every enable write has been answered
       restart_func(env, func);
+      for (unsigned s : streams) feed[s] = true;
       resets++;
       env.note("function %u reset, write taken at cycle %llu, blocks back after %llu cycles, done after %llu", func,
                static_cast<unsigned long long>(env.reset_write_cycle(func)),
