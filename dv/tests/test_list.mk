@@ -10,7 +10,10 @@
 # split_rate_single and grant_rate_single a few hundred reads on one stream;
 # rptq_events three rounds of about 100 short reads and 4 KiB reads for 4,000
 # cycles each; abort_flush_slots two windows of 40,000 cycles and four 1 MiB
-# descriptors; every other test is a handful of descriptors.
+# descriptors; live_change_rate about 50,000 cycles of paced traffic on every
+# stream; random_live 3,000 descriptors (large) and 1,500 (small) with function
+# resets, quota and weight changes and expiries under both policies; every
+# other test is a handful of descriptors.
 #
 # Design review coverage: DR-1 dr1_stall and dr1_race, DR-2 dr2, DR-3 dr3,
 # DR-4 dr4 and edge_4k, DR-5 dr5, DR-7 reset, DR-8 dr8, DR-10 throughput,
@@ -27,9 +30,11 @@
 # on each side of the write; func_reset_first_cycle writes a register and sends
 # a descriptor in the first cycle after a reset ends.
 #
-# Planned:
-#   live_change_rate   other streams' egress rate within 5 % across a quota
-#                      change
+# Stream abort: abort_policy and abort_second halt a stream by policy and by a
+# second expiry; halt_clear writes HALT_CLEAR before and after the old reads
+# are gone; abort_flush_slots (DR-14) halts a stream with a stalled consumer.
+# Live change: live_change_rate measures every other stream's rate across a
+# quota change and a function reset; random_live mixes them under traffic.
 
 TB_TESTS_BOTH := \
 	smoke \
@@ -59,6 +64,8 @@ TB_TESTS_BOTH := \
 	halt_clear \
 	abort_flush_slots \
 	abort_late_reissue \
+	live_change_rate \
+	random_live \
 	func_reset_egress \
 	func_reset_idle \
 	reset_reissue \
@@ -79,6 +86,7 @@ TB_SEED_random := 11
 TB_SEED_random_init := 23
 TB_SEED_reset := 5
 TB_SEED_dr1_race := 7
+TB_SEED_random_live := 31
 
 # Extra run-time arguments
 TB_ARGS_random_init := +verilator+rand+reset+2 +verilator+seed+23
