@@ -182,6 +182,7 @@ class Completer {
   Packet packet_;
   unsigned beat_ = 0;
   unsigned beats_ = 0;
+  uint64_t start_cycle_ = 0;
   bool valid_ = false;
   Flow* active_flow_ = nullptr;
 };

@@ -418,6 +418,7 @@ void Completer::observe(Env& env) {
   if (!valid_ || !env.top->cpl_ready) return;
   tokens_ -= 1.0;
   env.progress();
+  if (beat_ == 0) start_cycle_ = env.cycle;
   beat_++;
   if (beat_ < beats_) return;
 
@@ -439,12 +440,17 @@ void Completer::observe(Env& env) {
   if (!packet_.late && packet_.bogus == BOGUS_NONE && active_flow_ != nullptr) {
     gfr_ref::DescEntry* desc = env.ref.find(active_flow_->read_addr);
     auto it = desc == nullptr ? decltype(desc->reads.end())() : desc->reads.find(active_flow_->read_addr);
-    packet_.late = desc == nullptr || it == desc->reads.end() || it->second.issues != active_flow_->issue ||
-                   desc->doom == gfr_ref::DOOM_SURE;
+    const bool stale = desc == nullptr || it == desc->reads.end() || it->second.issues != active_flow_->issue;
+    packet_.late = stale || desc->doom == gfr_ref::DOOM_SURE;
+
+    // A completion whose header came before the reset write was answered may still be taken
+    if (!stale && desc->doom == gfr_ref::DOOM_SURE && start_cycle_ <= env.reset_answer_cycle_[desc->desc.func]) {
+      packet_.late = false;
+    }
 
     // Track what the read has received for the abort prefix rule
     if (!packet_.late) {
-      maybe = desc->doom == gfr_ref::DOOM_UNSURE || env.ref.abort_allowed(desc->desc.stream);
+      maybe = desc->doom != gfr_ref::DOOM_NONE || env.ref.abort_allowed(desc->desc.stream);
       const uint32_t offset = static_cast<uint32_t>(packet_.addr - active_flow_->read_addr);
       env.ref.deliver(it->second, offset, packet_.bytes, packet_.final_piece || packet_.status != STATUS_SC,
                       active_flow_->outcome);
