@@ -577,9 +577,11 @@ module gfr_req_splitter
     end
   end
 
+  // Count held descriptors as busy so that a halt clear waits until each is flushed in full
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      split_stream_busy[s] = stream_busy_count[s] != '0;
+      split_stream_busy[s] = (stream_busy_count[s] != '0) || (st_count[s] != '0) ||
+          (st_loading[s] != '0);
     end
   end
 

@@ -2,6 +2,7 @@
 
 #include "tb_env.h"
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstdio>
 #include <cstring>
@@ -73,6 +74,7 @@ Env::Env(int argc, char** argv, const std::string& test_name)
   reset_write_cycle_.assign(CFG.funcs, 0);
   reset_done_cycle_.assign(CFG.funcs, 0);
   reset_answer_cycle_.assign(CFG.funcs, 0);
+  reset_grace_end_.assign(CFG.funcs, 0);
   next_addr_ = 0x0000'4000'0000'0000ull + (range(0, 0xFFFF) << 24);
   controller.reset();
   completer.reset();
@@ -406,6 +408,7 @@ void Env::on_request(const Request& request) {
             static_cast<unsigned long long>(reset_write_cycle_[func]), static_cast<unsigned long long>(reset_answer_cycle_[func]));
     }
     if (fence_[func] == FENCE_CLOSED) offered_tag_[func] = -1;
+    reset_grace_end_[func] = std::max<uint64_t>(reset_grace_end_[func], cycle + RESET_DROP_CYCLES);
     expect.reads_unsure++;
   }
   completer.accept(*this, request);
@@ -500,6 +503,7 @@ void Env::reset_write(unsigned func) {
   run_until([&op] { return op->done; }, REG_TIMEOUT, "function reset write");
   reset_write_cycle_[func] = op->accept_cycle;
   reset_answer_cycle_[func] = cycle;
+  reset_grace_end_[func] = cycle + RESET_DROP_CYCLES;
   if (op->resp != 0) error("FN_CTRL(%u) reset write answered %u", func, op->resp);
   if (port_log_ != nullptr) {
     std::fprintf(port_log_, "%llu reset of function %u taken at %llu\n", static_cast<unsigned long long>(cycle), func,

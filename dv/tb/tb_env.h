@@ -30,6 +30,10 @@ constexpr unsigned STATUS_UR = 1;
 constexpr unsigned STATUS_CRS = 2;
 constexpr unsigned STATUS_CA = 4;
 
+// Cycles after a function reset write is answered, or after a request of the function that was
+// already offered is accepted, within which its completions may still be accepted
+constexpr uint64_t RESET_DROP_CYCLES = 64;
+
 // Kinds of discarded completions the completer can add
 enum BogusKind : unsigned {
   BOGUS_NONE = 0,
@@ -418,6 +422,8 @@ class Env {
   std::vector<uint64_t> reset_write_cycle_;
   std::vector<uint64_t> reset_done_cycle_;
   std::vector<uint64_t> reset_answer_cycle_;
+  // Last cycle in which a completion of a function in reset may still be accepted
+  std::vector<uint64_t> reset_grace_end_;
 
   friend class Controller;
   friend class Completer;

@@ -443,8 +443,8 @@ void Completer::observe(Env& env) {
     const bool stale = desc == nullptr || it == desc->reads.end() || it->second.issues != active_flow_->issue;
     packet_.late = stale || desc->doom == gfr_ref::DOOM_SURE;
 
-    // A completion whose header came before the reset write was answered may still be taken
-    if (!stale && desc->doom == gfr_ref::DOOM_SURE && start_cycle_ <= env.reset_answer_cycle_[desc->desc.func]) {
+    // A completion whose header comes before the reset's drop step may still be taken
+    if (!stale && desc->doom == gfr_ref::DOOM_SURE && start_cycle_ <= env.reset_grace_end_[desc->desc.func]) {
       packet_.late = false;
     }
 

@@ -23,6 +23,7 @@ module tb_splitter;
   localparam int unsigned FLUSH_LIMIT = 2;
   localparam int unsigned STALL_WAIT = 600;
   localparam int unsigned ABORT_WAIT = 400;
+  localparam int unsigned FLUSH_WAIT = 20_000;
 
   // A held function drains within 12 reads of 17 cycles each while the pools and the
   // controller keep up. A commit under random backpressure must still leave most of the
@@ -1208,11 +1209,12 @@ module tb_splitter;
     return asked;
   endfunction
 
-  // Wait for the splitter to let go of a halted stream, then clear the halt
+  // Wait for the splitter to let go of a halted stream, then clear the halt. The stream stays
+  // busy until every descriptor it holds has been cut into flush reads, two at a time.
   task automatic clear_halt(input int unsigned s);
     int unsigned waited;
     waited = 0;
-    while (split_stream_busy[s] && (waited < ABORT_WAIT)) begin
+    while (split_stream_busy[s] && (waited < FLUSH_WAIT)) begin
       @(posedge clk);
       waited++;
     end
