@@ -37,8 +37,9 @@ module gfr_check_events
     input  logic                             func_free_valid,
     input  logic         [   MAX_FUNC_W-1:0] func_free_func,
 
-    // Doomed tags waiting for the sweep
-    input logic [TAGS-1:0] sweep_req,
+    // Doomed tags waiting for the sweep, by doom kind
+    input logic [TAGS-1:0] sweep_reset_req,
+    input logic [TAGS-1:0] sweep_abort_req,
 
     // Tag table read port and updates
     output logic [   TAG_W-1:0] ev_tag,
@@ -109,10 +110,13 @@ module gfr_check_events
   logic        [  FUNCS-1:0] reset_pick;
   logic        [ FUNC_W-1:0] reset_pick_func;
   logic                      reset_waiting;
-  logic                      take_ok;
+  logic                      item_ok;
+  logic                      item_ahead;
   logic                      cancel_take;
   logic                      reset_take;
   logic                      sweep_take;
+  logic                      sweep_reset_take;
+  logic                      sweep_abort_take;
   logic                      tmo_fire;
   logic                      issue_take;
   logic                      ctx_read;
@@ -124,10 +128,17 @@ module gfr_check_events
   logic        [ SLOT_W-1:0] cancel_slot;
   logic        [ FUNC_W-1:0] cancel_func;
 
+  // Functions whose reset event has been taken and which are not yet freed
+  logic        [  FUNCS-1:0] reset_taken;
+
   // Sweep of doomed tags
   logic        [   TAGS-1:0] sweep_busy_mask;
-  logic        [   TAGS-1:0] sweep_live;
-  logic                      sweep_valid;
+  logic        [   TAGS-1:0] sweep_reset_live;
+  logic        [   TAGS-1:0] sweep_abort_live;
+  logic                      sweep_reset_valid;
+  logic        [  TAG_W-1:0] sweep_reset_tag;
+  logic                      sweep_abort_valid;
+  logic        [  TAG_W-1:0] sweep_abort_tag;
   logic        [  TAG_W-1:0] sweep_tag;
 
   // Event stage
@@ -233,32 +244,63 @@ module gfr_check_events
       .rdata(cancel_func)
   );
 
+  // Mark the functions whose reset event has been taken, until their free step
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_taken <= '0;
+    end else begin
+      reset_taken <= (reset_taken & ~(func_free_valid ? FUNCS'(1) << func_free_func[FUNC_W-1:0] :
+                                      '0)) | (reset_take ? reset_pick : '0);
+    end
+  end
+
   // Sweep the doomed tags, leaving out the tag in the event stage, whose state changes only at
-  // the end of this cycle
-  assign sweep_busy_mask = ev_valid ? TAGS'(1) << ev_tag : '0;
-  assign sweep_live = sweep_req & ~sweep_busy_mask;
+  // the end of this cycle. Reset and abort dooms have their own trees, because only an abort
+  // doom makes a writer item.
+  assign sweep_busy_mask  = ev_valid ? TAGS'(1) << ev_tag : '0;
+  assign sweep_reset_live = sweep_reset_req & ~sweep_busy_mask;
+  assign sweep_abort_live = sweep_abort_req & ~sweep_busy_mask;
 
   gfr_pick_tree #(
       .N    (TAGS),
       .GROUP(PICK_GROUP)
-  ) u_sweep_pick (
+  ) u_sweep_reset_pick (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (sweep_live),
-      .take (sweep_take),
-      .valid(sweep_valid),
-      .index(sweep_tag)
+      .req  (sweep_reset_live),
+      .take (sweep_reset_take),
+      .valid(sweep_reset_valid),
+      .index(sweep_reset_tag)
   );
 
-  // Take one event a cycle: a cancel, a function reset, a swept tag, then a timer event. While
-  // the writer's report queue is near full, none is taken, because each can make a report.
-  assign take_ok       = ready && !rpt_hold;
-  assign reset_waiting = (reset_pending != '0);
-  assign cancel_take   = take_ok && cancel_valid;
-  assign reset_take    = take_ok && !cancel_valid && reset_waiting;
-  assign sweep_take    = take_ok && !cancel_valid && !reset_waiting && sweep_valid;
-  assign tmo_ready     = take_ok && !cancel_valid && !reset_waiting && !sweep_valid;
-  assign tmo_fire      = tmo_valid && tmo_ready;
+  gfr_pick_tree #(
+      .N    (TAGS),
+      .GROUP(PICK_GROUP)
+  ) u_sweep_abort_pick (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (sweep_abort_live),
+      .take (sweep_abort_take),
+      .valid(sweep_abort_valid),
+      .index(sweep_abort_tag)
+  );
+
+  // Take one event a cycle: a cancel, a function reset, a reset-doomed tag, an abort-doomed tag,
+  // then a timer event. While the writer's report queue is near full, only the events that make
+  // no writer item are taken (reset-doomed tags and quarantine ends), so a function reset still
+  // sweeps its tags while another function's abort fills the queue.
+  assign item_ok          = ready && !rpt_hold;
+  assign reset_waiting    = (reset_pending != '0);
+  assign item_ahead       = item_ok && (cancel_valid || reset_waiting);
+  assign cancel_take      = item_ok && cancel_valid;
+  assign reset_take       = item_ok && !cancel_valid && reset_waiting;
+  assign sweep_reset_take = ready && !item_ahead && sweep_reset_valid;
+  assign sweep_abort_take = item_ok && !item_ahead && !sweep_reset_valid && sweep_abort_valid;
+  assign sweep_take       = sweep_reset_take || sweep_abort_take;
+  assign sweep_tag        = sweep_reset_take ? sweep_reset_tag : sweep_abort_tag;
+  assign tmo_ready        = ready && !item_ahead && !sweep_reset_valid &&
+      (rpt_hold ? (tmo.kind == TMO_QUAR_END) : !sweep_abort_valid);
+  assign tmo_fire         = tmo_valid && tmo_ready;
   assign issue_take    = issue_valid && issue.has_tag;
 
   // Issue-time fields for timer events and the sweep
@@ -386,8 +428,10 @@ module gfr_check_events
             send_end        = ev_abort_doom;
           end
         end
+        // A cancel of a function whose reset event has passed is dropped, because its end
+        // item would follow the fence and reach a slot that the free step gives away
         EVENT_CANCEL: begin
-          send_end  = 1'b1;
+          send_end  = !reset_taken[cancel_func];
           send_slot = ev_cancel_slot;
           send_func = cancel_func;
         end
@@ -428,9 +472,10 @@ module gfr_check_events
   assign iss_doom = !iss_received && (halted[iss_stream] || halt_set[iss_stream]);
 
 `ifndef SYNTHESIS
+  // The wheel may withdraw a waiting event that went stale, but never replace it
   a_tmo_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (tmo_valid && !tmo_ready) |=> (tmo_valid && $stable(
+      (tmo_valid && !tmo_ready) |=> (!tmo_valid || $stable(
       tmo
   )))
   else $error("gfr_check_events: timer event changed while waiting");
@@ -456,13 +501,59 @@ module gfr_check_events
 
   a_sweep_doomed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_take |-> (sweep_req[sweep_tag] && !(ev_valid && (ev_tag == sweep_tag))))
+      sweep_take |-> ((sweep_reset_take ? sweep_reset_req[sweep_tag] : sweep_abort_req[sweep_tag])
+                      && !(ev_valid && (ev_tag == sweep_tag))))
   else $error("gfr_check_events: sweep of tag %0d that is not waiting", sweep_tag);
 
-  a_hold_takes_nothing :
+  a_hold_takes_no_item :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rpt_hold |-> !(cancel_take || reset_take || sweep_take || tmo_fire))
-  else $error("gfr_check_events: event taken while the report queue is held");
+      rpt_hold |-> !(cancel_take || reset_take || sweep_abort_take ||
+                     (tmo_fire && (tmo.kind != TMO_QUAR_END))))
+  else $error("gfr_check_events: event with a writer item taken while the report queue is held");
+
+  logic held_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_take <= 1'b0;
+    end else begin
+      held_take <= rpt_hold && (sweep_take || tmo_fire);
+    end
+  end
+
+  a_held_event_no_item :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_take |-> !(send_reset || send_fence || send_end))
+  else $error("gfr_check_events: event taken under the hold made a writer item");
+
+  a_reset_sweep_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_abort_take |-> !sweep_reset_valid)
+  else $error("gfr_check_events: abort-doomed tag swept ahead of a reset-doomed one");
+
+  // Track the function of each pending cancel, to check that none outlives its function's free
+  logic [FUNC_W-1:0] cancel_func_seen[TAGS];
+  logic              cancel_at_free;
+
+  always_ff @(posedge clk) begin
+    if (ri_cancel_valid) begin
+      cancel_func_seen[ri_cancel.slot[SLOT_W-1:0]] <= ri_cancel.func[FUNC_W-1:0];
+    end
+  end
+
+  always_comb begin
+    cancel_at_free = 1'b0;
+    for (int unsigned i = 0; i < TAGS; i++) begin
+      if (func_free_valid && cancel_pending[i] &&
+          (cancel_func_seen[i] == func_free_func[FUNC_W-1:0])) begin
+        cancel_at_free = 1'b1;
+      end
+    end
+  end
+
+  a_no_cancel_at_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !cancel_at_free)
+  else $error("gfr_check_events: function %0d freed with a reissue cancel waiting", func_free_func);
 
   // Count the cycles a timer event has waited while nothing holds the event stage. Cancels and
   // doomed tags go first, and there are at most one of each per slot and tag.
@@ -473,7 +564,7 @@ module gfr_check_events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tmo_wait <= '0;
-    end else if (tmo_valid && take_ok && !tmo_ready) begin
+    end else if (tmo_valid && item_ok && !tmo_ready) begin
       tmo_wait <= tmo_wait + 1'b1;
     end else if (!tmo_valid || tmo_ready) begin
       tmo_wait <= '0;

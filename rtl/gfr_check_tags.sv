@@ -57,8 +57,9 @@ module gfr_check_tags
     input logic                iss_received,
     input logic                iss_doom,
 
-    // Doomed tags still to sweep
-    output logic [ TAGS-1:0] sweep_req,
+    // Doomed tags still to sweep, by doom kind
+    output logic [ TAGS-1:0] sweep_reset_req,
+    output logic [ TAGS-1:0] sweep_abort_req,
     output logic [FUNCS-1:0] sweep_busy
 );
 
@@ -86,6 +87,7 @@ module gfr_check_tags
   logic [    TAGS-1:0] free_match;
   logic [    TAGS-1:0] reset_doom;
   logic [    TAGS-1:0] abort_doom;
+  logic [    TAGS-1:0] sweep_req;
   logic [   FUNCS-1:0] busy_next;
 
   // Read ports
@@ -180,7 +182,9 @@ module gfr_check_tags
   end
 
   // Doomed tags still active wait for the sweep
-  assign sweep_req = tag_doomed & tag_active;
+  assign sweep_req       = tag_doomed & tag_active;
+  assign sweep_reset_req = sweep_req & ~tag_abort;
+  assign sweep_abort_req = sweep_req & tag_abort;
 
   // Report per function whether the sweep has work left, one cycle behind the table
   always_comb begin

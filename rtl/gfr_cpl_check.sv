@@ -175,7 +175,8 @@ module gfr_cpl_check
   logic                      iss_doom;
   logic                      free_valid;
   logic     [    FUNC_W-1:0] free_func;
-  logic     [      TAGS-1:0] sweep_req;
+  logic     [      TAGS-1:0] sweep_reset_req;
+  logic     [      TAGS-1:0] sweep_abort_req;
   logic                      quar_end_event;
   logic                      send_reset;
   logic                      send_fence;
@@ -359,7 +360,8 @@ module gfr_cpl_check
       .iss_doom       (iss_doom),
       .free_valid     (free_valid),
       .free_func      (free_func),
-      .sweep_req      (sweep_req),
+      .sweep_reset_req(sweep_reset_req),
+      .sweep_abort_req(sweep_abort_req),
       .sweep_busy     (sweep_busy)
   );
 
@@ -434,7 +436,8 @@ module gfr_cpl_check
       .ri_cancel        (ri_cancel),
       .func_free_valid  (func_free_valid),
       .func_free_func   (func_free_func),
-      .sweep_req        (sweep_req),
+      .sweep_reset_req  (sweep_reset_req),
+      .sweep_abort_req  (sweep_abort_req),
       .ev_tag           (ev_tag),
       .ev_active        (ev_active),
       .ev_quarantined   (ev_quarantined),

@@ -1247,8 +1247,11 @@ module tb_check;
     end
     // The design picks the order of cancels, resets and swept tags; the model decides each outcome
     if (u_cpl_check.u_events.cancel_take) begin
-      model.cancel(int'(u_cpl_check.u_events.cancel_slot),
-                   reads[int'(u_cpl_check.u_events.cancel_slot)].func, cycle);
+      int slot;
+      slot = int'(u_cpl_check.u_events.cancel_slot);
+      if (!model.cancel(slot, reads[slot].func, cycle)) begin
+        free_read(reads[slot]);
+      end
     end
     if (u_cpl_check.u_events.reset_take) begin
       model.func_reset(int'(u_cpl_check.u_events.reset_pick_func), cycle);
@@ -2041,6 +2044,7 @@ module tb_check;
     $display("sweep: reset %0d, abort %0d, dropped %0d; doomed at issue %0d, cancels %0d, %s %0d",
              model.swept_reset, model.swept_abort, model.sweep_dropped, model.doomed_at_issue,
              model.cancels, "abort ends", model.abort_ends);
+    $display("cancels dropped after their function's reset event %0d", model.cancels_dropped);
     $display("flush reads with a tag %0d, tags freed by a function free %0d", model.flush_tags,
              model.freed_tags);
     $display("quarantine ends: by count %0d, by deadline %0d, held for the deadline %0d",

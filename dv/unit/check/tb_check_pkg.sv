@@ -159,7 +159,11 @@ package tb_check_pkg;
     int        sweep_dropped;
     int        doomed_at_issue;
     int        cancels;
+    int        cancels_dropped;
     int        abort_ends;
+
+    // Functions whose reset event has been taken and which are not yet freed
+    bit        reset_taken[int];
     int        flush_tags;
     int        freed_tags;
 
@@ -265,9 +269,14 @@ package tb_check_pkg;
       end
     endfunction
 
-    // Reissue of a slot cancelled by a stream abort, taken in this cycle
-    function void cancel(int slot, int func, int cycle);
+    // Reissue of a slot cancelled by a stream abort, taken in this cycle. A cancel of a function
+    // whose reset event has passed makes no item, and the slot is left to the free step.
+    function bit cancel(int slot, int func, int cycle);
       outcome_c d;
+      if (reset_taken.exists(func)) begin
+        cancels_dropped++;
+        return 1'b0;
+      end
       d = new();
       d.kind = D_CANCEL;
       d.tag = -1;
@@ -277,10 +286,12 @@ package tb_check_pkg;
       exp_outcome.push_back(d);
       abort_end(d);
       cancels++;
+      return 1'b1;
     endfunction
 
     // Function free: every active tag of the function becomes free
     function void func_free(int func);
+      reset_taken.delete(func);
       for (int i = 0; i < tags; i++) begin
         if (tag_tab[i].state == M_ACTIVE && tag_tab[i].func == func) begin
           if (tag_tab[i].doomed) begin
@@ -532,6 +543,7 @@ package tb_check_pkg;
     // Function reset applied behind the completions of this cycle
     function void func_reset(int func, int cycle);
       outcome_c d;
+      reset_taken[func] = 1'b1;
       for (int i = 0; i < tags; i++) begin
         if (tag_tab[i].state == M_ACTIVE && !tag_tab[i].received && tag_tab[i].func == func) begin
           tag_tab[i].doomed = 1'b1;

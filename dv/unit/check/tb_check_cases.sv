@@ -1,0 +1,630 @@
+// Completion checker directed cases of reset and abort
+
+module tb_check_cases;
+  import gfr_pkg::*;
+
+  parameter int unsigned BUILD = BUILD_LARGE;
+
+  localparam gfr_cfg_t CFG = build_cfg(BUILD);
+  localparam int unsigned DATA_BITS = CFG.data_bytes * 8;
+  localparam int unsigned TAGS = CFG.tags;
+  localparam int unsigned FUNCS = CFG.funcs;
+  localparam int unsigned STREAMS = CFG.streams;
+
+  // One-beat reads in every build
+  localparam int unsigned READ_BYTES = 32;
+
+  // Case shapes
+  localparam int unsigned RESET_TAGS = 8;
+  localparam int unsigned ABORT_TAGS = 6;
+  localparam int unsigned HOLD_CYCLES = 60;
+  localparam int unsigned CANCEL_DOOMED = (TAGS >= 512) ? 40 : 8;
+  localparam int unsigned SETTLE_CYCLES = 80;
+
+  // Functions and streams of the cases, stream s belongs to function s mod FUNCS
+  localparam int unsigned FUNC_RESET = 0;
+  localparam int unsigned FUNC_ABORT = 1;
+  localparam int unsigned FUNC_CANCEL = 2;
+  localparam int unsigned FUNC_RACE = 3;
+
+  typedef struct {
+    int      cycle;
+    gfr_cw_t item;
+  } item_rec_t;
+
+  typedef struct {
+    int cycle;
+    int tag;
+    int func;
+  } quar_rec_t;
+
+  typedef struct {
+    int cycle;
+    int tag;
+  } tag_rec_t;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic all_init_done = 1'b0;
+  always #5 clk = ~clk;
+
+  // Checker ports
+  logic                                init_done;
+  logic                                cpl_valid;
+  logic                                cpl_ready;
+  gfr_cpl_hdr_t                        cpl_hdr;
+  logic            [    DATA_BITS-1:0] cpl_data;
+  logic                                cpl_last;
+  gfr_func_cfg_t   [        FUNCS-1:0] func_cfg;
+  gfr_stream_cfg_t [      STREAMS-1:0] stream_cfg;
+  logic                                issue_valid;
+  gfr_issue_t                          issue;
+  logic                                tag_release_valid;
+  logic            [MAX_TAG_IDX_W-1:0] tag_release_tag;
+  logic                                tmo_valid;
+  logic                                tmo_ready;
+  gfr_tmo_evt_t                        tmo;
+  logic                                reset_evt_valid;
+  logic            [   MAX_FUNC_W-1:0] reset_evt_func;
+  logic                                cw_valid;
+  gfr_cw_t                             cw;
+  logic            [    DATA_BITS-1:0] cw_data;
+  logic                                cwe_valid;
+  gfr_cw_t                             cwe;
+  logic                                early_valid;
+  gfr_early_t                          early;
+  logic                                arm_valid;
+  gfr_arm_t                            arm;
+  logic                                reissue_valid;
+  gfr_reissue_t                        reissue;
+  logic                                quar_valid;
+  logic            [MAX_TAG_IDX_W-1:0] quar_tag;
+  logic            [   MAX_FUNC_W-1:0] quar_func;
+  logic                                quar_end_valid;
+  logic            [MAX_TAG_IDX_W-1:0] quar_end_tag;
+  logic                                abort_valid;
+  logic            [ MAX_STREAM_W-1:0] abort_stream;
+  gfr_evt_t                            evt;
+  gfr_evt_func_t                       evt_func;
+  logic                                cap_valid;
+  gfr_capture_t                        cap;
+  logic                                ri_cancel_valid;
+  gfr_reissue_t                        ri_cancel;
+  logic                                rpt_hold;
+  logic            [      STREAMS-1:0] stream_halted;
+  logic                                func_free_valid;
+  logic            [   MAX_FUNC_W-1:0] func_free_func;
+  logic            [        FUNCS-1:0] sweep_busy;
+
+  gfr_cpl_check #(
+      .CFG      (CFG),
+      .cpl_hdr_t(gfr_cpl_hdr_t)
+  ) u_cpl_check (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done),
+      .all_init_done    (all_init_done),
+      .cpl_valid        (cpl_valid),
+      .cpl_ready        (cpl_ready),
+      .cpl_hdr          (cpl_hdr),
+      .cpl_data         (cpl_data),
+      .cpl_last         (cpl_last),
+      .func_cfg         (func_cfg),
+      .stream_cfg       (stream_cfg),
+      .issue_valid      (issue_valid),
+      .issue            (issue),
+      .tag_release_valid(tag_release_valid),
+      .tag_release_tag  (tag_release_tag),
+      .tmo_valid        (tmo_valid),
+      .tmo_ready        (tmo_ready),
+      .tmo              (tmo),
+      .reset_evt_valid  (reset_evt_valid),
+      .reset_evt_func   (reset_evt_func),
+      .cw_valid         (cw_valid),
+      .cw               (cw),
+      .cw_data          (cw_data),
+      .cwe_valid        (cwe_valid),
+      .cwe              (cwe),
+      .early_valid      (early_valid),
+      .early            (early),
+      .arm_valid        (arm_valid),
+      .arm              (arm),
+      .reissue_valid    (reissue_valid),
+      .reissue          (reissue),
+      .quar_valid       (quar_valid),
+      .quar_tag         (quar_tag),
+      .quar_func        (quar_func),
+      .quar_end_valid   (quar_end_valid),
+      .quar_end_tag     (quar_end_tag),
+      .abort_valid      (abort_valid),
+      .abort_stream     (abort_stream),
+      .evt              (evt),
+      .evt_func         (evt_func),
+      .cap_valid        (cap_valid),
+      .cap              (cap),
+      .ri_cancel_valid  (ri_cancel_valid),
+      .ri_cancel        (ri_cancel),
+      .rpt_hold         (rpt_hold),
+      .stream_halted    (stream_halted),
+      .func_free_valid  (func_free_valid),
+      .func_free_func   (func_free_func),
+      .sweep_busy       (sweep_busy)
+  );
+
+  string     test_name;
+  int        cycle;
+  int        errors;
+  int        checks;
+
+  // Outputs seen, with the cycle they were valid in
+  item_rec_t event_items[$];
+  quar_rec_t quars      [$];
+  tag_rec_t  earlies    [$];
+  int        late_count;
+  int        tmo_taken_cycle;
+  int        busy_fall  [FUNCS];
+  logic      [FUNCS-1:0] busy_prev;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Monitor
+  // ---------------------------------------------------------------------------------------------
+
+  // Record the outputs and the timer handshake at each edge, and drop a taken timer event
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      if (cwe_valid) begin
+        event_items.push_back('{cycle: cycle, item: cwe});
+      end
+      if (quar_valid) begin
+        quars.push_back('{cycle: cycle, tag: int'(quar_tag), func: int'(quar_func)});
+      end
+      if (early_valid) begin
+        earlies.push_back('{cycle: cycle, tag: int'(early.tag)});
+      end
+      if (evt.cpl_late) begin
+        late_count <= late_count + 1;
+      end
+      if (tmo_valid && tmo_ready) begin
+        tmo_valid       <= 1'b0;
+        tmo_taken_cycle <= cycle;
+      end
+      for (int f = 0; f < FUNCS; f++) begin
+        if (busy_prev[f] && !sweep_busy[f]) begin
+          busy_fall[f] <= cycle;
+        end
+      end
+      busy_prev <= sweep_busy;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic idle_inputs();
+    cpl_valid         = 1'b0;
+    cpl_hdr           = '0;
+    cpl_data          = '0;
+    cpl_last          = 1'b0;
+    issue_valid       = 1'b0;
+    issue             = '0;
+    tag_release_valid = 1'b0;
+    tag_release_tag   = '0;
+    reset_evt_valid   = 1'b0;
+    reset_evt_func    = '0;
+    ri_cancel_valid   = 1'b0;
+    ri_cancel         = '0;
+    func_free_valid   = 1'b0;
+    func_free_func    = '0;
+  endtask
+
+  // Move to the next cycle, with every pulse input cleared
+  task automatic step();
+    @(posedge clk);
+    #1;
+    idle_inputs();
+  endtask
+
+  task automatic run(input int count);
+    repeat (count) step();
+  endtask
+
+  function automatic int stream_of(input int func, input int index);
+    return func + FUNCS * index;
+  endfunction
+
+  // Issue a one-beat read whose slot index equals its tag
+  task automatic issue_read(input int tag, input int func, input int stream);
+    issue_valid        = 1'b1;
+    issue              = '0;
+    issue.has_tag      = 1'b1;
+    issue.tag          = MAX_TAG_IDX_W'(tag);
+    issue.slot         = MAX_SLOT_W'(tag);
+    issue.func         = MAX_FUNC_W'(func);
+    issue.stream       = MAX_STREAM_W'(stream);
+    issue.length       = READ_LEN_W'(READ_BYTES);
+    issue.host_beats   = '0;
+    issue.timeout_us   = TIMEOUT_W'(1000);
+    issue.desc_first   = 1'b1;
+    issue.desc_last    = 1'b1;
+    step();
+  endtask
+
+  // Drive the only completion of a read in this cycle, without moving on
+  task automatic drive_completion(input int tag, input int func);
+    cpl_valid          = 1'b1;
+    cpl_last           = 1'b1;
+    cpl_hdr            = '0;
+    cpl_hdr.tag        = WIRE_TAG_W'(TAG_BASE + tag);
+    cpl_hdr.req_id     = func_cfg[func].req_id;
+    cpl_hdr.status     = CPL_SC;
+    cpl_hdr.byte_count = BYTE_COUNT_W'(READ_BYTES);
+    cpl_hdr.lower_addr = '0;
+    cpl_hdr.length_dw  = LEN_DW_W'(READ_BYTES / 4);
+    cpl_data           = {(DATA_BITS / 32) {$urandom()}};
+  endtask
+
+  // Show an expiry of an active tag until the checker takes it
+  task automatic present_expiry(input int tag);
+    tmo_valid = 1'b1;
+    tmo.kind  = TMO_EXPIRE;
+    tmo.tag   = MAX_TAG_IDX_W'(tag);
+  endtask
+
+  task automatic wait_expiry_taken();
+    int guard;
+    guard = 0;
+    while (tmo_valid && guard < 1000) begin
+      step();
+      guard++;
+    end
+    check(!tmo_valid, "expiry never taken");
+  endtask
+
+  task automatic free_func(input int func);
+    int guard;
+    guard = 0;
+    while (sweep_busy[func] && guard < 1000) begin
+      step();
+      guard++;
+    end
+    check(!sweep_busy[func], $sformatf("sweep of function %0d never ends", func));
+    func_free_valid = 1'b1;
+    func_free_func  = MAX_FUNC_W'(func);
+    step();
+  endtask
+
+  // Let the checker see the halt input fall, so that it forgets its own halt of the stream
+  task automatic clear_halt(input int stream);
+    stream_halted[stream] = 1'b1;
+    step();
+    stream_halted[stream] = 1'b0;
+    step();
+  endtask
+
+  function automatic int quar_count(input int tag, input int from);
+    int n;
+    n = 0;
+    foreach (quars[i]) begin
+      if (quars[i].tag == tag && quars[i].cycle >= from) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic int quar_cycle(input int tag, input int from);
+    foreach (quars[i]) begin
+      if (quars[i].tag == tag && quars[i].cycle >= from) begin
+        return quars[i].cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int end_count(input int slot, input int from);
+    int n;
+    n = 0;
+    foreach (event_items[i]) begin
+      if (event_items[i].cycle >= from && event_items[i].item.kind == CW_END &&
+          int'(event_items[i].item.slot) == slot) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------------------------
+
+  // A function reset swept while another function's abort keeps the report queue held. The
+  // reset-doomed tags make no writer item and must be quarantined under the hold, the
+  // abort-doomed ones must wait for the hold to drop.
+  task automatic case_reset_sweep_under_hold();
+    int stream_reset;
+    int stream_abort;
+    int start;
+    int hold_start;
+    int hold_end;
+    int last_quar;
+    int first_tag;
+    $display("[%0d] case: reset sweep while the report queue is held", cycle);
+    stream_reset = stream_of(FUNC_RESET, 0);
+    stream_abort = stream_of(FUNC_ABORT, 0);
+    start = cycle;
+    first_tag = 0;
+    for (int i = 0; i < RESET_TAGS; i++) begin
+      issue_read(first_tag + i, FUNC_RESET, stream_reset);
+    end
+    for (int i = 0; i < ABORT_TAGS; i++) begin
+      issue_read(first_tag + RESET_TAGS + i, FUNC_ABORT, stream_abort);
+    end
+    run(4);
+
+    // Reset one function and abort the other's stream, then hold the queue
+    reset_evt_valid = 1'b1;
+    reset_evt_func  = MAX_FUNC_W'(FUNC_RESET);
+    present_expiry(first_tag + RESET_TAGS);
+    wait_expiry_taken();
+    run(1);
+    rpt_hold   = 1'b1;
+    hold_start = cycle;
+    run(HOLD_CYCLES);
+    rpt_hold = 1'b0;
+    hold_end = cycle;
+    $display("[%0d] report queue held from cycle %0d", cycle, hold_start);
+    run(SETTLE_CYCLES);
+
+    // Every reset-doomed tag is quarantined under the hold, once
+    last_quar = -1;
+    for (int i = 0; i < RESET_TAGS; i++) begin
+      int at;
+      at = quar_cycle(first_tag + i, start);
+      check(quar_count(first_tag + i, start) == 1, $sformatf(
+            "reset-doomed tag %0d quarantined %0d times", first_tag + i, quar_count(
+            first_tag + i, start)));
+      check(at >= 0 && at < hold_end, $sformatf(
+            "reset-doomed tag %0d quarantined in cycle %0d, the hold ended in %0d",
+            first_tag + i, at, hold_end));
+      if (at > last_quar) begin
+        last_quar = at;
+      end
+      check(end_count(first_tag + i, start) == 0, $sformatf(
+            "reset-doomed tag %0d ended with an item", first_tag + i));
+    end
+
+    // The sweep busy flag falls only after the last quarantine has left
+    check(busy_fall[FUNC_RESET] > last_quar, $sformatf(
+          "sweep busy fell in cycle %0d, last quarantine in %0d", busy_fall[FUNC_RESET],
+          last_quar));
+    check(busy_fall[FUNC_RESET] < hold_end, "sweep busy still high at the end of the hold");
+    $display("[%0d] last reset quarantine in cycle %0d, sweep busy low from cycle %0d", cycle,
+             last_quar, busy_fall[FUNC_RESET]);
+
+    // Nothing reaches the writer while the queue is held
+    foreach (event_items[i]) begin
+      check(!(event_items[i].cycle >= hold_start + 2 && event_items[i].cycle <= hold_end + 1),
+            $sformatf("writer item of kind %0d in cycle %0d under the hold",
+                      event_items[i].item.kind, event_items[i].cycle));
+    end
+
+    // The expired read and every abort-doomed read end once, after the hold
+    for (int i = 0; i < ABORT_TAGS; i++) begin
+      int tag;
+      tag = first_tag + RESET_TAGS + i;
+      check(end_count(tag, start) == 1, $sformatf(
+            "abort-doomed tag %0d has %0d end items", tag, end_count(tag, start)));
+      check(quar_count(tag, start) == 1, $sformatf(
+            "abort-doomed tag %0d quarantined %0d times", tag, quar_count(tag, start)));
+      if (i != 0) begin
+        check(quar_cycle(tag, start) > hold_end, $sformatf(
+              "abort-doomed tag %0d quarantined under the hold", tag));
+      end
+    end
+    free_func(FUNC_RESET);
+    clear_halt(stream_abort);
+  endtask
+
+  // An abort dooms many tags of a stream, a reissue of the stream is cancelled and the function
+  // is reset a few cycles later. No end item of the function may follow its fence.
+  task automatic case_cancel_meets_reset(input int offset, input int first_tag, input int slot);
+    int stream;
+    int start;
+    int fence_cycle;
+    int fences;
+    int ends_after;
+    stream = stream_of(FUNC_CANCEL, 0);
+    start  = cycle;
+    $display("[%0d] case: cancel and reset %0d cycles apart, %0d tags doomed", cycle, offset,
+             CANCEL_DOOMED);
+    stream_cfg[stream].policy = POLICY_ABORT;
+    for (int i = 0; i < CANCEL_DOOMED; i++) begin
+      issue_read(first_tag + i, FUNC_CANCEL, stream);
+    end
+    run(4);
+    present_expiry(first_tag);
+    wait_expiry_taken();
+    run(2);
+
+    // Cancel a queued reissue and reset the function around it
+    for (int i = -3; i <= 4; i++) begin
+      if (i == 0) begin
+        ri_cancel_valid  = 1'b1;
+        ri_cancel.slot   = MAX_SLOT_W'(slot);
+        ri_cancel.func   = MAX_FUNC_W'(FUNC_CANCEL);
+        ri_cancel.stream = MAX_STREAM_W'(stream);
+      end
+      if (i == offset) begin
+        reset_evt_valid = 1'b1;
+        reset_evt_func  = MAX_FUNC_W'(FUNC_CANCEL);
+      end
+      step();
+    end
+    run(SETTLE_CYCLES);
+
+    // Find the fence and the end items behind it
+    fences = 0;
+    fence_cycle = -1;
+    foreach (event_items[i]) begin
+      if (event_items[i].cycle >= start && event_items[i].item.kind == CW_FENCE &&
+          int'(event_items[i].item.func) == FUNC_CANCEL) begin
+        fences++;
+        fence_cycle = event_items[i].cycle;
+      end
+    end
+    check(fences == 1, $sformatf("%0d fences of function %0d", fences, FUNC_CANCEL));
+    ends_after = 0;
+    foreach (event_items[i]) begin
+      if (event_items[i].cycle > fence_cycle && event_items[i].item.kind == CW_END &&
+          int'(event_items[i].item.func) == FUNC_CANCEL) begin
+        ends_after++;
+        check(0, $sformatf("end item of slot %0d in cycle %0d, after the fence in cycle %0d",
+                           event_items[i].item.slot, event_items[i].cycle, fence_cycle));
+      end
+    end
+    check(end_count(slot, start) <= 1, "cancelled reissue ended twice");
+    for (int i = 0; i < CANCEL_DOOMED; i++) begin
+      check(quar_count(first_tag + i, start) == 1, $sformatf(
+            "doomed tag %0d quarantined %0d times", first_tag + i, quar_count(
+            first_tag + i, start)));
+      check(end_count(first_tag + i, start) <= 1, $sformatf(
+            "doomed tag %0d ended twice", first_tag + i));
+    end
+    $display("[%0d] fence in cycle %0d, cancel ended %0d times, %0d ends after the fence", cycle,
+             fence_cycle, end_count(slot, start), ends_after);
+    free_func(FUNC_CANCEL);
+    clear_halt(stream);
+  endtask
+
+  // The final completion of a read and the abort of its stream, offset by a few cycles. The read
+  // ends exactly once: done by the completion, or ended with the abort code and quarantined.
+  task automatic case_completion_meets_abort(input int offset, input int tag);
+    int stream;
+    int start;
+    int expiring;
+    int done_count;
+    int ends;
+    int quarantines;
+    int late_before;
+    stream   = stream_of(FUNC_RACE, 0);
+    expiring = tag + 1;
+    start    = cycle;
+    stream_cfg[stream].policy = POLICY_ABORT;
+    issue_read(tag, FUNC_RACE, stream);
+    issue_read(expiring, FUNC_RACE, stream);
+    run(4);
+    late_before = late_count;
+    for (int i = -4; i <= 4; i++) begin
+      if (i == 0) begin
+        drive_completion(tag, FUNC_RACE);
+      end
+      if (i == offset) begin
+        present_expiry(expiring);
+      end
+      step();
+    end
+    wait_expiry_taken();
+    run(SETTLE_CYCLES);
+
+    done_count = 0;
+    foreach (earlies[i]) begin
+      if (earlies[i].cycle >= start && earlies[i].tag == tag) begin
+        done_count++;
+      end
+    end
+    ends = end_count(tag, start);
+    quarantines = quar_count(tag, start);
+    $display("[%0d] case: expiry %0d cycles after the final completion: done %0d, ended %0d", cycle,
+             offset, done_count, ends);
+    check(done_count + ends == 1, $sformatf(
+          "read of tag %0d done %0d times and ended %0d times", tag, done_count, ends));
+    check(quarantines == ends, $sformatf(
+          "tag %0d ended %0d times and quarantined %0d times", tag, ends, quarantines));
+    check((ends == 0) || (late_count > late_before), "completion of an ended read not counted late");
+
+    // Release a done read, which must never be quarantined later
+    if (done_count == 1) begin
+      tag_release_valid = 1'b1;
+      tag_release_tag   = MAX_TAG_IDX_W'(tag);
+      step();
+      run(SETTLE_CYCLES);
+      check(quar_count(tag, start) == 0, $sformatf("released tag %0d was quarantined", tag));
+    end
+    clear_halt(stream);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------------------------
+
+  initial begin
+    int next_tag;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "unit_check_cases";
+    end
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    late_count = 0;
+    tmo_taken_cycle = -1;
+    busy_prev = '0;
+    foreach (busy_fall[f]) begin
+      busy_fall[f] = -1;
+    end
+    for (int f = 0; f < FUNCS; f++) begin
+      func_cfg[f]            = '0;
+      func_cfg[f].enable     = 1'b1;
+      func_cfg[f].req_id     = REQ_ID_W'(16'h0100 + f);
+      func_cfg[f].timeout_us = TIMEOUT_W'(1000);
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_cfg[s]        = '0;
+      stream_cfg[s].enable = 1'b1;
+      stream_cfg[s].func   = MAX_FUNC_W'(s % FUNCS);
+      stream_cfg[s].policy = POLICY_REISSUE;
+    end
+    stream_cfg[stream_of(FUNC_ABORT, 0)].policy = POLICY_ABORT;
+    tmo_valid = 1'b0;
+    tmo = '0;
+    rpt_hold = 1'b0;
+    stream_halted = '0;
+    idle_inputs();
+    $display("%s: build %0d, %0d tags", test_name, BUILD, TAGS);
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    #1 all_init_done = 1'b1;
+    run(4);
+
+    case_reset_sweep_under_hold();
+    next_tag = RESET_TAGS + ABORT_TAGS;
+    for (int offset = -2; offset <= 3; offset++) begin
+      case_cancel_meets_reset(offset, next_tag, TAGS - 1 - (offset + 2));
+      next_tag += CANCEL_DOOMED;
+    end
+    for (int offset = -3; offset <= 3; offset++) begin
+      case_completion_meets_abort(offset, next_tag);
+      next_tag += 2;
+    end
+
+    $display("%s: %0d checks, %0d errors", test_name, checks, errors);
+    if (errors != 0) begin
+      $display("FAIL %s", test_name);
+      $fatal(1, "%s failed", test_name);
+    end
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule
