@@ -289,23 +289,23 @@ module gfr_check_events
   // then a timer event. While the writer's report queue is near full, only the events that make
   // no writer item are taken (reset-doomed tags and quarantine ends), so a function reset still
   // sweeps its tags while another function's abort fills the queue.
-  assign item_ok          = ready && !rpt_hold;
-  assign reset_waiting    = (reset_pending != '0);
-  assign item_ahead       = item_ok && (cancel_valid || reset_waiting);
-  assign cancel_take      = item_ok && cancel_valid;
-  assign reset_take       = item_ok && !cancel_valid && reset_waiting;
+  assign item_ok = ready && !rpt_hold;
+  assign reset_waiting = (reset_pending != '0);
+  assign item_ahead = item_ok && (cancel_valid || reset_waiting);
+  assign cancel_take = item_ok && cancel_valid;
+  assign reset_take = item_ok && !cancel_valid && reset_waiting;
   assign sweep_reset_take = ready && !item_ahead && sweep_reset_valid;
   assign sweep_abort_take = item_ok && !item_ahead && !sweep_reset_valid && sweep_abort_valid;
-  assign sweep_take       = sweep_reset_take || sweep_abort_take;
-  assign sweep_tag        = sweep_reset_take ? sweep_reset_tag : sweep_abort_tag;
+  assign sweep_take = sweep_reset_take || sweep_abort_take;
+  assign sweep_tag = sweep_reset_take ? sweep_reset_tag : sweep_abort_tag;
   assign tmo_ready        = ready && !item_ahead && !sweep_reset_valid &&
       (rpt_hold ? (tmo.kind == TMO_QUAR_END) : !sweep_abort_valid);
-  assign tmo_fire         = tmo_valid && tmo_ready;
-  assign issue_take    = issue_valid && issue.has_tag;
+  assign tmo_fire = tmo_valid && tmo_ready;
+  assign issue_take = issue_valid && issue.has_tag;
 
   // Issue-time fields for timer events and the sweep
-  assign ctx_read      = sweep_take || tmo_fire;
-  assign ctx_tag       = sweep_take ? sweep_tag : tmo.tag[TAG_W-1:0];
+  assign ctx_read = sweep_take || tmo_fire;
+  assign ctx_tag = sweep_take ? sweep_tag : tmo.tag[TAG_W-1:0];
 
   gfr_ram_1r1w #(
       .WIDTH($bits(event_ctx_t)),
@@ -527,8 +527,7 @@ module gfr_check_events
   else $error("gfr_check_events: event taken under the hold made a writer item");
 
   a_reset_sweep_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_abort_take |-> !sweep_reset_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_abort_take |-> !sweep_reset_valid)
   else $error("gfr_check_events: abort-doomed tag swept ahead of a reset-doomed one");
 
   // Track the function of each pending cancel, to check that none outlives its function's free

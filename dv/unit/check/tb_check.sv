@@ -207,17 +207,17 @@ module tb_check;
   gfr_scoreboard #(
       .CFG(CFG)
   ) u_scoreboard (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .init_done  (sb_init_done),
-      .issue_valid(issue_valid),
-      .issue      (issue),
-      .rpt_valid  (rpt_valid),
-      .rpt        (rpt),
-      .rpte_valid (rpte_valid),
-      .rpte       (rpte),
-      .done_valid (done_valid),
-      .done       (done),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (sb_init_done),
+      .issue_valid    (issue_valid),
+      .issue          (issue),
+      .rpt_valid      (rpt_valid),
+      .rpt            (rpt),
+      .rpte_valid     (rpte_valid),
+      .rpte           (rpte),
+      .done_valid     (done_valid),
+      .done           (done),
       .func_free_valid(func_free_valid),
       .func_free_func (func_free_func)
   );

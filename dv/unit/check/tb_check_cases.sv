@@ -152,18 +152,18 @@ module tb_check_cases;
       .sweep_busy       (sweep_busy)
   );
 
-  string     test_name;
-  int        cycle;
-  int        errors;
-  int        checks;
+  string                 test_name;
+  int                    cycle;
+  int                    errors;
+  int                    checks;
 
   // Outputs seen, with the cycle they were valid in
-  item_rec_t event_items[$];
-  quar_rec_t quars      [$];
-  tag_rec_t  earlies    [$];
-  int        late_count;
-  int        tmo_taken_cycle;
-  int        busy_fall  [FUNCS];
+  item_rec_t             event_items     [    $];
+  quar_rec_t             quars           [    $];
+  tag_rec_t              earlies         [    $];
+  int                    late_count;
+  int                    tmo_taken_cycle;
+  int                    busy_fall       [FUNCS];
   logic      [FUNCS-1:0] busy_prev;
 
   task automatic check(input bit ok, input string what);
@@ -245,18 +245,18 @@ module tb_check_cases;
 
   // Issue a one-beat read whose slot index equals its tag
   task automatic issue_read(input int tag, input int func, input int stream);
-    issue_valid        = 1'b1;
-    issue              = '0;
-    issue.has_tag      = 1'b1;
-    issue.tag          = MAX_TAG_IDX_W'(tag);
-    issue.slot         = MAX_SLOT_W'(tag);
-    issue.func         = MAX_FUNC_W'(func);
-    issue.stream       = MAX_STREAM_W'(stream);
-    issue.length       = READ_LEN_W'(READ_BYTES);
-    issue.host_beats   = '0;
-    issue.timeout_us   = TIMEOUT_W'(1000);
-    issue.desc_first   = 1'b1;
-    issue.desc_last    = 1'b1;
+    issue_valid      = 1'b1;
+    issue            = '0;
+    issue.has_tag    = 1'b1;
+    issue.tag        = MAX_TAG_IDX_W'(tag);
+    issue.slot       = MAX_SLOT_W'(tag);
+    issue.func       = MAX_FUNC_W'(func);
+    issue.stream     = MAX_STREAM_W'(stream);
+    issue.length     = READ_LEN_W'(READ_BYTES);
+    issue.host_beats = '0;
+    issue.timeout_us = TIMEOUT_W'(1000);
+    issue.desc_first = 1'b1;
+    issue.desc_last  = 1'b1;
     step();
   endtask
 
@@ -392,11 +392,18 @@ module tb_check_cases;
       int at;
       at = quar_cycle(first_tag + i, start);
       check(quar_count(first_tag + i, start) == 1, $sformatf(
-            "reset-doomed tag %0d quarantined %0d times", first_tag + i, quar_count(
-            first_tag + i, start)));
+            "reset-doomed tag %0d quarantined %0d times",
+            first_tag + i,
+            quar_count(
+                first_tag + i, start
+            )
+            ));
       check(at >= 0 && at < hold_end, $sformatf(
             "reset-doomed tag %0d quarantined in cycle %0d, the hold ended in %0d",
-            first_tag + i, at, hold_end));
+            first_tag + i,
+            at,
+            hold_end
+            ));
       if (at > last_quar) begin
         last_quar = at;
       end
@@ -406,8 +413,8 @@ module tb_check_cases;
 
     // The sweep busy flag falls only after the last quarantine has left
     check(busy_fall[FUNC_RESET] > last_quar, $sformatf(
-          "sweep busy fell in cycle %0d, last quarantine in %0d", busy_fall[FUNC_RESET],
-          last_quar));
+          "sweep busy fell in cycle %0d, last quarantine in %0d", busy_fall[FUNC_RESET], last_quar
+          ));
     check(busy_fall[FUNC_RESET] < hold_end, "sweep busy still high at the end of the hold");
     $display("[%0d] last reset quarantine in cycle %0d, sweep busy low from cycle %0d", cycle,
              last_quar, busy_fall[FUNC_RESET]);
@@ -415,8 +422,11 @@ module tb_check_cases;
     // Nothing reaches the writer while the queue is held
     foreach (event_items[i]) begin
       check(!(event_items[i].cycle >= hold_start + 2 && event_items[i].cycle <= hold_end + 1),
-            $sformatf("writer item of kind %0d in cycle %0d under the hold",
-                      event_items[i].item.kind, event_items[i].cycle));
+            $sformatf(
+            "writer item of kind %0d in cycle %0d under the hold",
+            event_items[i].item.kind,
+            event_items[i].cycle
+            ));
     end
 
     // The expired read and every abort-doomed read end once, after the hold
@@ -489,15 +499,19 @@ module tb_check_cases;
       if (event_items[i].cycle > fence_cycle && event_items[i].item.kind == CW_END &&
           int'(event_items[i].item.func) == FUNC_CANCEL) begin
         ends_after++;
-        check(0, $sformatf("end item of slot %0d in cycle %0d, after the fence in cycle %0d",
-                           event_items[i].item.slot, event_items[i].cycle, fence_cycle));
+        check(0, $sformatf(
+              "end item of slot %0d in cycle %0d, after the fence in cycle %0d",
+              event_items[i].item.slot,
+              event_items[i].cycle,
+              fence_cycle
+              ));
       end
     end
     check(end_count(slot, start) <= 1, "cancelled reissue ended twice");
     for (int i = 0; i < CANCEL_DOOMED; i++) begin
       check(quar_count(first_tag + i, start) == 1, $sformatf(
-            "doomed tag %0d quarantined %0d times", first_tag + i, quar_count(
-            first_tag + i, start)));
+            "doomed tag %0d quarantined %0d times", first_tag + i, quar_count(first_tag + i, start)
+            ));
       check(end_count(first_tag + i, start) <= 1, $sformatf(
             "doomed tag %0d ended twice", first_tag + i));
     end
@@ -545,13 +559,14 @@ module tb_check_cases;
     end
     ends = end_count(tag, start);
     quarantines = quar_count(tag, start);
-    $display("[%0d] case: expiry %0d cycles after the final completion: done %0d, ended %0d", cycle,
-             offset, done_count, ends);
+    $display("[%0d] case: expiry %0d cycles after the final completion: done %0d, ended %0d",
+             cycle, offset, done_count, ends);
     check(done_count + ends == 1, $sformatf(
           "read of tag %0d done %0d times and ended %0d times", tag, done_count, ends));
     check(quarantines == ends, $sformatf(
           "tag %0d ended %0d times and quarantined %0d times", tag, ends, quarantines));
-    check((ends == 0) || (late_count > late_before), "completion of an ended read not counted late");
+    check((ends == 0) || (late_count > late_before),
+          "completion of an ended read not counted late");
 
     // Release a done read, which must never be quarantined later
     if (done_count == 1) begin
