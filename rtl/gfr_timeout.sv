@@ -244,15 +244,16 @@ module gfr_timeout
   // Drop the head if it went stale before it was shown
   assign out_pop = (out_count != '0) && (out_stale[0] || tmo_ready);
 
-  // Mark queued events stale on a write, except the one already shown
+  // Mark queued events stale on a write to their tag. The head is withdrawn too, even while it
+  // is shown, because a stale deadline that waits behind held events could otherwise act on the
+  // tag's next read.
   always_comb begin
     out_event_ext = '0;
     out_stale_ext = '0;
     for (int i = 0; i < OUT_DEPTH; i++) begin
       out_event_ext[i] = out_event[i];
-      out_stale_ext[i] = out_stale[i] || ((i != 0) &&
-          ((issue_arm && (issue_idx == out_event[i].tag)) ||
-           (arm_valid && (arm_idx == out_event[i].tag))));
+      out_stale_ext[i] = out_stale[i] || (issue_arm && (issue_idx == out_event[i].tag)) ||
+          (arm_valid && (arm_idx == out_event[i].tag));
     end
     out_keep = out_count - OUT_COUNT_W'(out_pop);
     for (int i = 0; i < OUT_DEPTH; i++) begin
@@ -301,7 +302,7 @@ module gfr_timeout
       (!arm_valid || ((32'(arm.tag) >> TAG_W) == 0));
 
   a_tmo_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) tmo_held |=> tmo_valid && $stable(tmo))
+  assert property (@(posedge clk) disable iff (!rst_n) tmo_held |=> !tmo_valid || $stable(tmo))
   else $error("gfr_timeout: expiry event changed before it was taken");
 
   a_push_room :

@@ -1412,6 +1412,68 @@ module tb_pools;
     $display("timer wheel: %0d of 4 rewrites hit a queued expiry", hits);
   endtask
 
+  // Show a tag's expiry, hold it, and issue the tag again. The shown event must be withdrawn,
+  // so that the old deadline never acts on the new read.
+  task automatic tmr_head_withdraw_test();
+    int tag;
+    int guard;
+    bit shown;
+    $display("timer wheel: new issue of a tag whose expiry is shown");
+    tag = 5 % TAGS;
+    next_cycle();
+    tmr_step(0, 0, 0, 0, 0);
+    issue_valid = 1'b1;
+    issue.tag = MAX_TAG_IDX_W'(tag);
+    issue.timeout_us = TIMEOUT_W'(1);
+    tmr_armed[tag] = 1'b1;
+    tmr_quar[tag] = 1'b0;
+    tmr_armed_at[tag] = cycle;
+    tmr_ticks[tag] = 1;
+    tmr_written_at[tag] = cycle;
+
+    // Take other events, and hold this tag's once it is shown
+    guard = 0;
+    shown = 1'b0;
+    while (!shown && guard < 4 * TICK) begin
+      next_cycle();
+      shown = tmo_valid && int'(tmo.tag) == tag;
+      tmr_step(0, 0, 0, 0, shown ? 100 : 0);
+      guard++;
+    end
+    check(shown, "expiry of the held tag never shown");
+    $display("timer wheel: expiry of tag %0d shown after %0d cycles", tag, guard);
+    for (int i = 0; i < 3; i++) begin
+      next_cycle();
+      tmr_step(0, 0, 0, 0, 100);
+    end
+
+    // Issue it again with a long timeout while the old expiry is shown
+    next_cycle();
+    tmr_step(0, 0, 0, 0, 100);
+    issue_valid = 1'b1;
+    issue.tag = MAX_TAG_IDX_W'(tag);
+    issue.timeout_us = TIMEOUT_W'(MAX_TIMEOUT);
+    tmr_armed[tag] = 1'b1;
+    tmr_quar[tag] = 1'b0;
+    tmr_armed_at[tag] = cycle;
+    tmr_ticks[tag] = MAX_TIMEOUT;
+    tmr_written_at[tag] = cycle;
+    for (int i = 0; i < 3; i++) begin
+      next_cycle();
+      tmr_step(0, 0, 0, 0, 100);
+    end
+    $display("timer wheel: after the new issue, event shown %0b for tag %0d, %0d queued",
+             tmo_valid, tmo.tag, u_timeout.out_count);
+    check(!(tmo_valid && int'(tmo.tag) == tag), "old expiry still shown after a new issue");
+
+    // The new read expires at its own deadline, which the model checks when it is taken
+    for (int i = 0; i < (MAX_TIMEOUT + 3) * TICK; i++) begin
+      next_cycle();
+      tmr_step(0, 0, 0, 0, 0);
+    end
+    check(!tmr_armed[tag], "new read of the held tag never expired");
+  endtask
+
   task automatic tmr_random_test(input int steps);
     $display("timer wheel: issue, quarantine and disarm races, %0d cycles at %0d cycles a tick",
              steps, tick_cycles);
@@ -1579,6 +1641,7 @@ module tb_pools;
     blk_full_take_check();
     tmr_random_test(12 * TICK * 8);
     tmr_queue_race_test();
+    tmr_head_withdraw_test();
     reset_test();
     tmr_wrap_test();
 
