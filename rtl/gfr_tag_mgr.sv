@@ -460,9 +460,11 @@ module gfr_tag_mgr
   assert property (@(posedge clk) disable iff (!rst_n) quar_q_valid |-> tags_in_use[quar_q_tag])
   else $error("gfr_tag_mgr: quarantine of a free tag");
 
+  // A quarantine must reach a tag before any function free of its owner, so the tag is always
+  // still charged, and to the function that the checker names
   a_quar_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      quar_uncharge |-> (quar_q_func == quar_owner))
+      quar_q_valid |-> (charged[quar_q_tag] && (quar_q_func == quar_owner)))
   else
     $error(
         "gfr_tag_mgr: quarantine names function %0d, tag %0d is charged to %0d",
