@@ -1,32 +1,40 @@
 # Top-level test list
 #
-# Every test runs on both builds unless it is listed as large only. Seeds are
-# fixed. Run lengths: random 300 descriptors (large) and 400 (small, some up to
-# 1 MiB); random_init 100 descriptors; reset two hardware resets under about
-# 200 descriptors each, then 150; dr2 and dr4 about 300 descriptors on one or
-# every stream; dr3 200 descriptors of up to 4 KiB; throughput 30,000 cycles of
-# warm-up and 200,000 measured; quota_shrink about 200 descriptors of up to
-# 8 KiB; every other test is a handful of descriptors.
+# Every test runs on both builds unless it is listed as large or small only.
+# Seeds are fixed. Run lengths: random 300 descriptors (large) and 400 (small,
+# some up to 1 MiB); random_init 100 descriptors; reset two hardware resets
+# under about 200 descriptors each, then 150; dr2 and dr4 about 300 descriptors
+# on one or every stream; dr3 200 descriptors of up to 4 KiB; throughput 30,000
+# cycles of warm-up and 200,000 measured; quota_shrink about 200 descriptors of
+# up to 8 KiB; split_rate_func 3,000 cycles of warm-up and 20,000 measured;
+# split_rate_single and grant_rate_single a few hundred reads on one stream;
+# rptq_events three rounds of about 100 short reads and 4 KiB reads for 4,000
+# cycles each; abort_flush_slots two windows of 40,000 cycles and four 1 MiB
+# descriptors; live_change_rate about 50,000 cycles of paced traffic on every
+# stream; random_live 3,000 descriptors (large) and 1,500 (small) with function
+# resets, quota and weight changes and expiries under both policies; every
+# other test is a handful of descriptors.
 #
 # Design review coverage: DR-1 dr1_stall and dr1_race, DR-2 dr2, DR-3 dr3,
 # DR-4 dr4 and edge_4k, DR-5 dr5, DR-7 reset, DR-8 dr8, DR-10 throughput,
-# DR-11 latency, DR-13 late, DR-16 errors_cpl.
+# DR-11 latency, DR-13 late and abort_late_reissue, DR-14 abort_flush_slots,
+# DR-16 errors_cpl.
 #
-# Planned for the parts not built yet (function reset and stream abort):
-#   func_reset_egress  DR-6: a function reset during a long egress grant and
-#                      during queued bank writes; no block is freed twice
-#   func_reset_idle    DR-9: a reset of an idle stream with queued descriptors
-#                      and banked credits; slot returns come and traffic resumes
-#   abort_flush_slots  DR-14: a halted stream with a stalled consumer and four
-#                      1 MiB descriptors holds at most two flush reads, and the
-#                      other streams keep their rate
-#   reset_reissue      DR-15: a function reset while a reissue waits for NP
-#                      credit; the reissue is cancelled and no other function's
-#                      slot receives its data
-#   reset_null_beat    DR-17: a reset with the stream's consumer window full;
-#                      the null beat waits for a credit and no stream stalls
-#   live_change_rate   other streams' egress rate within 5 % across a quota
-#                      change and a function reset
+# Function reset: func_reset_egress (DR-6) resets a function while the output
+# is part way through one of its 4 KiB reads and its completions arrive;
+# func_reset_idle (DR-9) resets an idle stream holding four queued descriptors
+# and 200 credits; reset_reissue (DR-15) resets while a reissue waits for NP
+# credit; reset_null_beat (DR-17) resets with the stream's window used up part
+# way through a descriptor; func_reset_64 measures the buffer return with 64
+# reads outstanding and every other stream's rate over at least 12,000 cycles
+# on each side of the write; func_reset_first_cycle writes a register and sends
+# a descriptor in the first cycle after a reset ends.
+#
+# Stream abort: abort_policy and abort_second halt a stream by policy and by a
+# second expiry; halt_clear writes HALT_CLEAR before and after the old reads
+# are gone; abort_flush_slots (DR-14) halts a stream with a stalled consumer.
+# Live change: live_change_rate measures every other stream's rate across a
+# quota change and a function reset; random_live mixes them under traffic.
 
 TB_TESTS_BOTH := \
 	smoke \
@@ -47,9 +55,27 @@ TB_TESTS_BOTH := \
 	dr4 \
 	dr5 \
 	dr8 \
-	latency
+	latency \
+	split_rate_func \
+	split_rate_single \
+	grant_rate_single \
+	abort_policy \
+	abort_second \
+	halt_clear \
+	abort_flush_slots \
+	abort_late_reissue \
+	live_change_rate \
+	random_live \
+	func_reset_egress \
+	func_reset_idle \
+	reset_reissue \
+	reset_null_beat \
+	func_reset_64 \
+	func_reset_first_cycle
 
 TB_TESTS_LARGE := throughput
+
+TB_TESTS_SMALL := rptq_events
 
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
@@ -60,6 +86,7 @@ TB_SEED_random := 11
 TB_SEED_random_init := 23
 TB_SEED_reset := 5
 TB_SEED_dr1_race := 7
+TB_SEED_random_live := 31
 
 # Extra run-time arguments
 TB_ARGS_random_init := +verilator+rand+reset+2 +verilator+seed+23
