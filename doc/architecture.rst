@@ -28,21 +28,59 @@ large build. Their sizes and tiling are listed under `Arrays`_.
      - Checks each descriptor, queues it per stream, sends slot returns
      - Queue pointers, counts and owed returns per stream (flops)
      - Queue (RAM)
-   * - ``gfr_req_splitter``, ``gfr_split_cut``, ``gfr_split_issue``
-     - Picks a stream, cuts its next read, reserves slot, tag, blocks and NP credit, sends
-       requests and reissues
-     - Cut progress per stream, in-flight reservations, NP count, reissue bits (flops)
-     - Descriptor store, request record (RAM)
+   * - ``gfr_req_splitter``
+     - Picks a stream and steps its next read, counts flush reads and busy reads per stream
+     - Up to three pre-cut descriptors per stream with their next read, load and cut-again
+       flags, flush count and busy count per stream, pick stage (flops)
+     - None
+   * - ``gfr_split_room``
+     - Quota, limit and tag headroom for the pick, reservations not yet in the pools' counts,
+       the safe point for commits and resets
+     - Registered headroom and settings per function and stream, in-flight reservations, held
+       reads per function (flops)
+     - None
+   * - ``gfr_split_cut``
+     - Works out the address and beat counts of each picked read, makes the first cut of each
+       descriptor and cuts a read again after an MRRS change
+     - Cut stages, store entry pointer per stream, pending cut again (flops)
+     - Descriptor store (RAM)
+   * - ``gfr_split_issue``
+     - Reserves slot, tag and blocks, collects blocks, sends requests, turns dead reads into
+       flush broadcasts
+     - Cut queue, collector, ready queue, output register, NP count (flops)
+     - None
+   * - ``gfr_split_reissue``
+     - Keeps the request record, takes a new tag for each reissue, cancels or drops reissues of
+       halted streams and reset functions
+     - Pending bit per slot, reissue step, reissues held per function (flops)
+     - Request record (RAM)
    * - ``gfr_tag_mgr``, ``gfr_buf_alloc``
-     - Tag, slot and block pools, tag reserve, counts per function and stream
-     - Free bitmaps, prefetch queues, charge bit per tag, owner per tag and block (flops)
+     - Tag, slot and block pools, tag reserve, counts per function and stream, bulk free of a
+       reset function
+     - Free bitmaps, prefetch queues, owner and map bit per slot, charge bit and owner per tag,
+       owner per block (flops)
      - Issue map, reissue map (RAM)
-   * - ``gfr_cpl_check``, ``gfr_check_tags``, ``gfr_check_events``
-     - Checks completions and applies expiry, quarantine and reset events to tag state
-     - Tag state bits and forwarding registers (flops)
-     - Completion context, event context, progress (RAM)
+   * - ``gfr_cpl_check``
+     - Input stage and outputs of the completion checker
+     - Input registers, forwarding match bits, output registers (flops)
+     - Completion context, progress (RAM)
+   * - ``gfr_check_verdict``
+     - Check stage: ranks the checks, works out the new progress, builds the writer item
+     - Progress write and past registers, held writer item (flops)
+     - None
+   * - ``gfr_check_tags``
+     - Tag state and its update order, reset and abort dooms, sweep requests
+     - Active, quarantined, fresh, received, doomed and abort bits, function and stream per tag
+       (flops)
+     - None
+   * - ``gfr_check_events``
+     - Takes reissue cancels, function resets, swept tags and timer events, one a cycle, and
+       decides them
+     - Pending reset per function, pending cancel per slot, event stage, halted bits (flops)
+     - Event context, cancel function (RAM)
    * - ``gfr_buf_writer``
-     - Rotates data to host lanes, writes banks, reports each completion once written
+     - Rotates data to host lanes, writes banks, reports each completion once written, holds
+       checker events while its report queue nears full
      - Carry, report queue, write tracking per bank (flops)
      - Block map copy (RAM)
    * - ``gfr_buffer``, ``gfr_bank``
@@ -51,17 +89,22 @@ large build. Their sizes and tiling are listed under `Arrays`_.
      - Buffer lanes (RAM)
    * - ``gfr_scoreboard``
      - Counts bytes still expected per read, sends ``done``
-     - Fresh bit per slot, forwarding registers, flush queue (flops)
+     - Fresh bit and pending flush bit per slot, forwarding registers (flops)
      - Read length, progress (RAM)
-   * - ``gfr_release_seq``, ``gfr_release_list``
-     - Keeps each stream's reads in order, counts credits, grants by deficit round-robin, sends
-       null beats, frees slots and tags
-     - Four-entry window, tails, counts, credits and owed null beat per stream, done, early, flush,
-       tag and abort bit per slot (flops)
+   * - ``gfr_release_list``
+     - Keeps each stream's reads in order and counts the reads that are not flush reads
+     - Four-entry window, tails and counts per stream, done, early, flush, tag and abort bit per
+       slot (flops)
      - Link (RAM)
+   * - ``gfr_release_seq``
+     - Counts credits, grants by deficit round-robin, sends null beats, frees slots and tags
+     - Credits, deficits, current turn and owed null beat per stream, candidate and group
+       pointers (flops)
+     - None
    * - ``gfr_egress``, ``gfr_egress_pack``
      - Reads granted beats, aligns them to the descriptor, marks errors, emits, frees reads
-     - Next host beat per stream, job and output queues, busy count per function (flops)
+     - Next host beat and open flag per stream, job and output queues, busy count per function
+       (flops)
      - Slot info with its own block map, read outcome, residue (RAM)
    * - ``gfr_timeout``
      - Microsecond time base and a timer wheel over every tag
@@ -69,10 +112,10 @@ large build. Their sizes and tiling are listed under `Arrays`_.
      - Active and quarantine deadlines (RAM)
    * - ``gfr_reconfig``
      - Commits shadow settings, sequences function resets, holds stream halts
-     - Live settings, reset state per function, halt bits (flops)
+     - Live settings, reset step per function, halt and waiting clear bits (flops)
      - None
-   * - ``gfr_regs``, ``gfr_stats``, ``gfr_irq``
-     - Registers, event counters, interrupts
+   * - ``gfr_regs``, ``gfr_regs_read``, ``gfr_stats``, ``gfr_irq``
+     - Registers and their read pipeline, event counters, interrupts
      - Registers, 32-bit counters, status bits (flops)
      - None
 
@@ -85,9 +128,9 @@ How a read flows
 ----------------
 
 #. The intake checks a descriptor and writes it into its stream's region of the queue RAM.
-#. The splitter keeps each stream's next read already cut in flops. It picks one eligible stream
-   a cycle, and four stages later the read, with its address, host beats and output beats, enters
-   the cut queue.
+#. The splitter holds up to three descriptors of each stream, each with its next read already
+   cut in flops. It picks one eligible stream a cycle, and four stages later the read, with its
+   address, host beats and output beats, enters the cut queue.
 #. At the queue head the read takes a slot and a tag, charges its blocks to its function and
    stream, collects them one a cycle and is sent while NP credit allows. The ``issue`` broadcast
    at the request handshake writes the per-read tables of the checker, writer, scoreboard,
@@ -113,11 +156,12 @@ Descriptor intake
 
 The first cycle accepts the beat. The second compares length, stream range, stream function,
 enables and reset state, and adds the low 32 address bits to the length. The third ranks the
-causes and either writes the queue RAM or drops and captures the descriptor. A pop moves the read
-pointer at once and reads the RAM one cycle later, so the descriptor returns exactly two cycles
-after the pop. ``s_desc_tready`` falls only for a stream whose count of accepted descriptors not
-yet returned is at the queue depth. Slot returns owed by drops and discards are picked by a
-two-level tree, one a cycle, in cycles without a pop.
+causes and either writes the queue RAM or drops and captures the descriptor. The reset cause is
+ranked above a disabled stream, because the reset write clears the enables. A pop moves the read
+pointer at once and reads the RAM one cycle later, so the descriptor returns two cycles after the
+pop, and its slot return is sent in the cycle of the pop. ``s_desc_tready`` falls only for a
+stream whose count of accepted descriptors not yet returned is at the queue depth. Slot returns
+owed by drops and discards are picked by a two-level tree, one a cycle, in cycles without a pop.
 
 Request splitter
 ~~~~~~~~~~~~~~~~
@@ -125,37 +169,90 @@ Request splitter
 =========  ================================================================================
 Stage      Work
 =========  ================================================================================
-Pick       Eligibility of every stream from flops (enabled, not quiescing, the pre-cut block
-           count within the function's quota and the stream's limit, tag quota, slot, tag,
-           NP credit, room in the cut queue), then a round-robin grant
-P1         Advance the stream's cut to the next MRRS boundary, read the descriptor store,
-           charge the in-flight reservation, pop the next descriptor after the last read
+Pick       Kind and eligibility of every stream from flops, then a round-robin grant
+P1         Step the stream's pre-cut read to the next one, read the descriptor store,
+           forward the read's charge to the headroom, pop the next descriptor
 P2         Descriptor data arrives, offset of the read in its descriptor
 P3         Add the offset to the low 21 address bits
 P4         Carry into the high bits, host beats and output beats, push into the cut queue
            (8 entries)
 =========  ================================================================================
 
-``gfr_req_splitter`` holds the pick and P1, and ``gfr_split_cut`` holds P2 to P4 and the descriptor
-store. A newly loaded descriptor, or a stream whose function's MRRS changed after its read was cut,
-passes two more stages there that cut the first read to the next MRRS boundary. A function whose
-read is in P1 is not eligible, so a function, and a single stream, is picked at most every other
-cycle. A read's in-flight reservation is kept until one cycle after the pools have counted it, so
-the quota check never counts a read twice or misses it. The headroom of each function and stream
-reaches the pick from registers loaded with the next cycle's reservation counts, so it is exact,
-and a quota, limit or MRRS changed in the last cycle holds its function or stream back for one
-cycle.
+``gfr_req_splitter`` holds the pick and P1, ``gfr_split_cut`` holds P2 to P4, the first-cut
+stages and the descriptor store, and ``gfr_split_room`` the headroom. Each stream holds up to three
+descriptors, the current one first, and descriptors on their way from the queue count against
+the three. Each of them has its next read already cut (length, bytes left after it, blocks, last
+flag and the MRRS code it was cut with), so a pick needs no arithmetic on the stream's address.
+The store has four entries per stream, used in turn, so a load never meets an entry still in use.
+A descriptor returned from the queue is written into the store and passes two first-cut stages
+that cut its first read to the next MRRS boundary. When the current descriptor's last read is
+picked, the next one moves up, and a first cut that arrives in that cycle goes straight into the
+freed place, so a run of one-read descriptors keeps its pace.
+
+A pick is one of three kinds:
+
+- A pop, for a stream that holds no descriptor and has room and a queued descriptor.
+- A cut again, for a stream whose pre-cut read was cut with an MRRS other than its function's.
+  It reads the store, passes P2 and P3 for its offset and address and then the first-cut stages,
+  which cut it to the new boundary. One cut again is in flight at a time.
+- A read, for every other stream with a pre-cut read. The pick also pops the next descriptor
+  when the stream has room or the read is its descriptor's last.
+
+Every kind needs the design's ``init_done``, the stream enabled and its function live (enabled, not
+in reset, not held for a commit, with no quota or MRRS change in the last cycle). A stream is not
+picked in the cycle after its own pick, while its progress is updated, so one stream is picked at
+most every other cycle, and streams of one function can be picked in consecutive cycles. A read
+also needs a free slot and room in the cut queue, counting the reads in P1 to P4. A read of a
+stream that is not halted needs the block headroom of its function and stream, the tag quota, NP
+credit and a tag, and a block limit unchanged in the last cycle. The headroom of each function and
+stream reaches the pick from registers loaded with the next cycle's reservation counts. The charge
+of the read in P1 is forwarded into its function's headroom, which is kept as a thermometer so that
+taking n blocks off is a shift by n. The stream in P1 cannot be picked, so its own limit needs no
+forwarding. A read's reservation is kept until two cycles after it takes its slot, when the pools'
+counts have taken it over, and a read cancelled at the queue head gives its reservation back one
+cycle later.
+
+A halted stream is cut into flush reads instead. A flush read needs a slot and room in the cut
+queue only, is not charged, and carries no blocks. It is picked only while fewer than two of the
+stream's flush reads are held, counted from the pick until ``slot_free`` returns their slot with
+the flush bit. The streams of a quiesced function drop every descriptor they hold, and those still
+on their way, and the free step of the reset clears their flush counts.
 
 In ``gfr_split_issue`` the head of the cut queue takes the slot and tag queue heads
 (``alloc_valid``), charges its blocks (``charge_valid``) and writes its request record (address,
-length, timeout, stream, function) in one cycle. One collector then takes one block a cycle. It
-takes the last block only when the two-entry ready queue has room, so the next read starts in the
-same cycle and a read of b blocks holds the collector for b cycles. The output register prefers a
-reissue over the ready queue and sends while ``np_credit_limit - consumed``, with the limit
-registered one cycle, is between 1 and 128 modulo 256. Reissues are kept as one pending bit per
-slot, picked by a two-level tree, and take four steps: read the record, take any free tag
-(``realloc_valid``), wait for the output register, send. A reissue whose function is in reset is
-dropped at the tag step.
+length, timeout, stream, function) in one cycle. A flush read takes a slot only, with
+``alloc_tag`` low, and charges nothing. A read at the head whose function is in reset is dropped
+there (cancelled) and takes nothing. One collector then takes one block a cycle. It takes the last
+block only when the two-entry ready queue has room, so the next read starts in the same cycle and
+a read of b blocks holds the collector for b cycles. The output register prefers a reissue over
+the ready queue and sends while ``np_credit_limit - consumed``, with the limit registered one
+cycle, is between 1 and 128 modulo 256.
+
+Reads that cannot be sent leave the output register as flush broadcasts, without a request and
+without NP credit:
+
+- A flush read.
+- A converted cut, a read that holds its tag and blocks and reaches the output register when its
+  stream is halted or its function is in reset, or is waiting there unoffered for NP credit when
+  that happens. It is broadcast with ``flush`` and ``has_tag`` set and keeps its tag and blocks
+  until its release or the reset frees them. A converted cut is counted with its stream's flush
+  reads from its broadcast.
+- A dead reissue, a reissue whose function is in reset, broadcast with ``reissue`` and ``flush``
+  set.
+
+A request that has been offered on ``rd_req`` stays up until it is accepted.
+
+Reissues are kept in ``gfr_split_reissue`` as one pending bit per slot, picked by a two-level
+tree, and take these steps: read the record (two cycles), take any free tag (``realloc_valid``),
+wait for the output register, send. At the tag step a reissue whose function is in reset is
+dropped, because the reset frees its slot. A reissue whose stream is halted is dropped too and
+handed back to the checker on ``ri_cancel``, which ends the read with the abort code. A reissue
+that has taken its tag before its stream halts is still sent, and the checker dooms it at issue.
+
+``split_stream_busy`` is raised for a stream while it has a read picked and not yet broadcast
+with a tag or cancelled, or a reissue queued and not yet broadcast or dropped. The halt clear
+waits on it. The function's busy flag, which commits and resets wait on, covers a read in P1,
+every read held from its pick to its broadcast or cancel, and, under a reset, queued reissues.
 
 Tag manager and block allocator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -165,14 +262,21 @@ summary per group of 16 entries registered every cycle, and a second-level pick 
 group picked in the previous cycle, whose summary is one pick stale. The pick adds one entry a
 cycle to a four-entry prefetch queue, and takes come from the queue head, so no take waits on a
 search. The tag pool has a second head for reissues. Normal issue needs more than max(2, tags /
-64) free tags and two queued, and a reissue needs one queued tag.
+64) free tags and two queued, and a reissue needs one queued tag. An allocation takes a slot
+always and a tag only when ``alloc_tag`` is set, so a flush read leaves the tag pool alone.
 
 A freed slot's tag is found through the slot-to-tag maps. The issue map is written at allocation
 and the reissue map at reallocation, and a bit per slot says which holds the current tag. Both are
-read in the cycle of ``slot_free``. The tag goes to the checker as ``tag_release`` one cycle later
-and back to the pool one cycle after that. Quarantine, quarantine end and function free are
-registered on entry and keep their order. Tag counts per function follow a charge bit and an owner
-per tag.
+read in the cycle of ``slot_free`` when its ``free_tag`` bit is set. The tag goes to the checker
+as ``tag_release`` one cycle later and back to the pool one cycle after that. Quarantine,
+quarantine end and function free are registered on entry and keep their order. Tag counts per
+function follow a charge bit and an owner per tag. Each slot also records the function that
+allocated it.
+
+At a function free the tag manager returns, in one cycle, every slot in use that the function
+owns and every tag still charged to it. A tag that the checker quarantines in the same cycle stays
+out, because its quarantine takes it over. The count of free tags rises by the function's tag
+count.
 
 The block allocator registers charges and frees on entry with their count updates decoded. A
 finished read's row returns its blocks in one cycle, and a function free returns every block the
@@ -191,26 +295,78 @@ Check      Tag state from flops, pick the progress value, decode status and size
 Output     Register ``cw``, ``early``, ``arm``, events and capture, write progress
 =========  ================================================================================
 
-The tag RAMs' read data is used in the check stage without a register. Same-tag forwarding covers
-the two updates that the RAM read cannot see: the write register, which holds the update of the
-completion checked one cycle earlier, and the past register, which holds the one before. Both
-matches are found in the input stage by comparing tag indices. The fresh bit, set at issue and
-cleared by the first accepted completion, selects the read length instead of the RAM value, so
-issue never writes the progress RAM. Tag state (active, quarantined, fresh, all bytes received,
-doomed by a function reset) is in flops and is updated in the order completion, timer event,
-function reset, release, issue.
+``gfr_cpl_check`` holds the input stage, the two tag RAMs and the output registers,
+``gfr_check_verdict`` the check stage, ``gfr_check_tags`` the tag state and ``gfr_check_events``
+the event path. The tag RAMs' read data is used in the check stage without a register. Same-tag
+forwarding covers the two updates that the RAM read cannot see: the write register, which holds
+the update of the completion checked one cycle earlier, and the past register, which holds the one
+before. Both matches are found in the input stage by comparing tag indices. The fresh bit, set at
+issue and cleared by the first accepted completion, selects the read length instead of the RAM
+value, so issue never writes the progress RAM. A flush broadcast that holds a tag writes the
+completion context too, so that a completion for its tag is counted against its function.
 
-Timer and function-reset events enter their own input stage in ``gfr_check_events``, which reads
-the event context (slot, function, stream, reissued) when the event is taken. A waiting function
-reset goes first and holds ``tmo_ready`` low for that cycle, so ``tmo_ready`` is low for at most
-one cycle per function in a row. Events are decided alongside the check stage and see a completion
-of that cycle for the same tag first. Their outcomes leave one cycle after the event stage, beside
-that cycle's completion items: the writer item of an event (``CW_RESET`` or ``CW_FENCE``) goes on
-its own port, ``cwe``, and in one cycle the ``cw`` item is older than the ``cwe`` item, so an
-event never waits for a free completion cycle and still follows the data of earlier completions.
-When a quarantine and a completion's disarm want the deadline port in the same cycle, the
-quarantine wins. The read's deadline then expires later and the checker drops that expiry,
-because the tag has all its bytes.
+Tag state is kept in flops as these bits per tag, with the tag's function and stream written at
+issue:
+
+==============  ====================================================================
+Bit             Meaning
+==============  ====================================================================
+Active          Issued and not yet released or quarantined
+Quarantined     Waiting for late bytes or its quarantine deadline
+Fresh           No completion accepted since issue
+Received        All bytes accepted, set at issue for a flush broadcast with a tag
+Doomed          Still waiting for bytes when a reset or an abort came. Its
+                completions are discarded as late until the sweep quarantines it
+Abort           Set at issue and cleared by a reset doom. A doomed tag with this
+                bit set ends its read with the abort code
+==============  ====================================================================
+
+The bits are updated in the order completion, event, doom, release, function free, issue. A reset
+doom marks every active tag of the function that has not received all its bytes. An abort doom
+marks every such tag of the stream that is not doomed already. A reset doom wins over an abort
+doom and clears the abort bit, because the reset frees the read's slot and no end item may reach
+the slot after that. A function free clears the active bit of the function's tags that are not
+quarantined, which are the tags of its done reads.
+
+Events enter their own input stage in ``gfr_check_events``. One is taken a cycle, in this order:
+a reissue cancel, a function reset, a swept tag, a timer event. A swept tag or a timer event reads
+the event context (slot, function, stream, reissued) when it is taken, and a cancel reads the
+function of its slot from the cancel function RAM. Cancels wait as one pending bit per slot and
+resets as one pending bit per function. The sweep picks, with a two-level tree, the doomed tags
+that are still active, leaving out the tag in the event stage. ``tmo_ready`` is high only when
+nothing ahead of the timer is waiting. With at most one cancel per slot and one doom per tag, a
+timer event waits at most 2 x tags + functions cycles in which events can be taken, which
+``a_tmo_wait_bound`` checks.
+
+==============  =================================================================================
+Event           Outcome
+==============  =================================================================================
+Expiry          For an active tag without all its bytes: quarantine, and by the stream's policy
+                either a ``CW_RESET`` item and a reissue request, or an abort. An abort (policy
+                abort, or a read already reissued) sends a ``CW_END`` item with the abort code,
+                halts the stream and dooms its other tags. A doomed tag is handled as the sweep
+                would handle it
+Sweep           For an active doomed tag without all its bytes: quarantine, and a ``CW_END`` item
+                with the abort code for an abort doom
+Cancel          A ``CW_END`` item with the abort code for the cancelled reissue's slot
+Quarantine end  Free the tag if it is still quarantined
+Reset           Reset doom of the function's tags and a ``CW_FENCE`` item
+==============  =================================================================================
+
+Events are decided alongside the check stage and see a completion of that cycle for the same tag
+first. Their outcomes leave one cycle after the event stage, beside that cycle's completion
+items: the writer item of an event goes on its own port, ``cwe``, and in one cycle the ``cw`` item
+is older than the ``cwe`` item, so an event never waits for a free completion cycle and still
+follows the data of earlier completions. While the writer raises ``rpt_hold`` no event is taken,
+because each can make a report. Completions are never held.
+
+The checker keeps its own copy of the halt bits. A bit is set by the checker's abort in the cycle
+it is decided and drops when ``gfr_reconfig`` clears the halt. A read with a tag that is issued for
+a halted stream, the abort of the same cycle included, is doomed at issue with the abort kind.
+``sweep_busy`` tells, one cycle behind the tag table, which functions still have doomed tags left
+to sweep. When a quarantine and a completion's disarm want the deadline port in the same cycle,
+the quarantine wins. The read's deadline then expires later and the checker drops that expiry,
+because the tag has all its bytes, is free or was issued again.
 
 Buffer writer
 ~~~~~~~~~~~~~
@@ -228,11 +384,24 @@ Output     Register up to two writes on ``bwr[0..1]``
 The spill is written only with a completion's last beat. Each write is recorded with the id of
 its report entry in a four-entry tracking queue of its bank. The report queue holds 64 entries in
 checker order, and takes the ``cw`` item and the ``cwe`` event item of one cycle, the event
-behind. Its head leaves as ``rpt`` when it is closed and no bank still holds a write of it,
-counting a write performed in the same cycle. When the entry behind the head is an event report
-(a reset or a fence), it leaves in the same cycle on the event lane ``rpte``, which is younger
-than ``rpt``. At most one fence leaves a cycle. The queue then never holds more than a
-completion's beats plus 21 entries, which is 22 with one-beat completions.
+behind. An abort end item carries no bytes, because the scoreboard ends the read at its own count.
+The head leaves as ``rpt`` when it is closed and no bank still holds a write of it, counting a
+write performed in the same cycle. When the entry behind the head is an event report (a reset or
+a fence), it leaves in the same cycle on the event lane ``rpte``, which is younger than ``rpt``.
+At most one fence leaves a cycle, and each fence that leaves is reported on ``fence_done``.
+
+The writer raises ``rpt_hold`` while the next cycle's count is at or above 47 entries, 17 below
+the depth. The margin covers what still arrives once the hold is up:
+
+- 3 events taken before the hold, in the checker's event stage, on ``cwe`` and in the rotate
+  stage.
+- 3 completion entries in the checker and writer stages. Completions never wait, and no
+  completion can start while a long one is open.
+- 10 entries, because a closed head is ready within 10 cycles, after which the queue drains as
+  fast as completions arrive.
+- 1 entry for the two pushes of the cycle in which the count passes the mark.
+
+The queue therefore never holds more than its 64 entries, which ``a_report_bound`` checks.
 
 Combining scoreboard
 ~~~~~~~~~~~~~~~~~~~~
@@ -240,11 +409,19 @@ Combining scoreboard
 A report reads the length and progress RAMs. One cycle later the score stage applies it and loads
 the ``done`` register. Same-slot forwarding has the checker's shape, from the write register and
 the past register. The fresh bit selects the read length, so progress is written only by reports
-and length only by issue. An end report (UR or CA) makes the read done with an error offset of its length minus the bytes
-still expected. A reset report arrives on the event lane, touches no RAM and marks the slot fresh
-again after the update of the ``rpt`` report of its cycle, so the fresh bit hides every older
-update still in the forwarding registers or the RAM. Flush reads wait in an
-eight-entry queue for a cycle without a scored ``done``.
+and length only by issue. An end report (UR, CA or abort) makes the read done with its error code
+and an error offset of its length minus the bytes still expected, so an aborted read ends at the
+bytes it has received. A reset report arrives on the event lane, touches no RAM and marks the slot
+fresh again after the update of the ``rpt`` report of its cycle, so the fresh bit hides every
+older update still in the forwarding registers or the RAM. A fence changes no slot.
+
+Issues are sorted on entry. A new read writes the length RAM and marks its slot fresh, and a
+reissue keeps the slot's length and is restarted by its reset report. A flush broadcast, with or
+without a tag, sets a pending bit for its slot, and a dead reissue is ignored. The pending bits are
+picked by a two-level tree, and a flush done, with the abort code at offset 0, is sent in a cycle
+without a scored ``done``. One bit per slot means the wait can never overflow, however many
+streams are halted. The scoreboard receives the function free but has nothing to clear, because
+a slot freed without a done is marked fresh again at its next issue.
 
 Release sequencer
 ~~~~~~~~~~~~~~~~~
@@ -319,6 +496,19 @@ residue written by the mix stage in that cycle, so a live register keeps the las
 with its stream and replaces the RAM data on a match. ``eg_done`` leaves three cycles after the
 token that ends the read, when every bank read of the read has been granted.
 
+A read without blocks (a flush read) reads nothing of the buffer, whatever its outcome says, and
+leaves as zeros marked with the abort code. A close grant becomes a job of one null beat, taken
+as a single token when the output has room: TKEEP zero, TLAST set, data and user field zero and the
+reset code. It clears the stream's residue, so the stream's next descriptor starts clean, and it
+makes no ``eg_done`` and no ``desc_done`` event.
+
+``stream_open`` has one bit per stream. It is set when a token emits a beat that is not the last of
+its descriptor and cleared by the last one or by a null beat, as the token enters the mask stage.
+The bit follows the token rather than the output, so it is already exact when the function's grants
+have finished, even while beats wait in the output queue behind a low ``m_axis_tready``. The egress
+also counts the grants of each function from their take to the token that ends them, null beats
+aside, and shows the count as ``eg_func_busy``.
+
 Timer wheel
 ~~~~~~~~~~~
 
@@ -334,9 +524,18 @@ tag at least once a tick.
 Reconfiguration and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A commit waits until the splitter holds no read of the function (none in P1, none cut and unsent,
-no pending reissue) and then copies the whole shadow bank in one cycle. Counters are kept as two
-16-bit halves, and a counter read takes three cycles.
+A commit holds the function (``func_hold``), so the splitter picks none of its streams, and waits
+until the splitter's busy flag for the function is low. It then copies the whole shadow bank in
+one cycle and drops the hold. Under a hold at most 12 reads of the function are still to leave (8
+in the cut queue and the stages ahead of it, one collecting, two ready and one in the output
+register). With NP credit, free blocks and a ready controller each leaves at most 17 cycles after
+the one ahead, so the flag falls within about 220 cycles. Reissues are not held, because they
+send a recorded read and use no shadowed setting.
+
+Enable, requester ID and stream function are not shadowed and pass straight through. A stream's
+live enable is also masked while it owes a null beat (``stream_closing``), so its new descriptors
+are dropped with cause 6 and cannot overtake the null beat. Counters are kept as two 16-bit
+halves, and a counter read takes three cycles.
 
 Arrays
 ------
@@ -352,11 +551,12 @@ Array                          Large           Large as built              Small
 =============================  ==============  ==========================  ==========  =====================
 Buffer lane (single port)      256 x 256       1 ``fakeram7_256x256``      256 x 256   1 ``fakeram7_256x256``
 Descriptor queue               256 x 94        4 ``fakeregfile_128x64``    64 x 94     2 ``fakeregfile_64x64``
-Descriptor store               64 x 94         2 ``fakeregfile_64x64``     16 x 94     flops
+Descriptor store               256 x 94        4 ``fakeregfile_128x64``    64 x 94     2 ``fakeregfile_64x64``
 Request record                 512 x 103       8 ``fakeregfile_128x64``    128 x 103   2 ``fakeregfile_128x64``
 Issue map, reissue map         512 x 9         4 ``fakeregfile_128x64``    128 x 7     flops
 Completion context             512 x 33        4 ``fakeregfile_128x64``    128 x 29    flops
 Event context                  512 x 20        4 ``fakeregfile_128x64``    128 x 14    flops
+Cancel function                512 x 4         flops                       128 x 2     flops
 Checker progress               512 x 13        4 ``fakeregfile_128x64``    128 x 13    flops
 Writer block map               512 x 144       12 ``fakeregfile_128x64``   128 x 112   2 ``fakeregfile_128x64``
 Scoreboard length              512 x 13        4 ``fakeregfile_128x64``    128 x 13    flops
@@ -369,17 +569,20 @@ Active, quarantine deadline    512 x 17        4 ``fakeregfile_128x64``    128 x
 =============================  ==============  ==========================  ==========  =====================
 
 Sizes are depth x width in bits. There is one buffer lane array per 32-byte lane and bank (4 x 4
-in the large build, 1 x 4 in the small). The issue and reissue maps and the two deadline tables
-are two arrays each, built alike. The large build thus holds 16 ``fakeram7_256x256``, 84
-``fakeregfile_128x64`` and 19 ``fakeregfile_64x64``, and the small build 4 ``fakeram7_256x256``,
-7 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46``. These totals
-agree with Synthesis and timing.
+in the large build, 1 x 4 in the small). The descriptor store has four entries per stream. The
+issue and reissue maps and the two deadline tables are two arrays each, built alike. The large
+build thus holds 121 macros: 16 ``fakeram7_256x256``, 88 ``fakeregfile_128x64`` and 17
+``fakeregfile_64x64``. The small build holds 21: 4 ``fakeram7_256x256``, 7 ``fakeregfile_128x64``,
+4 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46``. These totals follow from the wrappers' choice.
+The macro count in Synthesis and timing comes from its last run of ``make synth``, which was made
+with a descriptor store of 64 x 94 (two ``fakeregfile_64x64``) and so reports 119.
 
 State that is read by index from many places in one cycle is in flops in both builds: tag state
-bits and owners, free bitmaps and prefetch queues, block owners, the fresh, done and early bits per
-slot, the poison bits of each bank (256 rows x 4 lanes in the large build), the wheel's armed and
-quarantine bits, the release windows and credits, and the counters (17 banks of 16 events of 32
-bits in the large build).
+bits with each tag's function and stream, owners and map bits per slot, free bitmaps and prefetch
+queues, block owners, the fresh, done, early and pending flush bits per slot, the checker's
+pending cancel bits, the splitter's pre-cut descriptors, the poison bits of each bank (256 rows x
+4 lanes in the large build), the wheel's armed and quarantine bits, the release windows and
+credits, and the counters (17 banks of 16 events of 32 bits in the large build).
 
 Buffer bank policy
 ------------------
@@ -443,10 +646,10 @@ Cycle  Unit                Step
 16     Egress              First beat valid on ``m_axis_tvalid``
 =====  ==================  ==============================================================
 
-The first beat therefore leaves 16 cycles after the last completion beat, which meets the
-16-cycle target with no slack. The release sequencer registers ``done`` and the credit returns
-before its pick because the path from ``done`` through the pick missed the clock, and that
-register costs the cycle of slack. A longer finishing completion gives the same count, because its spill is written
+The first beat therefore leaves 16 cycles after the last completion beat, which meets the 16-cycle
+target with no slack. The release sequencer registers ``done`` and the credit returns before its
+pick because the path from ``done`` through the pick missed the clock, and that register costs the
+cycle of slack. A longer finishing completion gives the same count, because its spill is written
 with its last beat. Without the early notice the stream would enter the group pick only after
 ``done``, three cycles later. Under load the first beat can also wait for bank reads ahead of the
 write (up to 8 cycles) and for deficit round-robin.
@@ -469,6 +672,7 @@ from the RTL.
 Resource                         Capacity a cycle                 Use at the target
 ===============================  ===============================  ===========================
 Completion input (checker)       1 beat                           0.85 beats
+Read pick (splitter)             1 read, 1 / 2 from one stream    0.21 reads
 Read issue (block collector)     1 / b reads, b blocks a read     0.21 reads against 0.5
 Block allocation                 1 block                          about 0.43 blocks
 Checker progress                 1 read, 1 write                  0.85 reads, 0.85 writes
@@ -482,37 +686,153 @@ Grants                           1                                0.21, one gran
 Output beats                     1                                0.84
 ===============================  ===============================  ===========================
 
-Issue is also limited to one pick every other cycle per function. A single stream is granted up
-to one read a cycle, which the release testbench measures with 96 done one-beat reads of one
-stream (one grant a cycle on every build).
+The splitter picks one read a cycle across streams, from any mix of functions, and a stream is not
+picked in the cycle after its own pick, so one stream issues at most one read every two cycles.
+Reads of b blocks are further limited to one every b cycles by the collector.
+``make unit_splitter`` measures the issue rate across streams, from one stream, with every stream
+on one function and with one-read descriptors, each against its target. The release sequencer
+grants one read a cycle to a single stream whose reads are done, however long its list, which
+``make unit_release`` checks with done one-beat reads of one stream.
 
 ``make tb_throughput_large`` measures 0.8496 full output beats a cycle over 200,000 cycles under
 the conditions of the target, after 30,000 cycles of warm-up.
 
-Not built yet
--------------
+Function reset
+--------------
 
-Function reset and stream abort are not part of this release. Their ports are in place, and so is
-much of the function reset. ``gfr_reconfig`` steps each function through quiesce, splitter drain,
-reset event, fence, egress drain, free and report. While it runs, the intake drops the function's
-descriptors with cause 7, the splitter cancels its cut reads and queued reissues, and the release
-sequencer stops granting its streams. The reset event marks the function's tags that still expect
-bytes as doomed, so their completions are discarded as late, and a fence passes through the
-writer. The free step returns the function's blocks in one cycle, discards its queued descriptors
-with their slot returns, drops its stream lists and deficits, and clears its tag charges and
-halts, keeping credits. ``RESET_DONE`` is then raised, and enables are held clear while the reset
-is busy. For a stream abort the checker quarantines the expired tag and halts the stream with the
-``HALTED`` interrupt, the splitter cuts flush reads for the halted stream, and the scoreboard
-marks them done with the abort code.
+A write of 1 to ``FN_CTRL.RESET`` clears the enable of the function and of each of its streams in
+the cycle of the write, and ``gfr_regs`` keeps them clear while the reset is busy. One cycle later
+``gfr_reconfig`` starts the function's reset, which runs through the steps below. Several
+functions can be in reset at once. The reset event and the free are each granted to one function
+a cycle, lowest index first, and since each function asks once per reset, the fixed priority
+cannot starve any of them.
 
-These parts are missing:
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
 
-- A doomed tag is quarantined only when its own deadline expires, not within one revolution of
-  the wheel.
-- Slots and tags of the function's unreleased reads never return to their pools.
-- The release sequencer grants the null beat, but the egress does not send it yet, and
-  ``ERR_RESET`` is not used.
-- Completions for an aborted stream's other tags are still accepted.
-- An aborted read never gets ``done``, so it stays in its stream's list.
-- Flush reads take a tag and a slot, and their number per stream is not limited.
-- ``HALT_CLEAR`` acts at once, without waiting for the stream's older reads.
+   * - Step
+     - Leaves when
+     - Work
+   * - Quiesce
+     - After one cycle
+     - ``func_quiesce`` rises. The cycle lets the splitter see it before its busy flag is trusted
+   * - Splitter drain
+     - The splitter's busy flag for the function is low
+     - Reads of the function still in the splitter are cancelled or leave as flush broadcasts,
+       and a request already offered waits until it is accepted
+   * - Reset event
+     - The event is granted
+     - ``reset_evt`` goes to the checker, which dooms the function's tags and sends a fence
+   * - Fence
+     - The writer reports ``fence_done`` for the function
+     - Every report older than the fence has reached the scoreboard
+   * - Egress drain
+     - ``eg_func_busy`` of the function is low
+     - Beats already granted to the function's streams leave
+   * - Drain
+     - Four cycles have passed and the checker's ``sweep_busy`` of the function is low
+     - The last ``eg_done`` reaches the tag manager's slot return, and the doomed tags are
+       quarantined
+   * - Free
+     - The free is granted
+     - ``func_free`` goes to every unit that keeps state per function
+   * - Report
+     - After one cycle
+     - ``reset_done`` raises ``RESET_DONE``, and reset busy drops
+
+The drain step waits four cycles because the egress busy count does not see the path from the
+function's last ``eg_done`` to the tag manager's slot return. It also waits for the sweep, so that
+the free never meets a tag still on its way to quarantine.
+
+From the quiesce to the report the function is quiesced. The intake drops its descriptors with
+cause 7, each with its slot return. The splitter drops the descriptors its streams hold and picks
+none of them. A read of the function at the head of the cut queue is cancelled, and a read or
+reissue that reaches the output register, or waits there unoffered for NP credit, leaves as a
+converted cut or a dead reissue. A queued reissue is dropped at its tag step. The release
+sequencer grants none of the function's streams. In the checker the reset event dooms every
+active tag of the function that has not received all its bytes, so their completions are
+discarded and counted late, and the sweep quarantines them one a cycle without an end item. These
+reads raise no timeout and leave no data.
+
+At the free step each unit clears what it keeps for the function:
+
+=======================  ==========================================================================
+Unit                     Work at ``func_free``
+=======================  ==========================================================================
+Intake                   Discards the queued descriptors of the function's streams, each owing a
+                         slot return, sent one a cycle
+Splitter                 Drops the descriptors its streams hold and clears their flush counts
+Tag manager              Returns every slot the function owns and every tag still charged to it
+Block allocator          Returns every block the function owns and clears its counts
+Checker                  Frees the function's tags that are active and not quarantined
+Release sequencer        Drops the lists, counts and current turn of its streams, keeps their
+                         credits, and owes a null beat to each of them whose ``stream_open`` is set
+Reconfiguration          Ends the halts of the function's streams
+=======================  ==========================================================================
+
+The null beat is granted as described under `Release sequencer`_ and sent as described under
+`Egress packer`_. ``RESET_DONE`` does not wait for it. Until it has left, the stream's live enable
+stays clear.
+
+Stream abort
+------------
+
+An abort starts in the checker's event stage, from the expiry of a read whose stream has the abort
+policy or of a read that was already reissued. In that cycle the checker quarantines the expired
+tag, sends a ``CW_END`` item with the abort code for its slot and counts ``READ_TIMEOUT`` and
+``STREAM_ABORT``. The checker's own halt bit for the stream is set at once, and every other active
+tag of the stream that has not received all its bytes is doomed with the abort kind. One cycle
+later ``abort_valid`` sets the stream's halt in ``gfr_reconfig`` and the function's ``HALTED``
+interrupt in ``gfr_irq``.
+
+Each read of the stream then ends as follows, depending on where it is at the abort:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Read
+     - How it ends
+   * - Issued, all bytes received
+     - Unmarked, as usual
+   * - Issued, bytes still expected
+     - Doomed. Its completions are discarded and counted late. The sweep quarantines its tag and
+       sends a ``CW_END`` item with the abort code
+   * - Reissue queued before its tag step
+     - Dropped at the tag step and handed to the checker on ``ri_cancel``, which sends a
+       ``CW_END`` item with the abort code
+   * - Reissue that holds its new tag, or a request already offered on ``rd_req``
+     - Sent, and doomed at issue by the checker's halt bit, then ends as a doomed read
+   * - Cut and not yet offered
+     - Converted cut. It is broadcast with ``flush`` set, its tag is marked as having all its
+       bytes, and the scoreboard makes it done with the abort code at offset 0
+   * - Descriptor held by the splitter or queued, or accepted later
+     - Cut into flush reads while the stream is halted
+
+An end item reaches the scoreboard as an end report, which ends the read at the bytes it has
+received. The release sequencer grants aborted and flush reads as usual, because they come done.
+``slot_free`` then leaves ``free_tag`` low for a read done with the abort code that is not a flush
+read, because its tag is quarantined, and for a flush read without a tag.
+
+While the stream is halted its descriptors are cut at the function's MRRS into flush reads. A
+flush read takes a slot only, sends no request and is done at once with the abort code at offset
+0, so the egress emits its bytes as zeros marked abort, with TLAST at the descriptor's end, against
+consumer credits as usual. A stream is given a new flush read only while fewer than two of its
+flush reads are held, so a stalled consumer holds at most two slots with flush reads picked after
+the halt.
+
+A write to ``HALT_CLEAR`` of a halted stream leaves a waiting clear, which takes effect in the
+first cycle in which the stream has no read in its list that is not a flush read
+(``stream_reads_left`` low), no read or reissue in the splitter (``split_stream_busy`` low) and no
+descriptor in its queue. Descriptors that the splitter already holds are not part of the check.
+An abort in the same cycle wins and cancels the waiting clear. A clear written for a stream that is
+not halted is dropped. The free step of a function reset ends the halts of its streams at once.
+
+Known limits
+------------
+
+A quota shrink under full load returns the function's buffer in 1,285 cycles on the large build and
+1,242 on the small one, against a target of 1,000
+(``make tb_quota_shrink_large tb_quota_shrink_small``, listed in ``dv/known_failures.txt``). The
+reads in flight when the commit is written still need a round trip and their share of the link.
