@@ -332,8 +332,11 @@ Events enter their own input stage in ``gfr_check_events``. One is taken a cycle
 a reissue cancel, a function reset, a swept tag, a timer event. A swept tag or a timer event reads
 the event context (slot, function, stream, reissued) when it is taken, and a cancel reads the
 function of its slot from the cancel function RAM. Cancels wait as one pending bit per slot and
-resets as one pending bit per function. The sweep picks, with a two-level tree, the doomed tags
-that are still active, leaving out the tag in the event stage. ``tmo_ready`` is high only when
+resets as one pending bit per function. The sweep picks the doomed tags that are still active,
+leaving out the tag in the event stage, with two two-level trees: reset-doomed tags go ahead of
+abort-doomed ones, so a function reset is never slowed by another function's abort. A cancel of a
+function whose reset event has been taken makes no item, because the free step will reuse its
+slot; the mark is cleared at the function's free. ``tmo_ready`` is high only when
 nothing ahead of the timer is waiting. With at most one cancel per slot and one doom per tag, a
 timer event waits at most 2 x tags + functions cycles in which events can be taken, which
 ``a_tmo_wait_bound`` checks.
@@ -357,8 +360,10 @@ Events are decided alongside the check stage and see a completion of that cycle 
 first. Their outcomes leave one cycle after the event stage, beside that cycle's completion
 items: the writer item of an event goes on its own port, ``cwe``, and in one cycle the ``cw`` item
 is older than the ``cwe`` item, so an event never waits for a free completion cycle and still
-follows the data of earlier completions. While the writer raises ``rpt_hold`` no event is taken,
-because each can make a report. Completions are never held.
+follows the data of earlier completions. While the writer raises ``rpt_hold``, no event that
+makes a writer item is taken (a cancel, the reset event with its fence, an abort-doomed tag or a
+timer expiry). Reset-doomed tags and quarantine ends make no item and still pass. Completions are
+never held.
 
 The checker keeps its own copy of the halt bits. A bit is set by the checker's abort in the cycle
 it is decided and drops when ``gfr_reconfig`` clears the halt. A read with a tag that is issued for
@@ -519,7 +524,8 @@ later, finds the tag expired when it is armed and ``now - deadline`` modulo 2^17
 entry with a request to it in either cycle is skipped on that pass. Expiries wait in a three-entry
 queue, and the hand stops while that queue could overflow. One revolution takes one cycle per tag,
 so with ``GFR_TICK_CYCLES`` at least the tag count (512 in the large build) the hand passes each
-tag at least once a tick.
+tag at least once a tick. An expiry already shown to the checker is withdrawn when an arm request
+rewrites its tag's deadline, so a swept tag's old deadline never acts on the tag's next read.
 
 Reconfiguration and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
