@@ -18,15 +18,14 @@ module gfr_scoreboard
     output gfr_done_t   done,
 
     // Function reset free step
-    // verilator lint_off UNUSEDSIGNAL
     input logic                  func_free_valid,
     input logic [MAX_FUNC_W-1:0] func_free_func
-    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned SLOTS = CFG.tags;
   localparam int unsigned SLOT_W = clog2_min1(SLOTS);
   localparam int unsigned FLUSH_GROUP = (SLOTS < 8) ? SLOTS : 8;
+  localparam int unsigned FUNC_W = clog2_min1(CFG.funcs);
 
   // Progress of one read
   typedef struct packed {
@@ -43,6 +42,8 @@ module gfr_scoreboard
   // Per-slot state
   logic        [     SLOTS-1:0] slot_fresh;
   logic        [     SLOTS-1:0] fresh_next;
+  logic        [     SLOTS-1:0][FUNC_W-1:0] slot_func;
+  logic        [     SLOTS-1:0] func_freed;
 
   // Input stage
   logic                         issue_take;
@@ -89,6 +90,7 @@ module gfr_scoreboard
     issue.slot,
     issue.stream,
     issue.func,
+    func_free_func,
     issue.addr_lo,
     issue.host_beats,
     issue.out_beats,
@@ -303,14 +305,34 @@ module gfr_scoreboard
   // Done
   // ---------------------------------------------------------------------------------------------
 
+  // Record the function of each slot at issue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_func <= '0;
+    end else if (issue_valid && !issue.reissue) begin
+      slot_func[issue.slot[SLOT_W-1:0]] <= issue.func[FUNC_W-1:0];
+    end
+  end
+
+  // Find the slots of a function at its free step
+  always_comb begin
+    for (int unsigned t = 0; t < SLOTS; t++) begin
+      func_freed[t] = func_free_valid && (slot_func[t] == func_free_func[FUNC_W-1:0]);
+    end
+  end
+
   // Keep one pending bit per slot for flush reads, so the wait for a cycle without a scored done
-  // can never overflow, however many streams are halted
+  // can never overflow, however many streams are halted. The free step drops the pending dones
+  // of its function, because the slot can be issued again to another function before a late
+  // done would leave.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_pending <= '0;
     end else begin
-      if (flush_pop) begin
-        flush_pending[flush_pick] <= 1'b0;
+      for (int unsigned t = 0; t < SLOTS; t++) begin
+        if ((flush_pop && (flush_pick == SLOT_W'(t))) || func_freed[t]) begin
+          flush_pending[t] <= 1'b0;
+        end
       end
       if (flush_take) begin
         flush_pending[issue.slot[SLOT_W-1:0]] <= 1'b1;
@@ -330,7 +352,9 @@ module gfr_scoreboard
       .index(flush_pick)
   );
 
-  assign flush_pop = flush_pick_valid && !sc_done;
+  // Hold every flush done in the cycle of a free step, which keeps the pick of a dropped slot
+  // from leaving
+  assign flush_pop = flush_pick_valid && !sc_done && !func_free_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,23 +381,39 @@ module gfr_scoreboard
 `ifndef SYNTHESIS
   logic [SLOTS-1:0] slot_open;
   logic [SLOTS-1:0] slot_flush;
+  logic [SLOTS-1:0][MAX_FUNC_W-1:0] slot_owner;
 
-  // Track which slots wait for their done. A function reset frees a slot without a done, so an
-  // issue may reopen an open slot.
+  // Track which slots wait for their done. The free step of a function reset closes the slots
+  // of its function without a done, so no report or done of that function may follow it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_open  <= '0;
       slot_flush <= '0;
+      slot_owner <= '0;
     end else begin
       if (done_valid) begin
         slot_open[done.slot[SLOT_W-1:0]] <= 1'b0;
       end
+      if (func_free_valid) begin
+        for (int unsigned t = 0; t < SLOTS; t++) begin
+          if (slot_owner[t] == func_free_func) begin
+            slot_open[t] <= 1'b0;
+          end
+        end
+      end
       if (issue_valid && !issue.reissue) begin
         slot_open[issue.slot[SLOT_W-1:0]]  <= 1'b1;
         slot_flush[issue.slot[SLOT_W-1:0]] <= issue.flush;
+        slot_owner[issue.slot[SLOT_W-1:0]] <= issue.func;
       end
     end
   end
+
+  // The free step never meets an issue of its own function
+  a_free_not_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (func_free_valid && issue_valid && !issue.reissue) |-> (issue.func != func_free_func))
+  else $error("gfr_scoreboard: function %0d issued at its free step", func_free_func);
 
   a_report_open_slot :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -9,11 +9,13 @@ module tb_scoreboard;
   localparam gfr_cfg_t CFG = build_cfg(BUILD);
   localparam int unsigned SLOTS = CFG.tags;
   localparam int unsigned STREAMS = CFG.streams;
+  localparam int unsigned FUNCS = CFG.funcs;
 
   // Planned life of one read
   typedef struct packed {
     bit     active;
     bit     flush;
+    int     func;
     int     length;
     int     remaining;
     bit     poisoned;
@@ -43,6 +45,8 @@ module tb_scoreboard;
   gfr_sb_rpt_t rpte;
   logic        done_valid;
   gfr_done_t   done;
+  logic        func_free_valid;
+  logic [MAX_FUNC_W-1:0] func_free_func;
 
   gfr_scoreboard #(
       .CFG(CFG)
@@ -58,8 +62,8 @@ module tb_scoreboard;
       .rpte       (rpte),
       .done_valid (done_valid),
       .done       (done),
-      .func_free_valid(1'b0),
-      .func_free_func ('0)
+      .func_free_valid(func_free_valid),
+      .func_free_func (func_free_func)
   );
 
   // Model state
@@ -80,6 +84,10 @@ module tb_scoreboard;
   gfr_sb_rpt_t next_rpt_msg;
   bit next_rpte;
   gfr_sb_rpt_t next_rpte_msg;
+  bit next_free;
+  int next_free_func;
+  int issue_func;
+  int freed_reads;
 
   // Knobs
   int knob_issue_pct;
@@ -111,18 +119,28 @@ module tb_scoreboard;
     msg.tag = MAX_TAG_IDX_W'($urandom);
     msg.slot = MAX_SLOT_W'(slot);
     msg.stream = MAX_STREAM_W'($urandom % STREAMS);
+    msg.func = MAX_FUNC_W'((issue_func >= 0) ? issue_func : $urandom % FUNCS);
     msg.length = READ_LEN_W'(length);
     msg.nblocks = (flush && !has_tag) ? '0 : READ_BLOCKS_W'(1 + $urandom % 4);
     return msg;
   endfunction
 
-  // Plan a new read in a free slot
-  task automatic plan_issue(input bit flush, input bit has_tag, input int length);
+  // Plan a new read in a free slot, a random one unless named
+  task automatic plan_issue(input bit flush, input bit has_tag, input int length,
+                            input int slot = -1);
     int pick;
-    int slot;
-    pick = $urandom % free_slots.size();
-    slot = free_slots[pick];
-    free_slots.delete(pick);
+    if (slot < 0) begin
+      pick = $urandom % free_slots.size();
+      slot = free_slots[pick];
+      free_slots.delete(pick);
+    end else begin
+      for (int k = 0; k < free_slots.size(); k++) begin
+        if (free_slots[k] == slot) begin
+          free_slots.delete(k);
+          break;
+        end
+      end
+    end
     model[slot] = '0;
     model[slot].active = 1'b1;
     model[slot].flush = flush;
@@ -136,6 +154,7 @@ module tb_scoreboard;
     end
     next_issue = 1'b1;
     next_issue_msg = issue_of(slot, length, flush, has_tag, 1'b0);
+    model[slot].func = int'(next_issue_msg.func);
   endtask
 
   // Plan a report for an active read. The model applies it at once, since the unit keeps the
@@ -198,6 +217,8 @@ module tb_scoreboard;
       issue_valid <= 1'b0;
       rpt_valid   <= 1'b0;
       rpte_valid  <= 1'b0;
+      func_free_valid <= 1'b0;
+      func_free_func  <= '0;
     end else begin
       cycle++;
       if (done_valid) begin
@@ -238,15 +259,29 @@ module tb_scoreboard;
           free_slots.push_back(slot);
         end
       end
+
+      // Drop the reads of a function at its free step, after the dones of that cycle
+      if (func_free_valid) begin
+        for (int t = 0; t < SLOTS; t++) begin
+          if (model[t].active && model[t].func == int'(func_free_func)) begin
+            model[t].active = 1'b0;
+            free_slots.push_back(t);
+            freed_reads++;
+          end
+        end
+      end
       issue_valid <= next_issue;
       issue       <= next_issue_msg;
       rpt_valid   <= next_rpt;
       rpt         <= next_rpt_msg;
       rpte_valid  <= next_rpte;
       rpte        <= next_rpte_msg;
+      func_free_valid <= next_free;
+      func_free_func  <= MAX_FUNC_W'(next_free_func);
       next_issue = 1'b0;
       next_rpt   = 1'b0;
       next_rpte  = 1'b0;
+      next_free  = 1'b0;
     end
   end
 
@@ -379,6 +414,80 @@ module tb_scoreboard;
              flush_dones - flush_before, worst_flush_wait);
   endtask
 
+  // Free a function while its flush dones wait behind a run of finishing reports, then issue its
+  // slots again to another function. No done of the freed reads may reach the new ones.
+  task automatic func_free_case();
+    int freed_func;
+    int other_func;
+    int filled[$];
+    int flushes;
+    int doomed[$];
+    int reused[$];
+    int free_at;
+    // Eight slots cannot hold the run of dones that keeps the flush dones waiting
+    if (SLOTS < 16) begin
+      $display("phase function free: skipped with %0d slots", SLOTS);
+      return;
+    end
+    $display("phase function free");
+    freed_func = 1 % FUNCS;
+    other_func = 0;
+    flushes = (SLOTS / 8 > 1) ? SLOTS / 8 : 1;
+    freed_reads = 0;
+
+    // One-byte reads of another function, to be finished one a cycle
+    issue_func = other_func;
+    for (int i = 0; i < SLOTS / 2; i++) begin
+      plan_issue(1'b0, 1'b1, 1);
+      filled.push_back(int'(next_issue_msg.slot));
+      @(negedge clk);
+    end
+
+    // A read of the function that still waits for bytes
+    issue_func = freed_func;
+    plan_issue(1'b0, 1'b1, 100);
+    doomed.push_back(int'(next_issue_msg.slot));
+    @(negedge clk);
+
+    // Flush reads of both functions wait while every cycle scores a done
+    free_at = flushes + 3;
+    for (int i = 0; i < filled.size(); i++) begin
+      plan_report(filled[i], RPT_BYTES, 1, ERR_NONE, 1'b0);
+      if (i < flushes) begin
+        issue_func = freed_func;
+        plan_issue(1'b1, i % 2, 256);
+        doomed.push_back(int'(next_issue_msg.slot));
+      end else if (i == flushes) begin
+        issue_func = other_func;
+        plan_issue(1'b1, 1'b1, 256);
+      end else if (i == free_at) begin
+        next_free = 1'b1;
+        next_free_func = freed_func;
+      end else if (i > free_at + 2 && reused.size() < doomed.size()) begin
+        issue_func = other_func;
+        plan_issue(1'b0, 1'b1, 64, doomed[reused.size()]);
+        reused.push_back(doomed[reused.size()]);
+      end
+      @(negedge clk);
+    end
+    if (reused.size() != doomed.size()) begin
+      fail("function free: run of reports too short to issue every freed slot again");
+    end
+    if (freed_reads != doomed.size()) begin
+      fail($sformatf("function free: model dropped %0d reads, expected %0d", freed_reads,
+                     doomed.size()));
+    end
+
+    // Give a late done time to land on the new reads, then finish them
+    repeat (40) @(negedge clk);
+    foreach (reused[i]) begin
+      plan_report(reused[i], RPT_BYTES, 64, ERR_NONE, 1'b0);
+      @(negedge clk);
+    end
+    drain("function free");
+    issue_func = -1;
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "unit_scoreboard";
@@ -396,6 +505,10 @@ module tb_scoreboard;
     next_issue = 1'b0;
     next_rpt = 1'b0;
     next_rpte = 1'b0;
+    next_free = 1'b0;
+    next_free_func = 0;
+    issue_func = -1;
+    freed_reads = 0;
     for (int t = 0; t < SLOTS; t++) begin
       model[t] = '0;
       free_slots.push_back(t);
@@ -408,6 +521,7 @@ module tb_scoreboard;
 
     abort_end_case();
     flush_case();
+    func_free_case();
 
     $display("phase random: %0d cycles", RANDOM_CYCLES);
     knob_issue_pct = 40;
