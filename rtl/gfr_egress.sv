@@ -656,11 +656,18 @@ module gfr_egress
   // have finished, even while beats wait in the output queue behind a low m_axis_tready.
   assign tk_last = tk.close || tk.is_flush || tk.final_host;
 
+  // Close a stream as soon as its null beat is taken. The reset that follows a taken close must
+  // not find the stream open while the null beat waits for output room.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_open <= '0;
-    end else if (tk_valid && tk.emit) begin
-      stream_open[tk.stream] <= !tk_last;
+    end else begin
+      if (tk_valid && tk.emit) begin
+        stream_open[tk.stream] <= !tk_last;
+      end
+      if (grant_take && grant.close) begin
+        stream_open[grant.stream[STREAM_W-1:0]] <= 1'b0;
+      end
     end
   end
 

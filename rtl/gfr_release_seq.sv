@@ -224,6 +224,8 @@ module gfr_release_seq
   logic       [STREAM_W-1:0]               return_stream;
   logic       [CREDIT_W-1:0]               return_count;
   logic       [ STREAMS-1:0]               pending_close;
+  logic       [ STREAMS-1:0]               close_queued;
+  logic       [ STREAMS-1:0]               close_fire;
 
   // Function reset
   logic                                    free_valid;
@@ -647,6 +649,24 @@ module gfr_release_seq
 
   assign stream_credits = credits;
 
+  // Track null beats granted but not yet taken by the egress. The egress still shows such a
+  // stream open, so a second reset in that time must not owe it another null beat.
+  assign close_fire = (grant_fire && grant_close) ? pop_onehot : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_queued <= '0;
+    end else begin
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        if (close_fire[s]) begin
+          close_queued[s] <= 1'b1;
+        end else if (out_pop && grant.close && (grant.stream[STREAM_W-1:0] == STREAM_W'(s))) begin
+          close_queued[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Owe a null beat to every open stream of a function under reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -654,15 +674,16 @@ module gfr_release_seq
     end else begin
       for (int unsigned s = 0; s < STREAMS; s++) begin
         if (kill[s]) begin
-          pending_close[s] <= stream_open[s];
-        end else if (grant_fire && grant_close && pop_onehot[s]) begin
+          pending_close[s] <= stream_open[s] && !close_queued[s] && !close_fire[s];
+        end else if (close_fire[s]) begin
           pending_close[s] <= 1'b0;
         end
       end
     end
   end
 
-  assign stream_closing = pending_close;
+  // Keep the stream closing until the egress has taken its null beat
+  assign stream_closing = pending_close | close_queued;
 
   // Count released reads
   always_ff @(posedge clk or negedge rst_n) begin
@@ -710,7 +731,14 @@ module gfr_release_seq
       grant_fire && grant_close |-> credits[sel_stream] != '0);
   for (genvar s = 0; s < STREAMS; s++) begin : g_close_checks
     assert property (@(posedge clk) disable iff (!rst_n) pending_close[s] |-> !head_valid[s]);
+
+    // A stream never owes a null beat while one is on its way to the egress
+    assert property (@(posedge clk) disable iff (!rst_n) !(pending_close[s] && close_queued[s]));
   end
+
+  // Every queued null beat is in the output register or the spare
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(close_queued) == 32'(grant_valid && grant.close) + 32'(spare_valid && spare.close));
 
   // A turn never starts a new quantum while a candidate is ready
   assert property (@(posedge clk) disable iff (!rst_n)

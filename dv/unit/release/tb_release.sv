@@ -5,7 +5,8 @@ module tb_release;
 
   parameter int unsigned BUILD = BUILD_LARGE;
   parameter int unsigned RANDOM_CYCLES = 20000;
-  // Pass null beats to an egress that sends them, and check them on the output
+  // Pass null beats to an egress that sends them, check them on the output and take the open
+  // streams from the egress
   parameter bit CLOSE_TO_EGRESS = 1'b0;
 
   localparam gfr_cfg_t CFG = build_cfg(BUILD);
@@ -22,6 +23,9 @@ module tb_release;
   localparam int unsigned BUF_BEATS = cfg_buf_beats(CFG);
   localparam int unsigned MAX_MRRS = CFG.max_mrrs;
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
+
+  // Descriptors of another stream ahead of a null beat on a stalled output
+  localparam int RECLOSE_AHEAD[6] = '{1, 3, 4, 5, 6, 8};
 
   // Latency left for release and egress out of the 16-cycle budget
   localparam int unsigned LATENCY_LIMIT = 16 - 2 - 4 - 1;
@@ -168,10 +172,10 @@ module tb_release;
       .stream_closing   (stream_closing)
   );
 
-  // Open descriptors come from the model, because the egress does not track them
+  // Take open descriptors from the model, or from the egress when it sends the null beats
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      stream_open[s] = open_model[s];
+      stream_open[s] = CLOSE_TO_EGRESS ? eg_stream_open[s] : open_model[s];
     end
   end
 
@@ -247,6 +251,8 @@ module tb_release;
   int closes_seen;
   int closes_of[STREAMS];
   int close_credits[STREAMS];
+  int cov_close_in_egress;
+  int cov_close_in_queue;
   int rate_stream;
   int deficit_stream;
   int deficit_grants[$];
@@ -971,6 +977,7 @@ module tb_release;
         closing_model[stream] = 1'b0;
         if (CLOSE_TO_EGRESS) begin
           beat_t beat;
+          open_model[stream] = 1'b0;
           beat = '0;
           beat.last = 1'b1;
           beat.err = ERR_RESET;
@@ -1009,7 +1016,8 @@ module tb_release;
         if (normal_left[s] > 3 && !stream_reads_left[s] && cycle > free_cycle + 3) begin
           fail($sformatf("stream %0d shows no reads left with %0d in its list", s, normal_left[s]));
         end
-        if (stream_closing[s] && !closing_model[s]) begin
+        if (stream_closing[s] && !closing_model[s] &&
+            !(grant_valid && grant_ready && grant.close && int'(grant.stream) == s)) begin
           fail($sformatf("stream %0d shows a null beat owed", s));
         end
         if (normal_left[s] == 0 && flush_left[s] > 1 && !stream_reads_left[s]) begin
@@ -1427,7 +1435,13 @@ module tb_release;
     for (int s = 0; s < STREAMS; s++) begin
       if (s % FUNCS == func) begin
         pend_q[s].delete();
-        exp_q[s].delete();
+
+        // Null beats already granted still leave
+        for (int k = exp_q[s].size() - 1; k >= 0; k--) begin
+          if (!exp_q[s][k].null_beat) begin
+            exp_q[s].delete(k);
+          end
+        end
         normal_left[s] = 0;
         flush_left[s] = 0;
         closing_model[s] = open_model[s];
@@ -1704,6 +1718,104 @@ module tb_release;
     wait_idle("null beat", 20000);
   endtask
 
+  // Reset a function again while its null beat waits behind a stalled output, taken by the egress
+  // or still in the grant queue. The second reset must not owe the stream another null beat.
+  task automatic reclose_case(input int others);
+    int func;
+    int stream;
+    int other;
+    int held;
+    int owed;
+    int closes_before;
+    int waited;
+    bit taken;
+    bit queued;
+    string place;
+    stream = 0;
+    func   = stream % FUNCS;
+    other  = (stream + 1) % STREAMS;
+    $display("phase second reset: stream %0d, %0d descriptors ahead of its null beat", stream,
+             others);
+
+    // Run the stream out of credit part way through a descriptor
+    hold_returns[stream] = 1'b1;
+    repeat (4) @(negedge clk);
+    held = int'(stream_credits[stream]);
+    add_desc(stream, 64'h6_0000_0000 + 64'(others * 'h1000), (held + 3) * DB, 1'b0, 1'b0, 1'b0,
+             7);
+    waited = 0;
+    while ((stream_credits[stream] != 0 || exp_q[stream].size() != 3) && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!open_model[stream] || !stream_open[stream]) begin
+      fail("second reset: stream did not stop part way through its descriptor");
+    end
+
+    // Reset the function, which owes a null beat
+    func_quiesce[func] = 1'b1;
+    waited = 0;
+    while (func_busy[func] && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (10) @(negedge clk);
+    closes_before = closes_of[stream];
+    free_function(func);
+    if (!stream_closing[stream]) begin
+      fail("second reset: the first reset owes no null beat");
+    end
+
+    // Stall the output behind beats of another function
+    knob_ready_pct = 0;
+    repeat (4) @(negedge clk);
+    for (int k = 0; k < others; k++) begin
+      add_desc(other, 64'h7_0000_0000 + 64'(k * 'h1000), 2 * DB, 1'b0, 1'b0, 1'b0, 1);
+    end
+    repeat (200) @(negedge clk);
+
+    // Return one credit, so the null beat is granted and waits
+    owed = to_return[stream];
+    to_return[stream] = 1;
+    hold_returns[stream] = 1'b0;
+    repeat (100) @(negedge clk);
+    taken = closes_of[stream] != closes_before;
+    queued = (grant_valid && grant.close && int'(grant.stream) == stream) ||
+        (u_release_seq.spare_valid && u_release_seq.spare.close &&
+         int'(u_release_seq.spare.stream) == stream);
+    if (taken && exp_q[stream].size() == 0) begin
+      fail("second reset: the null beat left although the output is stalled");
+    end
+    if (taken) begin
+      place = "egress";
+      cov_close_in_egress++;
+    end else if (queued) begin
+      place = "grant queue";
+      cov_close_in_queue++;
+    end else begin
+      place = "arbiter, behind a full grant queue";
+    end
+    $display("phase second reset: null beat waits in the %s", place);
+
+    // Reset the function again while the null beat waits. The stream shows closing until the
+    // egress takes its null beat.
+    free_function(func);
+    if (stream_closing[stream] == taken) begin
+      fail($sformatf("second reset: stream closing %0d with its null beat taken %0d",
+                     stream_closing[stream], taken));
+    end
+
+    // Release the output and let everything leave
+    knob_ready_pct = 100;
+    to_return[stream] += owed - 1;
+    func_quiesce[func] = 1'b0;
+    wait_idle("second reset", 20000);
+    if (closes_of[stream] != closes_before + 1) begin
+      fail($sformatf("second reset: %0d null beats for one open descriptor",
+                     closes_of[stream] - closes_before));
+    end
+  endtask
+
   // Hardware reset in mid-traffic, then traffic from the first cycle after it
   task automatic reset_case();
     $display("phase reset: reset under traffic");
@@ -1757,6 +1869,8 @@ module tb_release;
     deficit_stream = -1;
     free_cycle = -10;
     closes_seen = 0;
+    cov_close_in_egress = 0;
+    cov_close_in_queue = 0;
     for (int f = 0; f < FUNCS; f++) begin
       func_cfg[f] = '0;
       func_cfg[f].enable = 1'b1;
@@ -1837,6 +1951,14 @@ module tb_release;
     knob_ready_pct = 100;
     knob_refuse_pct = 0;
     close_case();
+    if (CLOSE_TO_EGRESS) begin
+      foreach (RECLOSE_AHEAD[i]) begin
+        reclose_case(RECLOSE_AHEAD[i]);
+      end
+      if (cov_close_in_egress == 0 || cov_close_in_queue == 0) begin
+        fail("second reset: null beat never waited in the egress or in the grant queue");
+      end
+    end
     set_windows(4096, 4096);
     grant_rate_case();
     deficit_case();

@@ -8,6 +8,7 @@ RELEASE_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_release_list.s
 RELEASE_VLT_OPTIONS := --timing -O2
 
 TESTS += unit_release unit_release_small unit_release_formal
+TESTS += unit_release_close unit_release_close_small
 TESTS += unit_release_sim unit_release_small_sim unit_release_formal_sim
 
 unit_release:
@@ -18,6 +19,13 @@ unit_release_small:
 
 unit_release_formal:
 	@$(call vlt_test,$@,tb_release,$(RELEASE_TB_DIR)/tb_release.vlt $(RELEASE_SOURCES),,$(RELEASE_VLT_OPTIONS) -GBUILD=2)
+
+# Null beats through the egress, with the open streams taken from it
+unit_release_close:
+	@$(call vlt_test,$@,tb_release,$(RELEASE_TB_DIR)/tb_release.vlt $(RELEASE_SOURCES),,$(RELEASE_VLT_OPTIONS) -GBUILD=0 -GCLOSE_TO_EGRESS=1)
+
+unit_release_close_small:
+	@$(call vlt_test,$@,tb_release,$(RELEASE_TB_DIR)/tb_release.vlt $(RELEASE_SOURCES),,$(RELEASE_VLT_OPTIONS) -GBUILD=1 -GCLOSE_TO_EGRESS=1)
 
 unit_release_sim:
 	@$(call sim_test,$@,tb_release,-G BUILD=0 $(RELEASE_SOURCES))
