@@ -737,8 +737,9 @@ module gfr_release_seq
   end
 
   // Every queued null beat is in the output register or the spare
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $countones(close_queued) == 32'(grant_valid && grant.close) + 32'(spare_valid && spare.close));
+  int unsigned closes_held;
+  assign closes_held = 32'(grant_valid && grant.close) + 32'(spare_valid && spare.close);
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(close_queued) == closes_held);
 
   // A turn never starts a new quantum while a candidate is ready
   assert property (@(posedge clk) disable iff (!rst_n)

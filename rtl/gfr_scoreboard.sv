@@ -40,49 +40,51 @@ module gfr_scoreboard
   endfunction
 
   // Per-slot state
-  logic        [     SLOTS-1:0] slot_fresh;
-  logic        [     SLOTS-1:0] fresh_next;
+  logic        [     SLOTS-1:0]             slot_fresh;
+  logic        [     SLOTS-1:0]             fresh_next;
+
+  // Function of each slot
   logic        [     SLOTS-1:0][FUNC_W-1:0] slot_func;
-  logic        [     SLOTS-1:0] func_freed;
+  logic        [     SLOTS-1:0]             func_freed;
 
   // Input stage
-  logic                         issue_take;
-  logic                         flush_take;
-  logic        [    SLOT_W-1:0] rpt_slot;
+  logic                                     issue_take;
+  logic                                     flush_take;
+  logic        [    SLOT_W-1:0]             rpt_slot;
 
   // Score stage
-  logic                         sc_valid;
-  gfr_sb_rpt_t                  sc_rpt;
-  logic        [    SLOT_W-1:0] sc_slot;
-  logic                         sc_fwd_write;
-  logic                         sc_fwd_past;
-  logic        [READ_LEN_W-1:0] length_rdata;
-  progress_t                    progress_rdata;
-  progress_t                    prior;
-  progress_t                    base;
-  progress_t                    upd;
-  logic                         upd_valid;
-  logic                         sc_restart;
-  logic                         sc_done;
-  gfr_done_t                    sc_done_msg;
-  logic                         sce_restart;
-  logic        [    SLOT_W-1:0] sce_slot;
+  logic                                     sc_valid;
+  gfr_sb_rpt_t                              sc_rpt;
+  logic        [    SLOT_W-1:0]             sc_slot;
+  logic                                     sc_fwd_write;
+  logic                                     sc_fwd_past;
+  logic        [READ_LEN_W-1:0]             length_rdata;
+  progress_t                                progress_rdata;
+  progress_t                                prior;
+  progress_t                                base;
+  progress_t                                upd;
+  logic                                     upd_valid;
+  logic                                     sc_restart;
+  logic                                     sc_done;
+  gfr_done_t                                sc_done_msg;
+  logic                                     sce_restart;
+  logic        [    SLOT_W-1:0]             sce_slot;
 
   // Progress write and forwarding
-  logic                         write_valid;
-  logic        [    SLOT_W-1:0] write_slot;
-  progress_t                    write_progress;
-  logic                         past_valid;
-  progress_t                    past_progress;
+  logic                                     write_valid;
+  logic        [    SLOT_W-1:0]             write_slot;
+  progress_t                                write_progress;
+  logic                                     past_valid;
+  progress_t                                past_progress;
 
   // Flush reads
-  logic        [     SLOTS-1:0] flush_pending;
-  logic                         flush_pick_valid;
-  logic        [    SLOT_W-1:0] flush_pick;
-  logic                         flush_pop;
+  logic        [     SLOTS-1:0]             flush_pending;
+  logic                                     flush_pick_valid;
+  logic        [    SLOT_W-1:0]             flush_pick;
+  logic                                     flush_pop;
 
   // Fields this unit does not read
-  logic                         unused_fields;
+  logic                                     unused_fields;
 
   assign unused_fields = ^{
     issue.has_tag,

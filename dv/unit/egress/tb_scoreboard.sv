@@ -36,32 +36,32 @@ module tb_scoreboard;
   end
 
   // Unit ports
-  logic        init_done;
-  logic        issue_valid;
-  gfr_issue_t  issue;
-  logic        rpt_valid;
-  gfr_sb_rpt_t rpt;
-  logic        rpte_valid;
-  gfr_sb_rpt_t rpte;
-  logic        done_valid;
-  gfr_done_t   done;
-  logic        func_free_valid;
-  logic [MAX_FUNC_W-1:0] func_free_func;
+  logic                         init_done;
+  logic                         issue_valid;
+  gfr_issue_t                   issue;
+  logic                         rpt_valid;
+  gfr_sb_rpt_t                  rpt;
+  logic                         rpte_valid;
+  gfr_sb_rpt_t                  rpte;
+  logic                         done_valid;
+  gfr_done_t                    done;
+  logic                         func_free_valid;
+  logic        [MAX_FUNC_W-1:0] func_free_func;
 
   gfr_scoreboard #(
       .CFG(CFG)
   ) u_scoreboard (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .init_done  (init_done),
-      .issue_valid(issue_valid),
-      .issue      (issue),
-      .rpt_valid  (rpt_valid),
-      .rpt        (rpt),
-      .rpte_valid (rpte_valid),
-      .rpte       (rpte),
-      .done_valid (done_valid),
-      .done       (done),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (init_done),
+      .issue_valid    (issue_valid),
+      .issue          (issue),
+      .rpt_valid      (rpt_valid),
+      .rpt            (rpt),
+      .rpte_valid     (rpte_valid),
+      .rpte           (rpte),
+      .done_valid     (done_valid),
+      .done           (done),
       .func_free_valid(func_free_valid),
       .func_free_func (func_free_func)
   );
@@ -215,10 +215,10 @@ module tb_scoreboard;
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_valid <= 1'b0;
-      rpt_valid   <= 1'b0;
-      rpte_valid  <= 1'b0;
+      rpt_valid <= 1'b0;
+      rpte_valid <= 1'b0;
       func_free_valid <= 1'b0;
-      func_free_func  <= '0;
+      func_free_func <= '0;
     end else begin
       cycle++;
       if (done_valid) begin
@@ -270,12 +270,12 @@ module tb_scoreboard;
           end
         end
       end
-      issue_valid <= next_issue;
-      issue       <= next_issue_msg;
-      rpt_valid   <= next_rpt;
-      rpt         <= next_rpt_msg;
-      rpte_valid  <= next_rpte;
-      rpte        <= next_rpte_msg;
+      issue_valid     <= next_issue;
+      issue           <= next_issue_msg;
+      rpt_valid       <= next_rpt;
+      rpt             <= next_rpt_msg;
+      rpte_valid      <= next_rpte;
+      rpte            <= next_rpte_msg;
       func_free_valid <= next_free;
       func_free_func  <= MAX_FUNC_W'(next_free_func);
       next_issue = 1'b0;
@@ -474,8 +474,8 @@ module tb_scoreboard;
       fail("function free: run of reports too short to issue every freed slot again");
     end
     if (freed_reads != doomed.size()) begin
-      fail($sformatf("function free: model dropped %0d reads, expected %0d", freed_reads,
-                     doomed.size()));
+      fail($sformatf(
+           "function free: model dropped %0d reads, expected %0d", freed_reads, doomed.size()));
     end
 
     // Give a late done time to land on the new reads, then finish them

@@ -1741,8 +1741,7 @@ module tb_release;
     hold_returns[stream] = 1'b1;
     repeat (4) @(negedge clk);
     held = int'(stream_credits[stream]);
-    add_desc(stream, 64'h6_0000_0000 + 64'(others * 'h1000), (held + 3) * DB, 1'b0, 1'b0, 1'b0,
-             7);
+    add_desc(stream, 64'h6_0000_0000 + 64'(others * 'h1000), (held + 3) * DB, 1'b0, 1'b0, 1'b0, 7);
     waited = 0;
     while ((stream_credits[stream] != 0 || exp_q[stream].size() != 3) && waited < 5000) begin
       @(negedge clk);
@@ -1801,8 +1800,11 @@ module tb_release;
     // egress takes its null beat.
     free_function(func);
     if (stream_closing[stream] == taken) begin
-      fail($sformatf("second reset: stream closing %0d with its null beat taken %0d",
-                     stream_closing[stream], taken));
+      fail($sformatf(
+           "second reset: stream closing %0d with its null beat taken %0d",
+           stream_closing[stream],
+           taken
+           ));
     end
 
     // Release the output and let everything leave
@@ -1811,8 +1813,9 @@ module tb_release;
     func_quiesce[func] = 1'b0;
     wait_idle("second reset", 20000);
     if (closes_of[stream] != closes_before + 1) begin
-      fail($sformatf("second reset: %0d null beats for one open descriptor",
-                     closes_of[stream] - closes_before));
+      fail($sformatf(
+           "second reset: %0d null beats for one open descriptor", closes_of[stream] - closes_before
+           ));
     end
   endtask
 
