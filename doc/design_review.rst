@@ -2,7 +2,9 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan,
-and a second time later, by reading alone. Each finding below gives the failing case, its severity,
+a second time later, by reading alone, and a third time when function reset, stream abort and the
+faster issue and release paths were designed, by a reviewer who had only the requirements and the
+changed parts of the architecture. Each finding below gives the failing case, its severity,
 the fix now in the design (or the reason for none) and the test or run that covers it. A row that
 says "not yet covered" has no test that exercises it yet.
 
@@ -61,7 +63,7 @@ First review
      - critical
      - Blocks are freed only after the egress has finished every grant of the function and the
        writer has reported every write accepted before the reset event.
-     - not yet covered (function reset not built)
+     - top-level test ``tb_func_reset_egress`` (both builds)
    * - DR-7
      - A hardware reset with tags outstanding lets a completion from before the reset be accepted
        by a new read on the same tag, and the NP count restarts against a limit that kept counting.
@@ -82,7 +84,7 @@ First review
      - major
      - Credits are kept through a function reset, and each discarded descriptor gets its
        slot-return pulse.
-     - not yet covered (function reset not built)
+     - top-level test ``tb_func_reset_idle`` (both builds)
    * - DR-10
      - Writing each tag entry at issue and at every completion needs 1.05 writes a cycle at the
        throughput target against one write port.
@@ -132,7 +134,7 @@ Second review
        consumer they can take every free slot and stop all tenants.
      - critical
      - At most two flush reads of a stream are in its list at a time.
-     - not yet covered (stream abort not built)
+     - splitter testbench ``unit_splitter`` (two flush reads held with a stalled consumer) and top-level test ``tb_abort_flush_slots`` (both builds)
    * - DR-15
      - A reissue still queued in the splitter survives a function reset. Its slot is freed and
        given to another function's read, and the reissue's completion is then written through the
@@ -140,8 +142,9 @@ Second review
      - critical
      - A function reset cancels the function's queued reissues and unsent cuts before its reset
        event. A stream abort does the same for the stream.
-     - Murphi message model (``make model``, tag_lifecycle with its RESET_CANCELS_REISSUE variant);
-       RTL not yet built
+     - Murphi message model (``make model``, tag_lifecycle with its RESET_CANCELS_REISSUE variant),
+       splitter testbench ``unit_splitter`` (dead reissue) and top-level test ``tb_reset_reissue``
+       (both builds)
    * - DR-16
      - A UR arrives while an earlier completion's write still waits in its bank queue. The read is
        marked done at once, and the egress reads the block's old contents as good data.
@@ -156,7 +159,7 @@ Second review
      - major
      - The null beat waits for a credit and uses it. The stream stays disabled until it has been
        sent.
-     - not yet covered (function reset not built)
+     - top-level test ``tb_reset_null_beat`` (both builds)
    * - DR-18
      - Back-to-back one-beat completions can arrive every cycle on a Gen5 x16 link. Expiry, abort and
        reset events that need a free cycle in the checker's pipeline then never get one.
@@ -167,3 +170,105 @@ Second review
      - checker testbench ``unit_check`` (one completion every cycle for 4,000 cycles with expiries,
        reissues, quarantine ends and a function reset) and writer testbench ``unit_writer`` (an
        item every cycle with 20 % events)
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-19
+     - The sweep quarantines the last doomed tag of a function, ``sweep_busy`` falls and the free
+       step follows at once. If the quarantine were still on its way to the tag manager, the bulk
+       free would return the tag while it is still charged, and a late completion could be taken
+       as another function's data.
+     - critical
+     - No change. The quarantine reaches the tag manager two cycles after the sweep, and the
+       function free three cycles later at the earliest. The tag manager asserts that every
+       quarantine arrives for a tag still charged to the function it names.
+     - checker testbench ``unit_check_cases`` (``sweep_busy`` falls after the last quarantine) and
+       ``tb_func_reset_64`` (both builds)
+   * - DR-20
+     - A stream abort dooms 40 tags of a function, and the function is reset a few cycles later.
+       Abort end items of the sweep, or of a cancelled reissue, reach the writer after the reset's
+       fence and end a read of another function that has taken the freed slot.
+     - critical
+     - A reset doom overrides an abort doom, so no sweep end item follows the fence, and a cancel
+       of a function whose reset event has been taken makes no item.
+     - checker testbench ``unit_check_cases`` (cancels at six timings around a reset) and
+       ``tb_random_live`` (both builds)
+   * - DR-21
+     - The last completion of a tag is accepted and has not yet updated its progress when an abort
+       dooms the tag and the sweep takes it. The read would be both done and ended with abort.
+     - critical
+     - No change. Events are decided beside the check stage and see its completion first, so the
+       sweep drops the tag.
+     - checker testbench ``unit_check_cases`` (expiry from three cycles before to three after the
+       final completion)
+   * - DR-22
+     - The report queue of the writer sits at its hold mark while another function's abort sweep
+       ends many reads. The hold stops every event, so a function reset's sweep, which makes no
+       report, waits, and its buffer returns late.
+     - major
+     - The hold stops only events that make a writer item. Reset-doomed tags have their own pick
+       and go ahead of abort-doomed ones.
+     - checker testbench ``unit_check_cases``
+   * - DR-23
+     - A read cut before its stream halted is turned into a flush read at the output register. If
+       it were not counted, its release would take the stream's flush count below zero, and the
+       stream would stop cutting flush reads.
+     - major
+     - A converted read is counted when it is broadcast and uncounted at its release.
+     - splitter testbench ``unit_splitter`` (convert phase) and ``tb_abort_flush_slots`` (both
+       builds)
+   * - DR-24
+     - A halted stream's descriptor is part way through being cut when ``HALT_CLEAR`` takes effect.
+       Its remaining reads are read from memory and its first part leaves flushed.
+     - major
+     - A halt clear waits until the splitter holds no descriptor or read of the stream and the
+       stream's queue is empty, so every descriptor taken while halted leaves flushed.
+     - top-level test ``tb_halt_clear`` (both builds)
+   * - DR-25
+     - A function reset frees a flush read's slot while its done still waits behind normal dones
+       in the scoreboard. The slot is reused, and the late done marks the new read.
+     - major
+     - The scoreboard keeps the function of each slot and drops the function's pending flush dones
+       at its free step. It asserts that no report or done of the function reaches it afterwards.
+     - scoreboard testbench ``unit_scoreboard`` (function-free phase)
+   * - DR-26
+     - A close grant has left the release sequencer but its null beat still waits in the egress
+       when the function is reset again. The stream still reads as open at the free step, and a
+       second null beat is sent.
+     - minor
+     - The release sequencer keeps a close-queued bit per stream until the egress takes the null
+       beat, and owes a new one at the free step only with none queued. The egress clears the
+       stream's open bit when it takes a close grant.
+     - release testbench ``unit_release_close`` (second reset with the first null beat waiting in
+       the arbiter, the grant queue and the egress)
+   * - DR-27
+     - A 512-byte read has poisoned bytes and then expires under the abort policy. The abort's
+       error offset could overwrite the poison marking.
+     - major
+     - No change. Poison is kept per lane in the buffer and read by the egress with the data, so
+       bytes below the abort offset keep their poison code.
+     - not yet covered (no test combines poison and abort)
+   * - DR-28
+     - Software lowers a function's timeout from 64 ms to 10 us and resets it. The swept tags are
+       quarantined for the new timeout only, while a completion of an old read can still come.
+     - major
+     - No change. The quarantine lasts at least ``GFR_QUAR_TIME_US``, which the specification
+       requires to be no shorter than the longest completion delay.
+     - rule of use, in the interface specification
+   * - DR-29
+     - While an abort sweep holds the report queue near its mark, completion reports of other
+       streams wait behind up to 47 entries, which breaks the latency target for them.
+     - minor
+     - Accepted. The target applies with the output idle, and an abort sweep is rare and short.
+     - not covered
+

@@ -508,8 +508,9 @@ A stream of the function that was part way through a descriptor on the output (a
 without TLAST) is closed with one null beat once the function's resources are freed: TKEEP all
 zero, TLAST, TDEST the stream, error code 5, user field zero and data zero. The null beat waits for
 one consumer credit and takes it, but it never waits behind another stream, and ``RESET_DONE``
-does not wait for it. Until it has left, the stream stays disabled even after you enable it again,
-and its descriptors are dropped with cause 6.
+does not wait for it. Until it has been granted and taken by the output stage, the stream stays
+disabled even after you enable it again, and its descriptors are dropped with cause 6. Beats of the
+stream's later descriptors always leave after the null beat.
 
 A second ``FN_CTRL.RESET`` write while the function is in reset is ignored.
 
