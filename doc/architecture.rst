@@ -425,8 +425,10 @@ reissue keeps the slot's length and is restarted by its reset report. A flush br
 without a tag, sets a pending bit for its slot, and a dead reissue is ignored. The pending bits are
 picked by a two-level tree, and a flush done, with the abort code at offset 0, is sent in a cycle
 without a scored ``done``. One bit per slot means the wait can never overflow, however many
-streams are halted. The scoreboard receives the function free but has nothing to clear, because
-a slot freed without a done is marked fresh again at its next issue.
+streams are halted. The scoreboard keeps the function of each slot in flops, and the function
+free drops the function's pending flush dones in one cycle, holding the flush pick in that cycle,
+so no done reaches a slot after it has been freed and issued again. A slot freed without a done is
+marked fresh again at its next issue.
 
 Release sequencer
 ~~~~~~~~~~~~~~~~~
@@ -467,7 +469,10 @@ their credits. Each of them whose ``stream_open`` is set then owes a null beat, 
 ``stream_closing``. Such a stream offers its null beat to the arbiter instead of a read, as a done
 one-beat read that needs one credit and neither the function's enable nor a deficit. It is granted
 with ``close`` set, takes one credit and is not a turn. A stream without credit is not ready, so
-it holds back no other stream.
+it holds back no other stream. A close-queued bit per stream is kept from the close grant until
+the egress takes it, and a free step owes a new null beat only while none is queued, so a second
+reset of the function never sends a second one. ``stream_closing`` covers both the owed and the
+queued null beat.
 
 ``eg_done`` is registered into ``slot_free``, with the read's stream and flush bit. ``free_tag``
 is low for a read that came done with the abort code and is not a flush read, because its tag is
@@ -508,7 +513,8 @@ reset code. It clears the stream's residue, so the stream's next descriptor star
 makes no ``eg_done`` and no ``desc_done`` event.
 
 ``stream_open`` has one bit per stream. It is set when a token emits a beat that is not the last of
-its descriptor and cleared by the last one or by a null beat, as the token enters the mask stage.
+its descriptor and cleared by the last one, as the token enters the mask stage, or when a close
+grant is taken.
 The bit follows the token rather than the output, so it is already exact when the function's grants
 have finished, even while beats wait in the output queue behind a low ``m_axis_tready``. The egress
 also counts the grants of each function from their take to the token that ends them, null beats
