@@ -41,6 +41,12 @@ tenant functions.
   up, and TKEEP, TLAST and error codes in TUSER on the output.
 - A timer wheel with per-function timeouts, reissue under a new tag, and quarantine of old tags
   until their bytes are accounted for.
+- Stream abort: the stream's reads end with the abort code from their received offset, queued and
+  new descriptors leave as zero-filled, abort-marked bytes through at most two flush reads, and
+  `HALT_CLEAR` acts once no read from before the abort is left.
+- Function reset under traffic: the function's reads are cancelled or quarantined, its buffer,
+  slots and tags are freed in one cycle once its writes and grants are finished, and each of its
+  streams that was part way through a descriptor is closed by one null beat against one credit.
 - Live reconfiguration through shadow registers committed at a safe point.
 
 The documents are in `doc/`: the interface specification (ports, registers, errors and every
@@ -60,49 +66,60 @@ the units whose tests pass. `.ci/run` installs what is missing and runs the same
 targets: `make lint`, `make elab`, `make test`, `make model` (the Murphi models and their
 variants, outside CI), `make synth` and `make synth-unit UNIT=name` (outside CI).
 
-The top-level tests run on the large and small builds, and the smoke test also on the formal
-configuration (8 tags, 2 streams). Which tool runs each step, and the versions, are listed in
+The top-level tests run on the large and small builds, except the throughput test (large only)
+and the report-queue test (small only), and the smoke test also runs on the formal configuration
+(8 tags, 2 streams). Which tool runs each step, and the versions, are listed in
 the tool notes in `tools/`.
 
 ## Measured results
 
 Each figure comes from the last run of the make target named beside it. Targets are those of the
-requirements.
+requirements or, where the requirements give none, of the architecture's budgets.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Throughput, large build, 64 streams, 512 B MRRS, 128 B completions, round trip 300 to 900 cycles, completions offered at 0.85 beats a cycle, 200,000 cycles | at least 0.84 full beats a cycle | 0.8496 | `make tb_throughput_large` |
+| Throughput, large build, 64 streams, 512 B MRRS, 128 B completions, round trip 300 to 900 cycles, completions offered at 0.85 beats a cycle, 200,000 cycles | at least 0.84 full beats a cycle | 0.8498 | `make tb_throughput_large` |
 | Latency, last completion beat to first output beat, read at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds, aligned and unaligned starts | `make tb_latency_large tb_latency_small` |
-| Latency under load (no target) | none | large: mean 17.1, worst 20 cycles; small: mean 27.6, worst 51 cycles | `make tb_latency_large tb_latency_small` |
-| Buffer returned after a quota shrink under full load | within 1,000 cycles | 1,285 cycles (large), 1,242 cycles (small): missed | `make tb_quota_shrink_large tb_quota_shrink_small` |
-| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 3 ps to spare, 415,767 cells, 119 macros | `make synth` |
+| Latency under load (no target) | none | large: mean 17.1, worst 20 cycles; small: mean 28.2, worst 40 cycles | `make tb_latency_large tb_latency_small` |
+| Buffer returned after a function reset with 64 reads outstanding | within 1,000 cycles | 80 cycles (large), 85 cycles (small) | `make tb_func_reset_64_large tb_func_reset_64_small` |
+| Other streams' egress rate across a function reset, against an equal window before | within 5 % | worst stream 1.1 % (large), 2.0 % (small), over 16,000 cycles each side | `make tb_func_reset_64_large tb_func_reset_64_small` |
+| Other streams' egress rate across a quota change and a function reset, paced credits | within 5 % | quota change 0.19 % (both builds); reset 0.38 % (large), 0.57 % (small) | `make tb_live_change_rate_large tb_live_change_rate_small` |
+| Buffer back under a shrunk quota under full load | within 1,000 cycles | 1,218 cycles (large), 1,316 cycles (small): missed | `make tb_quota_shrink_large tb_quota_shrink_small` |
+| Read issue, every stream on one function, one-beat reads (splitter alone) | 1 read a cycle | 1.000 on both builds | `make unit_splitter unit_splitter_small` |
+| Read issue, one stream of 512 B single-read descriptors | 1 read every 2 cycles | 0.500 on both builds | `make tb_split_rate_single_large tb_split_rate_single_small` |
+| Grants to one stream of done one-beat reads | 1 a cycle | 1.000 output beats a cycle on both builds | `make tb_grant_rate_single_large tb_grant_rate_single_small` |
+| Read issue at the top level, every stream on one function, one-beat reads | 1 read a cycle | 0.787 (large), 0.500 (small): missed, bound by release and egress | `make tb_split_rate_func_large tb_split_rate_func_small` |
+| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | missed by 111 ps, 581,343 cells, 121 macros | `make synth` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
-same netlist timed with ideal clocks and unbuffered nets shows a worst slack of -399 ps. No
-layout has been run, and hold is not timed. See the synthesis and timing document in `doc/`.
+same netlist timed with ideal clocks and unbuffered nets shows a worst slack of -468 ps. No
+layout has been run, and hold is not timed. The worst paths and their fixes are listed in the
+synthesis and timing document in `doc/`.
 
 ## Known issues
 
-- Function reset is only partly built. Quiesce, the commit-style hold of new reads, the reset
-  event through the checker, the fence through the writer and the bulk free of the function's
-  blocks exist. The request slots and tags of reads that were not released are not freed, the
-  null beat that closes a stream is not built, and no top-level test runs a function reset.
-- Stream abort is not built. An expiry under the abort policy, or a second expiry, quarantines
-  the tag and marks the stream halted, but the stream's reads are never released, so the stream
-  stops. Flush reads take a tag and a slot, with no limit of two per stream, and `HALT_CLEAR`
-  takes effect at once.
-- A quota shrink under full load returns the function's buffer in about 1,250 to 1,300 cycles,
-  against 1,000 (`tb_quota_shrink_large`, `tb_quota_shrink_small`, listed in
-  `dv/known_failures.txt`). The reads in flight when the commit is written still need a round
-  trip and their share of the link.
-- The rule that every other stream's egress rate stays within 5 % across a live change or a
-  function reset is not measured.
-- A function cannot be picked by the splitter in two cycles running, so with every stream on one
-  function at most one read leaves every two cycles. A stream whose descriptors each make a
-  single read gets about one read every six cycles, against the target of one every two cycles.
-- In the small build, a completion of more than about 1,300 bytes with a timer event in nearly
-  every cycle of it can fill the writer's 64-entry report queue. The bound is asserted in
-  simulation.
+- The large build misses the clock by 111 ps by the synthesis estimate of the layout (`make
+  synth`). The worst path runs from the splitter's last pick through the forwarded headroom into
+  the pick's round-robin pointer, and under ideal clocks the release sequencer's close-grant and
+  read-count paths reach -468 ps. See the synthesis and timing document.
+- A quota shrink under full load returns the function's buffer in 1,218 cycles (large) and 1,316
+  cycles (small), against 1,000 (`tb_quota_shrink_large`, `tb_quota_shrink_small`, listed in
+  `dv/known_failures.txt`). The test prints the parts: the commit waits 48 cycles for the reads
+  already picked, and the last completion arrives about 1,045 cycles after the write, because the
+  reads in flight at the write need a round trip of up to 900 cycles and their share of the link.
+  Two attempts have not brought the figure under the target.
+- With every stream busy and every read one output beat long, the output reaches 0.787 beats a
+  cycle on the large build and 0.50 on the small one, so the top-level read rate stays below one a
+  cycle (`tb_split_rate_func_large`, `tb_split_rate_func_small`, listed in
+  `dv/known_failures.txt`). The splitter alone issues one read a cycle in its unit test; the loss
+  is in the release sequencer and egress when the turn moves between streams or a descriptor ends
+  on every beat.
+- The release sequencer keeps four reads of every stream in flops for one grant a cycle, which
+  doubled its size (82,458 cells, `make synth-unit UNIT=gfr_release_seq`).
+- No test combines poison with a stream abort in one read.
+- While an abort sweep holds the writer's report queue near its mark, completion reports of other
+  streams wait behind it, so their latency can exceed 16 cycles.
+- `make ci` took 21 minutes on 8 cores, against an aim of ten.
 - The idle latency meets its target of 16 cycles with no slack.
 - Mutant M07 survives its test and is waived (see `dv/known_failures.txt`).
 - Line and branch coverage, formal proofs, layout (`make pnr`), the equivalence check and the
