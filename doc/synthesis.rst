@@ -91,7 +91,10 @@ unless the row says otherwise. Area is in square microns and includes the macros
 layout estimate, and the margin is the time that a build for speed would have to spare. A dash
 marks a build that synthesis did not find loose, so it has no margin beyond its slack. A unit is
 timed against the port budgets of the constraints, which are stricter than most of its neighbours
-in the whole design, so a unit that misses alone can meet the clock at the top.
+in the whole design, so a unit that misses alone can meet the clock at the top. The rows of
+``gfr_top`` (large), ``gfr_cpl_check`` and ``gfr_release_seq`` were measured after function reset
+and stream abort were built; the other rows come from earlier runs of the same targets and have not
+been taken again since, and the area and margin of ``gfr_release_seq`` are from its earlier run.
 
 .. list-table::
    :header-rows: 1
@@ -106,11 +109,11 @@ in the whole design, so a unit that misses alone can meet the clock at the top.
      - Margin (ps)
    * - ``gfr_top`` (large)
      - ``make synth``
-     - 407,639
-     - 80,376
-     - 119
-     - 132,840
-     - 18
+     - 581,343
+     - 112,349
+     - 121
+     - 159,440
+     - -111
      - --
    * - ``gfr_top`` (small)
      - ``make synth BUILD=1``
@@ -162,12 +165,12 @@ in the whole design, so a unit that misses alone can meet the clock at the top.
      - 885
    * - ``gfr_cpl_check``
      - ``make synth-unit UNIT=gfr_cpl_check``
-     - 32,820
-     - 7,517
+     - 88,038
+     - 13,991
      - 12
-     - 8,422
-     - 44
-     - 562
+     - 15,278
+     - 13
+     - 390
    * - ``gfr_buf_writer``
      - ``make synth-unit UNIT=gfr_buf_writer``
      - 18,653
@@ -194,11 +197,11 @@ in the whole design, so a unit that misses alone can meet the clock at the top.
      - 856
    * - ``gfr_release_seq``
      - ``make synth-unit UNIT=gfr_release_seq``
-     - 83,443
-     - 13,969
+     - 82,458
+     - 14,033
      - 4
      - 13,659
-     - 7
+     - 8
      - 591
    * - ``gfr_egress``
      - ``make synth-unit UNIT=gfr_egress``
@@ -241,15 +244,18 @@ in the whole design, so a unit that misses alone can meet the clock at the top.
      - 332
      - 435
 
-Of the 407,639 cells of the large build, 119 are macros: 16 ``fakeram7_256x256`` for the buffer,
-84 ``fakeregfile_128x64`` and 19 ``fakeregfile_64x64``. The macros take 71,503 square microns of
-the 132,840.
+Of the 581,343 cells of the large build, 121 are macros: 16 ``fakeram7_256x256`` for the buffer,
+88 ``fakeregfile_128x64`` and 17 ``fakeregfile_64x64``. The macros take 72,145 square microns of
+the 159,440. The build grew by about 170,000 cells with function reset and stream abort, the
+splitter's three pre-cut descriptors per stream and the release sequencer's four reads per stream
+in flops.
 
 Tightest paths
 --------------
 
-These are the worst paths of ``make synth`` on the large build by the layout estimate. Every one
-of them runs from a register into the release sequencer's stream pick.
+``make synth`` on the large build misses the clock by 111 ps by the layout estimate, and its worst
+slack under ideal clocks is -468 ps. The paths below are the worst, grouped by the logic behind
+them, with the change in the RTL that will fix each before layout.
 
 .. list-table::
    :header-rows: 1
@@ -257,14 +263,25 @@ of them runs from a register into the release sequencer's stream pick.
    * - Start
      - End
      - Slack (ps)
-   * - ``u_scoreboard.done``
-     - ``u_release_seq.hd``
-     - 18
-   * - ``u_reconfig.reset_state_q``
-     - ``u_release_seq.cand_quantum``
-     - 21
+     - Fix in the RTL
+   * - ``u_req_splitter.p1_func``
+     - ``u_req_splitter.u_pick_arb.pointer``
+     - -111 (estimate), -366 (ideal)
+     - The charges of the last pick are forwarded into every stream's eligibility and the
+       round-robin pick in one cycle. Precompute each function's headroom with and without the
+       last pick in the cycle before, so the forwarding is a late select, and update the
+       round-robin pointer from the registered grant.
+   * - ``u_req_splitter.p1_func``
+     - ``u_req_splitter.p1_func``, ``p1_nblocks``, ``p1_kind``
+     - -336 (ideal)
+     - The same pick, into the P1 registers. The same fix.
+   * - ``u_release_seq.pending_close``
+     - ``u_release_seq.u_list.normal_reads``, ``fetch_req_valid``, ``behind``, ``ring``
+     - -468 (ideal)
+     - A close grant competes with reads in the stream pick, and the grant's stream then selects
+       the list update of 64 streams in the same cycle. Register the grant before the list store
+       updates its per-stream counts and fetch request, and decode the close grant apart from the
+       read grant.
 
-``make synth-unit UNIT=gfr_release_seq`` meets the clock with 7 ps to spare. Its tightest path
-runs from the current stream register through the grant sizing into the deficit register. The
-figures of ``make synth`` above were taken before the release list store was added, which roughly
-doubles the release sequencer, and have not been taken again since.
+The ideal-clock list is pessimistic because nets that layout will buffer still carry their full
+fan-out there, but both groups also lead the estimate's list and must be fixed before layout.
