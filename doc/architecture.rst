@@ -844,7 +844,12 @@ not halted is dropped. The free step of a function reset ends the halts of its s
 Known limits
 ------------
 
-A quota shrink under full load returns the function's buffer in 1,285 cycles on the large build and
-1,242 on the small one, against a target of 1,000
+A quota shrink under full load returns the function's buffer in 1,218 cycles on the large build and
+1,316 on the small one, against a target of 1,000
 (``make tb_quota_shrink_large tb_quota_shrink_small``, listed in ``dv/known_failures.txt``). The
 reads in flight when the commit is written still need a round trip and their share of the link.
+
+With every stream busy and every read one output beat long, the output reaches 0.787 beats a cycle
+on the large build and 0.50 on the small one (``make tb_split_rate_func_large
+tb_split_rate_func_small``), short of one grant a cycle, because the release sequencer and the
+egress lose cycles when the turn moves between streams or a descriptor ends on every beat.
