@@ -254,6 +254,7 @@ module tb_release;
   int cov_close_in_egress;
   int cov_close_in_queue;
   int rate_stream;
+  bit rate_all;
   int deficit_stream;
   int deficit_grants[$];
   int rate_grants;
@@ -992,7 +993,7 @@ module tb_release;
           close_credits[stream] = int'(returned[stream] - consumed[stream]);
           to_return[stream]++;
         end
-      end else if (grant_valid && grant_ready && int'(grant.stream) == rate_stream) begin
+      end else if (grant_valid && grant_ready && (rate_all || int'(grant.stream) == rate_stream)) begin
         rate_grants++;
         if (rate_first < 0) rate_first = cycle;
         rate_last = cycle;
@@ -1607,6 +1608,92 @@ module tb_release;
     end
   endtask
 
+  // Done one-beat reads on all streams are granted and sent at one a cycle, across changes of
+  // turn and descriptor ends
+  task automatic grant_spread_case(input string name, input int reads_per_desc);
+    int per_stream;
+    int count;
+    int cycles;
+    int mrrs_before[FUNCS];
+    longint beats_before;
+    longint first_beat;
+    longint last_beat;
+    longint beats;
+    per_stream = (((SLOTS < BLOCKS) ? SLOTS : BLOCKS) * 3 / 4) / STREAMS;
+    per_stream = per_stream - per_stream % reads_per_desc;
+    count = per_stream * STREAMS;
+    $display("phase grant spread %s: %0d streams, %0d one-beat reads each, %0d a descriptor",
+             name, STREAMS, per_stream, reads_per_desc);
+
+    // Hold grants while every read becomes done
+    for (int f = 0; f < FUNCS; f++) begin
+      mrrs_before[f] = func_mrrs[f];
+      func_mrrs[f] = DB;
+      func_quiesce[f] = 1'b1;
+    end
+    for (int k = 0; k < per_stream / reads_per_desc; k++) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        add_desc(s, 64'h7_0000_0000 + 64'(s) * 64'h10_0000 + 64'(k * reads_per_desc * DB),
+                 reads_per_desc * DB, 1'b0, 1'b1, 1'b0, 5);
+      end
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      while (pend_q[s].size() != 0) @(negedge clk);
+    end
+    repeat (5) @(negedge clk);
+    for (int t = 0; t < SLOTS; t++) begin
+      if (live_valid[t] && live[t].manual) begin
+        live[t].manual = 1'b0;
+        live[t].done_cycle = cycle;
+      end
+    end
+    for (int t = 0; t < SLOTS; t++) begin
+      while (live_valid[t] && !live[t].done_sent) @(negedge clk);
+    end
+    repeat (5) @(negedge clk);
+
+    // Count grants and output beats from the first to the last
+    rate_all = 1'b1;
+    rate_grants = 0;
+    rate_first = -1;
+    rate_last = -1;
+    beats_before = total_beats;
+    first_beat = -1;
+    last_beat = -1;
+    for (int f = 0; f < FUNCS; f++) begin
+      func_quiesce[f] = 1'b0;
+    end
+    fork
+      wait_idle("grant spread", 20000);
+      for (int waited = 0; total_beats - beats_before < longint'(count) && waited < 20000;
+           waited++) begin
+        @(posedge clk);
+        #1;
+        if (total_beats != beats_before && first_beat < 0) first_beat = cycle;
+        last_beat = cycle;
+      end
+    join
+    rate_all = 1'b0;
+    for (int f = 0; f < FUNCS; f++) begin
+      func_mrrs[f] = mrrs_before[f];
+    end
+    cycles = int'(rate_last - rate_first + 1);
+    beats = total_beats - beats_before;
+    $display("grant spread %s: %0d reads granted in %0d cycles, %0.3f grants a cycle against 0.95",
+             name, rate_grants, cycles, real'(rate_grants) / real'(cycles));
+    $display("grant spread %s: %0d beats out in %0d cycles, %0.3f beats a cycle against 0.95",
+             name, beats, last_beat - first_beat + 1,
+             real'(beats) / real'(last_beat - first_beat + 1));
+    if (rate_grants != count || real'(rate_grants) < 0.95 * real'(cycles)) begin
+      fail($sformatf("%0d one-beat reads of %0d streams took %0d cycles of grants", count,
+                     STREAMS, cycles));
+    end
+    if (beats != count || real'(beats) < 0.95 * real'(last_beat - first_beat + 1)) begin
+      fail($sformatf("%0d one-beat reads of %0d streams left in %0d cycles", count, STREAMS,
+                     last_beat - first_beat + 1));
+    end
+  endtask
+
   // A stream that stops being ready loses the deficit it has left, so its next read starts on a
   // full quantum of four beats (weight one)
   task automatic deficit_case();
@@ -1869,6 +1956,7 @@ module tb_release;
     latency_done_cycle = -1;
     last_grant_cycle = -10;
     rate_stream = -1;
+    rate_all = 1'b0;
     deficit_stream = -1;
     free_cycle = -10;
     closes_seen = 0;
@@ -1964,6 +2052,8 @@ module tb_release;
     end
     set_windows(4096, 4096);
     grant_rate_case();
+    grant_spread_case("descriptor end", 1);
+    grant_spread_case("three-read descriptors", 3);
     deficit_case();
     measure_weights();
 
