@@ -851,5 +851,8 @@ reads in flight when the commit is written still need a round trip and their sha
 
 With every stream busy and every read one output beat long, the output reaches 0.787 beats a cycle
 on the large build and 0.50 on the small one (``make tb_split_rate_func_large
-tb_split_rate_func_small``), short of one grant a cycle, because the release sequencer and the
-egress lose cycles when the turn moves between streams or a descriptor ends on every beat.
+tb_split_rate_func_small``), short of one beat a cycle. The release sequencer and the egress grant
+and send one beat a cycle across every stream when the banks always grant (``make unit_release``),
+so the loss is in the banks: a one-beat read sits at beat 0 of its block, which puts every such
+read on banks 0 and 2 in the large build (blocks of two beats) and on bank 0 in the small one
+(blocks of eight), and each output beat needs a write and a read of that single-port bank.

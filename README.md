@@ -88,7 +88,8 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Read issue, every stream on one function, one-beat reads (splitter alone) | 1 read a cycle | 1.000 on both builds | `make unit_splitter unit_splitter_small` |
 | Read issue, one stream of 512 B single-read descriptors | 1 read every 2 cycles | 0.500 on both builds | `make tb_split_rate_single_large tb_split_rate_single_small` |
 | Grants to one stream of done one-beat reads | 1 a cycle | 1.000 output beats a cycle on both builds | `make tb_grant_rate_single_large tb_grant_rate_single_small` |
-| Read issue at the top level, every stream on one function, one-beat reads | 1 read a cycle | 0.787 (large), 0.500 (small): missed, bound by release and egress | `make tb_split_rate_func_large tb_split_rate_func_small` |
+| Grants across 64 streams (16 small) of done one-beat reads, banks always granting | 1 a cycle | 1.000 on every build | `make unit_release unit_release_small` |
+| Read issue at the top level, every stream on one function, one-beat reads | 1 read a cycle | 0.787 (large), 0.500 (small): missed, bound by buffer bank conflicts | `make tb_split_rate_func_large tb_split_rate_func_small` |
 | Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | missed by 111 ps, 581,343 cells, 121 macros | `make synth` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
@@ -111,9 +112,12 @@ synthesis and timing document in `doc/`.
 - With every stream busy and every read one output beat long, the output reaches 0.787 beats a
   cycle on the large build and 0.50 on the small one, so the top-level read rate stays below one a
   cycle (`tb_split_rate_func_large`, `tb_split_rate_func_small`, listed in
-  `dv/known_failures.txt`). The splitter alone issues one read a cycle in its unit test; the loss
-  is in the release sequencer and egress when the turn moves between streams or a descriptor ends
-  on every beat.
+  `dv/known_failures.txt`). The splitter alone issues one read a cycle, and the release
+  sequencer and egress grant and send one beat a cycle across 64 streams in their unit test. The
+  loss is in the buffer banks: a one-beat read always sits at beat 0 of its block, so the large
+  build uses only banks 0 and 2 and the small build only bank 0, and each beat needs a write and a
+  read of that single-port bank. Spreading such reads over the banks changes the buffer's bank
+  rule and waits for a design review.
 - The release sequencer keeps four reads of every stream in flops for one grant a cycle, which
   doubled its size (82,458 cells, `make synth-unit UNIT=gfr_release_seq`).
 - No test combines poison with a stream abort in one read.
