@@ -281,21 +281,44 @@ module gfr_req_splitter
   end
 
   // Pick a stream
+  // The round-robin pointer moves past the stream in the second stage, one cycle after its
+  // pick, to keep the grant off the pointer's input. That stream is not picked again in this
+  // cycle, so the pick still goes round the streams in turn.
   logic [ STREAMS-1:0] pick_gnt;
   logic [STREAM_W-1:0] pick_idx;
   logic                pick_valid;
+  logic [STREAM_W-1:0] pick_pointer;
+  logic [ STREAMS-1:0] upper_eligible;
+  logic [ STREAMS-1:0] candidates;
 
-  gfr_rr_arb #(
-      .N(STREAMS)
-  ) u_pick_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (eligible),
-      .advance  (pick_valid),
-      .gnt      (pick_gnt),
-      .gnt_idx  (pick_idx),
-      .gnt_valid(pick_valid)
-  );
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      upper_eligible[s] = eligible[s] && (STREAM_W'(s) >= pick_pointer);
+    end
+  end
+
+  assign candidates = (|upper_eligible) ? upper_eligible : eligible;
+  assign pick_gnt   = candidates & (~candidates + STREAMS'(1));
+  assign pick_valid = |eligible;
+
+  // Encode the grant
+  always_comb begin
+    pick_idx = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (pick_gnt[s]) begin
+        pick_idx = pick_idx | STREAM_W'(s);
+      end
+    end
+  end
+
+  // Move past the stream picked last cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_pointer <= '0;
+    end else if (p1_valid) begin
+      pick_pointer <= (p1_stream == STREAM_W'(STREAMS - 1)) ? '0 : p1_stream + STREAM_W'(1);
+    end
+  end
 
   // Select the picked stream's fields with the one-hot grant
   pick_kind_e                     pick_kind;
@@ -664,6 +687,11 @@ module gfr_req_splitter
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(cut_count) + 32'(front_reads) <= CUT_DEPTH)
   else $error("gfr_req_splitter: more reads in flight than the cut queue holds");
+
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(pick_gnt) && ((pick_gnt & ~eligible) == '0))
+  else $error("gfr_req_splitter: pick grant not one-hot or not eligible");
 
   a_no_repick :
   assert property (@(posedge clk) disable iff (!rst_n) !(p1_valid && |(p1_gnt & pick_gnt)))

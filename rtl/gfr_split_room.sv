@@ -138,36 +138,36 @@ module gfr_split_room
     end
   end
 
-  // Forward the charge of the read in the second stage
-  // Block headroom is a thermometer (bit k set while more than k blocks are free), so taking
-  // n blocks off is a shift right by n.
-  logic [FUNCS-1:0][MAX_READ_BLOCKS-1:0] func_fit;
-  logic [FUNCS-1:0]                      tag_ok;
-
-  always_comb begin
-    for (int f = 0; f < FUNCS; f++) begin
-      logic [MAX_READ_BLOCKS-1:0] shifted;
-      logic                       charged;
-      charged = p1_charge && (p1_func == FUNC_W'(f));
-      shifted = MAX_READ_BLOCKS'(func_fit_q[f] >> p1_nblocks);
-      func_fit[f] = charged ? shifted : func_fit_q[f][MAX_READ_BLOCKS-1:0];
-      tag_ok[f] = charged ? tag_ok_more_q[f] : tag_ok_q[f];
-    end
-  end
-
   // Check each stream's pending read
-  // The stream in the second stage is not picked again in this cycle, so its own block
-  // limit needs no forwarding.
+  // Block headroom is a thermometer (bit k set while more than k blocks are free). The read
+  // in the second stage charges its function, which moves the bit to look up by its block
+  // count. Both bits are read from registers and the stream's function match selects one
+  // late, to keep the forwarding off the pick. The stream in the second stage is not picked
+  // again in this cycle, so its own block limit needs no forwarding.
+  localparam int unsigned FIT_IDX_W = $clog2(FIT_W);
+
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
       logic [FUNC_W-1:0] f;
-      logic              fits;
+      logic [READ_BLOCKS_W-2:0] last_block;
+      logic [FIT_IDX_W-1:0] index;
+      logic [  FIT_IDX_W:0] index_charged;
+      logic charged;
+      logic fits;
+      logic fit_plain;
+      logic fit_charged;
       f = st_func_q[s];
+      last_block = st_nblocks[s][READ_BLOCKS_W-2:0] - (READ_BLOCKS_W - 1)'(1);
+      index = FIT_IDX_W'(last_block);
+      index_charged = (FIT_IDX_W + 1)'(index) + (FIT_IDX_W + 1)'(p1_nblocks);
+      charged = p1_charge && (p1_func == f);
+      fit_plain = func_fit_q[f][index] && tag_ok_q[f];
+      fit_charged = !index_charged[FIT_IDX_W] && func_fit_q[f][index_charged[FIT_IDX_W-1:0]] &&
+          tag_ok_more_q[f];
       fits = (st_nblocks[s] != '0) &&
-          func_fit[f][st_nblocks[s][READ_BLOCKS_W-2:0]-(READ_BLOCKS_W-1)'(1)] &&
           !stream_room_q[s][ROOM_W-1] && (stream_room_q[s] >= ROOM_W'(st_nblocks[s])) &&
           (stream_cfg[s].blk_limit == limit_q[s]);
-      read_fits[s] = fits && tag_ok[f];
+      read_fits[s] = fits && (charged ? fit_charged : fit_plain);
     end
   end
 
