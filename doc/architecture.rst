@@ -206,9 +206,11 @@ also needs a free slot and room in the cut queue, counting the reads in P1 to P4
 stream that is not halted needs the block headroom of its function and stream, the tag quota, NP
 credit and a tag, and a block limit unchanged in the last cycle. The headroom of each function and
 stream reaches the pick from registers loaded with the next cycle's reservation counts. The charge
-of the read in P1 is forwarded into its function's headroom, which is kept as a thermometer so that
-taking n blocks off is a shift by n. The stream in P1 cannot be picked, so its own limit needs no
-forwarding. A read's reservation is kept until two cycles after it takes its slot, when the pools'
+of the read in P1 is forwarded into its function's headroom, which is kept as a thermometer. Each
+stream reads two headroom bits from the registers, one without the charge and one n places higher
+with it, and a compare of the P1 function with its own selects between them late in the cycle.
+The stream in P1 cannot be picked, so its own limit needs no forwarding. The round-robin pointer
+of the pick moves one cycle late, from the registered pick in P1, to keep it off the pick path. A read's reservation is kept until two cycles after it takes its slot, when the pools'
 counts have taken it over, and a read cancelled at the queue head gives its reservation back one
 cycle later.
 
