@@ -109,11 +109,11 @@ been taken again since, and the area and margin of ``gfr_release_seq`` are from 
      - Margin (ps)
    * - ``gfr_top`` (large)
      - ``make synth``
-     - 581,343
+     - 591,195
      - 112,349
      - 121
-     - 159,440
-     - -111
+     - 160,728
+     - 86
      - --
    * - ``gfr_top`` (small)
      - ``make synth BUILD=1``
@@ -244,18 +244,20 @@ been taken again since, and the area and margin of ``gfr_release_seq`` are from 
      - 332
      - 435
 
-Of the 581,343 cells of the large build, 121 are macros: 16 ``fakeram7_256x256`` for the buffer,
+Of the 591,195 cells of the large build, 121 are macros: 16 ``fakeram7_256x256`` for the buffer,
 88 ``fakeregfile_128x64`` and 17 ``fakeregfile_64x64``. The macros take 72,145 square microns of
-the 159,440. The build grew by about 170,000 cells with function reset and stream abort, the
+the 160,728. The build grew by about 180,000 cells with function reset and stream abort, the
 splitter's three pre-cut descriptors per stream and the release sequencer's four reads per stream
 in flops.
 
 Tightest paths
 --------------
 
-``make synth`` on the large build misses the clock by 111 ps by the layout estimate, and its worst
-slack under ideal clocks is -468 ps. The paths below are the worst, grouped by the logic behind
-them, with the change in the RTL that will fix each before layout.
+``make synth`` on the large build meets the clock with 86 ps to spare by the layout estimate. Its
+tightest paths there run from the checker's event stage into the event context RAM's read address
+(86 ps) and from the splitter's registered headroom into the P1 registers (95 ps). Under ideal
+clocks its worst slack is -231 ps. The worst endpoints under ideal clocks are listed below, grouped
+by the logic behind them, with the change in the RTL that will fix each before layout.
 
 .. list-table::
    :header-rows: 1
@@ -264,24 +266,28 @@ them, with the change in the RTL that will fix each before layout.
      - End
      - Slack (ps)
      - Fix in the RTL
-   * - ``u_req_splitter.p1_func``
-     - ``u_req_splitter.u_pick_arb.pointer``
-     - -111 (estimate), -366 (ideal)
-     - The charges of the last pick are forwarded into every stream's eligibility and the
-       round-robin pick in one cycle. Precompute each function's headroom with and without the
-       last pick in the cycle before, so the forwarding is a late select, and update the
-       round-robin pointer from the registered grant.
-   * - ``u_req_splitter.p1_func``
-     - ``u_req_splitter.p1_func``, ``p1_nblocks``, ``p1_kind``
-     - -336 (ideal)
-     - The same pick, into the P1 registers. The same fix.
-   * - ``u_release_seq.pending_close``
-     - ``u_release_seq.u_list.normal_reads``, ``fetch_req_valid``, ``behind``, ``ring``
-     - -468 (ideal)
-     - A close grant competes with reads in the stream pick, and the grant's stream then selects
-       the list update of 64 streams in the same cycle. Register the grant before the list store
-       updates its per-stream counts and fetch request, and decode the close grant apart from the
-       read grant.
+   * - ``u_cpl_check.u_progress_ram`` read data
+     - ``u_cpl_check.u_tags.tag_doomed``, ``tag_abort``, ``tag_active``
+     - -231
+     - The abort doom compares the stream of all 512 tags with the expired tag's stream, read from
+       the event context in the same cycle. Register the doom request and apply it one cycle later,
+       with the tag of the event stage forwarded.
+   * - ``u_release_seq.u_list.head_index``
+     - ``u_release_seq.u_list.fetch_req_valid``, ``normal_reads``
+     - -214
+     - The grant's stream selects the list update of every stream in the same cycle. Register the
+       grant before the list store updates its per-stream counts and fetch request.
+   * - ``u_req_splitter.p1_valid``
+     - ``u_req_splitter.u_room.func_fit_q``, ``tag_ok_more_q``
+     - -204
+     - The headroom registers are loaded from the reservation counts with the pick of the same
+       cycle. Load them from the registered pick and forward the one pick in flight, as the pick
+       already does.
+   * - ``u_egress.u_pack.mx``
+     - ``u_egress.u_pack.u_out_data_fifo`` entries
+     - -174
+     - The coarse rotation and the error zeroing feed the output queue write directly. Register
+       the mixed beat before the queue.
 
 The ideal-clock list is pessimistic because nets that layout will buffer still carry their full
-fan-out there, but both groups also lead the estimate's list and must be fixed before layout.
+fan-out there, but these paths must be fixed before layout.

@@ -90,19 +90,19 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Grants to one stream of done one-beat reads | 1 a cycle | 1.000 output beats a cycle on both builds | `make tb_grant_rate_single_large tb_grant_rate_single_small` |
 | Grants across 64 streams (16 small) of done one-beat reads, banks always granting | 1 a cycle | 1.000 on every build | `make unit_release unit_release_small` |
 | Read issue at the top level, every stream on one function, one-beat reads | 1 read a cycle | 0.787 (large), 0.500 (small): missed, bound by buffer bank conflicts | `make tb_split_rate_func_large tb_split_rate_func_small` |
-| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | missed by 111 ps, 581,343 cells, 121 macros | `make synth` |
+| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 86 ps to spare, 591,195 cells, 121 macros | `make synth` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
-same netlist timed with ideal clocks and unbuffered nets shows a worst slack of -468 ps. No
+same netlist timed with ideal clocks and unbuffered nets shows a worst slack of -231 ps. No
 layout has been run, and hold is not timed. The worst paths and their fixes are listed in the
 synthesis and timing document in `doc/`.
 
 ## Known issues
 
-- The large build misses the clock by 111 ps by the synthesis estimate of the layout (`make
-  synth`). The worst path runs from the splitter's last pick through the forwarded headroom into
-  the pick's round-robin pointer, and under ideal clocks the release sequencer's close-grant and
-  read-count paths reach -468 ps. See the synthesis and timing document.
+- The large build meets the clock only by the synthesis estimate of the layout (`make synth`).
+  Under ideal clocks on unbuffered nets its worst slack is -231 ps, in the checker's doom
+  decision, the release list store's fetch and count update, the splitter's headroom update and
+  the egress output queue. The synthesis and timing document names each path and its fix.
 - A quota shrink under full load returns the function's buffer in 1,218 cycles (large) and 1,316
   cycles (small), against 1,000 (`tb_quota_shrink_large`, `tb_quota_shrink_small`, listed in
   `dv/known_failures.txt`). The test prints the parts: the commit waits 48 cycles for the reads
