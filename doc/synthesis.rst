@@ -92,9 +92,11 @@ layout estimate, and the margin is the time that a build for speed would have to
 marks a build that synthesis did not find loose, so it has no margin beyond its slack. A unit is
 timed against the port budgets of the constraints, which are stricter than most of its neighbours
 in the whole design, so a unit that misses alone can meet the clock at the top. The rows of
-``gfr_top`` (large), ``gfr_cpl_check`` and ``gfr_release_seq`` were measured after function reset
-and stream abort were built; the other rows come from earlier runs of the same targets and have not
-been taken again since, and the area and margin of ``gfr_release_seq`` are from its earlier run.
+``gfr_top`` (large), ``gfr_req_splitter``, ``gfr_cpl_check`` and ``gfr_release_seq`` were measured
+after function reset and stream abort were built; the other rows come from earlier runs of the same
+targets and have not been taken again since. The area and margin of ``gfr_release_seq`` are from
+its earlier run, and the register count of ``gfr_req_splitter`` and the macro counts of the unit rows
+were not read again (a dash).
 
 .. list-table::
    :header-rows: 1
@@ -133,11 +135,11 @@ been taken again since, and the area and margin of ``gfr_release_seq`` are from 
      - 376
    * - ``gfr_req_splitter``
      - ``make synth-unit UNIT=gfr_req_splitter``
-     - 57,844
-     - 8,078
+     - 106,331
+     - --
      - 10
-     - 10,814
-     - 47
+     - 19,637
+     - 14
      - --
    * - ``gfr_tag_mgr``
      - ``make synth-unit UNIT=gfr_tag_mgr``
