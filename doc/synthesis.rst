@@ -95,8 +95,8 @@ in the whole design, so a unit that misses alone can meet the clock at the top. 
 ``gfr_top`` (large), ``gfr_req_splitter``, ``gfr_cpl_check`` and ``gfr_release_seq`` were measured
 after function reset and stream abort were built; the other rows come from earlier runs of the same
 targets and have not been taken again since. The area and margin of ``gfr_release_seq`` are from
-its earlier run, and the register count of ``gfr_req_splitter`` and the macro counts of the unit rows
-were not read again (a dash).
+its earlier run, and the register and macro counts of ``gfr_req_splitter`` were not read again (a
+dash).
 
 .. list-table::
    :header-rows: 1
@@ -137,7 +137,7 @@ were not read again (a dash).
      - ``make synth-unit UNIT=gfr_req_splitter``
      - 106,331
      - --
-     - 10
+     - --
      - 19,637
      - 14
      - --
