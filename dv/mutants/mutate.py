@@ -232,9 +232,41 @@ def command_apply(table, row_id, copy_path):
     raise SystemExit(f"no mutant {row_id} in {table}")
 
 
+def command_follow(table):
+    """Move each row to the line that now holds its old text, and list rows whose line is gone."""
+    with open(table, encoding="utf-8", newline="") as source:
+        raw = source.read().split("\n")
+    comments = [line for line in raw if line.startswith("#")]
+    rows = read_table(table)
+    gone = 0
+    for row in rows:
+        with open(row["file"], encoding="utf-8") as source:
+            lines = [line.strip() for line in source.read().split("\n")]
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1] == row["old"]:
+            continue
+        matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+        if not matches:
+            print(f"{row['id']}: old text gone from {row['file']}")
+            gone += 1
+            continue
+        nearest = min(matches, key=lambda found: abs(found - number))
+        print(f"{row['id']}: {row['file']} line {number} moved to {nearest}"
+              + (f" (nearest of {len(matches)})" if len(matches) > 1 else ""))
+        row["line"] = str(nearest)
+    with open(table, "w", encoding="utf-8", newline="") as out:
+        for line in comments:
+            out.write(line + "\n")
+        writer = csv.DictWriter(out, fieldnames=HEADER, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    if gone:
+        raise SystemExit(f"{gone} rows lost their line")
+
+
 def main():
     if len(sys.argv) < 2:
-        raise SystemExit("usage: mutate.py candidates|row|get|list|apply ...")
+        raise SystemExit("usage: mutate.py candidates|row|get|list|apply|follow ...")
     command, args = sys.argv[1], sys.argv[2:]
     if command == "candidates":
         command_candidates(args)
@@ -246,6 +278,8 @@ def main():
         command_list(*args)
     elif command == "apply":
         command_apply(*args)
+    elif command == "follow":
+        command_follow(*args)
     else:
         raise SystemExit(f"unknown command {command}")
 
