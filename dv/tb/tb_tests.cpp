@@ -779,11 +779,12 @@ bool test_dr8(Env& env) {
   return env.check_counters(true);
 }
 
-bool test_throughput(Env& env) {
-  if (CFG.build != 0) {
-    env.note("throughput target applies to the large build only");
-    return true;
-  }
+}  // namespace
+
+// Output rate under the throughput conditions, with one MRRS on every function. Reads in
+// flight are counted from request to last output beat, so their mean shows whether tags run
+// short.
+bool measure_throughput(Env& env, unsigned mrrs_code) {
   env.controller.initial_limit = 128;
   env.controller.credit_at_forward = true;
   env.controller.ready_prob = 1.0;
@@ -792,24 +793,65 @@ bool test_throughput(Env& env) {
   env.consumer.window.assign(TDEST_STREAMS, 2048);
   env.consumer.ready_prob = 1.0;
   if (!start(env)) return false;
+  const unsigned mrrs = 128u << mrrs_code;
+  if (mrrs_code != GFR_MRRS_512) {
+    env.note("MRRS %u on every function", mrrs);
+    for (unsigned f = 0; f < CFG.funcs; ++f) {
+      if (!env.set_mrrs(f, mrrs_code)) return false;
+    }
+  }
   const uint32_t length = 16384;
-  env.on_tick = [&env, length] {
+  const uint64_t beats_per_read = std::max<uint64_t>(1, mrrs / CFG.data_bytes);
+  uint64_t in_flight_sum = 0;
+  bool sampling = false;
+  env.on_tick = [&env, &in_flight_sum, &sampling, length, beats_per_read] {
     for (unsigned s = 0; s < CFG.streams; ++s) {
       if (env.producer.pending[s].size() < 2) env.queue_desc(env.make_desc(s, length, 0));
     }
+    if (sampling) in_flight_sum += env.completer.stats.requests - env.full_beats_out / beats_per_read;
   };
   const uint64_t warmup = 30000;
   const uint64_t window = 200000;
   env.run(warmup);
   const uint64_t full_before = env.full_beats_out;
+  const uint64_t window_start = env.cycle;
+  sampling = true;
   env.run(window);
+  sampling = false;
   const double rate = static_cast<double>(env.full_beats_out - full_before) / window;
   env.on_tick = nullptr;
+  const double in_flight = static_cast<double>(in_flight_sum) / window;
+  const double read_rate = rate / beats_per_read;
+
+  // Round trip seen at the completer, from request to the read's last completion
+  uint64_t trip_sum = 0;
+  uint64_t trips = 0;
+  for (const auto& finished : env.completer.finished_at) {
+    auto issued = env.completer.issued_at.find(finished.first);
+    const bool inside = finished.second >= window_start && finished.second < window_start + window;
+    if (!inside || issued == env.completer.issued_at.end()) continue;
+    trip_sum += finished.second - issued->second;
+    trips++;
+  }
+  std::printf("[%s] figure: reads in flight from request to last beat, mean %.1f of %u tags, held %.0f cycles each, "
+              "%.0f of them to the last completion (reported, no target)\n",
+              env.name.c_str(), in_flight, CFG.tags, read_rate > 0.0 ? in_flight / read_rate : 0.0,
+              trips == 0 ? 0.0 : static_cast<double>(trip_sum) / trips);
   std::printf("[%s] figure: egress %.4f full beats a cycle over %llu cycles (target 0.84)\n", env.name.c_str(), rate,
               static_cast<unsigned long long>(window));
   if (rate < 0.84) env.error("throughput %.4f below the target of 0.84", rate);
   if (!env.drain(2000000)) return false;
   return env.check_counters(true);
+}
+
+namespace {
+
+bool test_throughput(Env& env) {
+  if (CFG.build != 0) {
+    env.note("throughput target applies to the large build only");
+    return true;
+  }
+  return measure_throughput(env, GFR_MRRS_512);
 }
 
 // First-beat latency from the completion that finishes a read at its stream's head
