@@ -22,6 +22,8 @@ bool test_abort_second(Env& env);
 bool test_halt_clear(Env& env);
 bool test_abort_flush_slots(Env& env);
 bool test_abort_late_reissue(Env& env);
+bool test_sweep_latency(Env& env);
+bool test_throughput_mrrs128(Env& env);
 
 namespace {
 
@@ -957,6 +959,8 @@ const Entry TESTS[] = {
     {"dr8", test_dr8},
     {"throughput", test_throughput},
     {"latency", test_latency},
+    {"sweep_latency", test_sweep_latency},
+    {"throughput_mrrs128", test_throughput_mrrs128},
     {"split_rate_func", test_split_rate_func},
     {"split_rate_single", test_split_rate_single},
     {"grant_rate_single", test_grant_rate_single},

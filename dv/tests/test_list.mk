@@ -35,6 +35,13 @@
 # are gone; abort_flush_slots (DR-14) halts a stream with a stalled consumer.
 # Live change: live_change_rate measures every other stream's rate across a
 # quota change and a function reset; random_live mixes them under traffic.
+#
+# Sweeps and rates: sweep_latency times the first beat of another stream's
+# read, sent alone at its stream's head, with no sweep, during an abort sweep
+# of a stream with 256 reads outstanding (64 small) and during a function reset
+# with 64 reads outstanding, in 4, 16 and 16 rounds of 16 probes (about 130,000
+# cycles on the large build); throughput_mrrs128 runs the throughput case at
+# MRRS 128, 30,000 cycles of warm-up and 200,000 measured.
 
 TB_TESTS_BOTH := \
 	smoke \
@@ -56,6 +63,7 @@ TB_TESTS_BOTH := \
 	dr5 \
 	dr8 \
 	latency \
+	sweep_latency \
 	split_rate_func \
 	split_rate_single \
 	grant_rate_single \
@@ -73,7 +81,7 @@ TB_TESTS_BOTH := \
 	func_reset_64 \
 	func_reset_first_cycle
 
-TB_TESTS_LARGE := throughput
+TB_TESTS_LARGE := throughput throughput_mrrs128
 
 TB_TESTS_SMALL := rptq_events
 
