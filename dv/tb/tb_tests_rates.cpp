@@ -11,8 +11,10 @@ namespace tb {
 
 namespace {
 
-// Targets of one a cycle pass at this fraction
-constexpr double STEADY_SHARE = 0.95;
+// Targets of one a cycle pass at this fraction. A pipeline that keeps up loses no cycle once
+// warm, so the margin covers only counting at the window's edges and a rare idle cycle of
+// the completer.
+constexpr double STEADY_SHARE = 0.99;
 
 // Controller and completer that never hold the engine back
 void ample_resources(Env& env, unsigned delay_min, unsigned delay_max) {
@@ -42,7 +44,9 @@ double span_rate(const std::vector<uint64_t>& cycles, size_t first, size_t last)
 
 }  // namespace
 
-// Every stream on function 0, one bus beat per read
+// Every stream on function 0, one bus beat per read. Reads are counted both as they are
+// requested and as their beat leaves, because while tags are still filling the requests
+// can run ahead of what the engine sustains.
 bool test_split_rate_func(Env& env) {
   ample_resources(env, 40, 80);
   env.completer.cfg.rcb = 128;
@@ -65,14 +69,19 @@ bool test_split_rate_func(Env& env) {
   const uint32_t length = CFG.build == 0 ? 4096 : CFG.data_bytes;
   env.note("%u streams on function 0, descriptors of %u bytes, reads of %u bytes", CFG.streams, length,
            std::min<uint32_t>(length, 128));
-  env.on_tick = [&env, length] {
+  uint64_t in_flight_sum = 0;
+  bool measuring = false;
+  env.on_tick = [&env, &in_flight_sum, &measuring, length] {
     for (unsigned s = 0; s < CFG.streams; ++s) {
       if (env.producer.pending[s].size() < 2) env.queue_desc(env.make_desc(s, length, 0));
     }
+    if (measuring) in_flight_sum += env.completer.stats.requests - env.beats_out;
   };
   std::vector<uint64_t> issued;
-  env.completer.policy = [&issued](const Request& request, const gfr_ref::RequestView&) {
+  std::vector<uint64_t> stream_reads(CFG.streams, 0);
+  env.completer.policy = [&issued, &stream_reads, &measuring](const Request& request, const gfr_ref::RequestView& view) {
     issued.push_back(request.cycle);
+    if (measuring && view.desc != nullptr) stream_reads[view.desc->desc.stream]++;
     return FaultPlan();
   };
 
@@ -82,14 +91,31 @@ bool test_split_rate_func(Env& env) {
   env.run(warmup);
   const uint64_t requests_before = env.completer.stats.requests;
   const uint64_t beats_before = env.beats_out;
+  measuring = true;
   env.run(window);
+  measuring = false;
   const uint64_t requests = env.completer.stats.requests - requests_before;
   const uint64_t beats = env.beats_out - beats_before;
   env.on_tick = nullptr;
   const uint32_t tags = env.reg_read(GFR_FN_TAGS_USED(0));
-  env.note("output %.4f beats a cycle in the same window, %u tags in use at its end",
-           static_cast<double>(beats) / window, tags);
+  const uint32_t blocks = env.reg_read(GFR_FN_BLKS_USED(0));
+  const double rate_out = static_cast<double>(beats) / window;
+  const double in_flight = static_cast<double>(in_flight_sum) / window;
+  std::printf("[%s] figure: reads in flight from request to beat, mean %.1f, held %.0f cycles each; %u tags and %u "
+              "blocks in use at the end (reported, no target)\n",
+              env.name.c_str(), in_flight, rate_out > 0.0 ? in_flight / rate_out : 0.0, tags, blocks);
+
+  // Every stream must have been served, or the figure is not the rate with every stream busy
+  const uint64_t least = *std::min_element(stream_reads.begin(), stream_reads.end());
+  const uint64_t most = *std::max_element(stream_reads.begin(), stream_reads.end());
+  env.note("reads a stream in the window: %llu to %llu", static_cast<unsigned long long>(least),
+           static_cast<unsigned long long>(most));
+  if (least * 2 * CFG.streams < requests) {
+    env.error("a stream issued %llu reads in the window, under half of its share of %llu",
+              static_cast<unsigned long long>(least), static_cast<unsigned long long>(requests / CFG.streams));
+  }
   report_rate(env, "read requests", static_cast<double>(requests) / window, 1.0, STEADY_SHARE, window);
+  report_rate(env, "reads leaving as output beats", rate_out, 1.0, STEADY_SHARE, window);
 
   // Rate before the tags could run short, to tell the splitter from what follows it
   const size_t early = CFG.tags / 2;
