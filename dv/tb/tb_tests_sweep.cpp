@@ -177,6 +177,7 @@ struct PhaseFigures {
   uint64_t sweep_max = 0;
 
   uint64_t worst() const { return latency.empty() ? 0 : *std::max_element(latency.begin(), latency.end()); }
+  uint64_t worst_outside() const { return outside.empty() ? 0 : *std::max_element(outside.begin(), outside.end()); }
   double mean() const {
     uint64_t total = 0;
     for (uint64_t value : latency) total += value;
@@ -420,10 +421,11 @@ void report_phase(Env& env, const PhaseFigures& phase) {
               phase.latency.size());
   if (phase.kind != SWEEP_NONE) {
     std::printf("[%s] figure: %s over within %llu to %llu cycles of its trigger, probes inside finishing %llu to %llu "
-                "cycles after it, %zu probes after it (reported)\n",
+                "cycles after it, %zu probes after it with a worst latency of %llu cycles (reported)\n",
                 env.name.c_str(), sweep_name(phase.kind), static_cast<unsigned long long>(phase.sweep_min),
                 static_cast<unsigned long long>(phase.sweep_max), static_cast<unsigned long long>(phase.offset_min),
-                static_cast<unsigned long long>(phase.offset_max), phase.outside.size());
+                static_cast<unsigned long long>(phase.offset_max), phase.outside.size(),
+                static_cast<unsigned long long>(phase.worst_outside()));
   }
   std::fflush(stdout);
 }
@@ -452,13 +454,14 @@ bool test_sweep_latency(Env& env) {
     if (phase.latency.size() < 24) {
       env.error("%s: only %zu probes finished inside the sweep", sweep_name(phase.kind), phase.latency.size());
     }
-    if (phase.worst() > LATENCY_TARGET) {
+    const uint64_t worst = std::max(phase.worst(), phase.worst_outside());
+    if (worst > LATENCY_TARGET) {
       env.error("%s: first beat %llu cycles after the finishing completion, over %llu", sweep_name(phase.kind),
-                static_cast<unsigned long long>(phase.worst()), static_cast<unsigned long long>(LATENCY_TARGET));
+                static_cast<unsigned long long>(worst), static_cast<unsigned long long>(LATENCY_TARGET));
     }
-    if (phase.kind != SWEEP_NONE && phase.worst() > figures[0].worst()) {
+    if (phase.kind != SWEEP_NONE && worst > figures[0].worst()) {
       env.error("%s: worst latency %llu cycles, above %llu with no sweep", sweep_name(phase.kind),
-                static_cast<unsigned long long>(phase.worst()), static_cast<unsigned long long>(figures[0].worst()));
+                static_cast<unsigned long long>(worst), static_cast<unsigned long long>(figures[0].worst()));
     }
   }
   return env.ok();
