@@ -48,9 +48,6 @@ struct Probe {
   Descriptor desc;
   unsigned beats = 0;
   uint64_t delay = 0;
-  bool issued = false;
-  bool released = false;
-  uint64_t release = 0;
   uint64_t finish = 0;
   uint64_t first_beat = 0;
 };
@@ -123,8 +120,6 @@ class ProbeTrain {
     if (!env_.completer.retime(probe.desc.addr, 1, env_.cycle)) {
       env_.error("no held completions of probe read 0x%llx", static_cast<unsigned long long>(probe.desc.addr));
     }
-    probe.released = true;
-    probe.release = env_.cycle;
     next_release_++;
   }
 
