@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS -DGFR_BANK_UNIT --top gfr_bank_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_pool_props.sv gfr_bank_props.sv gfr_release_props.sv gfr_top_props.sv gfr_binds.sv gfr_bank_fv.sv
+prep -top gfr_bank_fv
+
+[files]
+rtl ../../rtl
+gfr_pool_props.sv
+gfr_bank_props.sv
+gfr_release_props.sv
+gfr_top_props.sv
+gfr_binds.sv
+gfr_bank_fv.sv
