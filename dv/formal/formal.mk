@@ -1,0 +1,51 @@
+# Formal proofs of the formal build
+#
+# Included by the top Makefile. Each job is one SymbiYosys run, and every property it checks gets
+# its own verdict in $(RESULTS). Two jobs run at once.
+
+FORMAL_DIR := dv/formal
+FORMAL_WORK := $(WORK)/formal
+FORMAL_TIMEOUT ?= 480
+FORMAL_RUN := $(FORMAL_DIR)/run_proof.sh
+FORMAL_SOURCES := $(wildcard $(FORMAL_DIR)/*.sv $(FORMAL_DIR)/*.sby) $(FORMAL_RUN)
+
+# $(call formal_job,JOB,KIND,DEPTH,PROPERTIES)
+define formal_job
+.PHONY: formal-$(1)
+formal-$(1):
+	@$(FORMAL_RUN) $(FORMAL_DIR)/$(1).sby $(FORMAL_WORK)/$(1) $(RESULTS) $(FORMAL_TIMEOUT) \
+	  $(2) $(3) $(4)
+
+FORMAL_JOBS += formal-$(1)
+FORMAL_CHECKS += $(addprefix formal_,$(4))
+endef
+
+FORMAL_JOBS :=
+FORMAL_CHECKS :=
+
+# Unit proofs
+$(eval $(call formal_job,pool,k-induction,8, \
+  p4_pool_owned_once p4_pool_queue_bound p4_pool_take_unowned))
+$(eval $(call formal_job,bank,k-induction,12, \
+  p3_bank_no_overflow p3_bank_bound))
+
+# Bounded checks of the whole top, and how deep their stages lie. The checks on tags, space and
+# ownership count only if a buffer write is reached, and those on the output only if an output
+# beat is reached.
+FORMAL_TOP_DEPTH := $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/top.sby)
+FORMAL_INNER := p2_live_tag_owned p2_issue_free_tag p3_cpl_ready_held p3_bank_writer_rate \
+  p4_pool_release_owned
+FORMAL_OUTER := p1_byte_once p5_grant_bound
+
+$(eval $(call formal_job,top,bounded,$(FORMAL_TOP_DEPTH),$(FORMAL_INNER) $(FORMAL_OUTER)))
+$(eval $(call formal_job,reach_write,reach,$(FORMAL_TOP_DEPTH),reach_write))
+$(eval $(call formal_job,reach_output,reach,$(FORMAL_TOP_DEPTH),reach_output))
+
+.PHONY: formal
+formal:
+	@rm -f $(addprefix $(RESULTS)/,$(FORMAL_CHECKS))
+	@mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j2 $(FORMAL_JOBS) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_write $(FORMAL_INNER) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_output $(FORMAL_OUTER) || true
+	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
