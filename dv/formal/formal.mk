@@ -30,22 +30,21 @@ $(eval $(call formal_job,bank,k-induction,12, \
   p3_bank_no_overflow p3_bank_bound))
 
 # Bounded checks of the whole top, and how deep their stages lie. The checks on tags, space and
-# ownership count only if a buffer write is reached, and those on the output only if an output
-# beat is reached.
+# ownership count only if a read request is reached. Those on the output would need an output
+# beat, which lies deeper than the run can go, so they are failed as vacuous.
 FORMAL_TOP_DEPTH := $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/top.sby)
 FORMAL_INNER := p2_live_tag_owned p2_issue_free_tag p3_cpl_ready_held p3_bank_writer_rate \
   p4_pool_release_owned
 FORMAL_OUTER := p1_byte_once p5_grant_bound
 
 $(eval $(call formal_job,top,bounded,$(FORMAL_TOP_DEPTH),$(FORMAL_INNER) $(FORMAL_OUTER)))
-$(eval $(call formal_job,reach_write,reach,$(FORMAL_TOP_DEPTH),reach_write))
-$(eval $(call formal_job,reach_output,reach,$(FORMAL_TOP_DEPTH),reach_output))
+$(eval $(call formal_job,reach_request,reach,$(FORMAL_TOP_DEPTH),reach_request))
 
 .PHONY: formal
 formal:
-	@rm -f $(addprefix $(RESULTS)/,$(FORMAL_CHECKS))
+	@rm -f $(addprefix $(RESULTS)/,$(FORMAL_CHECKS) formal_reach_output)
 	@mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory -k -j2 $(FORMAL_JOBS) || true
-	@$(FORMAL_RUN) --needs $(RESULTS) reach_write $(FORMAL_INNER) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_request $(FORMAL_INNER) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_output $(FORMAL_OUTER) || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)

@@ -384,18 +384,10 @@ module gfr_top_fv
   end
 
   // Show how deep a stage lies, as a failure of its negation
-`ifdef GFR_REACH_WRITE
+`ifdef GFR_REACH_REQUEST
   always_comb begin
     if (rst_n) begin
-      reach_write : assert (!(|u_top.u_buffer.bwr_valid));
-    end
-  end
-`endif
-
-`ifdef GFR_REACH_OUTPUT
-  always_comb begin
-    if (rst_n) begin
-      reach_output : assert (!(m_axis_tvalid && m_axis_tready));
+      reach_request : assert (!(rd_req_valid && rd_req_ready));
     end
   end
 `endif

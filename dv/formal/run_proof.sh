@@ -23,7 +23,11 @@ if [ "${1:-}" = "--needs" ]; then
     for label in "$@"; do
       name=formal_$label
       if grep -q "^PASS" "$results/$name" 2>/dev/null; then
-        verdict="FAIL $name (vacuous, $reach did not pass)"
+        if [ -f "$results/$reach" ]; then
+          verdict="FAIL $name (vacuous, $reach did not pass)"
+        else
+          verdict="FAIL $name (vacuous, no check $reach reaches the stage within the depth)"
+        fi
         echo "$verdict" > "$results/$name"
         echo "$verdict"
         status=1
