@@ -22,6 +22,14 @@ TB_SOURCES := \
 	dv/model/gfr_ref_model.cpp
 
 TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h) include/gfr_regs.h
+
+# Property modules of the formal proofs, bound into the second simulator's builds
+TB_SVA_SOURCES := \
+	dv/formal/gfr_pool_props.sv \
+	dv/formal/gfr_bank_props.sv \
+	dv/formal/gfr_release_props.sv \
+	dv/formal/gfr_top_props.sv \
+	dv/formal/gfr_binds.sv
 TB_RTL_DEPS = $(RTL_LIST) $(MODEL_LIST) $(call tool_list_files,$(RTL_LIST)) $(call tool_list_files,$(MODEL_LIST))
 
 TB_CFLAGS = -std=c++17 -O2 -I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath include)
@@ -44,13 +52,13 @@ $(TB_BUILD_DIR)/tb_large/Vgfr_top $(TB_BUILD_DIR)/tb_small/Vgfr_top $(TB_BUILD_D
 		-F $(RTL_LIST) -F $(MODEL_LIST) $(abspath $(TB_SOURCES)) -o Vgfr_top > $(@D)/build.log 2>&1 \
 		|| { tail -n 40 $(@D)/build.log; exit 1; }
 
-$(TB_BUILD_DIR)/tb_sim2_large/Vgfr_top $(TB_BUILD_DIR)/tb_sim2_small/Vgfr_top: $(TB_BUILD_DIR)/tb_sim2_%/Vgfr_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS)
+$(TB_BUILD_DIR)/tb_sim2_large/Vgfr_top $(TB_BUILD_DIR)/tb_sim2_small/Vgfr_top: $(TB_BUILD_DIR)/tb_sim2_%/Vgfr_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS) $(TB_SVA_SOURCES)
 	@echo "Building the $* testbench for the second simulator"
 	@if [ -z "$(SIM_VERILATE)" ]; then echo "SIM_VERILATE is not defined"; exit 1; fi
 	@mkdir -p $(@D)
 	@$(SIM_VERILATE) $(TB_VFLAGS) -GBUILD=$(TB_BUILD_$*) --Mdir $(@D) \
 		-CFLAGS "$(TB_CFLAGS) -DTB_BUILD_SEL=$(TB_BUILD_$*)" \
-		-F $(RTL_LIST) -F $(MODEL_LIST) $(abspath $(TB_SOURCES)) -o Vgfr_top > $(@D)/build.log 2>&1 \
+		-F $(RTL_LIST) -F $(MODEL_LIST) $(TB_SVA_SOURCES) $(abspath $(TB_SOURCES)) -o Vgfr_top > $(@D)/build.log 2>&1 \
 		|| { tail -n 40 $(@D)/build.log; exit 1; }
 
 # One check per test and build, named tb_<test>_<build>

@@ -92,4 +92,4 @@ TB_SEED_random_live := 31
 TB_ARGS_random_init := +verilator+rand+reset+2 +verilator+seed+23
 
 # Subset also run under the second simulator
-TB_SIM2_TESTS := smoke random
+TB_SIM2_TESTS := smoke random random_live
