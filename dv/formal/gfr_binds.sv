@@ -32,7 +32,8 @@ bind gfr_bank gfr_bank_props #(
 );
 
 bind gfr_top gfr_top_props #(
-    .TAGS(CFG.tags)
+    .TAGS      (CFG.tags),
+    .DATA_BYTES(DATA_BYTES)
 ) u_top_props (
     .clk              (clk),
     .rst_n            (rst_sync_n),
@@ -44,7 +45,11 @@ bind gfr_top gfr_top_props #(
     .iss_valid        (u_cpl_check.iss_valid),
     .iss_tag          (9'(u_cpl_check.iss_tag)),
     .rel_valid        (u_cpl_check.u_tags.rel_valid),
-    .rel_tag          (9'(u_cpl_check.u_tags.rel_tag))
+    .rel_tag          (9'(u_cpl_check.u_tags.rel_tag)),
+    .m_axis_tvalid    (m_axis_tvalid),
+    .m_axis_tready    (m_axis_tready),
+    .m_axis_tlast     (m_axis_tlast),
+    .m_axis_tkeep     (m_axis_tkeep)
 );
 
 bind gfr_release_seq gfr_release_props #(

@@ -377,11 +377,13 @@ module gfr_top_fv
     end
   end
 
+`ifndef GFR_REACH_REQUEST
   always_comb begin
     if (rst_n) begin
       p1_byte_once : assert (byte_ok && frame_ok);
     end
   end
+`endif
 
   // Show how deep a stage lies, as a failure of its negation
 `ifdef GFR_REACH_REQUEST

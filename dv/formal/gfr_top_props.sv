@@ -1,7 +1,8 @@
 // Top-level tag and ingress properties
 
 module gfr_top_props #(
-    parameter int unsigned TAGS = 8
+    parameter int unsigned TAGS       = 8,
+    parameter int unsigned DATA_BYTES = 32
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -13,7 +14,13 @@ module gfr_top_props #(
     input logic            iss_valid,
     input logic [     8:0] iss_tag,
     input logic            rel_valid,
-    input logic [     8:0] rel_tag
+    input logic [     8:0] rel_tag,
+
+    // Output beats
+    input logic                  m_axis_tvalid,
+    input logic                  m_axis_tready,
+    input logic                  m_axis_tlast,
+    input logic [DATA_BYTES-1:0] m_axis_tkeep
 );
 
   // Remember that initialization ended
@@ -36,6 +43,13 @@ module gfr_top_props #(
       (!check_active[iss_tag[$clog2(TAGS)-1:0]] && !check_quarantined[iss_tag[$clog2(TAGS)-1:0]]);
   assign ready_held = !init_seen || cpl_ready;
 
+  // Place byte k of a descriptor in lane k mod DB, so only a last beat is partial, from lane 0 up
+  logic beat_framed;
+
+  assign beat_framed = !(m_axis_tvalid && m_axis_tready) ||
+      (m_axis_tlast ? ((m_axis_tkeep & (m_axis_tkeep + DATA_BYTES'(1))) == '0) :
+                      (m_axis_tkeep == '1));
+
 `ifdef FORMAL
   // Proof form
   always_comb begin
@@ -43,6 +57,7 @@ module gfr_top_props #(
       p2_live_tag_owned : assert (live_owned);
       p2_issue_free_tag : assert (issue_free);
       p3_cpl_ready_held : assert (ready_held);
+      p1_beat_framed : assert (beat_framed);
     end
   end
 `else
@@ -58,6 +73,10 @@ module gfr_top_props #(
   p3_cpl_ready_held :
   assert property (@(posedge clk) disable iff (!rst_n) init_seen |-> cpl_ready)
   else $error("completion ready dropped after initialization");
+
+  p1_beat_framed :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_framed)
+  else $error("output beat with TKEEP other than full, or on a last beat from lane 0 up");
 `endif
 
 endmodule

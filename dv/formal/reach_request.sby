@@ -6,14 +6,9 @@ depth 40
 abc bmc3
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DGFR_REACH_REQUEST --top gfr_top_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_pool_props.sv gfr_bank_props.sv gfr_release_props.sv gfr_top_props.sv gfr_binds.sv gfr_top_fv.sv
+read_slang -DFORMAL -DSYNTHESIS -DGFR_REACH_REQUEST --top gfr_top_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_top_fv.sv
 prep -top gfr_top_fv
 
 [files]
 rtl ../../rtl
-gfr_pool_props.sv
-gfr_bank_props.sv
-gfr_release_props.sv
-gfr_top_props.sv
-gfr_binds.sv
 gfr_top_fv.sv

@@ -79,7 +79,14 @@ for label in "$@"; do
   if [ -z "$model" ] || ! grep -q "$label" "$model"; then
     verdict="FAIL $name (assertion $label not found in the model)"
   elif [ "$kind" = reach ]; then
+    # A reach job holds one assertion. The solver's frame is read as well as the summary, because
+    # the conversion of the trace can fail after the solver has answered.
     step=$(grep -E "failed assertion .*[.\\]$label( |$)" "$log" | grep -oE "step [0-9]+" | head -n 1)
+    frames=$(grep -cE "was asserted in frame [0-9]+" "$log")
+    if [ -z "$step" ] && [ "$frames" -eq 1 ] && grep -q "returned FAIL" "$log"; then
+      step="step $(grep -oE "was asserted in frame [0-9]+" "$log" | grep -oE "[0-9]+$")"
+      outcome=fail
+    fi
     if [ "$outcome" = fail ] && [ -n "$step" ]; then
       verdict="PASS $name (reached at $step, $seconds s)"
     elif [ "$outcome" = pass ]; then
