@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 40
+vcd_sim on
 
 [engines]
 abc bmc3
