@@ -61,7 +61,7 @@ help:
 # if any step failed.
 ci:
 	@status=0; \
-	for step in lint elab test mutants; do \
+	for step in lint elab test formal mutants; do \
 	  echo "==== make $$step"; \
 	  $(MAKE) --no-print-directory $$step || status=1; \
 	done; \
