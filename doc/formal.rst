@@ -1,0 +1,292 @@
+Formal proofs
+=============
+
+The formal proofs run on the formal build (``BUILD`` = 2): 8 tags and request slots, 2 streams,
+2 functions, 2 banks, a buffer of 2,048 bytes in 8 blocks, and an MRRS of up to 512 bytes. They are
+run by SymbiYosys, which reads the RTL through Yosys's ``read_slang``. You start every proof with::
+
+   make formal
+
+Each property prints one ``PASS`` or ``FAIL`` line with its kind, depth and run time when its job
+ends, and the run ends with the failures again and a line ``N passed, M failed``. A check that a
+later step finds vacuous is printed a second time, as failed, and that verdict is the one counted. A
+job that is undecided, times out, crashes or lacks one of its assertions fails every property it
+holds. The logs and counterexample traces are written to ``build/work/formal/``.
+
+Property modules
+----------------
+
+The properties live in property modules in ``dv/formal/``, which ``gfr_binds.sv`` binds into the
+units that own the state. A module reads that state through its ports, and the top-level module
+reaches the checker's tag table and the tag pool by hierarchical names. No RTL file is changed.
+
+Every property is written twice in its module. With ``FORMAL`` defined it is an immediate assertion,
+the only form that the proofs accept. Otherwise it is a concurrent assertion, which is compiled
+into the second simulator's top-level testbench builds (``tb_sim2_small`` and ``tb_sim2_large``)
+and checked in the ``smoke``, ``random`` and ``random_live`` tests. A failed concurrent assertion
+fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Bound into
+     - Properties
+   * - ``gfr_pool_props``
+     - ``gfr_free_pool`` (tag, slot and block pools)
+     - ``p4_pool_owned_once``, ``p4_pool_queue_bound``, ``p4_pool_take_unowned``,
+       ``p4_pool_release_owned``
+   * - ``gfr_bank_props``
+     - ``gfr_bank``
+     - ``p3_bank_no_overflow``, ``p3_bank_bound``, ``p3_bank_writer_rate``
+   * - ``gfr_release_props``
+     - ``gfr_release_seq``
+     - ``p5_grant_bound``
+   * - ``gfr_top_props``
+     - ``gfr_top``
+     - ``p2_live_tag_owned``, ``p2_issue_free_tag``, ``p3_cpl_ready_held``, ``p1_beat_framed``
+   * - ``gfr_top_fv`` (proof harness only)
+     - none
+     - ``p1_byte_once``
+
+``p1_byte_once`` follows a symbolic byte through a symbolic memory, which a simulation has no use
+for, so it exists only in the proof harness. In simulation the bytes, their order and their error
+marks are checked by the testbench's scoreboard against the reference model, and
+``p1_beat_framed`` checks on every stream that only the last beat of a descriptor is partial and
+that its bytes start at lane 0. The proof checks ``p1_beat_framed`` in the ``top`` job as well,
+under the verdict of ``p1_byte_once``.
+
+Proofs and checks
+-----------------
+
+A unit proof takes one unit alone, with its inputs free under the assumptions below, and proves its
+invariant for every reachable state by k-induction. The whole top is too large for induction, so
+the properties that span units are checked there by bounded model checking from reset, with the
+ABC ``bmc3`` engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Harness
+     - Engine
+     - Kind and depth
+   * - ``pool``
+     - ``gfr_pool_fv``, one ``gfr_free_pool`` of 8 entries and a queue of 4, as all three pools
+       are built in the formal build
+     - smtbmc with Yices
+     - k-induction, depth 8
+   * - ``bank``
+     - ``gfr_bank_fv``, one ``gfr_bank`` of the formal build
+     - smtbmc with Yices
+     - k-induction, depth 12
+   * - ``top``
+     - ``gfr_top_fv``, the whole ``gfr_top``
+     - ABC ``bmc3``
+     - bounded, depth 40
+   * - ``reach_request``
+     - ``gfr_top_fv`` with an assertion that no read request is sent
+     - ABC ``bmc3``
+     - bounded, depth 40
+
+A bounded check that never reaches the stage it is about has checked nothing. The reach job
+therefore asserts that no read request is sent, and passes only when the bounded run finds one.
+The top-level checks on tags, space and ownership count only when ``reach_request`` passes. The
+checks on the output would need a reach job for an output beat, which lies deeper than the run can
+go (see `Limits`_), so ``p1_byte_once`` and ``p5_grant_bound`` are always reported as failed, with
+the reason, even though their assertions hold to depth 40.
+
+Assumptions
+-----------
+
+The unit proofs assume what the neighbours guarantee, and each assumption is itself asserted where
+the neighbour is present: in the top-level check and in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assumption
+     - Where it is asserted
+   * - ``pool``
+     - A release names only entries in use, a take needs a queued entry, and two takes need two
+     - ``p4_pool_release_owned`` at the top, and the pool's own assertions in simulation
+   * - ``bank``
+     - Over any run of cycles the bank receives at most one write more than there are cycles
+     - ``p3_bank_writer_rate`` at the top
+
+The top-level harness starts in reset for two cycles and then leaves reset high. Every input is
+free apart from the protocol rules below.
+
+* A descriptor, an AXI4-Lite address or write, and a completion beat presented without ready are
+  held, unchanged, until ready.
+* A completion header has a byte count of 1 to 4,096 and a DW length of 0 to 1,024, and the packet
+  has exactly the beats that its DW length needs (one beat for a length of zero). The tag, status,
+  poison, requester ID and lower address are free, so the checker's rejections are exercised.
+* The NP credit limit is a cumulative count that rises by at most one a cycle and is never more
+  than 128 ahead of the requests sent.
+* Credit returns are of 1 to 255 beats, on any stream.
+
+For ``p1_byte_once`` the harness follows one symbolic byte. A stream, a byte offset and a byte value
+are chosen freely at the start and held. The descriptor followed is the first one that the intake
+queues on that stream, and the offset is assumed to lie inside it. The host memory is a free but
+fixed function, which is modelled by assuming that every completion payload byte at the followed
+address carries the chosen value. The address of a payload byte is found from the request last
+issued under the completion's tag, its byte count and its lower address. Register writes stop once a
+descriptor for the followed stream is offered, so no reset or disable can drop the descriptor. This
+restriction holds for every check of the top-level run, so no path in it writes a register after
+descriptors have been offered on both streams. The byte must then leave on its stream in the first
+descriptor, in its beat and lane, with TKEEP set and the chosen value, unless the beat is marked
+with UR, CA, abort or reset. Every beat of that descriptor must have full TKEEP except the last,
+which must carry TLAST and the descriptor's remaining bytes, and no beat may leave on the stream
+before a descriptor is queued.
+
+Results
+-------
+
+The figures below were measured with ``make formal`` on a shared machine under heavy load, with two
+jobs at once. The whole run took 5 minutes 12 seconds, most of it in writing the two top-level
+models as AIGER files. The unit proofs are full proofs. "Holds to depth 40" means that no
+counterexample exists within 40 cycles of reset under the assumptions above, and nothing beyond.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+     - Kind
+     - Depth
+     - Run time
+     - Result
+   * - ``p4_pool_owned_once``
+     - Every pool entry is in exactly one of the free map, the prefetch queue and the in-use set
+     - k-induction
+     - 8
+     - 7 s
+     - Proved
+   * - ``p4_pool_queue_bound``
+     - The prefetch queue never holds more than its depth
+     - k-induction
+     - 8
+     - 7 s
+     - Proved
+   * - ``p4_pool_take_unowned``
+     - A take never hands out an entry that is in use
+     - k-induction
+     - 8
+     - 7 s
+     - Proved
+   * - ``p3_bank_no_overflow``
+     - A bank's write queue never overflows, so no write is lost
+     - k-induction
+     - 12
+     - 4 s
+     - Proved
+   * - ``p3_bank_bound``
+     - A bank's write queue never holds more than the mark plus the writer's excess (at most 3)
+     - k-induction
+     - 12
+     - 4 s
+     - Proved
+   * - ``p4_pool_release_owned``
+     - No tag, slot or block is freed unless in use
+     - bounded
+     - 40
+     - 307 s
+     - Holds to depth 40
+   * - ``p2_live_tag_owned``
+     - A tag that is active or quarantined in the checker is in use in the tag pool
+     - bounded
+     - 40
+     - 307 s
+     - Holds to depth 40
+   * - ``p2_issue_free_tag``
+     - A tag is issued to the checker only while it is neither active nor quarantined
+     - bounded
+     - 40
+     - 307 s
+     - Holds to depth 40
+   * - ``p3_cpl_ready_held``
+     - ``cpl_ready`` never drops once initialization has ended
+     - bounded
+     - 40
+     - 307 s
+     - Holds to depth 40
+   * - ``p3_bank_writer_rate``
+     - The writer gives a bank at most one write more than there are cycles, over any run
+     - bounded
+     - 40
+     - 307 s
+     - Holds to depth 40
+   * - ``p1_byte_once``
+     - The symbolic byte leaves once, in its place, with its value or its error marking
+     - bounded
+     - 40
+     - 307 s
+     - Holds to depth 40, reported as failed (vacuous)
+   * - ``p5_grant_bound``
+     - A stream whose head read is done and that has credit never waits more than 8 cycles at a
+       free output while nothing is granted
+     - bounded
+     - 40
+     - 307 s
+     - Holds to depth 40, reported as failed (vacuous)
+   * - ``reach_request``
+     - A read request is sent
+     - reach
+     - 40
+     - 210 s
+     - Reached at step 36
+
+Two faults planted in copies of the RTL were caught by the unit proofs. A pool that keeps a
+released entry in its in-use set fails ``p4_pool_owned_once``, and a bank that performs a queued
+write only above its mark, instead of at it, fails ``p3_bank_no_overflow`` at step 3.
+
+The concurrent forms were run in the second simulator with ``make tb_sim2_<test>_<build>``. A
+copy of ``gfr_top_props`` with ``p3_cpl_ready_held`` inverted made ``tb_sim2_smoke_small`` fail at
+the first cycle after initialization, with the property named in the message.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Small build
+     - Large build
+   * - ``smoke``
+     - Pass
+     - Pass
+   * - ``random``
+     - Pass
+     - Pass
+   * - ``random_live``
+     - Pass
+     - Timed out after 900 s at cycle 155,000, no assertion failed
+
+Limits
+------
+
+The top-level bounded run spends 11 cycles in initialization and needs AXI4-Lite writes to enable
+a function and a stream before the first descriptor is taken, so the first read request is sent at
+step 36. A run of the same harness that asserted that no buffer write occurs found none within 40
+steps. The top-level checks therefore see the first requests and the completions that arrive for
+them, but no completion that is written, no finished read and no freed tag or block. An ABC run of
+the whole top with every input free found no output beat up to step 46, and each further step took
+more than 30 seconds, so an output beat cannot be reached within the time that ``make formal`` is
+given. ``p1_byte_once`` and ``p5_grant_bound`` are therefore not proved. They are listed as known
+failures and are checked only in simulation: ``p5_grant_bound`` and ``p1_beat_framed`` as
+concurrent assertions, and the bytes by the testbench's scoreboard against the reference model.
+
+No read can expire within the 4 cycles between the first request and the end of the run, because a
+timeout is at least 10 ticks. So no expiry, reissue, quarantine, stream abort or function reset of
+a read in flight is seen, and those paths of ``p2_live_tag_owned`` and ``p2_issue_free_tag`` are
+covered by the message model of the tag lifecycle and by the concurrent assertions in the
+simulated tests, not by a proof.
+
+The pool proof assumes that a release names only entries in use, which is the half of exclusive
+ownership that says nothing is freed twice. Because no read finishes within 40 steps, the
+top-level check of that assumption (``p4_pool_release_owned``) sees no release, and the rule is
+checked only in simulation.
+
+The reserved space of a read (the block allocator's reservation against what the read can still
+receive) has no proof of its own. The unit proofs above show only that a block is never owned
+twice, and that a bank's write queue cannot overflow under the writer's rate.
