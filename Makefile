@@ -54,14 +54,14 @@ sim_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
 .PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
 help:
-	@echo "Targets: lint elab test model mutants ci clean versions"
+	@echo "Targets: lint elab test formal model mutants ci clean versions"
 	@echo "Variables: BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SEED=$(SEED)"
 
 # Continuous integration, the test command of the README. Every step runs, and the run fails
 # if any step failed.
 ci:
 	@status=0; \
-	for step in lint elab test mutants; do \
+	for step in lint elab test formal mutants; do \
 	  echo "==== make $$step"; \
 	  $(MAKE) --no-print-directory $$step || status=1; \
 	done; \
@@ -176,3 +176,6 @@ clean:
 
 # Synthesis and static timing
 include syn/synth.mk
+
+# Formal proofs
+-include dv/formal/formal.mk
