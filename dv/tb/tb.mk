@@ -78,13 +78,15 @@ TB_TEST_TARGETS := \
 	$(foreach t,$(TB_TESTS_LARGE),tb_$(t)_large) \
 	$(foreach t,$(TB_TESTS_SMALL),tb_$(t)_small) \
 	$(foreach t,$(TB_TESTS_FORMAL),tb_$(t)_formal)
-TB_SIM2_TARGETS := $(foreach t,$(TB_SIM2_TESTS),tb_sim2_$(t)_large tb_sim2_$(t)_small)
+TB_SIM2_TARGETS := $(foreach t,$(TB_SIM2_TESTS),tb_sim2_$(t)_large tb_sim2_$(t)_small) \
+	$(foreach t,$(TB_SIM2_TESTS_SMALL),tb_sim2_$(t)_small)
 
 $(foreach b,large small,$(foreach t,$(TB_TESTS_BOTH),$(eval $(call tb_rule,$(t),$(b),tb_,tb_$(b)))))
 $(foreach t,$(TB_TESTS_LARGE),$(eval $(call tb_rule,$(t),large,tb_,tb_large)))
 $(foreach t,$(TB_TESTS_SMALL),$(eval $(call tb_rule,$(t),small,tb_,tb_small)))
 $(foreach t,$(TB_TESTS_FORMAL),$(eval $(call tb_rule,$(t),formal,tb_,tb_formal)))
 $(foreach b,large small,$(foreach t,$(TB_SIM2_TESTS),$(eval $(call tb_rule,$(t),$(b),tb_sim2_,tb_sim2_$(b)))))
+$(foreach t,$(TB_SIM2_TESTS_SMALL),$(eval $(call tb_rule,$(t),small,tb_sim2_,tb_sim2_small)))
 
 .PHONY: tb_build tb_tests tb_sim2_tests
 tb_build: $(TB_BUILD_DIR)/tb_large/Vgfr_top $(TB_BUILD_DIR)/tb_small/Vgfr_top

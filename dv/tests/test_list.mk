@@ -100,4 +100,8 @@ TB_SEED_random_live := 31
 TB_ARGS_random_init := +verilator+rand+reset+2 +verilator+seed+23
 
 # Subset also run under the second simulator
-TB_SIM2_TESTS := smoke random random_live
+TB_SIM2_TESTS := smoke random
+
+# The second simulator runs the large build at about 200 cycles a second, too slow for
+# random_live's 3,000 descriptors, so random_live runs there on the small build only
+TB_SIM2_TESTS_SMALL := random_live
