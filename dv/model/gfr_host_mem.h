@@ -22,6 +22,9 @@ inline uint8_t host_byte(uint64_t addr) {
 // Poisoned completions carry corrupted data
 constexpr uint8_t POISON_XOR = 0x5A;
 
+// The buffer keeps one poison bit per 32 bytes of host address
+constexpr uint64_t POISON_LANE_BYTES = 32;
+
 }  // namespace gfr_ref
 
 #endif

@@ -31,6 +31,7 @@ RefModel::RefModel(unsigned data_bytes, unsigned streams, unsigned funcs)
       reset_phase_(funcs, RESET_IDLE),
       null_owed_(streams, false),
       abort_ok_(streams, false),
+      halted_(streams, false),
       queues_(streams) {
   for (unsigned s = 0; s < streams; ++s) stream_func_[s] = s % funcs;
 }
@@ -65,6 +66,7 @@ DescEntry& RefModel::accept(const Descriptor& desc) {
   entry->desc = desc;
   entry->beats = (desc.length + data_bytes_ - 1) / data_bytes_;
   entry->next_cut = desc.addr;
+  entry->flushed = halted_[desc.stream];
   DescEntry& ref = *entry;
   by_addr_[desc.addr] = entry.get();
   queues_[desc.stream].push_back(std::move(entry));
@@ -231,6 +233,29 @@ void RefModel::deliver(ReadEntry& read, uint32_t offset, uint32_t bytes, bool en
   read.delivered = ends_read ? read.length : std::min(read.length, offset + bytes);
 }
 
+void RefModel::abort_stream(unsigned stream) {
+  halted_[stream] = true;
+  for (auto& entry : queues_[stream]) {
+    entry->aborted = true;
+    for (auto& item : entry->reads) {
+      ReadEntry& read = item.second;
+      if (read.has_outcome) continue;
+
+      // Keep the poison of bytes received before the abort
+      ReadOutcome outcome;
+      const uint32_t received = read.has_plan ? read.delivered : 0;
+      if (read.has_plan) {
+        for (const auto& range : read.plan.poisoned) {
+          if (range.first < received) outcome.poisoned.push_back(std::make_pair(range.first, std::min(range.second, received)));
+        }
+      }
+      outcome.err = ERR_ABORT;
+      outcome.err_off = received;
+      record(read, outcome);
+    }
+  }
+}
+
 bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why) {
   if (queues_[stream].empty()) {
     why = "no descriptor expected on this stream";
@@ -341,14 +366,15 @@ bool RefModel::predict(unsigned stream, Beat& beat, std::string& why) const {
   for (uint32_t i = 0; i < count; ++i) {
     const uint64_t addr = entry.desc.addr + first + i;
     if (read == nullptr || addr < read->addr || addr - read->addr >= read->length) {
-      auto it = entry.reads.upper_bound(addr);
-      if (it == entry.reads.begin()) {
-        why = format("beat %llu holds byte 0x%llx that was never requested", entry.next_beat, addr);
-        return false;
+      read = read_at(entry, addr);
+
+      // Bytes of an aborted descriptor that were never requested leave as zero
+      if (read == nullptr && entry.aborted) {
+        beat.keep[i] = 1;
+        beat.err = ERR_ABORT;
+        continue;
       }
-      --it;
-      read = &it->second;
-      if (addr - read->addr >= read->length) {
+      if (read == nullptr) {
         why = format("beat %llu holds byte 0x%llx that was never requested", entry.next_beat, addr);
         return false;
       }
@@ -365,12 +391,12 @@ bool RefModel::predict(unsigned stream, Beat& beat, std::string& why) const {
       code = read->outcome.err;
       value = 0;
     } else {
+      // Poison marks whole 32-byte host lanes, the data only where the completion was poisoned
       for (const auto& range : read->outcome.poisoned) {
-        if (offset >= range.first && offset < range.second) {
-          code = ERR_POISON;
-          value ^= POISON_XOR;
-          break;
-        }
+        const uint64_t lane_first = (read->addr + range.first) / POISON_LANE_BYTES;
+        const uint64_t lane_last = (read->addr + range.second - 1) / POISON_LANE_BYTES;
+        if (addr / POISON_LANE_BYTES >= lane_first && addr / POISON_LANE_BYTES <= lane_last) code = ERR_POISON;
+        if (offset >= range.first && offset < range.second) value ^= POISON_XOR;
       }
     }
     beat.keep[i] = 1;
@@ -405,6 +431,7 @@ void RefModel::clear() {
     stream_func_[s] = s % funcs_;
     null_owed_[s] = false;
     abort_ok_[s] = false;
+    halted_[s] = false;
   }
   for (unsigned f = 0; f < funcs_; ++f) {
     func_enable_[f] = false;

@@ -84,6 +84,7 @@ struct DescEntry {
   uint64_t next_cut = 0;
   bool cut_done = false;
   bool flushed = false;
+  bool aborted = false;
   unsigned doom = DOOM_NONE;
   std::map<uint64_t, ReadEntry> reads;
 
@@ -151,6 +152,14 @@ class RefModel {
   bool match_abort(unsigned stream, const Beat& seen, std::string& why);
   void deliver(ReadEntry& read, uint32_t offset, uint32_t bytes, bool ends_read, const ReadOutcome& plan);
 
+  // Exact abort. Call it once the stream's reads can receive nothing more before the abort:
+  // each read still expecting bytes ends with the abort code from its received offset, bytes
+  // never requested leave as zero marked abort, and descriptors accepted from now on are
+  // flushed until halt_cleared().
+  void abort_stream(unsigned stream);
+  void halt_cleared(unsigned stream) { halted_[stream] = false; }
+  bool halted(unsigned stream) const { return halted_[stream]; }
+
   // Match a request to its descriptor and check the cut; returns an empty string when legal
   std::string on_request(uint64_t addr, uint32_t length, unsigned func, RequestView& view);
   void record(ReadEntry& read, const ReadOutcome& outcome);
@@ -190,6 +199,7 @@ class RefModel {
   std::vector<unsigned> reset_phase_;
   std::vector<bool> null_owed_;
   std::vector<bool> abort_ok_;
+  std::vector<bool> halted_;
   std::vector<std::deque<std::unique_ptr<DescEntry>>> queues_;
   std::map<uint64_t, DescEntry*> by_addr_;
   uint64_t next_id_ = 0;
