@@ -67,6 +67,9 @@ struct FaultPlan {
   bool burst = false;
   unsigned bogus = BOGUS_NONE;
   int bogus_piece = 0;
+
+  // Pieces from this one on are held like late ones until the test retimes them
+  int hold_from = -1;
 };
 
 struct CompleterCfg {

@@ -38,6 +38,9 @@ constexpr int DESC_USER_LSB = 120;
 // Bytes of a DW that the request did not cover
 constexpr uint8_t FILL_BYTE = 0xEE;
 
+// Held pieces wait until the test retimes them
+constexpr uint64_t HOLD_CYCLES = 100000000;
+
 //
 // Controller
 //
@@ -270,6 +273,24 @@ void Completer::accept(Env& env, const Request& request) {
     if (usable) pieces.insert(pieces.begin() + index, copy);
   }
   if (plan.bogus == BOGUS_UNEXPECTED) inject_unexpected(env, static_cast<unsigned>(env.range(0, 255)), flow->ready);
+
+  // Split off the held pieces into a flow of their own, which returns no NP credit
+  if (plan.hold_from >= 0 && plan.hold_from < static_cast<int>(pieces.size())) {
+    std::unique_ptr<Flow> held(new Flow(*flow));
+    held->serial = next_serial_++;
+    held->ready = env.cycle + HOLD_CYCLES;
+    held->credit_returned = true;
+    held->records = false;
+    for (size_t i = plan.hold_from; i < pieces.size(); ++i) {
+      pieces[i].late = true;
+      pieces[i].serial = held->serial;
+      held->packets.push_back(pieces[i]);
+    }
+    pieces.resize(plan.hold_from);
+    complete = false;
+    if (tag_in_range) tag_pending_[request.tag] += static_cast<unsigned>(held->packets.size());
+    flows_.push_back(std::move(held));
+  }
 
   flow->records = complete;
   flow->outcome = outcome;
