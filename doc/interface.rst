@@ -323,7 +323,10 @@ Priority is abort, CA, UR, poison, from highest to lowest. Bytes that were never
 UR or CA, or after an abort) are driven as zero, so no stale buffer contents can leave. Poisoned
 bytes are passed as received. Because poison is kept per 32-byte lane of the buffer, bytes that
 share a lane with a poisoned completion's bytes are also marked, which can happen only at the
-first and last lane of a read.
+first and last lane of a read. Lanes are aligned to host addresses (bytes ``a`` and ``b`` of a read
+share a lane when ``a`` / 32 equals ``b`` / 32). A later error does not clear poison, so a beat that
+holds poisoned bytes received before an abort and zero bytes after it carries the abort code, and
+a beat that holds only the poisoned bytes carries the poison code.
 
 Consumer credits
 ----------------
@@ -349,8 +352,26 @@ from a single stream.
 A stream is ready to release when the read at the head of its list is done and the stream has
 credit. Ready streams are served by deficit round-robin, with deficits counted in output beats and
 a quantum of four beats times the weight of the stream's function (``GFR_FN_*_WEIGHT``). A grant
-covers at most the stream's credits, its deficit and the head read's remaining beats. A stream that
-stops being ready loses the deficit it has left, as usual in deficit round-robin.
+covers at most the stream's credits, its deficit and the head read's remaining beats. A stream
+keeps its turn, taking one grant after another across its reads, until its deficit is used up or
+it stops being ready. A stream that stops being ready loses the deficit it has left, as usual in
+deficit round-robin.
+
+The weight is set per function but applies to each of its streams. Every ready stream of the
+function receives the full quantum, so a function with two ready streams gets twice the output of
+a function with one ready stream and the same weight. While a set of streams stays ready, each of
+them receives exactly its quantum in every round. Function ``f`` then sends the fraction
+``Q_f`` / ``Q`` of the output beats, where ``Q_f`` is the sum of the quanta of its ready streams
+and ``Q`` the sum over all ready streams. Over any ``W`` consecutive output beats in which the set
+of ready streams does not change, function ``f`` sends ``W`` x ``Q_f`` / ``Q`` beats with an error
+below 2 x ``Q_f`` beats, because the window cuts at most one part round at each end, and within a
+round each stream leads or lags its proportional part by less than its quantum.
+
+A stream whose consumer credit runs out is no longer ready, so it drops out of the rotation. The
+output it leaves is divided among the ready streams in proportion to their quanta. The other
+functions keep their shares relative to one another, and its own function keeps only the quanta of
+its streams that are still ready. A weight committed under traffic applies from the next quantum
+that each stream receives, so the shares follow the new weights one round after the commit.
 
 Latency. With a read at its stream's head, credit available and no other grant at the output, the
 first beat of the read leaves within 16 cycles of the last beat of the completion that finishes it.
@@ -438,7 +459,8 @@ When a read's deadline expires and bytes are still expected, the stream's policy
   its slot and buffer blocks. The old tag is quarantined.
 - Abort (policy 1), or a second expiry. The stream halts, the function's ``HALTED`` interrupt is
   raised and ``STREAM_ABORT`` counts. The expired read and every other read of the stream that
-  still expects bytes end with the abort code from their received offset, and their tags are
+  still expects bytes end with the abort code from their received offset (the bytes that the
+  read's current tag has received in address order), and their tags are
   quarantined, so completions for them are discarded and counted late. A read whose last
   completion was accepted before the abort leaves unmarked. Reissues of the stream not yet
   presented on ``rd_req`` are cancelled and end the same way. Reads that were cut but not yet
