@@ -19,6 +19,7 @@ TB_SOURCES := \
 	dv/tb/tb_tests_abort.cpp \
 	dv/tb/tb_tests_live.cpp \
 	dv/tb/tb_tests_reset.cpp \
+	dv/tb/tb_tests_share.cpp \
 	dv/model/gfr_ref_model.cpp
 
 TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h) include/gfr_regs.h

@@ -891,6 +891,8 @@ bool test_func_reset_64(Env& env);
 bool test_func_reset_first_cycle(Env& env);
 bool test_live_change_rate(Env& env);
 bool test_random_live(Env& env);
+bool test_drr_weights(Env& env);
+bool test_poison_abort(Env& env);
 
 namespace {
 
@@ -932,6 +934,8 @@ const Entry TESTS[] = {
     {"reset_null_beat", test_reset_null_beat},
     {"func_reset_64", test_func_reset_64},
     {"func_reset_first_cycle", test_func_reset_first_cycle},
+    {"drr_weights", test_drr_weights},
+    {"poison_abort", test_poison_abort},
 };
 
 }  // namespace

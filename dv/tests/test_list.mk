@@ -35,6 +35,14 @@
 # are gone; abort_flush_slots (DR-14) halts a stream with a stalled consumer.
 # Live change: live_change_rate measures every other stream's rate across a
 # quota change and a function reset; random_live mixes them under traffic.
+#
+# Output shares: drr_weights saturates seven streams of four functions with the
+# output ready half the cycles and measures each function's share of three
+# windows of 8,000 beats (weights 1, 2, 4, 8, then 8, 1, 2, 4 committed under
+# traffic, then one stream out of credit), about 60,000 cycles in all.
+# poison_abort poisons a completion in the middle of a read whose rest never
+# comes, then aborts its stream by policy and, on a second stream, by the
+# second expiry of its reissue, about 20,000 cycles.
 
 TB_TESTS_BOTH := \
 	smoke \
@@ -71,7 +79,9 @@ TB_TESTS_BOTH := \
 	reset_reissue \
 	reset_null_beat \
 	func_reset_64 \
-	func_reset_first_cycle
+	func_reset_first_cycle \
+	drr_weights \
+	poison_abort
 
 TB_TESTS_LARGE := throughput
 
