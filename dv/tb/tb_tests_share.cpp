@@ -437,6 +437,7 @@ bool test_drr_weights(Env& env) {
   env.consumer.hold[starved] = false;
   env.consumer.ready_prob = 1.0;
   if (!env.drain(2000000)) return false;
+  env.note("%llu cycles run", static_cast<unsigned long long>(env.cycle));
   return env.check_counters(true);
 }
 
@@ -452,6 +453,7 @@ bool test_poison_abort(Env& env) {
   if (!poison_abort_case(env, 1, GFR_POLICY_ABORT)) return false;
   if (!poison_abort_case(env, 2, GFR_POLICY_REISSUE)) return false;
   if (!env.drain(200000)) return false;
+  env.note("%llu cycles run", static_cast<unsigned long long>(env.cycle));
   if (env.completer.stats.poisoned != 2) {
     env.error("%llu poisoned completions counted by the completer, expected 2",
               static_cast<unsigned long long>(env.completer.stats.poisoned));

@@ -39,10 +39,10 @@
 # Output shares: drr_weights saturates seven streams of four functions with the
 # output ready half the cycles and measures each function's share of three
 # windows of 8,000 beats (weights 1, 2, 4, 8, then 8, 1, 2, 4 committed under
-# traffic, then one stream out of credit), about 60,000 cycles in all.
+# traffic, then one stream out of credit), about 70,000 cycles in all.
 # poison_abort poisons a completion in the middle of a read whose rest never
 # comes, then aborts its stream by policy and, on a second stream, by the
-# second expiry of its reissue, about 20,000 cycles.
+# second expiry of its reissue, about 20,000 cycles (large) and 6,000 (small).
 
 TB_TESTS_BOTH := \
 	smoke \
