@@ -42,6 +42,14 @@
 # with 64 reads outstanding, in 4, 16 and 16 rounds of 16 probes (about 130,000
 # cycles on the large build); throughput_mrrs128 runs the throughput case at
 # MRRS 128, 30,000 cycles of warm-up and 200,000 measured.
+#
+# Output shares: drr_weights saturates seven streams of four functions with the
+# output ready half the cycles and measures each function's share of three
+# windows of 8,000 beats (weights 1, 2, 4, 8, then 8, 1, 2, 4 committed under
+# traffic, then one stream out of credit), about 70,000 cycles in all.
+# poison_abort poisons a completion in the middle of a read whose rest never
+# comes, then aborts its stream by policy and, on a second stream, by the
+# second expiry of its reissue, about 20,000 cycles (large) and 6,000 (small).
 
 TB_TESTS_BOTH := \
 	smoke \
@@ -79,7 +87,9 @@ TB_TESTS_BOTH := \
 	reset_reissue \
 	reset_null_beat \
 	func_reset_64 \
-	func_reset_first_cycle
+	func_reset_first_cycle \
+	drr_weights \
+	poison_abort
 
 TB_TESTS_LARGE := throughput throughput_mrrs128
 
