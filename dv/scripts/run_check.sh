@@ -51,17 +51,31 @@ if [ -z "$run_cmd" ]; then
   finish FAIL "no command" 1
 fi
 
+# Time each stage as wall and CPU seconds on a line of its own
+TIMEFORMAT="%R %U %S"
+timed() {
+  local stage=$1
+  local status wall user system
+  shift
+  { time timeout "$limit" bash -c "$1" >> "$log" 2>&1; } 2> "$log.time"
+  status=$?
+  read -r wall user system < "$log.time"
+  rm -f "$log.time"
+  echo "TIME $stage wall $wall cpu $(awk -v u="$user" -v s="$system" 'BEGIN { printf "%.2f", u + s }')" >> "$log"
+  return $status
+}
+
 # Build
 if [ -n "$build_cmd" ]; then
   echo "+ $build_cmd" >> "$log"
-  if ! timeout "$limit" bash -c "$build_cmd" >> "$log" 2>&1; then
+  if ! timed build "$build_cmd"; then
     finish FAIL "not built" 2
   fi
 fi
 
 # Run
 echo "+ $run_cmd" >> "$log"
-timeout "$limit" bash -c "$run_cmd" >> "$log" 2>&1
+timed run "$run_cmd"
 status=$?
 if [ $status -eq 124 ]; then
   finish FAIL "timed out after ${limit} s" 1
