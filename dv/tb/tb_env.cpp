@@ -14,6 +14,9 @@
 #if VM_TRACE
 #include "verilated_vcd_c.h"
 #endif
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace tb {
 
@@ -93,6 +96,9 @@ Env::~Env() {
 #endif
   if (port_log_ != nullptr) std::fclose(port_log_);
   top->final();
+#if VM_COVERAGE
+  context_->coveragep()->write();
+#endif
   delete top;
 }
 
