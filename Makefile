@@ -39,12 +39,20 @@ VLT_FLAGS ?= --binary -j $(VLT_BUILD_JOBS) --assert --timescale 1ns/1ps -Wno-fat
   --x-assign unique --x-initial unique
 VLT_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Line, branch and cover point counts in every Verilator test build. Each test leaves its own
+# coverage.dat beside its log, and make coverage merges them. Mutant runs set COVERAGE=0.
+COVERAGE ?= 1
+COVERAGE_BUILD_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COVERAGE_SOURCES := $(if $(filter 1,$(COVERAGE)),dv/cover/gfr_cover.sv)
+# $(call coverage_run_flags,TEST)
+coverage_run_flags = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(WORK)/$(1)/coverage.dat)
+
 # Test helpers for fragments. Each runs one test as a recipe line, records PASS or FAIL in
 # $(RESULTS) and needs the testbench to print "PASS <test name>" itself.
 # $(call vlt_test,NAME,TOP,SOURCES[,PLUSARGS[,VERILATOR_OPTIONS]])
 vlt_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
-  --build "$(VERILATOR) $(VLT_FLAGS) $(5) --top-module $(2) -Mdir $(WORK)/$(1)/obj $(3)" \
-  --run "$(WORK)/$(1)/obj/V$(2) +test=$(1) $(VLT_RUN_FLAGS) $(4)"
+  --build "$(VERILATOR) $(VLT_FLAGS) $(COVERAGE_BUILD_FLAGS) $(5) --top-module $(2) -Mdir $(WORK)/$(1)/obj $(3)" \
+  --run "rm -f $(WORK)/$(1)/coverage.dat; $(WORK)/$(1)/obj/V$(2) +test=$(1) $(VLT_RUN_FLAGS) $(call coverage_run_flags,$(1)) $(4)"
 # $(call sim_test,NAME,TOP,SOURCES[,PLUSARGS])
 sim_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
   --build "$(call sim_build,$(2),$(3))" \
@@ -54,16 +62,20 @@ sim_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
 .PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
 help:
-	@echo "Targets: lint elab test model mutants ci clean versions"
+	@echo "Targets: lint elab test mutants model ci clean versions"
 	@echo "Variables: BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SEED=$(SEED)"
 
 # Continuous integration, the test command of the README. Every step runs, and the run fails
 # if any step failed.
+CI_STEPS := lint elab test mutants
+
 ci:
 	@status=0; \
-	for step in lint elab test mutants; do \
+	for step in $(CI_STEPS); do \
 	  echo "==== make $$step"; \
+	  start=$$(date +%s); \
 	  $(MAKE) --no-print-directory $$step || status=1; \
+	  echo "==== make $$step took $$(( $$(date +%s) - start )) s"; \
 	done; \
 	exit $$status
 
@@ -164,7 +176,7 @@ model:
 
 # Mutants of the units that have joined CI
 mutants:
-	@BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh --ci
+	@COVERAGE=0 BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh --ci
 
 versions:
 	@$(tool_versions)

@@ -36,12 +36,12 @@ TB_BUILD_small := 1
 TB_BUILD_formal := 2
 
 # Verilator builds, then the second simulator's
-$(TB_BUILD_DIR)/tb_large/Vgfr_top $(TB_BUILD_DIR)/tb_small/Vgfr_top $(TB_BUILD_DIR)/tb_formal/Vgfr_top: $(TB_BUILD_DIR)/tb_%/Vgfr_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS)
+$(TB_BUILD_DIR)/tb_large/Vgfr_top $(TB_BUILD_DIR)/tb_small/Vgfr_top $(TB_BUILD_DIR)/tb_formal/Vgfr_top: $(TB_BUILD_DIR)/tb_%/Vgfr_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS) $(COVERAGE_SOURCES)
 	@echo "Building the $* testbench"
 	@mkdir -p $(@D)
-	@$(VERILATOR) $(TB_VFLAGS) -GBUILD=$(TB_BUILD_$*) --Mdir $(@D) \
+	@TIMEFORMAT="%R %U %S"; { time $(VERILATOR) $(TB_VFLAGS) $(COVERAGE_BUILD_FLAGS) -GBUILD=$(TB_BUILD_$*) --Mdir $(@D) \
 		-CFLAGS "$(TB_CFLAGS) -DTB_BUILD_SEL=$(TB_BUILD_$*)" \
-		-F $(RTL_LIST) -F $(MODEL_LIST) $(abspath $(TB_SOURCES)) -o Vgfr_top > $(@D)/build.log 2>&1 \
+		-F $(RTL_LIST) -F $(MODEL_LIST) $(COVERAGE_SOURCES) $(abspath $(TB_SOURCES)) -o Vgfr_top > $(@D)/build.log 2>&1; } 2> $(@D)/build.time \
 		|| { tail -n 40 $(@D)/build.log; exit 1; }
 
 $(TB_BUILD_DIR)/tb_sim2_large/Vgfr_top $(TB_BUILD_DIR)/tb_sim2_small/Vgfr_top: $(TB_BUILD_DIR)/tb_sim2_%/Vgfr_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS)
@@ -61,7 +61,7 @@ define tb_rule
 .PHONY: $(3)$(1)_$(2)
 $(3)$(1)_$(2): $(TB_BUILD_DIR)/$(4)/Vgfr_top
 	@$(RUN_CHECK) $$@ $(RESULTS) $(WORK)/$$@/test.log --pass-line --timeout $(TB_TIMEOUT) \
-		--run "$(TB_BUILD_DIR)/$(4)/Vgfr_top +test=$(1) +name=$$@ +seed=$(call tb_seed,$(1)) $(TB_ARGS_$(1))"
+		--run "rm -f $(WORK)/$$@/coverage.dat; $(TB_BUILD_DIR)/$(4)/Vgfr_top +test=$(1) +name=$$@ +seed=$(call tb_seed,$(1)) $(TB_ARGS_$(1)) $(if $(filter tb_,$(3)),$(call coverage_run_flags,$$@))"
 endef
 
 TB_TEST_TARGETS := \
