@@ -58,11 +58,11 @@ sim_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
   --build "$(call sim_build,$(2),$(3))" \
   --run "$(call sim_run,$(2),$(3),$(SEED),+test=$(1) $(4))"
 
-.PHONY: help ci lint elab test model mutants clean check-files versions
+.PHONY: help ci lint elab test coverage model mutants clean check-files versions
 .PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
 help:
-	@echo "Targets: lint elab test mutants model ci clean versions"
+	@echo "Targets: lint elab test coverage formal mutants model ci clean versions"
 	@echo "Variables: BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SEED=$(SEED)"
 
 # Continuous integration, the test command of the README. Every step runs, and the run fails
@@ -137,6 +137,21 @@ test:
 	@mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory -k $(TESTS) 2>&1 | tee $(RESULTS)/test-output.log || true
 	@$(SUMMARIZE) test $(RESULTS) $(KNOWN_FAILURES) --log $(RESULTS)/test-output.log $(TESTS)
+
+# Coverage of the last make test: merge every Verilator test's counts and judge them against
+# the line and branch target and the cover points
+COVERAGE_TESTS = $(filter-out %_sim tb_sim2_%,$(TESTS))
+COVERAGE_TARGET ?= 90
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+
+coverage:
+	@mkdir -p $(RESULTS)
+	@$(RUN_CHECK) coverage $(RESULTS) $(COVERAGE_DIR)/coverage.log --timeout 1800 \
+	  --run "dv/scripts/coverage.py --work $(WORK) --out $(COVERAGE_DIR) --rtl $(RTL_DIR) \
+	    --exclusions dv/coverage/exclusions.txt --cover-points dv/cover/cover_points.txt \
+	    --target $(COVERAGE_TARGET) $(COVERAGE_TESTS)"
+	@cat $(COVERAGE_DIR)/coverage.log | grep -v '^+ '
+	@$(SUMMARIZE) coverage $(RESULTS) $(KNOWN_FAILURES) coverage
 
 # Murphi models, outside CI. A model that runs past MODEL_TIMEOUT seconds fails and must be
 # cut down.
