@@ -66,8 +66,8 @@ help:
 	@echo "Variables: BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SEED=$(SEED)"
 
 # Continuous integration, the test command of the README. Every step runs, and the run fails
-# if any step failed.
-CI_STEPS := lint elab test mutants
+# if any step failed. The coverage step judges the data that the test step left.
+CI_STEPS := lint elab test coverage formal mutants
 
 ci:
 	@status=0; \
