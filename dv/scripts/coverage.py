@@ -149,9 +149,29 @@ def main():
         text = source_cache[name]
         return text[number - 1] if 0 < number <= len(text) else ""
 
+    # A rule whose text opens a block covers the block: a function to its endfunction, and an
+    # `ifdef or `ifndef to its `endif
+    def rule_matches(exclusion, name, number):
+        text = exclusion["text"]
+        if exclusion["file"] != name:
+            return False
+        if text.startswith("function "):
+            block_end = "endfunction"
+        elif text.startswith("`ifdef") or text.startswith("`ifndef"):
+            block_end = "`endif"
+        else:
+            return text in source_line(name, number)
+        for start in range(number, 0, -1):
+            line = source_line(name, start)
+            if text in line:
+                return True
+            if start < number and block_end in line:
+                return False
+        return False
+
     def excluded(name, number):
         for exclusion in exclusions:
-            if exclusion["file"] == name and exclusion["text"] in source_line(name, number):
+            if rule_matches(exclusion, name, number):
                 exclusion["used"] += 1
                 return True
         return False
