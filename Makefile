@@ -145,12 +145,13 @@ COVERAGE_TARGET ?= 90
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 
 coverage:
-	@mkdir -p $(RESULTS)
-	@$(RUN_CHECK) coverage $(RESULTS) $(COVERAGE_DIR)/coverage.log --timeout 1800 \
-	  --run "dv/scripts/coverage.py --work $(WORK) --out $(COVERAGE_DIR) --rtl $(RTL_DIR) \
+	@mkdir -p $(RESULTS) $(COVERAGE_DIR)
+	@rm -f $(RESULTS)/coverage
+	@dv/scripts/coverage.py --work $(WORK) --out $(COVERAGE_DIR) --rtl $(RTL_DIR) \
 	    --exclusions dv/coverage/exclusions.txt --cover-points dv/cover/cover_points.txt \
-	    --target $(COVERAGE_TARGET) $(COVERAGE_TESTS)"
-	@cat $(COVERAGE_DIR)/coverage.log | grep -v '^+ '
+	    --target $(COVERAGE_TARGET) $(COVERAGE_TESTS) 2>&1 | tee $(COVERAGE_DIR)/coverage.log; \
+	  if [ $${PIPESTATUS[0]} -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
+	  echo "$$verdict coverage" | tee $(RESULTS)/coverage
 	@$(SUMMARIZE) coverage $(RESULTS) $(KNOWN_FAILURES) coverage
 
 # Murphi models, outside CI. A model that runs past MODEL_TIMEOUT seconds fails and must be
