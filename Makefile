@@ -49,10 +49,13 @@ coverage_run_flags = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(WOR
 
 # Test helpers for fragments. Each runs one test as a recipe line, records PASS or FAIL in
 # $(RESULTS) and needs the testbench to print "PASS <test name>" itself.
-# $(call vlt_test,NAME,TOP,SOURCES[,PLUSARGS[,VERILATOR_OPTIONS]])
+# Tests that differ only in their plusargs can share one build by naming it as BUILD_NAME. The
+# build is locked, so the second test waits and then finds nothing left to compile.
+# $(call vlt_test,NAME,TOP,SOURCES[,PLUSARGS[,VERILATOR_OPTIONS[,BUILD_NAME]]])
+vlt_obj = $(WORK)/$(or $(6),$(1))/obj
 vlt_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
-  --build "$(VERILATOR) $(VLT_FLAGS) $(COVERAGE_BUILD_FLAGS) $(5) --top-module $(2) -Mdir $(WORK)/$(1)/obj $(3)" \
-  --run "rm -f $(WORK)/$(1)/coverage.dat; $(WORK)/$(1)/obj/V$(2) +test=$(1) $(VLT_RUN_FLAGS) $(call coverage_run_flags,$(1)) $(4)"
+  --build "mkdir -p $(vlt_obj) && flock $(vlt_obj).lock $(VERILATOR) $(VLT_FLAGS) $(COVERAGE_BUILD_FLAGS) $(5) --top-module $(2) -Mdir $(vlt_obj) $(3)" \
+  --run "rm -f $(WORK)/$(1)/coverage.dat; $(vlt_obj)/V$(2) +test=$(1) $(VLT_RUN_FLAGS) $(call coverage_run_flags,$(1)) $(4)"
 # $(call sim_test,NAME,TOP,SOURCES[,PLUSARGS])
 sim_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
   --build "$(call sim_build,$(2),$(3))" \

@@ -42,7 +42,7 @@ unit_buffer_formal_sim:
 TESTS += unit_writer_hold unit_writer_hold_small
 
 unit_writer_hold:
-	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(WRITER_TB),+hold,-GBUILD=0)
+	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(WRITER_TB),+hold,-GBUILD=0,unit_writer)
 
 unit_writer_hold_small:
-	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(WRITER_TB),+hold,-GBUILD=1)
+	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(WRITER_TB),+hold,-GBUILD=1,unit_writer_small)
