@@ -137,6 +137,7 @@ TESTS :=
 test:
 	@if [ -z "$(strip $(TESTS))" ]; then echo "no tests found in dv/unit/*/unit.mk or dv/tb/tb.mk"; exit 1; fi
 	@rm -f $(addprefix $(RESULTS)/,$(TESTS)) $(RESULTS)/test-output.log
+	@rm -f $(foreach t,$(COVERAGE_TESTS),$(WORK)/$(t)/coverage.dat)
 	@mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory -k $(TESTS) 2>&1 | tee $(RESULTS)/test-output.log || true
 	@$(SUMMARIZE) test $(RESULTS) $(KNOWN_FAILURES) --log $(RESULTS)/test-output.log $(TESTS)
