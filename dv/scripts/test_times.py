@@ -34,8 +34,8 @@ def main():
         with open(path) as handle:
             fields = handle.read().split()
         if len(fields) != 3:
-            print(f"test_times: cannot read {path}")
-            return 1
+            print(f"test_times: {path} holds no time, so its build did not finish")
+            continue
         wall, user, system = (float(field) for field in fields)
         rows.append((name + " (build)", (wall, user + system), (0.0, 0.0)))
 
