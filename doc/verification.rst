@@ -1,0 +1,336 @@
+Verification
+============
+
+Guardafui-ROB is verified at two levels. The top-level testbench drives ``gfr_top`` of the large,
+small and formal builds from a C++ harness, and the hardest units have SystemVerilog testbenches of
+their own. Every test is self-checking, runs on a fixed seed with assertions on, and prints
+``PASS <name>`` only when it found no error. ``make test`` runs them all, and ``make coverage``
+then judges the line, branch and cover point counts that the Verilator runs left. The proofs are
+described in Formal proofs.
+
+Top-level testbench
+-------------------
+
+The harness in ``dv/tb`` holds a model of each party at the ports:
+
+* the controller, which takes read requests against a non-posted credit limit;
+* the completer and switch, which split each request at the read completion boundary, delay and
+  reorder completions, and can drop, poison, duplicate or corrupt them or end a read with UR or CA;
+* the credit consumer, which returns credit per stream with a programmable delay and window;
+* the register driver, which programs functions and streams and reads counters over AXI4-Lite.
+
+Descriptors come from a producer that picks address, length, stream and flags, and the completer
+takes its data from a host memory model in which every byte is a function of its address.
+
+Every output beat is judged twice. The transaction-level reference model in ``dv/model``,
+written from the interface specification, predicts each stream's beats with their TKEEP, TLAST,
+TUSER error code and user field, including the null beats and the abort and reset markings. A
+beat that differs from the prediction in any field or byte fails the test. A beat marked with no
+error is also compared byte by byte with host memory. At the end of a test the harness drains
+every stream, checks that no descriptor is left and compares the statistics counters with its own
+count of descriptors, reads, reissues and discarded completions.
+
+The tests that measure a target print the figure and fail below it. The figures are given in the
+README with the test that measured them.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+Each test runs on the large and small builds unless the table says otherwise, as
+``tb_<test>_<build>``. The run lengths are given in the header of ``dv/tests/test_list.mk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``smoke``
+     - A few descriptors end to end, also on the formal build
+   * - ``random``
+     - Random traffic on every stream with backpressure at every port and random faults at low rates
+   * - ``random_init``
+     - As ``random``, from a random initial state of every register
+   * - ``errors_cpl``
+     - One completion fault of each kind, with its counter, interrupt and capture register
+   * - ``errors_desc``
+     - Each malformed descriptor cause, its capture, and that good traffic still flows
+   * - ``reset``
+     - Hardware reset under traffic and the first access after it
+   * - ``final_first``
+     - The final completion of each request arrives first
+   * - ``edge_4k``
+     - Reads at and across 4 KiB boundaries, including a 1-byte read at 0xFFF and the top of the
+       address space
+   * - ``poison_mid``
+     - Poison in the middle of a split read
+   * - ``quota_shrink``
+     - A tag and block quota shrunk below the function's use, and the buffer returned under it
+   * - ``late``
+     - A late completion for a timed-out tag while its reissue is in flight
+   * - ``dr1_stall`` to ``dr8``
+     - The failing cases of the same names in the design review
+   * - ``throughput``
+     - Output rate with 64 streams under the acceptance conditions (large build only)
+   * - ``latency``
+     - First-beat latency of a read at its stream's head, idle and under load
+   * - ``split_rate_func``, ``split_rate_single``, ``grant_rate_single``
+     - Issue and grant rates with every stream busy and on one stream
+   * - ``rptq_events``
+     - The writer's report queue hold under bursts of short reads (small build only)
+   * - ``abort_policy``, ``abort_second``
+     - A stream abort by policy and by a second expiry
+   * - ``halt_clear``
+     - HALT_CLEAR written before and after the aborted reads are gone
+   * - ``abort_flush_slots``
+     - A stream abort with a stalled consumer
+   * - ``abort_late_reissue``
+     - A late completion for an aborted read
+   * - ``live_change_rate``
+     - Every other stream's rate across a quota change and a function reset
+   * - ``random_live``
+     - Random traffic with function resets, quota and weight changes and expiries under both
+       policies
+   * - ``func_reset_egress``, ``func_reset_idle``, ``reset_reissue``, ``reset_null_beat``
+     - A function reset part way through an output read, on an idle stream, while a reissue waits
+       for credit, and with the stream's window used up
+   * - ``func_reset_64``
+     - Buffer return after a function reset with 64 reads outstanding, and the other streams' rates
+   * - ``func_reset_first_cycle``
+     - A register write and a descriptor in the first cycle after a function reset ends
+
+``smoke`` and ``random`` also run in the second simulator as ``tb_sim2_<test>_<build>``.
+
+Unit tests
+----------
+
+The unit testbenches in ``dv/unit`` check a unit against a model of their own. Each runs in
+Verilator and most also run in the simulator, four-state with registers starting unknown, as
+``<test>_sim``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``lib_fifo``, ``lib_ram_sp``, ``lib_ram_1r1w``
+     - The FIFO and the two RAM wrappers against a queue and an array
+   * - ``unit_splitter``
+     - Descriptor intake and request splitter: cuts, reservations, NP credit and reissue
+   * - ``unit_intake``
+     - Descriptor intake around a function reset
+   * - ``unit_pools``
+     - Tag manager, block allocator and timer wheel: quotas, quarantine and expiry
+   * - ``unit_check``, ``unit_check_cases``
+     - Completion checker and scoreboard under random completions, and directed cases of reset
+       and abort
+   * - ``unit_writer``, ``unit_writer_hold``, ``unit_buffer``
+     - Buffer writer and banked buffer: rotation, merging, bank conflicts and the report queue hold
+   * - ``unit_scoreboard``
+     - Scoreboard byte counting and done order
+   * - ``unit_release``, ``unit_release_close``
+     - Release sequencer and egress: DRR order, credits, null beats and grant rate
+   * - ``unit_egress``
+     - Egress packing, TKEEP, TLAST and error marking
+   * - ``unit_regs``
+     - Registers, statistics, interrupts and reconfiguration
+
+Coverage
+--------
+
+Every Verilator build of ``make test`` is made with line and branch counting and user cover
+points (``--coverage-line --coverage-user``), and each test writes its counts to
+``build/work/<test>/coverage.dat``. ``make coverage`` runs no simulation. It merges the counts of
+every Verilator test with ``verilator_coverage`` and judges the result, so you must run
+``make test`` first. The step fails when a test left no counts, when a line of the data cannot be
+parsed, when the lines or the branches of ``rtl/`` fall below 90 %, or when a cover point of the
+list was never hit. The macro simulation models in ``rtl/macros`` are not counted. Mutant runs
+and the simulator's runs are built without counting (``COVERAGE=0``).
+
+A line counts as hit when any instance in any build executed it. The branches are the if and
+else arms and the case items that Verilator counts. The merged data, an lcov file
+(``coverage.info``), the lines and branches missed (``missed.txt``) and the tests that hit each
+cover point (``cover_tests.txt``) are left in ``build/coverage``.
+
+Code that no build can reach is excluded in ``dv/coverage/exclusions.txt``, one rule a line
+with its reason. A rule names a file and a piece of source text, so it follows its line when the
+file is edited. A rule that matches nothing fails the step.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in ``dv/cover/gfr_cover.sv``. Each group is
+a small module bound into a unit with ``bind``, so the RTL files are not edited. The modules
+reach the unit's signals through their ports, and the checker's group also reads three ports of
+its verdict stage (``u_verdict``). The file is compiled into the Verilator test builds only.
+``dv/cover/cover_points.txt`` lists every point that ``make coverage`` requires, and the step
+fails when a listed point was never hit or a point of the file is not listed.
+
+The last column was taken from one run of the small build's top-level tests, ``tb_smoke_formal``,
+``unit_regs_small`` and ``unit_pools_small``. The large build's tests and the other unit tests
+were not part of that run. ``c_cpl_length`` needs a completion with a DW length of zero whose
+byte count and lower address are right, which no test sends yet, so ``make coverage`` fails on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 16 24
+
+   * - Cover point
+     - Meaning
+     - Bound into
+     - Hit by
+   * - ``c_final_before_first``
+     - The final completion of a split request arrives before any other
+     - ``gfr_check_verdict``
+     - ``tb_abort_policy_small``, ``tb_final_first_small``, ``tb_random_init_small``, ``tb_random_small``
+   * - ``c_poison_mid_read``
+     - A poisoned completion is accepted that is neither the first nor the final of its request
+     - ``gfr_check_verdict``
+     - ``tb_errors_cpl_small``, ``tb_poison_mid_small``, ``tb_random_live_small``, ``tb_random_small``
+   * - ``c_quar_end_bytes``
+     - A quarantine ends because the late completions used up the tag's byte count
+     - ``gfr_check_verdict``
+     - ``tb_abort_late_reissue_small``, ``tb_abort_policy_small``, ``tb_abort_second_small``, ``tb_dr1_race_small`` and 8 more
+   * - ``c_cpl_unexpected``
+     - A completion for a free or out-of-range tag
+     - ``gfr_check_verdict``
+     - ``tb_errors_cpl_small``, ``tb_random_live_small``, ``tb_random_small``
+   * - ``c_cpl_wrong_req``
+     - A completion with another function's requester ID
+     - ``gfr_check_verdict``
+     - ``tb_errors_cpl_small``, ``tb_random_init_small``, ``tb_random_small``
+   * - ``c_cpl_late``
+     - A completion for a quarantined or doomed tag, discarded late
+     - ``gfr_check_verdict``
+     - ``tb_abort_late_reissue_small``, ``tb_abort_policy_small``, ``tb_abort_second_small``, ``tb_dr1_race_small`` and 8 more
+   * - ``c_cpl_ur``
+     - A completion with UR status ends a read
+     - ``gfr_check_verdict``
+     - ``tb_errors_cpl_small``, ``tb_random_init_small``, ``tb_random_live_small``, ``tb_random_small``
+   * - ``c_cpl_ca``
+     - A completion with CA status ends a read
+     - ``gfr_check_verdict``
+     - ``tb_errors_cpl_small``, ``tb_random_init_small``, ``tb_random_live_small``, ``tb_random_small``
+   * - ``c_cpl_poisoned``
+     - A poisoned completion
+     - ``gfr_check_verdict``
+     - ``tb_errors_cpl_small``, ``tb_poison_mid_small``, ``tb_random_init_small``, ``tb_random_live_small`` and 1 more
+   * - ``c_cpl_byte_count``
+     - A completion rejected for its byte count
+     - ``gfr_check_verdict``
+     - ``tb_abort_policy_small``, ``tb_errors_cpl_small``, ``tb_final_first_small``, ``tb_random_init_small`` and 2 more
+   * - ``c_cpl_lower_addr``
+     - A completion rejected for its lower address
+     - ``gfr_check_verdict``
+     - ``tb_errors_cpl_small``, ``tb_random_live_small``, ``tb_random_small``
+   * - ``c_cpl_payload``
+     - A completion rejected for a payload larger than its byte count
+     - ``gfr_check_verdict``
+     - ``tb_random_live_small``, ``tb_random_small``
+   * - ``c_cpl_length``
+     - A completion rejected for a DW length of zero
+     - ``gfr_check_verdict``
+     - not hit
+   * - ``c_cpl_boundary``
+     - A non-final completion rejected for not ending on a 64-byte boundary
+     - ``gfr_check_verdict``
+     - ``tb_errors_cpl_small``, ``tb_random_init_small``, ``tb_random_live_small``, ``tb_random_small``
+   * - ``c_reissue``
+     - An expiry sends a read again under a new tag
+     - ``gfr_cpl_check``
+     - ``tb_abort_late_reissue_small``, ``tb_abort_second_small``, ``tb_dr1_race_small``, ``tb_final_first_small`` and 6 more
+   * - ``c_late_during_reissue``
+     - A late completion for a timed-out tag while its read's reissue is in flight
+     - ``gfr_cpl_check``
+     - ``tb_abort_late_reissue_small``, ``tb_abort_second_small``, ``tb_dr1_race_small``, ``tb_late_small``
+   * - ``c_abort_policy``
+     - An expiry aborts a stream whose policy is abort
+     - ``gfr_cpl_check``
+     - ``tb_abort_flush_slots_small``, ``tb_abort_policy_small``, ``tb_halt_clear_small``, ``tb_random_live_small`` and 1 more
+   * - ``c_abort_second_expiry``
+     - A reissued read expires again and aborts its stream
+     - ``gfr_cpl_check``
+     - ``tb_abort_late_reissue_small``, ``tb_abort_second_small``, ``tb_random_live_small``
+   * - ``c_quar_end_deadline``
+     - A quarantine ends at its deadline
+     - ``gfr_cpl_check``
+     - ``tb_abort_flush_slots_small``, ``tb_dr1_race_small``, ``tb_final_first_small``, ``tb_random_init_small`` and 3 more
+   * - ``c_report_hold``
+     - The writer's report queue holds the checker's events
+     - ``gfr_cpl_check``
+     - ``tb_rptq_events_small``
+   * - ``c_cut_mrrs``
+     - A read is cut at MRRS
+     - ``gfr_req_splitter``
+     - ``tb_abort_flush_slots_small``, ``tb_abort_late_reissue_small``, ``tb_abort_policy_small``, ``tb_abort_second_small`` and 26 more
+   * - ``c_cut_4k``
+     - A read shorter than MRRS is cut at a 4 KiB boundary
+     - ``gfr_req_splitter``
+     - ``tb_dr2_small``, ``tb_dr4_small``, ``tb_dr5_small``, ``tb_edge_4k_small`` and 6 more
+   * - ``c_read_1byte_4k``
+     - A 1-byte read of the last byte before a 4 KiB boundary
+     - ``gfr_req_splitter``
+     - ``tb_dr2_small``, ``tb_dr4_small``, ``tb_edge_4k_small``
+   * - ``c_quota_below_use``
+     - A function's tag or block quota is below its use
+     - ``gfr_req_splitter``
+     - ``tb_live_change_rate_small``, ``tb_quota_shrink_small``, ``tb_random_live_small``
+   * - ``c_np_exhausted``
+     - Reads wait with no non-posted credit left
+     - ``gfr_split_issue``
+     - ``tb_dr1_race_small``, ``tb_dr1_stall_small``, ``tb_dr2_small``, ``tb_dr3_small`` and 10 more
+   * - ``c_bank_queue_mark``
+     - A bank write queue reaches its mark
+     - ``gfr_bank``
+     - ``tb_dr2_small``, ``tb_dr4_small``, ``tb_errors_desc_small``, ``tb_func_reset_64_small`` and 13 more
+   * - ``c_commit_wait``
+     - A commit waits for its function's safe point
+     - ``gfr_reconfig``
+     - ``tb_quota_shrink_small``, ``tb_random_live_small``
+   * - ``c_tuser_none``
+     - An output beat with no error
+     - ``gfr_top``
+     - ``tb_abort_flush_slots_small``, ``tb_abort_late_reissue_small``, ``tb_abort_policy_small``, ``tb_abort_second_small`` and 33 more
+   * - ``c_tuser_poison``
+     - An output beat marked poisoned
+     - ``gfr_top``
+     - ``tb_errors_cpl_small``, ``tb_poison_mid_small``, ``tb_random_init_small``, ``tb_random_live_small`` and 1 more
+   * - ``c_tuser_ur``
+     - An output beat marked UR
+     - ``gfr_top``
+     - ``tb_errors_cpl_small``, ``tb_random_init_small``, ``tb_random_live_small``, ``tb_random_small``
+   * - ``c_tuser_ca``
+     - An output beat marked CA
+     - ``gfr_top``
+     - ``tb_errors_cpl_small``, ``tb_random_init_small``, ``tb_random_live_small``, ``tb_random_small``
+   * - ``c_tuser_abort``
+     - An output beat marked abort
+     - ``gfr_top``
+     - ``tb_abort_flush_slots_small``, ``tb_abort_late_reissue_small``, ``tb_abort_policy_small``, ``tb_abort_second_small`` and 3 more
+   * - ``c_tuser_reset``
+     - An output beat marked reset
+     - ``gfr_top``
+     - ``tb_func_reset_64_small``, ``tb_func_reset_egress_small``, ``tb_func_reset_first_cycle_small``, ``tb_live_change_rate_small`` and 2 more
+   * - ``c_reset_mid_desc``
+     - A function reset is requested while one of its streams is part way through a descriptor
+     - ``gfr_top``
+     - ``tb_func_reset_64_small``, ``tb_func_reset_egress_small``, ``tb_func_reset_first_cycle_small``, ``tb_live_change_rate_small`` and 2 more
+   * - ``c_credit_starved``
+     - A stream has reads left and no consumer credit
+     - ``gfr_top``
+     - ``tb_abort_flush_slots_small``, ``tb_dr1_stall_small``, ``tb_dr5_small``, ``tb_func_reset_64_small`` and 7 more
+
+Continuous integration
+----------------------
+
+``make ci`` runs lint, elab, test, coverage, formal and mutants in that order. Every step runs even
+when an earlier one failed, each prints its own ``N passed, M failed`` line and its wall time, and
+the run fails if any step failed. A failure listed in ``dv/known_failures.txt`` is reported but
+does not fail its step. Every test runs exactly once: the coverage step reads what the test step
+left, and each mutant runs only the test named in its row of the mutant table, against its own
+copy of the RTL and without coverage counts.
+
+The log of each test holds a ``TIME`` line for its build and its run, with wall and CPU seconds,
+and each shared testbench build leaves ``build.time`` beside it. ``dv/scripts/test_times.py``
+lists them all, longest first, with the CPU time summed per core for 8 and 2 cores.
