@@ -39,31 +39,46 @@ VLT_FLAGS ?= --binary -j $(VLT_BUILD_JOBS) --assert --timescale 1ns/1ps -Wno-fat
   --x-assign unique --x-initial unique
 VLT_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Line, branch and cover point counts in every Verilator test build. Each test leaves its own
+# coverage.dat beside its log, and make coverage merges them. Mutant runs set COVERAGE=0.
+COVERAGE ?= 1
+COVERAGE_BUILD_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COVERAGE_SOURCES := $(if $(filter 1,$(COVERAGE)),dv/cover/gfr_cover.sv)
+# $(call coverage_run_flags,TEST)
+coverage_run_flags = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(WORK)/$(1)/coverage.dat)
+
 # Test helpers for fragments. Each runs one test as a recipe line, records PASS or FAIL in
 # $(RESULTS) and needs the testbench to print "PASS <test name>" itself.
-# $(call vlt_test,NAME,TOP,SOURCES[,PLUSARGS[,VERILATOR_OPTIONS]])
+# Tests that differ only in their plusargs can share one build by naming it as BUILD_NAME. The
+# build is locked, so the second test waits and then finds nothing left to compile.
+# $(call vlt_test,NAME,TOP,SOURCES[,PLUSARGS[,VERILATOR_OPTIONS[,BUILD_NAME]]])
+vlt_obj = $(WORK)/$(or $(6),$(1))/obj
 vlt_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
-  --build "$(VERILATOR) $(VLT_FLAGS) $(5) --top-module $(2) -Mdir $(WORK)/$(1)/obj $(3)" \
-  --run "$(WORK)/$(1)/obj/V$(2) +test=$(1) $(VLT_RUN_FLAGS) $(4)"
+  --build "mkdir -p $(vlt_obj) && flock $(vlt_obj).lock $(VERILATOR) $(VLT_FLAGS) $(COVERAGE_BUILD_FLAGS) $(5) --top-module $(2) -Mdir $(vlt_obj) $(3)" \
+  --run "rm -f $(WORK)/$(1)/coverage.dat; $(vlt_obj)/V$(2) +test=$(1) $(VLT_RUN_FLAGS) $(call coverage_run_flags,$(1)) $(4)"
 # $(call sim_test,NAME,TOP,SOURCES[,PLUSARGS])
 sim_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
   --build "$(call sim_build,$(2),$(3))" \
   --run "$(call sim_run,$(2),$(3),$(SEED),+test=$(1) $(4))"
 
-.PHONY: help ci lint elab test model mutants clean check-files versions
+.PHONY: help ci lint elab test coverage model mutants clean check-files versions
 .PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
 help:
-	@echo "Targets: lint elab test formal model mutants ci clean versions"
+	@echo "Targets: lint elab test coverage formal mutants model ci clean versions"
 	@echo "Variables: BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SEED=$(SEED)"
 
 # Continuous integration, the test command of the README. Every step runs, and the run fails
-# if any step failed.
+# if any step failed. The coverage step judges the data that the test step left.
+CI_STEPS := lint elab test coverage formal mutants
+
 ci:
 	@status=0; \
-	for step in lint elab test formal mutants; do \
+	for step in $(CI_STEPS); do \
 	  echo "==== make $$step"; \
+	  start=$$(date +%s); \
 	  $(MAKE) --no-print-directory $$step || status=1; \
+	  echo "==== make $$step took $$(( $$(date +%s) - start )) s"; \
 	done; \
 	exit $$status
 
@@ -122,9 +137,26 @@ TESTS :=
 test:
 	@if [ -z "$(strip $(TESTS))" ]; then echo "no tests found in dv/unit/*/unit.mk or dv/tb/tb.mk"; exit 1; fi
 	@rm -f $(addprefix $(RESULTS)/,$(TESTS)) $(RESULTS)/test-output.log
+	@rm -f $(foreach t,$(COVERAGE_TESTS),$(WORK)/$(t)/coverage.dat)
 	@mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory -k $(TESTS) 2>&1 | tee $(RESULTS)/test-output.log || true
 	@$(SUMMARIZE) test $(RESULTS) $(KNOWN_FAILURES) --log $(RESULTS)/test-output.log $(TESTS)
+
+# Coverage of the last make test: merge every Verilator test's counts and judge them against
+# the line and branch target and the cover points
+COVERAGE_TESTS = $(filter-out %_sim tb_sim2_%,$(TESTS))
+COVERAGE_TARGET ?= 90
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+
+coverage:
+	@mkdir -p $(RESULTS) $(COVERAGE_DIR)
+	@rm -f $(RESULTS)/coverage
+	@dv/scripts/coverage.py --work $(WORK) --out $(COVERAGE_DIR) --rtl $(RTL_DIR) \
+	    --exclusions dv/coverage/exclusions.txt --cover-points dv/cover/cover_points.txt \
+	    --target $(COVERAGE_TARGET) $(COVERAGE_TESTS) 2>&1 | tee $(COVERAGE_DIR)/coverage.log; \
+	  if [ $${PIPESTATUS[0]} -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
+	  echo "$$verdict coverage" | tee $(RESULTS)/coverage
+	@$(SUMMARIZE) coverage $(RESULTS) $(KNOWN_FAILURES) coverage
 
 # Murphi models, outside CI. A model that runs past MODEL_TIMEOUT seconds fails and must be
 # cut down.
@@ -164,7 +196,7 @@ model:
 
 # Mutants of the units that have joined CI
 mutants:
-	@BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh --ci
+	@COVERAGE=0 BUILD_DIR=$(BUILD_DIR) dv/mutants/run.sh --ci
 
 versions:
 	@$(tool_versions)
