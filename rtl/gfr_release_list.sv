@@ -36,7 +36,8 @@ module gfr_release_list
     output logic [STREAMS-1:0]              head_early,
     output logic [STREAMS-1:0]              head_first,
 
-    // Grant of the head, last when the read leaves the list
+    // Grant of the head, last when the read leaves the list. Taken late in the cycle and
+    // applied in the next one.
     input logic                pop_valid,
     input logic [ STREAMS-1:0] pop_onehot,
     input logic [STREAM_W-1:0] pop_stream,
@@ -141,12 +142,18 @@ module gfr_release_list
   logic                               link_we;
   logic   [  SLOT_W-1:0]              link_waddr;
 
+  // Registered grant
+  logic                               pop_q_valid;
+  logic   [STREAM_W-1:0]              pop_q_stream;
+  logic                               pop_q_last;
+  logic   [ BEATS_W-1:0]              pop_q_left;
+  logic   [ STREAMS-1:0]              pop_q_hit;
+  logic   [ STREAMS-1:0]              pop_q_leave;
+  logic   [ STREAMS-1:0][INDEX_W-1:0] head_pos;
+
   // Link fetch pipeline
-  logic                               fetch_start;
-  logic                               fetch_req_valid;
-  logic   [STREAM_W-1:0]              fetch_req_stream;
-  logic   [ INDEX_W-1:0]              fetch_req_index;
-  logic   [ INDEX_W-1:0]              fetch_req_link;
+  logic   [ INDEX_W-1:0]              fetch_index;
+  logic   [ INDEX_W-1:0]              fetch_link;
   logic                               fetch_read;
   logic   [  SLOT_W-1:0]              fetch_addr;
   logic                               fetch_wait_valid;
@@ -211,49 +218,69 @@ module gfr_release_list
     end
   end
 
-  // Show the head of each window
-  always_comb begin
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      head_valid[s] = held[s] != '0;
-      head_slot[s]  = ring[s][head_index[s]].slot;
-      head_beats[s] = ring[s][head_index[s]].beats;
-      head_func[s]  = ring[s][head_index[s]].func;
-      head_done[s]  = ring[s][head_index[s]].done;
-      head_early[s] = ring[s][head_index[s]].early;
-    end
-  end
-
-  assign head_first  = first;
-
-  // Start a fetch when a read leaves a full window with more of its list in the RAM. The new
-  // read lands in the slot of the leaving head. The fetch is registered before the RAM, which
-  // keeps the grant decision off the RAM address, and the fourth window slot covers that cycle.
-  assign fetch_start = pop_valid && pop_last && (behind[pop_stream] != '0) && !kill[pop_stream];
-
+  // Register the grant. The grant is decided late in the cycle, and applying it to every
+  // stream window in the same cycle missed the clock, so the windows take it one cycle later and
+  // the head outputs show it ahead of that. A stream under reset drops its grant.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_req_valid  <= 1'b0;
-      fetch_req_stream <= '0;
-      fetch_req_index  <= '0;
-      fetch_req_link   <= '0;
+      pop_q_valid  <= 1'b0;
+      pop_q_stream <= '0;
+      pop_q_last   <= 1'b0;
+      pop_q_left   <= '0;
+      pop_q_hit    <= '0;
+      pop_q_leave  <= '0;
     end else begin
-      fetch_req_valid  <= fetch_start;
-      fetch_req_stream <= pop_stream;
-      fetch_req_index  <= head_index[pop_stream];
-      fetch_req_link   <= head_index[pop_stream] + INDEX_W'(2);
+      pop_q_valid  <= pop_valid && |(pop_onehot & ~kill);
+      pop_q_stream <= pop_stream;
+      pop_q_last   <= pop_last;
+      pop_q_left   <= pop_left;
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        pop_q_hit[s]   <= pop_valid && pop_onehot[s] && !kill[s];
+        pop_q_leave[s] <= pop_valid && pop_onehot[s] && pop_last && !kill[s];
+      end
     end
   end
 
-  // Read the link of the read two places ahead, from the window or from the fetch return of
-  // this cycle
-  assign fetch_read = fetch_req_valid && !kill[fetch_req_stream];
-  assign fetch_addr = filled[fetch_req_stream][fetch_req_link] ?
-      ring[fetch_req_stream][fetch_req_link].slot : fetch_ret.slot;
+  // Show the head of each window with the registered grant applied. Both the head and the read
+  // behind it are read out before the grant selects, which keeps the grant off the ring select.
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      logic [INDEX_W-1:0] next_index;
+      next_index  = head_index[s] + INDEX_W'(1);
+      head_pos[s] = pop_q_leave[s] ? next_index : head_index[s];
+      if (pop_q_leave[s]) begin
+        head_valid[s] = (behind[s] != '0) || (held[s] > HELD_W'(1));
+        head_slot[s]  = ring[s][next_index].slot;
+        head_beats[s] = ring[s][next_index].beats;
+        head_func[s]  = ring[s][next_index].func;
+        head_done[s]  = ring[s][next_index].done;
+        head_early[s] = ring[s][next_index].early;
+      end else begin
+        head_valid[s] = held[s] != '0;
+        head_slot[s]  = ring[s][head_index[s]].slot;
+        head_beats[s] = pop_q_hit[s] ? pop_q_left : ring[s][head_index[s]].beats;
+        head_func[s]  = ring[s][head_index[s]].func;
+        head_done[s]  = ring[s][head_index[s]].done;
+        head_early[s] = ring[s][head_index[s]].early;
+      end
+      head_first[s] = pop_q_hit[s] ? pop_q_leave[s] : first[s];
+    end
+  end
+
+  // Fetch when a read leaves a full window with more of its list in the RAM. The new read lands
+  // in the slot of the leaving head, through the link of the read two places ahead of it, which
+  // is in the window or on the fetch return of this cycle. The registered grant keeps the grant
+  // decision off the RAM address, and the fourth window slot covers that cycle.
+  assign fetch_index = head_index[pop_q_stream];
+  assign fetch_link = fetch_index + INDEX_W'(2);
+  assign fetch_read = pop_q_valid && pop_q_last && (behind[pop_q_stream] != '0) &&
+      !kill[pop_q_stream];
+  assign fetch_addr = filled[pop_q_stream][fetch_link] ?
+      ring[pop_q_stream][fetch_link].slot : fetch_ret.slot;
 
   // Link a read that goes to the RAM from the read two places before it
   assign append_to_ram = append && ((behind[append_stream] != '0) ||
-      (held[append_stream] == HELD_W'(WINDOW) &&
-       !(pop_valid && pop_last && (pop_stream == append_stream))));
+      (held[append_stream] == HELD_W'(WINDOW) && !pop_q_leave[append_stream]));
   assign link_we = append_to_ram && !kill[append_stream];
   assign link_waddr = tail_before[append_stream];
 
@@ -281,8 +308,8 @@ module gfr_release_list
       fetch_ret         <= '0;
     end else begin
       fetch_wait_valid  <= fetch_read;
-      fetch_wait_stream <= fetch_req_stream;
-      fetch_wait_index  <= fetch_req_index;
+      fetch_wait_stream <= pop_q_stream;
+      fetch_wait_index  <= fetch_index;
       fetch_ret_valid   <= fetch_wait_valid && !kill[fetch_wait_stream];
       fetch_ret_stream  <= fetch_wait_stream;
       fetch_ret_index   <= fetch_wait_index;
@@ -294,8 +321,7 @@ module gfr_release_list
   assign fetch_ret_early = slot_early[fetch_ret.slot] ||
       (early_valid && (early.slot[SLOT_W-1:0] == fetch_ret.slot));
 
-  // Update stream windows. The pop arrives late in the cycle, so every count is worked out both
-  // ways beforehand and the pop only selects.
+  // Update stream windows
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
       logic popped;
@@ -309,8 +335,8 @@ module gfr_release_list
       logic normal_drop;
       logic [INDEX_W-1:0] append_index;
 
-      popped = pop_valid && pop_onehot[s];
-      leaving = popped && pop_last;
+      popped = pop_q_hit[s];
+      leaving = pop_q_leave[s];
       appended = append && (append_stream == STREAM_W'(s));
       landed = fetch_ret_valid && (fetch_ret_stream == STREAM_W'(s));
 
@@ -333,7 +359,7 @@ module gfr_release_list
 
       // Consume granted beats and advance past a finished head
       if (popped) begin
-        ring_next[s][head_index[s]].beats = pop_left;
+        ring_next[s][head_index[s]].beats = pop_q_left;
         first_next[s] = 1'b0;
       end
       if (leaving) begin
@@ -447,9 +473,14 @@ module gfr_release_list
     end
   end
 
+  // Count the read that the registered grant takes out of the list
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      stream_reads_left[s] = normal_reads[s] != '0;
+      if (pop_q_leave[s] && !ring[s][head_index[s]].flush) begin
+        stream_reads_left[s] = normal_reads[s] > COUNT_W'(1);
+      end else begin
+        stream_reads_left[s] = normal_reads[s] != '0;
+      end
     end
   end
 
@@ -492,7 +523,7 @@ module gfr_release_list
 `ifndef SYNTHESIS
   // A read leaves only from a filled head
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop_valid |-> head_valid[pop_stream] && filled[pop_stream][head_index[pop_stream]]);
+      pop_valid |-> head_valid[pop_stream] && filled[pop_stream][head_pos[pop_stream]]);
   assert property (@(posedge clk) disable iff (!rst_n)
       pop_valid |-> pop_onehot == (STREAMS'(1) << pop_stream));
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -501,9 +532,8 @@ module gfr_release_list
 
   // The link of a fetch is in the window or on the fetch return
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_read && !filled[fetch_req_stream][fetch_req_link] |->
-          fetch_ret_valid && (fetch_ret_stream == fetch_req_stream) &&
-          (fetch_ret_index == fetch_req_link));
+      fetch_read && !filled[pop_q_stream][fetch_link] |->
+          fetch_ret_valid && (fetch_ret_stream == pop_q_stream) && (fetch_ret_index == fetch_link));
 
   // A fetch lands in an empty slot of its window
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -534,6 +564,19 @@ module gfr_release_list
   // A done never arrives in the cycle its slot is issued
   assert property (@(posedge clk) disable iff (!rst_n)
       append && done_seen |-> done_slot != append_slot);
+
+  // The registered grant names one stream, and it applies to that stream's filled head
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_q_hit == (pop_q_valid ? (STREAMS'(1) << pop_q_stream) : '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_q_leave == (pop_q_last ? pop_q_hit : '0));
+  for (genvar s = 0; s < STREAMS; s++) begin : g_pop_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop_q_hit[s] |-> filled[s][head_index[s]] && (held[s] != '0));
+
+    // A head shown past the registered grant is filled
+    assert property (@(posedge clk) disable iff (!rst_n) head_valid[s] |-> filled[s][head_pos[s]]);
+  end
 `endif
 
 endmodule
