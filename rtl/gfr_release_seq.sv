@@ -160,8 +160,8 @@ module gfr_release_seq
     logic [BEATS_W-1:0]  beats;
     logic                last;
     logic [BEATS_W-1:0]  left;
+    logic [CREDIT_W-1:0] credits_from;
     logic [CREDIT_W-1:0] credits_after;
-    logic                credits_left;
     logic [DEF_W-1:0]    deficit_after;
   } sizing_t;
 
@@ -178,6 +178,7 @@ module gfr_release_seq
     credits_first = available < CREDIT_W'(deficit);
     budget = credits_first ? DEF_W'(available) : deficit;
     with_return = available + returned;
+    sizing.credits_from = with_return;
     if (DEF_W'(remaining) <= budget) begin
       sizing.beats = remaining;
       sizing.last = 1'b1;
@@ -197,7 +198,6 @@ module gfr_release_seq
       sizing.credits_after = with_return - CREDIT_W'(deficit);
       sizing.deficit_after = '0;
     end
-    sizing.credits_left = sizing.credits_after != '0;
     return sizing;
   endfunction
 
@@ -220,6 +220,15 @@ module gfr_release_seq
   logic       [ STREAMS-1:0]               has_credit;
   logic       [ STREAMS-1:0][CREDIT_W-1:0] credits_next;
   logic       [ STREAMS-1:0]               has_credit_next;
+  logic       [ STREAMS-1:0]               take_hit;
+  logic       [CREDIT_W-1:0]               take_from;
+  logic       [CREDIT_W-1:0]               take_beats;
+  logic       [CREDIT_W-1:0]               take_result;
+  logic                                    take_left;
+  logic       [ STREAMS-1:0][CREDIT_W-1:0] credit_now;
+  logic       [ STREAMS-1:0]               credit_any;
+  logic       [CREDIT_W-1:0]               cur_available;
+  logic       [CREDIT_W-1:0]               cand_available;
   logic                                    return_valid;
   logic       [STREAM_W-1:0]               return_stream;
   logic       [CREDIT_W-1:0]               return_count;
@@ -262,6 +271,9 @@ module gfr_release_seq
   logic       [STREAM_W-1:0]               cur_stream;
   logic       [ STREAMS-1:0]               cur_onehot;
   logic       [   DEF_W-1:0]               cur_deficit;
+  logic       [   DEF_W-1:0]               cur_spend_from;
+  logic       [ BEATS_W-1:0]               cur_spent;
+  logic                                    cur_spent_all;
   logic       [   DEF_W-1:0]               cur_quantum;
   logic       [   DEF_W-1:0]               cur_budget;
   logic                                    cand_valid;
@@ -425,7 +437,7 @@ module gfr_release_seq
   // Classify streams
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      base_ok[s] = offer_ok[s] && (has_credit[s] || (offer[s].beats == '0));
+      base_ok[s] = offer_ok[s] && (credit_any[s] || (offer[s].beats == '0));
       early_ok[s] = base_ok[s] && !offer[s].done && offer[s].early;
       in_use[s] = (cur_valid && cur_onehot[s]) || (cand_valid && cand_onehot[s]);
       tree_done[s] = base_ok[s] && offer[s].done && !in_use[s];
@@ -490,12 +502,16 @@ module gfr_release_seq
   assign cur_close = |(cur_onehot & pending_close);
   assign cur_ready = |(cur_onehot & base_ok) &&
       (cur_head.done || (done_seen && (done_slot == cur_head.slot)));
-  assign cur_budget = (cur_deficit != '0) ? cur_deficit : cur_quantum;
+
+  // Take the beats of the last grant off the deficit here rather than at the grant, which keeps
+  // the subtraction off the sizing path
+  assign cur_deficit = cur_spend_from - DEF_W'(cur_spent);
+  assign cur_spent_all = cur_spend_from == DEF_W'(cur_spent);
+  assign cur_budget = cur_spent_all ? cur_quantum : cur_deficit;
+  assign cur_available = |(cur_onehot & take_hit) ? take_result : select_count(cur_onehot, credits);
   assign cur_size = size_grant(
       cur_head.beats,
-      select_count(
-          cur_onehot, credits
-      ),
+      cur_available,
       (return_valid && (return_stream == cur_stream)) ? return_count : '0,
       cur_budget
   );
@@ -503,11 +519,12 @@ module gfr_release_seq
   assign cand_close = |(cand_onehot & pending_close);
   assign cand_ready = |(cand_onehot & base_ok) &&
       (cand_head.done || (done_seen && (done_slot == cand_head.slot)));
+  assign cand_available = |(cand_onehot & take_hit) ? take_result : select_count(
+      cand_onehot, credits
+  );
   assign cand_size = size_grant(
       cand_head.beats,
-      select_count(
-          cand_onehot, credits
-      ),
+      cand_available,
       (return_valid && (return_stream == cand_stream)) ? return_count : '0,
       cand_quantum
   );
@@ -516,7 +533,7 @@ module gfr_release_seq
   // the choice never waits on grant_ready.
   assign out_free = !spare_valid;
   assign cand_ok = cand_valid && cand_ready;
-  assign cur_ok = cur_valid && cur_ready && ((cur_deficit != '0) || !cand_ok);
+  assign cur_ok = cur_valid && cur_ready && (!cur_spent_all || !cand_ok);
   assign fire_cur = out_free && cur_ok;
   assign fire_cand = out_free && !cur_ok && cand_ok;
   assign grant_fire = fire_cur || fire_cand;
@@ -542,7 +559,8 @@ module gfr_release_seq
       cur_valid      <= 1'b0;
       cur_stream     <= '0;
       cur_onehot     <= '0;
-      cur_deficit    <= '0;
+      cur_spend_from <= '0;
+      cur_spent      <= '0;
       cur_quantum    <= '0;
       cand_valid     <= 1'b0;
       cand_stream    <= '0;
@@ -552,13 +570,15 @@ module gfr_release_seq
       member_pointer <= '0;
     end else begin
       if (fire_cand) begin
-        cur_valid   <= !cand_close;
-        cur_stream  <= cand_stream;
-        cur_onehot  <= cand_onehot;
-        cur_deficit <= cand_size.deficit_after;
-        cur_quantum <= cand_quantum;
+        cur_valid      <= !cand_close;
+        cur_stream     <= cand_stream;
+        cur_onehot     <= cand_onehot;
+        cur_spend_from <= cand_quantum;
+        cur_spent      <= cand_size.beats;
+        cur_quantum    <= cand_quantum;
       end else if (fire_cur) begin
-        cur_deficit <= cur_size.deficit_after;
+        cur_spend_from <= cur_budget;
+        cur_spent      <= cur_size.beats;
       end else if (out_free) begin
         cur_valid <= 1'b0;
       end
@@ -617,22 +637,39 @@ module gfr_release_seq
     end
   end
 
-  // Count credits
+  // Count credits. A grant's beats are taken off its stream's credits in the next cycle, which
+  // keeps the subtraction and its fan-out to every stream off the sizing path. Until then the
+  // stream's credits are shown from the registered take.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_hit   <= '0;
+      take_from  <= '0;
+      take_beats <= '0;
+    end else begin
+      take_hit   <= grant_fire ? pop_onehot : '0;
+      take_from  <= fire_cur ? cur_size.credits_from : cand_size.credits_from;
+      take_beats <= CREDIT_W'(grant_beats);
+    end
+  end
+
+  assign take_result = take_from - take_beats;
+  assign take_left   = take_from != take_beats;
+
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      logic granted;
-      logic returning;
-      granted   = grant_fire && pop_onehot[s];
-      returning = return_valid && (return_stream == STREAM_W'(s));
-      if (granted) begin
-        credits_next[s] = fire_cur ? cur_size.credits_after : cand_size.credits_after;
-        has_credit_next[s] = fire_cur ? cur_size.credits_left : cand_size.credits_left;
-      end else if (returning) begin
-        credits_next[s] = credits[s] + return_count;
+      credit_now[s] = take_hit[s] ? take_result : credits[s];
+      credit_any[s] = take_hit[s] ? take_left : has_credit[s];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      if (return_valid && (return_stream == STREAM_W'(s))) begin
+        credits_next[s] = credit_now[s] + return_count;
         has_credit_next[s] = 1'b1;
       end else begin
-        credits_next[s] = credits[s];
-        has_credit_next[s] = has_credit[s];
+        credits_next[s] = credit_now[s];
+        has_credit_next[s] = credit_any[s];
       end
     end
   end
@@ -647,7 +684,7 @@ module gfr_release_seq
     end
   end
 
-  assign stream_credits = credits;
+  assign stream_credits = credit_now;
 
   // Track null beats granted but not yet taken by the egress. The egress still shows such a
   // stream open, so a second reset in that time must not owe it another null beat.
@@ -717,7 +754,7 @@ module gfr_release_seq
   // A granted stream was ready and its beats fit the stream credits
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> base_ok[sel_stream]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_fire |-> CREDIT_W'(grant_beats) <= credits[sel_stream]);
+      grant_fire |-> CREDIT_W'(grant_beats) <= credit_now[sel_stream]);
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_fire && (offer[sel_stream].beats != '0) |-> grant_beats != '0);
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> pop_onehot == onehot_of(
@@ -728,7 +765,7 @@ module gfr_release_seq
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid && grant.close |-> grant.beats == BEATS_W'(1));
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_fire && grant_close |-> credits[sel_stream] != '0);
+      grant_fire && grant_close |-> credit_now[sel_stream] != '0);
   for (genvar s = 0; s < STREAMS; s++) begin : g_close_checks
     assert property (@(posedge clk) disable iff (!rst_n) pending_close[s] |-> !head_valid[s]);
 
@@ -745,12 +782,31 @@ module gfr_release_seq
   assert property (@(posedge clk) disable iff (!rst_n)
       fire_cur && (cur_deficit == '0) |-> !cand_ok);
 
+  // The registered take names at most one stream and leaves the credits that the grant was
+  // sized to leave
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_hit));
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |=> credit_now[$past(
+      sel_stream
+  )] == $past(
+      fire_cur ? cur_size.credits_after : cand_size.credits_after
+  ));
+
+  // A grant never spends more than the deficit it was sized from
+  assert property (@(posedge clk) disable iff (!rst_n) DEF_W'(cur_spent) <= cur_spend_from);
+  assert property (@(posedge clk) disable iff (!rst_n) fire_cur |=> cur_deficit == $past(
+      cur_size.deficit_after
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) fire_cand |=> cur_deficit == $past(
+      cand_size.deficit_after
+  ));
+
   // Credit counters never wrap
   assert property (@(posedge clk) disable iff (!rst_n)
-      return_valid |-> {1'b0, credits[return_stream]} + (CREDIT_W + 1)'(return_count) <
+      return_valid |-> {1'b0, credit_now[return_stream]} + (CREDIT_W + 1)'(return_count) <
           (CREDIT_W + 1)'(1 << CREDIT_W));
   for (genvar s = 0; s < STREAMS; s++) begin : g_credit_checks
     assert property (@(posedge clk) disable iff (!rst_n) has_credit[s] == (credits[s] != '0));
+    assert property (@(posedge clk) disable iff (!rst_n) credit_any[s] == (credit_now[s] != '0));
   end
 
   // The output queue never overflows
