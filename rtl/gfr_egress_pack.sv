@@ -231,10 +231,17 @@ module gfr_egress_pack
   logic     [DATA_BITS-1:0] a_data;
   logic     [DATA_BITS-1:0] b_data;
   logic     [DATA_BITS-1:0] mixed;
-  logic     [DATA_BITS-1:0] coarse_rotated;
   logic     [    ERR_W-1:0] a_code;
   logic     [    ERR_W-1:0] b_code;
   side_t                    side_in;
+
+  // Mixed beat
+  logic                     mb_valid;
+  logic     [DATA_BITS-1:0] mb_data;
+  logic     [     DB_W-4:0] mb_coarse;
+  side_t                    mb_side;
+  logic     [DATA_BITS-1:0] coarse_rotated;
+  logic                     bypass;
 
   // Output
   logic                     out_push;
@@ -259,6 +266,8 @@ module gfr_egress_pack
   logic     [   FUNC_W-1:0] o_func;
   logic                     o_load;
   logic                     o_pop;
+  logic     [DATA_BITS-1:0] next_data;
+  side_t                    next_side;
   logic     [DATA_BITS-1:0] fine_rotated;
 
   // Prepare byte masks, keep and last
@@ -371,15 +380,6 @@ module gfr_egress_pack
   assign a_code = mx.use_residue ? residue.code : x_high_code;
   assign b_code = mx.b_zero ? ERR_NONE : (mx.b_from_y ? y_low_code : x_low_code);
 
-  // Rotate by whole groups of eight bytes
-  always_comb begin
-    logic [2*DATA_BITS-1:0] doubled;
-    logic [DB_W-1:0] coarse;
-    doubled = {mixed, mixed};
-    coarse = {mx.desc_off[DB_W-1:3], 3'b000};
-    coarse_rotated = doubled[32'(coarse)*8+:DATA_BITS];
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_valid  <= 1'b0;
@@ -396,9 +396,8 @@ module gfr_egress_pack
     end
   end
 
-  // Queue output beats. The large build's data queue holds exactly the 4,096 bits allowed in
-  // flops, so the sideband has a queue of its own.
-  assign out_push = mx_valid && mx.emit;
+  // Register the mixed beat. The bank data arrives late in the mix stage, so the rotation and
+  // the output queue write are left to the next cycle.
   assign side_in = '{
           fine: mx.desc_off[2:0],
           keep: mx.keep,
@@ -410,6 +409,39 @@ module gfr_egress_pack
           irq_on_done: mx.irq_on_done,
           func: mx.func
       };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mb_valid  <= 1'b0;
+      mb_coarse <= '0;
+      mb_side   <= '0;
+    end else begin
+      mb_valid <= mx_valid && mx.emit;
+      if (mx_valid && mx.emit) begin
+        mb_coarse <= mx.desc_off[DB_W-1:3];
+        mb_side   <= side_in;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mx_valid && mx.emit) begin
+      mb_data <= mixed;
+    end
+  end
+
+  // Rotate by whole groups of eight bytes
+  always_comb begin
+    logic [2*DATA_BITS-1:0] doubled;
+    doubled = {mb_data, mb_data};
+    coarse_rotated = doubled[32'({mb_coarse, 3'b000})*8+:DATA_BITS];
+  end
+
+  // Queue output beats, or pass a beat straight to the output register while the queue is
+  // empty, which saves the cycle that the mixed beat register takes. The large build's data
+  // queue holds exactly the 4,096 bits allowed in flops, so the sideband has a queue of its own.
+  assign bypass   = mb_valid && out_empty && (!o_valid || m_axis_tready);
+  assign out_push = mb_valid && !bypass;
 
   gfr_fifo #(
       .T    (logic [DATA_BITS-1:0]),
@@ -433,7 +465,7 @@ module gfr_egress_pack
       .clk  (clk),
       .rst_n(rst_n),
       .push (out_push),
-      .din  (side_in),
+      .din  (mb_side),
       .pop  (out_pop),
       .dout (out_side),
       .empty(side_empty),
@@ -442,16 +474,19 @@ module gfr_egress_pack
   );
 
   // Finish the rotation into the output register
+  assign next_data = out_empty ? coarse_rotated : out_data;
+  assign next_side = out_empty ? mb_side : out_side;
+
   always_comb begin
     logic [2*DATA_BITS-1:0] doubled;
-    doubled = {out_data, out_data};
-    fine_rotated = doubled[32'(out_side.fine)*8+:DATA_BITS];
+    doubled = {next_data, next_data};
+    fine_rotated = doubled[32'(next_side.fine)*8+:DATA_BITS];
   end
 
   assign o_pop = o_valid && m_axis_tready;
   assign beat_sent = o_pop;
-  assign o_load = !out_empty && (!o_valid || m_axis_tready);
-  assign out_pop = o_load;
+  assign out_pop = !out_empty && (!o_valid || m_axis_tready);
+  assign o_load = out_pop || bypass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -467,14 +502,14 @@ module gfr_egress_pack
     end else begin
       if (o_load) begin
         o_valid <= 1'b1;
-        o_last  <= out_side.last;
-        o_dest  <= out_side.dest;
-        o_user  <= out_side.user;
-        o_err   <= out_side.err;
-        o_irq   <= out_side.irq_on_done;
-        o_close <= out_side.close;
-        o_func  <= out_side.func;
-        o_keep  <= bytes_below(out_side.keep);
+        o_last  <= next_side.last;
+        o_dest  <= next_side.dest;
+        o_user  <= next_side.user;
+        o_err   <= next_side.err;
+        o_irq   <= next_side.irq_on_done;
+        o_close <= next_side.close;
+        o_func  <= next_side.func;
+        o_keep  <= bytes_below(next_side.keep);
       end else if (o_pop) begin
         o_valid <= 1'b0;
       end
@@ -483,7 +518,7 @@ module gfr_egress_pack
 
   always_ff @(posedge clk) begin
     if (o_load) begin
-      o_data <= fine_rotated & bits_of(bytes_below(out_side.keep));
+      o_data <= fine_rotated & bits_of(bytes_below(next_side.keep));
     end
   end
 
@@ -525,6 +560,12 @@ module gfr_egress_pack
   // Output queues never overflow and move together
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> !out_full || out_pop);
   assert property (@(posedge clk) disable iff (!rst_n) out_empty == side_empty);
+
+  // A mixed beat always finds room, in the queue or the output register, and never passes a
+  // queued beat
+  assert property (@(posedge clk) disable iff (!rst_n) mb_valid |-> bypass || !out_full);
+  assert property (@(posedge clk) disable iff (!rst_n) bypass |-> out_empty && !out_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) !out_empty |-> o_valid);
 
   // Bank data returns two cycles after the grant
   assert property (@(posedge clk) disable iff (!rst_n)
