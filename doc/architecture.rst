@@ -438,13 +438,20 @@ Release sequencer
 ``gfr_release_list`` keeps each stream's four oldest reads in a ring of flops, with their
 remaining output beats and their done and early bits. While a stream's list fits in its ring, an
 issued read goes straight into it. Later reads wait in the link RAM, and each link, written at the
-slot of the read before the tail, names the read two places after that slot. When the head leaves
-a full ring and reads wait in the RAM, the read that is to land in the freed ring slot is fetched
-through the link of the read two places ahead of the head, which is in the ring or on the fetch
-return of that cycle. The fetch is registered once before the RAM and lands three cycles after the
-head left, before the ring drains, so a stream whose reads are done is granted one read a cycle
-however long its list is. A per-stream count of reads that are not flush reads drives
-``stream_reads_left``.
+slot of the read before the tail, names the read two places after that slot.
+
+The grant is registered before it reaches the rings, because applying it to every stream in the
+cycle of the decision is too slow for the clock. The rings and counts take the grant one cycle
+later, and the head outputs and ``stream_reads_left`` already show it in that cycle. The granted
+stream's head moves to the next ring slot when its read left, or shows the beats left over when it
+did not, so the arbiter sees every grant in the cycle after it.
+
+When the registered grant takes the head out of a full ring and reads wait in the RAM, the read
+that is to land in the freed ring slot is fetched through the link of the read two places ahead of
+the head, which is in the ring or on the fetch return of that cycle. The registered grant addresses
+the RAM directly, and the fetch lands three cycles after the grant, before the ring drains, so a
+stream whose reads are done is granted one read a cycle however long its list is. A per-stream
+count of reads that are not flush reads drives ``stream_reads_left``.
 
 ``gfr_release_seq`` holds the arbiter below, the credits and the null beats.
 
@@ -460,11 +467,13 @@ Grant        Serve the current stream while its deficit lasts and its head is do
              beats (zero for a read that completes no beat), register ``grant``
 ===========  ==============================================================================
 
-Credits are taken at grant. Unused deficit is dropped when a stream's turn ends, so every turn
-starts from one quantum. When the current stream has spent its deficit and is still ready, it
-starts a new quantum in place if no candidate is ready, so a lone stream never waits for the
-candidate pipeline. A stream of a function under reset is not granted. A halted stream is granted
-as usual, because its reads come done with the abort code.
+Credits are taken at grant. The granted beats are subtracted from the stream's credits and from the
+deficit in the cycle after the grant, from registered copies of the grant, and until then the
+arbiter and ``stream_credits`` see the result through a bypass. Unused deficit is dropped when a
+stream's turn ends, so every turn starts from one quantum. When the current stream has spent its
+deficit and is still ready, it starts a new quantum in place if no candidate is ready, so a lone
+stream never waits for the candidate pipeline. A stream of a function under reset is not granted. A
+halted stream is granted as usual, because its reads come done with the abort code.
 
 The function free drops the lists, counts and current turn of the function's streams and keeps
 their credits. Each of them whose ``stream_open`` is set then owes a null beat, shown on
@@ -496,17 +505,25 @@ Sequence   One token a cycle from the head job: a bank read of one host beat, of
 Mask       Masks of received bytes, error parts below and above the descriptor offset,
            TKEEP and TLAST, read the stream's residue
 Mix        Bank data arrives. Zero bytes not received, merge the residue above the offset
-           with the new beat below it, work out the error code, rotate by whole 8-byte
-           groups, push into the output queue (4 entries), write the new residue
+           with the new beat below it, work out the error code, write the new residue,
+           register the mixed beat
+Queue      Rotate by whole 8-byte groups, push into the output queue (4 entries), or pass
+           the beat on while the queue is empty
 Output     Rotate by the remaining 0 to 7 bytes into the output register
 =========  ================================================================================
 
-``gfr_egress`` holds the take, lookup and sequence stages, and ``gfr_egress_pack`` the mask, mix
-and output stages with the residue RAM. Residue forwarding covers a grant that follows one of the
-same stream. The residue RAM is read in the mask stage, one cycle ahead of the mix, and misses a
-residue written by the mix stage in that cycle, so a live register keeps the last residue written
-with its stream and replaces the RAM data on a match. ``eg_done`` leaves three cycles after the
-token that ends the read, when every bank read of the read has been granted.
+``gfr_egress`` holds the take, lookup and sequence stages, and ``gfr_egress_pack`` the mask, mix,
+queue and output stages with the residue RAM. A mixed beat that finds the output queue empty and
+the output register free goes straight on to the output register, which takes it in the same
+cycle as the queue would have, so the mixed beat register adds no latency. Otherwise it is
+pushed, and it always finds room because the sequence stage reserves a place in the queue or the
+output register for every beat in flight.
+
+Residue forwarding covers a grant that follows one of the same stream. The residue RAM is read in
+the mask stage, one cycle ahead of the mix, and misses a residue written by the mix stage in that
+cycle, so a live register keeps the last residue written with its stream and replaces the RAM data
+on a match. ``eg_done`` leaves three cycles after the token that ends the read, when every bank read
+of the read has been granted.
 
 A read without blocks (a flush read) reads nothing of the buffer, whatever its outcome says, and
 leaves as zeros marked with the abort code. A close grant becomes a job of one null beat, taken
@@ -655,8 +672,8 @@ Cycle  Unit                Step
 11     Egress              Job built
 12     Egress, buffer      Token taken, bank read granted
 13     Egress              Mask stage, residue read
-14     Egress              Bank data, mix and coarse rotation
-15     Egress              Fine rotation into the output register
+14     Egress              Bank data, mix, mixed beat registered
+15     Egress              Queue bypassed, coarse and fine rotation into the output register
 16     Egress              First beat valid on ``m_axis_tvalid``
 =====  ==================  ==============================================================
 
