@@ -92,11 +92,11 @@ layout estimate, and the margin is the time that a build for speed would have to
 marks a build that synthesis did not find loose, so it has no margin beyond its slack. A unit is
 timed against the port budgets of the constraints, which are stricter than most of its neighbours
 in the whole design, so a unit that misses alone can meet the clock at the top. The rows of
-``gfr_top`` (large), ``gfr_req_splitter``, ``gfr_cpl_check`` and ``gfr_release_seq`` were measured
-after function reset and stream abort were built; the other rows come from earlier runs of the same
-targets and have not been taken again since. The area and margin of ``gfr_release_seq`` are from
-its earlier run, and the register and macro counts of ``gfr_req_splitter`` were not read again (a
-dash).
+``gfr_top`` (large), ``gfr_req_splitter`` and ``gfr_cpl_check`` were measured after function reset
+and stream abort were built, and those of ``gfr_release_seq`` and ``gfr_egress`` after their grant
+and mixed beat registers were added. The other rows come from earlier runs of the same targets and
+have not been taken again since. The register and macro counts of ``gfr_req_splitter`` were not
+read again (a dash).
 
 .. list-table::
    :header-rows: 1
@@ -199,20 +199,20 @@ dash).
      - 856
    * - ``gfr_release_seq``
      - ``make synth-unit UNIT=gfr_release_seq``
-     - 82,458
-     - 14,033
+     - 85,405
+     - 14,262
      - 4
-     - 13,659
-     - 8
-     - 591
+     - 14,057
+     - 3
+     - 539
    * - ``gfr_egress``
      - ``make synth-unit UNIT=gfr_egress``
-     - 47,521
-     - 9,149
+     - 49,784
+     - 10,333
      - 37
-     - 16,267
-     - 24
-     - 449
+     - 16,832
+     - 7
+     - 396
    * - ``gfr_regs``
      - ``make synth-unit UNIT=gfr_regs``
      - 15,152
@@ -277,8 +277,9 @@ by the logic behind them, with the change in the RTL that will fix each before l
    * - ``u_release_seq.u_list.head_index``
      - ``u_release_seq.u_list.fetch_req_valid``, ``normal_reads``
      - -214
-     - The grant's stream selects the list update of every stream in the same cycle. Register the
-       grant before the list store updates its per-stream counts and fetch request.
+     - The grant's stream selects the list update of every stream in the same cycle. The grant is
+       registered before the list store updates its per-stream counts, and the registered grant
+       addresses the link fetch.
    * - ``u_req_splitter.p1_valid``
      - ``u_req_splitter.u_room.func_fit_q``, ``tag_ok_more_q``
      - -204
@@ -288,8 +289,19 @@ by the logic behind them, with the change in the RTL that will fix each before l
    * - ``u_egress.u_pack.mx``
      - ``u_egress.u_pack.u_out_data_fifo`` entries
      - -174
-     - The coarse rotation and the error zeroing feed the output queue write directly. Register
-       the mixed beat before the queue.
+     - The coarse rotation and the error zeroing fed the output queue write directly. The mixed
+       beat is registered before the rotation and the queue, and passes the queue while it is
+       empty.
 
 The ideal-clock list is pessimistic because nets that layout will buffer still carry their full
-fan-out there, but these paths must be fixed before layout.
+fan-out there, but these paths must be fixed before layout. The slack figures of the table were
+taken before the fixes of the release sequencer and the egress packer, and ``make synth`` has not
+been run since.
+
+The two units were synthesized alone after their fixes. ``make synth-unit UNIT=gfr_release_seq``
+shows a worst slack of -17 ps under ideal clocks, on the path from the registered credit take
+through the grant sizing into ``grant``, where the take result fans out to the credits of all 64
+streams. The release sequencer also takes each grant's beats off the deficit and the credits in
+the cycle after the grant, which took the subtractions and their fan-out to every stream off the
+sizing path. ``make synth-unit UNIT=gfr_egress`` shows a worst slack of 51 ps under ideal clocks,
+from the lookup stage into the job queue, and 101 ps into the mixed beat register.
