@@ -574,6 +574,15 @@ module gfr_check_events
   assert property (@(posedge clk) disable iff (!rst_n) int'(tmo_wait) <= TMO_WAIT_BOUND)
   else $error("gfr_check_events: timer event waited %0d cycles", tmo_wait);
 
+  // The table applies an abort doom one cycle late, so an expiry of another tag of the stream in
+  // that cycle must still find its tag doomed
+  a_abort_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_abort |=> !(send_abort && (send_stream == $past(
+      send_stream
+  ))))
+  else $error("gfr_check_events: stream %0d aborted in two cycles in a row", send_stream);
+
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {send_reset, send_fence, send_end, send_quar_end}

@@ -87,6 +87,9 @@ module gfr_check_tags
   logic [    TAGS-1:0] free_match;
   logic [    TAGS-1:0] reset_doom;
   logic [    TAGS-1:0] abort_doom;
+  logic [    TAGS-1:0] doom_skip;
+  logic [    TAGS-1:0] doomed_now;
+  logic [    TAGS-1:0] abort_now;
   logic [    TAGS-1:0] sweep_req;
   logic [   FUNCS-1:0] busy_next;
 
@@ -96,12 +99,12 @@ module gfr_check_tags
   assign chk_quarantined = tag_quarantined[chk_tag];
   assign chk_fresh       = tag_fresh[chk_tag];
   assign chk_received    = tag_received[chk_tag];
-  assign chk_doomed      = tag_doomed[chk_tag];
+  assign chk_doomed      = doomed_now[chk_tag];
   assign ev_active       = tag_active[ev_tag];
   assign ev_quarantined  = tag_quarantined[ev_tag];
   assign ev_received     = tag_received[ev_tag];
-  assign ev_doomed       = tag_doomed[ev_tag];
-  assign ev_abort_doom   = tag_abort[ev_tag];
+  assign ev_doomed       = doomed_now[ev_tag];
+  assign ev_abort_doom   = abort_now[ev_tag];
 
   // Decode the tags of this cycle's updates
   assign cpl_hit         = cpl_touch ? TAGS'(1) << chk_tag : '0;
@@ -109,23 +112,63 @@ module gfr_check_tags
   assign rel_hit         = rel_valid ? TAGS'(1) << rel_tag : '0;
   assign iss_hit         = iss_valid ? TAGS'(1) << iss_tag : '0;
 
+  // Register the doom requests
+  // A doom is applied one cycle after its event, from the table's registers, to keep the
+  // completion verdict and the event context read off the 512 stream and function compares.
+  // The tags it hits are shown doomed on both read ports in that cycle, so a completion or an
+  // event in the gap sees the table as if the doom had been applied with its event. A tag
+  // issued in the request's cycle is left out, because that issue came after the doom.
+  logic                reset_doom_q;
+  logic [  FUNC_W-1:0] reset_doom_func_q;
+  logic                abort_doom_q;
+  logic [STREAM_W-1:0] abort_doom_stream_q;
+  logic                skip_valid_q;
+  logic [   TAG_W-1:0] skip_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_doom_q        <= 1'b0;
+      reset_doom_func_q   <= '0;
+      abort_doom_q        <= 1'b0;
+      abort_doom_stream_q <= '0;
+      skip_valid_q        <= 1'b0;
+      skip_tag_q          <= '0;
+    end else begin
+      reset_doom_q        <= doom_valid;
+      reset_doom_func_q   <= doom_func;
+      abort_doom_q        <= abort_valid;
+      abort_doom_stream_q <= abort_stream;
+      skip_valid_q        <= iss_valid;
+      skip_tag_q          <= iss_tag;
+    end
+  end
+
   for (genvar i = 0; i < TAGS; i++) begin : g_match
-    assign reset_match[i] = doom_valid && (tag_func[i] == doom_func);
-    assign abort_match[i] = abort_valid && (tag_stream[i] == abort_stream);
+    assign reset_match[i] = reset_doom_q && (tag_func[i] == reset_doom_func_q);
+    assign abort_match[i] = abort_doom_q && (tag_stream[i] == abort_doom_stream_q);
     assign free_match[i]  = free_valid && (tag_func[i] == free_func);
   end
 
-  // Apply the updates of one cycle in order: completion, event, doom, release, function free,
-  // issue. A doom marks a tag that still waits for bytes, so that its later completions are
-  // discarded and the sweep quarantines it. A reset doom wins over an abort doom, because the
-  // reset frees the read's slot and no end item may reach the slot after that.
+  // Find the tags that the registered doom hits. A doom marks a tag that still waits for bytes,
+  // so that its later completions are discarded and the sweep quarantines it. A reset doom wins
+  // over an abort doom, because the reset frees the read's slot and no end item may reach the
+  // slot after that.
+  assign doom_skip = skip_valid_q ? TAGS'(1) << skip_tag_q : '0;
+  assign reset_doom = reset_match & tag_active & ~tag_received & ~doom_skip;
+  assign abort_doom = abort_match & tag_active & ~tag_received & ~tag_doomed & ~reset_doom &
+      ~doom_skip;
+  assign doomed_now = tag_doomed | reset_doom | abort_doom;
+  assign abort_now = (tag_abort & ~reset_doom) | abort_doom;
+
+  // Apply the updates of one cycle in order: doom, completion, event, release, function free,
+  // issue. The doom comes first because its request is a cycle older than the rest.
   always_comb begin
     active_next      = tag_active;
     quarantined_next = tag_quarantined;
     fresh_next       = tag_fresh & ~cpl_hit;
     received_next    = tag_received | (cpl_received ? cpl_hit : '0);
-    doomed_next      = tag_doomed;
-    abort_next       = tag_abort;
+    doomed_next      = doomed_now;
+    abort_next       = abort_now;
     if (cpl_free) begin
       quarantined_next = quarantined_next & ~cpl_hit;
     end
@@ -136,11 +179,9 @@ module gfr_check_tags
     if (ev_free) begin
       quarantined_next = quarantined_next & ~ev_hit;
     end
-    reset_doom = reset_match & active_next & ~received_next;
-    abort_doom = abort_match & active_next & ~received_next & ~doomed_next;
-    doomed_next = doomed_next | reset_doom | abort_doom;
-    abort_next = (abort_next & ~reset_doom) | abort_doom;
-    active_next = active_next & ~rel_hit & ~(free_match & ~quarantined_next);
+    // A function free ends every active tag of the function. An active tag is never
+    // quarantined, so the quarantine update of this cycle is not needed here.
+    active_next = active_next & ~rel_hit & ~free_match;
     quarantined_next = quarantined_next & ~rel_hit & ~iss_hit;
     doomed_next = doomed_next & active_next;
     active_next = active_next | iss_hit;
@@ -187,8 +228,9 @@ module gfr_check_tags
   assign sweep_abort_req = sweep_req & tag_abort;
 
   // Report per function whether the sweep has work left, one cycle behind the table
+  // A reset doom still to be applied counts as work left.
   always_comb begin
-    busy_next = '0;
+    busy_next = reset_doom_q ? FUNCS'(1) << reset_doom_func_q : '0;
     for (int unsigned i = 0; i < TAGS; i++) begin
       busy_next = busy_next | (sweep_req[i] ? FUNCS'(1) << tag_func[i] : '0);
     end
@@ -244,6 +286,20 @@ module gfr_check_tags
   a_flush_issue_not_doomed :
   assert property (@(posedge clk) disable iff (!rst_n) iss_valid |-> !(iss_received && iss_doom))
   else $error("gfr_check_tags: flush read of tag %0d doomed at issue", iss_tag);
+
+  a_one_doom :
+  assert property (@(posedge clk) disable iff (!rst_n) !(doom_valid && abort_valid))
+  else $error("gfr_check_tags: reset doom and abort doom in one cycle");
+
+  a_doomed_takes_no_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cpl_touch && cpl_received) |-> !doomed_now[chk_tag])
+  else $error("gfr_check_tags: bytes received for doomed tag %0d", chk_tag);
+
+  a_doom_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((reset_doom | abort_doom) & active_next & ~iss_hit & ~doomed_next) == '0)
+  else $error("gfr_check_tags: doom of a tag that stays active was lost");
 
   a_free_not_swept :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> !sweep_busy[free_func])
