@@ -61,13 +61,15 @@ module gfr_split_room
   localparam int unsigned BUSY_W = 5;
   localparam int unsigned RELEASE_DELAY = 2;
 
-  // Reservations not yet seen in the pools' counts
-  logic [  FUNCS-1:0][ TAG_INFL_W-1:0] tag_infl;
-  logic [  FUNCS-1:0][ BLK_INFL_W-1:0] func_blk_infl;
+  // Reservations not yet seen in the pools' counts. A function's counts are kept less the
+  // reservations that the pools take over in the current cycle, so that its headroom is worked
+  // out from registers alone.
+  logic [  FUNCS-1:0][ TAG_INFL_W-1:0] tag_infl_base;
+  logic [  FUNCS-1:0][ BLK_INFL_W-1:0] func_blk_infl_base;
   logic [STREAMS-1:0][ BLK_INFL_W-1:0] stream_blk_infl;
   logic [  FUNCS-1:0][     BUSY_W-1:0] held;
-  logic [  FUNCS-1:0][ TAG_INFL_W-1:0] tag_infl_next;
-  logic [  FUNCS-1:0][ BLK_INFL_W-1:0] func_blk_infl_next;
+  logic [  FUNCS-1:0][ TAG_INFL_W-1:0] tag_infl_base_next;
+  logic [  FUNCS-1:0][ BLK_INFL_W-1:0] func_blk_infl_base_next;
   logic [STREAMS-1:0][ BLK_INFL_W-1:0] stream_blk_infl_next;
 
   // Headroom and settings
@@ -84,6 +86,33 @@ module gfr_split_room
   logic [  FUNCS-1:0][    QUOTA_W-1:0] blk_quota_q;
   logic [STREAMS-1:0][     ROOM_W-1:0] stream_room_q;
   logic [STREAMS-1:0][    QUOTA_W-1:0] limit_q;
+
+  // Work out headroom without the read in the second stage
+  // That read's charge is applied after the compares: its block count shifts the thermometer
+  // and its tag picks one of three tag compares, so the pick of this cycle only selects bits and
+  // stays off the count arithmetic.
+  localparam int unsigned BASE_FIT_W = FIT_W + MAX_READ_BLOCKS;
+
+  logic [FUNCS-1:0][BASE_FIT_W-1:0] base_fit;
+  logic [FUNCS-1:0][           2:0] base_tag_ok;
+  logic [FUNCS-1:0]                 func_charged;
+
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      logic [ROOM_W-1:0] room;
+      logic [ROOM_W-1:0] tags_held;
+      room = ROOM_W'(func_cfg[f].blk_quota) - ROOM_W'(func_blks_used[f]) -
+          ROOM_W'(func_blk_infl_base[f]);
+      for (int k = 0; k < BASE_FIT_W; k++) begin
+        base_fit[f][k] = !room[ROOM_W-1] && (room > ROOM_W'(k));
+      end
+      tags_held = ROOM_W'(func_tags_used[f]) + ROOM_W'(tag_infl_base[f]);
+      for (int n = 0; n < 3; n++) begin
+        base_tag_ok[f][n] = (tags_held + ROOM_W'(n)) < ROOM_W'(func_cfg[f].tag_quota);
+      end
+      func_charged[f] = p1_charge && (p1_func == FUNC_W'(f));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,16 +131,15 @@ module gfr_split_room
       timeout_q     <= '0;
     end else begin
       for (int f = 0; f < FUNCS; f++) begin
-        logic [ROOM_W-1:0] room;
-        logic [ROOM_W-1:0] tags_held;
-        room = ROOM_W'(func_cfg[f].blk_quota) - ROOM_W'(func_blks_used[f]) -
-            ROOM_W'(func_blk_infl_next[f]);
-        for (int k = 0; k < FIT_W; k++) begin
-          func_fit_q[f][k] <= !room[ROOM_W-1] && (room > ROOM_W'(k));
+        if (func_charged[f]) begin
+          func_fit_q[f]    <= FIT_W'(base_fit[f] >> p1_nblocks);
+          tag_ok_q[f]      <= base_tag_ok[f][1];
+          tag_ok_more_q[f] <= base_tag_ok[f][2];
+        end else begin
+          func_fit_q[f]    <= base_fit[f][FIT_W-1:0];
+          tag_ok_q[f]      <= base_tag_ok[f][0];
+          tag_ok_more_q[f] <= base_tag_ok[f][1];
         end
-        tags_held = ROOM_W'(func_tags_used[f]) + ROOM_W'(tag_infl_next[f]);
-        tag_ok_q[f] <= tags_held < ROOM_W'(func_cfg[f].tag_quota);
-        tag_ok_more_q[f] <= (tags_held + ROOM_W'(1)) < ROOM_W'(func_cfg[f].tag_quota);
         tag_quota_q[f] <= func_cfg[f].tag_quota;
         blk_quota_q[f] <= func_cfg[f].blk_quota;
         mrrs_q[f] <= func_cfg[f].mrrs;
@@ -151,7 +179,7 @@ module gfr_split_room
       logic [FUNC_W-1:0] f;
       logic [READ_BLOCKS_W-2:0] last_block;
       logic [FIT_IDX_W-1:0] index;
-      logic [  FIT_IDX_W:0] index_charged;
+      logic [FIT_IDX_W:0] index_charged;
       logic charged;
       logic fits;
       logic fit_plain;
@@ -216,27 +244,38 @@ module gfr_split_room
   logic [       FUNC_W-1:0] release_func;
   logic [     STREAM_W-1:0] release_stream;
   logic [READ_BLOCKS_W-1:0] release_nblocks;
+  logic                     release_soon;
+  logic [       FUNC_W-1:0] release_soon_func;
+  logic [READ_BLOCKS_W-1:0] release_soon_nblocks;
+  logic                     cancel_soon;
 
-  assign release_valid   = start_q[RELEASE_DELAY-1];
-  assign release_func    = start_func_q[RELEASE_DELAY-1];
-  assign release_stream  = start_stream_q[RELEASE_DELAY-1];
-  assign release_nblocks = start_nblocks_q[RELEASE_DELAY-1];
+  assign release_valid        = start_q[RELEASE_DELAY-1];
+  assign release_func         = start_func_q[RELEASE_DELAY-1];
+  assign release_stream       = start_stream_q[RELEASE_DELAY-1];
+  assign release_nblocks      = start_nblocks_q[RELEASE_DELAY-1];
+
+  // Take off the release and cancel of the next cycle, one stage ahead
+  assign release_soon         = start_q[RELEASE_DELAY-2];
+  assign release_soon_func    = start_func_q[RELEASE_DELAY-2];
+  assign release_soon_nblocks = start_nblocks_q[RELEASE_DELAY-2];
+  assign cancel_soon          = cancel_valid && !head_flush;
 
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
       logic add_here;
-      logic release_here;
-      logic cancel_here;
+      logic release_next;
+      logic cancel_next;
 
       add_here = p1_charge && (p1_func == FUNC_W'(f));
-      release_here = release_valid && (release_func == FUNC_W'(f));
-      cancel_here = cancel_q && (cancel_func_q == FUNC_W'(f));
+      release_next = release_soon && (release_soon_func == FUNC_W'(f));
+      cancel_next = cancel_soon && (head_func == FUNC_W'(f));
 
-      tag_infl_next[f] = tag_infl[f] + TAG_INFL_W'(add_here) - TAG_INFL_W'(release_here) -
-          TAG_INFL_W'(cancel_here);
-      func_blk_infl_next[f] = func_blk_infl[f] + (add_here ? BLK_INFL_W'(p1_nblocks) : '0) -
-          (release_here ? BLK_INFL_W'(release_nblocks) : '0) -
-          (cancel_here ? BLK_INFL_W'(cancel_nblocks_q) : '0);
+      tag_infl_base_next[f] = tag_infl_base[f] + TAG_INFL_W'(add_here) -
+          TAG_INFL_W'(release_next) - TAG_INFL_W'(cancel_next);
+      func_blk_infl_base_next[f] = func_blk_infl_base[f] +
+          (add_here ? BLK_INFL_W'(p1_nblocks) : '0) -
+          (release_next ? BLK_INFL_W'(release_soon_nblocks) : '0) -
+          (cancel_next ? BLK_INFL_W'(head_nblocks) : '0);
     end
     for (int s = 0; s < STREAMS; s++) begin
       logic add_here;
@@ -256,14 +295,14 @@ module gfr_split_room
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_infl        <= '0;
-      func_blk_infl   <= '0;
-      stream_blk_infl <= '0;
-      held            <= '0;
+      tag_infl_base      <= '0;
+      func_blk_infl_base <= '0;
+      stream_blk_infl    <= '0;
+      held               <= '0;
     end else begin
-      tag_infl        <= tag_infl_next;
-      func_blk_infl   <= func_blk_infl_next;
-      stream_blk_infl <= stream_blk_infl_next;
+      tag_infl_base      <= tag_infl_base_next;
+      func_blk_infl_base <= func_blk_infl_base_next;
+      stream_blk_infl    <= stream_blk_infl_next;
       for (int f = 0; f < FUNCS; f++) begin
         held[f] <= held[f] + BUSY_W'(p1_read && (p1_func == FUNC_W'(f))) -
             BUSY_W'(fire_valid && (fire_func == FUNC_W'(f))) -
@@ -287,7 +326,81 @@ module gfr_split_room
   end
 
 `ifndef SYNTHESIS
+  // Work out the headroom from the full next counts, charge included, as a reference for the
+  // selected bits
+  logic                        expect_armed;
+  logic [FUNCS-1:0][FIT_W-1:0] fit_expect;
+  logic [FUNCS-1:0]            tag_ok_expect;
+  logic [FUNCS-1:0]            tag_ok_more_expect;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_armed <= 1'b0;
+    end else begin
+      expect_armed <= 1'b1;
+    end
+  end
+
+  // Count every reservation not yet seen, the second-stage read's included
+  logic [FUNCS-1:0][TAG_INFL_W-1:0] tag_infl;
+  logic [FUNCS-1:0][BLK_INFL_W-1:0] func_blk_infl;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_infl      <= '0;
+      func_blk_infl <= '0;
+    end else begin
+      for (int f = 0; f < FUNCS; f++) begin
+        logic add_here;
+        logic release_here;
+        logic cancel_here;
+        add_here = p1_charge && (p1_func == FUNC_W'(f));
+        release_here = release_valid && (release_func == FUNC_W'(f));
+        cancel_here = cancel_q && (cancel_func_q == FUNC_W'(f));
+        tag_infl[f] <= tag_infl[f] + TAG_INFL_W'(add_here) - TAG_INFL_W'(release_here) -
+            TAG_INFL_W'(cancel_here);
+        func_blk_infl[f] <= func_blk_infl[f] + (add_here ? BLK_INFL_W'(p1_nblocks) : '0) -
+            (release_here ? BLK_INFL_W'(release_nblocks) : '0) -
+            (cancel_here ? BLK_INFL_W'(cancel_nblocks_q) : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < FUNCS; f++) begin
+      logic [ROOM_W-1:0] room;
+      logic [ROOM_W-1:0] tags_held;
+      logic              add_here;
+      add_here = p1_charge && (p1_func == FUNC_W'(f));
+      room = ROOM_W'(func_cfg[f].blk_quota) - ROOM_W'(func_blks_used[f]) -
+          ROOM_W'(func_blk_infl_base[f]) - (add_here ? ROOM_W'(p1_nblocks) : '0);
+      for (int k = 0; k < FIT_W; k++) begin
+        fit_expect[f][k] <= !room[ROOM_W-1] && (room > ROOM_W'(k));
+      end
+      tags_held = ROOM_W'(func_tags_used[f]) + ROOM_W'(tag_infl_base[f]) + ROOM_W'(add_here);
+      tag_ok_expect[f] <= tags_held < ROOM_W'(func_cfg[f].tag_quota);
+      tag_ok_more_expect[f] <= (tags_held + ROOM_W'(1)) < ROOM_W'(func_cfg[f].tag_quota);
+    end
+  end
+
   for (genvar f = 0; f < FUNCS; f++) begin : g_func_check
+    // The kept counts trail the full ones by exactly this cycle's releases and cancels
+    a_base_counts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (tag_infl_base[f] == tag_infl[f] -
+         TAG_INFL_W'(release_valid && (release_func == FUNC_W'(f))) -
+         TAG_INFL_W'(cancel_q && (cancel_func_q == FUNC_W'(f)))) &&
+        (func_blk_infl_base[f] == func_blk_infl[f] -
+         ((release_valid && (release_func == FUNC_W'(f))) ? BLK_INFL_W'(release_nblocks) : '0) -
+         ((cancel_q && (cancel_func_q == FUNC_W'(f))) ? BLK_INFL_W'(cancel_nblocks_q) : '0)))
+    else $error("gfr_split_room: kept reservation counts of function %0d are off", f);
+
+    a_headroom_covers_charge :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        expect_armed |-> ((func_fit_q[f] == fit_expect[f]) && (tag_ok_q[f] == tag_ok_expect[f]) &&
+                          (tag_ok_more_q[f] == tag_ok_more_expect[f])))
+    else $error("gfr_split_room: headroom of function %0d disagrees with its counts", f);
+
     a_counts_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
         (int'(tag_infl[f]) <= CUT_DEPTH + 4) && (int'(held[f]) <= CUT_DEPTH + 8) &&
