@@ -65,7 +65,8 @@ module gfr_split_reissue
 );
 
   localparam int unsigned TAGS = CFG.tags;
-  localparam int unsigned REISSUE_GROUP = (TAGS < 8) ? TAGS : 8;
+  // Groups of 16 keep the group pick of the large build to 32 requesters, which closes timing
+  localparam int unsigned REISSUE_GROUP = (TAGS < 16) ? TAGS : 16;
   localparam int unsigned PENDING_W = $clog2(TAGS + 1);
 
   // Request record kept per slot
