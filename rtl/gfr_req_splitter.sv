@@ -560,6 +560,21 @@ module gfr_req_splitter
   assign issue_converted = issue_valid && issue.flush && issue.has_tag && !issue.reissue;
   assign issue_held = issue_valid && issue.has_tag;
 
+  // Count a cancel one cycle late, to keep the queue head's function lookup off the counts. The
+  // count then stays busy one cycle longer, which only delays a halt clear.
+  logic                cancel_count_q;
+  logic [STREAM_W-1:0] cancel_count_stream_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_count_q        <= 1'b0;
+      cancel_count_stream_q <= '0;
+    end else begin
+      cancel_count_q        <= cancel_valid && !head_flush;
+      cancel_count_stream_q <= head_stream;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_count       <= '0;
@@ -591,7 +606,7 @@ module gfr_req_splitter
         add_read = read_go && !p1_flush && p1_gnt[s];
         add_reissue = reissue_valid && (reissue.stream[STREAM_W-1:0] == STREAM_W'(s));
         sub_issue = issue_held && (issue_stream == STREAM_W'(s));
-        sub_cancel = cancel_valid && !head_flush && (head_stream == STREAM_W'(s));
+        sub_cancel = cancel_count_q && (cancel_count_stream_q == STREAM_W'(s));
         sub_drop = ri_drop_valid && (ri_drop_stream == STREAM_W'(s));
         stream_busy_count[s] <= stream_busy_count[s] + STREAM_BUSY_W'(add_read) +
             STREAM_BUSY_W'(add_reissue) - STREAM_BUSY_W'(sub_issue) -
@@ -689,8 +704,9 @@ module gfr_req_splitter
   else $error("gfr_req_splitter: more reads in flight than the cut queue holds");
 
   a_pick_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(pick_gnt) && ((pick_gnt & ~eligible) == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      pick_gnt
+  ) && ((pick_gnt & ~eligible) == '0))
   else $error("gfr_req_splitter: pick grant not one-hot or not eligible");
 
   a_no_repick :
