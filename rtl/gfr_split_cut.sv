@@ -264,12 +264,17 @@ module gfr_split_cut
   end
 
   // Cut again after an MRRS change
+  // The function's MRRS is looked up one stage early, with the stream, to keep the two table
+  // reads off the cut. A cut made with an MRRS that changed in between records the code it
+  // used, so the pick cuts it again.
   logic                   recut_hold_valid;
   logic [   STREAM_W-1:0] recut_hold_stream;
   logic [    ENTRY_W-1:0] recut_hold_entry;
   logic [  PAGE_BITS-1:0] recut_hold_low;
   logic [ DESC_LEN_W-1:0] recut_hold_rem;
   logic                   recut_hold_first;
+  logic [MRRS_CODE_W-1:0] recut_hold_mrrs;
+  logic [MRRS_CODE_W-1:0] load_mrrs;
 
   // First cut of a descriptor, or a cut again
   logic                   prep_valid;
@@ -291,7 +296,7 @@ module gfr_split_cut
   assign prep_low = load_valid ? load_desc.addr[PAGE_BITS-1:0] : recut_hold_low;
   assign prep_rem = load_valid ? load_desc.length : recut_hold_rem;
   assign prep_first = load_valid || recut_hold_first;
-  assign prep_mrrs = func_cfg[stream_cfg[prep_stream].func[FUNC_W-1:0]].mrrs;
+  assign prep_mrrs = load_valid ? load_mrrs : recut_hold_mrrs;
   assign prep_mrrs_bytes = mrrs_bytes(prep_mrrs);
   assign prep_to_edge = prep_mrrs_bytes -
       READ_LEN_W'(prep_low & PAGE_BITS'(prep_mrrs_bytes - READ_LEN_W'(1)));
@@ -315,6 +320,7 @@ module gfr_split_cut
     if (pop_rd_valid) begin
       load_stream <= pop_rd_stream;
       load_desc   <= pop_rd_desc;
+      load_mrrs   <= func_cfg[stream_cfg[pop_rd_stream].func[FUNC_W-1:0]].mrrs;
     end
     if (p3_recut) begin
       recut_hold_stream <= p3_stream;
@@ -322,6 +328,7 @@ module gfr_split_cut
       recut_hold_low    <= low_sum[PAGE_BITS-1:0];
       recut_hold_rem    <= p3_rem;
       recut_hold_first  <= p3_first;
+      recut_hold_mrrs   <= func_cfg[stream_cfg[p3_stream].func[FUNC_W-1:0]].mrrs;
     end
   end
 
