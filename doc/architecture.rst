@@ -323,12 +323,27 @@ Abort           Set at issue and cleared by a reset doom. A doomed tag with this
                 bit set ends its read with the abort code
 ==============  ====================================================================
 
-The bits are updated in the order completion, event, doom, release, function free, issue. A reset
-doom marks every active tag of the function that has not received all its bytes. An abort doom
-marks every such tag of the stream that is not doomed already. A reset doom wins over an abort
-doom and clears the abort bit, because the reset frees the read's slot and no end item may reach
-the slot after that. A function free clears the active bit of the function's tags that are not
-quarantined, which are the tags of its done reads.
+A reset doom marks every active tag of the function that has not received all its bytes. An abort
+doom marks every such tag of the stream that is not doomed already. A reset doom wins over an
+abort doom and clears the abort bit, because the reset frees the read's slot and no end item may
+reach the slot after that. The doom request of the event stage is registered and applied in the
+next cycle from the tag state registers, so the compare of every tag's function or stream never
+waits for the completion verdict or the event context read. A tag issued in the cycle of the
+request is left out, because in event order its issue follows the doom. In the cycle in which the
+doom is applied, both read ports already see the tags it hits as doomed, with the abort bit as the
+doom leaves it, so a completion or an event in that cycle is handled exactly as if the doom had
+been applied with its event:
+
+- A completion for a hit tag is discarded and counted late, even one that would finish the read.
+- An expiry of another tag of an aborted stream is handled as the sweep would handle it, so the
+  stream is not aborted twice and a reissue-policy stream does not reissue it.
+- A sweep of an abort-doomed tag hit by a reset doom makes no end item.
+
+The sweep sees the new doomed tags one cycle after the doom is applied, and ``sweep_busy`` counts
+a reset doom still to be applied as work left. Then come, in order, the completion, the event, the
+release, the function free and the issue of the cycle. A function free clears the active bit of
+the function's tags, which at that point are the tags of its done reads. Two doom requests are
+never made in one cycle, because each comes from one event.
 
 Events enter their own input stage in ``gfr_check_events``. One is taken a cycle, in this order:
 a reissue cancel, a function reset, a swept tag, a timer event. A swept tag or a timer event reads
@@ -795,10 +810,10 @@ Stream abort
 An abort starts in the checker's event stage, from the expiry of a read whose stream has the abort
 policy or of a read that was already reissued. In that cycle the checker quarantines the expired
 tag, sends a ``CW_END`` item with the abort code for its slot and counts ``READ_TIMEOUT`` and
-``STREAM_ABORT``. The checker's own halt bit for the stream is set at once, and every other active
-tag of the stream that has not received all its bytes is doomed with the abort kind. One cycle
-later ``abort_valid`` sets the stream's halt in ``gfr_reconfig`` and the function's ``HALTED``
-interrupt in ``gfr_irq``.
+``STREAM_ABORT``. The checker's own halt bit for the stream is set at once. In the next cycle every
+other active tag of the stream that has not received all its bytes is doomed with the abort kind,
+as described under `Completion checker`_, and ``abort_valid`` sets the stream's halt in
+``gfr_reconfig`` and the function's ``HALTED`` interrupt in ``gfr_irq``.
 
 Each read of the stream then ends as follows, depending on where it is at the abort:
 
