@@ -185,7 +185,8 @@ the three. Each of them has its next read already cut (length, bytes left after 
 flag and the MRRS code it was cut with), so a pick needs no arithmetic on the stream's address.
 The store has four entries per stream, used in turn, so a load never meets an entry still in use.
 A descriptor returned from the queue is written into the store and passes two first-cut stages
-that cut its first read to the next MRRS boundary. When the current descriptor's last read is
+that cut its first read to the next MRRS boundary. The function's MRRS is read with the stream
+when the descriptor or the cut again enters these stages, and the cut records the code it used. When the current descriptor's last read is
 picked, the next one moves up, and a first cut that arrives in that cycle goes straight into the
 freed place, so a run of one-read descriptors keeps its pace.
 
@@ -205,14 +206,19 @@ most every other cycle, and streams of one function can be picked in consecutive
 also needs a free slot and room in the cut queue, counting the reads in P1 to P4. A read of a
 stream that is not halted needs the block headroom of its function and stream, the tag quota, NP
 credit and a tag, and a block limit unchanged in the last cycle. The headroom of each function and
-stream reaches the pick from registers loaded with the next cycle's reservation counts. The charge
-of the read in P1 is forwarded into its function's headroom, which is kept as a thermometer. Each
-stream reads two headroom bits from the registers, one without the charge and one n places higher
-with it, and a compare of the P1 function with its own selects between them late in the cycle.
-The stream in P1 cannot be picked, so its own limit needs no forwarding. The round-robin pointer
-of the pick moves one cycle late, from the registered pick in P1, to keep it off the pick path. A read's reservation is kept until two cycles after it takes its slot, when the pools'
-counts have taken it over, and a read cancelled at the queue head gives its reservation back one
-cycle later.
+stream reaches the pick from registers that cover every read picked up to the last cycle. A
+function's block headroom is kept as a thermometer (bit k set while more than k blocks are free),
+with a tag flag for one more read and one for two more. These registers are loaded from
+reservation counts that leave out the read in P1, and that read's charge then only selects bits:
+its block count shifts the thermometer and its tag picks the flag for one more read. The counts
+are kept less the reservations that the pools take over in the current cycle, so the headroom is
+worked out from registers alone. The read in P1 is not yet in the registers, so each stream reads
+two headroom bits, one without that read's charge and one n places higher with it, and a compare of
+the P1 function with its own selects between them late in the cycle. The stream in P1 cannot be
+picked, so its own limit needs no forwarding. The round-robin pointer of the pick moves one cycle
+late, from the registered pick in P1, to keep it off the pick path. A read's reservation is kept
+until two cycles after it takes its slot, when the pools' counts have taken it over, and a read
+cancelled at the queue head gives its reservation back one cycle later.
 
 A halted stream is cut into flush reads instead. A flush read needs a slot and room in the cut
 queue only, is not charged, and carries no blocks. It is picked only while fewer than two of the
@@ -245,15 +251,16 @@ without NP credit:
 A request that has been offered on ``rd_req`` stays up until it is accepted.
 
 Reissues are kept in ``gfr_split_reissue`` as one pending bit per slot, picked by a two-level
-tree, and take these steps: read the record (two cycles), take any free tag (``realloc_valid``),
+tree with groups of 16, and take these steps: read the record (two cycles), take any free tag (``realloc_valid``),
 wait for the output register, send. At the tag step a reissue whose function is in reset is
 dropped, because the reset frees its slot. A reissue whose stream is halted is dropped too and
 handed back to the checker on ``ri_cancel``, which ends the read with the abort code. A reissue
 that has taken its tag before its stream halts is still sent, and the checker dooms it at issue.
 
 ``split_stream_busy`` is raised for a stream while it has a read picked and not yet broadcast
-with a tag or cancelled, or a reissue queued and not yet broadcast or dropped. The halt clear
-waits on it. The function's busy flag, which commits and resets wait on, covers a read in P1,
+with a tag or cancelled, or a reissue queued and not yet broadcast or dropped. A cancel is counted
+one cycle late, which keeps the lookup of the queue head's function off the per-stream counts. The
+halt clear waits on it. The function's busy flag, which commits and resets wait on, covers a read in P1,
 every read held from its pick to its broadcast or cancel, and, under a reset, queued reissues.
 
 Tag manager and block allocator
