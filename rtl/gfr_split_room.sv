@@ -87,24 +87,26 @@ module gfr_split_room
   logic [STREAMS-1:0][     ROOM_W-1:0] stream_room_q;
   logic [STREAMS-1:0][    QUOTA_W-1:0] limit_q;
 
-  // Work out headroom without the read in the second stage
-  // That read's charge is applied after the compares: its block count shifts the thermometer
-  // and its tag picks one of three tag compares, so the pick of this cycle only selects bits and
-  // stays off the count arithmetic.
-  localparam int unsigned BASE_FIT_W = FIT_W + MAX_READ_BLOCKS;
-
-  logic [FUNCS-1:0][BASE_FIT_W-1:0] base_fit;
-  logic [FUNCS-1:0][           2:0] base_tag_ok;
-  logic [FUNCS-1:0]                 func_charged;
+  // Work out headroom with and without the read in the second stage
+  // Both are worked out from registers, and that read's function match only picks one of them,
+  // so the pick of this cycle stays off the count arithmetic.
+  logic [  FUNCS-1:0][      FIT_W-1:0] plain_fit;
+  logic [  FUNCS-1:0][      FIT_W-1:0] charged_fit;
+  logic [  FUNCS-1:0][            2:0] base_tag_ok;
+  logic [  FUNCS-1:0]                  func_charged;
 
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
       logic [ROOM_W-1:0] room;
+      logic [ROOM_W-1:0] room_charged;
       logic [ROOM_W-1:0] tags_held;
       room = ROOM_W'(func_cfg[f].blk_quota) - ROOM_W'(func_blks_used[f]) -
           ROOM_W'(func_blk_infl_base[f]);
-      for (int k = 0; k < BASE_FIT_W; k++) begin
-        base_fit[f][k] = !room[ROOM_W-1] && (room > ROOM_W'(k));
+      room_charged = ROOM_W'(func_cfg[f].blk_quota) - ROOM_W'(func_blks_used[f]) -
+          ROOM_W'(func_blk_infl_base[f]) - ROOM_W'(p1_nblocks);
+      for (int k = 0; k < FIT_W; k++) begin
+        plain_fit[f][k]   = !room[ROOM_W-1] && (room > ROOM_W'(k));
+        charged_fit[f][k] = !room_charged[ROOM_W-1] && (room_charged > ROOM_W'(k));
       end
       tags_held = ROOM_W'(func_tags_used[f]) + ROOM_W'(tag_infl_base[f]);
       for (int n = 0; n < 3; n++) begin
@@ -132,11 +134,11 @@ module gfr_split_room
     end else begin
       for (int f = 0; f < FUNCS; f++) begin
         if (func_charged[f]) begin
-          func_fit_q[f]    <= FIT_W'(base_fit[f] >> p1_nblocks);
+          func_fit_q[f]    <= charged_fit[f];
           tag_ok_q[f]      <= base_tag_ok[f][1];
           tag_ok_more_q[f] <= base_tag_ok[f][2];
         end else begin
-          func_fit_q[f]    <= base_fit[f][FIT_W-1:0];
+          func_fit_q[f]    <= plain_fit[f];
           tag_ok_q[f]      <= base_tag_ok[f][0];
           tag_ok_more_q[f] <= base_tag_ok[f][1];
         end
