@@ -208,13 +208,13 @@ stream that is not halted needs the block headroom of its function and stream, t
 credit and a tag, and a block limit unchanged in the last cycle. The headroom of each function and
 stream reaches the pick from registers that cover every read picked up to the last cycle. A
 function's block headroom is kept as a thermometer (bit k set while more than k blocks are free),
-with a tag flag for one more read and one for two more. These registers are loaded from
-reservation counts that leave out the read in P1, and that read's charge then only selects bits:
-its block count shifts the thermometer and its tag picks the flag for one more read. The counts
-are kept less the reservations that the pools take over in the current cycle, so the headroom is
-worked out from registers alone. The read in P1 is not yet in the registers, so each stream reads
-two headroom bits, one without that read's charge and one n places higher with it, and a compare of
-the P1 function with its own selects between them late in the cycle. The stream in P1 cannot be
+with a tag flag for one more read and one for two more. The counts behind them are kept less the
+reservations that the pools take over in the current cycle, so the headroom is worked out from
+registers alone. It is worked out both without and with the charge of the read in P1, and the
+match of the P1 function picks which one is loaded, so that match stays out of the count
+arithmetic. During the pick the read in P1 is not yet in the registers, so each stream reads two
+headroom bits, one without that read's charge and one n places higher with it, and a compare of the
+P1 function with its own selects between them late in the cycle. The stream in P1 cannot be
 picked, so its own limit needs no forwarding. The round-robin pointer of the pick moves one cycle
 late, from the registered pick in P1, to keep it off the pick path. A read's reservation is kept
 until two cycles after it takes its slot, when the pools' counts have taken it over, and a read
