@@ -161,6 +161,7 @@ module tb_check_cases;
   item_rec_t             event_items     [    $];
   quar_rec_t             quars           [    $];
   tag_rec_t              earlies         [    $];
+  tag_rec_t              reissues        [    $];
   int                    late_count;
   int                    tmo_taken_cycle;
   int                    busy_fall       [FUNCS];
@@ -190,6 +191,9 @@ module tb_check_cases;
       end
       if (early_valid) begin
         earlies.push_back('{cycle: cycle, tag: int'(early.tag)});
+      end
+      if (reissue_valid) begin
+        reissues.push_back('{cycle: cycle, tag: int'(reissue.slot)});
       end
       if (evt.cpl_late) begin
         late_count <= late_count + 1;
@@ -579,6 +583,129 @@ module tb_check_cases;
     clear_halt(stream);
   endtask
 
+  // Issue a one-beat read sent again after an expiry, whose next expiry aborts its stream
+  task automatic issue_reissued_read(input int tag, input int func, input int stream);
+    issue_valid   = 1'b1;
+    issue         = '0;
+    issue.has_tag = 1'b1;
+    issue.reissue = 1'b1;
+    issue.tag     = MAX_TAG_IDX_W'(tag);
+    issue.slot    = MAX_SLOT_W'(tag);
+    issue.func    = MAX_FUNC_W'(func);
+    issue.stream  = MAX_STREAM_W'(stream);
+    issue.length  = READ_LEN_W'(READ_BYTES);
+    step();
+  endtask
+
+  function automatic int reissue_count(input int slot, input int from);
+    int n;
+    n = 0;
+    foreach (reissues[i]) begin
+      if (reissues[i].tag == slot && reissues[i].cycle >= from) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // A second expiry aborts a stream whose policy is reissue, and another read of the stream
+  // expires in the next cycle, before the abort doom has reached the tag table. That read must
+  // still be treated as doomed: ended with the abort code, not reissued, and not a second abort.
+  task automatic case_expiry_after_abort(input int first_tag);
+    int stream;
+    int start;
+    int first_taken;
+    int other;
+    int aborts;
+    stream = stream_of(FUNC_RACE, 1);
+    other = first_tag + 1;
+    start = cycle;
+    stream_cfg[stream].policy = POLICY_REISSUE;
+    issue_reissued_read(first_tag, FUNC_RACE, stream);
+    issue_read(other, FUNC_RACE, stream);
+    issue_read(other + 1, FUNC_RACE, stream);
+    run(4);
+    aborts = 0;
+
+    // Offer the second expiry in the cycle after the first is taken
+    present_expiry(first_tag);
+    while (tmo_valid) begin
+      aborts += int'(abort_valid);
+      step();
+    end
+    first_taken = tmo_taken_cycle;
+    present_expiry(other);
+    for (int i = 0; i < SETTLE_CYCLES; i++) begin
+      aborts += int'(abort_valid);
+      step();
+    end
+    $display("[%0d] case: expiry of tag %0d in cycle %0d, one cycle after the abort by tag %0d",
+             cycle, other, tmo_taken_cycle, first_tag);
+    check(
+        tmo_taken_cycle == first_taken + 1, $sformatf(
+        "second expiry taken in cycle %0d, not right after cycle %0d", tmo_taken_cycle, first_taken
+        ));
+    check(aborts == 1, $sformatf("stream %0d aborted %0d times", stream, aborts));
+    check(reissue_count(other, start) == 0, $sformatf("doomed tag %0d was reissued", other));
+    for (int tag = first_tag; tag <= other + 1; tag++) begin
+      check(end_count(tag, start) == 1, $sformatf(
+            "tag %0d of the aborted stream ended %0d times", tag, end_count(tag, start)));
+      check(quar_count(tag, start) == 1, $sformatf(
+            "tag %0d of the aborted stream quarantined %0d times", tag, quar_count(tag, start)));
+    end
+    clear_halt(stream);
+  endtask
+
+  // An abort in the event stage followed in the next cycle by a reset of the same function. The
+  // reset doom wins over the abort doom, so the stream's other reads make no end item.
+  task automatic case_reset_after_abort(input int first_tag);
+    int stream;
+    int start;
+    int first_taken;
+    int offer_cycle;
+    int fence_cycle;
+    stream = stream_of(FUNC_RACE, 2);
+    start = cycle;
+    stream_cfg[stream].policy = POLICY_ABORT;
+    for (int i = 0; i < 3; i++) begin
+      issue_read(first_tag + i, FUNC_RACE, stream);
+    end
+    run(4);
+
+    // Send the reset event with the expiry, so that the reset follows it in the event stage
+    offer_cycle = cycle;
+    present_expiry(first_tag);
+    reset_evt_valid = 1'b1;
+    reset_evt_func  = MAX_FUNC_W'(FUNC_RACE);
+    step();
+    first_taken = tmo_taken_cycle;
+    check(first_taken == offer_cycle, "expiry not taken in the cycle it was offered");
+    run(SETTLE_CYCLES);
+
+    fence_cycle = -1;
+    foreach (event_items[i]) begin
+      if (event_items[i].cycle >= start && event_items[i].item.kind == CW_FENCE &&
+          int'(event_items[i].item.func) == FUNC_RACE) begin
+        fence_cycle = event_items[i].cycle;
+      end
+    end
+    $display("[%0d] case: abort by tag %0d taken in cycle %0d, reset fence in cycle %0d", cycle,
+             first_tag, first_taken, fence_cycle);
+    check(fence_cycle == first_taken + 3, $sformatf(
+          "fence in cycle %0d, not one cycle after the abort's item", fence_cycle));
+    check(end_count(first_tag, start) == 1, "expired read not ended once");
+    for (int i = 0; i < 3; i++) begin
+      check(quar_count(first_tag + i, start) == 1, $sformatf(
+            "tag %0d quarantined %0d times", first_tag + i, quar_count(first_tag + i, start)));
+    end
+    for (int i = 1; i < 3; i++) begin
+      check(end_count(first_tag + i, start) == 0, $sformatf(
+            "reset-doomed tag %0d made an end item", first_tag + i));
+    end
+    free_func(FUNC_RACE);
+    clear_halt(stream);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------------------------
@@ -632,6 +759,9 @@ module tb_check_cases;
       case_completion_meets_abort(offset, next_tag);
       next_tag += 2;
     end
+    case_expiry_after_abort(next_tag);
+    next_tag += 3;
+    case_reset_after_abort(next_tag);
 
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
     if (errors != 0) begin
