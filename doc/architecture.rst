@@ -338,19 +338,19 @@ next cycle from the tag state registers, so the compare of every tag's function 
 waits for the completion verdict or the event context read. A tag issued in the cycle of the
 request is left out, because in event order its issue follows the doom. In the cycle in which the
 doom is applied, both read ports already see the tags it hits as doomed, with the abort bit as the
-doom leaves it, so a completion or an event in that cycle is handled exactly as if the doom had
-been applied with its event:
+doom leaves it, so a completion or an event in that cycle is handled as if the doom had been
+applied with its event:
 
 - A completion for a hit tag is discarded and counted late, even one that would finish the read.
 - An expiry of another tag of an aborted stream is handled as the sweep would handle it, so the
   stream is not aborted twice and a reissue-policy stream does not reissue it.
 - A sweep of an abort-doomed tag hit by a reset doom makes no end item.
 
-The sweep sees the new doomed tags one cycle after the doom is applied, and ``sweep_busy`` counts
-a reset doom still to be applied as work left. Then come, in order, the completion, the event, the
-release, the function free and the issue of the cycle. A function free clears the active bit of
-the function's tags, which at that point are the tags of its done reads. Two doom requests are
-never made in one cycle, because each comes from one event.
+Within a cycle the bits are updated in the order doom, completion, event, release, function free,
+issue. A function free clears the active bit of the function's tags, which at that point are the
+tags of its done reads. Two doom requests are never made in one cycle, because each comes from one
+event. The sweep sees the new doomed tags one cycle after the doom is applied, and ``sweep_busy``
+counts a reset doom still to be applied as work left.
 
 Events enter their own input stage in ``gfr_check_events``. One is taken a cycle, in this order:
 a reissue cancel, a function reset, a swept tag, a timer event. A swept tag or a timer event reads
