@@ -92,11 +92,10 @@ layout estimate, and the margin is the time that a build for speed would have to
 marks a build that synthesis did not find loose, so it has no margin beyond its slack. A unit is
 timed against the port budgets of the constraints, which are stricter than most of its neighbours
 in the whole design, so a unit that misses alone can meet the clock at the top. The rows of
-``gfr_top`` (large), ``gfr_req_splitter``, ``gfr_cpl_check`` and ``gfr_release_seq`` were measured
-after function reset and stream abort were built; the other rows come from earlier runs of the same
-targets and have not been taken again since. The area and margin of ``gfr_release_seq`` are from
-its earlier run, and the register and macro counts of ``gfr_req_splitter`` were not read again (a
-dash).
+``gfr_top`` (large) and ``gfr_release_seq`` were measured after function reset and stream abort
+were built, and the rows of ``gfr_req_splitter`` and ``gfr_cpl_check`` after the timing changes
+named under `Tightest paths`_; the other rows come from earlier runs of the same targets and have
+not been taken again since. The area and margin of ``gfr_release_seq`` are from its earlier run.
 
 .. list-table::
    :header-rows: 1
@@ -135,11 +134,11 @@ dash).
      - 376
    * - ``gfr_req_splitter``
      - ``make synth-unit UNIT=gfr_req_splitter``
-     - 106,331
-     - --
-     - --
-     - 19,637
-     - 14
+     - 108,801
+     - 17,992
+     - 12
+     - 19,754
+     - 37
      - --
    * - ``gfr_tag_mgr``
      - ``make synth-unit UNIT=gfr_tag_mgr``
@@ -167,12 +166,12 @@ dash).
      - 885
    * - ``gfr_cpl_check``
      - ``make synth-unit UNIT=gfr_cpl_check``
-     - 88,038
-     - 13,991
+     - 87,464
+     - 14,013
      - 12
-     - 15,278
-     - 13
-     - 390
+     - 15,274
+     - 11
+     - 399
    * - ``gfr_buf_writer``
      - ``make synth-unit UNIT=gfr_buf_writer``
      - 18,653
@@ -271,9 +270,10 @@ by the logic behind them, with the change in the RTL that will fix each before l
    * - ``u_cpl_check.u_progress_ram`` read data
      - ``u_cpl_check.u_tags.tag_doomed``, ``tag_abort``, ``tag_active``
      - -231
-     - The abort doom compares the stream of all 512 tags with the expired tag's stream, read from
-       the event context in the same cycle. Register the doom request and apply it one cycle later,
-       with the tag of the event stage forwarded.
+     - Done. The abort doom compared the stream of all 512 tags with the expired tag's stream, read
+       from the event context in the same cycle, behind the completion verdict. The doom request is
+       now registered and applied one cycle later from the tag registers, and the tags it hits are
+       shown doomed on both read ports in that cycle.
    * - ``u_release_seq.u_list.head_index``
      - ``u_release_seq.u_list.fetch_req_valid``, ``normal_reads``
      - -214
@@ -282,9 +282,10 @@ by the logic behind them, with the change in the RTL that will fix each before l
    * - ``u_req_splitter.p1_valid``
      - ``u_req_splitter.u_room.func_fit_q``, ``tag_ok_more_q``
      - -204
-     - The headroom registers are loaded from the reservation counts with the pick of the same
-       cycle. Load them from the registered pick and forward the one pick in flight, as the pick
-       already does.
+     - Done. The headroom registers were loaded from the reservation counts with the pick of the
+       same cycle added in. The counts are now kept as registers less the reservations handed over
+       in the cycle, the headroom is worked out with and without the read in P1, and the P1
+       function match only picks which one is loaded.
    * - ``u_egress.u_pack.mx``
      - ``u_egress.u_pack.u_out_data_fifo`` entries
      - -174
@@ -292,4 +293,25 @@ by the logic behind them, with the change in the RTL that will fix each before l
        the mixed beat before the queue.
 
 The ideal-clock list is pessimistic because nets that layout will buffer still carry their full
-fan-out there, but these paths must be fixed before layout.
+fan-out there, but these paths must be fixed before layout. The slacks in the table are those of
+``make synth`` before the changes marked done, and the large build has not been synthesized again
+since.
+
+After the changes, ``make synth-unit UNIT=gfr_cpl_check`` shows a worst ideal-clock slack of
+-21 ps, against -106 ps before, and the doom registers now have 92 ps to spare, against -106 ps.
+The remaining negative endpoints are the round-robin pointers of the checker's pick trees (-21 ps
+and -12 ps), whose paths carry a net of 22 loads that layout will buffer, and the event stage tag
+(-2 ps).
+
+In ``make synth-unit UNIT=gfr_req_splitter`` the worst ideal-clock slack is -290 ps, against
+-226 ps before. It is set by the unit's input budget on paths from the ``func_cfg``,
+``stream_cfg`` and ``func_blks_used`` ports, which are registers in the whole design. Neither run
+lists a path from the P1 registers into the headroom registers among its worst endpoints, so the
+effect on the -204 ps path will show in the next ``make synth``. Three paths that failed inside the
+splitter were fixed with it: the group pick of the reissue tree, which now takes groups of 16
+(-171 ps before), the per-stream busy count, which now counts a cancel one cycle late, and the
+first cut, which now looks up the function's MRRS one stage early (-145 ps before, from
+``stream_cfg``). The pick itself, from the per-stream function registers through the headroom
+select into the P1 registers, is now the tightest path of the unit by the layout estimate
+(37 ps). Under ideal clocks its slack moves by about 100 ps from one run to the next as synthesis
+trades area, and it sets the worst slack above through the ``func_cfg`` port.
