@@ -313,5 +313,4 @@ splitter were fixed with it: the group pick of the reissue tree, which now takes
 first cut, which now looks up the function's MRRS one stage early (-145 ps before, from
 ``stream_cfg``). The pick itself, from the per-stream function registers through the headroom
 select into the P1 registers, is now the tightest path of the unit by the layout estimate
-(37 ps). Under ideal clocks its slack moves by about 100 ps from one run to the next as synthesis
-trades area, and it sets the worst slack above through the ``func_cfg`` port.
+(37 ps), and under ideal clocks it sets the worst slack above through the ``func_cfg`` port.
