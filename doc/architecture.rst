@@ -185,7 +185,8 @@ the three. Each of them has its next read already cut (length, bytes left after 
 flag and the MRRS code it was cut with), so a pick needs no arithmetic on the stream's address.
 The store has four entries per stream, used in turn, so a load never meets an entry still in use.
 A descriptor returned from the queue is written into the store and passes two first-cut stages
-that cut its first read to the next MRRS boundary. When the current descriptor's last read is
+that cut its first read to the next MRRS boundary. The function's MRRS is read with the stream
+when the descriptor or the cut again enters these stages, and the cut records the code it used. When the current descriptor's last read is
 picked, the next one moves up, and a first cut that arrives in that cycle goes straight into the
 freed place, so a run of one-read descriptors keeps its pace.
 
@@ -205,14 +206,19 @@ most every other cycle, and streams of one function can be picked in consecutive
 also needs a free slot and room in the cut queue, counting the reads in P1 to P4. A read of a
 stream that is not halted needs the block headroom of its function and stream, the tag quota, NP
 credit and a tag, and a block limit unchanged in the last cycle. The headroom of each function and
-stream reaches the pick from registers loaded with the next cycle's reservation counts. The charge
-of the read in P1 is forwarded into its function's headroom, which is kept as a thermometer. Each
-stream reads two headroom bits from the registers, one without the charge and one n places higher
-with it, and a compare of the P1 function with its own selects between them late in the cycle.
-The stream in P1 cannot be picked, so its own limit needs no forwarding. The round-robin pointer
-of the pick moves one cycle late, from the registered pick in P1, to keep it off the pick path. A read's reservation is kept until two cycles after it takes its slot, when the pools'
-counts have taken it over, and a read cancelled at the queue head gives its reservation back one
-cycle later.
+stream reaches the pick from registers that cover every read picked up to the last cycle. A
+function's block headroom is kept as a thermometer (bit k set while more than k blocks are free),
+with a tag flag for one more read and one for two more. The counts behind them are kept less the
+reservations that the pools take over in the current cycle, so the headroom is worked out from
+registers alone. It is worked out both without and with the charge of the read in P1, and the
+match of the P1 function picks which one is loaded, so that match stays out of the count
+arithmetic. During the pick the read in P1 is not yet in the registers, so each stream reads two
+headroom bits, one without that read's charge and one n places higher with it, and a compare of the
+P1 function with its own selects between them late in the cycle. The stream in P1 cannot be
+picked, so its own limit needs no forwarding. The round-robin pointer of the pick moves one cycle
+late, from the registered pick in P1, to keep it off the pick path. A read's reservation is kept
+until two cycles after it takes its slot, when the pools' counts have taken it over, and a read
+cancelled at the queue head gives its reservation back one cycle later.
 
 A halted stream is cut into flush reads instead. A flush read needs a slot and room in the cut
 queue only, is not charged, and carries no blocks. It is picked only while fewer than two of the
@@ -245,15 +251,16 @@ without NP credit:
 A request that has been offered on ``rd_req`` stays up until it is accepted.
 
 Reissues are kept in ``gfr_split_reissue`` as one pending bit per slot, picked by a two-level
-tree, and take these steps: read the record (two cycles), take any free tag (``realloc_valid``),
+tree with groups of 16, and take these steps: read the record (two cycles), take any free tag (``realloc_valid``),
 wait for the output register, send. At the tag step a reissue whose function is in reset is
 dropped, because the reset frees its slot. A reissue whose stream is halted is dropped too and
 handed back to the checker on ``ri_cancel``, which ends the read with the abort code. A reissue
 that has taken its tag before its stream halts is still sent, and the checker dooms it at issue.
 
 ``split_stream_busy`` is raised for a stream while it has a read picked and not yet broadcast
-with a tag or cancelled, or a reissue queued and not yet broadcast or dropped. The halt clear
-waits on it. The function's busy flag, which commits and resets wait on, covers a read in P1,
+with a tag or cancelled, or a reissue queued and not yet broadcast or dropped. A cancel is counted
+one cycle late, which keeps the lookup of the queue head's function off the per-stream counts. The
+halt clear waits on it. The function's busy flag, which commits and resets wait on, covers a read in P1,
 every read held from its pick to its broadcast or cancel, and, under a reset, queued reissues.
 
 Tag manager and block allocator
@@ -323,12 +330,27 @@ Abort           Set at issue and cleared by a reset doom. A doomed tag with this
                 bit set ends its read with the abort code
 ==============  ====================================================================
 
-The bits are updated in the order completion, event, doom, release, function free, issue. A reset
-doom marks every active tag of the function that has not received all its bytes. An abort doom
-marks every such tag of the stream that is not doomed already. A reset doom wins over an abort
-doom and clears the abort bit, because the reset frees the read's slot and no end item may reach
-the slot after that. A function free clears the active bit of the function's tags that are not
-quarantined, which are the tags of its done reads.
+A reset doom marks every active tag of the function that has not received all its bytes. An abort
+doom marks every such tag of the stream that is not doomed already. A reset doom wins over an
+abort doom and clears the abort bit, because the reset frees the read's slot and no end item may
+reach the slot after that. The doom request of the event stage is registered and applied in the
+next cycle from the tag state registers, so the compare of every tag's function or stream never
+waits for the completion verdict or the event context read. A tag issued in the cycle of the
+request is left out, because in event order its issue follows the doom. In the cycle in which the
+doom is applied, both read ports already see the tags it hits as doomed, with the abort bit as the
+doom leaves it, so a completion or an event in that cycle is handled as if the doom had been
+applied with its event:
+
+- A completion for a hit tag is discarded and counted late, even one that would finish the read.
+- An expiry of another tag of an aborted stream is handled as the sweep would handle it, so the
+  stream is not aborted twice and a reissue-policy stream does not reissue it.
+- A sweep of an abort-doomed tag hit by a reset doom makes no end item.
+
+Within a cycle the bits are updated in the order doom, completion, event, release, function free,
+issue. A function free clears the active bit of the function's tags, which at that point are the
+tags of its done reads. Two doom requests are never made in one cycle, because each comes from one
+event. The sweep sees the new doomed tags one cycle after the doom is applied, and ``sweep_busy``
+counts a reset doom still to be applied as work left.
 
 Events enter their own input stage in ``gfr_check_events``. One is taken a cycle, in this order:
 a reissue cancel, a function reset, a swept tag, a timer event. A swept tag or a timer event reads
@@ -812,10 +834,10 @@ Stream abort
 An abort starts in the checker's event stage, from the expiry of a read whose stream has the abort
 policy or of a read that was already reissued. In that cycle the checker quarantines the expired
 tag, sends a ``CW_END`` item with the abort code for its slot and counts ``READ_TIMEOUT`` and
-``STREAM_ABORT``. The checker's own halt bit for the stream is set at once, and every other active
-tag of the stream that has not received all its bytes is doomed with the abort kind. One cycle
-later ``abort_valid`` sets the stream's halt in ``gfr_reconfig`` and the function's ``HALTED``
-interrupt in ``gfr_irq``.
+``STREAM_ABORT``. The checker's own halt bit for the stream is set at once. In the next cycle every
+other active tag of the stream that has not received all its bytes is doomed with the abort kind,
+as described under `Completion checker`_, and ``abort_valid`` sets the stream's halt in
+``gfr_reconfig`` and the function's ``HALTED`` interrupt in ``gfr_irq``.
 
 Each read of the stream then ends as follows, depending on where it is at the abort:
 
