@@ -73,7 +73,8 @@ module gfr_buf_writer
   localparam int unsigned READ_BLOCK_W = HOST_BEAT_W - BLOCK_BEAT_W;
   localparam int unsigned BEAT_ADDR_W = BLOCK_W + BLOCK_BEAT_W;
   localparam int unsigned BANK_W = $clog2(BANKS);
-  localparam int unsigned MAP_W = READ_BLOCKS * BLOCK_W;
+  localparam int unsigned ROW_W = READ_BLOCKS * BLOCK_W;
+  localparam int unsigned MAP_W = ROW_W + BLOCK_BEAT_W;
 
   // Index widths of this build
   localparam int unsigned SLOT_W = clog2_min1(CFG.tags);
@@ -152,11 +153,15 @@ module gfr_buf_writer
   logic          [ HOST_BEAT_W-1:0] next_beat;
   logic          [ HOST_BEAT_W-1:0] cur_beat;
   logic          [ HOST_BEAT_W-1:0] spill_beat;
+  logic          [ HOST_BEAT_W-1:0] next_pos;
+  logic          [ HOST_BEAT_W-1:0] cur_pos;
+  logic          [ HOST_BEAT_W-1:0] spill_pos;
+  logic          [BLOCK_BEAT_W-1:0] map_place;
   logic          [ HOST_BEAT_W-1:0] end_beat;
   logic          [ HOST_LANE_W-1:0] start_lane;
   logic          [ HOST_LANE_W-1:0] end_lane;
-  logic          [       MAP_W-1:0] row_held;
-  logic          [       MAP_W-1:0] cur_row;
+  logic          [       ROW_W-1:0] row_held;
+  logic          [       ROW_W-1:0] cur_row;
   logic          [ BEAT_ADDR_W-1:0] cur_addr;
   logic          [ BEAT_ADDR_W-1:0] spill_addr;
   logic          [       LANES-1:0] cur_lanes;
@@ -198,11 +203,11 @@ module gfr_buf_writer
   logic          [       BANKS-1:0] track_push;
   logic          [       BANKS-1:0] head_clear;
 
-  function automatic logic [BEAT_ADDR_W-1:0] beat_addr(input logic [MAP_W-1:0] row,
-                                                       input logic [HOST_BEAT_W-1:0] beat);
+  function automatic logic [BEAT_ADDR_W-1:0] beat_addr(input logic [ROW_W-1:0] row,
+                                                       input logic [HOST_BEAT_W-1:0] pos);
     logic [READ_BLOCK_W-1:0] index;
-    index = beat[HOST_BEAT_W-1:BLOCK_BEAT_W];
-    return {row[index*BLOCK_W+:BLOCK_W], beat[BLOCK_BEAT_W-1:0]};
+    index = pos[HOST_BEAT_W-1:BLOCK_BEAT_W];
+    return {row[index*BLOCK_W+:BLOCK_W], pos[BLOCK_BEAT_W-1:0]};
   endfunction
 
   function automatic logic [LANES-1:0] lane_mask(input logic [HOST_BEAT_W-1:0] beat,
@@ -215,7 +220,7 @@ module gfr_buf_writer
     end
   endfunction
 
-  // Record the block row of each new read
+  // Record the block row and start beat of each new read
   assign map_we    = issue_valid && !issue.reissue && !issue.flush;
   assign map_waddr = issue.slot[SLOT_W-1:0];
 
@@ -223,6 +228,7 @@ module gfr_buf_writer
     for (int i = 0; i < READ_BLOCKS; i++) begin
       map_wdata[i*BLOCK_W+:BLOCK_W] = issue.row[i][BLOCK_W-1:0];
     end
+    map_wdata[ROW_W+:BLOCK_BEAT_W] = issue.place[BLOCK_BEAT_W-1:0];
   end
 
   // Look the row up on the first beat of a completion
@@ -327,27 +333,32 @@ module gfr_buf_writer
     end
   end
 
-  // Host beats of this bus beat and of its spill
+  // Host beats of this bus beat and of its spill, and their positions in the block list
   assign cur_beat   = s1_item.first ? s1_item.host_off[HOST_POS_W-1:BEAT_BYTE_W] : next_beat;
   assign spill_beat = cur_beat + HOST_BEAT_W'(1);
   assign end_beat   = HOST_BEAT_W'(s1_end_lane >> (BEAT_BYTE_W - LANE_BYTE_W));
   assign start_lane = s1_item.host_off[HOST_POS_W-1:LANE_BYTE_W];
   assign end_lane   = s1_end_lane;
-  assign cur_row    = s1_item.first ? map_rdata : row_held;
+  assign cur_row    = s1_item.first ? map_rdata[ROW_W-1:0] : row_held;
+  assign map_place  = map_rdata[ROW_W+:BLOCK_BEAT_W];
+  assign cur_pos    = s1_item.first ? cur_beat + HOST_BEAT_W'(map_place) : next_pos;
+  assign spill_pos  = cur_pos + HOST_BEAT_W'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_beat <= '0;
+      next_pos  <= '0;
       row_held  <= '0;
     end else if (s1_data) begin
       next_beat <= spill_beat;
+      next_pos  <= spill_pos;
       row_held  <= cur_row;
     end
   end
 
   // Address and lanes of both writes
-  assign cur_addr    = beat_addr(cur_row, cur_beat);
-  assign spill_addr  = beat_addr(cur_row, spill_beat);
+  assign cur_addr    = beat_addr(cur_row, cur_pos);
+  assign spill_addr  = beat_addr(cur_row, spill_pos);
   assign cur_lanes   = lane_mask(cur_beat, start_lane, end_lane);
   assign spill_lanes = lane_mask(spill_beat, start_lane, end_lane);
   assign cur_write   = s1_data && (cur_lanes != '0);
@@ -596,6 +607,44 @@ module gfr_buf_writer
   a_beat_has_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) s1_data |-> (cur_lanes != '0))
   else $error("gfr_buf_writer: beat at host beat %0d covers no lane", cur_beat);
+
+  // Keep the start beat of the open completion for the position checks
+  logic [BLOCK_BEAT_W-1:0] place_held;
+  logic [BLOCK_BEAT_W-1:0] cur_place;
+  logic [ HOST_BEAT_W-1:0] beat_pos;
+  logic [ HOST_BEAT_W-1:0] spill_beat_pos;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_held <= '0;
+    end else if (s1_data) begin
+      place_held <= cur_place;
+    end
+  end
+
+  assign cur_place = s1_item.first ? map_place : place_held;
+  assign beat_pos = cur_beat + HOST_BEAT_W'(cur_place);
+  assign spill_beat_pos = spill_beat + HOST_BEAT_W'(cur_place);
+
+  a_beat_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur_write |-> (cur_addr == {
+        cur_row[32'(beat_pos>>BLOCK_BEAT_W)*BLOCK_W+:BLOCK_W], beat_pos[BLOCK_BEAT_W-1:0]
+      }))
+  else $error("gfr_buf_writer: host beat %0d written at beat %0h", cur_beat, cur_addr);
+
+  a_spill_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spill_write |-> (spill_addr == {
+        cur_row[32'(spill_beat_pos>>BLOCK_BEAT_W)*BLOCK_W+:BLOCK_W],
+        spill_beat_pos[BLOCK_BEAT_W-1:0]
+      }))
+  else $error("gfr_buf_writer: spill of host beat %0d written at beat %0h", cur_beat, spill_addr);
+
+  a_pair_positions :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cur_write && spill_write) |-> (cur_addr[0] != spill_addr[0]))
+  else $error("gfr_buf_writer: beat and spill at beats %0h and %0h", cur_addr, spill_addr);
 
   a_writes_split :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -164,6 +164,7 @@ module gfr_check_events
     issue.host_beats,
     issue.out_beats,
     issue.nblocks,
+    issue.place,
     issue.desc_off,
     issue.desc_first,
     issue.desc_last,

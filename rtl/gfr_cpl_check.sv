@@ -201,6 +201,7 @@ module gfr_cpl_check
     issue.host_beats,
     issue.out_beats,
     issue.nblocks,
+    issue.place,
     issue.desc_off,
     issue.desc_first,
     issue.desc_last,

@@ -71,6 +71,7 @@ module gfr_egress
   localparam int unsigned BPB_W = $clog2(cfg_beats_per_block(CFG));
   localparam int unsigned BLOCK_W = $clog2(cfg_blocks(CFG));
   localparam int unsigned BEAT_ADDR_W = BLOCK_W + BPB_W;
+  localparam int unsigned PLACE_W = BPB_W;
   localparam int unsigned ROW_BLOCKS = cfg_read_blocks(CFG);
   localparam int unsigned ROW_INDEX_W = clog2_min1(ROW_BLOCKS);
   localparam int unsigned HB_W = HOST_BEATS_W;
@@ -92,6 +93,7 @@ module gfr_egress
     logic                               irq_on_done;
     logic [USER_W-1:0]                  user;
     logic [READ_BLOCKS_W-1:0]           nblocks;
+    logic [PLACE_W-1:0]                 place;
     logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
   } slot_info_t;
 
@@ -125,6 +127,8 @@ module gfr_egress
     logic                               irq_on_done;
     logic [READ_BLOCKS_W-1:0]           nblocks;
     logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
+    logic [PLACE_W-1:0]                 place;
+    logic [HB_W-1:0]                    first_pos;
     logic [BEAT_ADDR_W-1:0]             first_addr;
     logic [BEAT_ADDR_W-1:0]             pair_addr;
   } job_t;
@@ -199,6 +203,8 @@ module gfr_egress
   // Sequencer
   logic                                     seq_active;
   logic       [       HB_W-1:0]             seq_beat;
+  logic       [       HB_W-1:0]             seq_pos;
+  logic       [       HB_W-1:0]             cur_pos;
   logic       [BEAT_ADDR_W-1:0]             seq_addr;
   logic       [BEAT_ADDR_W-1:0]             single_after_addr;
   logic       [BEAT_ADDR_W-1:0]             pair_after_addr;
@@ -265,6 +271,7 @@ module gfr_egress
           irq_on_done: issue.irq_on_done,
           user: issue.user,
           nblocks: issue.nblocks,
+          place: issue.place[PLACE_W-1:0],
           row: row_of(issue.row)
       };
 
@@ -326,12 +333,12 @@ module gfr_egress
     end
   end
 
-  // Locate host beats
+  // Locate a position of the block list. Host beat v of a read sits at position v + place.
   function automatic logic [BEAT_ADDR_W-1:0] beat_address(
-      input logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row, input logic [HB_W-1:0] beat);
+      input logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row, input logic [HB_W-1:0] pos);
     logic [ROW_INDEX_W-1:0] index;
-    index = ROW_INDEX_W'(beat >> BPB_W);
-    return {row[index], beat[BPB_W-1:0]};
+    index = ROW_INDEX_W'(pos >> BPB_W);
+    return {row[index], pos[BPB_W-1:0]};
   endfunction
 
   // Build the job from the grant and the slot facts
@@ -344,6 +351,7 @@ module gfr_egress
     logic [KEEP_W-1:0] final_end;
     logic lag;
     logic [HB_W-1:0] first_beat;
+    logic [HB_W-1:0] first_pos;
     stream = lookup.stream[STREAM_W-1:0];
 
     // Read nothing of a read without blocks, whatever its outcome says
@@ -358,6 +366,7 @@ module gfr_egress
         & (DB_W + 1)'(DB - 1)) + 1'b1;
     lag = info.desc_first && (info.desc_off != '0);
     first_beat = lookup.read_first ? '0 : next_beat[stream];
+    first_pos = first_beat + HB_W'(info.place);
 
     new_job.stream = stream;
     new_job.slot = lookup.slot[SLOT_W-1:0];
@@ -383,8 +392,10 @@ module gfr_egress
     new_job.irq_on_done = info.irq_on_done;
     new_job.nblocks = info.nblocks;
     new_job.row = info.row;
-    new_job.first_addr = beat_address(info.row, first_beat);
-    new_job.pair_addr = beat_address(info.row, HB_W'(1));
+    new_job.place = info.place;
+    new_job.first_pos = first_pos;
+    new_job.first_addr = beat_address(info.row, first_pos);
+    new_job.pair_addr = beat_address(info.row, HB_W'(info.place) + HB_W'(1));
 
     // Turn a close grant into a job of one null beat
     if (lookup.close) begin
@@ -443,6 +454,7 @@ module gfr_egress
   endfunction
 
   assign cur_beat = seq_active ? seq_beat : job.first_beat;
+  assign cur_pos = seq_active ? seq_pos : job.first_pos;
   assign host_left = cur_beat < job.end_beat;
   assign lag_beat = job.lag && (cur_beat == '0);
   assign pair_try = host_left && lag_beat && (job.end_beat >= HB_W'(2));
@@ -486,8 +498,8 @@ module gfr_egress
   assign after_beat = cur_beat + (take_pair ? HB_W'(2) : HB_W'(1));
 
   // Address the next host beat ahead of the bank grant, which arrives late in the cycle
-  assign single_after_addr = beat_address(job.row, cur_beat + HB_W'(1));
-  assign pair_after_addr = beat_address(job.row, HB_W'(2));
+  assign single_after_addr = beat_address(job.row, cur_pos + HB_W'(1));
+  assign pair_after_addr = beat_address(job.row, HB_W'(job.place) + HB_W'(2));
   assign token_job_end = take_flush || take_close || take_none ||
       ((take_pair || take_single) && (after_beat == job.end_beat) && !job.flush);
   assign job_pop = token_take && token_job_end;
@@ -530,6 +542,7 @@ module gfr_egress
     if (!rst_n) begin
       seq_active  <= 1'b0;
       seq_beat    <= '0;
+      seq_pos     <= '0;
       seq_addr    <= '0;
       pending_out <= '0;
       tk_valid    <= 1'b0;
@@ -538,6 +551,7 @@ module gfr_egress
       if (token_take) begin
         seq_active <= !token_job_end;
         seq_beat   <= after_beat;
+        seq_pos    <= cur_pos + (take_pair ? HB_W'(2) : HB_W'(1));
         seq_addr   <= take_pair ? pair_after_addr : single_after_addr;
       end
       pending_out <= pending_out + PEND_W'(token_take && token.emit) - PEND_W'(beat_sent);
@@ -707,11 +721,24 @@ module gfr_egress
       (outcome.err == ERR_NONE) || (outcome.err_off <= info.length));
   assert property (@(posedge clk) disable iff (!rst_n) token_take |-> !take_none);
 
-  // The addresses prepared ahead match the host beats they stand for
+  // Every bank read sits at its host beat's position, each position in its own block
+  logic [HB_W-1:0] x_check_pos;
+  logic [HB_W-1:0] y_check_pos;
+
+  assign x_check_pos = cur_beat + HB_W'(job.place);
+  assign y_check_pos = HB_W'(1) + HB_W'(job.place);
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      !job_empty && host_left |-> x_addr == beat_address(
-      job.row, cur_beat
-  ));
+      !job_empty && host_left |->
+      (x_addr == {job.row[ROW_INDEX_W'(x_check_pos >> BPB_W)], x_check_pos[BPB_W-1:0]}));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      y_request |->
+      (y_addr == {job.row[ROW_INDEX_W'(y_check_pos >> BPB_W)], y_check_pos[BPB_W-1:0]}));
+
+  // The last host beat of a read stays inside its blocks
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && !lookup.close && (info.nblocks != '0) |->
+      (int'(info.host_beats) + int'(info.place)) <= (int'(info.nblocks) << BPB_W));
 
   // Two host beats of a pair sit in different banks
   assert property (@(posedge clk) disable iff (!rst_n) x_request && y_request |-> x_bank != y_bank);

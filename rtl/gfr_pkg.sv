@@ -128,6 +128,7 @@ package gfr_pkg;
   localparam int unsigned OUT_BEATS_W = 8;
   localparam int unsigned HOST_BEATS_W = 8;
   localparam int unsigned MAX_BEAT_ADDR_W = 12;
+  localparam int unsigned MAX_PLACE_W = 3;
   localparam int unsigned MAX_LANES = 4;
 
   // TDEST carries the stream
@@ -209,7 +210,7 @@ package gfr_pkg;
   // Egress TUSER
   typedef struct packed {
     logic [USER_W-1:0] user;
-    logic [ERR_W-1:0] err;
+    logic [ERR_W-1:0]  err;
   } gfr_eg_user_t;
 
   localparam int unsigned TUSER_W = $bits(gfr_eg_user_t);
@@ -249,6 +250,7 @@ package gfr_pkg;
     logic [HOST_BEATS_W-1:0] host_beats;
     logic [OUT_BEATS_W-1:0] out_beats;
     logic [READ_BLOCKS_W-1:0] nblocks;
+    logic [MAX_PLACE_W-1:0] place;
     logic [6:0] desc_off;
     logic desc_first;
     logic desc_last;
@@ -373,8 +375,8 @@ package gfr_pkg;
   // Checker to splitter, send a read again under a new tag. The same message goes back from
   // the splitter to the checker when a stream abort cancels a queued reissue.
   typedef struct packed {
-    logic [MAX_SLOT_W-1:0] slot;
-    logic [MAX_FUNC_W-1:0] func;
+    logic [MAX_SLOT_W-1:0]   slot;
+    logic [MAX_FUNC_W-1:0]   func;
     logic [MAX_STREAM_W-1:0] stream;
   } gfr_reissue_t;
 
@@ -461,9 +463,21 @@ package gfr_pkg;
 
   // Captured malformed descriptor or rejected completion
   typedef struct packed {
-    logic [3:0] cause;
+    logic [3:0]   cause;
     logic [127:0] data;
   } gfr_capture_t;
+
+  // Start beat of a read in its block list. The slack of a read is the unused beats of its last
+  // block. The start beat is the spread value masked to the largest 2^k - 1 that fits in the
+  // slack, so the read never needs another block.
+  function automatic logic [MAX_PLACE_W-1:0] place_start(logic [MAX_PLACE_W-1:0] slack,
+                                                         logic [MAX_PLACE_W-1:0] spread);
+    logic [MAX_PLACE_W-1:0] mask;
+    for (int unsigned k = 0; k < MAX_PLACE_W; k++) begin
+      mask[k] = slack >= MAX_PLACE_W'((1 << (k + 1)) - 1);
+    end
+    return mask & spread;
+  endfunction
 
   // MRRS code to bytes
   function automatic logic [READ_LEN_W-1:0] mrrs_bytes(logic [MRRS_CODE_W-1:0] code);

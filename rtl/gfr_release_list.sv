@@ -477,6 +477,7 @@ module gfr_release_list
       issue.addr_lo,
       issue.host_beats,
       issue.nblocks,
+      issue.place,
       issue.desc_off,
       issue.irq_on_done,
       issue.user,

@@ -97,6 +97,7 @@ module gfr_scoreboard
     issue.host_beats,
     issue.out_beats,
     issue.nblocks,
+    issue.place,
     issue.desc_off,
     issue.desc_first,
     issue.desc_last,

@@ -232,6 +232,37 @@ module gfr_split_issue
       .count(ready_count)
   );
 
+  // Start beat of the ready head
+  // Mix a free-running LFSR into the block bits, because the free-block queue is refilled in
+  // egress order and the block number alone repeats with the stream pattern.
+  localparam int unsigned BPB_W = $clog2(cfg_beats_per_block(CFG));
+  localparam int unsigned BANK_W = $clog2(CFG.banks);
+  localparam int unsigned SPREAD_SHIFT = (BANK_W > BPB_W) ? BANK_W - BPB_W : 0;
+  localparam int unsigned LFSR_W = 16;
+  localparam logic [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
+
+  logic [      LFSR_W-1:0] lfsr;
+  logic [HOST_BEATS_W-1:0] ready_room;
+  logic [       BPB_W-1:0] ready_slack;
+  logic [       BPB_W-1:0] ready_spread;
+  logic [ MAX_PLACE_W-1:0] ready_place;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lfsr <= LFSR_W'(1);
+    end else begin
+      lfsr <= (lfsr >> 1) ^ (lfsr[0] ? LFSR_TAPS : '0);
+    end
+  end
+
+  assign ready_room = (HOST_BEATS_W'(ready_head.read.nblocks) << BPB_W)
+      - ready_head.read.host_beats;
+  assign ready_slack = ready_room[BPB_W-1:0];
+  assign ready_spread = BPB_W'(ready_head.row[0] >> SPREAD_SHIFT) ^ lfsr[BPB_W-1:0];
+  assign ready_place = ready_head.read.flush ? '0 : place_start(
+      MAX_PLACE_W'(ready_slack), MAX_PLACE_W'(ready_spread)
+  );
+
   // Reissues
   logic                     ri_send_valid;
   logic                     reissue_load;
@@ -390,6 +421,7 @@ module gfr_split_issue
       out_issue.host_beats  <= ready_head.read.host_beats;
       out_issue.out_beats   <= ready_head.read.out_beats;
       out_issue.nblocks     <= ready_head.read.nblocks;
+      out_issue.place       <= ready_place;
       out_issue.desc_off    <= ready_head.read.desc_off;
       out_issue.desc_first  <= ready_head.read.desc_first;
       out_issue.desc_last   <= ready_head.read.desc_last;
@@ -495,6 +527,22 @@ module gfr_split_issue
   assert property (@(posedge clk) disable iff (!rst_n)
       collect_leave |-> int'(ready_count) < READY_DEPTH || ready_pop)
   else $error("gfr_split_issue: read left collection with the ready queue full");
+
+  a_place_in_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && !issue.reissue && (issue.nblocks != '0) |->
+      (int'(issue.host_beats) + int'(issue.place)) <= (int'(issue.nblocks) << BPB_W))
+  else $error("gfr_split_issue: start beat %0d runs past the read's blocks", issue.place);
+
+  a_slack_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ready_empty && !ready_head.read.flush |-> int'(ready_room) < (1 << BPB_W))
+  else
+    $error(
+        "gfr_split_issue: read of %0d host beats with %0d blocks has a spare block",
+        ready_head.read.host_beats,
+        ready_head.read.nblocks
+    );
 
   a_issue_blocks :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -49,6 +49,7 @@ module tb_egress;
     bit                stop_here;
     int                slot;
     int                nblocks;
+    int                place;
     logic [15:0][15:0] blocks;
     int                host_beats;
     int                out_beats;
@@ -188,6 +189,8 @@ module tb_egress;
   logic [LANES-1:0] bpois[BUF_BEATS];
   logic [BANKS-1:0] stage_valid;
   int stage_beat[BANKS];
+  int first_slot_read;
+  int second_slot_read;
 
   // Knobs
   int knob_ready_pct;
@@ -196,6 +199,8 @@ module tb_egress;
   int knob_max_delay;
   int knob_outstanding;
   bit knob_grants;
+  bit knob_full_place;
+  int cut_mrrs;
 
   // Cover points
   int cov_null_beats;
@@ -209,6 +214,8 @@ module tb_egress;
   int cov_backpressure;
   int cov_open_checks;
   int cov_open_held;
+  int cov_crossing_reads;
+  int cov_crossing_pairs;
   int beats_out;
 
   // Report a failure
@@ -232,6 +239,13 @@ module tb_egress;
 
   function automatic int host_beats_of(input longint address, input int length);
     return (int'(address % DB) + length + DB - 1) / DB;
+  endfunction
+
+  // Buffer beat of host beat v, at position v + start beat of the read's block list
+  function automatic int beat_of(input read_t read, input int v);
+    int position;
+    position = v + read.place;
+    return int'(read.blocks[position/BPB]) * BPB + position % BPB;
   endfunction
 
   // Lane poison bit of a read's host beat, fixed per read and beat
@@ -267,7 +281,7 @@ module tb_egress;
     while (offset < length) begin
       read_t  read;
       longint boundary;
-      boundary = (at / MRRS + 1) * MRRS;
+      boundary = (at / cut_mrrs + 1) * cut_mrrs;
       read = '0;
       read.stream = stream;
       read.func = stream % FUNCS;
@@ -380,7 +394,20 @@ module tb_egress;
     read.slot = free_slots[pick];
     free_slots.delete(pick);
     read.nblocks = (read.kind == KIND_FLUSH) ? 0 : (read.host_beats + BPB - 1) / BPB;
-    read.blocks = '0;
+    read.blocks  = '0;
+
+    // Start beat anywhere in the slack of the last block, often the whole slack
+    if (read.nblocks == 0) begin
+      read.place = 0;
+    end else if (knob_full_place || chance(25)) begin
+      read.place = read.nblocks * BPB - read.host_beats;
+    end else begin
+      read.place = $urandom % (read.nblocks * BPB - read.host_beats + 1);
+    end
+    if (read.nblocks != 0 && read.host_beats >= 2 && (read.place + 1) / BPB != read.place / BPB)
+    begin
+      cov_crossing_reads++;
+    end
     base = read.addr - (read.addr % DB);
     for (int k = 0; k < read.nblocks; k++) begin
       int block;
@@ -400,7 +427,7 @@ module tb_egress;
     end
     for (int v = 0; v < read.host_beats && read.nblocks > 0; v++) begin
       int address;
-      address = int'(read.blocks[v/BPB]) * BPB + (v % BPB);
+      address = beat_of(read, v);
       for (int j = 0; j < DB; j++) begin
         longint host;
         host = base + v * DB + j;
@@ -437,6 +464,7 @@ module tb_egress;
         host_beats: HOST_BEATS_W'(read.host_beats),
         out_beats: OUT_BEATS_W'(read.out_beats),
         nblocks: READ_BLOCKS_W'(read.nblocks),
+        place: MAX_PLACE_W'(read.place),
         desc_off: 7'(read.desc_off),
         desc_first: read.first,
         desc_last: read.last,
@@ -722,6 +750,10 @@ module tb_egress;
           end
           brd_poison[b] <= LANES'($urandom);
         end
+        if (b == 0) begin
+          first_slot_read  = -1;
+          second_slot_read = -1;
+        end
         stage_valid[b] = brd_valid[b] && brd_gnt[b];
         if (stage_valid[b]) begin
           int address;
@@ -737,8 +769,10 @@ module tb_egress;
             read = live[slot];
             beat_index = -1;
             for (int v = 0; v < read.host_beats; v++) begin
-              if (int'(read.blocks[v/BPB]) * BPB + (v % BPB) == address) beat_index = v;
+              if (beat_of(read, v) == address) beat_index = v;
             end
+            if (beat_index == 0) first_slot_read = slot;
+            if (beat_index == 1) second_slot_read = slot;
             if (!read.done_sent) begin
               fail($sformatf("bank read of slot %0d before its done", slot));
             end else if (beat_index < 0 ||
@@ -751,6 +785,15 @@ module tb_egress;
             end
           end
         end
+      end
+
+      // Count pair reads whose two host beats sit in different blocks
+      if (first_slot_read >= 0 && first_slot_read == second_slot_read && beat_of(
+              live[first_slot_read], 0
+          ) / BPB != beat_of(
+              live[first_slot_read], 1
+          ) / BPB) begin
+        cov_crossing_pairs++;
       end
 
       // Reads released by the egress, in grant order
@@ -952,6 +995,39 @@ module tb_egress;
     wait_idle("null behind", 4000);
   endtask
 
+  // Unaligned first reads whose host beats 0 and 1 sit in different blocks, because the start
+  // beat is the whole slack: 3 and 5 host beats on a 128-byte bus, 9 on a 32-byte bus
+  task automatic place_case();
+    int stream;
+    int pairs_before;
+    int expected_pairs;
+    stream = 3 % STREAMS;
+    $display("phase start beat: pair reads across a block boundary");
+    pairs_before = cov_crossing_pairs;
+    knob_full_place = 1'b1;
+    expected_pairs = 0;
+    if (DB == 128) begin
+      add_desc(stream, 64'hA_0000_0040, 256, 99, 1'b0, 0, 0, -1);
+      add_desc(stream, 64'hA_0001_00C0, 320 + 4 * DB, 99, 1'b0, 0, 0, -1);
+      cut_mrrs = 1024;
+      add_desc(stream, 64'hA_0002_0040, 512, 99, 1'b0, 0, 0, -1);
+      add_desc(stream, 64'hA_0003_0040, 512 + 2 * DB + 5, 99, 1'b0, 0, 0, -1);
+      expected_pairs = 4;
+    end else begin
+      add_desc(stream, 64'hA_0000_0010, 256, 99, 1'b0, 0, 0, -1);
+      add_desc(stream, 64'hA_0001_00F0, 272 + 3 * DB + 1, 99, 1'b0, 0, 0, -1);
+      expected_pairs = 2;
+    end
+    wait_idle("start beat", 8000);
+    cut_mrrs = MRRS;
+    knob_full_place = 1'b0;
+    $display("start beat: %0d pair reads across two blocks, %0d expected",
+             cov_crossing_pairs - pairs_before, expected_pairs);
+    if (cov_crossing_pairs - pairs_before < expected_pairs) begin
+      fail("a pair read across two blocks was not made");
+    end
+  endtask
+
   // Flush reads without a tag, of aligned and unaligned descriptors over several reads
   task automatic flush_case();
     int stream;
@@ -1052,6 +1128,10 @@ module tb_egress;
     knob_max_delay = 6;
     knob_outstanding = 4;
     knob_grants = 1'b1;
+    knob_full_place = 1'b0;
+    cut_mrrs = MRRS;
+    cov_crossing_reads = 0;
+    cov_crossing_pairs = 0;
     for (int t = 0; t < SLOTS; t++) begin
       free_slots.push_back(t);
       live_valid[t] = 1'b0;
@@ -1076,6 +1156,7 @@ module tb_egress;
     if (!init_done) fail("init_done low after reset");
 
     null_beat_case();
+    place_case();
     flush_case();
     abort_case();
 
@@ -1093,9 +1174,12 @@ module tb_egress;
              cov_null_beats, cov_null_open, cov_flush_reads, cov_cut_reads);
     $display("cover: abort beats %0d, poison beats %0d, stalled %0d, open checks %0d (%0d stalled)",
              cov_abort_beats, cov_poison_beats, cov_backpressure, cov_open_checks, cov_open_held);
+    $display("cover: reads with beats 0 and 1 in two blocks %0d, pair reads across blocks %0d",
+             cov_crossing_reads, cov_crossing_pairs);
     if (cov_null_beats < 3 || cov_flush_reads == 0 || cov_cut_reads == 0 ||
         cov_abort_beats == 0 || cov_poison_beats == 0 || cov_backpressure == 0 ||
-        cov_open_checks == 0 || cov_open_held == 0) begin
+        cov_open_checks == 0 || cov_open_held == 0 || cov_crossing_reads < 10 ||
+        cov_crossing_pairs < 4) begin
       fail("a cover point was never reached");
     end
     $display("%s: %0d descriptors, %0d beats, %0d errors", test_name, desc_count, beats_out,

@@ -52,6 +52,7 @@ module tb_release;
     bit                early_wanted;
     int                slot;
     int                nblocks;
+    int                place;
     logic [15:0][15:0] blocks;
     int                host_beats;
     int                out_beats;
@@ -635,6 +636,9 @@ module tb_release;
       end
     end
     read.blocks = block_list;
+
+    // Start beat anywhere in the slack of the last block
+    read.place = (read.nblocks == 0) ? 0 : $urandom % (read.nblocks * BPB - read.host_beats + 1);
     om = read.offset % DB;
     beat_count = (om + read.length) / DB;
     if (read.last && ((om + read.length) % DB != 0)) begin
@@ -680,6 +684,7 @@ module tb_release;
         host_beats: HOST_BEATS_W'(read.host_beats),
         out_beats: OUT_BEATS_W'(read.out_beats),
         nblocks: READ_BLOCKS_W'(read.nblocks),
+        place: MAX_PLACE_W'(read.place),
         desc_off: 7'(read.desc_off),
         desc_first: read.first,
         desc_last: read.last,
@@ -705,7 +710,7 @@ module tb_release;
     base = read.addr - (read.addr % DB);
     for (int v = 0; v < read.host_beats; v++) begin
       int address;
-      address = int'(read.blocks[v/BPB]) * BPB + (v % BPB);
+      address = int'(read.blocks[(v+read.place)/BPB]) * BPB + (v + read.place) % BPB;
       for (int j = 0; j < DB; j++) begin
         longint host;
         host = base + v * DB + j;
@@ -1109,6 +1114,7 @@ module tb_release;
               host_beats: HOST_BEATS_W'($urandom),
               out_beats: OUT_BEATS_W'($urandom),
               nblocks: READ_BLOCKS_W'($urandom),
+              place: MAX_PLACE_W'($urandom),
               desc_off: 7'($urandom),
               desc_first: 1'($urandom),
               desc_last: 1'($urandom),
@@ -1622,8 +1628,8 @@ module tb_release;
     per_stream = (((SLOTS < BLOCKS) ? SLOTS : BLOCKS) * 3 / 4) / STREAMS;
     per_stream = per_stream - per_stream % reads_per_desc;
     count = per_stream * STREAMS;
-    $display("phase grant spread %s: %0d streams, %0d one-beat reads each, %0d a descriptor",
-             name, STREAMS, per_stream, reads_per_desc);
+    $display("phase grant spread %s: %0d streams, %0d one-beat reads each, %0d a descriptor", name,
+             STREAMS, per_stream, reads_per_desc);
 
     // Hold grants while every read becomes done
     for (int f = 0; f < FUNCS; f++) begin
@@ -1665,8 +1671,9 @@ module tb_release;
     end
     fork
       wait_idle("grant spread", 20000);
-      for (int waited = 0; total_beats - beats_before < longint'(count) && waited < 20000;
-           waited++) begin
+      for (
+          int waited = 0; total_beats - beats_before < longint'(count) && waited < 20000; waited++
+      ) begin
         @(posedge clk);
         #1;
         if (total_beats != beats_before && first_beat < 0) first_beat = cycle;
@@ -1678,19 +1685,22 @@ module tb_release;
       func_mrrs[f] = mrrs_before[f];
     end
     cycles = int'(rate_last - rate_first + 1);
-    beats = total_beats - beats_before;
+    beats  = total_beats - beats_before;
     $display("grant spread %s: %0d reads granted in %0d cycles, %0.3f grants a cycle against 0.95",
              name, rate_grants, cycles, real'(rate_grants) / real'(cycles));
-    $display("grant spread %s: %0d beats out in %0d cycles, %0.3f beats a cycle against 0.95",
-             name, beats, last_beat - first_beat + 1,
-             real'(beats) / real'(last_beat - first_beat + 1));
+    $display("grant spread %s: %0d beats out in %0d cycles, %0.3f beats a cycle against 0.95", name,
+             beats, last_beat - first_beat + 1, real'(beats) / real'(last_beat - first_beat + 1));
     if (rate_grants != count || real'(rate_grants) < 0.95 * real'(cycles)) begin
-      fail($sformatf("%0d one-beat reads of %0d streams took %0d cycles of grants", count,
-                     STREAMS, cycles));
+      fail($sformatf(
+           "%0d one-beat reads of %0d streams took %0d cycles of grants", count, STREAMS, cycles));
     end
     if (beats != count || real'(beats) < 0.95 * real'(last_beat - first_beat + 1)) begin
-      fail($sformatf("%0d one-beat reads of %0d streams left in %0d cycles", count, STREAMS,
-                     last_beat - first_beat + 1));
+      fail($sformatf(
+           "%0d one-beat reads of %0d streams left in %0d cycles",
+           count,
+           STREAMS,
+           last_beat - first_beat + 1
+           ));
     end
   endtask
 

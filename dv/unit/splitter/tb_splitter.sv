@@ -269,58 +269,60 @@ module tb_splitter;
   int unsigned     ready_gate;
   int unsigned     tag_gate;
   int unsigned     lat_min;
+  int unsigned     place_reads;
+  int unsigned     place_banks      [CFG.banks];
   int unsigned     lat_max;
   int unsigned     np_window;
   int unsigned     np_delay;
   int unsigned     reissue_rate;
   int unsigned     realloc_gate;
-  bit              stall_free       [STREAMS];
+  bit              stall_free       [  STREAMS];
   int unsigned     tag_pool_limit;
   int unsigned     blk_pool_limit;
 
   // Model of the producer and the expected reads
-  gfr_desc_t       send_q           [      $];
-  model_desc_t     exp_q            [STREAMS]      [$];
-  int unsigned     exp_off          [STREAMS];
-  int unsigned     slots_free       [STREAMS];
-  int unsigned     cause_q          [      $];
-  gfr_desc_t       cause_desc_q     [      $];
+  gfr_desc_t       send_q           [        $];
+  model_desc_t     exp_q            [  STREAMS]    [$];
+  int unsigned     exp_off          [  STREAMS];
+  int unsigned     slots_free       [  STREAMS];
+  int unsigned     cause_q          [        $];
+  gfr_desc_t       cause_desc_q     [        $];
   bit              send_busy;
   gfr_desc_t       send_now;
   bit              check_busy;
   gfr_desc_t       check_now;
 
   // Model of the pools and the controller
-  int unsigned     tag_free         [      $];
-  int unsigned     slot_free        [      $];
-  int unsigned     blk_free         [      $];
-  int unsigned     tags_used        [  FUNCS];
-  int unsigned     fblk_used        [  FUNCS];
-  int unsigned     sblk_used        [STREAMS];
-  int unsigned     taken_q          [      $];
-  alloc_t          alloc_q          [      $];
+  int unsigned     tag_free         [        $];
+  int unsigned     slot_free        [        $];
+  int unsigned     blk_free         [        $];
+  int unsigned     tags_used        [    FUNCS];
+  int unsigned     fblk_used        [    FUNCS];
+  int unsigned     sblk_used        [  STREAMS];
+  int unsigned     taken_q          [        $];
+  alloc_t          alloc_q          [        $];
   int unsigned     realloc_tag      [int unsigned];
   outstanding_t    outstanding      [int unsigned];
-  longint unsigned np_return_at     [      $];
+  longint unsigned np_return_at     [        $];
   int unsigned     np_limit;
   int unsigned     np_window_set;
-  int unsigned     reissue_q        [      $];
-  gfr_slot_free_t  free_q           [      $];
-  int unsigned     flush_held       [STREAMS];
+  int unsigned     reissue_q        [        $];
+  gfr_slot_free_t  free_q           [        $];
+  int unsigned     flush_held       [  STREAMS];
 
   // Live settings held by the model
-  int unsigned     mrrs_live        [  FUNCS];
-  int unsigned     mrrs_old         [  FUNCS];
-  bit              after_commit     [  FUNCS];
-  int              commit_to        [  FUNCS];
-  longint unsigned commit_at        [  FUNCS];
+  int unsigned     mrrs_live        [    FUNCS];
+  int unsigned     mrrs_old         [    FUNCS];
+  bit              after_commit     [    FUNCS];
+  int              commit_to        [    FUNCS];
+  longint unsigned commit_at        [    FUNCS];
   longint unsigned commit_wait_max;
   int unsigned     commits_done;
-  bit              hold_tb          [  FUNCS];
-  bit              hold_quiet       [  FUNCS];
-  bit              gated_tb         [STREAMS];
-  bit              dropping         [STREAMS];
-  bit              halt_seen        [STREAMS];
+  bit              hold_tb          [    FUNCS];
+  bit              hold_quiet       [    FUNCS];
+  bit              gated_tb         [  STREAMS];
+  bit              dropping         [  STREAMS];
+  bit              halt_seen        [  STREAMS];
   bit              fence_on;
   int unsigned     fence_func;
   bit              fence_offered;
@@ -331,8 +333,8 @@ module tb_splitter;
   int unsigned     issued_reads;
   int unsigned     issued_flush;
   int unsigned     issued_reissue;
-  int unsigned     issued_func      [  FUNCS];
-  int unsigned     reissued_func    [  FUNCS];
+  int unsigned     issued_func      [    FUNCS];
+  int unsigned     reissued_func    [    FUNCS];
   int unsigned     accepted_descs;
   int unsigned     malformed_descs;
   int unsigned     evt_accepted;
@@ -341,9 +343,9 @@ module tb_splitter;
   int unsigned     evt_reissued;
   int unsigned     rate_count;
   bit              rate_on;
-  int unsigned     flush_count      [STREAMS];
-  int unsigned     converted_count  [STREAMS];
-  int unsigned     cancel_count     [STREAMS];
+  int unsigned     flush_count      [  STREAMS];
+  int unsigned     converted_count  [  STREAMS];
+  int unsigned     cancel_count     [  STREAMS];
   int unsigned     dead_reissues;
   int unsigned     reads_after_halt;
 
@@ -707,6 +709,7 @@ module tb_splitter;
              ));
       end
     end
+    check_place();
     o.release_at = cycle + $urandom_range(lat_max, lat_min);
     if (outstanding.exists(issue.slot)) fail($sformatf("slot %0d issued twice", issue.slot));
     outstanding[issue.slot] = o;
@@ -723,6 +726,36 @@ module tb_splitter;
     if (exp_off[s] == exp_q[s][0].length) begin
       void'(exp_q[s].pop_front());
       exp_off[s] = 0;
+    end
+  endtask
+
+  // The start beat stays inside the slack of the last block, masked to the largest 2^k - 1
+  // that fits. With the whole block as mask, host beat 0 must land on every bank.
+  task automatic check_place();
+    int unsigned slack;
+    int unsigned mask;
+    int unsigned position;
+    int unsigned bank;
+    if (issue.nblocks == 0) begin
+      if (issue.place != 0) fail($sformatf("read without blocks has start beat %0d", issue.place));
+      return;
+    end
+    slack = int'(issue.nblocks) * BPB - int'(issue.host_beats);
+    mask  = 0;
+    while (2 * mask + 1 <= slack) mask = 2 * mask + 1;
+    if (int'(issue.place) > slack || (int'(issue.place) & ~mask) != 0) begin
+      fail($sformatf(
+           "start beat %0d for %0d host beats in %0d blocks",
+           issue.place,
+           issue.host_beats,
+           issue.nblocks
+           ));
+    end
+    if (slack == BPB - 1 && !issue.flush) begin
+      position = int'(issue.place);
+      bank = (int'(issue.row[0]) * BPB + position) % CFG.banks;
+      place_banks[bank]++;
+      place_reads++;
     end
   endtask
 
@@ -1701,6 +1734,14 @@ module tb_splitter;
     if (evt_reissued != issued_reissue) fail("read_reissued events differ from reissues");
     if (issued_reissue == 0) fail("no reissue was exercised");
     if (issued_flush == 0) fail("no flush read was exercised");
+    $display("[%0d] host beat 0 of %0d reads with a whole block of slack, by bank: %p", cycle,
+             place_reads, place_banks);
+    if (place_reads < 64) fail("too few reads with a whole block of slack to judge the spread");
+    foreach (place_banks[b]) begin
+      if (place_banks[b] * 2 * CFG.banks < place_reads) begin
+        fail($sformatf("bank %0d holds host beat 0 of only %0d reads", b, place_banks[b]));
+      end
+    end
     $display("[%0d] %0d descriptors accepted, %0d malformed, %0d reads, %0d flush, %0d reissued",
              cycle, accepted_descs, malformed_descs, issued_reads, issued_flush, issued_reissue);
     if (errors == 0) begin

@@ -17,6 +17,10 @@ module tb_writer;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_ROWS);
   localparam int unsigned PAGE_BYTES = 4096;
 
+  // Reads that start a block list at the last beat of a block
+  localparam int CROSS_ADDR[3] = '{64, 64, 16};
+  localparam int CROSS_LEN[3] = '{256, 512, 256};
+
   // Bank policy and budgets from the buffer description
   localparam int unsigned MARK = 2;
   localparam int unsigned WAIT_LIMIT = 8;
@@ -62,6 +66,8 @@ module tb_writer;
     int           unverified;
     int           issue_cycle;
     bit           page_end;
+    int           place;
+    bit           directed;
   endclass
 
   class check_c;
@@ -113,21 +119,22 @@ module tb_writer;
   logic         [     BANKS-1:0][      LANES-1:0] brd_poison;
 
   // Model state
-  read_c                                          reads             [int];
-  int                                             free_slots        [    $];
-  int                                             free_blocks       [    $];
-  int                                             active            [    $];
-  int                                             owner             [int];
-  expect_c                                        expected          [    $];
-  int                                             pend_addr         [BANKS] [$];
-  int                                             pend_lanes        [BANKS] [$];
-  int                                             wait_model        [BANKS];
-  check_c                                         check_q           [BANKS] [$];
-  check_c                                         req_chk           [BANKS];
-  int                                             due_cycle         [BANKS] [$];
-  check_c                                         due_chk           [BANKS] [$];
-  int                                             directed_addr     [    $];
-  int                                             directed_len      [    $];
+  read_c                                          reads               [int];
+  int                                             free_slots          [    $];
+  int                                             free_blocks         [    $];
+  int                                             active              [    $];
+  int                                             owner               [int];
+  expect_c                                        expected            [    $];
+  int                                             pend_addr           [BANKS] [$];
+  int                                             pend_lanes          [BANKS] [$];
+  int                                             wait_model          [BANKS];
+  check_c                                         check_q             [BANKS] [$];
+  check_c                                         req_chk             [BANKS];
+  int                                             due_cycle           [BANKS] [$];
+  check_c                                         due_chk             [BANKS] [$];
+  int                                             directed_addr       [    $];
+  int                                             directed_len        [    $];
+  int                                             directed_place      [    $];
   completion_c                                    sending;
   expect_c                                        sending_expect;
 
@@ -184,6 +191,10 @@ module tb_writer;
   int                                             n_pairs;
   int                                             n_checks;
   int                                             n_page_end;
+  int                                             n_placed;
+  int                                             n_crossing;
+  int                                             n_directed_crossing;
+  int                                             directed_crossing;
   int                                             n_ignored_issues;
   int                                             n_mark_wins;
   int                                             n_aged_wins;
@@ -192,7 +203,7 @@ module tb_writer;
   int                                             n_resets;
   int                                             max_latency;
   int                                             max_queue;
-  int                                             latency_hist      [   16];
+  int                                             latency_hist        [   16];
 
   gfr_buf_writer #(
       .CFG(CFG)
@@ -252,9 +263,11 @@ module tb_writer;
     return int'($urandom_range(99, 0));
   endfunction
 
-  // Buffer beat that holds host beat h of a read
+  // Buffer beat that holds host beat h of a read, at position h + start beat of its block list
   function automatic int beat_addr_of(input read_c rd, input int host_beat);
-    return rd.blocks[host_beat/BEATS_PER_BLOCK] * BEATS_PER_BLOCK + host_beat % BEATS_PER_BLOCK;
+    int position;
+    position = host_beat + rd.place;
+    return rd.blocks[position/BEATS_PER_BLOCK] * BEATS_PER_BLOCK + position % BEATS_PER_BLOCK;
   endfunction
 
   // Lanes a completion covers, as beat address * LANES + lane
@@ -270,12 +283,13 @@ module tb_writer;
   endfunction
 
   // Pick a read the way the splitter cuts them
-  function automatic void pick_read(output int addr_lo, output int length);
+  function automatic void pick_read(output int addr_lo, output int length, output int place);
     int mrrs;
     int base;
     int offset;
     int room;
     int shape;
+    place = -1;
     if (whole_reads) begin
       addr_lo = int'($urandom_range(PAGE_BYTES / CFG.max_mrrs - 1, 0)) * CFG.max_mrrs;
       length  = CFG.max_mrrs;
@@ -284,6 +298,7 @@ module tb_writer;
     if (directed_addr.size() != 0) begin
       addr_lo = directed_addr.pop_front();
       length  = directed_len.pop_front();
+      place   = directed_place.pop_front();
       return;
     end
     mrrs   = 128 << $urandom_range($clog2(CFG.max_mrrs / 128), 0);
@@ -362,18 +377,21 @@ module tb_writer;
     read_c rd;
     int addr_lo;
     int length;
+    int place;
     int host_beats;
     int nblocks;
+    int slack;
     gfr_issue_t item;
     if (free_slots.size() == 0) begin
       return 1'b0;
     end
-    pick_read(addr_lo, length);
+    pick_read(addr_lo, length, place);
     host_beats = (addr_lo % DB + length + DB - 1) / DB;
     nblocks = (host_beats + BEATS_PER_BLOCK - 1) / BEATS_PER_BLOCK;
     if (free_blocks.size() < nblocks) begin
       directed_addr.push_front(addr_lo);
       directed_len.push_front(length);
+      directed_place.push_front(place);
       return 1'b0;
     end
     rd = new;
@@ -383,6 +401,15 @@ module tb_writer;
     rd.length = length;
     rd.page_end = (addr_lo == PAGE_BYTES - 1) && (length == 1);
     rd.issue_cycle = cycle;
+
+    // Start beat anywhere in the slack of the last block, often the whole slack, and always when
+    // directed
+    slack = nblocks * BEATS_PER_BLOCK - host_beats;
+    rd.directed = place >= 0;
+    rd.place = (rd.directed || rand_pct() < 25) ? slack : int'($urandom_range(slack, 0));
+    if (rd.place != 0) begin
+      n_placed++;
+    end
     for (int i = 0; i < nblocks; i++) begin
       int pick;
       pick = int'($urandom_range(free_blocks.size() - 1, 0));
@@ -407,6 +434,7 @@ module tb_writer;
     item.length = READ_LEN_W'(length);
     item.host_beats = HOST_BEATS_W'(host_beats);
     item.nblocks = READ_BLOCKS_W'(nblocks);
+    item.place = MAX_PLACE_W'(rd.place);
     for (int i = 0; i < nblocks; i++) begin
       item.row[i] = MAX_BLOCK_W'(rd.blocks[i]);
     end
@@ -626,6 +654,16 @@ module tb_writer;
     if (rd.unverified == 0 && rd.to_send.size() == 0) begin
       if (rd.page_end) begin
         n_page_end++;
+      end
+      if (beat_addr_of(
+              rd, 0
+          ) / BEATS_PER_BLOCK != beat_addr_of(
+              rd, 1
+          ) / BEATS_PER_BLOCK && rd.image.size() + rd.addr_lo % DB > DB) begin
+        n_crossing++;
+        if (rd.directed) begin
+          n_directed_crossing++;
+        end
       end
       foreach (rd.blocks[i]) begin
         free_blocks.push_back(rd.blocks[i]);
@@ -1184,6 +1222,25 @@ module tb_writer;
         PAGE_BYTES - 65
     };
     directed_len = '{1, 4, 2, 128, CFG.max_mrrs, 2, 2, 68, 1, CFG.max_mrrs - 1, 65};
+    directed_place = '{-1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1};
+
+    // Reads whose host beats 0 and 1 sit in different blocks, with the start beat at the whole
+    // slack: 3 and 5 host beats on a 128-byte bus, 9 on a 32-byte bus
+    directed_crossing = 0;
+    foreach (CROSS_ADDR[i]) begin
+      int host_beats;
+      int slack;
+      directed_addr.push_back(CROSS_ADDR[i]);
+      directed_len.push_back(CROSS_LEN[i]);
+      directed_place.push_back(1);
+      host_beats = (CROSS_ADDR[i] % DB + CROSS_LEN[i] + DB - 1) / DB;
+      slack = (host_beats + BEATS_PER_BLOCK - 1) / BEATS_PER_BLOCK * BEATS_PER_BLOCK - host_beats;
+      if (host_beats >= 2 && slack == BEATS_PER_BLOCK - 1) begin
+        directed_crossing++;
+        $display("directed read at %0d of %0d bytes: %0d host beats, start beat %0d",
+                 CROSS_ADDR[i], CROSS_LEN[i], host_beats, slack);
+      end
+    end
 
     wait (cycle >= total_cycles);
     traffic_on = 1'b0;
@@ -1214,6 +1271,9 @@ module tb_writer;
              max_burst_reports, REPORT_BOUND);
     $display("event burst: %0d items, %0d events, reports on the event lane %0d", n_burst_items,
              n_burst_events, n_event_lane);
+    $display(
+        "reads with a start beat %0d, host beats 0 and 1 in two blocks %0d (directed %0d of %0d)",
+        n_placed, n_crossing, n_directed_crossing, directed_crossing);
     $display("latency with free banks: %0d reports, worst %0d cycles", n_latency, max_latency);
     for (int i = 0; i < 16; i++) begin
       if (latency_hist[i] != 0) begin
@@ -1247,7 +1307,8 @@ module tb_writer;
         || n_page_end < 2 || n_ignored_issues < 10 || n_interleaved < 5 || n_resets < 1
         || n_latency < 100 || max_queue < int'(MARK) || n_two_items < 50
         || n_two_inside < 10 || n_burst_items < 2000 || n_burst_events < 400
-        || n_event_lane < 100) begin
+        || n_event_lane < 100 || n_placed < 100 || n_crossing < 10 || directed_crossing < 1
+        || n_directed_crossing != directed_crossing) begin
       fail("run did not reach every case");
     end
 
