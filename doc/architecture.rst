@@ -47,7 +47,7 @@ large build. Their sizes and tiling are listed under `Arrays`_.
    * - ``gfr_split_issue``
      - Reserves slot, tag and blocks, collects blocks, sends requests, turns dead reads into
        flush broadcasts
-     - Cut queue, collector, ready queue, output register, NP count (flops)
+     - Cut queue, collector, ready queue, output register, NP count, start-beat LFSR (flops)
      - None
    * - ``gfr_split_reissue``
      - Keeps the request record, takes a new tag for each reissue, cancels or drops reissues of
@@ -228,7 +228,8 @@ there (cancelled) and takes nothing. One collector then takes one block a cycle.
 block only when the two-entry ready queue has room, so the next read starts in the same cycle and
 a read of b blocks holds the collector for b cycles. The output register prefers a reissue over
 the ready queue and sends while ``np_credit_limit - consumed``, with the limit registered one
-cycle, is between 1 and 128 modulo 256.
+cycle, is between 1 and 128 modulo 256. A read popped from the ready queue into the output
+register takes its start beat there, as described under `Buffer bank policy`_.
 
 Reads that cannot be sent leave the output register as flush broadcasts, without a request and
 without NP credit:
@@ -388,7 +389,9 @@ S1         Rotate by whole lanes, merge the previous beat's carry below the rota
 Output     Register up to two writes on ``bwr[0..1]``
 =========  ================================================================================
 
-The spill is written only with a completion's last beat. Each write is recorded with the id of
+The block map copy holds the start beat beside each row. On a completion's first beat the writer
+adds it to the host beat from ``host_off``, and later beats take the next position from a
+register. The spill is written only with a completion's last beat. Each write is recorded with the id of
 its report entry in a four-entry tracking queue of its bank. The report queue holds 64 entries in
 checker order, and takes the ``cw`` item and the ``cwe`` event item of one cycle, the event
 behind. An abort end item carries no bytes, because the scoreboard ends the read at its own count.
@@ -502,7 +505,10 @@ Output     Rotate by the remaining 0 to 7 bytes into the output register
 =========  ================================================================================
 
 ``gfr_egress`` holds the take, lookup and sequence stages, and ``gfr_egress_pack`` the mask, mix
-and output stages with the residue RAM. Residue forwarding covers a grant that follows one of the
+and output stages with the residue RAM. The lookup adds the read's start beat to the first host
+beat of the job and addresses it, and the pair address is that of position s + 1, which can be in
+the next block. The sequencer keeps the position of its next host beat beside the host beat, so
+the next bank address is prepared from registers, away from the late bank grant. Residue forwarding covers a grant that follows one of the
 same stream. The residue RAM is read in the mask stage, one cycle ahead of the mix, and misses a
 residue written by the mix stage in that cycle, so a live register keeps the last residue written
 with its stream and replaces the RAM data on a match. ``eg_done`` leaves three cycles after the
@@ -572,11 +578,11 @@ Completion context             512 x 33        4 ``fakeregfile_128x64``    128 x
 Event context                  512 x 20        4 ``fakeregfile_128x64``    128 x 14    flops
 Cancel function                512 x 4         flops                       128 x 2     flops
 Checker progress               512 x 13        4 ``fakeregfile_128x64``    128 x 13    flops
-Writer block map               512 x 144       12 ``fakeregfile_128x64``   128 x 112   2 ``fakeregfile_128x64``
+Writer block map               512 x 145       12 ``fakeregfile_128x64``   128 x 115   2 ``fakeregfile_128x64``
 Scoreboard length              512 x 13        4 ``fakeregfile_128x64``    128 x 13    flops
 Scoreboard progress            512 x 14        4 ``fakeregfile_128x64``    128 x 14    flops
 Link                           512 x 22        4 ``fakeregfile_128x64``    128 x 18    flops
-Egress slot info               512 x 195       16 ``fakeregfile_128x64``   128 x 159   3 ``fakeregfile_128x64``
+Egress slot info               512 x 196       16 ``fakeregfile_128x64``   128 x 162   3 ``fakeregfile_128x64``
 Egress read outcome            512 x 17        4 ``fakeregfile_128x64``    128 x 17    flops
 Egress residue                 64 x 1,027      17 ``fakeregfile_64x64``    16 x 259    6 ``fakeregfile_32x46``
 Active, quarantine deadline    512 x 17        4 ``fakeregfile_128x64``    128 x 17    flops
@@ -601,8 +607,33 @@ credits, and the counters (17 banks of 16 events of 32 bits in the large build).
 Buffer bank policy
 ------------------
 
-A buffer beat address is ``{block, beat in block}`` and the bank is its low two bits. Each bank
-performs one access a cycle.
+A buffer beat address is ``{block, beat in block}`` and the bank is its low bits (two in the
+large and small builds, one in the formal build). Each bank performs one access a cycle.
+
+A read of h host beats holds n = ceil(h / beats per block) blocks, listed in its block row. Its
+host beat v is placed at position p = v + s of the row, which is beat ``p mod`` beats per block of
+the row's block ``p div`` beats per block. The start beat s is chosen once, when the splitter pops
+the read from its ready queue, and travels in the ``place`` field of the issue broadcast. The
+writer and the egress keep it beside their copies of the block row, and a reissue, which keeps its
+slot and blocks, keeps it too. Byte lanes do not move, so only the beat address of each write and
+each bank read changes.
+
+The start beat is taken from the slack of the read, n x beats per block - h, which is less than
+one block:
+
+- m is the largest 2^k - 1 not above the slack, a priority mask of at most three bits.
+- x is the first block number shifted right by log2(banks) - log2(beats per block) when that is
+  positive (by one bit in the large build), so that it does not repeat the block's own bank bits.
+- r is the low bits of a 16-bit LFSR in ``gfr_split_issue`` that steps every cycle.
+- s = m AND (x XOR r). A read without slack, and a flush read, has s = 0.
+
+Since s never exceeds the slack, the last host beat sits at position h - 1 + s, inside the read's
+own blocks, and no read takes an extra block. A one-beat read of the large build has a slack of one
+beat and lands on any of the four banks, and one of the small build has a slack of seven beats and
+does the same. Without the start beat every one-beat read sits at beat 0 of its block, on banks 0
+and 2 in the large build and bank 0 in the small one. The LFSR term is needed because the free-block
+queue is refilled in egress order, so the block numbers that one stream receives repeat with the
+stream pattern.
 
 =======================  ====================================================
 Parameter                Value
@@ -619,11 +650,18 @@ The head write is performed when the queue holds at least ``MARK`` writes, when 
 egress read is granted. A queued write is therefore performed within 8 cycles, which keeps the
 writer's report queue bounded.
 
-The queue bound follows from the writer. Its two writes of one cycle are consecutive beats of one
-read, which differ in the low bank bit, so a bank receives at most one write a cycle. At two or
-more queued writes one write is performed every cycle, so the count never rises above two and
-the third entry is spare. ``a_no_overflow`` and ``a_bound`` in ``gfr_bank`` check the bound of
-three, and ``a_writes_split`` in ``gfr_buf_writer`` checks the bank rule.
+The queue bound follows from the writer. Its two writes of one cycle are the beat and the spill
+of one completion, at positions p and p + 1 of one read. The low bank bit is the low bit of the
+beat in the block, which is the low bit of the position even when p + 1 starts the next block,
+because a block holds an even number of beats. The two writes therefore differ in the low bank bit,
+and a bank receives at most one write a cycle. At two or more queued writes one write is performed
+every cycle, so the count never rises above two and the third entry is spare. ``a_no_overflow`` and
+``a_bound`` in ``gfr_bank`` check the bound of three, ``a_writes_split`` and ``a_pair_positions``
+in ``gfr_buf_writer`` check the bank rule, and ``a_beat_position`` and ``a_spill_position`` check
+each write address against its position. The same argument puts host beats 0 and 1 of an egress
+pair read in different banks. With s > 0 they can sit in different blocks (host beats 0 and 1 of a
+256-byte read at offset 64 with s = 1 in the large build), so the egress takes the block of each
+position separately and asserts every bank read address against it.
 
 The egress never reads a beat with a queued write, because it reads a read only after ``done``,
 and a completion is reported only after all its writes have been performed.
@@ -710,6 +748,13 @@ grants one read a cycle to a single stream whose reads are done, however long it
 
 ``make tb_throughput_large`` measures 0.8496 full output beats a cycle over 200,000 cycles under
 the conditions of the target, after 30,000 cycles of warm-up.
+
+With every stream on one function and every read one output beat long (MRRS 128 and 4 KiB
+descriptors on the large build, 32-byte descriptors on the small one), each output beat costs one
+write and one read of a bank, and the start beat spreads these over the four banks. Completions
+return after 40 to 80 cycles. ``make tb_split_rate_func_large`` measures 0.9880 read requests and
+0.9721 output beats a cycle over 20,000 cycles, and ``make tb_split_rate_func_small`` measures
+0.9674 and 0.9675, against a target of one read a cycle that passes at 0.95.
 
 Function reset
 --------------
@@ -851,10 +896,8 @@ A quota shrink under full load returns the function's buffer in 1,218 cycles on 
 (``make tb_quota_shrink_large tb_quota_shrink_small``, listed in ``dv/known_failures.txt``). The
 reads in flight when the commit is written still need a round trip and their share of the link.
 
-With every stream busy and every read one output beat long, the output reaches 0.787 beats a cycle
-on the large build and 0.50 on the small one (``make tb_split_rate_func_large
-tb_split_rate_func_small``), short of one beat a cycle. The release sequencer and the egress grant
-and send one beat a cycle across every stream when the banks always grant (``make unit_release``),
-so the loss is in the banks: a one-beat read sits at beat 0 of its block, which puts every such
-read on banks 0 and 2 in the large build (blocks of two beats) and on bank 0 in the small one
-(blocks of eight), and each output beat needs a write and a read of that single-port bank.
+One-beat reads are bounded by blocks, not banks, when the round trip is long. Such a read holds
+a 256-byte block from its issue until the egress has read it, so with a round trip of 300 to 900
+cycles the 512 blocks of the large build carry no more than about 512 / 600 = 0.85 one-beat reads a
+cycle, whatever the placement. The one-beat figures under `Throughput`_ are measured with a round
+trip of 40 to 80 cycles, and no test measures one-beat reads at the longer round trip.

@@ -4,9 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the plan,
 a second time later, by reading alone, and a third time when function reset, stream abort and the
 faster issue and release paths were designed, by a reviewer who had only the requirements and the
-changed parts of the architecture. Each finding below gives the failing case, its severity,
-the fix now in the design (or the reason for none) and the test or run that covers it. A row that
-says "not yet covered" has no test that exercises it yet.
+changed parts of the architecture. The buffer placement was reviewed again when it was changed.
+Each finding below gives the failing case, its severity, the fix now in the design (or the reason
+for none) and the test or run that covers it. A row that says "not yet covered" has no test that
+exercises it yet.
 
 First review
 ------------
@@ -271,4 +272,50 @@ Third review
      - minor
      - Accepted. The target applies with the output idle, and an abort sweep is rare and short.
      - not covered
+
+Review of the buffer placement
+------------------------------
+
+The start beat of each read, which spreads one-beat reads over the banks, was reviewed by
+working concrete reads through the writer and the egress and by sweeping traffic patterns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-30
+     - A 256-byte read at offset 64 in the large build has 3 host beats in 2 blocks, so a start
+       beat of 1 puts host beat 0 at beat 1 of the first block and host beat 1 at beat 0 of the
+       second. In the small build a read of 9 host beats with start beat 7 does the same. An egress
+       pair read that takes both beats from the first block reads another read's data.
+     - major
+     - Every buffer address in the writer and the egress, the pair read included, takes the block
+       of its own position. Assertions check each write and each bank read against its position.
+     - writer testbenches ``unit_writer`` and ``unit_writer_small`` and egress testbenches
+       ``unit_egress``, ``unit_egress_small`` and ``unit_egress_formal`` (directed reads of 3 and 5
+       host beats on the large build and 9 on the small and formal builds, compared with memory)
+   * - DR-31
+     - A start beat taken from the first block's number alone follows the allocator. After reset
+       the free-block queue is refilled in egress order, so with 64 streams served round-robin
+       stream k always gets blocks of one residue modulo 4, and its one-beat reads pile into one
+       bank.
+     - medium
+     - The block bits are mixed with the low bits of a free-running LFSR in the splitter, sampled
+       at issue.
+     - top-level tests ``tb_split_rate_func_large`` and ``tb_split_rate_func_small`` (0.988 and
+       0.967 reads a cycle), and the bank spread check of ``unit_splitter``
+   * - DR-32
+     - With a round trip of 300 to 900 cycles a one-beat read holds a 256-byte block for the whole
+       round trip. By Little's law the 512 blocks of the large build then bound one-beat reads near
+       512 / 600 = 0.85 a cycle, whatever the placement.
+     - minor
+     - Accepted. The bound is set by the buffer size, not the banks, so every one-beat rate is
+       given with its round trip.
+     - not yet covered (``tb_split_rate_func_large`` measures one-beat reads with a round trip
+       of 40 to 80 cycles only)
 
