@@ -709,7 +709,7 @@ write (up to 8 cycles) and for deficit round-robin.
 The measured figures agree. ``make tb_latency_large`` and ``make tb_latency_small`` each find
 16 cycles for a descriptor that starts on a beat, one that starts 0x13 bytes into a beat and one
 that starts off a DW boundary. With 150 descriptors loading the other streams they report a mean
-of 17.1 cycles (worst 20) on the large build and 27.6 cycles (worst 51) on the small build, for
+of 17.2 cycles (worst 22) on the large build and 28.2 cycles (worst 40) on the small build, for
 which there is no target.
 
 Throughput
