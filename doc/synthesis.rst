@@ -93,8 +93,9 @@ marks a build that synthesis did not find loose, so it has no margin beyond its 
 timed against the port budgets of the constraints, which are stricter than most of its neighbours
 in the whole design, so a unit that misses alone can meet the clock at the top. The rows of
 ``gfr_top`` (large), ``gfr_req_splitter``, ``gfr_cpl_check`` and ``gfr_release_seq`` were measured
-after function reset and stream abort were built; the other rows come from earlier runs of the same
-targets and have not been taken again since. The area and margin of ``gfr_release_seq`` are from
+after function reset and stream abort were built, and ``gfr_buf_writer`` and ``gfr_egress`` after
+the start beat of each read was added; the other rows come from earlier runs of the same targets
+and have not been taken again since. The area and margin of ``gfr_release_seq`` are from
 its earlier run, and the register and macro counts of ``gfr_req_splitter`` were not read again (a
 dash).
 
@@ -175,12 +176,12 @@ dash).
      - 390
    * - ``gfr_buf_writer``
      - ``make synth-unit UNIT=gfr_buf_writer``
-     - 18,653
-     - 3,956
+     - 25,807
+     - 5,621
      - 12
-     - 6,023
-     - 28
-     - 878
+     - 7,223
+     - 15
+     - 868
    * - ``gfr_buffer``
      - ``make synth-unit UNIT=gfr_buffer``
      - 78,115
@@ -207,12 +208,12 @@ dash).
      - 591
    * - ``gfr_egress``
      - ``make synth-unit UNIT=gfr_egress``
-     - 47,521
-     - 9,149
+     - 48,387
+     - 9,330
      - 37
-     - 16,267
-     - 24
-     - 449
+     - 16,413
+     - 15
+     - 425
    * - ``gfr_regs``
      - ``make synth-unit UNIT=gfr_regs``
      - 15,152
