@@ -611,8 +611,8 @@ A buffer beat address is ``{block, beat in block}`` and the bank is its low bits
 large and small builds, one in the formal build). Each bank performs one access a cycle.
 
 A read of h host beats holds n = ceil(h / beats per block) blocks, listed in its block row. Its
-host beat v is placed at position p = v + s of the row, which is beat ``p mod`` beats per block of
-the row's block ``p div`` beats per block. The start beat s is chosen once, when the splitter pops
+host beat v is placed at position p = v + s of the row, that is at beat (p mod beats per block) of
+entry (p div beats per block) of the row. The start beat s is chosen once, when the splitter pops
 the read from its ready queue, and travels in the ``place`` field of the issue broadcast. The
 writer and the egress keep it beside their copies of the block row, and a reissue, which keeps its
 slot and blocks, keeps it too. Byte lanes do not move, so only the beat address of each write and
