@@ -94,8 +94,9 @@ timed against the port budgets of the constraints, which are stricter than most 
 in the whole design, so a unit that misses alone can meet the clock at the top. The rows of
 ``gfr_top`` (large) was measured after function reset and stream abort were built. The rows of
 ``gfr_req_splitter``, ``gfr_cpl_check``, ``gfr_release_seq`` and ``gfr_egress`` were measured after
-the timing changes named under `Tightest paths`_. The other rows come from earlier runs of the same
-targets and have not been taken again since.
+the timing changes named under `Tightest paths`_, and ``gfr_buf_writer`` after the start beat of
+each read was added. The other rows come from earlier runs of the same targets and have not been
+taken again since.
 
 .. list-table::
    :header-rows: 1
@@ -174,12 +175,12 @@ targets and have not been taken again since.
      - 399
    * - ``gfr_buf_writer``
      - ``make synth-unit UNIT=gfr_buf_writer``
-     - 18,653
-     - 3,956
+     - 25,807
+     - 5,621
      - 12
-     - 6,023
-     - 28
-     - 878
+     - 7,223
+     - 15
+     - 868
    * - ``gfr_buffer``
      - ``make synth-unit UNIT=gfr_buffer``
      - 78,115
