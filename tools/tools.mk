@@ -34,6 +34,17 @@ sim_build = $(SIM) --lint-only --top $(1) $(2)
 # $(call sim_run,TOP,SOURCES,SEED,PLUSARGS)
 sim_run = $(SIM) --top $(1) --seed $(3) $(2) $(4)
 
+# Gate netlist from unknown state: four states, cell delays and timing checks off, and the
+# sequential cells of the kit start unknown
+# $(call sim_netlist_build,TOP,SOURCES)
+sim_netlist_build = $(SIM) -nospecify --lint-only --top $(1) $(2)
+# $(call sim_netlist_run,TOP,SOURCES,SEED,PLUSARGS)
+sim_netlist_run = $(SIM) -nospecify --top $(1) --seed $(3) $(2) $(4)
+
+# Preprocessor define for a simulator run
+# $(call sim_define,NAME)
+sim_define = -D$(1)
+
 # Tool versions, for the record of a run
 tool_versions = for tool in $(SYNTH_TOOL) $(ROUTER_TOOL) $(SIM_TOOL) $(EQUIV_TOOL); do \
   $$tool --version 2>&1 | head -n 1; done
