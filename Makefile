@@ -176,3 +176,6 @@ clean:
 
 # Synthesis and static timing
 include syn/synth.mk
+
+# Netlist simulation, outside CI
+-include dv/gls/gls.mk
