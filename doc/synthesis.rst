@@ -92,9 +92,9 @@ layout estimate, and the margin is the time that a build for speed would have to
 marks a build that synthesis did not find loose, so it has no margin beyond its slack. A unit is
 timed against the port budgets of the constraints, which are stricter than most of its neighbours
 in the whole design, so a unit that misses alone can meet the clock at the top. The rows of
-``gfr_top`` (large), ``gfr_req_splitter``, ``gfr_cpl_check`` and ``gfr_release_seq`` were measured
-after function reset and stream abort were built; the other rows come from earlier runs of the same
-targets and have not been taken again since. The area and margin of ``gfr_release_seq`` are from
+``gfr_top`` (large and small), ``gfr_req_splitter``, ``gfr_cpl_check`` and ``gfr_release_seq``
+were measured after function reset and stream abort were built; the other rows come from earlier
+runs of the same targets and have not been taken again since. The area and margin of ``gfr_release_seq`` are from
 its earlier run, and the register and macro counts of ``gfr_req_splitter`` were not read again (a
 dash).
 
@@ -119,12 +119,12 @@ dash).
      - --
    * - ``gfr_top`` (small)
      - ``make synth BUILD=1``
-     - 182,480
-     - 45,042
-     - 19
-     - 41,620
-     - 27
-     - 443
+     - 222,507
+     - 52,681
+     - 21
+     - 48,155
+     - 18
+     - 455
    * - ``gfr_desc_intake``
      - ``make synth-unit UNIT=gfr_desc_intake``
      - 7,223
