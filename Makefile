@@ -211,3 +211,6 @@ include syn/synth.mk
 
 # Formal proofs
 -include dv/formal/formal.mk
+
+# Netlist simulation, outside CI
+-include dv/gls/gls.mk
