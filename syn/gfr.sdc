@@ -14,29 +14,26 @@ set out_max_share 0.30
 # External hold requirement at the outputs
 set out_hold 20
 
-# Split the inputs into data ports and the reset
-set data_inputs {}
-foreach port [all_inputs -no_clocks] {
-  if {[get_name $port] ne "rst_n"} {
-    lappend data_inputs $port
-  }
-}
-
-# Set input delays
-set_input_delay -clock clk -max [expr {$in_max_share * $clk_period}] $data_inputs
-set_input_delay -clock clk -min [expr {$in_min_share * $clk_period}] $data_inputs
+# Set input delays, the reset's included
+set inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max [expr {$in_max_share * $clk_period}] $inputs
+set_input_delay -clock clk -min [expr {$in_min_share * $clk_period}] $inputs
 
 # Set output delays
 set_output_delay -clock clk -max [expr {$out_max_share * $clk_period}] [all_outputs]
 set_output_delay -clock clk -min [expr {-$out_hold}] [all_outputs]
 
 # Drive and load the ports
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 [all_outputs]
 
-# The reset is asynchronous and enters through the synchronizer, so no path from the port is timed.
-set_false_path -from [get_ports rst_n]
+# The top's reset is asynchronous and enters through the synchronizer, so no path from its port
+# is timed. A unit's rst_n comes from that synchronizer and is timed like any input.
+if {[llength [get_cells -quiet -hierarchical *u_rst_sync*]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
 
 # Leave reset pins untimed before placement, because the synchronized reset net is not yet
-# buffered and its recovery time would only measure the missing tree.
+# buffered and its recovery time would only measure the missing tree. The layout lifts this
+# exception before the clock tree is built, so recovery and removal are timed from then on.
 set_false_path -to [all_registers -async_pins]
