@@ -54,7 +54,7 @@ sim_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
 .PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
 help:
-	@echo "Targets: lint elab test model mutants ci clean versions"
+	@echo "Targets: lint elab test model mutants ci clean versions synth synth-unit pnr eqcheck pnr-units pnr-summary"
 	@echo "Variables: BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SEED=$(SEED)"
 
 # Continuous integration, the test command of the README. Every step runs, and the run fails
@@ -176,3 +176,6 @@ clean:
 
 # Synthesis and static timing
 include syn/synth.mk
+
+# Layout and equivalence, outside CI
+include pnr/pnr.mk

@@ -1,0 +1,62 @@
+# Layout of the small build whole and of the large build unit by unit
+
+PNR_DIR := $(BUILD_DIR)/pnr
+EQUIV_DIR := $(BUILD_DIR)/equiv
+PYTHON ?= python3
+
+# Top of one run: gfr_top at BUILD=1 unless a unit of the large build is named
+LAYOUT_TOP = $(if $(UNIT),$(UNIT),$(TOP))
+LAYOUT_BUILD = $(if $(BUILD),$(BUILD),$(if $(UNIT),0,1))
+LAYOUT_NAME = $(LAYOUT_TOP)_build$(LAYOUT_BUILD)
+LAYOUT_NETLIST = $(SYN_DIR)/$(LAYOUT_NAME)/$(LAYOUT_TOP).v
+LAYOUT_FINAL = $(PNR_DIR)/$(LAYOUT_NAME)/results/asap7/$(LAYOUT_NAME)/base/6_final.v
+LAYOUT_CORES ?= 3
+EQUIV_BUDGET ?= 3600
+
+# Units of gfr_top, smallest first
+LAYOUT_UNITS := gfr_irq gfr_scoreboard gfr_timeout gfr_desc_intake gfr_reconfig gfr_regs \
+  gfr_buf_writer gfr_tag_mgr gfr_stats gfr_buf_alloc gfr_egress gfr_buffer gfr_release_seq \
+  gfr_cpl_check gfr_req_splitter
+LAYOUT_RUNS ?= $(TOP)_build1 $(addsuffix _build0,$(LAYOUT_UNITS))
+
+include tools/pnr.mk
+
+.PHONY: pnr pnr-layout pnr-units pnr-summary eqcheck
+
+# Layout, equivalence and the verdict of one run
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-layout || status=1; \
+	$(MAKE) --no-print-directory eqcheck || status=1; \
+	$(PYTHON) pnr/summary.py --pnr-dir $(PNR_DIR) --equiv-dir $(EQUIV_DIR) --need-equiv \
+	  $(LAYOUT_NAME) || status=1; \
+	exit $$status
+
+pnr-layout: $(LAYOUT_NETLIST)
+	@if [ "$(LAYOUT_TOP)" = "$(TOP)" ] && [ "$(LAYOUT_BUILD)" = 0 ]; then \
+	  echo "FAIL pnr: the large build is laid out unit by unit, give UNIT=<module>"; exit 1; fi
+	@$(call layout_run,$(PNR_DIR)/$(LAYOUT_NAME),$(LAYOUT_TOP),$(LAYOUT_BUILD),$(LAYOUT_NETLIST),$(LAYOUT_CORES))
+
+# Synthesize when the netlist is missing or older than the RTL or constraints. A missed
+# estimate still leaves a netlist, and the layout then judges the clock.
+$(SYN_DIR)/%.v: $(call tool_list_files,$(RTL_LIST)) $(SYN_SDC)
+	-@$(MAKE) --no-print-directory $(if $(UNIT),synth-unit UNIT=$(UNIT),synth) \
+	  BUILD=$(LAYOUT_BUILD) SYN_THREADS=$(LAYOUT_CORES)
+	@test -s $@ || { echo "FAIL pnr: synthesis wrote no netlist $@"; exit 1; }
+
+# Equivalence of the routed netlist with the RTL
+eqcheck:
+	@$(call equiv_run,$(EQUIV_DIR)/$(LAYOUT_NAME),$(LAYOUT_TOP),$(LAYOUT_BUILD),$(LAYOUT_FINAL),$(SYN_DIR)/$(LAYOUT_NAME)/stages,$(RTL_LIST),$(EQUIV_BUDGET),$(SYN_CELL_LIBS))
+
+# Every unit of the large build in turn
+pnr-units:
+	@status=0; \
+	for unit in $(LAYOUT_UNITS); do \
+	  echo "==== make pnr UNIT=$$unit BUILD=0"; \
+	  $(MAKE) --no-print-directory pnr UNIT=$$unit BUILD=0 || status=1; \
+	done; \
+	exit $$status
+
+# Table of every run, failing on a missing or unreadable report
+pnr-summary:
+	@$(PYTHON) pnr/summary.py --pnr-dir $(PNR_DIR) --equiv-dir $(EQUIV_DIR) --need-equiv $(LAYOUT_RUNS)
