@@ -49,7 +49,11 @@ fi
 
 # Write the reference
 echo "equiv $top: writing the reference from the RTL ($parameter)"
-if ! "$ref_tool" ref --top "$top" -G "$parameter" --ignore-assertions -o in/ref.v \
+lib_args=()
+for lib in "$@"; do
+  lib_args+=(--lib "$lib")
+done
+if ! "$ref_tool" ref --top "$top" -G "$parameter" "${lib_args[@]}" --ignore-assertions -o in/ref.v \
   --findings in/ref.findings -F "$file_list" > ref.log 2>&1; then
   grep -E '^(ERROR|Error)' ref.log | head -n 20
   echo "FAIL equiv $top: no reference, see $out_dir/ref.log"
