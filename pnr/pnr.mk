@@ -46,7 +46,7 @@ $(SYN_DIR)/%.v: $(call tool_list_files,$(RTL_LIST)) $(SYN_SDC)
 
 # Equivalence of the routed netlist with the RTL
 eqcheck:
-	@$(call equiv_run,$(EQUIV_DIR)/$(LAYOUT_NAME),$(LAYOUT_TOP),$(LAYOUT_BUILD),$(LAYOUT_FINAL),$(SYN_DIR)/$(LAYOUT_NAME)/stages,$(RTL_LIST),$(EQUIV_BUDGET),$(SYN_CELL_LIBS))
+	@$(call equiv_run,$(EQUIV_DIR)/$(LAYOUT_NAME),$(LAYOUT_TOP),$(LAYOUT_BUILD),$(LAYOUT_FINAL),$(SYN_DIR)/$(LAYOUT_NAME)/stages,$(RTL_LIST),$(EQUIV_BUDGET),$(SYN_LIBS))
 
 # Every unit of the large build in turn
 pnr-units:

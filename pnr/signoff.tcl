@@ -34,6 +34,16 @@ foreach corner $::env(CORNERS) {
   puts $report [format "hold %.1f" [worst_slack -min -corner $corner]]
 }
 
+# Keep the worst ends and the worst path of each kind at each corner
+set paths_file [file join $::env(REPORTS_DIR) 6_signoff_paths.rpt]
+close [open $paths_file w]
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -corner $corner -group_path_count 20 -format end >> $paths_file
+    report_checks -path_delay $delay -corner $corner -fields {fanout cap slew} >> $paths_file
+  }
+}
+
 # Count the nets that join two pins or more and have no wire
 set unrouted 0
 foreach net [$block getNets] {
