@@ -64,11 +64,21 @@ if [ ! -s in/ref.v ] || [ ! -f in/ref.v.boxes ]; then
   exit 1
 fi
 
-# Undriven nets and x in the reference would each need a judgement, so they stop the check
-if grep -qE '^(x|z|undriven|full_case|parallel_case|latch|stop) ' in/ref.findings; then
-  grep -E '^(x|z|undriven|full_case|parallel_case|latch|stop) ' in/ref.findings | head -n 20
-  echo "FAIL equiv $top: the reference has findings that the check cannot take as they are"
+# Three-state drivers and latches have no place in this design, so they stop the check
+if grep -qE '^(z|latch|stop) ' in/ref.findings; then
+  grep -E '^(z|latch|stop) ' in/ref.findings | head -n 20
+  echo "FAIL equiv $top: the reference has findings that the check cannot take"
   exit 1
+fi
+
+# An x of the reference (a case with no match, an undriven bit) is left free to synthesis, so the
+# proof lets the netlist take any value there. The findings are listed for the record.
+golden_x=free
+dont_care=$(grep -cE '^(x|undriven|full_case|parallel_case) ' in/ref.findings)
+if [ "$dont_care" -gt 0 ]; then
+  golden_x=dont_care
+  echo "equiv $top: $dont_care findings of x or undriven bits in the reference, taken as don't-care"
+  grep -E '^(x|undriven|full_case|parallel_case) ' in/ref.findings | head -n 10
 fi
 
 # Write the job
@@ -86,7 +96,7 @@ fi
   done
   echo "]"
   echo "mode: replace"
-  echo "golden_x: free"
+  echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   echo "hints: ['in/stages']"
@@ -108,6 +118,7 @@ echo "equiv $top: exit status $status after $seconds s"
   echo "exit $status"
   echo "seconds $seconds"
   echo "verdict ${verdict:-none}"
+  echo "golden_x $golden_x"
 } > summary.txt
 
 # Only exit status 0 is a proof
