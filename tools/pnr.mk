@@ -13,3 +13,7 @@ layout_run = OPENROAD_EXE=$(ROUTER_EXE) $(LAYOUT_RUN) $(1) $(2) $(3) $(4) $(5)
 EQUIV_RUN := tools/equiv.sh
 equiv_run = SYNTH_TOOL=$(SYNTH_TOOL) EQUIV_TOOL=$(EQUIV_TOOL) $(EQUIV_RUN) $(1) $(2) $(3) $(4) \
   $(5) $(6) $(7) $(8)
+
+# Run a timing script of the layout in the router on one thread
+# $(call route_timing_run,SCRIPT)
+route_timing_run = $(ROUTER_EXE) -threads 1 -no_splash -exit $(1)
