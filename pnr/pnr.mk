@@ -21,7 +21,7 @@ LAYOUT_RUNS ?= $(TOP)_build1 $(addsuffix _build0,$(LAYOUT_UNITS))
 
 include tools/pnr.mk
 
-.PHONY: pnr pnr-layout pnr-units pnr-summary eqcheck
+.PHONY: pnr pnr-layout pnr-units pnr-summary pnr-route-timing eqcheck
 
 # Layout, equivalence and the verdict of one run
 pnr:
@@ -60,3 +60,17 @@ pnr-units:
 # Table of every run, failing on a missing or unreadable report
 pnr-summary:
 	@$(PYTHON) pnr/summary.py --pnr-dir $(PNR_DIR) --equiv-dir $(EQUIV_DIR) --need-equiv $(LAYOUT_RUNS)
+
+# Timing by wire estimates of a layout that the final extraction refused
+LAYOUT_RESULTS = $(PNR_DIR)/$(LAYOUT_NAME)/results/asap7/$(LAYOUT_NAME)/base
+
+pnr-route-timing:
+	@db=""; for stage in 5_route 5_2_route 5_1_grt; do \
+	  if [ -f $(LAYOUT_RESULTS)/$$stage.odb ]; then db=$(LAYOUT_RESULTS)/$$stage.odb; break; fi; done; \
+	if [ -z "$$db" ]; then echo "FAIL pnr-route-timing: no routed database in $(LAYOUT_RESULTS)"; exit 1; fi; \
+	sdc=$(LAYOUT_RESULTS)/5_1_grt.sdc; \
+	echo "route timing: $$db"; \
+	WC_LIB_FILES="$(SYN_LIBS)" BC_LIB_FILES="$(subst _SS_,_FF_,$(SYN_LIBS))" \
+	  PLATFORM_DIR=$(SYN_PLATFORM_DIR) LAYOUT_DB=$$db LAYOUT_SDC=$$sdc \
+	  LAYOUT_REPORT=$(PNR_DIR)/$(LAYOUT_NAME)/route_timing.rpt $(call route_timing_run,pnr/route_timing.tcl) > $(PNR_DIR)/$(LAYOUT_NAME)/route_timing.log 2>&1 && \
+	head -n 2 $(PNR_DIR)/$(LAYOUT_NAME)/route_timing.rpt
