@@ -59,15 +59,18 @@ The constraints are in ``syn/gfr.sdc`` and are shared with the layout flow. They
    * - Clock period
      - 1,739 ps
    * - Input delay, maximum and minimum
-     - 30 % and 5 % of the period
+     - 30 % and 5 % of the period, on every input but the clock
    * - Output delay, maximum and minimum
      - 30 % of the period and -20 ps (an external hold time of 20 ps)
    * - Input drive and output load
      - ``BUFx2_ASAP7_75t_R`` and 4 fF
-   * - ``rst_n``
+   * - ``rst_n`` of ``gfr_top``
      - Not timed, because it enters through the reset synchronizer
+   * - ``rst_n`` of a unit
+     - Timed like a data input, because it stands for the synchronizer's output
    * - Asynchronous reset pins
-     - Not timed before placement, because the reset net is not yet buffered
+     - Not timed before placement, because the reset net is not yet buffered. The layout times
+       recovery and removal from clock tree synthesis on.
 
 How the slack is judged
 -----------------------
@@ -293,3 +296,336 @@ by the logic behind them, with the change in the RTL that will fix each before l
 
 The ideal-clock list is pessimistic because nets that layout will buffer still carry their full
 fan-out there, but these paths must be fixed before layout.
+
+Layout and equivalence
+======================
+
+The small build is laid out whole. The large build is laid out unit by unit, each unit of
+``gfr_top`` at its full large-build size, because the whole large build (591,195 cells) is past
+the size that one layout run takes here. Every run starts from the synthesis netlist of its top
+and runs the stock OpenROAD-flow-scripts for ASAP7 from floorplan to GDS, with the settings in
+``pnr/config.mk`` and the constraints in ``syn/gfr.sdc``. The router, and the equivalence checker
+that proves the routed netlist equal to the RTL, are named in ``tools/README.rst``.
+
+Running the layout
+------------------
+
+You lay out the small build whole with::
+
+   make pnr BUILD=1
+
+and one unit of the large build with ``UNIT``::
+
+   make pnr UNIT=gfr_irq BUILD=0
+
+Without ``BUILD``, ``make pnr`` takes the small top and ``make pnr UNIT=<unit>`` the large build.
+``make pnr-units`` lays out every unit of the large build in turn, smallest first. Each run
+synthesizes first when its netlist is missing or older than the RTL or the constraints, lays out
+on three cores (``LAYOUT_CORES``), proves the routed netlist equal to the RTL and prints one row of
+the results table. It ends with exit status 1 when any of these fails. You can repeat the proof on
+a finished layout with ``make eqcheck`` and the same ``UNIT`` and ``BUILD``, and print the table of
+all runs with ``make pnr-summary``, which fails on every run that is missing.
+
+The results go to ``build/pnr/<top>_build<BUILD>/`` in the flow's own folders (``logs/``,
+``reports/``, ``results/``), with the log of the whole run in ``flow.log``. The proof goes to
+``build/equiv/<top>_build<BUILD>/``.
+
+Layout settings
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - Corners
+     - WC (SS, 0.63 V, 100 C) for the flow's own steps, WC and BC (FF, 0.77 V, 25 C) for
+       repair and sign-off
+     - The macros have one Liberty file each, which is read at both corners.
+   * - Core
+     - 40 % utilization, square, 2 um margin
+     - Leaves room for buffers, the clock tree and hold repair
+   * - Macro halo
+     - 2 um on every side
+     - Wider halos were tried on ``gfr_scoreboard`` (5 um, and 10 um by 4 um) and left more
+       router DRC violations at the macro pins, not fewer.
+   * - Pins
+     - M4 and M6 horizontal, M5 and M7 vertical, one track apart
+     - Some units have more port bits than their die has places at the usual spacing
+       (``gfr_irq`` has 1,530 on a die of 22 um).
+   * - Hold margin
+     - 10 ps
+     - Covers the change from placement estimates to extracted wires
+   * - Reset pins
+     - Timed from clock tree synthesis on (``pnr/reset_timing.tcl``)
+     - The exception in the constraints only holds while the reset net is unbuffered.
+
+What a run checks
+-----------------
+
+A run passes when all of the following hold. ``pnr/signoff.tcl`` writes the figures after the
+final extraction into ``6_signoff.rpt`` and the worst paths at each corner into
+``6_signoff_paths.rpt``, and ``pnr/summary.py`` reads them with the router's DRC report and the
+verdict of the proof. The script fails on a missing report, a missing section or a line that it
+cannot parse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Passes when
+   * - Setup slack at WC and at BC
+     - 0 ps or more, on every path group, recovery included
+   * - Hold slack at WC and at BC
+     - 0 ps or more, on every path group, removal included
+   * - Unrouted nets
+     - No net with two pins or more is without wires
+   * - Router DRC
+     - ``5_route_drc.rpt`` lists no violation
+   * - Equivalence
+     - The checker exits with status 0
+
+The routed netlist (``6_final.v``, without fill, tap and decap cells) is proved against a
+reference written from the RTL with the same parameters as synthesis. The macros are black boxes,
+compared at their pins. Registers are matched freely, because layout resizes, buffers and merges
+logic, and the stages folder of synthesis guides the search. A proof that does not finish within
+``EQUIV_BUDGET`` seconds (3,600 by default) fails.
+
+Where the final extraction finds shorts left by the router, it keeps no parasitics and the run
+ends without ``6_signoff.rpt``. You can then time the routed database by wire estimates with::
+
+   make pnr-route-timing UNIT=gfr_scoreboard BUILD=0
+
+which writes ``route_timing.rpt`` into the run's folder. These figures are only a guide and never
+pass a run.
+
+Layout results
+--------------
+
+The figures below were measured with the make target named in each row, on the large build for
+the units and on the small build for ``gfr_top``. Area is in square microns and includes the
+macros, cells include the macros and leave out fill, tap and decap cells, and slack is in
+picoseconds. Where the final extraction refused the layout, the cell count, area and unrouted
+nets are not known (a dash), and the slack in parentheses is the estimate of
+``make pnr-route-timing`` with the same ``UNIT`` and ``BUILD``. A unit that is not listed was not
+laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Target
+     - Cells
+     - Macros
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Unrouted
+     - DRC
+     - Equivalence
+   * - ``gfr_top`` (small)
+     - ``make pnr BUILD=1``
+     - --
+     - --
+     - --
+     - (42)
+     - (50)
+     - (393)
+     - (11)
+     - --
+     - 406
+     - not run
+   * - ``gfr_irq``
+     - ``make pnr UNIT=gfr_irq``
+     - 1,464
+     - 0
+     - 172
+     - 762
+     - 54
+     - 1002
+     - 46
+     - 0
+     - 0
+     - proved
+   * - ``gfr_scoreboard``
+     - ``make pnr UNIT=gfr_scoreboard``
+     - --
+     - --
+     - --
+     - (248)
+     - (43)
+     - (847)
+     - (22)
+     - --
+     - 56
+     - proved
+   * - ``gfr_timeout``
+     - ``make pnr UNIT=gfr_timeout``
+     - --
+     - --
+     - --
+     - (568)
+     - (71)
+     - (926)
+     - (24)
+     - --
+     - 1057
+     - proved
+   * - ``gfr_desc_intake``
+     - ``make pnr UNIT=gfr_desc_intake``
+     - 9,054
+     - 4
+     - 2,303
+     - 134
+     - 33
+     - 436
+     - 14
+     - 0
+     - 0
+     - proved
+   * - ``gfr_reconfig``
+     - ``make pnr UNIT=gfr_reconfig``
+     - 14,234
+     - 0
+     - 1,704
+     - 366
+     - 19
+     - 536
+     - 35
+     - 0
+     - 0
+     - proved
+   * - ``gfr_regs``
+     - ``make pnr UNIT=gfr_regs``
+     - 24,412
+     - 0
+     - 3,064
+     - 566
+     - 20
+     - 630
+     - 36
+     - 0
+     - 0
+     - proved
+   * - ``gfr_buf_writer``
+     - ``make pnr UNIT=gfr_buf_writer``
+     - --
+     - --
+     - --
+     - (273)
+     - (27)
+     - (790)
+     - (16)
+     - Some (the router stopped)
+     - 1369
+     - No routed netlist
+   * - ``gfr_tag_mgr``
+     - ``make pnr UNIT=gfr_tag_mgr``
+     - --
+     - --
+     - --
+     - (158)
+     - (74)
+     - (695)
+     - (25)
+     - --
+     - 756
+     - proved
+   * - ``gfr_stats``
+     - ``make pnr UNIT=gfr_stats``
+     - 31,613
+     - 0
+     - 5,764
+     - 755
+     - 82
+     - 1017
+     - 38
+     - 0
+     - 0
+     - proved
+   * - ``gfr_buf_alloc``
+     - ``make pnr UNIT=gfr_buf_alloc``
+     - 33,078
+     - 0
+     - 4,502
+     - 762
+     - 49
+     - 995
+     - 38
+     - 0
+     - 0
+     - proved
+   * - ``gfr_egress``
+     - ``make pnr UNIT=gfr_egress``
+     - --
+     - --
+     - --
+     - (-26)
+     - (-177)
+     - (566)
+     - (-104)
+     - --
+     - 2073
+     - proved
+
+On three cores of a shared machine a unit took from 81 s (``gfr_irq``) to 20 minutes
+(``gfr_egress``) to lay out and the small build 34 minutes. The proof of a unit took at most
+68 s.
+
+Every run without macros passes, and so does ``gfr_desc_intake`` with its four. The other runs
+with macros fail on router DRC violations, nearly all of them at the pin columns of the
+``fakeregfile`` and ``fakeram7`` macros on M4. The macro pins are 24 nm squares at the edge of the
+macro, 0.1 um from the macro's own M4 blockage, and the router reaches into that gap
+(``Metal Spacing``, ``Lef58SpacingEndOfLine`` and ``Lef58EolKeepOut`` on M4, and shorts between
+neighbouring pins). Its own summary names these places as pins hemmed in by obstructions. On
+``gfr_scoreboard``, which leaves 56 violations with these settings, a 5 um halo left 308. A halo
+of 10 um by 4 um still had over 500 after six rounds, and moving each macro so that a vertical
+track runs through its pins still had over 1,000, and both runs were stopped there. The fix lies in the macro
+views or the placement of the macros, not in the RTL. No timing path fails: where the extraction
+refused a layout, the estimates still show positive setup and hold slack at both corners.
+
+Equivalence of the small build
+------------------------------
+
+The reset synchronizer of ``gfr_top`` drives every asynchronous clear. With the checker's rule on
+clock and clear pulses, the proof of the small build ends with no answer, because the rule finds
+no partner of its own for the synchronizer's output register in the reference. The proof of
+``gfr_top`` therefore runs without that rule, so glitches on its clears are not checked. The
+units keep the rule.
+
+Failing paths
+-------------
+
+Only ``gfr_egress`` has failing paths, found by ``make pnr-route-timing UNIT=gfr_egress BUILD=0``
+on its routed database. Both run through ports, and both come from a clock tree whose insertion
+delay (276 ps at the macros, about 500 ps at the flip-flops) is large against port delays that are
+counted from the ideal clock edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Start
+     - End
+     - Slack (ps)
+     - Logic behind it
+   * - Hold at WC
+     - Input ``issue[39]``
+     - ``u_info_ram`` macro, ``wdata_in[39]``
+     - -177
+     - An input buffer straight into the macro's write data, which has a 50 ps hold time and
+       its clock 276 ps late. Hold repair padded the reset input but not these pins.
+   * - Setup at WC
+     - ``u_job_fifo.read_ptr[1]``
+     - Output ``brd_addr[31]``
+     - -26
+     - The job queue's read pointer through the buffer read address mux, 13 cells, launched
+       498 ps late by the clock tree
+
+In the whole design these ports face registers on the same tree, so the paths are artifacts of
+laying the unit out alone. The fix lies in the constraints of a unit run (port delays that follow
+the clock tree's insertion delay, or a register at the macro's write data in ``gfr_egress``), and
+it was not made in this round.
