@@ -437,7 +437,7 @@ laid out.
      - (11)
      - --
      - 406
-     - not run
+     - proved
    * - ``gfr_irq``
      - ``make pnr UNIT=gfr_irq``
      - 1,464
@@ -570,10 +570,34 @@ laid out.
      - --
      - 2073
      - proved
+   * - ``gfr_release_seq``
+     - ``make pnr UNIT=gfr_release_seq``
+     - --
+     - --
+     - --
+     - (116)
+     - (47)
+     - (733)
+     - (30)
+     - --
+     - 639
+     - proved
+   * - ``gfr_req_splitter``
+     - ``make pnr UNIT=gfr_req_splitter``
+     - --
+     - --
+     - --
+     - (-1)
+     - (14)
+     - (391)
+     - (8)
+     - --
+     - 1743
+     - not run
 
-On three cores of a shared machine a unit took from 81 s (``gfr_irq``) to 20 minutes
-(``gfr_egress``) to lay out and the small build 34 minutes. The proof of a unit took at most
-68 s.
+On three cores of a shared machine a unit took from 81 s (``gfr_irq``) to 27 minutes
+(``gfr_req_splitter``) to lay out, and the small build 34 minutes. The proof of a unit took at
+most 221 s (``gfr_release_seq``), and that of the small build 338 s.
 
 Every run without macros passes, and so does ``gfr_desc_intake`` with its four. The other runs
 with macros fail on router DRC violations, nearly all of them at the pin columns of the
@@ -584,8 +608,8 @@ neighbouring pins). Its own summary names these places as pins hemmed in by obst
 ``gfr_scoreboard``, which leaves 56 violations with these settings, a 5 um halo left 308. A halo
 of 10 um by 4 um still had over 500 after six rounds, and moving each macro so that a vertical
 track runs through its pins still had over 1,000, and both runs were stopped there. The fix lies in the macro
-views or the placement of the macros, not in the RTL. No timing path fails: where the extraction
-refused a layout, the estimates still show positive setup and hold slack at both corners.
+views or the placement of the macros, not in the RTL. Where the extraction refused a layout, the
+estimates show positive setup and hold slack at both corners except for the paths below.
 
 Equivalence of the small build
 ------------------------------
@@ -599,10 +623,11 @@ units keep the rule.
 Failing paths
 -------------
 
-Only ``gfr_egress`` has failing paths, found by ``make pnr-route-timing UNIT=gfr_egress BUILD=0``
-on its routed database. Both run through ports, and both come from a clock tree whose insertion
-delay (276 ps at the macros, about 500 ps at the flip-flops) is large against port delays that are
-counted from the ideal clock edge.
+The failing paths below were found by ``make pnr-route-timing`` on the routed databases of
+``gfr_egress`` and ``gfr_req_splitter`` (``UNIT`` as named, ``BUILD=0``), by wire estimates. The
+two of ``gfr_egress`` run through ports and come from a clock tree whose insertion delay (276 ps
+at the macros, about 500 ps at the flip-flops) is large against port delays that are counted from
+the ideal clock edge.
 
 .. list-table::
    :header-rows: 1
@@ -612,20 +637,28 @@ counted from the ideal clock edge.
      - End
      - Slack (ps)
      - Logic behind it
-   * - Hold at WC
+   * - ``gfr_req_splitter``, setup at WC
+     - ``u_room.start_q[1]``
+     - ``u_room.tag_ok_more_q[0]``
+     - -1
+     - The headroom check of the tag quota: a decode of the start register, a chain of five full
+       adders and a compare in majority cells, 26 cells of logic. Eight hold buffers at the
+       end take 218 ps, because a short path meets the same register. The synthesis list above
+       already names this register as one to load from the registered pick.
+   * - ``gfr_egress``, hold at WC
      - Input ``issue[39]``
      - ``u_info_ram`` macro, ``wdata_in[39]``
      - -177
      - An input buffer straight into the macro's write data, which has a 50 ps hold time and
        its clock 276 ps late. Hold repair padded the reset input but not these pins.
-   * - Setup at WC
+   * - ``gfr_egress``, setup at WC
      - ``u_job_fifo.read_ptr[1]``
      - Output ``brd_addr[31]``
      - -26
      - The job queue's read pointer through the buffer read address mux, 13 cells, launched
        498 ps late by the clock tree
 
-In the whole design these ports face registers on the same tree, so the paths are artifacts of
-laying the unit out alone. The fix lies in the constraints of a unit run (port delays that follow
-the clock tree's insertion delay, or a register at the macro's write data in ``gfr_egress``), and
-it was not made in this round.
+In the whole design the ports of ``gfr_egress`` face registers on the same tree, so its two paths
+are likely artifacts of laying the unit out alone. Their fix lies in the constraints of a unit run
+(port delays that follow the clock tree's insertion delay), or in the RTL with a register in front
+of the macro's write data. Neither was made in this round.
