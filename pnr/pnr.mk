@@ -21,7 +21,7 @@ LAYOUT_RUNS ?= $(TOP)_build1 $(addsuffix _build0,$(LAYOUT_UNITS))
 
 include tools/pnr.mk
 
-.PHONY: pnr pnr-layout pnr-units pnr-summary pnr-route-timing eqcheck
+.PHONY: pnr pnr-check pnr-layout pnr-units pnr-summary pnr-route-timing eqcheck
 
 # Layout, equivalence and the verdict of one run
 pnr:
@@ -32,10 +32,13 @@ pnr:
 	  $(LAYOUT_NAME) || status=1; \
 	exit $$status
 
-pnr-layout: $(LAYOUT_NETLIST)
+pnr-layout: pnr-check $(LAYOUT_NETLIST)
+	@$(call layout_run,$(PNR_DIR)/$(LAYOUT_NAME),$(LAYOUT_TOP),$(LAYOUT_BUILD),$(LAYOUT_NETLIST),$(LAYOUT_CORES))
+
+# Refuse the large top before its synthesis starts
+pnr-check:
 	@if [ "$(LAYOUT_TOP)" = "$(TOP)" ] && [ "$(LAYOUT_BUILD)" = 0 ]; then \
 	  echo "FAIL pnr: the large build is laid out unit by unit, give UNIT=<module>"; exit 1; fi
-	@$(call layout_run,$(PNR_DIR)/$(LAYOUT_NAME),$(LAYOUT_TOP),$(LAYOUT_BUILD),$(LAYOUT_NETLIST),$(LAYOUT_CORES))
 
 # Synthesize when the netlist is missing or older than the RTL or constraints. A missed
 # estimate still leaves a netlist, and the layout then judges the clock.
