@@ -593,11 +593,11 @@ laid out.
      - (8)
      - --
      - 1743
-     - not run
+     - proved
 
 On three cores of a shared machine a unit took from 81 s (``gfr_irq``) to 27 minutes
 (``gfr_req_splitter``) to lay out, and the small build 34 minutes. The proof of a unit took at
-most 221 s (``gfr_release_seq``), and that of the small build 338 s.
+most 375 s (``gfr_req_splitter``), and that of the small build 338 s.
 
 Every run without macros passes, and so does ``gfr_desc_intake`` with its four. The other runs
 with macros fail on router DRC violations, nearly all of them at the pin columns of the
