@@ -50,7 +50,7 @@ $(GLS_TB): $(GLS_NETLIST) $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIST) $(call tool_
 	@mkdir -p $(@D)
 	@if [ -z "$(SIM_VERILATE)" ]; then echo "SIM_VERILATE is not defined"; exit 1; fi
 	@$(SIM_VERILATE) $(TB_VFLAGS) --timing --timescale 1ns/1ps --Mdir $(@D) \
-		-CFLAGS "$(TB_CFLAGS) -DTB_BUILD_SEL=$(GLS_BUILD)" \
+		-CFLAGS "-O2 $(TB_CFLAGS) -DTB_BUILD_SEL=$(GLS_BUILD)" \
 		$(GLS_CELLS) -F $(MODEL_LIST) $(GLS_NETLIST) $(abspath $(TB_SOURCES)) -o Vgfr_top > $(@D)/build.log 2>&1 \
 		|| { tail -n 40 $(@D)/build.log; exit 1; }
 
