@@ -1855,6 +1855,53 @@ module tb_check;
     drain("quarantine end race");
   endtask
 
+  // The last late completion of a quarantined tag in the same cycle as a timer event of that
+  // tag, an expiry or a quarantine end in turn
+  task automatic case_quar_end_same_tag();
+    int slot;
+    int tag;
+    int addr;
+    int len;
+    $display("[%0d] case: last late completion against a timer event of its own tag", cycle);
+    allow_issue = 1'b0;
+    send_percent = 0;
+    short_deadline_percent = 0;
+    late_keep_percent = 100;
+    for (int k = 0; k < 8; k++) begin
+      addr = 64 * urand(32);
+      len  = 1 + urand(60);
+      issue_read(addr, len, urand(FUNCS), urand(STREAMS), slot);
+      tag = reads[slot].tag;
+
+      // Hold the whole read in one completion
+      pending[tag].delete();
+      pending[tag].push_back(make_cpl(tag, reads[slot].func, addr, addr + len, addr + len));
+
+      // Quarantine the tag
+      while (tmo_busy) begin
+        step();
+      end
+      forced_tmo_tag  = tag;
+      forced_tmo_kind = TMO_EXPIRE;
+      step();
+      run_cycles(4);
+      while (tmo_busy) begin
+        step();
+      end
+
+      // Send the completion with a timer event of the same tag
+      forced_tmo_tag  = tag;
+      forced_tmo_kind = (k % 2 == 0) ? TMO_EXPIRE : TMO_QUAR_END;
+      forced_cpl_tag  = tag;
+      step();
+      run_cycles(10);
+    end
+    send_percent = 70;
+    short_deadline_percent = 8;
+    late_keep_percent = 60;
+    drain("same-tag quarantine end race");
+  endtask
+
   // One completion beat in every cycle for several thousand cycles, while reads expire and are
   // reissued, quarantines end and a function is reset
   task automatic case_busy();
@@ -2001,6 +2048,7 @@ module tb_check;
     case_expiry_race();
     case_reset_meets();
     case_quar_end_race();
+    case_quar_end_same_tag();
 
     $display("[%0d] case: random traffic", cycle);
     allow_issue = 1'b1;
@@ -2056,6 +2104,8 @@ module tb_check;
     $display("event items inside a completion %0d; disarms dropped for a quarantine %0d",
              events_inside, disarms_dropped);
     $display("late completions lined up with a quarantine end of another tag %0d", held_races);
+    $display("last late completions meeting their own tag's expiry %0d, quarantine end %0d",
+             model.late_met_expiry, model.late_met_quar_end);
     $display("event lane: %0d reports, %0d fences; resets meeting their slot's report %s %0d, %s",
              lane_events, lane_fences, "in the same cycle", meet_same,
              $sformatf("%0d before, %0d after", meet_before, meet_after));
@@ -2075,6 +2125,8 @@ module tb_check;
     need(model.late_quar_end > 0, "quarantine ended by its late completions");
     need(model.timer_quar_end > 0, "quarantine ended by its deadline");
     need(model.late_held > 0, "late completions used up against a quarantine end of another tag");
+    need(model.late_met_expiry > 0, "last late completion meeting an expiry of its tag");
+    need(model.late_met_quar_end > 0, "last late completion meeting a quarantine end of its tag");
     need(model.fences > 0, "function reset");
     need(model.swept_reset > 0 && max_sweep >= 4, "sweep of a function reset");
     need(model.swept_abort > 0, "sweep of a tag doomed by a stream abort");

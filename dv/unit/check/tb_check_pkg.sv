@@ -150,6 +150,8 @@ package tb_check_pkg;
     int        expiry_doomed;
     int        late_quar_end;
     int        late_held;
+    int        late_met_expiry;
+    int        late_met_quar_end;
     int        timer_quar_end;
     int        quar_end_dropped;
     int        fences;
@@ -495,12 +497,25 @@ package tb_check_pkg;
       int out;
       out = cycle + OUT_DELAY;
       t   = tag_tab[tag];
-      if (t.zero_cycle >= 0) begin
-        $error("model: timer event for tag %0d in the cycle after its last late completion", tag);
+      if (t.zero_cycle >= 0 && t.zero_cycle != cycle) begin
+        $error("model: tag %0d used up its count at cycle %0d and was not settled", tag,
+               t.zero_cycle);
       end
       if (kind != TMO_EXPIRE) begin
         qend_event_cycle = cycle;
       end
+
+      // Meet the last late completion of the same tag. An expiry finds no read and leaves the
+      // count to end the quarantine. A quarantine end frees the tag itself, once.
+      if (t.zero_cycle == cycle) begin
+        if (kind == TMO_EXPIRE) begin
+          late_met_expiry++;
+        end else begin
+          late_met_quar_end++;
+          t.zero_cycle = -1;
+        end
+      end
+
       if (kind == TMO_EXPIRE) begin
         if (t.state != M_ACTIVE || t.received) begin
           expiry_dropped++;
