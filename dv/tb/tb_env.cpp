@@ -703,7 +703,8 @@ bool Env::check_counters(bool exact_reads) {
   expect_counter(bank, GFR_EVT_CPL_UNEXPECTED, st.bogus[BOGUS_UNEXPECTED], "cpl_unexpected");
   expect_counter(bank, GFR_EVT_CPL_WRONG_REQ, st.bogus[BOGUS_WRONG_REQ], "cpl_wrong_req");
   const uint64_t missized = st.bogus[BOGUS_BYTE_COUNT] + st.bogus[BOGUS_LOWER_ADDR] + st.bogus[BOGUS_LENGTH] +
-                            st.bogus[BOGUS_BOUNDARY] + st.bogus[BOGUS_OUT_OF_ORDER];
+                            st.bogus[BOGUS_BOUNDARY] + st.bogus[BOGUS_OUT_OF_ORDER] +
+                            st.bogus[BOGUS_ZERO_LENGTH];
   expect_counter(bank, GFR_EVT_CPL_MISSIZED, missized, "cpl_missized");
   if (exact_reads) {
     expect_counter(bank, GFR_EVT_READ_REISSUED, st.reissues, "read_reissued");

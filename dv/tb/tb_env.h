@@ -43,7 +43,9 @@ enum BogusKind : unsigned {
   BOGUS_LENGTH,
   BOGUS_BOUNDARY,
   BOGUS_OUT_OF_ORDER,
-  BOGUS_UNEXPECTED
+  BOGUS_UNEXPECTED,
+  BOGUS_ZERO_LENGTH,
+  BOGUS_KINDS
 };
 
 struct Request {
@@ -98,6 +100,9 @@ struct Packet {
   uint64_t serial = 0;
 };
 
+// Completion header as driven on cpl_hdr
+uint64_t completion_header(const Packet& packet);
+
 struct Flow {
   uint64_t serial = 0;
   unsigned tag = 0;
@@ -122,7 +127,7 @@ struct CompleterStats {
   uint64_t ur = 0;
   uint64_t ca = 0;
   uint64_t late = 0;
-  uint64_t bogus[8] = {};
+  uint64_t bogus[BOGUS_KINDS] = {};
   uint64_t drops = 0;
 
   // Completions that the engine may either take or discard as late, depending on when a
@@ -166,6 +171,9 @@ class Completer {
   uint64_t last_finish_serial = 0;
   std::map<uint64_t, uint64_t> issued_at;
   std::map<uint64_t, uint64_t> finished_at;
+
+  // Last discarded completion the completer sent
+  Packet last_bogus;
 
   void reset();
   void accept(Env& env, const Request& request);

@@ -103,6 +103,18 @@ void Controller::observe(Env& env) {
 // Completer and switch
 //
 
+uint64_t completion_header(const Packet& packet) {
+  uint64_t header = 0;
+  put_bits(header, HDR_LEN_DW_LSB, 11, packet.length_dw);
+  put_bits(header, HDR_LOWER_ADDR_LSB, 7, packet.lower_addr);
+  put_bits(header, HDR_BYTE_COUNT_LSB, 13, packet.byte_count);
+  put_bits(header, HDR_POISONED_LSB, 1, packet.poisoned ? 1 : 0);
+  put_bits(header, HDR_STATUS_LSB, 3, packet.status);
+  put_bits(header, HDR_REQ_ID_LSB, 16, packet.req_id);
+  put_bits(header, HDR_TAG_LSB, 10, packet.tag);
+  return header;
+}
+
 void Completer::reset() {
   flows_.clear();
   tag_pending_.assign(1024, 0);
@@ -252,6 +264,10 @@ void Completer::accept(Env& env, const Request& request) {
         break;
       case BOGUS_LENGTH:
         copy.length_dw += 1;
+        break;
+      case BOGUS_ZERO_LENGTH:
+        copy.length_dw = 0;
+        copy.bytes = 0;
         break;
       case BOGUS_BOUNDARY:
         usable = usable && !pieces[index].final_piece && copy.bytes > 4;
@@ -405,15 +421,7 @@ void Completer::drive(Env& env) {
   }
 
   // Header on every beat, payload DW 0 in bytes 3:0 of beat 0
-  uint64_t header = 0;
-  put_bits(header, HDR_LEN_DW_LSB, 11, packet_.length_dw);
-  put_bits(header, HDR_LOWER_ADDR_LSB, 7, packet_.lower_addr);
-  put_bits(header, HDR_BYTE_COUNT_LSB, 13, packet_.byte_count);
-  put_bits(header, HDR_POISONED_LSB, 1, packet_.poisoned ? 1 : 0);
-  put_bits(header, HDR_STATUS_LSB, 3, packet_.status);
-  put_bits(header, HDR_REQ_ID_LSB, 16, packet_.req_id);
-  put_bits(header, HDR_TAG_LSB, 10, packet_.tag);
-  top.cpl_hdr = header;
+  top.cpl_hdr = completion_header(packet_);
   top.cpl_last = beat_ + 1 == beats_;
   const u128 first = packet_.addr;
   const u128 last = first + packet_.bytes;
@@ -479,6 +487,7 @@ void Completer::observe(Env& env) {
   }
   if (packet_.bogus != BOGUS_NONE) {
     stats.bogus[packet_.bogus]++;
+    last_bogus = packet_;
   } else if (maybe) {
     stats.maybe++;
   } else if (packet_.late) {

@@ -155,6 +155,7 @@ struct ErrorCase {
   unsigned event;
   unsigned cause_low;
   unsigned cause_high;
+  bool check_header;
 };
 
 bool check_error_case(Env& env, const ErrorCase& item, unsigned stream) {
@@ -187,6 +188,16 @@ bool check_error_case(Env& env, const ErrorCase& item, unsigned stream) {
       env.error("%s: CPL_CAP_INFO 0x%08x, expected valid with cause %u..%u", item.name, info, item.cause_low,
                 item.cause_high);
     }
+    if (item.check_header) {
+      const uint64_t header = completion_header(env.completer.last_bogus);
+      const uint32_t words[4] = {static_cast<uint32_t>(header), static_cast<uint32_t>(header >> 32), 0, 0};
+      for (unsigned i = 0; i < 4; ++i) {
+        const uint32_t value = env.reg_read(GFR_CPL_CAP_DATA(i));
+        if (value != words[i]) {
+          env.error("%s: CPL_CAP_DATA(%u) 0x%08x, expected 0x%08x", item.name, i, value, words[i]);
+        }
+      }
+    }
     env.reg_write(GFR_CPL_CAP_INFO, GFR_CAP_VALID);
     if (env.reg_read(GFR_CPL_CAP_INFO) & GFR_CAP_VALID) env.error("%s: capture still valid after clear", item.name);
     env.reg_write(GFR_GLB_IRQ_STATUS, 0xFFFFFFFF);
@@ -216,7 +227,9 @@ bool test_errors_cpl(Env& env) {
 
   std::vector<ErrorCase> cases;
   auto add = [&cases](const char* name, FaultPlan plan, bool global, uint32_t bit, unsigned event, unsigned low,
-                      unsigned high) { cases.push_back({name, plan, global, bit, event, low, high}); };
+                      unsigned high, bool check_header = false) {
+    cases.push_back({name, plan, global, bit, event, low, high, check_header});
+  };
   FaultPlan plan;
   plan.err_piece = 3;
   plan.err_status = STATUS_UR;
@@ -247,6 +260,8 @@ bool test_errors_cpl(Env& env) {
   add("out_of_order", plan, true, GFR_GIRQ_MISSIZED, GFR_EVT_CPL_MISSIZED, GFR_CCAP_BYTE_COUNT, GFR_CCAP_BOUNDARY);
   plan.bogus = BOGUS_UNEXPECTED;
   add("unexpected", plan, true, GFR_GIRQ_UNEXPECTED, GFR_EVT_CPL_UNEXPECTED, GFR_CCAP_UNEXPECTED, GFR_CCAP_UNEXPECTED);
+  plan.bogus = BOGUS_ZERO_LENGTH;
+  add("dw_length_zero", plan, true, GFR_GIRQ_MISSIZED, GFR_EVT_CPL_MISSIZED, GFR_CCAP_LENGTH, GFR_CCAP_LENGTH, true);
 
   unsigned stream = 0;
   for (const auto& item : cases) {
