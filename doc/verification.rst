@@ -169,8 +169,9 @@ fails when a listed point was never hit or a point of the file is not listed.
 
 The last column was taken from one run of the small build's top-level tests, ``tb_smoke_formal``,
 ``unit_regs_small`` and ``unit_pools_small``. The large build's tests and the other unit tests
-were not part of that run. ``c_cpl_length`` needs a completion with a DW length of zero whose
-byte count and lower address are right, which no test sends yet, so ``make coverage`` fails on it.
+were not part of that run. The entry of ``c_cpl_length`` comes from a later run of
+``tb_errors_cpl_large``, whose case ``dw_length_zero`` sends an SC completion with a DW length of
+zero and the right byte count and lower address.
 
 .. list-table::
    :header-rows: 1
@@ -231,7 +232,7 @@ byte count and lower address are right, which no test sends yet, so ``make cover
    * - ``c_cpl_length``
      - A completion rejected for a DW length of zero
      - ``gfr_check_verdict``
-     - not hit
+     - ``tb_errors_cpl_large``
    * - ``c_cpl_boundary``
      - A non-final completion rejected for not ending on a 64-byte boundary
      - ``gfr_check_verdict``
