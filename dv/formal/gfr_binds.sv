@@ -53,12 +53,34 @@ bind gfr_top gfr_top_props #(
 );
 
 bind gfr_release_seq gfr_release_props #(
-    .STREAMS (STREAMS),
-    .STREAM_W(STREAM_W)
+    .STREAMS(STREAMS),
+    .SLOTS  (SLOTS),
+    .FUNCS  (FUNCS)
 ) u_release_props (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .stream_ready(base_ok & (head_done | pending_close)),
-    .out_free    (out_free),
-    .grant_fire  (grant_fire)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .stream_cfg     (stream_cfg),
+    .func_quiesce   (func_quiesce),
+    .issue_valid    (issue_valid),
+    .issue          (issue),
+    .early_valid    (early_valid),
+    .early          (early),
+    .done_valid     (done_valid),
+    .done           (done),
+    .credit_valid   (credit_valid),
+    .credit_stream  (credit_stream),
+    .credit_count   (credit_count),
+    .stream_credits (stream_credits),
+    .grant_valid    (grant_valid),
+    .grant_ready    (grant_ready),
+    .grant          (grant),
+    .eg_done_valid  (eg_done_valid),
+    .eg_done        (eg_done),
+    .func_free_valid(func_free_valid),
+    .func_free_func (func_free_func),
+    .head_valid     (head_valid),
+    .head_done      (head_done),
+    .kill           (kill),
+    .grant_fire     (grant_fire),
+    .grant_new      (grant_new)
 );

@@ -1,56 +1,337 @@
-// Release progress property
+// Release sequencer properties
 
-module gfr_release_props #(
+module gfr_release_props
+  import gfr_pkg::*;
+#(
     parameter int unsigned STREAMS    = 2,
-    parameter int unsigned STREAM_W   = 1,
-    parameter int unsigned IDLE_LIMIT = 8
+    parameter int unsigned SLOTS      = 8,
+    parameter int unsigned FUNCS      = 2,
+    parameter int unsigned GRANT_WAIT = 12,
+    localparam int unsigned STREAM_W  = clog2_min1(STREAMS),
+    localparam int unsigned SLOT_W    = clog2_min1(SLOTS),
+    localparam int unsigned FUNC_W    = clog2_min1(FUNCS)
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [ STREAMS-1:0] stream_ready,
-    input logic                out_free,
-    input logic                grant_fire
+    input logic clk,
+    input logic rst_n,
+
+    // Neighbour ports of the sequencer
+    input gfr_stream_cfg_t [STREAMS-1:0]               stream_cfg,
+    input logic            [  FUNCS-1:0]               func_quiesce,
+    input logic                                        issue_valid,
+    input gfr_issue_t                                  issue,
+    input logic                                        early_valid,
+    input gfr_early_t                                  early,
+    input logic                                        done_valid,
+    input gfr_done_t                                   done,
+    input logic                                        credit_valid,
+    input logic            [      TDEST_W-1:0]         credit_stream,
+    input logic            [ CREDIT_RET_W-1:0]         credit_count,
+    input logic            [      STREAMS-1:0][CREDIT_W-1:0] stream_credits,
+    input logic                                        grant_valid,
+    input logic                                        grant_ready,
+    input gfr_grant_t                                  grant,
+    input logic                                        eg_done_valid,
+    input gfr_eg_done_t                                eg_done,
+    input logic                                        func_free_valid,
+    input logic            [   MAX_FUNC_W-1:0]         func_free_func,
+
+    // Stream heads and grants as they are pushed to the output queue
+    input logic       [STREAMS-1:0] head_valid,
+    input logic       [STREAMS-1:0] head_done,
+    input logic       [STREAMS-1:0] kill,
+    input logic                     grant_fire,
+    input gfr_grant_t               grant_new
 );
 
-  // Count cycles in which a ready stream waits at a free output and nothing is granted
-  logic [STREAMS-1:0][4:0] idle;
-  logic                    within_bound;
+  // Symbolic stream and slots, chosen freely and held
+  logic [STREAM_W-1:0] track_stream;
+  logic [  SLOT_W-1:0] track_first;
+  logic [  SLOT_W-1:0] track_second;
+
+`ifdef FORMAL
+  always_ff @(posedge clk) begin
+    track_stream <= track_stream;
+    track_first  <= track_first;
+    track_second <= track_second;
+  end
+`else
+  initial begin
+    track_stream = STREAM_W'($urandom_range(STREAMS - 1));
+    track_first  = SLOT_W'($urandom_range(SLOTS - 1));
+    track_second = SLOT_W'(track_first + SLOT_W'($urandom_range(SLOTS - 1, 1)));
+  end
+`endif
+
+  // Decode the events of this cycle
+  logic append;
+  logic [SLOT_W-1:0] issue_slot;
+  logic [SLOT_W-1:0] done_slot;
+  logic [SLOT_W-1:0] early_slot;
+  logic [SLOT_W-1:0] eg_done_slot;
+
+  assign append = issue_valid && !issue.reissue;
+  assign issue_slot = issue.slot[SLOT_W-1:0];
+  assign done_slot = done.slot[SLOT_W-1:0];
+  assign early_slot = early.slot[SLOT_W-1:0];
+  assign eg_done_slot = eg_done.slot[SLOT_W-1:0];
+
+  // Track the life of every slot as its neighbours see it
+  logic [SLOTS-1:0]               live;
+  logic [SLOTS-1:0]               slot_done;
+  logic [SLOTS-1:0]               last_granted;
+  logic [SLOTS-1:0][STREAM_W-1:0] slot_stream;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idle <= '0;
+      live        <= '0;
+      slot_done   <= '0;
+      last_granted  <= '0;
+      slot_stream <= '0;
     end else begin
-      for (int s = 0; s < STREAMS; s++) begin
-        if (grant_fire || !stream_ready[s]) begin
-          idle[s] <= '0;
-        end else if (out_free && (idle[s] != 5'd31)) begin
-          idle[s] <= idle[s] + 5'd1;
+      for (int unsigned k = 0; k < SLOTS; k++) begin
+        if (kill[slot_stream[k]]) begin
+          live[k] <= 1'b0;
+        end
+      end
+      if (eg_done_valid) begin
+        live[eg_done_slot] <= 1'b0;
+      end
+      if (grant_fire && !grant_new.close && grant_new.read_last) begin
+        last_granted[grant_new.slot[SLOT_W-1:0]] <= 1'b1;
+      end
+      if (done_valid) begin
+        slot_done[done_slot] <= 1'b1;
+      end
+      if (append) begin
+        live[issue_slot]        <= 1'b1;
+        slot_done[issue_slot]   <= 1'b0;
+        last_granted[issue_slot]  <= 1'b0;
+        slot_stream[issue_slot] <= issue.stream[STREAM_W-1:0];
+      end
+    end
+  end
+
+  // Register credit returns, as the sequencer does
+  logic                return_valid;
+  logic [STREAM_W-1:0] return_stream;
+  logic [CREDIT_W-1:0] return_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_valid  <= 1'b0;
+      return_stream <= '0;
+      return_count  <= '0;
+    end else begin
+      return_valid  <= credit_valid;
+      return_stream <= credit_stream[STREAM_W-1:0];
+      return_count  <= CREDIT_W'(credit_count);
+    end
+  end
+
+  // Neighbour protocol
+  logic issue_ok;
+  logic done_ok;
+  logic early_ok;
+  logic eg_done_ok;
+  logic credit_ok;
+  logic reset_ok;
+
+  always_comb begin
+    logic [CREDIT_W:0] credit_total;
+    issue_ok = !append || ((32'(issue.slot) < SLOTS) && (32'(issue.stream) < STREAMS) &&
+        !live[issue_slot] && !kill[issue.stream[STREAM_W-1:0]] &&
+        (issue.func == stream_cfg[issue.stream[STREAM_W-1:0]].func));
+    done_ok = !done_valid || ((32'(done.slot) < SLOTS) && live[done_slot] &&
+        !slot_done[done_slot] && !(append && (issue_slot == done_slot)));
+    early_ok = !early_valid || ((32'(early.slot) < SLOTS) && live[early_slot]);
+    eg_done_ok = !eg_done_valid || ((32'(eg_done.slot) < SLOTS) && live[eg_done_slot] &&
+        last_granted[eg_done_slot]);
+    credit_total = (CREDIT_W + 1)'(stream_credits[credit_stream[STREAM_W-1:0]]) +
+        (CREDIT_W + 1)'(credit_count) +
+        ((return_valid && (return_stream == credit_stream[STREAM_W-1:0])) ?
+         (CREDIT_W + 1)'(return_count) : '0);
+    credit_ok = !credit_valid || ((32'(credit_stream) < STREAMS) &&
+        (credit_total < (CREDIT_W + 1)'(1 << CREDIT_W)));
+    reset_ok = !func_free_valid || ((32'(func_free_func) < FUNCS) &&
+        func_quiesce[func_free_func[FUNC_W-1:0]]);
+  end
+
+  // Follow the first tracked read from its append to its last grant, and the second one
+  // appended behind it on the same stream
+  logic                   first_open;
+  logic                   second_open;
+  logic [OUT_BEATS_W-1:0] first_left;
+  logic [OUT_BEATS_W-1:0] second_left;
+  logic                   pushed;
+  logic                   pushed_first;
+  logic                   pushed_second;
+  logic                   beats_once;
+  logic                   read_order;
+
+  assign pushed = grant_fire && !grant_new.close &&
+      (grant_new.stream[STREAM_W-1:0] == track_stream);
+  assign pushed_first = pushed && (grant_new.slot[SLOT_W-1:0] == track_first);
+  assign pushed_second = pushed && (grant_new.slot[SLOT_W-1:0] == track_second);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_open  <= 1'b0;
+      second_open <= 1'b0;
+      first_left  <= '0;
+      second_left <= '0;
+    end else begin
+      if (pushed_first) begin
+        first_left <= first_left - grant_new.beats;
+        if (grant_new.read_last) begin
+          first_open <= 1'b0;
+        end
+      end
+      if (pushed_second) begin
+        second_left <= second_left - grant_new.beats;
+        if (grant_new.read_last) begin
+          second_open <= 1'b0;
+        end
+      end
+      if (kill[track_stream]) begin
+        first_open  <= 1'b0;
+        second_open <= 1'b0;
+      end
+      if (append && (issue.stream[STREAM_W-1:0] == track_stream)) begin
+        if (issue_slot == track_first) begin
+          first_open  <= 1'b1;
+          first_left  <= issue.out_beats;
+          second_open <= 1'b0;
+        end else if ((issue_slot == track_second) && first_open) begin
+          second_open <= 1'b1;
+          second_left <= issue.out_beats;
+        end
+      end
+    end
+  end
+
+  // Grant only open reads, never past their beats, and end each with its last beat. The
+  // second read waits until the first has left.
+  always_comb begin
+    beats_once = 1'b1;
+    if (pushed_first) begin
+      beats_once = first_open && (grant_new.beats <= first_left) &&
+          (grant_new.read_last == (grant_new.beats == first_left));
+    end
+    if (pushed_second && second_open) begin
+      beats_once = beats_once && (grant_new.beats <= second_left) &&
+          (grant_new.read_last == (grant_new.beats == second_left));
+    end
+    read_order = !(pushed_second && second_open && first_open);
+  end
+
+  // Count the cycles that a done head with credit, on a live function, waits at an egress that
+  // takes grants
+  logic [STREAMS-1:0][5:0] waited;
+  logic                    grant_in_time;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited <= '0;
+    end else begin
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        logic waiting;
+        waiting = head_valid[s] && head_done[s] && (stream_credits[s] != '0) &&
+            !func_quiesce[stream_cfg[s].func[FUNC_W-1:0]] && grant_ready;
+        if (!waiting || (grant_valid && (grant.stream[STREAM_W-1:0] == STREAM_W'(s)))) begin
+          waited[s] <= '0;
+        end else if (waited[s] != '1) begin
+          waited[s] <= waited[s] + 6'd1;
         end
       end
     end
   end
 
   always_comb begin
-    within_bound = 1'b1;
-    for (int s = 0; s < STREAMS; s++) begin
-      if (int'(idle[s]) > IDLE_LIMIT) begin
-        within_bound = 1'b0;
+    grant_in_time = 1'b1;
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      if (32'(waited[s]) >= GRANT_WAIT) begin
+        grant_in_time = 1'b0;
       end
     end
   end
 
 `ifdef FORMAL
-  // Proof form
+  // Proof form, the neighbour protocol is an assumption of the unit proof
+`ifdef GFR_RELEASE_UNIT
   always_comb begin
     if (rst_n) begin
-      p5_grant_bound : assert (within_bound);
+      release_issue_free : assume (issue_ok);
+      release_done_live : assume (done_ok);
+      release_early_live : assume (early_ok);
+      release_eg_done_last : assume (eg_done_ok);
+      release_credit_room : assume (credit_ok);
+      release_reset_quiesced : assume (reset_ok);
+      release_tracked_apart : assume (track_first != track_second);
     end
   end
 `else
-  // Simulation form
-  p5_grant_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) within_bound)
-  else $error("ready stream waited past %0d idle cycles for a grant", IDLE_LIMIT);
+  always_comb begin
+    if (rst_n) begin
+      p5_release_issue_free : assert (issue_ok);
+      p5_release_done_live : assert (done_ok);
+      p5_release_early_live : assert (early_ok);
+      p5_release_eg_done_last : assert (eg_done_ok);
+      p5_release_credit_room : assert (credit_ok);
+      p5_release_reset_quiesced : assert (reset_ok);
+    end
+  end
+`endif
+
+  // The unit proof checks grant order and the grant bound in separate jobs
+  always_comb begin
+    if (rst_n) begin
+`ifndef GFR_RELEASE_WAIT
+      p1_read_beats_once : assert (beats_once);
+      p1_read_order : assert (read_order);
+`endif
+`ifndef GFR_RELEASE_ORDER
+      p5_head_grant_bound : assert (grant_in_time);
+`endif
+    end
+  end
+`else
+  // Simulation form, which also checks the neighbour protocol that the unit proof assumes
+  p5_release_issue_free :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_ok)
+  else $error("read appended on a slot that is still in a release list");
+
+  p5_release_done_live :
+  assert property (@(posedge clk) disable iff (!rst_n) done_ok)
+  else $error("done for a slot that is not listed or is already done");
+
+  p5_release_early_live :
+  assert property (@(posedge clk) disable iff (!rst_n) early_ok)
+  else $error("early notice for a slot that is not listed");
+
+  p5_release_eg_done_last :
+  assert property (@(posedge clk) disable iff (!rst_n) eg_done_ok)
+  else $error("egress finished a read before its last grant");
+
+  p5_release_credit_room :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_ok)
+  else $error("credit return overflows the stream credit count");
+
+  p5_release_reset_quiesced :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_ok)
+  else $error("function reset while the function is not quiesced");
+
+  p1_read_beats_once :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_once)
+  else $error("grant of slot %0d on stream %0d outside its remaining beats", grant_new.slot,
+              grant_new.stream);
+
+  p1_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n) read_order)
+  else $error("read of stream %0d granted before the read ahead of it", track_stream);
+
+  p5_head_grant_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_in_time)
+  else $error("done head with credit waited %0d cycles for a grant", GRANT_WAIT);
 `endif
 
 endmodule
