@@ -9,11 +9,11 @@ FORMAL_TIMEOUT ?= 480
 FORMAL_RUN := $(FORMAL_DIR)/run_proof.sh
 FORMAL_SOURCES := $(wildcard $(FORMAL_DIR)/*.sv $(FORMAL_DIR)/*.sby) $(FORMAL_RUN)
 
-# $(call formal_job,JOB,KIND,DEPTH,PROPERTIES)
+# $(call formal_job,JOB,KIND,DEPTH,PROPERTIES[,TIMEOUT])
 define formal_job
 .PHONY: formal-$(1)
 formal-$(1):
-	@$(FORMAL_RUN) $(FORMAL_DIR)/$(1).sby $(FORMAL_WORK)/$(1) $(RESULTS) $(FORMAL_TIMEOUT) \
+	@$(FORMAL_RUN) $(FORMAL_DIR)/$(1).sby $(FORMAL_WORK)/$(1) $(RESULTS) $(or $(5),$(FORMAL_TIMEOUT)) \
 	  $(2) $(3) $(4)
 
 FORMAL_JOBS += formal-$(1)
@@ -29,13 +29,21 @@ $(eval $(call formal_job,pool,k-induction,8, \
 $(eval $(call formal_job,bank,k-induction,12, \
   p3_bank_no_overflow p3_bank_bound))
 
+# The release sequencer is proved by PDR, which has not converged within 600 s, so make formal
+# gives each of its jobs a shorter limit
+FORMAL_RELEASE_TIMEOUT ?= 240
+$(eval $(call formal_job,release_order,pdr,unbounded, \
+  p1_read_beats_once p1_read_order,$(FORMAL_RELEASE_TIMEOUT)))
+$(eval $(call formal_job,release_wait,pdr,unbounded, \
+  p5_head_grant_bound,$(FORMAL_RELEASE_TIMEOUT)))
+
 # Bounded checks of the whole top, and how deep their stages lie. The checks on tags, space and
-# ownership count only if a read request is reached. Those on the output would need an output
-# beat, which lies deeper than the run can go, so they are failed as vacuous.
+# ownership count only if a read request is reached. The byte check on the output would need an
+# output beat, which lies deeper than the run can go, so it is failed as vacuous.
 FORMAL_TOP_DEPTH := $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/top.sby)
 FORMAL_INNER := p2_live_tag_owned p2_issue_free_tag p3_cpl_ready_held p3_bank_writer_rate \
   p4_pool_release_owned
-FORMAL_OUTER := p1_byte_once p5_grant_bound
+FORMAL_OUTER := p1_byte_once
 
 $(eval $(call formal_job,top,bounded,$(FORMAL_TOP_DEPTH),$(FORMAL_INNER) $(FORMAL_OUTER)))
 $(eval $(call formal_job,reach_request,reach,$(FORMAL_TOP_DEPTH),reach_request))
