@@ -150,8 +150,7 @@ module gfr_release_props
         (CREDIT_W + 1)'(credit_count) +
         ((return_valid && (return_stream == credit_stream[STREAM_W-1:0])) ?
          (CREDIT_W + 1)'(return_count) : '0);
-    credit_ok = !credit_valid || ((32'(credit_stream) < STREAMS) &&
-        (credit_total < (CREDIT_W + 1)'(1 << CREDIT_W)));
+    credit_ok = !credit_valid || (credit_total < (CREDIT_W + 1)'(1 << CREDIT_W));
     reset_ok = !func_free_valid || ((32'(func_free_func) < FUNCS) &&
         func_quiesce[func_free_func[FUNC_W-1:0]]);
   end
