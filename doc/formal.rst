@@ -41,7 +41,9 @@ fails the test.
      - ``p3_bank_no_overflow``, ``p3_bank_bound``, ``p3_bank_writer_rate``
    * - ``gfr_release_props``
      - ``gfr_release_seq``
-     - ``p5_grant_bound``
+     - ``p1_read_beats_once``, ``p1_read_order``, ``p5_head_grant_bound``, and the neighbour
+       protocol ``p5_release_issue_free``, ``p5_release_done_live``, ``p5_release_early_live``,
+       ``p5_release_eg_done_last``, ``p5_release_credit_room``, ``p5_release_reset_quiesced``
    * - ``gfr_top_props``
      - ``gfr_top``
      - ``p2_live_tag_owned``, ``p2_issue_free_tag``, ``p3_cpl_ready_held``, ``p1_beat_framed``
@@ -60,7 +62,7 @@ Proofs and checks
 -----------------
 
 A unit proof takes one unit alone, with its inputs free under the assumptions below, and proves its
-invariant for every reachable state by k-induction. The whole top is too large for induction, so
+invariant for every reachable state by k-induction or by ABC's PDR. The whole top is too large for induction, so
 the properties that span units are checked there by bounded model checking from reset, with the
 ABC ``bmc3`` engine.
 
@@ -80,6 +82,14 @@ ABC ``bmc3`` engine.
      - ``gfr_bank_fv``, one ``gfr_bank`` of the formal build
      - smtbmc with Yices
      - k-induction, depth 12
+   * - ``release_order``
+     - ``gfr_release_fv``, one ``gfr_release_seq`` of the formal build with its list store
+     - ABC ``pdr``
+     - unbounded, stopped after 240 s
+   * - ``release_wait``
+     - ``gfr_release_fv``
+     - ABC ``pdr``
+     - unbounded, stopped after 240 s
    * - ``top``
      - ``gfr_top_fv``, the whole ``gfr_top``
      - ABC ``bmc3``
@@ -92,9 +102,23 @@ ABC ``bmc3`` engine.
 A bounded check that never reaches the stage it is about has checked nothing. The reach job
 therefore asserts that no read request is sent, and passes only when the bounded run finds one.
 The top-level checks on tags, space and ownership count only when ``reach_request`` passes. The
-checks on the output would need a reach job for an output beat, which lies deeper than the run can
-go (see `Limits`_), so ``p1_byte_once`` and ``p5_grant_bound`` are always reported as failed, with
-the reason, even though their assertions hold to depth 40.
+byte check on the output would need a reach job for an output beat, which lies deeper than the run
+can go (see `Limits`_), so ``p1_byte_once`` is always reported as failed, with the reason, even
+though its assertion holds to depth 40. The grant bound and the grant order are checked on the
+release sequencer alone instead.
+
+The release proof follows a symbolic stream and two symbolic slots, which are chosen freely at the
+start and held. When the first slot is appended on the stream, its output beats are recorded, and
+a second slot appended on the same stream while the first is open is recorded as well. Each grant
+pushed to the output queue for either read must lie within the beats that the read has left and
+must carry ``read_last`` exactly when it takes the last of them. A grant for the first slot is
+allowed only while the read is open, so no read is granted after its last beat, and no grant for
+the second read may come while the first is open. A function reset of the stream ends both reads.
+
+The grant bound counts, for every stream, the cycles in which its head read is done, its credit
+count is not zero, its function is not quiesced and ``grant_ready`` is asserted, and resets the
+count on a grant of the stream at the output or when any of these ends. The count must stay below
+12 cycles.
 
 Assumptions
 -----------
@@ -114,6 +138,17 @@ the neighbour is present: in the top-level check and in simulation.
    * - ``bank``
      - Over any run of cycles the bank receives at most one write more than there are cycles
      - ``p3_bank_writer_rate`` at the top
+   * - ``release_order``, ``release_wait``
+     - A read is appended on a slot only when the slot is not in a list, on a stream whose list is
+       not being dropped by a function reset, with its stream's function. A done names a listed
+       slot that is not yet done, and never the slot appended in the same cycle. An early notice
+       names a listed slot. The egress finishes a read only after its last grant. A credit return
+       never overflows the stream's credit count. A function is reset only while quiesced.
+     - ``p5_release_*`` in the second simulator's top-level builds and in the ``top`` job
+   * - ``release_order``, ``release_wait``
+     - The stream to function map is held, every function weight is 0 or 1, a read has at most 3
+       output beats, and the consumer holds at most 7 credits per stream
+     - Not asserted. These bound the state of the proof and are limits of it.
 
 The top-level harness starts in reset for two cycles and then leaves reset high. Every input is
 free apart from the protocol rules below.
@@ -145,8 +180,8 @@ Results
 -------
 
 The figures below were measured with ``make formal`` on a shared machine under heavy load, with two
-jobs at once. The whole run took 5 minutes 12 seconds, most of it in writing the two top-level
-models as AIGER files. The unit proofs are full proofs. "Holds to depth 40" means that no
+jobs at once. With the release jobs the whole run took 9 minutes 12 seconds, of which the two
+release jobs take their full 240 s each. The pool and bank proofs are full proofs. "Holds to depth 40" means that no
 counterexample exists within 40 cycles of reset under the assumptions above, and nothing beyond.
 
 .. list-table::
@@ -224,19 +259,37 @@ counterexample exists within 40 cycles of reset under the assumptions above, and
      - 40
      - 307 s
      - Holds to depth 40, reported as failed (vacuous)
-   * - ``p5_grant_bound``
-     - A stream whose head read is done and that has credit never waits more than 8 cycles at a
-       free output while nothing is granted
-     - bounded
-     - 40
-     - 307 s
-     - Holds to depth 40, reported as failed (vacuous)
+   * - ``p1_read_beats_once``
+     - A read's grants add up to its output beats, none goes past them, and none comes after its
+       last
+     - PDR, and bounded as a separate run
+     - 9 (bounded run)
+     - 240 s (PDR), 133 s (bounded run to depth 9)
+     - Undecided by PDR, reported as failed. Holds to depth 9
+   * - ``p1_read_order``
+     - Reads of one stream are granted in the order they were appended
+     - PDR, and bounded as a separate run
+     - 9 (bounded run)
+     - 240 s (PDR), 133 s (bounded run to depth 9)
+     - Undecided by PDR, reported as failed. Holds to depth 9
+   * - ``p5_head_grant_bound``
+     - A done head read with credit, on a live function, at an egress that takes grants, is
+       granted within 12 cycles
+     - PDR, and bounded as a separate run
+     - 16 (bounded run)
+     - 240 s (PDR), 45 s (bounded run)
+     - Fails, counterexample at step 16 (see `Limits`_)
    * - ``reach_request``
      - A read request is sent
      - reach
      - 40
      - 210 s
      - Reached at step 36
+
+Two more faults planted in copies of the RTL were caught by the release harness, with ABC's
+``bmc3`` to depth 20. A list that keeps a read's beat count when part of it is granted fails
+``p1_read_beats_once`` at step 6 (12 s), and a current stream that never yields its turn to a
+ready candidate fails ``p5_head_grant_bound`` at step 16 (16 s).
 
 Two faults planted in copies of the RTL were caught by the unit proofs. A pool that keeps a
 released entry in its in-use set fails ``p4_pool_owned_once``, and a bank that performs a queued
@@ -272,9 +325,35 @@ steps. The top-level checks therefore see the first requests and the completions
 them, but no completion that is written, no finished read and no freed tag or block. An ABC run of
 the whole top with every input free found no output beat up to step 46, and each further step took
 more than 30 seconds, so an output beat cannot be reached within the time that ``make formal`` is
-given. ``p1_byte_once`` and ``p5_grant_bound`` are therefore not proved. They are listed as known
-failures and are checked only in simulation: ``p5_grant_bound`` and ``p1_beat_framed`` as
-concurrent assertions, and the bytes by the testbench's scoreboard against the reference model.
+given. ``p1_byte_once`` is therefore not proved. It is listed as a known failure, and the bytes are
+checked only in simulation, by the testbench's scoreboard against the reference model.
+
+The release sequencer proofs were run by ABC's PDR for 600 s each on the loaded machine, where the
+order proof reached frame 7 and the grant bound frame 10 without a verdict. ``make formal`` gives
+each of them 240 s, so they are reported as undecided and listed as known failures. The order
+properties were also run by ABC's ``bmc3`` from reset. They hold to depth 9, which took 133 s, and
+the run was stopped after another 140 s in step 10. Before the release harness limited the beat and
+credit counts, the same run did not finish step 9 within 440 s. A depth of 9 covers a read that is
+appended, done and granted in part and in whole, and a second read behind it, but not a full
+window of four reads with a fetch from the link store, so these runs are far from a proof.
+
+The bounded run of the grant bound fails at step 16. A read whose bytes complete no output beat (a
+read of zero output beats, which the splitter creates for a short read in the middle of a
+descriptor) is granted without taking credit or deficit. While the current stream has such reads
+at its head, it keeps its turn with a deficit that never falls, and a done head with credit on the
+other stream is not granted. In the trace, stream 0 takes the turn at step 8 with a deficit of 4,
+is granted a read of 3 beats and then four zero-beat reads in a row with a deficit of 1 left, while
+stream 1 has had a done head and credit since step 4. The wait has no limit for as long as
+zero-beat reads keep arriving on the current stream. The harness lets the splitter append any
+number of zero-beat reads in a row. A splitter that never does so would bound the wait, but no
+property of the splitter states it, so this is a weakness of the arbitration that has not been
+seen at the top.
+
+The neighbour protocol that the release proofs assume was checked as concurrent assertions in the
+second simulator's ``smoke``, ``random`` and ``random_live`` tests of the small build, which
+passed, with the credit rule then also requiring a stream number below the build's stream count.
+It is also asserted in the ``top`` job to depth 40. The limits of the release harness on weights,
+beats and credits are not asserted anywhere and restrict what the proofs cover.
 
 No read can expire within the 4 cycles between the first request and the end of the run, because a
 timeout is at least 10 ticks. So no expiry, reissue, quarantine, stream abort or function reset of
@@ -286,6 +365,11 @@ The pool proof assumes that a release names only entries in use, which is the ha
 ownership that says nothing is freed twice. Because no read finishes within 40 steps, the
 top-level check of that assumption (``p4_pool_release_owned``) sees no release, and the rule is
 checked only in simulation.
+
+No unit proof covers the checker's tag table with the tag manager (``p2_live_tag_owned`` and
+``p2_issue_free_tag`` across expiry, reissue, quarantine end, stream abort and function reset).
+These hold only in the top-level run to depth 40, in the message model of the tag lifecycle and in
+simulation.
 
 The reserved space of a read (the block allocator's reservation against what the read can still
 receive) has no proof of its own. The unit proofs above show only that a block is never owned
