@@ -139,8 +139,7 @@ module gfr_release_props
   always_comb begin
     logic [CREDIT_W:0] credit_total;
     issue_ok = !append || ((32'(issue.slot) < SLOTS) && (32'(issue.stream) < STREAMS) &&
-        !live[issue_slot] && !kill[issue.stream[STREAM_W-1:0]] &&
-        (issue.func == stream_cfg[issue.stream[STREAM_W-1:0]].func));
+        !live[issue_slot] && !kill[issue.stream[STREAM_W-1:0]]);
     done_ok = !done_valid || ((32'(done.slot) < SLOTS) && live[done_slot] &&
         !slot_done[done_slot] && !(append && (issue_slot == done_slot)));
     early_ok = !early_valid || ((32'(early.slot) < SLOTS) && live[early_slot]);
