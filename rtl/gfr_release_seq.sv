@@ -107,52 +107,95 @@ module gfr_release_seq
     return onehot;
   endfunction
 
-  // Round-robin pick within a group: the first request at or after the pointer, else the first
-  function automatic logic [MEMBER_W:0] pick_member(input logic [GROUP_SIZE-1:0] request,
-                                                    input logic [MEMBER_W-1:0] pointer);
-    logic upper_found;
-    logic lower_found;
-    logic [MEMBER_W-1:0] upper_index;
-    logic [MEMBER_W-1:0] lower_index;
-    upper_found = 1'b0;
-    lower_found = 1'b0;
-    upper_index = '0;
-    lower_index = '0;
+  // Lowest request of a vector, one-hot
+  function automatic logic [GROUP_SIZE-1:0] lowest_member(input logic [GROUP_SIZE-1:0] request);
+    logic [GROUP_SIZE-1:0] lowest;
+    logic seen;
+    seen = 1'b0;
     for (int unsigned k = 0; k < GROUP_SIZE; k++) begin
-      if (request[k] && !lower_found) begin
-        lower_found = 1'b1;
-        lower_index = MEMBER_W'(k);
-      end
-      if (request[k] && !upper_found && (32'(pointer) <= k)) begin
-        upper_found = 1'b1;
-        upper_index = MEMBER_W'(k);
-      end
+      lowest[k] = request[k] && !seen;
+      seen = seen || request[k];
     end
-    return upper_found ? {1'b1, upper_index} : {lower_found, lower_index};
+    return lowest;
   endfunction
 
-  // Round-robin pick among groups, in the same way
-  function automatic logic [GROUP_W:0] pick_group(input logic [GROUPS-1:0] request,
-                                                  input logic [GROUP_W-1:0] pointer);
-    logic upper_found;
-    logic lower_found;
-    logic [GROUP_W-1:0] upper_index;
-    logic [GROUP_W-1:0] lower_index;
-    upper_found = 1'b0;
-    lower_found = 1'b0;
-    upper_index = '0;
-    lower_index = '0;
+  function automatic logic [GROUPS-1:0] lowest_group(input logic [GROUPS-1:0] request);
+    logic [GROUPS-1:0] lowest;
+    logic seen;
+    seen = 1'b0;
     for (int unsigned k = 0; k < GROUPS; k++) begin
-      if (request[k] && !lower_found) begin
-        lower_found = 1'b1;
-        lower_index = GROUP_W'(k);
+      lowest[k] = request[k] && !seen;
+      seen = seen || request[k];
+    end
+    return lowest;
+  endfunction
+
+  function automatic logic [STREAM_W-1:0] index_of(input logic [STREAMS-1:0] onehot);
+    logic [STREAM_W-1:0] index;
+    index = '0;
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      index = index | (STREAM_W'(s) & {STREAM_W{onehot[s]}});
+    end
+    return index;
+  endfunction
+
+  // Round-robin pick over every stream, as one rotation, one-hot. The tree looks in the
+  // pointer's group at or after the pointer, then in the later groups, and else wraps to the
+  // first request. Each group needs only the OR and the lowest of its requests.
+  function automatic logic [STREAMS-1:0] pick_stream(input logic [STREAMS-1:0] request,
+                                                     input logic [STREAM_W-1:0] pointer);
+    logic [ GROUP_W-1:0] pointer_group;
+    logic [MEMBER_W-1:0] pointer_member;
+    logic [  GROUPS-1:0] group_any;
+    logic [  GROUPS-1:0] group_own;
+    logic [  GROUPS-1:0] group_later;
+    logic [  GROUPS-1:0] later_pick;
+    logic [  GROUPS-1:0] wrap_pick;
+    logic [ STREAMS-1:0] first_of_group;
+    logic [ STREAMS-1:0] own_first;
+    logic [ STREAMS-1:0] pick;
+    pointer_group  = GROUP_W'(pointer >> MEMBER_W);
+    pointer_member = MEMBER_W'(pointer);
+
+    // Summarize each group, and the pointer's group at or after the pointer
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      logic [GROUP_SIZE-1:0] own_request;
+      for (int unsigned k = 0; k < GROUP_SIZE; k++) begin
+        own_request[k] = request[g*GROUP_SIZE+k] && (32'(pointer_group) == g) &&
+            (32'(pointer_member) <= k);
       end
-      if (request[k] && !upper_found && (32'(pointer) <= k)) begin
-        upper_found = 1'b1;
-        upper_index = GROUP_W'(k);
+      group_any[g] = |request[g*GROUP_SIZE+:GROUP_SIZE];
+      group_own[g] = |own_request;
+      group_later[g] = group_any[g] && (32'(pointer_group) < g);
+      first_of_group[g*GROUP_SIZE+:GROUP_SIZE] = lowest_member(request[g*GROUP_SIZE+:GROUP_SIZE]);
+      own_first[g*GROUP_SIZE+:GROUP_SIZE] = lowest_member(own_request);
+    end
+    later_pick = lowest_group(group_later);
+    wrap_pick  = lowest_group(group_any);
+
+    // Take the first of the three
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      if (|group_own) begin
+        pick[g*GROUP_SIZE+:GROUP_SIZE] = own_first[g*GROUP_SIZE+:GROUP_SIZE];
+      end else if (|group_later) begin
+        pick[g*GROUP_SIZE+:GROUP_SIZE] = first_of_group[g*GROUP_SIZE+:GROUP_SIZE] &
+            {GROUP_SIZE{later_pick[g]}};
+      end else begin
+        pick[g*GROUP_SIZE+:GROUP_SIZE] = first_of_group[g*GROUP_SIZE+:GROUP_SIZE] &
+            {GROUP_SIZE{wrap_pick[g]}};
       end
     end
-    return upper_found ? {1'b1, upper_index} : {lower_found, lower_index};
+    return pick;
+  endfunction
+
+  function automatic logic [DEF_W-1:0] select_quantum(input logic [STREAMS-1:0] onehot,
+                                                      input logic [STREAMS-1:0][DEF_W-1:0] quanta);
+    logic [DEF_W-1:0] picked;
+    picked = '0;
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      picked = picked | (quanta[s] & {DEF_W{onehot[s]}});
+    end
+    return picked;
   endfunction
 
   // A grant and the state it leaves behind
@@ -251,21 +294,23 @@ module gfr_release_seq
   logic       [ STREAMS-1:0]               tree_done;
   logic       [ STREAMS-1:0]               tree_early;
 
-  logic       [  GROUPS-1:0]               member_valid;
-  logic       [  GROUPS-1:0][MEMBER_W-1:0] member_index;
-  logic       [  GROUPS-1:0][MEMBER_W-1:0] member_pointer;
-  logic       [  GROUPS-1:0][   DEF_W-1:0] member_quantum;
+  logic       [ STREAMS-1:0]               done_request;
+  logic       [ STREAMS-1:0]               early_request;
+  logic       [ STREAMS-1:0]               done_waiting;
+  logic       [ STREAMS-1:0]               early_waiting;
+  logic       [STREAM_W-1:0]               turn_pointer;
+  logic       [ STREAMS-1:0]               done_pick;
+  logic       [ STREAMS-1:0]               early_pick;
+  logic                                    done_live;
+  logic                                    early_live;
+  logic                                    rivals;
   logic       [ STREAMS-1:0][   DEF_W-1:0] stream_quantum;
-  logic       [ GROUP_W-1:0]               group_pointer;
 
-  logic       [  GROUPS-1:0]               offer_done;
-  logic       [  GROUPS-1:0]               offer_early;
   logic                                    offer_valid;
   logic                                    offer_is_done;
-  logic       [ GROUP_W-1:0]               offer_group;
-  logic       [STREAM_W-1:0]               offer_stream;
-  logic       [MEMBER_W-1:0]               offer_member;
   logic       [   DEF_W-1:0]               offer_quantum;
+  logic       [STREAM_W-1:0]               offer_stream;
+  logic       [ STREAMS-1:0]               offer_onehot;
 
   logic                                    cur_valid;
   logic       [STREAM_W-1:0]               cur_stream;
@@ -445,58 +490,43 @@ module gfr_release_seq
     end
   end
 
-  // Pick one stream per group. The pointer moves only when the pick is taken.
+  // Register the streams that could take a turn. Streams in a turn are kept, because the
+  // pick below leaves out the turn and candidate of its own cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      member_valid   <= '0;
-      member_index   <= '0;
-      member_quantum <= '0;
+      done_request  <= '0;
+      early_request <= '0;
     end else begin
-      for (int unsigned g = 0; g < GROUPS; g++) begin
-        logic [  MEMBER_W:0] done_pick;
-        logic [  MEMBER_W:0] early_pick;
-        logic [  MEMBER_W:0] pick;
-        logic [STREAM_W-1:0] member;
-        done_pick = pick_member(tree_done[g*GROUP_SIZE+:GROUP_SIZE], member_pointer[g]);
-        early_pick = pick_member(tree_early[g*GROUP_SIZE+:GROUP_SIZE], member_pointer[g]);
-        pick = done_pick[MEMBER_W] ? done_pick : early_pick;
-        member = STREAM_W'(g * GROUP_SIZE) + STREAM_W'(pick[MEMBER_W-1:0]);
-        member_valid[g]   <= pick[MEMBER_W];
-        member_index[g]   <= pick[MEMBER_W-1:0];
-        member_quantum[g] <= stream_quantum[member];
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        done_request[s]  <= base_ok[s] && offer[s].done;
+        early_request[s] <= early_ok[s];
       end
     end
   end
 
-  // Offer one group pick, done reads first
-  always_comb begin
-    logic [GROUP_W:0] done_pick;
-    logic [GROUP_W:0] early_pick;
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      logic [STREAM_W-1:0] member;
-      member = STREAM_W'(g * GROUP_SIZE) + STREAM_W'(member_index[g]);
-      offer_done[g] = member_valid[g] && tree_done[member];
-      offer_early[g] = member_valid[g] && tree_early[member];
-    end
-    done_pick = pick_group(offer_done, group_pointer);
-    early_pick = pick_group(offer_early, group_pointer);
-    offer_is_done = done_pick[GROUP_W];
-    offer_valid = done_pick[GROUP_W] || early_pick[GROUP_W];
-    offer_group = done_pick[GROUP_W] ? done_pick[GROUP_W-1:0] : early_pick[GROUP_W-1:0];
-    offer_member = '0;
-    offer_quantum = '0;
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      if (offer_group == GROUP_W'(g)) begin
-        offer_member  = member_index[g];
-        offer_quantum = member_quantum[g];
-      end
-    end
-    offer_stream = STREAM_W'(32'(offer_group) * GROUP_SIZE) + STREAM_W'(offer_member);
-  end
+  // Pick the next turn in one rotation over all streams, done reads first. The pick is offered
+  // only if its stream is still ready in this cycle, and never falls back to a later stream, so
+  // no stream is served out of its turn.
+  assign done_waiting = done_request & ~in_use;
+  assign early_waiting = early_request & ~in_use;
+  assign done_pick = pick_stream(done_waiting, turn_pointer);
+  assign early_pick = pick_stream(early_waiting, turn_pointer);
+
+  assign done_live = |(done_pick & tree_done);
+  assign early_live = |(early_pick & tree_early);
+
+  assign offer_is_done = |done_waiting;
+  assign offer_valid = offer_is_done ? done_live : early_live;
+  assign offer_onehot = offer_is_done ? done_pick : early_pick;
+  assign offer_stream = index_of(offer_onehot);
+  assign offer_quantum = select_quantum(offer_onehot, stream_quantum);
+
+  // Streams other than the current one that waited with a done read in the last cycle
+  assign rivals = |(done_request & ~cur_onehot & ~(cand_onehot &{STREAMS{cand_valid}}));
 
   // Size both possible grants before the choice. A done arriving in this cycle already counts,
   // which saves a cycle of latency. The current stream starts a new quantum when its deficit is
-  // spent and no candidate can take the turn, so a lone stream never waits for the candidate
+  // spent and no other stream waits for a turn, so a lone stream never waits for the candidate
   // pipeline.
   assign cur_head = select_entry(cur_onehot, offer);
   assign cur_close = |(cur_onehot & pending_close);
@@ -533,7 +563,7 @@ module gfr_release_seq
   // the choice never waits on grant_ready.
   assign out_free = !spare_valid;
   assign cand_ok = cand_valid && cand_ready;
-  assign cur_ok = cur_valid && cur_ready && (!cur_spent_all || !cand_ok);
+  assign cur_ok = cur_valid && cur_ready && (!cur_spent_all || (!cand_ok && !rivals));
   assign fire_cur = out_free && cur_ok;
   assign fire_cand = out_free && !cur_ok && cand_ok;
   assign grant_fire = fire_cur || fire_cand;
@@ -566,8 +596,7 @@ module gfr_release_seq
       cand_stream    <= '0;
       cand_onehot    <= '0;
       cand_quantum   <= '0;
-      group_pointer  <= '0;
-      member_pointer <= '0;
+      turn_pointer   <= '0;
     end else begin
       if (fire_cand) begin
         cur_valid      <= !cand_close;
@@ -587,18 +616,12 @@ module gfr_release_seq
       end
 
       if (cand_load) begin
-        cand_valid   <= offer_valid && !kill[offer_stream];
+        cand_valid   <= offer_valid && !(|(offer_onehot & kill));
         cand_stream  <= offer_stream;
-        cand_onehot  <= onehot_of(offer_stream);
+        cand_onehot  <= offer_onehot;
         cand_quantum <= offer_quantum;
         if (offer_valid) begin
-          group_pointer <= (offer_group == GROUP_W'(GROUPS - 1)) ? '0 : offer_group + 1'b1;
-          for (int unsigned g = 0; g < GROUPS; g++) begin
-            if (offer_group == GROUP_W'(g)) begin
-              member_pointer[g] <= (offer_member == MEMBER_W'(GROUP_SIZE - 1)) ? '0 :
-                  offer_member + 1'b1;
-            end
-          end
+          turn_pointer <= offer_stream + 1'b1;
         end
       end
     end
@@ -745,6 +768,19 @@ module gfr_release_seq
   };
 
 `ifndef SYNTHESIS
+  // First request in rotation from a pointer, stream by stream
+  function automatic logic [STREAM_W:0] rotation_first(input logic [STREAMS-1:0] request,
+                                                       input logic [STREAM_W-1:0] pointer);
+    for (int unsigned k = 0; k < STREAMS; k++) begin
+      logic [STREAM_W-1:0] stream;
+      stream = pointer + STREAM_W'(k);
+      if (request[stream]) begin
+        return {1'b1, stream};
+      end
+    end
+    return '0;
+  endfunction
+
   // Grant handshake holds until taken
   // verilog_format: off
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -781,6 +817,37 @@ module gfr_release_seq
   // A turn never starts a new quantum while a candidate is ready
   assert property (@(posedge clk) disable iff (!rst_n)
       fire_cur && (cur_deficit == '0) |-> !cand_ok);
+
+  // The tree picks the first waiting stream in rotation from the pointer, and the pointer moves
+  // to the stream after the one loaded
+  assert property (@(posedge clk) disable iff (!rst_n) (done_waiting != '0) |-> $onehot(
+      done_pick
+  ) && ({1'b1, index_of(
+      done_pick
+  )} == rotation_first(
+      done_waiting, turn_pointer
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n) (early_waiting != '0) |-> $onehot(
+      early_pick
+  ) && ({1'b1, index_of(
+      early_pick
+  )} == rotation_first(
+      early_waiting, turn_pointer
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n) (done_waiting == '0) |-> (done_pick == '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_load && offer_valid |=> turn_pointer == $past(
+      offer_stream
+  ) + 1'b1);
+
+  // A stream is loaded only when it is in no turn, and starts a new quantum in place only while
+  // no other stream waits with a done read
+  assert property (@(posedge clk) disable iff (!rst_n) offer_valid |-> !in_use[offer_stream]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire_cur && cur_spent_all |-> !rivals && !cand_ok);
+
+  // The streams fill whole groups, so the pointer splits into group and member
+  assert property (@(posedge clk) (GROUPS * GROUP_SIZE == STREAMS) && (STREAMS == (1 << STREAM_W)));
 
   // The registered take names at most one stream and leaves the credits that the grant was
   // sized to leave
