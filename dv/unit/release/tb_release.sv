@@ -295,6 +295,8 @@ module tb_release;
   // Measurements and cover points
   longint beats_out[STREAMS];
   longint total_beats;
+  longint granted_beats[STREAMS];
+  longint granted_total;
   int latency_slot;
   longint latency_done_cycle;
   int latency_stream;
@@ -1028,6 +1030,8 @@ module tb_release;
 
       // Count grant cover points and check quiesce
       if (grant_valid && grant_ready && !grant.close) begin
+        granted_beats[grant.stream] += longint'(grant.beats);
+        granted_total += longint'(grant.beats);
         if (grant.beats == 0) cov_zero_grant++;
         if (!grant.read_last) cov_partial_grant++;
         if (last_grant_cycle == cycle - 1 && last_grant_stream == int'(grant.stream)) begin
@@ -1347,6 +1351,85 @@ module tb_release;
     wait_idle("weights", 200000);
   endtask
 
+  // Streams spread unevenly over the groups of eight take equal turns, as in one rotation over
+  // every stream. At weight one each stream is granted four beats a round, so over a window each
+  // stays within two quanta of an equal part.
+  task automatic spread_turns_case();
+    int picks[7];
+    int streams[$];
+    int saved_mrrs[FUNCS];
+    longint start[STREAMS];
+    longint start_total;
+    longint window_beats;
+    real part;
+    real error;
+    string names;
+    picks = '{0, 1, 2, 3, 4, STREAMS / 2 + 3, STREAMS - 1};
+    foreach (picks[i]) begin
+      bit seen;
+      seen = 1'b0;
+      foreach (streams[k]) seen |= (streams[k] == picks[i]);
+      if (!seen) streams.push_back(picks[i]);
+    end
+    if (STREAMS <= 8) begin
+      $display("phase spread turns: %0d streams fill one group, nothing to spread", STREAMS);
+      return;
+    end
+    names = "";
+    foreach (streams[i]) names = {names, (i == 0) ? "" : " ", $sformatf("%0d", streams[i])};
+    $display("phase spread turns: streams %s at weight one", names);
+
+    // Keep every stream backlogged behind a slow consumer
+    for (int f = 0; f < FUNCS; f++) begin
+      saved_mrrs[f] = func_mrrs[f];
+      func_mrrs[f] = 512;
+      func_cfg[f].weight = WEIGHT_W'(1);
+    end
+    foreach (streams[i]) begin
+      stream_cap[streams[i]] = BLOCKS / (3 * streams.size());
+      if (stream_cap[streams[i]] > SLOTS / streams.size()) begin
+        stream_cap[streams[i]] = SLOTS / streams.size();
+      end
+    end
+    knob_ready_pct  = 30;
+    knob_refuse_pct = 0;
+    knob_max_delay  = 4;
+    for (int c = 0; c < 12000; c++) begin
+      @(negedge clk);
+      if (c == 4000) begin
+        foreach (streams[i]) start[streams[i]] = granted_beats[streams[i]];
+        start_total = granted_total;
+      end
+      foreach (streams[i]) begin
+        if (pend_q[streams[i]].size() < 16) begin
+          add_desc(streams[i], {$urandom, $urandom} & 64'h0000_0fff_ffff_ff00, 4096, 1'b0, 1'b0,
+                   1'b0, streams[i]);
+        end
+      end
+    end
+
+    // Compare each stream with an equal part of the window
+    window_beats = granted_total - start_total;
+    part = real'(window_beats) / real'(streams.size());
+    foreach (streams[i]) begin
+      error = real'(granted_beats[streams[i]] - start[streams[i]]) - part;
+      $display("spread turns: stream %0d granted %0d of %0d beats, equal part %0.1f", streams[i],
+               granted_beats[streams[i]] - start[streams[i]], window_beats, part);
+      if (error >= 8.0 || error <= -8.0) begin
+        fail($sformatf(
+             "stream %0d is %0.1f beats off an equal part, against two quanta of 4",
+             streams[i],
+             error
+             ));
+      end
+    end
+
+    knob_ready_pct = 100;
+    for (int f = 0; f < FUNCS; f++) func_mrrs[f] = saved_mrrs[f];
+    foreach (streams[i]) stream_cap[streams[i]] = SLOTS;
+    wait_idle("spread turns", 200000);
+  endtask
+
   // Review case: short unaligned first read then the rest of its descriptor
   task automatic review_residue_case();
     int stream;
@@ -1622,8 +1705,8 @@ module tb_release;
     per_stream = (((SLOTS < BLOCKS) ? SLOTS : BLOCKS) * 3 / 4) / STREAMS;
     per_stream = per_stream - per_stream % reads_per_desc;
     count = per_stream * STREAMS;
-    $display("phase grant spread %s: %0d streams, %0d one-beat reads each, %0d a descriptor",
-             name, STREAMS, per_stream, reads_per_desc);
+    $display("phase grant spread %s: %0d streams, %0d one-beat reads each, %0d a descriptor", name,
+             STREAMS, per_stream, reads_per_desc);
 
     // Hold grants while every read becomes done
     for (int f = 0; f < FUNCS; f++) begin
@@ -1665,8 +1748,9 @@ module tb_release;
     end
     fork
       wait_idle("grant spread", 20000);
-      for (int waited = 0; total_beats - beats_before < longint'(count) && waited < 20000;
-           waited++) begin
+      for (
+          int waited = 0; total_beats - beats_before < longint'(count) && waited < 20000; waited++
+      ) begin
         @(posedge clk);
         #1;
         if (total_beats != beats_before && first_beat < 0) first_beat = cycle;
@@ -1678,19 +1762,22 @@ module tb_release;
       func_mrrs[f] = mrrs_before[f];
     end
     cycles = int'(rate_last - rate_first + 1);
-    beats = total_beats - beats_before;
+    beats  = total_beats - beats_before;
     $display("grant spread %s: %0d reads granted in %0d cycles, %0.3f grants a cycle against 0.95",
              name, rate_grants, cycles, real'(rate_grants) / real'(cycles));
-    $display("grant spread %s: %0d beats out in %0d cycles, %0.3f beats a cycle against 0.95",
-             name, beats, last_beat - first_beat + 1,
-             real'(beats) / real'(last_beat - first_beat + 1));
+    $display("grant spread %s: %0d beats out in %0d cycles, %0.3f beats a cycle against 0.95", name,
+             beats, last_beat - first_beat + 1, real'(beats) / real'(last_beat - first_beat + 1));
     if (rate_grants != count || real'(rate_grants) < 0.95 * real'(cycles)) begin
-      fail($sformatf("%0d one-beat reads of %0d streams took %0d cycles of grants", count,
-                     STREAMS, cycles));
+      fail($sformatf(
+           "%0d one-beat reads of %0d streams took %0d cycles of grants", count, STREAMS, cycles));
     end
     if (beats != count || real'(beats) < 0.95 * real'(last_beat - first_beat + 1)) begin
-      fail($sformatf("%0d one-beat reads of %0d streams left in %0d cycles", count, STREAMS,
-                     last_beat - first_beat + 1));
+      fail($sformatf(
+           "%0d one-beat reads of %0d streams left in %0d cycles",
+           count,
+           STREAMS,
+           last_beat - first_beat + 1
+           ));
     end
   endtask
 
@@ -1960,8 +2047,10 @@ module tb_release;
     deficit_stream = -1;
     free_cycle = -10;
     closes_seen = 0;
+    granted_total = 0;
+    for (int s = 0; s < STREAMS; s++) granted_beats[s] = 0;
     cov_close_in_egress = 0;
-    cov_close_in_queue = 0;
+    cov_close_in_queue  = 0;
     for (int f = 0; f < FUNCS; f++) begin
       func_cfg[f] = '0;
       func_cfg[f].enable = 1'b1;
@@ -2056,6 +2145,7 @@ module tb_release;
     grant_spread_case("three-read descriptors", 3);
     deficit_case();
     measure_weights();
+    spread_turns_case();
 
     function_reset_case();
     reset_case();
