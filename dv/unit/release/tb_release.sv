@@ -25,7 +25,7 @@ module tb_release;
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
 
   // Descriptors of another stream ahead of a null beat on a stalled output
-  localparam int RECLOSE_AHEAD[6] = '{1, 3, 4, 5, 6, 8};
+  localparam int RECLOSE_AHEAD[7] = '{1, 3, 4, 5, 6, 7, 8};
 
   // Latency left for release and egress out of the 16-cycle budget
   localparam int unsigned LATENCY_LIMIT = 16 - 2 - 4 - 1;
