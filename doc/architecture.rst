@@ -98,8 +98,8 @@ large build. Their sizes and tiling are listed under `Arrays`_.
      - Link (RAM)
    * - ``gfr_release_seq``
      - Counts credits, grants by deficit round-robin, sends null beats, frees slots and tags
-     - Credits, deficits, current turn and owed null beat per stream, candidate and group
-       pointers (flops)
+     - Credits, deficits, current turn, request bits and owed null beat per stream, candidate
+       and turn pointer (flops)
      - None
    * - ``gfr_egress``, ``gfr_egress_pack``
      - Reads granted beats, aligns them to the descriptor, marks errors, emits, frees reads
@@ -458,22 +458,40 @@ count of reads that are not flush reads drives ``stream_reads_left``.
 ===========  ==============================================================================
 Stage        Work
 ===========  ==============================================================================
-Group pick   Per group of eight streams, a registered round-robin pick among streams whose
-             head is done, or else among those whose head has an early notice
-Candidate    Round-robin pick among the groups, done first, into the candidate register
-             with its quantum (function weight times 4 beats)
+Request      Register per stream whether it is ready with a done head, and whether its head
+             has an early notice
+Candidate    Pick the first requesting stream in one rotation over all streams from the
+             turn pointer, done heads first, leaving out the current stream and the
+             candidate. Load it into the candidate register with its quantum (function weight
+             times 4 beats) if it is still ready in this cycle
 Grant        Serve the current stream while its deficit lasts and its head is done, or else
              the candidate. Grant the smallest of credits, deficit and the head's remaining
              beats (zero for a read that completes no beat), register ``grant``
 ===========  ==============================================================================
 
+The candidate pick is one round-robin over every stream, with one turn pointer that holds the
+stream after the last one loaded into the candidate register. It is built as a two-level tree
+over groups of eight streams for timing. The pick takes the first request at or after the
+pointer in the pointer's own group, else the first request of the first later group with one,
+and else wraps to the first request of all. Each group only needs the OR of its requests and its
+first request, so the tree is as fast as a pick among groups, and every stream gets exactly one
+turn per rotation whichever groups the ready streams fall in. A pick whose stream is no longer
+ready in the cycle of the load is dropped rather than replaced by a later stream, so no stream
+is served out of its turn. The dropped cycle is rare, because the registered requests are one
+cycle old and the streams that changed in that cycle are mostly the current stream and the
+candidate, which the pick leaves out.
+
 Credits are taken at grant. The granted beats are subtracted from the stream's credits and from the
 deficit in the cycle after the grant, from registered copies of the grant, and until then the
 arbiter and ``stream_credits`` see the result through a bypass. Unused deficit is dropped when a
 stream's turn ends, so every turn starts from one quantum. When the current stream has spent its
-deficit and is still ready, it starts a new quantum in place if no candidate is ready, so a lone
-stream never waits for the candidate pipeline. A stream of a function under reset is not granted. A
-halted stream is granted as usual, because its reads come done with the abort code.
+deficit and is still ready, it starts a new quantum in place only if no candidate is ready and no
+other stream had a done head in the last cycle, so a lone stream never waits for the candidate
+pipeline and a stream never takes a second quantum while another waits for its turn. With two
+ready streams whose every turn is a single grant, that rule leaves one cycle in three without a
+grant, because the stream that has just ended its turn can be loaded again only once the other
+one holds the turn. A stream of a function under reset is not granted. A halted stream is granted
+as usual, because its reads come done with the abort code.
 
 The function free drops the lists, counts and current turn of the function's streams and keeps
 their credits. Each of them whose ``stream_open`` is set then owes a null beat, shown on
@@ -681,7 +699,7 @@ The first beat therefore leaves 16 cycles after the last completion beat, which 
 target with no slack. The release sequencer registers ``done`` and the credit returns before its
 pick because the path from ``done`` through the pick missed the clock, and that register costs the
 cycle of slack. A longer finishing completion gives the same count, because its spill is written
-with its last beat. Without the early notice the stream would enter the group pick only after
+with its last beat. Without the early notice the stream would enter the candidate pick only after
 ``done``, three cycles later. Under load the first beat can also wait for bank reads ahead of the
 write (up to 8 cycles) and for deficit round-robin.
 
