@@ -199,11 +199,11 @@ read again (a dash).
      - 856
    * - ``gfr_release_seq``
      - ``make synth-unit UNIT=gfr_release_seq``
-     - 85,405
-     - 14,262
+     - 84,342
+     - 14,273
      - 4
-     - 14,057
-     - 3
+     - 13,911
+     - 1
      - 539
    * - ``gfr_egress``
      - ``make synth-unit UNIT=gfr_egress``
@@ -299,9 +299,11 @@ taken before the fixes of the release sequencer and the egress packer, and ``mak
 been run since.
 
 The two units were synthesized alone after their fixes. ``make synth-unit UNIT=gfr_release_seq``
-shows a worst slack of -17 ps under ideal clocks, on the path from the registered credit take
-through the grant sizing into ``grant``, where the take result fans out to the credits of all 64
-streams. The release sequencer also takes each grant's beats off the deficit and the credits in
+shows a worst slack of -9 ps under ideal clocks, on the path from the registered credit take
+through the grant sizing into the spare grant register, where the take result fans out to the
+credits of all 64 streams. This figure was taken after the candidate pick became one rotation
+over all streams, and the pick's own paths into the candidate register keep at least 37 ps under
+ideal clocks. The release sequencer also takes each grant's beats off the deficit and the credits in
 the cycle after the grant, which took the subtractions and their fan-out to every stream off the
 sizing path. ``make synth-unit UNIT=gfr_egress`` shows a worst slack of 51 ps under ideal clocks,
 from the lookup stage into the job queue, and 101 ps into the mixed beat register.
