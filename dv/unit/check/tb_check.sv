@@ -1261,9 +1261,13 @@ module tb_check;
     end
     if (tmo_valid && tmo_ready) begin
       void'(model.timer(int'(tmo.kind), int'(tmo.tag), cycle));
-      // The handshake disarms the entry only if nothing armed it again while the event waited
+      // The handshake disarms the entry only if nothing armed it again while the event waited.
+      // A forced event of the other kind leaves the entry armed, because the wheel keeps one
+      // deadline per tag and never shows an expiry of a tag whose quarantine it has armed.
       if (wheel_stamp.exists(int'(tmo.tag)) && wheel_stamp[int'(tmo.tag)] == tmo_stamp) begin
-        wheel_kind[int'(tmo.tag)] = W_NONE;
+        if ((wheel_kind[int'(tmo.tag)] == W_QUARANTINE) == (tmo.kind == TMO_QUAR_END)) begin
+          wheel_kind[int'(tmo.tag)] = W_NONE;
+        end
       end
       tmo_busy = 1'b0;
       tmo_wait_run = 0;
