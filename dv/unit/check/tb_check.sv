@@ -1442,6 +1442,20 @@ module tb_check;
                  reads[s].tag, reads[s].func, reads[s].state.name(), reads[s].flush,
                  model.tag_tab[reads[s].tag].state.name());
       end
+      // Name the tags that never came back
+      for (int t = 0; t < TAGS; t++) begin
+        int    found[$];
+        string entry;
+        found = free_tags.find_first_index(x) with (x == t);
+        entry = "none";
+        if (wheel_kind.exists(t)) begin
+          entry = wheel_kind[t].name();
+        end
+        if (found.size() == 0) begin
+          $display("  tag %0d not free, model tag state %s, wheel entry %s", t,
+                   model.tag_tab[t].state.name(), entry);
+        end
+      end
     end
     run_cycles(8);
     $display("[%0d] %s drained", cycle, what);
