@@ -1261,9 +1261,13 @@ module tb_check;
     end
     if (tmo_valid && tmo_ready) begin
       void'(model.timer(int'(tmo.kind), int'(tmo.tag), cycle));
-      // The handshake disarms the entry only if nothing armed it again while the event waited
+      // The handshake disarms the entry only if nothing armed it again while the event waited.
+      // A forced event of the other kind leaves the entry armed, because the wheel keeps one
+      // deadline per tag and never shows an expiry of a tag whose quarantine it has armed.
       if (wheel_stamp.exists(int'(tmo.tag)) && wheel_stamp[int'(tmo.tag)] == tmo_stamp) begin
-        wheel_kind[int'(tmo.tag)] = W_NONE;
+        if ((wheel_kind[int'(tmo.tag)] == W_QUARANTINE) == (tmo.kind == TMO_QUAR_END)) begin
+          wheel_kind[int'(tmo.tag)] = W_NONE;
+        end
       end
       tmo_busy = 1'b0;
       tmo_wait_run = 0;
@@ -1437,6 +1441,20 @@ module tb_check;
         $display("  slot %0d tag %0d func %0d state %s flush %0b model tag state %s", s,
                  reads[s].tag, reads[s].func, reads[s].state.name(), reads[s].flush,
                  model.tag_tab[reads[s].tag].state.name());
+      end
+      // Name the tags that never came back
+      for (int t = 0; t < TAGS; t++) begin
+        int    found[$];
+        string entry;
+        found = free_tags.find_first_index(x) with (x == t);
+        entry = "none";
+        if (wheel_kind.exists(t)) begin
+          entry = wheel_kind[t].name();
+        end
+        if (found.size() == 0) begin
+          $display("  tag %0d not free, model tag state %s, wheel entry %s", t,
+                   model.tag_tab[t].state.name(), entry);
+        end
       end
     end
     run_cycles(8);
