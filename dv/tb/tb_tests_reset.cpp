@@ -490,7 +490,12 @@ bool test_func_reset_64(Env& env) {
     return false;
   }
   env.run(static_cast<unsigned>(least_window));
-  tags = env.reg_read(GFR_FN_TAGS_USED(func));
+
+  // Start the reset in a cycle with 64 reads outstanding, since reads finish and are replaced
+  // under the quota and the count can sit just below 64 at the end of the window
+  if (!env.poll_reg(GFR_FN_TAGS_USED(func), [](uint32_t v) { return v >= 64; }, 4000, "64 reads of the function outstanding at the reset", &tags)) {
+    return false;
+  }
   const uint32_t blocks = env.reg_read(GFR_FN_BLKS_USED(func));
   env.note("function %u holds %u tags and %u blocks before the reset", func, tags, blocks);
   if (tags < 64) env.error("function %u holds only %u tags at the reset", func, tags);
