@@ -29,6 +29,12 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 export MACRO_PLACE_HALO = 2 2
 
+# Put the macro pins on the routing grid and keep M5 off their column (0.2 um outside the
+# macro edge). Without the M5 blockage the router drops its vias inside the pins and leaves
+# hundreds of spacing faults against the macro's own power straps.
+export POST_MACRO_PLACE_TCL = $(PROJECT_DIR)/pnr/macro_grid.tcl
+export MACRO_PIN_KEEPOUT ?= 0.2
+
 # Pins on every track of two layers each way, because some units carry more port bits than a
 # die of their area has room for at the usual spacing
 export IO_PLACER_H = M4 M6

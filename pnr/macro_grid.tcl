@@ -1,0 +1,85 @@
+# Macro pins on the routing grid
+
+set block [ord::get_db_block]
+set tech [$block getTech]
+set m4_rows [[$block findTrackGrid [$tech findLayer M4]] getGridY]
+set m5_columns [[$block findTrackGrid [$tech findLayer M5]] getGridX]
+set keepout [expr {round($::env(MACRO_PIN_KEEPOUT) * [$block getDefUnits])}]
+
+# Find the track nearest to a coordinate
+proc nearest_track {tracks value} {
+  set low 0
+  set high [expr {[llength $tracks] - 1}]
+  while {$high - $low > 1} {
+    set middle [expr {($low + $high) / 2}]
+    if {[lindex $tracks $middle] <= $value} {
+      set low $middle
+    } else {
+      set high $middle
+    }
+  }
+  set below [lindex $tracks $low]
+  set above [lindex $tracks $high]
+  if {abs($value - $below) <= abs($above - $value)} {
+    return $below
+  }
+  return $above
+}
+
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+
+  # Find the pin column from the first signal pin
+  set pin_box ""
+  foreach iterm [$inst getITerms] {
+    if {[[$iterm getMTerm] getSigType] eq "SIGNAL"} {
+      set pin_box [$iterm getBBox]
+      break
+    }
+  }
+  if {$pin_box eq ""} {
+    continue
+  }
+  set inst_box [$inst getBBox]
+  if {[$pin_box xMin] == [$inst_box xMin]} {
+    set side left
+    set outer_edge [$pin_box xMin]
+  } else {
+    set side right
+    set outer_edge [$pin_box xMax]
+  }
+
+  # Centre every pin on an M4 track and put the outer pin edge on an M5 track. The pins are
+  # 24 nm squares with the macro's power straps exposed 24 nm behind them. A via that lands
+  # inside the pin makes the router patch the pin's minimum area toward those straps, while a
+  # via on the outer edge is patched outward into the halo.
+  set pin_centre [expr {([$pin_box yMin] + [$pin_box yMax]) / 2}]
+  set shift_y [expr {[nearest_track $m4_rows $pin_centre] - $pin_centre}]
+  set shift_x [expr {[nearest_track $m5_columns $outer_edge] - $outer_edge}]
+  set location [$inst getLocation]
+  set x [expr {[lindex $location 0] + $shift_x}]
+  set y [expr {[lindex $location 1] + $shift_y}]
+  set status [$inst getPlacementStatus]
+  $inst setPlacementStatus PLACED
+  $inst setLocation $x $y
+  $inst setPlacementStatus $status
+  puts "macro grid: [$inst getName] [$inst getOrient] pins $side, moved by $shift_x $shift_y"
+
+  # Block M5 over the pin column, so every pin is reached by an M4 wire from outside and its
+  # via is dropped clear of the macro
+  if {$keepout > 0} {
+    set edge [expr {$outer_edge + $shift_x}]
+    set inst_box [$inst getBBox]
+    if {$side eq "left"} {
+      set x_low [expr {$edge - $keepout}]
+      set x_high [expr {$edge + 100}]
+    } else {
+      set x_low [expr {$edge - 100}]
+      set x_high [expr {$edge + $keepout}]
+    }
+    odb::dbObstruction_create $block [$tech findLayer M5] $x_low [$inst_box yMin] $x_high \
+      [$inst_box yMax]
+  }
+}
