@@ -23,6 +23,23 @@ set_input_delay -clock clk -min [expr {$in_min_share * $clk_period}] $inputs
 set_output_delay -clock clk -max [expr {$out_max_share * $clk_period}] [all_outputs]
 set_output_delay -clock clk -min [expr {-$out_hold}] [all_outputs]
 
+# Count the clock tree in a unit's port delays. A unit laid out alone has its registers clocked
+# through its own tree, about 500 ps after the ideal edge, while the registers of its neighbours in
+# the whole design sit on the same balanced tree. Its port delays are therefore given from the
+# clock at one of its own flip-flops, which is the ideal edge until the tree is built. The top's
+# ports meet the outside world and keep the ideal edge.
+if {[llength [get_cells -quiet -hierarchical *u_rst_sync*]] == 0} {
+  set tree_pin [lindex [get_pins -of_objects [all_registers -edge_triggered] \
+    -filter "lib_pin_name==CLK"] 0]
+  set_input_delay -clock clk -max [expr {$in_max_share * $clk_period}] -reference_pin $tree_pin \
+    $inputs
+  set_input_delay -clock clk -min [expr {$in_min_share * $clk_period}] -reference_pin $tree_pin \
+    $inputs
+  set_output_delay -clock clk -max [expr {$out_max_share * $clk_period}] -reference_pin $tree_pin \
+    [all_outputs]
+  set_output_delay -clock clk -min [expr {-$out_hold}] -reference_pin $tree_pin [all_outputs]
+}
+
 # Drive and load the ports
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 [all_outputs]
