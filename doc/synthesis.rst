@@ -347,6 +347,76 @@ Synthesis keeps every port of ``gfr_top`` with its name and width and turns each
 vector of the same width, so the testbenches connect to the netlist unchanged. The reset bench
 compares the width of every port with its type and fails on any difference.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - What runs
+     - Passes when
+   * - ``gls_smoke``, ``gls_random``
+     - The C++ testbench and reference model of the top-level tests, built around the netlist,
+       with random start values and the seeds of the RTL runs
+     - The test passes as it does on the RTL
+   * - ``gls_reset_x``
+     - ``dv/gls/tb_reset_x.sv`` on the netlist, four-state, with every register unknown at the
+       start
+     - Every port has the width of its type, the readies and valids are low while reset is held,
+       and every control output is 0 or 1 from the first cycle after reset through initialization
+       and 64 idle cycles after it
+   * - ``gls_reset_x_rtl``
+     - The same bench on the RTL of the small build
+     - As for ``gls_reset_x``
+   * - ``gls_reset_x_broken``
+     - The same bench on a copy of the netlist in which the register behind ``s_axil_bvalid``
+       has its asynchronous reset tied off
+     - The bench fails and reports ``s_axil_bvalid`` unknown in the first cycle after reset
+
+The control outputs are ``s_desc_tready``, ``desc_ret_valid``, ``rd_req_valid``, ``cpl_ready``,
+``m_axis_tvalid``, ``m_axis_tlast``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+``s_axil_arready``, ``s_axil_rvalid``, every bit of ``irq_func`` and ``irq_global``. While reset is held the bench expects
+the five readies and the five valids low. Until ``cpl_ready`` rises, it expects
+``s_desc_tready``, the three AXI4-Lite readies, ``rd_req_valid`` and ``m_axis_tvalid`` low. Reset
+is held for 16 cycles, because the specification gives no minimum. Every input is held at 0.
+
+The run prints PASS or FAIL for each check and ends with a line of the form "N passed, M
+failed". You can pick other top-level tests with ``GLS_TESTS``, such as
+``make gls GLS_TESTS=smoke``.
+
+The figures below come from ``make gls BUILD_DIR=build/fresh SYN_THREADS=3 TB_BUILD_JOBS=2``,
+run from an empty build folder on a machine shared with other jobs, so the target first
+synthesized the small build (222,507 cells, 52,681 of them registers). The whole run took 6 min
+12 s. Initialization ended 9 cycles after the release of reset in the bench, on the netlist and
+on the RTL alike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step or check
+     - Result
+     - Run time
+   * - Synthesis of the small build
+     - Netlist written, clock met with 18 ps to spare
+     - 2 min 34 s
+   * - Testbench build around the netlist
+     - Built
+     - 1 min 4 s
+   * - ``gls_smoke``
+     - Pass, 1 descriptor of 4 KiB, 8 reads
+     - 3 s
+   * - ``gls_random``
+     - Pass, 400 descriptors, 18,290 reads, 183 reissues, over 500,000 cycles
+     - 2 min 3 s
+   * - ``gls_reset_x``
+     - Pass
+     - 8 s
+   * - ``gls_reset_x_rtl``
+     - Pass
+     - 2 s
+   * - ``gls_reset_x_broken``
+     - Pass, the bench failed and named ``s_axil_bvalid``
+     - 18 s
+
+The large build and routed netlists are not simulated, and no delays are back-annotated.
 
 Layout and equivalence
 ----------------------
@@ -425,42 +495,6 @@ cannot parse.
    :header-rows: 1
 
    * - Check
-     - What runs
-     - Passes when
-   * - ``gls_smoke``, ``gls_random``
-     - The C++ testbench and reference model of the top-level tests, built around the netlist,
-       with random start values and the seeds of the RTL runs
-     - The test passes as it does on the RTL
-   * - ``gls_reset_x``
-     - ``dv/gls/tb_reset_x.sv`` on the netlist, four-state, with every register unknown at the
-       start
-     - Every port has the width of its type, the readies and valids are low while reset is held,
-       and every control output is 0 or 1 from the first cycle after reset through initialization
-       and 64 idle cycles after it
-   * - ``gls_reset_x_rtl``
-     - The same bench on the RTL of the small build
-     - As for ``gls_reset_x``
-   * - ``gls_reset_x_broken``
-     - The same bench on a copy of the netlist in which the register behind ``s_axil_bvalid``
-       has its asynchronous reset tied off
-     - The bench fails and reports ``s_axil_bvalid`` unknown in the first cycle after reset
-
-The control outputs are ``s_desc_tready``, ``desc_ret_valid``, ``rd_req_valid``, ``cpl_ready``,
-``m_axis_tvalid``, ``m_axis_tlast``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
-``s_axil_arready``, ``s_axil_rvalid``, every bit of ``irq_func`` and ``irq_global``. While reset is held the bench expects
-the five readies and the five valids low. Until ``cpl_ready`` rises, it expects
-``s_desc_tready``, the three AXI4-Lite readies, ``rd_req_valid`` and ``m_axis_tvalid`` low. Reset
-is held for 16 cycles, because the specification gives no minimum. Every input is held at 0.
-
-The run prints PASS or FAIL for each check and ends with a line of the form "N passed, M
-failed". You can pick other top-level tests with ``GLS_TESTS``, such as
-``make gls GLS_TESTS=smoke``.
-
-The figures below come from ``make gls BUILD_DIR=build/fresh SYN_THREADS=3 TB_BUILD_JOBS=2``,
-run from an empty build folder on a machine shared with other jobs, so the target first
-synthesized the small build (222,507 cells, 52,681 of them registers). The whole run took 6 min
-12 s. Initialization ended 9 cycles after the release of reset in the bench, on the netlist and
-on the RTL alike.
      - Passes when
    * - Setup slack at WC and at BC
      - 0 ps or more, on every path group, recovery included
@@ -501,32 +535,6 @@ laid out.
 .. list-table::
    :header-rows: 1
 
-   * - Step or check
-     - Result
-     - Run time
-   * - Synthesis of the small build
-     - Netlist written, clock met with 18 ps to spare
-     - 2 min 34 s
-   * - Testbench build around the netlist
-     - Built
-     - 1 min 4 s
-   * - ``gls_smoke``
-     - Pass, 1 descriptor of 4 KiB, 8 reads
-     - 3 s
-   * - ``gls_random``
-     - Pass, 400 descriptors, 18,290 reads, 183 reissues, over 500,000 cycles
-     - 2 min 3 s
-   * - ``gls_reset_x``
-     - Pass
-     - 8 s
-   * - ``gls_reset_x_rtl``
-     - Pass
-     - 2 s
-   * - ``gls_reset_x_broken``
-     - Pass, the bench failed and named ``s_axil_bvalid``
-     - 18 s
-
-The large build and routed netlists are not simulated, and no delays are back-annotated.
    * - Top
      - Target
      - Cells
