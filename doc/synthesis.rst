@@ -471,6 +471,18 @@ Layout settings
      - 2 um on every side
      - Wider halos were tried on ``gfr_scoreboard`` (5 um, and 10 um by 4 um) and left more
        router DRC violations at the macro pins, not fewer.
+   * - Macro pins
+     - Each macro is moved by less than one track after macro placement, so that its pins are
+       centred on M4 tracks and the outer pin edge lies on an M5 track. M5 is blocked over the
+       pin column, from 0.2 um outside the macro to 0.1 um inside it (``pnr/macro_grid.tcl``,
+       ``MACRO_PIN_KEEPOUT``).
+     - The router then reaches every pin by an M4 wire from outside the macro (see `Macro pin
+       access`_).
+   * - Unit port delays
+     - Counted from the clock at the unit's first flip-flop (``-reference_pin`` in
+       ``syn/gfr.sdc``), for every unit but not for ``gfr_top``
+     - In the whole design the neighbours of a unit sit on the same balanced clock tree, so its
+       ports are launched and captured as late as its own registers.
    * - Pins
      - M4 and M6 horizontal, M5 and M7 vertical, one track apart
      - Some units have more port bits than their die has places at the usual spacing
@@ -532,11 +544,18 @@ nets are not known (a dash), and the slack in parentheses is the estimate of
 ``make pnr-route-timing`` with the same ``UNIT`` and ``BUILD``. A unit that is not listed was not
 laid out.
 
+The Settings column names the settings of each run. The first settings are those of the table
+above without the macro pin placement and the unit port delays. The second settings are the
+current ones. Rows of the first settings were not run again with the second. The
+``gfr_scoreboard`` run of the second settings was made before the unit port delays were added,
+with its ports timed from the ideal clock edge.
+
 .. list-table::
    :header-rows: 1
 
    * - Top
      - Target
+     - Settings
      - Cells
      - Macros
      - Area
@@ -549,6 +568,7 @@ laid out.
      - Equivalence
    * - ``gfr_top`` (small)
      - ``make pnr BUILD=1``
+     - First
      - --
      - --
      - --
@@ -561,6 +581,7 @@ laid out.
      - proved
    * - ``gfr_irq``
      - ``make pnr UNIT=gfr_irq``
+     - First
      - 1,464
      - 0
      - 172
@@ -573,18 +594,20 @@ laid out.
      - proved
    * - ``gfr_scoreboard``
      - ``make pnr UNIT=gfr_scoreboard``
-     - --
-     - --
-     - --
-     - (248)
-     - (43)
-     - (847)
-     - (22)
-     - --
-     - 56
+     - Second
+     - 23,109
+     - 8
+     - 5,330
+     - 316
+     - 51
+     - 907
+     - 30
+     - 0
+     - 0
      - proved
    * - ``gfr_timeout``
      - ``make pnr UNIT=gfr_timeout``
+     - First
      - --
      - --
      - --
@@ -597,6 +620,7 @@ laid out.
      - proved
    * - ``gfr_desc_intake``
      - ``make pnr UNIT=gfr_desc_intake``
+     - First
      - 9,054
      - 4
      - 2,303
@@ -609,6 +633,7 @@ laid out.
      - proved
    * - ``gfr_reconfig``
      - ``make pnr UNIT=gfr_reconfig``
+     - First
      - 14,234
      - 0
      - 1,704
@@ -621,6 +646,7 @@ laid out.
      - proved
    * - ``gfr_regs``
      - ``make pnr UNIT=gfr_regs``
+     - First
      - 24,412
      - 0
      - 3,064
@@ -633,6 +659,7 @@ laid out.
      - proved
    * - ``gfr_buf_writer``
      - ``make pnr UNIT=gfr_buf_writer``
+     - First
      - --
      - --
      - --
@@ -645,18 +672,20 @@ laid out.
      - No routed netlist
    * - ``gfr_tag_mgr``
      - ``make pnr UNIT=gfr_tag_mgr``
-     - --
-     - --
-     - --
-     - (158)
-     - (74)
-     - (695)
-     - (25)
-     - --
-     - 756
+     - Second
+     - 46,307
+     - 8
+     - 8,742
+     - 192
+     - 68
+     - 749
+     - 34
+     - 0
+     - 0
      - proved
    * - ``gfr_stats``
      - ``make pnr UNIT=gfr_stats``
+     - First
      - 31,613
      - 0
      - 5,764
@@ -669,6 +698,7 @@ laid out.
      - proved
    * - ``gfr_buf_alloc``
      - ``make pnr UNIT=gfr_buf_alloc``
+     - First
      - 33,078
      - 0
      - 4,502
@@ -681,30 +711,33 @@ laid out.
      - proved
    * - ``gfr_egress``
      - ``make pnr UNIT=gfr_egress``
-     - --
-     - --
-     - --
-     - (-26)
-     - (-177)
-     - (566)
-     - (-104)
-     - --
-     - 2073
+     - Second
+     - 66,426
+     - 37
+     - 18,302
+     - 415
+     - 38
+     - 827
+     - 34
+     - 0
+     - 0
      - proved
    * - ``gfr_release_seq``
      - ``make pnr UNIT=gfr_release_seq``
-     - --
-     - --
-     - --
-     - (116)
-     - (47)
-     - (733)
-     - (30)
-     - --
-     - 639
+     - Second
+     - 99,315
+     - 4
+     - 15,123
+     - 249
+     - 62
+     - 743
+     - 29
+     - 0
+     - 0
      - proved
    * - ``gfr_req_splitter``
      - ``make pnr UNIT=gfr_req_splitter``
+     - First
      - --
      - --
      - --
@@ -717,20 +750,34 @@ laid out.
      - proved
 
 On three cores of a shared machine a unit took from 81 s (``gfr_irq``) to 27 minutes
-(``gfr_req_splitter``) to lay out, and the small build 34 minutes. The proof of a unit took at
-most 375 s (``gfr_req_splitter``), and that of the small build 338 s.
+(``gfr_req_splitter``) to lay out with the first settings, and the small build 34 minutes. The
+proof of a unit took at most 375 s (``gfr_req_splitter``), and that of the small build 338 s.
+With the second settings the router converges faster, and ``gfr_release_seq`` took 886 s against
+906 s, ``gfr_egress`` 523 s against 1,191 s and ``gfr_tag_mgr`` 483 s against 544 s. Their proofs
+took from 42 s to 148 s.
 
-Every run without macros passes, and so does ``gfr_desc_intake`` with its four. The other runs
-with macros fail on router DRC violations, nearly all of them at the pin columns of the
-``fakeregfile`` and ``fakeram7`` macros on M4. The macro pins are 24 nm squares at the edge of the
-macro, 0.1 um from the macro's own M4 blockage, and the router reaches into that gap
-(``Metal Spacing``, ``Lef58SpacingEndOfLine`` and ``Lef58EolKeepOut`` on M4, and shorts between
-neighbouring pins). Its own summary names these places as pins hemmed in by obstructions. On
-``gfr_scoreboard``, which leaves 56 violations with these settings, a 5 um halo left 308. A halo
-of 10 um by 4 um still had over 500 after six rounds, and moving each macro so that a vertical
-track runs through its pins still had over 1,000, and both runs were stopped there. The fix lies in the macro
-views or the placement of the macros, not in the RTL. Where the extraction refused a layout, the
-estimates show positive setup and hold slack at both corners except for the paths below.
+Macro pin access
+~~~~~~~~~~~~~~~~
+
+The signal pins of the ``fakeregfile`` and ``fakeram7`` macros are 24 nm squares on M4 at one
+edge of the macro, one every 0.144 um. The macro's M4 power straps are 96 nm wide and are exposed
+from 48 nm behind the pin column up to the macro's M4 blockage at 0.1 um, and some pins lie 24 nm
+or less from a strap in y. A pin alone is smaller than the M4 minimum area, so the router adds a
+patch to every pin it connects.
+
+With the first settings the router landed a V4 via in each pin on the nearest M5 track and placed
+the patch on the far side of the via. Where that track fell inside the pin, the patch reached
+toward the macro and met the power straps and the blockage. This gave every fault of the first
+settings at the macros (``Metal Spacing``, ``Short``, ``Lef58SpacingEndOfLine`` and
+``Lef58EolKeepOut`` on M4). Which pins were hit depended on where the macro placer had put each
+macro against the M5 tracks, which is why ``gfr_desc_intake`` passed and why neither wider halos
+nor a shift of the macros helped.
+
+The M5 blockage over the pin column removes that choice. Every pin is reached by an M4 wire from
+outside the macro, which meets the minimum area by its length, and the via is dropped at least
+0.2 um away. On ``gfr_scoreboard``, a run that only moved the macros onto the track grid still
+had 655 violations after the sixth round of the router and was stopped there. The same run with
+the blockage went from 1,714 violations after the first round to none after the sixth.
 
 Equivalence of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -744,11 +791,11 @@ units keep the rule.
 Failing paths
 ~~~~~~~~~~~~~
 
-The failing paths below were found by ``make pnr-route-timing`` on the routed databases of
-``gfr_egress`` and ``gfr_req_splitter`` (``UNIT`` as named, ``BUILD=0``), by wire estimates. The
-two of ``gfr_egress`` run through ports and come from a clock tree whose insertion delay (276 ps
-at the macros, about 500 ps at the flip-flops) is large against port delays that are counted from
-the ideal clock edge.
+The failing paths below were found with the first settings by ``make pnr-route-timing`` on the
+routed databases of ``gfr_egress`` and ``gfr_req_splitter`` (``UNIT`` as named, ``BUILD=0``), by
+wire estimates. The two of ``gfr_egress`` run through ports and come from a clock tree whose
+insertion delay (276 ps at the macros, about 500 ps at the flip-flops) is large against port
+delays that were then counted from the ideal clock edge.
 
 .. list-table::
    :header-rows: 1
@@ -780,6 +827,11 @@ the ideal clock edge.
        498 ps late by the clock tree
 
 In the whole design the ports of ``gfr_egress`` face registers on the same tree, so its two paths
-are likely artifacts of laying the unit out alone. Their fix lies in the constraints of a unit run
-(port delays that follow the clock tree's insertion delay), or in the RTL with a register in front
-of the macro's write data. Neither was made in this round.
+were artifacts of laying the unit out alone. With the second settings a unit's port delays are
+counted from the clock at one of its own flip-flops, and ``make pnr UNIT=gfr_egress`` meets setup
+with 415 ps and hold with 38 ps at WC (the worst setup path now ends at ``brd_addr[3]``). The
+hold path into ``u_info_ram`` assumes that the register driving ``issue`` in the whole design is
+clocked as late as the flip-flops of ``gfr_egress``, which a balanced tree of the whole design
+must hold to. The constraints of ``gfr_top`` are unchanged.
+
+The ``gfr_req_splitter`` path lies in the RTL and is left for a change there.
