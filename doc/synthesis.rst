@@ -659,17 +659,17 @@ with its ports timed from the ideal clock edge.
      - proved
    * - ``gfr_buf_writer``
      - ``make pnr UNIT=gfr_buf_writer``
-     - First
-     - --
-     - --
-     - --
-     - (273)
-     - (27)
-     - (790)
-     - (16)
-     - Some (the router stopped)
-     - 1369
-     - No routed netlist
+     - Second
+     - 32,626
+     - 12
+     - 7,809
+     - 418
+     - 68
+     - 824
+     - 29
+     - 0
+     - 0
+     - proved
    * - ``gfr_tag_mgr``
      - ``make pnr UNIT=gfr_tag_mgr``
      - Second
@@ -753,8 +753,8 @@ On three cores of a shared machine a unit took from 81 s (``gfr_irq``) to 27 min
 (``gfr_req_splitter``) to lay out with the first settings, and the small build 34 minutes. The
 proof of a unit took at most 375 s (``gfr_req_splitter``), and that of the small build 338 s.
 With the second settings the router converges faster, and ``gfr_release_seq`` took 886 s against
-906 s, ``gfr_egress`` 523 s against 1,191 s and ``gfr_tag_mgr`` 483 s against 544 s. Their proofs
-took from 42 s to 148 s.
+906 s, ``gfr_egress`` 523 s against 1,191 s, ``gfr_tag_mgr`` 483 s against 544 s and ``gfr_buf_writer``
+322 s against 686 s. Their proofs took from 21 s to 148 s.
 
 Macro pin access
 ~~~~~~~~~~~~~~~~
