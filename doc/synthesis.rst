@@ -607,16 +607,16 @@ with its ports timed from the ideal clock edge.
      - proved
    * - ``gfr_timeout``
      - ``make pnr UNIT=gfr_timeout``
-     - First
-     - --
-     - --
-     - --
-     - (568)
-     - (71)
-     - (926)
-     - (24)
-     - --
-     - 1057
+     - Second
+     - 7,977
+     - 8
+     - 3,298
+     - 535
+     - 78
+     - 884
+     - 34
+     - 0
+     - 0
      - proved
    * - ``gfr_desc_intake``
      - ``make pnr UNIT=gfr_desc_intake``
@@ -753,8 +753,9 @@ On three cores of a shared machine a unit took from 81 s (``gfr_irq``) to 27 min
 (``gfr_req_splitter``) to lay out with the first settings, and the small build 34 minutes. The
 proof of a unit took at most 375 s (``gfr_req_splitter``), and that of the small build 338 s.
 With the second settings the router converges faster, and ``gfr_release_seq`` took 886 s against
-906 s, ``gfr_egress`` 523 s against 1,191 s, ``gfr_tag_mgr`` 483 s against 544 s and ``gfr_buf_writer``
-322 s against 686 s. Their proofs took from 21 s to 148 s.
+906 s, ``gfr_egress`` 523 s against 1,191 s, ``gfr_tag_mgr`` 483 s against 544 s, ``gfr_buf_writer``
+322 s against 686 s and ``gfr_timeout`` 141 s against 626 s. Their proofs took from 11 s to
+148 s.
 
 Macro pin access
 ~~~~~~~~~~~~~~~~
