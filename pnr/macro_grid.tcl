@@ -51,10 +51,8 @@ foreach inst [$block getInsts] {
     set outer_edge [$pin_box xMax]
   }
 
-  # Centre every pin on an M4 track and put the outer pin edge on an M5 track. The pins are
-  # 24 nm squares with the macro's power straps exposed 24 nm behind them. A via that lands
-  # inside the pin makes the router patch the pin's minimum area toward those straps, while a
-  # via on the outer edge is patched outward into the halo.
+  # Centre every pin on an M4 track and put the outer pin edge on an M5 track, so that every
+  # macro meets the routing grid in the same way whatever its placed origin
   set pin_centre [expr {([$pin_box yMin] + [$pin_box yMax]) / 2}]
   set shift_y [expr {[nearest_track $m4_rows $pin_centre] - $pin_centre}]
   set shift_x [expr {[nearest_track $m5_columns $outer_edge] - $outer_edge}]
@@ -67,8 +65,9 @@ foreach inst [$block getInsts] {
   $inst setPlacementStatus $status
   puts "macro grid: [$inst getName] [$inst getOrient] pins $side, moved by $shift_x $shift_y"
 
-  # Block M5 over the pin column, so every pin is reached by an M4 wire from outside and its
-  # via is dropped clear of the macro
+  # Block M5 over the pin column. A via landed inside a 24 nm pin makes the router patch the
+  # pin's minimum area toward the macro's power straps, 24 nm behind it. With M5 blocked, every
+  # pin is reached by an M4 wire from outside and its via is dropped clear of the macro.
   if {$keepout > 0} {
     set edge [expr {$outer_edge + $shift_x}]
     set inst_box [$inst getBBox]
