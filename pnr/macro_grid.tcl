@@ -5,6 +5,7 @@ set tech [$block getTech]
 set m4_rows [[$block findTrackGrid [$tech findLayer M4]] getGridY]
 set m5_columns [[$block findTrackGrid [$tech findLayer M5]] getGridX]
 set keepout [expr {round($::env(MACRO_PIN_KEEPOUT) * [$block getDefUnits])}]
+set blockage_gap [expr {round(0.1 * [$block getDefUnits])}]
 
 # Find the track nearest to a coordinate
 proc nearest_track {tracks value} {
@@ -73,9 +74,9 @@ foreach inst [$block getInsts] {
     set inst_box [$inst getBBox]
     if {$side eq "left"} {
       set x_low [expr {$edge - $keepout}]
-      set x_high [expr {$edge + 100}]
+      set x_high [expr {$edge + $blockage_gap}]
     } else {
-      set x_low [expr {$edge - 100}]
+      set x_low [expr {$edge - $blockage_gap}]
       set x_high [expr {$edge + $keepout}]
     }
     odb::dbObstruction_create $block [$tech findLayer M5] $x_low [$inst_box yMin] $x_high \
