@@ -546,9 +546,7 @@ laid out.
 
 The Settings column names the settings of each run. The first settings are those of the table
 above without the macro pin placement and the unit port delays. The second settings are the
-current ones. Rows of the first settings were not run again with the second. The
-``gfr_scoreboard`` run of the second settings was made before the unit port delays were added,
-with its ports timed from the ideal clock edge.
+current ones. Rows of the first settings were not run again with the second.
 
 .. list-table::
    :header-rows: 1
@@ -595,13 +593,13 @@ with its ports timed from the ideal clock edge.
    * - ``gfr_scoreboard``
      - ``make pnr UNIT=gfr_scoreboard``
      - Second
-     - 23,109
+     - 22,019
      - 8
-     - 5,330
-     - 316
-     - 51
-     - 907
-     - 30
+     - 5,240
+     - 346
+     - 81
+     - 856
+     - 37
      - 0
      - 0
      - proved
@@ -776,9 +774,10 @@ nor a shift of the macros helped.
 
 The M5 blockage over the pin column removes that choice. Every pin is reached by an M4 wire from
 outside the macro, which meets the minimum area by its length, and the via is dropped at least
-0.2 um away. On ``gfr_scoreboard``, a run that only moved the macros onto the track grid still
-had 655 violations after the sixth round of the router and was stopped there. The same run with
-the blockage went from 1,714 violations after the first round to none after the sixth.
+0.2 um away. Two runs of ``gfr_scoreboard`` were made side by side before the unit port delays
+were added. The run that only moved the macros onto the track grid still had 655 violations after
+the sixth round of the router and was stopped there. The run with the blockage went from 1,714
+violations after the first round to none after the sixth.
 
 Equivalence of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
