@@ -735,16 +735,16 @@ current ones. Rows of the first settings were not run again with the second.
      - proved
    * - ``gfr_req_splitter``
      - ``make pnr UNIT=gfr_req_splitter``
-     - First
-     - --
-     - --
-     - --
-     - (-1)
-     - (14)
-     - (391)
-     - (8)
-     - --
-     - 1743
+     - Second
+     - 130,720
+     - 12
+     - 21,712
+     - 13
+     - 52
+     - 380
+     - 22
+     - 0
+     - 0
      - proved
 
 On three cores of a shared machine a unit took from 81 s (``gfr_irq``) to 27 minutes
@@ -752,8 +752,8 @@ On three cores of a shared machine a unit took from 81 s (``gfr_irq``) to 27 min
 proof of a unit took at most 375 s (``gfr_req_splitter``), and that of the small build 338 s.
 With the second settings the router converges faster, and ``gfr_release_seq`` took 886 s against
 906 s, ``gfr_egress`` 523 s against 1,191 s, ``gfr_tag_mgr`` 483 s against 544 s, ``gfr_buf_writer``
-322 s against 686 s and ``gfr_timeout`` 141 s against 626 s. Their proofs took from 11 s to
-148 s.
+322 s against 686 s, ``gfr_timeout`` 141 s against 626 s, ``gfr_scoreboard`` 221 s against 322 s
+and ``gfr_req_splitter`` 1,045 s against 1,632 s. Their proofs took from 11 s to 186 s.
 
 Macro pin access
 ~~~~~~~~~~~~~~~~
@@ -834,4 +834,7 @@ hold path into ``u_info_ram`` assumes that the register driving ``issue`` in the
 clocked as late as the flip-flops of ``gfr_egress``, which a balanced tree of the whole design
 must hold to. The constraints of ``gfr_top`` are unchanged.
 
-The ``gfr_req_splitter`` path lies in the RTL and is left for a change there.
+The ``gfr_req_splitter`` path lies in the RTL, and the splitter's headroom logic
+(``gfr_split_room``) has changed since the first run. ``make pnr UNIT=gfr_req_splitter`` with the
+second settings meets setup at WC with 13 ps, on a path from the ``func_cfg`` port into
+``p1_pop``, and the path into ``u_room.tag_ok_more_q`` is not the worst of that run.
