@@ -579,14 +579,14 @@ current ones. Rows of the first settings were not run again with the second.
      - proved
    * - ``gfr_irq``
      - ``make pnr UNIT=gfr_irq``
-     - First
+     - Second
      - 1,464
      - 0
      - 172
-     - 762
-     - 54
-     - 1002
-     - 46
+     - 720
+     - 92
+     - 973
+     - 40
      - 0
      - 0
      - proved
@@ -618,27 +618,27 @@ current ones. Rows of the first settings were not run again with the second.
      - proved
    * - ``gfr_desc_intake``
      - ``make pnr UNIT=gfr_desc_intake``
-     - First
-     - 9,054
+     - Second
+     - 8,881
      - 4
-     - 2,303
-     - 134
-     - 33
-     - 436
-     - 14
+     - 2,288
+     - 208
+     - 84
+     - 454
+     - 15
      - 0
      - 0
      - proved
    * - ``gfr_reconfig``
      - ``make pnr UNIT=gfr_reconfig``
-     - First
-     - 14,234
+     - Second
+     - 13,102
      - 0
-     - 1,704
-     - 366
-     - 19
-     - 536
-     - 35
+     - 1,604
+     - 348
+     - 63
+     - 525
+     - 36
      - 0
      - 0
      - proved
