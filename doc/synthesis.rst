@@ -644,13 +644,13 @@ current ones. Rows of the first settings were not run again with the second.
      - proved
    * - ``gfr_regs``
      - ``make pnr UNIT=gfr_regs``
-     - First
-     - 24,412
+     - Second
+     - 23,519
      - 0
-     - 3,064
-     - 566
-     - 20
-     - 630
+     - 3,000
+     - 551
+     - 79
+     - 622
      - 36
      - 0
      - 0
@@ -683,14 +683,14 @@ current ones. Rows of the first settings were not run again with the second.
      - proved
    * - ``gfr_stats``
      - ``make pnr UNIT=gfr_stats``
-     - First
-     - 31,613
+     - Second
+     - 30,915
      - 0
-     - 5,764
-     - 755
-     - 82
-     - 1017
-     - 38
+     - 5,716
+     - 804
+     - 67
+     - 1054
+     - 35
      - 0
      - 0
      - proved
