@@ -349,6 +349,76 @@ Synthesis keeps every port of ``gfr_top`` with its name and width and turns each
 vector of the same width, so the testbenches connect to the netlist unchanged. The reset bench
 compares the width of every port with its type and fails on any difference.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - What runs
+     - Passes when
+   * - ``gls_smoke``, ``gls_random``
+     - The C++ testbench and reference model of the top-level tests, built around the netlist,
+       with random start values and the seeds of the RTL runs
+     - The test passes as it does on the RTL
+   * - ``gls_reset_x``
+     - ``dv/gls/tb_reset_x.sv`` on the netlist, four-state, with every register unknown at the
+       start
+     - Every port has the width of its type, the readies and valids are low while reset is held,
+       and every control output is 0 or 1 from the first cycle after reset through initialization
+       and 64 idle cycles after it
+   * - ``gls_reset_x_rtl``
+     - The same bench on the RTL of the small build
+     - As for ``gls_reset_x``
+   * - ``gls_reset_x_broken``
+     - The same bench on a copy of the netlist in which the register behind ``s_axil_bvalid``
+       has its asynchronous reset tied off
+     - The bench fails and reports ``s_axil_bvalid`` unknown in the first cycle after reset
+
+The control outputs are ``s_desc_tready``, ``desc_ret_valid``, ``rd_req_valid``, ``cpl_ready``,
+``m_axis_tvalid``, ``m_axis_tlast``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+``s_axil_arready``, ``s_axil_rvalid``, every bit of ``irq_func`` and ``irq_global``. While reset is held the bench expects
+the five readies and the five valids low. Until ``cpl_ready`` rises, it expects
+``s_desc_tready``, the three AXI4-Lite readies, ``rd_req_valid`` and ``m_axis_tvalid`` low. Reset
+is held for 16 cycles, because the specification gives no minimum. Every input is held at 0.
+
+The run prints PASS or FAIL for each check and ends with a line of the form "N passed, M
+failed". You can pick other top-level tests with ``GLS_TESTS``, such as
+``make gls GLS_TESTS=smoke``.
+
+The figures below come from ``make gls BUILD_DIR=build/fresh SYN_THREADS=3 TB_BUILD_JOBS=2``,
+run from an empty build folder on a machine shared with other jobs, so the target first
+synthesized the small build (222,507 cells, 52,681 of them registers). The whole run took 6 min
+12 s. Initialization ended 9 cycles after the release of reset in the bench, on the netlist and
+on the RTL alike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step or check
+     - Result
+     - Run time
+   * - Synthesis of the small build
+     - Netlist written, clock met with 18 ps to spare
+     - 2 min 34 s
+   * - Testbench build around the netlist
+     - Built
+     - 1 min 4 s
+   * - ``gls_smoke``
+     - Pass, 1 descriptor of 4 KiB, 8 reads
+     - 3 s
+   * - ``gls_random``
+     - Pass, 400 descriptors, 18,290 reads, 183 reissues, over 500,000 cycles
+     - 2 min 3 s
+   * - ``gls_reset_x``
+     - Pass
+     - 8 s
+   * - ``gls_reset_x_rtl``
+     - Pass
+     - 2 s
+   * - ``gls_reset_x_broken``
+     - Pass, the bench failed and named ``s_axil_bvalid``
+     - 18 s
+
+The large build and routed netlists are not simulated, and no delays are back-annotated.
 
 Layout and equivalence
 ----------------------
@@ -403,6 +473,18 @@ Layout settings
      - 2 um on every side
      - Wider halos were tried on ``gfr_scoreboard`` (5 um, and 10 um by 4 um) and left more
        router DRC violations at the macro pins, not fewer.
+   * - Macro pins
+     - Each macro is moved by less than one track after macro placement, so that its pins are
+       centred on M4 tracks and the outer pin edge lies on an M5 track. M5 is blocked over the
+       pin column, from 0.2 um outside the macro to 0.1 um inside it (``pnr/macro_grid.tcl``,
+       ``MACRO_PIN_KEEPOUT``).
+     - The router then reaches every pin by an M4 wire from outside the macro (see `Macro pin
+       access`_).
+   * - Unit port delays
+     - Counted from the clock at the unit's first flip-flop (``-reference_pin`` in
+       ``syn/gfr.sdc``), for every unit but not for ``gfr_top``
+     - In the whole design the neighbours of a unit sit on the same balanced clock tree, so its
+       ports are launched and captured as late as its own registers.
    * - Pins
      - M4 and M6 horizontal, M5 and M7 vertical, one track apart
      - Some units have more port bits than their die has places at the usual spacing
@@ -427,42 +509,6 @@ cannot parse.
    :header-rows: 1
 
    * - Check
-     - What runs
-     - Passes when
-   * - ``gls_smoke``, ``gls_random``
-     - The C++ testbench and reference model of the top-level tests, built around the netlist,
-       with random start values and the seeds of the RTL runs
-     - The test passes as it does on the RTL
-   * - ``gls_reset_x``
-     - ``dv/gls/tb_reset_x.sv`` on the netlist, four-state, with every register unknown at the
-       start
-     - Every port has the width of its type, the readies and valids are low while reset is held,
-       and every control output is 0 or 1 from the first cycle after reset through initialization
-       and 64 idle cycles after it
-   * - ``gls_reset_x_rtl``
-     - The same bench on the RTL of the small build
-     - As for ``gls_reset_x``
-   * - ``gls_reset_x_broken``
-     - The same bench on a copy of the netlist in which the register behind ``s_axil_bvalid``
-       has its asynchronous reset tied off
-     - The bench fails and reports ``s_axil_bvalid`` unknown in the first cycle after reset
-
-The control outputs are ``s_desc_tready``, ``desc_ret_valid``, ``rd_req_valid``, ``cpl_ready``,
-``m_axis_tvalid``, ``m_axis_tlast``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
-``s_axil_arready``, ``s_axil_rvalid``, every bit of ``irq_func`` and ``irq_global``. While reset is held the bench expects
-the five readies and the five valids low. Until ``cpl_ready`` rises, it expects
-``s_desc_tready``, the three AXI4-Lite readies, ``rd_req_valid`` and ``m_axis_tvalid`` low. Reset
-is held for 16 cycles, because the specification gives no minimum. Every input is held at 0.
-
-The run prints PASS or FAIL for each check and ends with a line of the form "N passed, M
-failed". You can pick other top-level tests with ``GLS_TESTS``, such as
-``make gls GLS_TESTS=smoke``.
-
-The figures below come from ``make gls BUILD_DIR=build/fresh SYN_THREADS=3 TB_BUILD_JOBS=2``,
-run from an empty build folder on a machine shared with other jobs, so the target first
-synthesized the small build (222,507 cells, 52,681 of them registers). The whole run took 6 min
-12 s. Initialization ended 9 cycles after the release of reset in the bench, on the netlist and
-on the RTL alike.
      - Passes when
    * - Setup slack at WC and at BC
      - 0 ps or more, on every path group, recovery included
@@ -500,37 +546,16 @@ nets are not known (a dash), and the slack in parentheses is the estimate of
 ``make pnr-route-timing`` with the same ``UNIT`` and ``BUILD``. A unit that is not listed was not
 laid out.
 
+The Settings column names the settings of each run. The first settings are those of the table
+above without the macro pin placement and the unit port delays. The second settings are the
+current ones. Rows of the first settings were not run again with the second.
+
 .. list-table::
    :header-rows: 1
 
-   * - Step or check
-     - Result
-     - Run time
-   * - Synthesis of the small build
-     - Netlist written, clock met with 18 ps to spare
-     - 2 min 34 s
-   * - Testbench build around the netlist
-     - Built
-     - 1 min 4 s
-   * - ``gls_smoke``
-     - Pass, 1 descriptor of 4 KiB, 8 reads
-     - 3 s
-   * - ``gls_random``
-     - Pass, 400 descriptors, 18,290 reads, 183 reissues, over 500,000 cycles
-     - 2 min 3 s
-   * - ``gls_reset_x``
-     - Pass
-     - 8 s
-   * - ``gls_reset_x_rtl``
-     - Pass
-     - 2 s
-   * - ``gls_reset_x_broken``
-     - Pass, the bench failed and named ``s_axil_bvalid``
-     - 18 s
-
-The large build and routed netlists are not simulated, and no delays are back-annotated.
    * - Top
      - Target
+     - Settings
      - Cells
      - Macros
      - Area
@@ -543,6 +568,7 @@ The large build and routed netlists are not simulated, and no delays are back-an
      - Equivalence
    * - ``gfr_top`` (small)
      - ``make pnr BUILD=1``
+     - First
      - --
      - --
      - --
@@ -555,114 +581,124 @@ The large build and routed netlists are not simulated, and no delays are back-an
      - proved
    * - ``gfr_irq``
      - ``make pnr UNIT=gfr_irq``
+     - Second
      - 1,464
      - 0
      - 172
-     - 762
-     - 54
-     - 1002
-     - 46
+     - 720
+     - 92
+     - 973
+     - 40
      - 0
      - 0
      - proved
    * - ``gfr_scoreboard``
      - ``make pnr UNIT=gfr_scoreboard``
-     - --
-     - --
-     - --
-     - (248)
-     - (43)
-     - (847)
-     - (22)
-     - --
-     - 56
+     - Second
+     - 22,019
+     - 8
+     - 5,240
+     - 346
+     - 81
+     - 856
+     - 37
+     - 0
+     - 0
      - proved
    * - ``gfr_timeout``
      - ``make pnr UNIT=gfr_timeout``
-     - --
-     - --
-     - --
-     - (568)
-     - (71)
-     - (926)
-     - (24)
-     - --
-     - 1057
+     - Second
+     - 7,977
+     - 8
+     - 3,298
+     - 535
+     - 78
+     - 884
+     - 34
+     - 0
+     - 0
      - proved
    * - ``gfr_desc_intake``
      - ``make pnr UNIT=gfr_desc_intake``
-     - 9,054
+     - Second
+     - 8,881
      - 4
-     - 2,303
-     - 134
-     - 33
-     - 436
-     - 14
+     - 2,288
+     - 208
+     - 84
+     - 454
+     - 15
      - 0
      - 0
      - proved
    * - ``gfr_reconfig``
      - ``make pnr UNIT=gfr_reconfig``
-     - 14,234
+     - Second
+     - 13,102
      - 0
-     - 1,704
-     - 366
-     - 19
-     - 536
-     - 35
+     - 1,604
+     - 348
+     - 63
+     - 525
+     - 36
      - 0
      - 0
      - proved
    * - ``gfr_regs``
      - ``make pnr UNIT=gfr_regs``
-     - 24,412
+     - Second
+     - 23,519
      - 0
-     - 3,064
-     - 566
-     - 20
-     - 630
+     - 3,000
+     - 551
+     - 79
+     - 622
      - 36
      - 0
      - 0
      - proved
    * - ``gfr_buf_writer``
      - ``make pnr UNIT=gfr_buf_writer``
-     - --
-     - --
-     - --
-     - (273)
-     - (27)
-     - (790)
-     - (16)
-     - Some (the router stopped)
-     - 1369
-     - No routed netlist
+     - Second
+     - 32,626
+     - 12
+     - 7,809
+     - 418
+     - 68
+     - 824
+     - 29
+     - 0
+     - 0
+     - proved
    * - ``gfr_tag_mgr``
      - ``make pnr UNIT=gfr_tag_mgr``
-     - --
-     - --
-     - --
-     - (158)
-     - (74)
-     - (695)
-     - (25)
-     - --
-     - 756
+     - Second
+     - 46,307
+     - 8
+     - 8,742
+     - 192
+     - 68
+     - 749
+     - 34
+     - 0
+     - 0
      - proved
    * - ``gfr_stats``
      - ``make pnr UNIT=gfr_stats``
-     - 31,613
+     - Second
+     - 30,915
      - 0
-     - 5,764
-     - 755
-     - 82
-     - 1017
-     - 38
+     - 5,716
+     - 804
+     - 67
+     - 1054
+     - 35
      - 0
      - 0
      - proved
    * - ``gfr_buf_alloc``
      - ``make pnr UNIT=gfr_buf_alloc``
+     - First
      - 33,078
      - 0
      - 4,502
@@ -675,56 +711,75 @@ The large build and routed netlists are not simulated, and no delays are back-an
      - proved
    * - ``gfr_egress``
      - ``make pnr UNIT=gfr_egress``
-     - --
-     - --
-     - --
-     - (-26)
-     - (-177)
-     - (566)
-     - (-104)
-     - --
-     - 2073
+     - Second
+     - 66,426
+     - 37
+     - 18,302
+     - 415
+     - 38
+     - 827
+     - 34
+     - 0
+     - 0
      - proved
    * - ``gfr_release_seq``
      - ``make pnr UNIT=gfr_release_seq``
-     - --
-     - --
-     - --
-     - (116)
-     - (47)
-     - (733)
-     - (30)
-     - --
-     - 639
+     - Second
+     - 99,315
+     - 4
+     - 15,123
+     - 249
+     - 62
+     - 743
+     - 29
+     - 0
+     - 0
      - proved
    * - ``gfr_req_splitter``
      - ``make pnr UNIT=gfr_req_splitter``
-     - --
-     - --
-     - --
-     - (-1)
-     - (14)
-     - (391)
-     - (8)
-     - --
-     - 1743
+     - Second
+     - 130,720
+     - 12
+     - 21,712
+     - 13
+     - 52
+     - 380
+     - 22
+     - 0
+     - 0
      - proved
 
 On three cores of a shared machine a unit took from 81 s (``gfr_irq``) to 27 minutes
-(``gfr_req_splitter``) to lay out, and the small build 34 minutes. The proof of a unit took at
-most 375 s (``gfr_req_splitter``), and that of the small build 338 s.
+(``gfr_req_splitter``) to lay out with the first settings, and the small build 34 minutes. The
+proof of a unit took at most 375 s (``gfr_req_splitter``), and that of the small build 338 s.
+With the second settings the router converges faster, and ``gfr_release_seq`` took 886 s against
+906 s, ``gfr_egress`` 523 s against 1,191 s, ``gfr_tag_mgr`` 483 s against 544 s, ``gfr_buf_writer``
+322 s against 686 s, ``gfr_timeout`` 141 s against 626 s, ``gfr_scoreboard`` 221 s against 322 s
+and ``gfr_req_splitter`` 1,045 s against 1,632 s. Their proofs took from 11 s to 186 s.
 
-Every run without macros passes, and so does ``gfr_desc_intake`` with its four. The other runs
-with macros fail on router DRC violations, nearly all of them at the pin columns of the
-``fakeregfile`` and ``fakeram7`` macros on M4. The macro pins are 24 nm squares at the edge of the
-macro, 0.1 um from the macro's own M4 blockage, and the router reaches into that gap
-(``Metal Spacing``, ``Lef58SpacingEndOfLine`` and ``Lef58EolKeepOut`` on M4, and shorts between
-neighbouring pins). Its own summary names these places as pins hemmed in by obstructions. On
-``gfr_scoreboard``, which leaves 56 violations with these settings, a 5 um halo left 308. A halo
-of 10 um by 4 um still had over 500 after six rounds, and moving each macro so that a vertical
-track runs through its pins still had over 1,000, and both runs were stopped there. The fix lies in the macro
-views or the placement of the macros, not in the RTL. Where the extraction refused a layout, the
-estimates show positive setup and hold slack at both corners except for the paths below.
+Macro pin access
+~~~~~~~~~~~~~~~~
+
+The signal pins of the ``fakeregfile`` and ``fakeram7`` macros are 24 nm squares on M4 at one
+edge of the macro, one every 0.144 um. The macro's M4 power straps are 96 nm wide and are exposed
+from 48 nm behind the pin column up to the macro's M4 blockage at 0.1 um, and some pins lie 24 nm
+or less from a strap in y. A pin alone is smaller than the M4 minimum area, so the router adds a
+patch to every pin it connects.
+
+With the first settings the router landed a V4 via in each pin on the nearest M5 track and placed
+the patch on the far side of the via. Where that track fell inside the pin, the patch reached
+toward the macro and met the power straps and the blockage. This gave every fault of the first
+settings at the macros (``Metal Spacing``, ``Short``, ``Lef58SpacingEndOfLine`` and
+``Lef58EolKeepOut`` on M4). Which pins were hit depended on where the macro placer had put each
+macro against the M5 tracks, which is why ``gfr_desc_intake`` passed and why neither wider halos
+nor a shift of the macros helped.
+
+The M5 blockage over the pin column removes that choice. Every pin is reached by an M4 wire from
+outside the macro, which meets the minimum area by its length, and the via is dropped at least
+0.2 um away. Two runs of ``gfr_scoreboard`` were made side by side before the unit port delays
+were added. The run that only moved the macros onto the track grid still had 655 violations after
+the sixth round of the router and was stopped there. The run with the blockage went from 1,714
+violations after the first round to none after the sixth.
 
 Equivalence of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -738,11 +793,11 @@ units keep the rule.
 Failing paths
 ~~~~~~~~~~~~~
 
-The failing paths below were found by ``make pnr-route-timing`` on the routed databases of
-``gfr_egress`` and ``gfr_req_splitter`` (``UNIT`` as named, ``BUILD=0``), by wire estimates. The
-two of ``gfr_egress`` run through ports and come from a clock tree whose insertion delay (276 ps
-at the macros, about 500 ps at the flip-flops) is large against port delays that are counted from
-the ideal clock edge.
+The failing paths below were found with the first settings by ``make pnr-route-timing`` on the
+routed databases of ``gfr_egress`` and ``gfr_req_splitter`` (``UNIT`` as named, ``BUILD=0``), by
+wire estimates. The two of ``gfr_egress`` run through ports and come from a clock tree whose
+insertion delay (276 ps at the macros, about 500 ps at the flip-flops) is large against port
+delays that were then counted from the ideal clock edge.
 
 .. list-table::
    :header-rows: 1
@@ -774,6 +829,14 @@ the ideal clock edge.
        498 ps late by the clock tree
 
 In the whole design the ports of ``gfr_egress`` face registers on the same tree, so its two paths
-are likely artifacts of laying the unit out alone. Their fix lies in the constraints of a unit run
-(port delays that follow the clock tree's insertion delay), or in the RTL with a register in front
-of the macro's write data. Neither was made in this round.
+were artifacts of laying the unit out alone. With the second settings a unit's port delays are
+counted from the clock at one of its own flip-flops, and ``make pnr UNIT=gfr_egress`` meets setup
+with 415 ps and hold with 38 ps at WC (the worst setup path now ends at ``brd_addr[3]``). The
+hold path into ``u_info_ram`` assumes that the register driving ``issue`` in the whole design is
+clocked as late as the flip-flops of ``gfr_egress``, which a balanced tree of the whole design
+must hold to. The constraints of ``gfr_top`` are unchanged.
+
+The ``gfr_req_splitter`` path lies in the RTL, and the splitter's headroom logic
+(``gfr_split_room``) has changed since the first run. ``make pnr UNIT=gfr_req_splitter`` with the
+second settings meets setup at WC with 13 ps, on a path from the ``func_cfg`` port into
+``p1_pop``, and the path into ``u_room.tag_ok_more_q`` is not the worst of that run.
