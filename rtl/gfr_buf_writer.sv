@@ -46,7 +46,10 @@ module gfr_buf_writer
     output logic [MAX_FUNC_W-1:0] fence_done_func,
 
     // Report queue near full, hold events
-    output logic rpt_hold
+    output logic rpt_hold,
+
+    // Report queue nearly empty, events may add items
+    output logic rpt_low
 );
 
   // Bus geometry
@@ -97,6 +100,7 @@ module gfr_buf_writer
   localparam int unsigned CPL_FLIGHT = 3;
   localparam int unsigned HOLD_MARGIN = EVENT_FLIGHT + CPL_FLIGHT + WRITE_WAIT + 1;
   localparam int unsigned HOLD_LEVEL = REPORT_DEPTH - HOLD_MARGIN;
+  localparam int unsigned LOW_LEVEL = 2;
   localparam int unsigned TRACK_DEPTH = 4;
   localparam int unsigned TRACK_IDX_W = $clog2(TRACK_DEPTH);
 
@@ -559,12 +563,14 @@ module gfr_buf_writer
     end
   end
 
-  // Hold events near full, from the count of the next cycle
+  // Hold events near full and admit them nearly empty, from the count of the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rpt_hold <= 1'b0;
+      rpt_low  <= 1'b1;
     end else begin
       rpt_hold <= (int'(report_count_next) >= HOLD_LEVEL);
+      rpt_low  <= (int'(report_count_next) <= LOW_LEVEL);
     end
   end
 

@@ -16,6 +16,7 @@ module gfr_check_events
     input logic rst_n,
     input logic ready,
     input logic rpt_hold,
+    input logic rpt_low,
 
     // Live settings and halts
     input gfr_func_cfg_t   [  FUNCS-1:0] func_cfg,
@@ -63,6 +64,9 @@ module gfr_check_events
     output logic                free_valid,
     output logic [  FUNC_W-1:0] free_func,
 
+    // Completion beat accepted in the input stage
+    input logic cpl_accept,
+
     // Completion checked in the same cycle
     input logic             cpl_valid,
     input logic [TAG_W-1:0] cpl_tag,
@@ -89,6 +93,10 @@ module gfr_check_events
 
   localparam int unsigned PICK_GROUP = (TAGS >= 64) ? 16 : 4;
 
+  // Longest run of cycles without an item slot while the report queue is not held
+  localparam int unsigned SHARE_CYCLES = 8;
+  localparam int unsigned SHARE_W = $clog2(SHARE_CYCLES + 1);
+
   typedef enum logic [2:0] {
     EVENT_EXPIRE   = 3'd0,
     EVENT_QUAR_END = 3'd1,
@@ -110,6 +118,10 @@ module gfr_check_events
   logic        [  FUNCS-1:0] reset_pick;
   logic        [ FUNC_W-1:0] reset_pick_func;
   logic                      reset_waiting;
+  logic                      item_free;
+  logic                      item_share;
+  logic                      item_slot;
+  logic        [SHARE_W-1:0] slot_wait;
   logic                      item_ok;
   logic                      item_ahead;
   logic                      cancel_take;
@@ -285,11 +297,29 @@ module gfr_check_events
       .index(sweep_abort_tag)
   );
 
+  // Give events that make a writer item a slot only in a cycle without a completion beat and
+  // with the report queue nearly empty. Such an item then takes the head in the place of the
+  // missing completion and never delays a later completion's report. A slot is forced after
+  // SHARE_CYCLES cycles without one, so a sweep still ends under continuous completions.
+  assign item_free  = rpt_low && !cpl_accept;
+  assign item_share = (slot_wait == SHARE_W'(SHARE_CYCLES));
+  assign item_slot  = item_free || item_share;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_wait <= '0;
+    end else if (item_ok) begin
+      slot_wait <= '0;
+    end else if (!item_share) begin
+      slot_wait <= slot_wait + 1'b1;
+    end
+  end
+
   // Take one event a cycle: a cancel, a function reset, a reset-doomed tag, an abort-doomed tag,
-  // then a timer event. While the writer's report queue is near full, only the events that make
-  // no writer item are taken (reset-doomed tags and quarantine ends), so a function reset still
-  // sweeps its tags while another function's abort fills the queue.
-  assign item_ok = ready && !rpt_hold;
+  // then a timer event. While the writer's report queue is near full, or no item slot is given,
+  // only the events that make no writer item are taken (reset-doomed tags and quarantine ends),
+  // so a function reset still sweeps its tags while another function's abort waits.
+  assign item_ok = ready && !rpt_hold && item_slot;
   assign reset_waiting = (reset_pending != '0);
   assign item_ahead = item_ok && (cancel_valid || reset_waiting);
   assign cancel_take = item_ok && cancel_valid;
@@ -299,7 +329,7 @@ module gfr_check_events
   assign sweep_take = sweep_reset_take || sweep_abort_take;
   assign sweep_tag = sweep_reset_take ? sweep_reset_tag : sweep_abort_tag;
   assign tmo_ready        = ready && !item_ahead && !sweep_reset_valid &&
-      (rpt_hold ? (tmo.kind == TMO_QUAR_END) : !sweep_abort_valid);
+      (item_ok ? !sweep_abort_valid : (tmo.kind == TMO_QUAR_END));
   assign tmo_fire = tmo_valid && tmo_ready;
   assign issue_take = issue_valid && issue.has_tag;
 
@@ -517,14 +547,62 @@ module gfr_check_events
     if (!rst_n) begin
       held_take <= 1'b0;
     end else begin
-      held_take <= rpt_hold && (sweep_take || tmo_fire);
+      held_take <= !item_ok && (sweep_take || tmo_fire);
     end
   end
 
   a_held_event_no_item :
   assert property (@(posedge clk) disable iff (!rst_n)
       held_take |-> !(send_reset || send_fence || send_end))
-  else $error("gfr_check_events: event taken under the hold made a writer item");
+  else $error("gfr_check_events: event taken without an item slot made a writer item");
+
+  // An event item leaves beside a completion item only from a forced slot
+  logic item_take;
+  logic accept_q;
+  logic share_q;
+
+  assign item_take = cancel_take || reset_take || sweep_abort_take ||
+      (tmo_fire && (tmo.kind != TMO_QUAR_END));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q <= 1'b0;
+      share_q  <= 1'b0;
+    end else begin
+      accept_q <= cpl_accept;
+      share_q  <= item_share;
+    end
+  end
+
+  a_slot_takes_no_item :
+  assert property (@(posedge clk) disable iff (!rst_n) !item_slot |-> !item_take)
+  else $error("gfr_check_events: event with a writer item taken outside an item slot");
+
+  a_item_beside_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((send_reset || send_fence || send_end) && accept_q) |-> share_q)
+  else $error("gfr_check_events: event item taken beside a completion beat without a forced slot");
+
+  // Count the cycles an item event waits while the report queue is not held
+  logic item_wanted;
+  logic [$clog2(SHARE_CYCLES + 2)-1:0] item_wait;
+
+  assign item_wanted = cancel_valid || reset_waiting ||
+      (!sweep_reset_valid && (sweep_abort_valid || (tmo_valid && (tmo.kind != TMO_QUAR_END))));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_wait <= '0;
+    end else if (!item_wanted || item_take) begin
+      item_wait <= '0;
+    end else if (ready && !rpt_hold) begin
+      item_wait <= item_wait + 1'b1;
+    end
+  end
+
+  a_item_share :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(item_wait) <= SHARE_CYCLES)
+  else $error("gfr_check_events: item event waited %0d cycles for a slot", item_wait);
 
   a_reset_sweep_first :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_abort_take |-> !sweep_reset_valid)

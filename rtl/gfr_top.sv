@@ -147,6 +147,7 @@ module gfr_top
   gfr_reissue_t       ri_cancel;
   logic               alloc_tag;
   logic               rpt_hold;
+  logic               rpt_low;
 
   // Intake to splitter
   logic [STREAMS-1:0] q_nonempty;
@@ -476,6 +477,7 @@ module gfr_top
       .ri_cancel_valid  (ri_cancel_valid),
       .ri_cancel        (ri_cancel),
       .rpt_hold         (rpt_hold),
+      .rpt_low          (rpt_low),
       .stream_halted    (stream_halted),
       .func_free_valid  (func_free_valid),
       .func_free_func   (func_free_func),
@@ -505,7 +507,8 @@ module gfr_top
       .rpte            (rpte),
       .fence_done_valid(fence_done_valid),
       .fence_done_func (fence_done_func),
-      .rpt_hold        (rpt_hold)
+      .rpt_hold        (rpt_hold),
+      .rpt_low         (rpt_low)
   );
 
   // Banked buffer

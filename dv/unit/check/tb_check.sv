@@ -135,6 +135,7 @@ module tb_check;
   logic                                ri_cancel_valid;
   gfr_reissue_t                        ri_cancel;
   logic                                rpt_hold;
+  logic                                rpt_low;
   logic            [      STREAMS-1:0] stream_halted;
   logic                                func_free_valid;
   logic            [   MAX_FUNC_W-1:0] func_free_func;
@@ -198,6 +199,7 @@ module tb_check;
       .ri_cancel_valid  (ri_cancel_valid),
       .ri_cancel        (ri_cancel),
       .rpt_hold         (rpt_hold),
+      .rpt_low          (rpt_low),
       .stream_halted    (stream_halted),
       .func_free_valid  (func_free_valid),
       .func_free_func   (func_free_func),
@@ -1972,6 +1974,7 @@ module tb_check;
     ri_cancel_valid = 1'b0;
     ri_cancel = '0;
     rpt_hold = 1'b0;
+    rpt_low = 1'b1;
     stream_halted = '0;
     func_free_valid = 1'b0;
     func_free_func = '0;

@@ -92,6 +92,7 @@ module tb_check_cases;
   logic                                ri_cancel_valid;
   gfr_reissue_t                        ri_cancel;
   logic                                rpt_hold;
+  logic                                rpt_low;
   logic            [      STREAMS-1:0] stream_halted;
   logic                                func_free_valid;
   logic            [   MAX_FUNC_W-1:0] func_free_func;
@@ -146,6 +147,7 @@ module tb_check_cases;
       .ri_cancel_valid  (ri_cancel_valid),
       .ri_cancel        (ri_cancel),
       .rpt_hold         (rpt_hold),
+      .rpt_low          (rpt_low),
       .stream_halted    (stream_halted),
       .func_free_valid  (func_free_valid),
       .func_free_func   (func_free_func),
@@ -740,6 +742,7 @@ module tb_check_cases;
     tmo_valid = 1'b0;
     tmo = '0;
     rpt_hold = 1'b0;
+    rpt_low = 1'b1;
     stream_halted = '0;
     idle_inputs();
     $display("%s: build %0d, %0d tags", test_name, BUILD, TAGS);
