@@ -28,6 +28,9 @@ module tb_writer;
   localparam int unsigned CPL_BEATS = 128 / DB + 1;
   localparam int unsigned REPORT_BOUND = CPL_BEATS + 2 * (WAIT_LIMIT + 2) + 1;
 
+  // Report queue count at or below which rpt_low admits event items
+  localparam int unsigned LOW_ENTRIES = 2;
+
   // Run shape
   localparam int unsigned PHASE_CYCLES = 1500;
   localparam int unsigned BURST_CYCLES = 3000;
@@ -105,6 +108,7 @@ module tb_writer;
   logic                                           fence_done_valid;
   logic         [MAX_FUNC_W-1:0]                  fence_done_func;
   logic                                           rpt_hold;
+  logic                                           rpt_low;
   logic         [     BANKS-1:0]                  brd_valid;
   logic         [     BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
   logic         [     BANKS-1:0]                  brd_gnt;
@@ -138,6 +142,8 @@ module tb_writer;
   int                                             n_hold_taken;
   int                                             n_hold_sent;
   int                                             n_hold_cycles;
+  int                                             n_low_cycles;
+  int                                             n_busy_cycles;
   int                                             send_beat;
 
   // Run control
@@ -216,7 +222,8 @@ module tb_writer;
       .rpte            (rpte),
       .fence_done_valid(fence_done_valid),
       .fence_done_func (fence_done_func),
-      .rpt_hold        (rpt_hold)
+      .rpt_hold        (rpt_hold),
+      .rpt_low         (rpt_low)
   );
 
   gfr_buffer #(
@@ -1116,6 +1123,14 @@ module tb_writer;
         fail($sformatf(
              "report queue holds %0d entries in the event burst", u_buf_writer.report_count));
       end
+      if (rpt_low != (int'(u_buf_writer.report_count) <= int'(LOW_ENTRIES))) begin
+        fail($sformatf("rpt_low %0d with %0d entries queued", rpt_low, u_buf_writer.report_count));
+      end
+      if (rpt_low) begin
+        n_low_cycles++;
+      end else begin
+        n_busy_cycles++;
+      end
       check_report();
       check_banks();
       check_reads();
@@ -1164,6 +1179,8 @@ module tb_writer;
     n_hold_taken = 0;
     n_hold_sent = 0;
     n_hold_cycles = 0;
+    n_low_cycles = 0;
+    n_busy_cycles = 0;
     pressure = hold_mode ? 30 : 0;
     defer_checks = 1'b0;
     density = 100;
@@ -1215,6 +1232,11 @@ module tb_writer;
     $display("event burst: %0d items, %0d events, reports on the event lane %0d", n_burst_items,
              n_burst_events, n_event_lane);
     $display("latency with free banks: %0d reports, worst %0d cycles", n_latency, max_latency);
+    $display("report queue low in %0d cycles, above the low level in %0d", n_low_cycles,
+             n_busy_cycles);
+    if (n_low_cycles < 100 || n_busy_cycles < 100) begin
+      fail("report queue never crossed the low level both ways");
+    end
     for (int i = 0; i < 16; i++) begin
       if (latency_hist[i] != 0) begin
         $display("  %0d cycles: %0d", i, latency_hist[i]);
