@@ -80,7 +80,7 @@ large build. Their sizes and tiling are listed under `Arrays`_.
      - Event context, cancel function (RAM)
    * - ``gfr_buf_writer``
      - Rotates data to host lanes, writes banks, reports each completion once written, holds
-       checker events while its report queue nears full
+       checker events while its report queue nears full and admits them while it is nearly empty
      - Carry, report queue, write tracking per bank (flops)
      - Block map copy (RAM)
    * - ``gfr_buffer``, ``gfr_bank``
@@ -389,6 +389,18 @@ makes a writer item is taken (a cancel, the reset event with its fence, an abort
 timer expiry). Reset-doomed tags and quarantine ends make no item and still pass. Completions are
 never held.
 
+An event that makes a writer item is also taken only in an item slot. A cycle is a slot when no
+completion beat is accepted in it and the writer's ``rpt_low`` is high. The event item then enters
+the report queue in the cycle in which that missing completion would have entered, and it can leave
+at the head one cycle before a completion accepted in the next cycle needs the head. Every item
+therefore has its own head cycle, so a run of event items never delays a completion's report, and a
+sweep ends reads one a cycle while no completions arrive. When no slot has been given for 8 cycles
+(``SHARE_CYCLES``), the next cycle is a slot anyway, so an item event waits at most 8 cycles in
+which the queue is not held, which ``a_item_share`` checks. ``a_slot_takes_no_item`` checks that no
+item event is taken outside a slot, and ``a_item_beside_completion`` that an event item leaves
+beside a completion item only from a forced slot. A forced item can delay the reports behind it by
+one cycle, until a cycle without a completion beat gives the head back.
+
 The checker keeps its own copy of the halt bits. A bit is set by the checker's abort in the cycle
 it is decided and drops when ``gfr_reconfig`` clears the halt. A read with a tag that is issued for
 a halted stream, the abort of the same cycle included, is doomed at issue with the abort kind.
@@ -431,6 +443,10 @@ the depth. The margin covers what still arrives once the hold is up:
 - 1 entry for the two pushes of the cycle in which the count passes the mark.
 
 The queue therefore never holds more than its 64 entries, which ``a_report_bound`` checks.
+
+The writer raises ``rpt_low`` while the next cycle's count is at or below 2 entries. It gives the
+checker its event item slots, so event items only fill a queue that is draining, and a backlog left
+by slow writes is not extended by a sweep.
 
 Combining scoreboard
 ~~~~~~~~~~~~~~~~~~~~

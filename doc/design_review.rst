@@ -269,6 +269,19 @@ Third review
      - While an abort sweep holds the report queue near its mark, completion reports of other
        streams wait behind up to 47 entries, which breaks the latency target for them.
      - minor
-     - Accepted. The target applies with the output idle, and an abort sweep is rare and short.
-     - not covered
+     - Accepted at first, then fixed as DR-30.
+     - ``sweep_latency``
+   * - DR-30
+     - An abort sweeps 256 reads of one stream while a read of another stream finishes at its
+       head with credit and the output idle. The sweep sends an end item every cycle, each
+       completion report holds the queue head for a cycle while the items keep coming, and the
+       backlog ahead of later completions grows by about one entry per completion. The read's
+       first beat leaves up to 39 cycles after its last completion on the large build and 19 on
+       the small one, against 16.
+     - major
+     - The checker takes an event that makes a writer item only in a cycle without a completion
+       beat and while the writer's ``rpt_low`` shows at most 2 queued reports, so each item takes
+       the head cycle of the missing completion. After 8 cycles without such a cycle one is
+       forced, which bounds the sweep at one read in every 9 cycles.
+     - ``sweep_latency`` on both builds, ``a_item_beside_completion`` and ``a_item_share``
 

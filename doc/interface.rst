@@ -376,6 +376,12 @@ that each stream receives, so the shares follow the new weights one round after 
 Latency. With a read at its stream's head, credit available and no other grant at the output, the
 first beat of the read leaves within 16 cycles of the last beat of the completion that finishes it.
 
+The latency target also holds while a stream abort or a function reset ends the reads of another
+stream. The engine ends those reads only in cycles in which no completion beat is accepted, one a
+cycle, so a sweep adds no delay to completions. When completion beats are accepted in 8
+consecutive cycles, the engine ends one read in the next cycle anyway. Such a forced end can delay
+the completion reports behind it by one cycle, until a cycle without a completion beat.
+
 Throughput. On the large build, with 64 streams, 512-byte MRRS, completions of 128 bytes, a round
 trip uniform over 300 to 900 cycles and completions offered at 0.85 beats a cycle, the output
 carries at least 0.84 full beats a cycle.
@@ -465,6 +471,14 @@ When a read's deadline expires and bytes are still expected, the stream's policy
   completion was accepted before the abort leaves unmarked. Reissues of the stream not yet
   presented on ``rd_req`` are cancelled and end the same way. Reads that were cut but not yet
   presented leave as zero bytes marked abort from their first byte.
+
+The reads of an aborted stream are ended one a cycle in cycles without a completion beat. While
+reads of the stream wait to be ended, at least one is ended in every 9 cycles, even when completion
+beats arrive in every cycle. An abort that ends n reads (the reads that still expect bytes and the
+cancelled reissues) therefore takes at most 9 x n cycles of ending, plus a few cycles each time the
+engine's pick of waiting reads moves to another group of 16 tags, as long as no function reset is
+ending reads at the same time, because a function reset's reads go first. The reads of a reset
+function are ended one a cycle whatever the completions do, because they make no end report.
 
 While the stream is halted, its queued descriptors and any that arrive are still accepted. They are
 cut at the function's MRRS into flush reads, which take a request slot but no tag, no buffer block,
