@@ -729,6 +729,13 @@ that starts off a DW boundary. With 150 descriptors loading the other streams th
 of 17.1 cycles (worst 20) on the large build and 28.2 cycles (worst 40) on the small build, for
 which there is no target.
 
+Sweeps add nothing to this count, because event items only take head cycles that no completion
+uses (see the checker's event path). ``make tb_sweep_latency_large`` finds 16 cycles for every
+probe read of another stream, with no sweep, during abort sweeps of 256 reads (193 probes) and
+during function resets of 64 reads. The abort sweeps are over within 296 to 306 cycles of the halt
+interrupt. ``make tb_sweep_latency_small`` finds 16 cycles in the same three cases, with abort
+sweeps of 64 reads over within 86 to 101 cycles.
+
 Throughput
 ~~~~~~~~~~
 
