@@ -22,33 +22,33 @@ module gfr_top
     output logic                s_desc_tready,
     input  desc_t               s_desc_tdata,
     output logic                desc_ret_valid,
-    output logic [TDEST_W-1:0]  desc_ret_stream,
+    output logic  [TDEST_W-1:0] desc_ret_stream,
 
     // Read requests
-    output logic                   rd_req_valid,
-    input  logic                   rd_req_ready,
-    output rd_req_t                rd_req,
-    input  logic [NP_CREDIT_W-1:0] np_credit_limit,
+    output logic                      rd_req_valid,
+    input  logic                      rd_req_ready,
+    output rd_req_t                   rd_req,
+    input  logic    [NP_CREDIT_W-1:0] np_credit_limit,
 
     // Completions
-    input  logic                 cpl_valid,
-    output logic                 cpl_ready,
-    input  cpl_hdr_t             cpl_hdr,
-    input  logic [DATA_BITS-1:0] cpl_data,
-    input  logic                 cpl_last,
+    input  logic                     cpl_valid,
+    output logic                     cpl_ready,
+    input  cpl_hdr_t                 cpl_hdr,
+    input  logic     [DATA_BITS-1:0] cpl_data,
+    input  logic                     cpl_last,
 
     // Output streams
-    output logic                  m_axis_tvalid,
-    input  logic                  m_axis_tready,
-    output logic [DATA_BITS-1:0]  m_axis_tdata,
-    output logic [DATA_BYTES-1:0] m_axis_tkeep,
-    output logic                  m_axis_tlast,
-    output logic [TDEST_W-1:0]    m_axis_tdest,
-    output eg_user_t              m_axis_tuser,
+    output logic                      m_axis_tvalid,
+    input  logic                      m_axis_tready,
+    output logic     [ DATA_BITS-1:0] m_axis_tdata,
+    output logic     [DATA_BYTES-1:0] m_axis_tkeep,
+    output logic                      m_axis_tlast,
+    output logic     [   TDEST_W-1:0] m_axis_tdest,
+    output eg_user_t                  m_axis_tuser,
 
     // Consumer credits
     input logic                    credit_valid,
-    input logic [TDEST_W-1:0]      credit_stream,
+    input logic [     TDEST_W-1:0] credit_stream,
     input logic [CREDIT_RET_W-1:0] credit_count,
 
     // Control
@@ -57,18 +57,18 @@ module gfr_top
     input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
     input  logic                   s_axil_wvalid,
     output logic                   s_axil_wready,
-    input  logic [31:0]            s_axil_wdata,
-    input  logic [3:0]             s_axil_wstrb,
+    input  logic [           31:0] s_axil_wdata,
+    input  logic [            3:0] s_axil_wstrb,
     output logic                   s_axil_bvalid,
     input  logic                   s_axil_bready,
-    output logic [1:0]             s_axil_bresp,
+    output logic [            1:0] s_axil_bresp,
     input  logic                   s_axil_arvalid,
     output logic                   s_axil_arready,
     input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
     output logic                   s_axil_rvalid,
     input  logic                   s_axil_rready,
-    output logic [31:0]            s_axil_rdata,
-    output logic [1:0]             s_axil_rresp,
+    output logic [           31:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
 
     // Interrupts
     output logic [FUNCS-1:0] irq_func,
@@ -110,172 +110,172 @@ module gfr_top
   end
 
   // Live and shadow settings
-  gfr_func_cfg_t   [  FUNCS-1:0] func_cfg;
-  gfr_stream_cfg_t [STREAMS-1:0] stream_cfg;
-  gfr_func_cfg_t   [  FUNCS-1:0] sh_func_cfg;
-  gfr_stream_cfg_t [STREAMS-1:0] sh_stream_cfg;
-  logic            [       15:0] tick_cycles;
-  logic            [TIMEOUT_W-1:0] quar_time_us;
+  gfr_func_cfg_t   [        FUNCS-1:0]                  func_cfg;
+  gfr_stream_cfg_t [      STREAMS-1:0]                  stream_cfg;
+  gfr_func_cfg_t   [        FUNCS-1:0]                  sh_func_cfg;
+  gfr_stream_cfg_t [      STREAMS-1:0]                  sh_stream_cfg;
+  logic            [             15:0]                  tick_cycles;
+  logic            [    TIMEOUT_W-1:0]                  quar_time_us;
 
   // Function reset and abort control
-  logic [  FUNCS-1:0] commit_req;
-  logic [  FUNCS-1:0] commit_pending;
-  logic [  FUNCS-1:0] reset_req;
-  logic [  FUNCS-1:0] reset_busy;
-  logic [  FUNCS-1:0] reset_done;
-  logic [  FUNCS-1:0] func_quiesce;
-  logic [  FUNCS-1:0] func_hold;
-  logic [  FUNCS-1:0] split_func_busy;
-  logic [  FUNCS-1:0] eg_func_busy;
-  logic [STREAMS-1:0] halt_clear;
-  logic [STREAMS-1:0] stream_halted;
-  logic [STREAMS-1:0] stream_in_reset;
-  logic               reset_evt_valid;
-  logic [MAX_FUNC_W-1:0] reset_evt_func;
-  logic               fence_done_valid;
-  logic [MAX_FUNC_W-1:0] fence_done_func;
-  logic               func_free_valid;
-  logic [MAX_FUNC_W-1:0] func_free_func;
-  logic               abort_valid;
-  logic [MAX_STREAM_W-1:0] abort_stream;
-  logic [  FUNCS-1:0] sweep_busy;
-  logic [STREAMS-1:0] stream_reads_left;
-  logic [STREAMS-1:0] stream_closing;
-  logic [STREAMS-1:0] stream_open;
-  logic [STREAMS-1:0] split_stream_busy;
-  logic               ri_cancel_valid;
-  gfr_reissue_t       ri_cancel;
-  logic               alloc_tag;
-  logic               rpt_hold;
-  logic               rpt_low;
+  logic            [        FUNCS-1:0]                  commit_req;
+  logic            [        FUNCS-1:0]                  commit_pending;
+  logic            [        FUNCS-1:0]                  reset_req;
+  logic            [        FUNCS-1:0]                  reset_busy;
+  logic            [        FUNCS-1:0]                  reset_done;
+  logic            [        FUNCS-1:0]                  func_quiesce;
+  logic            [        FUNCS-1:0]                  func_hold;
+  logic            [        FUNCS-1:0]                  split_func_busy;
+  logic            [        FUNCS-1:0]                  eg_func_busy;
+  logic            [      STREAMS-1:0]                  halt_clear;
+  logic            [      STREAMS-1:0]                  stream_halted;
+  logic            [      STREAMS-1:0]                  stream_in_reset;
+  logic                                                 reset_evt_valid;
+  logic            [   MAX_FUNC_W-1:0]                  reset_evt_func;
+  logic                                                 fence_done_valid;
+  logic            [   MAX_FUNC_W-1:0]                  fence_done_func;
+  logic                                                 func_free_valid;
+  logic            [   MAX_FUNC_W-1:0]                  func_free_func;
+  logic                                                 abort_valid;
+  logic            [ MAX_STREAM_W-1:0]                  abort_stream;
+  logic            [        FUNCS-1:0]                  sweep_busy;
+  logic            [      STREAMS-1:0]                  stream_reads_left;
+  logic            [      STREAMS-1:0]                  stream_closing;
+  logic            [      STREAMS-1:0]                  stream_open;
+  logic            [      STREAMS-1:0]                  split_stream_busy;
+  logic                                                 ri_cancel_valid;
+  gfr_reissue_t                                         ri_cancel;
+  logic                                                 alloc_tag;
+  logic                                                 rpt_hold;
+  logic                                                 rpt_low;
 
   // Intake to splitter
-  logic [STREAMS-1:0] q_nonempty;
-  logic               pop_valid;
-  logic [MAX_STREAM_W-1:0] pop_stream;
-  logic               pop_rd_valid;
-  logic [MAX_STREAM_W-1:0] pop_rd_stream;
-  gfr_qdesc_t         pop_rd_desc;
+  logic            [      STREAMS-1:0]                  q_nonempty;
+  logic                                                 pop_valid;
+  logic            [ MAX_STREAM_W-1:0]                  pop_stream;
+  logic                                                 pop_rd_valid;
+  logic            [ MAX_STREAM_W-1:0]                  pop_rd_stream;
+  gfr_qdesc_t                                           pop_rd_desc;
 
   // Tag manager
-  logic               tag_avail;
-  logic               slot_avail;
-  logic [MAX_TAG_IDX_W-1:0] tag_head;
-  logic [MAX_SLOT_W-1:0] slot_head;
-  logic               alloc_valid;
-  logic [MAX_FUNC_W-1:0] alloc_func;
-  logic               realloc_avail;
-  logic [MAX_TAG_IDX_W-1:0] realloc_tag_head;
-  logic               realloc_valid;
-  logic [MAX_FUNC_W-1:0] realloc_func;
-  logic [MAX_SLOT_W-1:0] realloc_slot;
-  logic [FUNCS-1:0][QUOTA_W-1:0] func_tags_used;
-  logic               slot_free_valid;
-  gfr_slot_free_t     slot_free;
-  logic               quar_valid;
-  logic [MAX_TAG_IDX_W-1:0] quar_tag;
-  logic [MAX_FUNC_W-1:0] quar_func;
-  logic               quar_end_valid;
-  logic [MAX_TAG_IDX_W-1:0] quar_end_tag;
-  logic               tag_release_valid;
-  logic [MAX_TAG_IDX_W-1:0] tag_release_tag;
+  logic                                                 tag_avail;
+  logic                                                 slot_avail;
+  logic            [MAX_TAG_IDX_W-1:0]                  tag_head;
+  logic            [   MAX_SLOT_W-1:0]                  slot_head;
+  logic                                                 alloc_valid;
+  logic            [   MAX_FUNC_W-1:0]                  alloc_func;
+  logic                                                 realloc_avail;
+  logic            [MAX_TAG_IDX_W-1:0]                  realloc_tag_head;
+  logic                                                 realloc_valid;
+  logic            [   MAX_FUNC_W-1:0]                  realloc_func;
+  logic            [   MAX_SLOT_W-1:0]                  realloc_slot;
+  logic            [        FUNCS-1:0][    QUOTA_W-1:0] func_tags_used;
+  logic                                                 slot_free_valid;
+  gfr_slot_free_t                                       slot_free;
+  logic                                                 quar_valid;
+  logic            [MAX_TAG_IDX_W-1:0]                  quar_tag;
+  logic            [   MAX_FUNC_W-1:0]                  quar_func;
+  logic                                                 quar_end_valid;
+  logic            [MAX_TAG_IDX_W-1:0]                  quar_end_tag;
+  logic                                                 tag_release_valid;
+  logic            [MAX_TAG_IDX_W-1:0]                  tag_release_tag;
 
   // Block allocator
-  logic               blk_avail;
-  logic [MAX_BLOCK_W-1:0] blk_head;
-  logic               blk_take;
-  logic [MAX_FUNC_W-1:0] blk_take_func;
-  logic               charge_valid;
-  logic [MAX_FUNC_W-1:0] charge_func;
-  logic [MAX_STREAM_W-1:0] charge_stream;
-  logic [READ_BLOCKS_W-1:0] charge_count;
-  logic [FUNCS-1:0][QUOTA_W-1:0] func_blks_used;
-  logic [STREAMS-1:0][QUOTA_W-1:0] stream_blks_used;
+  logic                                                 blk_avail;
+  logic            [  MAX_BLOCK_W-1:0]                  blk_head;
+  logic                                                 blk_take;
+  logic            [   MAX_FUNC_W-1:0]                  blk_take_func;
+  logic                                                 charge_valid;
+  logic            [   MAX_FUNC_W-1:0]                  charge_func;
+  logic            [ MAX_STREAM_W-1:0]                  charge_stream;
+  logic            [READ_BLOCKS_W-1:0]                  charge_count;
+  logic            [        FUNCS-1:0][    QUOTA_W-1:0] func_blks_used;
+  logic            [      STREAMS-1:0][    QUOTA_W-1:0] stream_blks_used;
 
   // Issue broadcast
-  logic               issue_valid;
-  gfr_issue_t         issue;
+  logic                                                 issue_valid;
+  gfr_issue_t                                           issue;
 
   // Reissue and timer wheel
-  logic               reissue_valid;
-  gfr_reissue_t       reissue;
-  logic               tmo_valid;
-  logic               tmo_ready;
-  gfr_tmo_evt_t       tmo;
-  logic               arm_valid;
-  gfr_arm_t           arm;
+  logic                                                 reissue_valid;
+  gfr_reissue_t                                         reissue;
+  logic                                                 tmo_valid;
+  logic                                                 tmo_ready;
+  gfr_tmo_evt_t                                         tmo;
+  logic                                                 arm_valid;
+  gfr_arm_t                                             arm;
 
   // Checker to writer
-  logic               cw_valid;
-  gfr_cw_t            cw;
-  logic [DATA_BITS-1:0] cw_data;
-  logic               cwe_valid;
-  gfr_cw_t            cwe;
-  logic               early_valid;
-  gfr_early_t         early;
+  logic                                                 cw_valid;
+  gfr_cw_t                                              cw;
+  logic            [    DATA_BITS-1:0]                  cw_data;
+  logic                                                 cwe_valid;
+  gfr_cw_t                                              cwe;
+  logic                                                 early_valid;
+  gfr_early_t                                           early;
 
   // Writer to buffer
-  logic [1:0]         bwr_valid;
-  gfr_bank_wr_t [1:0] bwr;
-  logic [1:0][DATA_BITS-1:0] bwr_data;
-  logic [BANKS-1:0]   bwr_done;
+  logic            [              1:0]                  bwr_valid;
+  gfr_bank_wr_t    [              1:0]                  bwr;
+  logic            [              1:0][  DATA_BITS-1:0] bwr_data;
+  logic            [        BANKS-1:0]                  bwr_done;
 
   // Egress to buffer
-  logic [BANKS-1:0]   brd_valid;
-  logic [BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
-  logic [BANKS-1:0]   brd_gnt;
-  logic [BANKS-1:0]   brd_rvalid;
-  logic [BANKS-1:0][DATA_BITS-1:0] brd_data;
-  logic [BANKS-1:0][LANES-1:0] brd_poison;
+  logic            [        BANKS-1:0]                  brd_valid;
+  logic            [        BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
+  logic            [        BANKS-1:0]                  brd_gnt;
+  logic            [        BANKS-1:0]                  brd_rvalid;
+  logic            [        BANKS-1:0][  DATA_BITS-1:0] brd_data;
+  logic            [        BANKS-1:0][      LANES-1:0] brd_poison;
 
   // Scoreboard
-  logic               rpt_valid;
-  gfr_sb_rpt_t        rpt;
-  logic               rpte_valid;
-  gfr_sb_rpt_t        rpte;
-  logic               done_valid;
-  gfr_done_t          done;
+  logic                                                 rpt_valid;
+  gfr_sb_rpt_t                                          rpt;
+  logic                                                 rpte_valid;
+  gfr_sb_rpt_t                                          rpte;
+  logic                                                 done_valid;
+  gfr_done_t                                            done;
 
   // Release and egress
-  logic               grant_valid;
-  logic               grant_ready;
-  gfr_grant_t         grant;
-  logic               eg_done_valid;
-  gfr_eg_done_t       eg_done;
-  logic [STREAMS-1:0][CREDIT_W-1:0] stream_credits;
+  logic                                                 grant_valid;
+  logic                                                 grant_ready;
+  gfr_grant_t                                           grant;
+  logic                                                 eg_done_valid;
+  gfr_eg_done_t                                         eg_done;
+  logic            [      STREAMS-1:0][   CREDIT_W-1:0] stream_credits;
 
   // Events, captures and interrupt sources
-  gfr_evt_t           intake_evt;
-  gfr_evt_func_t      intake_evt_func;
-  gfr_evt_t           split_evt;
-  gfr_evt_func_t      split_evt_func;
-  gfr_evt_t           check_evt;
-  gfr_evt_func_t      check_evt_func;
-  gfr_evt_t           rel_evt;
-  gfr_evt_func_t      rel_evt_func;
-  gfr_evt_t           eg_evt;
-  gfr_evt_func_t      eg_evt_func;
-  logic               desc_cap_valid;
-  gfr_capture_t       desc_cap;
-  logic               cpl_cap_valid;
-  gfr_capture_t       cpl_cap;
-  logic               desc_irq_valid;
-  logic [MAX_FUNC_W-1:0] desc_irq_func;
-  logic               req_id_reject_valid;
-  logic [MAX_FUNC_W-1:0] req_id_reject_func;
-  logic               cnt_rd_req;
-  logic [CNT_INDEX_W-1:0] cnt_rd_index;
-  logic               cnt_rd_ack;
-  logic [31:0]        cnt_rd_data;
-  logic [FUNCS-1:0][7:0] irq_func_status;
-  logic [FUNCS-1:0][7:0] irq_func_enable;
-  logic [7:0]         irq_glb_status;
-  logic [7:0]         irq_glb_enable;
-  logic               irq_func_w1c_valid;
-  logic [MAX_FUNC_W-1:0] irq_func_w1c_func;
-  logic [7:0]         irq_func_w1c_mask;
-  logic               irq_glb_w1c_valid;
-  logic [7:0]         irq_glb_w1c_mask;
+  gfr_evt_t                                             intake_evt;
+  gfr_evt_func_t                                        intake_evt_func;
+  gfr_evt_t                                             split_evt;
+  gfr_evt_func_t                                        split_evt_func;
+  gfr_evt_t                                             check_evt;
+  gfr_evt_func_t                                        check_evt_func;
+  gfr_evt_t                                             rel_evt;
+  gfr_evt_func_t                                        rel_evt_func;
+  gfr_evt_t                                             eg_evt;
+  gfr_evt_func_t                                        eg_evt_func;
+  logic                                                 desc_cap_valid;
+  gfr_capture_t                                         desc_cap;
+  logic                                                 cpl_cap_valid;
+  gfr_capture_t                                         cpl_cap;
+  logic                                                 desc_irq_valid;
+  logic            [   MAX_FUNC_W-1:0]                  desc_irq_func;
+  logic                                                 req_id_reject_valid;
+  logic            [   MAX_FUNC_W-1:0]                  req_id_reject_func;
+  logic                                                 cnt_rd_req;
+  logic            [  CNT_INDEX_W-1:0]                  cnt_rd_index;
+  logic                                                 cnt_rd_ack;
+  logic            [             31:0]                  cnt_rd_data;
+  logic            [        FUNCS-1:0][            7:0] irq_func_status;
+  logic            [        FUNCS-1:0][            7:0] irq_func_enable;
+  logic            [              7:0]                  irq_glb_status;
+  logic            [              7:0]                  irq_glb_enable;
+  logic                                                 irq_func_w1c_valid;
+  logic            [   MAX_FUNC_W-1:0]                  irq_func_w1c_func;
+  logic            [              7:0]                  irq_func_w1c_mask;
+  logic                                                 irq_glb_w1c_valid;
+  logic            [              7:0]                  irq_glb_w1c_mask;
 
   // Descriptor intake
   gfr_desc_intake #(
@@ -313,53 +313,53 @@ module gfr_top
       .CFG     (CFG),
       .rd_req_t(rd_req_t)
   ) u_req_splitter (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .all_init_done   (init_done),
-      .func_cfg        (func_cfg),
-      .stream_cfg      (stream_cfg),
-      .func_quiesce    (func_quiesce),
-      .func_hold       (func_hold),
-      .stream_halted   (stream_halted),
-      .func_busy       (split_func_busy),
-      .q_nonempty      (q_nonempty),
-      .pop_valid       (pop_valid),
-      .pop_stream      (pop_stream),
-      .pop_rd_valid    (pop_rd_valid),
-      .pop_rd_stream   (pop_rd_stream),
-      .pop_rd_desc     (pop_rd_desc),
-      .tag_avail       (tag_avail),
-      .slot_avail      (slot_avail),
-      .tag_head        (tag_head),
-      .slot_head       (slot_head),
-      .alloc_valid     (alloc_valid),
-      .alloc_func      (alloc_func),
-      .realloc_avail   (realloc_avail),
-      .realloc_tag_head(realloc_tag_head),
-      .realloc_valid   (realloc_valid),
-      .realloc_func    (realloc_func),
-      .realloc_slot    (realloc_slot),
-      .func_tags_used  (func_tags_used),
-      .blk_avail       (blk_avail),
-      .blk_head        (blk_head),
-      .blk_take        (blk_take),
-      .blk_take_func   (blk_take_func),
-      .charge_valid    (charge_valid),
-      .charge_func     (charge_func),
-      .charge_stream   (charge_stream),
-      .charge_count    (charge_count),
-      .func_blks_used  (func_blks_used),
-      .stream_blks_used(stream_blks_used),
-      .np_credit_limit (np_credit_limit),
-      .rd_req_valid    (rd_req_valid),
-      .rd_req_ready    (rd_req_ready),
-      .rd_req          (rd_req),
-      .reissue_valid   (reissue_valid),
-      .reissue         (reissue),
-      .issue_valid     (issue_valid),
-      .issue           (issue),
-      .evt             (split_evt),
-      .evt_func        (split_evt_func),
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .all_init_done    (init_done),
+      .func_cfg         (func_cfg),
+      .stream_cfg       (stream_cfg),
+      .func_quiesce     (func_quiesce),
+      .func_hold        (func_hold),
+      .stream_halted    (stream_halted),
+      .func_busy        (split_func_busy),
+      .q_nonempty       (q_nonempty),
+      .pop_valid        (pop_valid),
+      .pop_stream       (pop_stream),
+      .pop_rd_valid     (pop_rd_valid),
+      .pop_rd_stream    (pop_rd_stream),
+      .pop_rd_desc      (pop_rd_desc),
+      .tag_avail        (tag_avail),
+      .slot_avail       (slot_avail),
+      .tag_head         (tag_head),
+      .slot_head        (slot_head),
+      .alloc_valid      (alloc_valid),
+      .alloc_func       (alloc_func),
+      .realloc_avail    (realloc_avail),
+      .realloc_tag_head (realloc_tag_head),
+      .realloc_valid    (realloc_valid),
+      .realloc_func     (realloc_func),
+      .realloc_slot     (realloc_slot),
+      .func_tags_used   (func_tags_used),
+      .blk_avail        (blk_avail),
+      .blk_head         (blk_head),
+      .blk_take         (blk_take),
+      .blk_take_func    (blk_take_func),
+      .charge_valid     (charge_valid),
+      .charge_func      (charge_func),
+      .charge_stream    (charge_stream),
+      .charge_count     (charge_count),
+      .func_blks_used   (func_blks_used),
+      .stream_blks_used (stream_blks_used),
+      .np_credit_limit  (np_credit_limit),
+      .rd_req_valid     (rd_req_valid),
+      .rd_req_ready     (rd_req_ready),
+      .rd_req           (rd_req),
+      .reissue_valid    (reissue_valid),
+      .reissue          (reissue),
+      .issue_valid      (issue_valid),
+      .issue            (issue),
+      .evt              (split_evt),
+      .evt_func         (split_evt_func),
       .func_free_valid  (func_free_valid),
       .func_free_func   (func_free_func),
       .slot_free_valid  (slot_free_valid),
@@ -533,17 +533,17 @@ module gfr_top
   gfr_scoreboard #(
       .CFG(CFG)
   ) u_scoreboard (
-      .clk        (clk),
-      .rst_n      (rst_sync_n),
-      .init_done  (sb_init_done),
-      .issue_valid(issue_valid),
-      .issue      (issue),
-      .rpt_valid  (rpt_valid),
-      .rpt        (rpt),
-      .rpte_valid (rpte_valid),
-      .rpte       (rpte),
-      .done_valid (done_valid),
-      .done       (done),
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .init_done      (sb_init_done),
+      .issue_valid    (issue_valid),
+      .issue          (issue),
+      .rpt_valid      (rpt_valid),
+      .rpt            (rpt),
+      .rpte_valid     (rpte_valid),
+      .rpte           (rpte),
+      .done_valid     (done_valid),
+      .done           (done),
       .func_free_valid(func_free_valid),
       .func_free_func (func_free_func)
   );
@@ -552,34 +552,34 @@ module gfr_top
   gfr_release_seq #(
       .CFG(CFG)
   ) u_release_seq (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .init_done      (rel_init_done),
-      .func_cfg       (func_cfg),
-      .stream_cfg     (stream_cfg),
-      .func_quiesce   (func_quiesce),
-      .stream_halted  (stream_halted),
-      .issue_valid    (issue_valid),
-      .issue          (issue),
-      .early_valid    (early_valid),
-      .early          (early),
-      .done_valid     (done_valid),
-      .done           (done),
-      .credit_valid   (credit_valid),
-      .credit_stream  (credit_stream),
-      .credit_count   (credit_count),
-      .stream_credits (stream_credits),
-      .grant_valid    (grant_valid),
-      .grant_ready    (grant_ready),
-      .grant          (grant),
-      .eg_done_valid  (eg_done_valid),
-      .eg_done        (eg_done),
-      .slot_free_valid(slot_free_valid),
-      .slot_free      (slot_free),
-      .func_free_valid(func_free_valid),
-      .func_free_func (func_free_func),
-      .evt            (rel_evt),
-      .evt_func       (rel_evt_func),
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .init_done        (rel_init_done),
+      .func_cfg         (func_cfg),
+      .stream_cfg       (stream_cfg),
+      .func_quiesce     (func_quiesce),
+      .stream_halted    (stream_halted),
+      .issue_valid      (issue_valid),
+      .issue            (issue),
+      .early_valid      (early_valid),
+      .early            (early),
+      .done_valid       (done_valid),
+      .done             (done),
+      .credit_valid     (credit_valid),
+      .credit_stream    (credit_stream),
+      .credit_count     (credit_count),
+      .stream_credits   (stream_credits),
+      .grant_valid      (grant_valid),
+      .grant_ready      (grant_ready),
+      .grant            (grant),
+      .eg_done_valid    (eg_done_valid),
+      .eg_done          (eg_done),
+      .slot_free_valid  (slot_free_valid),
+      .slot_free        (slot_free),
+      .func_free_valid  (func_free_valid),
+      .func_free_func   (func_free_func),
+      .evt              (rel_evt),
+      .evt_func         (rel_evt_func),
       .stream_open      (stream_open),
       .stream_reads_left(stream_reads_left),
       .stream_closing   (stream_closing)
@@ -590,39 +590,39 @@ module gfr_top
       .CFG      (CFG),
       .eg_user_t(eg_user_t)
   ) u_egress (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .init_done    (eg_init_done),
-      .issue_valid  (issue_valid),
-      .issue        (issue),
-      .early_valid  (early_valid),
-      .early        (early),
-      .done_valid   (done_valid),
-      .done         (done),
-      .grant_valid  (grant_valid),
-      .grant_ready  (grant_ready),
-      .grant        (grant),
-      .brd_valid    (brd_valid),
-      .brd_addr     (brd_addr),
-      .brd_gnt      (brd_gnt),
-      .brd_rvalid   (brd_rvalid),
-      .brd_data     (brd_data),
-      .brd_poison   (brd_poison),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tkeep (m_axis_tkeep),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tdest (m_axis_tdest),
-      .m_axis_tuser (m_axis_tuser),
-      .eg_done_valid(eg_done_valid),
-      .eg_done      (eg_done),
-      .func_busy    (eg_func_busy),
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .init_done     (eg_init_done),
+      .issue_valid   (issue_valid),
+      .issue         (issue),
+      .early_valid   (early_valid),
+      .early         (early),
+      .done_valid    (done_valid),
+      .done          (done),
+      .grant_valid   (grant_valid),
+      .grant_ready   (grant_ready),
+      .grant         (grant),
+      .brd_valid     (brd_valid),
+      .brd_addr      (brd_addr),
+      .brd_gnt       (brd_gnt),
+      .brd_rvalid    (brd_rvalid),
+      .brd_data      (brd_data),
+      .brd_poison    (brd_poison),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tkeep  (m_axis_tkeep),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tdest  (m_axis_tdest),
+      .m_axis_tuser  (m_axis_tuser),
+      .eg_done_valid (eg_done_valid),
+      .eg_done       (eg_done),
+      .func_busy     (eg_func_busy),
       .desc_irq_valid(desc_irq_valid),
-      .desc_irq_func(desc_irq_func),
-      .evt          (eg_evt),
-      .evt_func     (eg_evt_func),
-      .stream_open  (stream_open)
+      .desc_irq_func (desc_irq_func),
+      .evt           (eg_evt),
+      .evt_func      (eg_evt_func),
+      .stream_open   (stream_open)
   );
 
   // Timer wheel
@@ -647,32 +647,32 @@ module gfr_top
   gfr_reconfig #(
       .CFG(CFG)
   ) u_reconfig (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .sh_func_cfg     (sh_func_cfg),
-      .sh_stream_cfg   (sh_stream_cfg),
-      .commit_req      (commit_req),
-      .commit_pending  (commit_pending),
-      .func_hold       (func_hold),
-      .split_func_busy (split_func_busy),
-      .func_cfg        (func_cfg),
-      .stream_cfg      (stream_cfg),
-      .reset_req       (reset_req),
-      .reset_busy      (reset_busy),
-      .reset_done      (reset_done),
-      .func_quiesce    (func_quiesce),
-      .stream_in_reset (stream_in_reset),
-      .reset_evt_valid (reset_evt_valid),
-      .reset_evt_func  (reset_evt_func),
-      .fence_done_valid(fence_done_valid),
-      .fence_done_func (fence_done_func),
-      .eg_func_busy    (eg_func_busy),
-      .func_free_valid (func_free_valid),
-      .func_free_func  (func_free_func),
-      .abort_valid     (abort_valid),
-      .abort_stream    (abort_stream),
-      .halt_clear      (halt_clear),
-      .stream_halted   (stream_halted),
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .sh_func_cfg      (sh_func_cfg),
+      .sh_stream_cfg    (sh_stream_cfg),
+      .commit_req       (commit_req),
+      .commit_pending   (commit_pending),
+      .func_hold        (func_hold),
+      .split_func_busy  (split_func_busy),
+      .func_cfg         (func_cfg),
+      .stream_cfg       (stream_cfg),
+      .reset_req        (reset_req),
+      .reset_busy       (reset_busy),
+      .reset_done       (reset_done),
+      .func_quiesce     (func_quiesce),
+      .stream_in_reset  (stream_in_reset),
+      .reset_evt_valid  (reset_evt_valid),
+      .reset_evt_func   (reset_evt_func),
+      .fence_done_valid (fence_done_valid),
+      .fence_done_func  (fence_done_func),
+      .eg_func_busy     (eg_func_busy),
+      .func_free_valid  (func_free_valid),
+      .func_free_func   (func_free_func),
+      .abort_valid      (abort_valid),
+      .abort_stream     (abort_stream),
+      .halt_clear       (halt_clear),
+      .stream_halted    (stream_halted),
       .sweep_busy       (sweep_busy),
       .stream_reads_left(stream_reads_left),
       .stream_closing   (stream_closing),
@@ -746,22 +746,22 @@ module gfr_top
   gfr_stats #(
       .CFG(CFG)
   ) u_stats (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .intake_evt    (intake_evt),
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .intake_evt     (intake_evt),
       .intake_evt_func(intake_evt_func),
-      .split_evt     (split_evt),
-      .split_evt_func(split_evt_func),
-      .check_evt     (check_evt),
-      .check_evt_func(check_evt_func),
-      .rel_evt       (rel_evt),
-      .rel_evt_func  (rel_evt_func),
-      .eg_evt        (eg_evt),
-      .eg_evt_func   (eg_evt_func),
-      .cnt_rd_req    (cnt_rd_req),
-      .cnt_rd_index  (cnt_rd_index),
-      .cnt_rd_ack    (cnt_rd_ack),
-      .cnt_rd_data   (cnt_rd_data)
+      .split_evt      (split_evt),
+      .split_evt_func (split_evt_func),
+      .check_evt      (check_evt),
+      .check_evt_func (check_evt_func),
+      .rel_evt        (rel_evt),
+      .rel_evt_func   (rel_evt_func),
+      .eg_evt         (eg_evt),
+      .eg_evt_func    (eg_evt_func),
+      .cnt_rd_req     (cnt_rd_req),
+      .cnt_rd_index   (cnt_rd_index),
+      .cnt_rd_ack     (cnt_rd_ack),
+      .cnt_rd_data    (cnt_rd_data)
   );
 
   // Interrupts
