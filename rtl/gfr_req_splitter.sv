@@ -173,6 +173,8 @@ module gfr_req_splitter
   logic       [              FUNCS-1:0]                    reissue_busy;
   logic                                                    ri_drop_valid;
   logic       [           STREAM_W-1:0]                    ri_drop_stream;
+  logic                                                    convert_pending;
+  logic       [           STREAM_W-1:0]                    convert_stream;
 
   // Headroom, settings and reservations
   logic                                                    read_go;
@@ -240,6 +242,20 @@ module gfr_req_splitter
   assign room_ok = (32'(cut_count) + 32'(front_reads)) < CUT_DEPTH;
   assign recut_free = !recut_busy && !(p1_valid && (p1_kind == PICK_RECUT));
 
+  // Flush room per stream
+  // A read turned into a flush in this cycle raises the count in the next cycle, before a flush
+  // read picked now is counted. Count it against the limit here, or the stream could be cut a
+  // third flush read.
+  logic [STREAMS-1:0] flush_room;
+
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      logic converting;
+      converting = convert_pending && (convert_stream == STREAM_W'(s));
+      flush_room[s] = (32'(flush_count[s]) + 32'(converting)) < FLUSH_LIMIT;
+    end
+  end
+
   // Stream eligibility
   // A stream is not picked in the cycle after its own pick, while its progress is updated.
   logic       [STREAMS-1:0] eligible;
@@ -262,7 +278,7 @@ module gfr_req_splitter
       has_read = st_count[s] != '0;
       spot_free = (32'(st_count[s]) + 32'(st_loading[s])) < SPOTS;
       read_ok = !stream_halted[s] && read_fits[s] && np_ok && tag_avail;
-      flush_ok = stream_halted[s] && (flush_count[s] < FLUSH_COUNT_W'(FLUSH_LIMIT));
+      flush_ok = stream_halted[s] && flush_room[s];
 
       kind[s] = PICK_READ;
       eligible[s] = 1'b0;
@@ -669,6 +685,8 @@ module gfr_req_splitter
       .ri_cancel       (ri_cancel),
       .issue_valid     (issue_valid),
       .issue           (issue),
+      .convert_pending (convert_pending),
+      .convert_stream  (convert_stream),
       .start_valid     (start_valid),
       .cancel_valid    (cancel_valid),
       .head_func       (head_func),
@@ -685,6 +703,12 @@ module gfr_req_splitter
   );
 
 `ifndef SYNTHESIS
+  a_convert_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      convert_pending == issue_converted &&
+      (!convert_pending || convert_stream == issue_stream))
+  else $error("gfr_req_splitter: flush conversion flag differs from the broadcast");
+
   a_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> q_nonempty[p1_stream])
   else $error("gfr_req_splitter: pop of empty stream %0d", p1_stream);

@@ -64,8 +64,10 @@ module gfr_split_issue
     output gfr_reissue_t ri_cancel,
 
     // Issue broadcast
-    output logic       issue_valid,
-    output gfr_issue_t issue,
+    output logic                      issue_valid,
+    output gfr_issue_t                issue,
+    output logic                      convert_pending,
+    output logic       [STREAM_W-1:0] convert_stream,
 
     // Accounting back to the front
     output logic                     start_valid,
@@ -412,6 +414,10 @@ module gfr_split_issue
   assign issue = out_issue;
   assign fire_valid = fire && !out_reissue;
   assign fire_func = out_func;
+
+  // Flag a read that is broadcast as a flush in this cycle, from registers only
+  assign convert_pending = out_valid && out_flush && out_issue.has_tag && !out_issue.reissue;
+  assign convert_stream = out_stream;
 
   // Events
   logic [MAX_FUNC_W-1:0] out_func_full;
