@@ -36,6 +36,10 @@ module tb_check;
   // each once
   localparam int unsigned TMO_WAIT_LIMIT = 2 * TAGS + FUNCS;
 
+  // A function reset is taken in an event item slot, which comes at least every ninth cycle, and
+  // cancels go first
+  localparam int unsigned RESET_TAKE_LIMIT = 64;
+
   // Stream halts last this long before the environment clears them
   localparam int unsigned HALT_MIN = 100;
   localparam int unsigned HALT_SPAN = 500;
@@ -311,6 +315,7 @@ module tb_check;
   int         meet_before;
   int         meet_after;
   int         max_sweep;
+  int         reset_takes;
   int         count_slot_hist        [int] [int];
   int         reset_slot_hist        [int] [int];
 
@@ -1083,9 +1088,8 @@ module tb_check;
     @(cycle_tick);
   endtask
 
-  // Sample the outputs, drive the inputs and feed the model, all between two clock edges. The
-  // input readies come from registers, so they are settled here.
-  function automatic void cycle_body();
+  // Sample the outputs, drive the inputs and feed the model, all between two clock edges
+  task automatic cycle_body();
     cpl_c         head;
     gfr_issue_t   issue_value;
     gfr_tmo_evt_t tmo_value;
@@ -1231,6 +1235,10 @@ module tb_check;
     end
     note_meetings();
 
+    // Let the drives settle before reading the handshakes. The event takes and tmo_ready depend
+    // on cpl_valid, which was driven just above.
+    #1;
+
     // Feed the model in the order the checker applies them
     if (cpl_valid && cpl_ready) begin
       sending.beat_cycle.push_back(cycle);
@@ -1256,6 +1264,7 @@ module tb_check;
       end
     end
     if (u_cpl_check.u_events.reset_take) begin
+      reset_takes++;
       model.func_reset(int'(u_cpl_check.u_events.reset_pick_func), cycle);
     end
     if (u_cpl_check.u_events.sweep_take) begin
@@ -1301,7 +1310,7 @@ module tb_check;
     if (func_free_valid) begin
       model.func_free(int'(func_free_func));
     end
-  endfunction
+  endtask
 
   // Halt a stream as the reconfiguration controller does, a cycle after the abort. Each queued
   // reissue of the stream is either cancelled or sent anyway, to be doomed at issue.
@@ -1661,6 +1670,7 @@ module tb_check;
     int func;
     int doomed;
     int start;
+    int takes;
     int waiting[int];
     func = 0;
     foreach (reads[s]) begin
@@ -1674,10 +1684,21 @@ module tb_check;
     end
     $display("[%0d] resetting function %0d with %0d reads waiting", cycle, func, waiting.exists(
              func) ? waiting[func] : 0);
-    func_quiet[func]   = 1'b1;
+    func_quiet[func] = 1'b1;
     reset_func_pending = func;
-    // Reads cut off by the reset never end
+
+    // Wait for the checker to take the reset
+    takes = reset_takes;
+    start = cycle;
     run_cycles(2);
+    while (reset_takes == takes && cycle - start < RESET_TAKE_LIMIT) begin
+      step();
+    end
+    if (reset_takes == takes) begin
+      fail($sformatf("reset of function %0d not taken in %0d cycles", func, cycle - start));
+    end
+
+    // Reads cut off by the reset never end
     doomed = 0;
     foreach (reads[s]) begin
       if (reads[s].func == func && !reads[s].flush && reads[s].state == R_WAIT &&
@@ -1725,6 +1746,15 @@ module tb_check;
     func = urand(FUNCS);
     held_func = func;
     allow_issue = 1'b0;
+
+    // Wait out a halt of the function's stream, which would doom the reads at issue
+    start = cycle;
+    while (stream_halted[func] && cycle - start < DRAIN_LIMIT) begin
+      step();
+    end
+    if (stream_halted[func]) begin
+      fail($sformatf("stream %0d still halted for the function free case", func));
+    end
     for (int k = 0; k < 6; k++) begin
       issue_read(64 * urand(PAGE / 64 - 8), 1 + urand(256), func, func, slot);
     end
