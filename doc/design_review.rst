@@ -270,9 +270,9 @@ Third review
      - While an abort sweep holds the report queue near its mark, completion reports of other
        streams wait behind up to 47 entries, which breaks the latency target for them.
      - minor
-     - Accepted at first, then fixed as DR-30.
+     - Accepted at first, then fixed as DR-33.
      - ``sweep_latency``
-   * - DR-30
+   * - DR-33
      - An abort sweeps 256 reads of one stream while a read of another stream finishes at its
        head with credit and the output idle. The sweep sends an end item every cycle, each
        completion report holds the queue head for a cycle while the items keep coming, and the

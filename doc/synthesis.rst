@@ -95,7 +95,7 @@ layout estimate, and the margin is the time that a build for speed would have to
 marks a build that synthesis did not find loose, so it has no margin beyond its slack. A unit is
 timed against the port budgets of the constraints, which are stricter than most of its neighbours
 in the whole design, so a unit that misses alone can meet the clock at the top. The row of
-``gfr_top`` (large) was measured after function reset and stream abort were built, and that of
+``gfr_top`` (large) was measured once after every change named under `Tightest paths`_, and that of
 ``gfr_top`` (small) with the netlist simulation. The rows of ``gfr_req_splitter``,
 ``gfr_cpl_check``, ``gfr_release_seq`` and ``gfr_egress`` were measured after the timing changes
 named under `Tightest paths`_, and ``gfr_buf_writer`` after the start beat of each read was added.
@@ -114,12 +114,12 @@ The other rows come from earlier runs of the same targets and have not been take
      - Margin (ps)
    * - ``gfr_top`` (large)
      - ``make synth``
-     - 591,195
-     - 112,349
+     - 604,381
+     - 113,670
      - 121
-     - 160,728
-     - 86
-     - --
+     - 162,442
+     - 32
+     - 352
    * - ``gfr_top`` (small)
      - ``make synth BUILD=1``
      - 222,507
@@ -258,39 +258,39 @@ in flops.
 Tightest paths
 --------------
 
-``make synth`` on the large build meets the clock with 86 ps to spare by the layout estimate. Its
-tightest paths there run from the checker's event stage into the event context RAM's read address
-(86 ps) and from the splitter's registered headroom into the P1 registers (95 ps). Under ideal
-clocks its worst slack is -231 ps. The worst endpoints under ideal clocks are listed below, grouped
-by the logic behind them, with the change in the RTL that will fix each before layout.
+``make synth`` on the large build, run once after the fixes below, meets the clock with 32 ps to
+spare by the layout estimate (604,381 cells, 113,670 registers, 121 macros, 162,442 square microns,
+378 s). Its tightest path there runs from the splitter's function headroom registers through the
+pick into the P1 registers. Under ideal clocks its worst slack is -229 ps. The run before the fixes
+showed -231 ps, with the four paths of the first table at its top.
 
 .. list-table::
    :header-rows: 1
 
    * - Start
      - End
-     - Slack (ps)
+     - Slack before (ps)
      - Fix in the RTL
    * - ``u_cpl_check.u_progress_ram`` read data
      - ``u_cpl_check.u_tags.tag_doomed``, ``tag_abort``, ``tag_active``
      - -231
-     - Done. The abort doom compared the stream of all 512 tags with the expired tag's stream, read
+     - The abort doom compared the stream of all 512 tags with the expired tag's stream, read
        from the event context in the same cycle, behind the completion verdict. The doom request is
        now registered and applied one cycle later from the tag registers, and the tags it hits are
        shown doomed on both read ports in that cycle.
    * - ``u_release_seq.u_list.head_index``
      - ``u_release_seq.u_list.fetch_req_valid``, ``normal_reads``
      - -214
-     - The grant's stream selects the list update of every stream in the same cycle. The grant is
+     - The grant's stream selected the list update of every stream in the same cycle. The grant is
        registered before the list store updates its per-stream counts, and the registered grant
        addresses the link fetch.
    * - ``u_req_splitter.p1_valid``
      - ``u_req_splitter.u_room.func_fit_q``, ``tag_ok_more_q``
      - -204
-     - Done. The headroom registers were loaded from the reservation counts with the pick of the
-       same cycle added in. The counts are now kept as registers less the reservations handed over
-       in the cycle, the headroom is worked out with and without the read in P1, and the P1
-       function match only picks which one is loaded.
+     - The headroom registers were loaded from the reservation counts with the pick of the same
+       cycle added in. The counts are now kept as registers less the reservations handed over in
+       the cycle, the headroom is worked out with and without the read in P1, and the P1 function
+       match only picks which one is loaded.
    * - ``u_egress.u_pack.mx``
      - ``u_egress.u_pack.u_out_data_fifo`` entries
      - -174
@@ -298,38 +298,56 @@ by the logic behind them, with the change in the RTL that will fix each before l
        beat is registered before the rotation and the queue, and passes the queue while it is
        empty.
 
-The ideal-clock list is pessimistic because nets that layout will buffer still carry their full
-fan-out there, but these paths must be fixed before layout. The slack figures of the table were
-taken before the fixes of the release sequencer and the egress packer, and ``make synth`` has not
-been run since.
+None of these endpoints is among the 200 worst of the new run. The worst endpoints under ideal
+clocks are now the ones below. They are not fixed yet, and each needs its change in the RTL before
+the large build is laid out whole.
 
-The two units were synthesized alone after their fixes. ``make synth-unit UNIT=gfr_release_seq``
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+     - Logic behind it, and the fix
+   * - ``u_req_splitter.p1_stream``
+     - ``u_req_splitter.st_next`` (the pre-cut read of every stream), ``u_cut.p2_rem``
+     - -229
+     - The P1 stream selects its pre-cut read out of 64 (a net of 157 loads), the next cut is
+       added up in the same cycle, and the result fans out to every stream's register. Register the
+       selected pre-cut read and step it in the next stage, with the one stream in flight
+       forwarded to the pick.
+   * - ``u_req_splitter.u_issue.u_cut_fifo.read_ptr``
+     - ``u_tag_mgr.u_slot_pool.in_use``, ``u_tag_mgr.slot_func``,
+       ``u_req_splitter.u_room.func_blk_infl_base``
+     - -218
+     - The cut queue's head decides the cancel and the slot taken in the same cycle in which the
+       slot's bits in the tag manager and the function's in-flight block count (an 8-bit ripple
+       add) are written. Register the head's take before the slot pool and the count update.
+   * - Port ``rd_req_ready``
+     - ``u_release_seq.u_list.behind``
+     - -217
+     - The request handshake reaches the release list's per-stream counts in the same cycle, under
+       the input budget of 30 % of the period. Take the issue into the list from the registered
+       handshake.
+
+The ideal-clock list is pessimistic because nets that layout will buffer still carry their full
+fan-out there, but only the first of the three rows above is mostly fan-out, and all three stand
+as known misses until their fix is in.
+
+The units were also synthesized alone after their fixes. ``make synth-unit UNIT=gfr_release_seq``
 shows a worst slack of -9 ps under ideal clocks, on the path from the registered credit take
 through the grant sizing into the spare grant register, where the take result fans out to the
 credits of all 64 streams. This figure was taken after the candidate pick became one rotation
-over all streams, and the pick's own paths into the candidate register keep at least 37 ps under
-ideal clocks. The release sequencer also takes each grant's beats off the deficit and the credits in
-the cycle after the grant, which took the subtractions and their fan-out to every stream off the
-sizing path. ``make synth-unit UNIT=gfr_egress`` shows a worst slack of 51 ps under ideal clocks,
-from the lookup stage into the job queue, and 101 ps into the mixed beat register.
-
-After the changes, ``make synth-unit UNIT=gfr_cpl_check`` shows a worst ideal-clock slack of
--21 ps, against -106 ps before, and the doom registers now have 92 ps to spare, against -106 ps.
-The remaining negative endpoints are the round-robin pointers of the checker's pick trees (-21 ps
-and -12 ps), whose paths carry a net of 22 loads that layout will buffer, and the event stage tag
-(-2 ps).
-
-In ``make synth-unit UNIT=gfr_req_splitter`` the worst ideal-clock slack is -290 ps, against
--226 ps before. It is set by the unit's input budget on paths from the ``func_cfg``,
-``stream_cfg`` and ``func_blks_used`` ports, which are registers in the whole design. Neither run
-lists a path from the P1 registers into the headroom registers among its worst endpoints, so the
-effect on the -204 ps path will show in the next ``make synth``. Three paths that failed inside the
-splitter were fixed with it: the group pick of the reissue tree, which now takes groups of 16
-(-171 ps before), the per-stream busy count, which now counts a cancel one cycle late, and the
-first cut, which now looks up the function's MRRS one stage early (-145 ps before, from
-``stream_cfg``). The pick itself, from the per-stream function registers through the headroom
-select into the P1 registers, is now the tightest path of the unit by the layout estimate
-(37 ps), and under ideal clocks it sets the worst slack above through the ``func_cfg`` port.
+over all streams. ``make synth-unit UNIT=gfr_egress`` shows a worst slack of 51 ps under ideal
+clocks, from the lookup stage into the job queue, and 101 ps into the mixed beat register.
+``make synth-unit UNIT=gfr_cpl_check`` shows -4 ps after the event item slots were added, on the
+cancel pick tree's group pointer, a net that layout will buffer. ``make synth-unit
+UNIT=gfr_req_splitter`` shows -220 ps, set by the unit's input budget on paths from its
+``func_cfg``, ``stream_cfg`` and ``func_blks_used`` ports, which are registers in the whole design.
+Three paths that failed inside the splitter were fixed along the way: the group pick of the
+reissue tree, which now takes groups of 16 (-171 ps before), the per-stream busy count, which now
+counts a cancel one cycle late, and the first cut, which now looks up the function's MRRS one stage
+early (-145 ps before).
 
 Netlist simulation
 ------------------
