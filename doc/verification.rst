@@ -72,14 +72,25 @@ Each test runs on the large and small builds unless the table says otherwise, as
      - The failing cases of the same names in the design review
    * - ``throughput``
      - Output rate with 64 streams under the acceptance conditions (large build only)
+   * - ``throughput_mrrs128``
+     - The same conditions with MRRS 128, so every aligned read is one output beat (large build only)
    * - ``latency``
      - First-beat latency of a read at its stream's head, idle and under load
+   * - ``sweep_latency``
+     - First-beat latency of another stream's read with no sweep, during an abort sweep and during
+       a function reset of 64 reads
    * - ``split_rate_func``, ``split_rate_single``, ``grant_rate_single``
      - Issue and grant rates with every stream busy and on one stream
    * - ``rptq_events``
      - The writer's report queue hold under bursts of short reads (small build only)
    * - ``abort_policy``, ``abort_second``
      - A stream abort by policy and by a second expiry
+   * - ``poison_abort``
+     - A poisoned completion in the middle of a read whose stream is then aborted, by policy and by
+       a second expiry, with the poison and abort codes on the right bytes
+   * - ``drr_weights``
+     - Each function's share of a saturated output against its weight, across a weight change under
+       traffic and with one stream out of credit
    * - ``halt_clear``
      - HALT_CLEAR written before and after the aborted reads are gone
    * - ``abort_flush_slots``
@@ -99,7 +110,8 @@ Each test runs on the large and small builds unless the table says otherwise, as
    * - ``func_reset_first_cycle``
      - A register write and a descriptor in the first cycle after a function reset ends
 
-``smoke`` and ``random`` also run in the second simulator as ``tb_sim2_<test>_<build>``.
+``smoke`` and ``random`` also run in the second simulator as ``tb_sim2_<test>_<build>``, and
+``random_live`` on the small build, with the property modules of the formal proofs bound in.
 
 Unit tests
 ----------
