@@ -40,6 +40,9 @@ module tb_check;
   // cancels go first
   localparam int unsigned RESET_TAKE_LIMIT = 64;
 
+  // Cycles without an item slot after which the checker forces one
+  localparam int unsigned SHARE_CYCLES = 8;
+
   // Stream halts last this long before the environment clears them
   localparam int unsigned HALT_MIN = 100;
   localparam int unsigned HALT_SPAN = 500;
@@ -1684,11 +1687,13 @@ module tb_check;
   endtask
 
   // Cut off the function with the most reads waiting for bytes
-  task automatic reset_busiest_func();
+  task automatic reset_busiest_func(bit expire_one = 1'b0);
     int func;
     int doomed;
     int start;
     int takes;
+    int expire_tag;
+    int saved_send;
     int waiting[int];
     func = 0;
     foreach (reads[s]) begin
@@ -1702,13 +1707,30 @@ module tb_check;
     end
     $display("[%0d] resetting function %0d with %0d reads waiting", cycle, func, waiting.exists(
              func) ? waiting[func] : 0);
+
+    // Pick a waiting read of the function to expire right behind the reset
+    expire_tag = -1;
+    saved_send = send_percent;
+    if (expire_one) begin
+      foreach (reads[s]) begin
+        if (expire_tag < 0 && reads[s].func == func && !reads[s].flush &&
+            reads[s].state == R_WAIT && model.tag_tab[reads[s].tag].state == M_ACTIVE &&
+            !model.tag_tab[reads[s].tag].received) begin
+          expire_tag = reads[s].tag;
+        end
+      end
+      send_percent = 0;
+      while (sending != null || tmo_busy) begin
+        step();
+      end
+    end
+
     func_quiet[func] = 1'b1;
     reset_func_pending = func;
 
     // Wait for the checker to take the reset
     takes = reset_takes;
     start = cycle;
-    run_cycles(2);
     while (reset_takes == takes && cycle - start < RESET_TAKE_LIMIT) begin
       step();
     end
@@ -1716,11 +1738,23 @@ module tb_check;
       fail($sformatf("reset of function %0d not taken in %0d cycles", func, cycle - start));
     end
 
+    // Offer the expiry in the next cycle, an item slot because no completion is sent, while the
+    // sweep has not yet picked up the doomed tags
+    if (expire_tag >= 0) begin
+      forced_tmo_tag  = expire_tag;
+      forced_tmo_kind = TMO_EXPIRE;
+    end
+    while (cycle - start < 2) begin
+      step();
+    end
+    send_percent = saved_send;
+
     // Reads cut off by the reset never end
     doomed = 0;
     foreach (reads[s]) begin
       if (reads[s].func == func && !reads[s].flush && reads[s].state == R_WAIT &&
-          model.tag_tab[reads[s].tag].state == M_ACTIVE && model.tag_tab[reads[s].tag].doomed) begin
+          model.tag_tab[reads[s].tag].state == M_ACTIVE && model.tag_tab[reads[s].tag].doomed ||
+          reads[s].tag == expire_tag && reads[s].state == R_WAIT) begin
         reads[s].state = R_ABANDONED;
         doomed++;
       end
@@ -1839,7 +1873,7 @@ module tb_check;
     run_cycles(300);
     issue_percent = BASE_ISSUE_PERCENT;
     send_percent  = 70;
-    reset_busiest_func();
+    reset_busiest_func(1'b1);
     run_cycles(300);
     reset_busiest_func();
     run_cycles(600);
@@ -1905,6 +1939,32 @@ module tb_check;
     drain("quarantine end race");
   endtask
 
+  // An expiry is taken in a cycle with a completion beat only from a forced item slot. Send
+  // one-beat completions of fresh reads, one a cycle, until the checker's slot counter shows that
+  // the next cycle is forced. The slot counter is read only to place the stimulus.
+  task automatic fill_to_forced_slot();
+    int slot;
+    int addr;
+    int fillers[$];
+    for (int n = 0; n <= SHARE_CYCLES; n++) begin
+      addr = 64 * urand(32);
+      issue_read(addr, 4, urand(FUNCS), urand(STREAMS), slot);
+      fillers.push_back(reads[slot].tag);
+      pending[reads[slot].tag].delete();
+      pending[reads[slot].tag].push_back(make_cpl(reads[slot].tag, reads[slot].func, addr,
+                                                  addr + 4, addr + 4));
+    end
+    while (fillers.size() > 0) begin
+      forced_cpl_tag = fillers.pop_front();
+      step();
+      if (!u_cpl_check.u_events.item_ok && (u_cpl_check.u_events.item_share ||
+          int'(u_cpl_check.u_events.slot_wait) + 1 == SHARE_CYCLES)) begin
+        return;
+      end
+    end
+    fail("no forced item slot after a run of completion beats");
+  endtask
+
   // The last late completion of a quarantined tag in the same cycle as a timer event of that
   // tag, an expiry or a quarantine end in turn
   task automatic case_quar_end_same_tag();
@@ -1939,6 +1999,11 @@ module tb_check;
         step();
       end
 
+      // Fill the port until the next cycle is a forced item slot
+      if (k % 2 == 0) begin
+        fill_to_forced_slot();
+      end
+
       // Send the completion with a timer event of the same tag
       forced_tmo_tag  = tag;
       forced_tmo_kind = (k % 2 == 0) ? TMO_EXPIRE : TMO_QUAR_END;
@@ -1950,6 +2015,73 @@ module tb_check;
     short_deadline_percent = 8;
     late_keep_percent = 60;
     drain("same-tag quarantine end race");
+  endtask
+
+  // A reissue still queued when an abort halts its stream. The reissue is held back while a
+  // second read of the stream expires under the abort policy.
+  task automatic case_cancel();
+    int stream;
+    int slot_a;
+    int slot_b;
+    int saved_policy;
+    bit held;
+    $display("[%0d] case: reissue cancelled by a stream abort", cycle);
+    allow_issue = 1'b0;
+    send_percent = 0;
+    short_deadline_percent = 0;
+    for (int k = 0; k < 6; k++) begin
+      stream = urand(STREAMS);
+      while (stream_halted[stream]) begin
+        step();
+      end
+      saved_policy = model.policy[stream];
+      stream_cfg[stream].policy = POLICY_REISSUE;
+      model.policy[stream] = int'(POLICY_REISSUE);
+      issue_read(64 * urand(32), 64, urand(FUNCS), stream, slot_a);
+      issue_read(64 * urand(32), 64, urand(FUNCS), stream, slot_b);
+
+      // Expire the first read and hold its reissue
+      while (tmo_busy) begin
+        step();
+      end
+      forced_tmo_tag  = reads[slot_a].tag;
+      forced_tmo_kind = TMO_EXPIRE;
+      held = 1'b0;
+      for (int n = 0; n < 4 * TMO_WAIT_LIMIT && !held; n++) begin
+        step();
+        foreach (reissue_q[i]) begin
+          if (reissue_q[i].slot == slot_a) begin
+            reissue_q[i].ready = cycle + 1000;
+            held = 1'b1;
+          end
+        end
+      end
+      if (!held) begin
+        fail("no reissue queued for the cancel case");
+      end
+
+      // Abort the stream with an expiry of the second read
+      stream_cfg[stream].policy = POLICY_ABORT;
+      model.policy[stream] = int'(POLICY_ABORT);
+      while (tmo_busy) begin
+        step();
+      end
+      forced_tmo_tag  = reads[slot_b].tag;
+      forced_tmo_kind = TMO_EXPIRE;
+      for (int n = 0; n < 4 * TMO_WAIT_LIMIT && forced_tmo_tag >= 0; n++) begin
+        step();
+      end
+      run_cycles(4);
+      stream_cfg[stream].policy = gfr_policy_e'(saved_policy);
+      model.policy[stream] = saved_policy;
+      foreach (reissue_q[i]) begin
+        reissue_q[i].ready = cycle;
+      end
+      run_cycles(20);
+    end
+    send_percent = 70;
+    short_deadline_percent = 8;
+    drain("reissue cancel");
   endtask
 
   // One completion beat in every cycle for several thousand cycles, while reads expire and are
@@ -2100,6 +2232,7 @@ module tb_check;
     case_reset_meets();
     case_quar_end_race();
     case_quar_end_same_tag();
+    case_cancel();
 
     $display("[%0d] case: random traffic", cycle);
     allow_issue = 1'b1;
