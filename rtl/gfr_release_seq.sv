@@ -154,7 +154,7 @@ module gfr_release_seq
     logic [ STREAMS-1:0] first_of_group;
     logic [ STREAMS-1:0] own_first;
     logic [ STREAMS-1:0] pick;
-    pointer_group  = GROUP_W'(pointer >> MEMBER_W);
+    pointer_group  = GROUP_W'(32'(pointer) >> MEMBER_W);
     pointer_member = MEMBER_W'(pointer);
 
     // Summarize each group, and the pointer's group at or after the pointer
