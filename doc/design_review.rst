@@ -321,7 +321,7 @@ working concrete reads through the writer and the egress and by sweeping traffic
      - The block bits are mixed with the low bits of a free-running LFSR in the splitter, sampled
        at issue.
      - top-level tests ``tb_split_rate_func_large`` and ``tb_split_rate_func_small`` (0.988 and
-       0.967 reads a cycle), and the bank spread check of ``unit_splitter``
+       0.972 reads a cycle), and the bank spread check of ``unit_splitter``
    * - DR-32
      - With a round trip of 300 to 900 cycles a one-beat read holds a 256-byte block for the whole
        round trip. By Little's law the 512 blocks of the large build then bound one-beat reads near
@@ -329,6 +329,6 @@ working concrete reads through the writer and the egress and by sweeping traffic
      - minor
      - Accepted. The bound is set by the buffer size, not the banks, so every one-beat rate is
        given with its round trip.
-     - not yet covered (``tb_split_rate_func_large`` measures one-beat reads with a round trip
-       of 40 to 80 cycles only)
+     - ``tb_throughput_mrrs128_large`` measures one-beat reads at a round trip of 300 to 900 cycles
+       (0.7056 output beats a cycle, where the 504 tags open to new reads bound the rate first)
 
