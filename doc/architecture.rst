@@ -178,17 +178,17 @@ P4         Carry into the high bits, host beats and output beats, push into the 
            (8 entries)
 =========  ================================================================================
 
-``gfr_req_splitter`` holds the pick and P1, ``gfr_split_cut`` holds P2 to P4, the first-cut
-stages and the descriptor store, and ``gfr_split_room`` the headroom. Each stream holds up to three
-descriptors, the current one first, and descriptors on their way from the queue count against
-the three. Each of them has its next read already cut (length, bytes left after it, blocks, last
-flag and the MRRS code it was cut with), so a pick needs no arithmetic on the stream's address.
-The store has four entries per stream, used in turn, so a load never meets an entry still in use.
-A descriptor returned from the queue is written into the store and passes two first-cut stages
-that cut its first read to the next MRRS boundary. The function's MRRS is read with the stream
-when the descriptor or the cut again enters these stages, and the cut records the code it used. When the current descriptor's last read is
-picked, the next one moves up, and a first cut that arrives in that cycle goes straight into the
-freed place, so a run of one-read descriptors keeps its pace.
+``gfr_req_splitter`` holds the pick and P1, ``gfr_split_cut`` holds P2 to P4, the first-cut stages
+and the descriptor store, and ``gfr_split_room`` the headroom. Each stream holds up to three
+descriptors, the current one first, and descriptors on their way from the queue count against the
+three. Each of them has its next read already cut (length, bytes left after it, blocks, last flag
+and the MRRS code it was cut with), so a pick needs no arithmetic on the stream's address. The store
+has four entries per stream, used in turn, so a load never meets an entry still in use. A descriptor
+returned from the queue is written into the store and passes two first-cut stages that cut its first
+read to the next MRRS boundary. The function's MRRS is read with the stream when the descriptor or
+the cut again enters these stages, and the cut records the code it used. When the current
+descriptor's last read is picked, the next one moves up, and a first cut that arrives in that cycle
+goes straight into the freed place, so a run of one-read descriptors keeps its pace.
 
 A pick is one of three kinds:
 
@@ -251,17 +251,18 @@ without NP credit:
 
 A request that has been offered on ``rd_req`` stays up until it is accepted.
 
-Reissues are kept in ``gfr_split_reissue`` as one pending bit per slot, picked by a two-level
-tree with groups of 16, and take these steps: read the record (two cycles), take any free tag (``realloc_valid``),
-wait for the output register, send. At the tag step a reissue whose function is in reset is
-dropped, because the reset frees its slot. A reissue whose stream is halted is dropped too and
-handed back to the checker on ``ri_cancel``, which ends the read with the abort code. A reissue
-that has taken its tag before its stream halts is still sent, and the checker dooms it at issue.
+Reissues are kept in ``gfr_split_reissue`` as one pending bit per slot, picked by a two-level tree
+with groups of 16, and take these steps: read the record (two cycles), take any free tag
+(``realloc_valid``), wait for the output register, send. At the tag step a reissue whose function is
+in reset is dropped, because the reset frees its slot. A reissue whose stream is halted is dropped
+too and handed back to the checker on ``ri_cancel``, which ends the read with the abort code. A
+reissue that has taken its tag before its stream halts is still sent, and the checker dooms it at
+issue.
 
-``split_stream_busy`` is raised for a stream while it has a read picked and not yet broadcast
-with a tag or cancelled, or a reissue queued and not yet broadcast or dropped. A cancel is counted
-one cycle late, which keeps the lookup of the queue head's function off the per-stream counts. The
-halt clear waits on it. The function's busy flag, which commits and resets wait on, covers a read in P1,
+``split_stream_busy`` is raised for a stream while it has a read picked and not yet broadcast with a
+tag or cancelled, or a reissue queued and not yet broadcast or dropped. A cancel is counted one
+cycle late, which keeps the lookup of the queue head's function off the per-stream counts. The halt
+clear waits on it. The function's busy flag, which commits and resets wait on, covers a read in P1,
 every read held from its pick to its broadcast or cancel, and, under a reset, queued reissues.
 
 Tag manager and block allocator
@@ -424,15 +425,15 @@ Output     Register up to two writes on ``bwr[0..1]``
 =========  ================================================================================
 
 The block map copy holds the start beat beside each row. On a completion's first beat the writer
-adds it to the host beat from ``host_off``, and later beats take the next position from a
-register. The spill is written only with a completion's last beat. Each write is recorded with the id of
-its report entry in a four-entry tracking queue of its bank. The report queue holds 64 entries in
-checker order, and takes the ``cw`` item and the ``cwe`` event item of one cycle, the event
-behind. An abort end item carries no bytes, because the scoreboard ends the read at its own count.
-The head leaves as ``rpt`` when it is closed and no bank still holds a write of it, counting a
-write performed in the same cycle. When the entry behind the head is an event report (a reset or
-a fence), it leaves in the same cycle on the event lane ``rpte``, which is younger than ``rpt``.
-At most one fence leaves a cycle, and each fence that leaves is reported on ``fence_done``.
+adds it to the host beat from ``host_off``, and later beats take the next position from a register.
+The spill is written only with a completion's last beat. Each write is recorded with the id of its
+report entry in a four-entry tracking queue of its bank. The report queue holds 64 entries in
+checker order, and takes the ``cw`` item and the ``cwe`` event item of one cycle, the event behind.
+An abort end item carries no bytes, because the scoreboard ends the read at its own count. The head
+leaves as ``rpt`` when it is closed and no bank still holds a write of it, counting a write
+performed in the same cycle. When the entry behind the head is an event report (a reset or a fence),
+it leaves in the same cycle on the event lane ``rpte``, which is younger than ``rpt``. At most one
+fence leaves a cycle, and each fence that leaves is reported on ``fence_done``.
 
 The writer raises ``rpt_hold`` while the next cycle's count is at or above 47 entries, 17 below
 the depth. The margin covers what still arrives once the hold is up:
@@ -573,13 +574,13 @@ Output     Rotate by the remaining 0 to 7 bytes into the output register
 
 ``gfr_egress`` holds the take, lookup and sequence stages, and ``gfr_egress_pack`` the mask, mix,
 queue and output stages with the residue RAM. The lookup adds the read's start beat to the first
-host beat of the job and addresses it, and the pair address is that of position s + 1, which can
-be in the next block. The sequencer keeps the position of its next host beat beside the host beat,
-so the next bank address is prepared from registers, away from the late bank grant. A mixed beat that finds the output queue empty and
-the output register free goes straight on to the output register, which takes it in the same
-cycle as the queue would have, so the mixed beat register adds no latency. Otherwise it is
-pushed, and it always finds room because the sequence stage reserves a place in the queue or the
-output register for every beat in flight.
+host beat of the job and addresses it, and the pair address is that of position s + 1, which can be
+in the next block. The sequencer keeps the position of its next host beat beside the host beat, so
+the next bank address is prepared from registers, away from the late bank grant. A mixed beat that
+finds the output queue empty and the output register free goes straight on to the output register,
+which takes it in the same cycle as the queue would have, so the mixed beat register adds no
+latency. Otherwise it is pushed, and it always finds room because the sequence stage reserves a
+place in the queue or the output register for every beat in flight.
 
 Residue forwarding covers a grant that follows one of the same stream. The residue RAM is read in
 the mask stage, one cycle ahead of the mix, and misses a residue written by the mix stage in that
@@ -640,25 +641,27 @@ read of the word being written returns the old word, which is why the checker, t
 the egress forward.
 
 =============================  ==============  ==========================  ==========  =====================
-Array                          Large           Large as built              Small       Small as built
+Array                          Large           Large as built              Small       Small as
+built
 =============================  ==============  ==========================  ==========  =====================
-Buffer lane (single port)      256 x 256       1 ``fakeram7_256x256``      256 x 256   1 ``fakeram7_256x256``
-Descriptor queue               256 x 94        4 ``fakeregfile_128x64``    64 x 94     2 ``fakeregfile_64x64``
-Descriptor store               256 x 94        4 ``fakeregfile_128x64``    64 x 94     2 ``fakeregfile_64x64``
-Request record                 512 x 103       8 ``fakeregfile_128x64``    128 x 103   2 ``fakeregfile_128x64``
-Issue map, reissue map         512 x 9         4 ``fakeregfile_128x64``    128 x 7     flops
-Completion context             512 x 33        4 ``fakeregfile_128x64``    128 x 29    flops
-Event context                  512 x 20        4 ``fakeregfile_128x64``    128 x 14    flops
-Cancel function                512 x 4         flops                       128 x 2     flops
-Checker progress               512 x 13        4 ``fakeregfile_128x64``    128 x 13    flops
-Writer block map               512 x 145       12 ``fakeregfile_128x64``   128 x 115   2 ``fakeregfile_128x64``
-Scoreboard length              512 x 13        4 ``fakeregfile_128x64``    128 x 13    flops
-Scoreboard progress            512 x 14        4 ``fakeregfile_128x64``    128 x 14    flops
-Link                           512 x 22        4 ``fakeregfile_128x64``    128 x 18    flops
-Egress slot info               512 x 196       16 ``fakeregfile_128x64``   128 x 162   3 ``fakeregfile_128x64``
-Egress read outcome            512 x 17        4 ``fakeregfile_128x64``    128 x 17    flops
-Egress residue                 64 x 1,027      17 ``fakeregfile_64x64``    16 x 259    6 ``fakeregfile_32x46``
-Active, quarantine deadline    512 x 17        4 ``fakeregfile_128x64``    128 x 17    flops
+Buffer lane (single port)      256 x 256       1 ``fakeram7_256x256``      256 x 256   1
+``fakeram7_256x256`` Descriptor queue               256 x 94        4 ``fakeregfile_128x64``    64 x
+94     2 ``fakeregfile_64x64`` Descriptor store               256 x 94        4
+``fakeregfile_128x64``    64 x 94     2 ``fakeregfile_64x64`` Request record                 512 x
+103       8 ``fakeregfile_128x64``    128 x 103   2 ``fakeregfile_128x64`` Issue map, reissue map
+512 x 9         4 ``fakeregfile_128x64``    128 x 7     flops Completion context             512 x
+33        4 ``fakeregfile_128x64``    128 x 29    flops Event context                  512 x 20
+4 ``fakeregfile_128x64``    128 x 14    flops Cancel function                512 x 4         flops
+128 x 2     flops Checker progress               512 x 13        4 ``fakeregfile_128x64``    128 x
+13    flops Writer block map               512 x 145       12 ``fakeregfile_128x64``   128 x 115   2
+``fakeregfile_128x64`` Scoreboard length              512 x 13        4 ``fakeregfile_128x64``
+128 x 13    flops Scoreboard progress            512 x 14        4 ``fakeregfile_128x64``    128 x
+14    flops Link                           512 x 22        4 ``fakeregfile_128x64``    128 x 18
+flops Egress slot info               512 x 196       16 ``fakeregfile_128x64``   128 x 162   3
+``fakeregfile_128x64`` Egress read outcome            512 x 17        4 ``fakeregfile_128x64``
+128 x 17    flops Egress residue                 64 x 1,027      17 ``fakeregfile_64x64``    16 x
+259    6 ``fakeregfile_32x46`` Active, quarantine deadline    512 x 17        4
+``fakeregfile_128x64``    128 x 17    flops
 =============================  ==============  ==========================  ==========  =====================
 
 Sizes are depth x width in bits. There is one buffer lane array per 32-byte lane and bank (4 x 4

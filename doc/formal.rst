@@ -62,9 +62,9 @@ Proofs and checks
 -----------------
 
 A unit proof takes one unit alone, with its inputs free under the assumptions below, and proves its
-invariant for every reachable state by k-induction or by ABC's PDR. The whole top is too large for induction, so
-the properties that span units are checked there by bounded model checking from reset, with the
-ABC ``bmc3`` engine.
+invariant for every reachable state by k-induction or by ABC's PDR. The whole top is too large for
+induction, so the properties that span units are checked there by bounded model checking from reset,
+with the ABC ``bmc3`` engine.
 
 .. list-table::
    :header-rows: 1
@@ -182,8 +182,9 @@ Results
 
 The figures below were measured with ``make formal`` on a shared machine under heavy load, with two
 jobs at once. With the release jobs the whole run took 9 minutes 12 seconds, of which the two
-release jobs take their full 240 s each. The pool and bank proofs are full proofs. "Holds to depth 40" means that no
-counterexample exists within 40 cycles of reset under the assumptions above, and nothing beyond.
+release jobs take their full 240 s each. The pool and bank proofs are full proofs. "Holds to depth
+40" means that no counterexample exists within 40 cycles of reset under the assumptions above, and
+nothing beyond.
 
 .. list-table::
    :header-rows: 1

@@ -450,12 +450,12 @@ mis-sized (cause 3).
 Timeout, reissue and abort
 --------------------------
 
-Each active read has a deadline, in microsecond ticks. ``GFR_TICK_CYCLES`` gives the clock cycles
-in a microsecond (575 after reset). The function's timeout, 10 to 64,000 microseconds, is stamped
-at issue, so a later commit does not change a deadline already stamped. A deadline expires no
-earlier than programmed and at most two ticks late, as long as ``GFR_TICK_CYCLES`` is at least the
-number of tags (512 in the large build, 128 in the small one), because the timer visits one tag a
-cycle. A new ``GFR_TICK_CYCLES`` value takes effect at the next tick. The deadline is disarmed when the read is
+Each active read has a deadline, in microsecond ticks. ``GFR_TICK_CYCLES`` gives the clock cycles in
+a microsecond (575 after reset). The function's timeout, 10 to 64,000 microseconds, is stamped at
+issue, so a later commit does not change a deadline already stamped. A deadline expires no earlier
+than programmed and at most two ticks late, as long as ``GFR_TICK_CYCLES`` is at least the number of
+tags (512 in the large build, 128 in the small one), because the timer visits one tag a cycle. A new
+``GFR_TICK_CYCLES`` value takes effect at the next tick. The deadline is disarmed when the read is
 done, so a done read that waits for credit never times out.
 
 When a read's deadline expires and bytes are still expected, the stream's policy applies.
@@ -487,14 +487,15 @@ beat marked abort (code 4) and TLAST on its last beat, against consumer credits 
 two flush reads of a halted stream are held at a time, so a stalled consumer keeps at most two
 request slots.
 
-The stream stays halted (``ST_STATUS`` bit 0) until you write ``HALT_CLEAR``. The clear takes
-effect once no read from before the abort is left, neither in the stream's list nor waiting to be
-sent, and no descriptor waits in the stream's queue. Until then the stream stays halted, so every
-descriptor accepted before the clear takes effect leaves flushed. To resume a stream, stop sending
-it descriptors, write ``HALT_CLEAR`` and wait for ``ST_STATUS`` bit 0 to read zero. Descriptors
-that follow are cut as normal reads and leave behind any flush reads still in the list. An abort that comes while a clear waits, or in the
-same cycle, wins and cancels the clear, so you must write ``HALT_CLEAR`` again. A ``HALT_CLEAR``
-of a stream that is not halted has no effect. A function reset ends the halts of its streams.
+The stream stays halted (``ST_STATUS`` bit 0) until you write ``HALT_CLEAR``. The clear takes effect
+once no read from before the abort is left, neither in the stream's list nor waiting to be sent, and
+no descriptor waits in the stream's queue. Until then the stream stays halted, so every descriptor
+accepted before the clear takes effect leaves flushed. To resume a stream, stop sending it
+descriptors, write ``HALT_CLEAR`` and wait for ``ST_STATUS`` bit 0 to read zero. Descriptors that
+follow are cut as normal reads and leave behind any flush reads still in the list. An abort that
+comes while a clear waits, or in the same cycle, wins and cancels the clear, so you must write
+``HALT_CLEAR`` again. A ``HALT_CLEAR`` of a stream that is not halted has no effect. A function
+reset ends the halts of its streams.
 
 A quarantined tag is charged to no function. It keeps the count of bytes it still expected, and
 each late completion for it is discarded and its payload subtracted from that count. The tag
@@ -507,13 +508,13 @@ read's data. A UR or CA for a quarantined tag does not end its quarantine.
 Live reconfiguration and function reset
 ---------------------------------------
 
-A function's tag quota, block quota, MRRS, weight and timeout, and the block limit and expiry
-policy of each of its streams, are written to shadow registers. They take effect when you write 1
-to ``FN_CTRL.COMMIT``. While the commit is pending, the splitter starts no new read of the
-function, and reads it has already started drain. The engine copies the settings into the live
-registers in the first cycle in which the splitter holds no read of that function, and then
-clears the commit-pending bit. Reissues are not held. Other functions are not paused. A quota lowered below the function's current use blocks its new reads
-until its use falls below the quota. Nothing is evicted.
+A function's tag quota, block quota, MRRS, weight and timeout, and the block limit and expiry policy
+of each of its streams, are written to shadow registers. They take effect when you write 1 to
+``FN_CTRL.COMMIT``. While the commit is pending, the splitter starts no new read of the function,
+and reads it has already started drain. The engine copies the settings into the live registers in
+the first cycle in which the splitter holds no read of that function, and then clears the
+commit-pending bit. Reissues are not held. Other functions are not paused. A quota lowered below the
+function's current use blocks its new reads until its use falls below the quota. Nothing is evicted.
 
 Writing 1 to ``FN_CTRL.RESET`` resets one function under traffic. Other functions and their
 streams are not paused. The reset runs these steps, as seen at the ports.

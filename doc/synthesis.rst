@@ -393,10 +393,10 @@ compares the width of every port with its type and fails on any difference.
 
 The control outputs are ``s_desc_tready``, ``desc_ret_valid``, ``rd_req_valid``, ``cpl_ready``,
 ``m_axis_tvalid``, ``m_axis_tlast``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
-``s_axil_arready``, ``s_axil_rvalid``, every bit of ``irq_func`` and ``irq_global``. While reset is held the bench expects
-the five readies and the five valids low. Until ``cpl_ready`` rises, it expects
-``s_desc_tready``, the three AXI4-Lite readies, ``rd_req_valid`` and ``m_axis_tvalid`` low. Reset
-is held for 16 cycles, because the specification gives no minimum. Every input is held at 0.
+``s_axil_arready``, ``s_axil_rvalid``, every bit of ``irq_func`` and ``irq_global``. While reset is
+held the bench expects the five readies and the five valids low. Until ``cpl_ready`` rises, it
+expects ``s_desc_tready``, the three AXI4-Lite readies, ``rd_req_valid`` and ``m_axis_tvalid`` low.
+Reset is held for 16 cycles, because the specification gives no minimum. Every input is held at 0.
 
 The run prints PASS or FAIL for each check and ends with a line of the form "N passed, M
 failed". You can pick other top-level tests with ``GLS_TESTS``, such as
