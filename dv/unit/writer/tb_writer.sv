@@ -1294,7 +1294,8 @@ module tb_writer;
     $display("latency with free banks: %0d reports, worst %0d cycles", n_latency, max_latency);
     $display("report queue low in %0d cycles, above the low level in %0d", n_low_cycles,
              n_busy_cycles);
-    if (n_low_cycles < 100 || n_busy_cycles < 100) begin
+    // Skip the goal in a hold run, whose events keep the queue above the low level by design
+    if (!hold_mode && (n_low_cycles < 100 || n_busy_cycles < 100)) begin
       fail("report queue never crossed the low level both ways");
     end
     for (int i = 0; i < 16; i++) begin
