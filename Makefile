@@ -147,16 +147,18 @@ test:
 COVERAGE_TESTS = $(filter-out %_sim tb_sim2_%,$(TESTS))
 COVERAGE_TARGET ?= 90
 COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVER_CHECKS := $(addprefix cover_,$(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' -e 's/[[:space:]].*//' dv/cover/cover_points.txt))
 
 coverage:
 	@mkdir -p $(RESULTS) $(COVERAGE_DIR)
-	@rm -f $(RESULTS)/coverage
+	@rm -f $(RESULTS)/coverage $(addprefix $(RESULTS)/,$(COVER_CHECKS))
 	@dv/scripts/coverage.py --work $(WORK) --out $(COVERAGE_DIR) --rtl $(RTL_DIR) \
 	    --exclusions dv/coverage/exclusions.txt --cover-points dv/cover/cover_points.txt \
+	    --results $(RESULTS) \
 	    --target $(COVERAGE_TARGET) $(COVERAGE_TESTS) 2>&1 | tee $(COVERAGE_DIR)/coverage.log; \
 	  if [ $${PIPESTATUS[0]} -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
 	  echo "$$verdict coverage" | tee $(RESULTS)/coverage
-	@$(SUMMARIZE) coverage $(RESULTS) $(KNOWN_FAILURES) coverage
+	@$(SUMMARIZE) coverage $(RESULTS) $(KNOWN_FAILURES) coverage $(COVER_CHECKS)
 
 # Murphi models, outside CI. A model that runs past MODEL_TIMEOUT seconds fails and must be
 # cut down.

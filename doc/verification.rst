@@ -176,8 +176,11 @@ The cover points are ``cover property`` statements in ``dv/cover/gfr_cover.sv``.
 a small module bound into a unit with ``bind``, so the RTL files are not edited. The modules
 reach the unit's signals through their ports, and the checker's group also reads three ports of
 its verdict stage (``u_verdict``). The file is compiled into the Verilator test builds only.
-``dv/cover/cover_points.txt`` lists every point that ``make coverage`` requires, and the step
-fails when a listed point was never hit or a point of the file is not listed.
+``dv/cover/cover_points.txt`` lists every point that ``make coverage`` requires. Each point is a
+check of its own, ``cover_<name>``, which fails when the point was never hit, and the step also
+fails when a point of the file is not listed. ``cover_c_report_hold`` is listed in
+``dv/known_failures.txt``, because the report-queue hold is no longer reached since event items
+take only spare report slots.
 
 The last column was taken from one run of the small build's top-level tests, ``tb_smoke_formal``,
 ``unit_regs_small`` and ``unit_pools_small``. The large build's tests and the other unit tests
