@@ -464,7 +464,7 @@ Without ``BUILD``, ``make pnr`` takes the small top and ``make pnr UNIT=<unit>``
 synthesizes first when its netlist is missing or older than the RTL or the constraints, lays out
 on three cores (``LAYOUT_CORES``), proves the routed netlist equal to the RTL and prints one row of
 the results table. It ends with exit status 1 when any of these fails. You can repeat the proof on
-a finished layout with ``make eqcheck`` and the same ``UNIT`` and ``BUILD``, and print the table of
+a finished layout with ``make equiv`` and the same ``UNIT`` and ``BUILD``, and print the table of
 all runs with ``make pnr-summary``, which fails on every run that is missing.
 
 The results go to ``build/pnr/<top>_build<BUILD>/`` in the flow's own folders (``logs/``,

@@ -21,13 +21,13 @@ LAYOUT_RUNS ?= $(TOP)_build1 $(addsuffix _build0,$(LAYOUT_UNITS))
 
 include tools/pnr.mk
 
-.PHONY: pnr pnr-check pnr-layout pnr-units pnr-summary pnr-route-timing eqcheck
+.PHONY: pnr pnr-check pnr-layout pnr-units pnr-summary pnr-route-timing equiv
 
 # Layout, equivalence and the verdict of one run
 pnr:
 	@status=0; \
 	$(MAKE) --no-print-directory pnr-layout || status=1; \
-	$(MAKE) --no-print-directory eqcheck || status=1; \
+	$(MAKE) --no-print-directory equiv || status=1; \
 	$(PYTHON) pnr/summary.py --pnr-dir $(PNR_DIR) --equiv-dir $(EQUIV_DIR) --need-equiv \
 	  $(LAYOUT_NAME) || status=1; \
 	exit $$status
@@ -48,7 +48,7 @@ $(SYN_DIR)/%.v: $(call tool_list_files,$(RTL_LIST)) $(SYN_SDC)
 	@test -s $@ || { echo "FAIL pnr: synthesis wrote no netlist $@"; exit 1; }
 
 # Equivalence of the routed netlist with the RTL
-eqcheck:
+equiv:
 	@$(call equiv_run,$(EQUIV_DIR)/$(LAYOUT_NAME),$(LAYOUT_TOP),$(LAYOUT_BUILD),$(LAYOUT_FINAL),$(SYN_DIR)/$(LAYOUT_NAME)/stages,$(RTL_LIST),$(EQUIV_BUDGET),$(SYN_LIBS))
 
 # Every unit of the large build in turn

@@ -69,7 +69,7 @@ coverage judgement of the counts that the tests left, the formal proofs and the 
 installs what is missing and runs the same command. Other targets: `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal`, `make mutants`, `make model` (the Murphi models,
 outside CI), and outside CI `make synth`, `make synth-unit UNIT=name`, `make gls` (the small
-build's netlist in simulation), `make pnr` and `make eqcheck` (layout and equivalence).
+build's netlist in simulation), `make pnr` and `make equiv` (layout and equivalence).
 
 The top-level tests run on the large and small builds, except the two throughput tests (large
 only) and the report-queue test (small only). The smoke test also runs on the formal
@@ -101,7 +101,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 32 ps to spare, 604,381 cells, 121 macros | `make synth` |
 | Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -229 ps: missed | `make synth` |
 | Layout, each large-build unit and the small build whole, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | 13 of 15 units pass, laid out before the last changes to the checker, splitter, release sequencer and writer; `gfr_cpl_check` and `gfr_buffer` not laid out; the small build whole fails with 406 DRC violations (laid out before the macro pin settings): missed | `make pnr UNIT=name`, `make pnr BUILD=1` |
-| Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist (13 units and the small build) | `make eqcheck`, a step of `make pnr` |
+| Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist (13 units and the small build) | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass | `make gls` |
 | Line and branch coverage over `rtl/`, macro models excluded | at least 90 % each | lines 99.7 %, branches 99.0 % | `make coverage` |
 | Cover points of the verification plan | every point hit | 34 of 35 hit; the report-queue hold is not reached (known issues) | `make coverage` |
