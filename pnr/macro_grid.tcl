@@ -83,3 +83,54 @@ foreach inst [$block getInsts] {
       [$inst_box yMax]
   }
 }
+
+# Report the room in front of every pin column. The wires of a whole column leave the macro on
+# M4 on that side, so a column that faces another macro or the core edge at close range cannot
+# be routed.
+set core [$block getCoreArea]
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend macros $inst
+  }
+}
+foreach inst $macros {
+  set box [$inst getBBox]
+  set pin_box ""
+  foreach iterm [$inst getITerms] {
+    if {[[$iterm getMTerm] getSigType] eq "SIGNAL"} {
+      set pin_box [$iterm getBBox]
+      break
+    }
+  }
+  if {$pin_box eq ""} {
+    continue
+  }
+  if {[$pin_box xMin] == [$box xMin]} {
+    set side left
+    set room [expr {[$box xMin] - [$core xMin]}]
+  } else {
+    set side right
+    set room [expr {[$core xMax] - [$box xMax]}]
+  }
+  foreach other $macros {
+    if {$other eq $inst} {
+      continue
+    }
+    set other_box [$other getBBox]
+    if {[$other_box yMax] <= [$box yMin] || [$other_box yMin] >= [$box yMax]} {
+      continue
+    }
+    if {$side eq "left" && [$other_box xMax] <= [$box xMin]} {
+      set room [expr {min($room, [$box xMin] - [$other_box xMax])}]
+    } elseif {$side eq "right" && [$other_box xMin] >= [$box xMax]} {
+      set room [expr {min($room, [$other_box xMin] - [$box xMax])}]
+    }
+  }
+  puts [format "macro room: %s at %.2f %.2f, %.2f by %.2f um, pins %s, %.2f um clear" \
+    [$inst getName] [expr {double([$box xMin]) / [$block getDefUnits]}] \
+    [expr {double([$box yMin]) / [$block getDefUnits]}] \
+    [expr {double([$box getDX]) / [$block getDefUnits]}] \
+    [expr {double([$box getDY]) / [$block getDefUnits]}] $side \
+    [expr {double($room) / [$block getDefUnits]}]]
+}
