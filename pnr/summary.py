@@ -44,29 +44,55 @@ def field(sections, path, section, name):
 
 
 def count_violations(path):
-    # The router writes one block for each violation, and an empty file when none is left
+    # The router writes a type, a source and a box line for each violation, and an empty file
+    # when none is left
     if not path.is_file():
         raise ReportError(f"missing router DRC report {path}")
+    patterns = (
+        re.compile(r"violation type: \S.*"),
+        re.compile(r"srcs:( \S+)*"),
+        re.compile(r"bbox = \(-?[\d.]+, -?[\d.]+\) - \(-?[\d.]+, -?[\d.]+\) on Layer \S+"),
+    )
     count = 0
+    expected = 0
     for number, line in enumerate(path.read_text().splitlines(), 1):
         stripped = line.strip()
-        if stripped.startswith("violation type:"):
-            count += 1
-        elif stripped and not re.match(r"(srcs:|bbox|layer|srcs |type:|comment:|\w+\s*[:=])", stripped):
+        if not stripped:
+            continue
+        if not patterns[expected].fullmatch(stripped):
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        if expected == 0:
+            count += 1
+        expected = (expected + 1) % len(patterns)
+    if expected != 0:
+        raise ReportError(f"{path}: cut off inside a violation")
     return count
 
 
-def read_equiv(path):
+def read_run_time(path):
     if not path.is_file():
-        return None
+        raise ReportError(f"missing run time {path}")
+    match = re.fullmatch(r"run time (\d+) s", path.read_text().strip())
+    if match is None:
+        raise ReportError(f"{path}: cannot parse '{path.read_text().strip()}'")
+    return int(match.group(1))
+
+
+def read_equiv(path, netlist):
+    if not path.is_file():
+        return None, None
+    # A proof older than the routed netlist belongs to an earlier layout
+    if not netlist.is_file() or path.stat().st_mtime < netlist.stat().st_mtime:
+        return None, None
     values = {}
     for line in path.read_text().splitlines():
         key, _, value = line.partition(" ")
         values[key] = value
     if "exit" not in values or not values["exit"].lstrip("-").isdigit():
         raise ReportError(f"{path}: no exit status")
-    return int(values["exit"])
+    if not values.get("seconds", "").isdigit():
+        raise ReportError(f"{path}: no run time")
+    return int(values["exit"]), int(values["seconds"])
 
 
 def read_run(work_dir, nickname, equiv_dir):
@@ -79,11 +105,14 @@ def read_run(work_dir, nickname, equiv_dir):
         "area": field(sections, signoff, "cells", "area"),
         "unrouted": int(field(sections, signoff, "routing", "unrouted")),
         "drc": count_violations(reports / "5_route_drc.rpt"),
+        "seconds": read_run_time(work_dir / "time.txt"),
     }
     for corner in CORNERS:
         run[f"setup {corner}"] = field(sections, signoff, f"timing {corner}", "setup")
         run[f"hold {corner}"] = field(sections, signoff, f"timing {corner}", "hold")
-    run["equiv"] = read_equiv(equiv_dir / nickname / "summary.txt") if equiv_dir else None
+    netlist = work_dir / "results" / "asap7" / nickname / "base" / "6_final.v"
+    run["equiv"], run["equiv seconds"] = (
+        read_equiv(equiv_dir / nickname / "summary.txt", netlist) if equiv_dir else (None, None))
     return run
 
 
@@ -112,7 +141,7 @@ def main():
 
     columns = ["run", "cells", "macros", "area um2"]
     columns += [f"{check} {corner} ps" for corner in CORNERS for check in ("setup", "hold")]
-    columns += ["unrouted", "DRC", "equiv", "verdict"]
+    columns += ["unrouted", "DRC", "equiv", "layout s", "equiv s", "verdict"]
     rows = []
     failed = False
     for nickname in options.runs:
@@ -130,7 +159,9 @@ def main():
         equiv = {None: "not run", 0: "proved"}.get(run["equiv"], f"exit {run['equiv']}")
         row = [nickname, f"{run['cells']:,}", str(run["macros"]), f"{run['area']:,.0f}"]
         row += [f"{run[f'{check} {corner}']:.1f}" for corner in CORNERS for check in ("setup", "hold")]
-        row += [str(run["unrouted"]), str(run["drc"]), equiv, "FAIL" if faults else "PASS"]
+        row += [str(run["unrouted"]), str(run["drc"]), equiv, str(run["seconds"])]
+        row += ["--" if run["equiv seconds"] is None else str(run["equiv seconds"])]
+        row += ["FAIL" if faults else "PASS"]
         rows.append(row)
 
     widths = [max(len(column), *(len(row[index]) for row in rows)) for index, column in enumerate(columns)]
