@@ -29,6 +29,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 export MACRO_PLACE_HALO = 2 2
 
+# The buffer's 16 macros are placed by hand
+ifeq ($(DESIGN_NAME),gfr_buffer)
+export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/pnr/buffer_macros.tcl
+endif
+
 # Put the macro pins on the routing grid and keep M5 off their column (0.2 um outside the
 # macro edge). Without the M5 blockage the router drops its vias inside the pins and leaves
 # hundreds of spacing faults against the macro's own power straps.
