@@ -498,6 +498,11 @@ Layout settings
        ``MACRO_PIN_KEEPOUT``).
      - The router then reaches every pin by an M4 wire from outside the macro (see `Macro pin
        access`_).
+   * - Buffer macros
+     - Placed by hand for ``gfr_buffer`` alone (``pnr/buffer_macros.tcl``): two columns of
+       back-to-back pairs, four pairs high, banks 0 and 1 on the left and 2 and 3 on the right.
+       The columns share the free width 1:2:1, and the rows share the free height evenly.
+     - Every pin column of 523 pins faces at least 60 um of open rows (see `Buffer floorplan`_).
    * - Unit port delays
      - Counted from the clock at the unit's first flip-flop (``-reference_pin`` in
        ``syn/gfr.sdc``), for every unit but not for ``gfr_top``
@@ -521,7 +526,8 @@ A run passes when all of the following hold. ``pnr/signoff.tcl`` writes the figu
 final extraction into ``6_signoff.rpt`` and the worst paths at each corner into
 ``6_signoff_paths.rpt``, and ``pnr/summary.py`` reads them with the router's DRC report and the
 verdict of the proof. The script fails on a missing report, a missing section or a line that it
-cannot parse.
+cannot parse, and it counts a proof that is older than the routed netlist as missing. Its table
+also gives the run time of the layout and of the proof in seconds.
 
 .. list-table::
    :header-rows: 1
@@ -566,7 +572,8 @@ laid out.
 
 The Settings column names the settings of each run. The first settings are those of the table
 above without the macro pin placement and the unit port delays. The second settings are the
-current ones. Rows of the first settings were not run again with the second.
+current ones, in which only ``gfr_buffer`` has its macros placed by hand. Rows of the first
+settings were not run again with the second, except for the small build.
 
 .. list-table::
    :header-rows: 1
@@ -596,6 +603,19 @@ current ones. Rows of the first settings were not run again with the second.
      - (11)
      - --
      - 406
+     - proved
+   * - ``gfr_top`` (small)
+     - ``make pnr BUILD=1``
+     - Second
+     - 257,785
+     - 21
+     - 51,811
+     - 79
+     - 56
+     - 463
+     - 8
+     - 0
+     - 0
      - proved
    * - ``gfr_irq``
      - ``make pnr UNIT=gfr_irq``
@@ -766,6 +786,32 @@ current ones. Rows of the first settings were not run again with the second.
      - 0
      - 0
      - proved
+   * - ``gfr_cpl_check``
+     - ``make pnr UNIT=gfr_cpl_check``
+     - Second
+     - 101,755
+     - 12
+     - 16,510
+     - 160
+     - 59
+     - 451
+     - 29
+     - 0
+     - 0
+     - proved
+   * - ``gfr_buffer``
+     - ``make pnr UNIT=gfr_buffer``
+     - Second
+     - 104,059
+     - 16
+     - 58,977
+     - 217
+     - 56
+     - 438
+     - 11
+     - 0
+     - 0
+     - proved
 
 On three cores of a shared machine a unit took from 81 s (``gfr_irq``) to 27 minutes
 (``gfr_req_splitter``) to lay out with the first settings, and the small build 34 minutes. The
@@ -774,6 +820,40 @@ With the second settings the router converges faster, and ``gfr_release_seq`` to
 906 s, ``gfr_egress`` 523 s against 1,191 s, ``gfr_tag_mgr`` 483 s against 544 s, ``gfr_buf_writer``
 322 s against 686 s, ``gfr_timeout`` 141 s against 626 s, ``gfr_scoreboard`` 221 s against 322 s
 and ``gfr_req_splitter`` 1,045 s against 1,632 s. Their proofs took from 11 s to 186 s.
+
+The small build, ``gfr_cpl_check`` and ``gfr_buffer`` were laid out with the second settings and
+``LAYOUT_CORES=2``, two runs at a time, on a machine loaded by other jobs.
+Each target synthesized its top first. The layouts took 2,543 s (small build), 966 s
+(``gfr_cpl_check``) and 1,392 s (``gfr_buffer``), and the proofs 517 s, 782 s and 50 s.
+Synthesis of these tops gave the following figures, by the layout estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Target
+     - Cells
+     - Registers
+     - Area
+     - Slack (ps)
+   * - ``gfr_top`` (small)
+     - ``make synth BUILD=1``
+     - 225,825
+     - 53,160
+     - 48,603
+     - 47
+   * - ``gfr_cpl_check``
+     - ``make synth-unit UNIT=gfr_cpl_check``
+     - 86,207
+     - 14,017
+     - 15,198
+     - 39
+   * - ``gfr_buffer``
+     - ``make synth-unit UNIT=gfr_buffer``
+     - 78,115
+     - 20,736
+     - 56,120
+     - 43
 
 Macro pin access
 ~~~~~~~~~~~~~~~~
@@ -798,6 +878,37 @@ outside the macro, which meets the minimum area by its length, and the via is dr
 were added. The run that only moved the macros onto the track grid still had 655 violations after
 the sixth round of the router and was stopped there. The run with the blockage went from 1,714
 violations after the first round to none after the sixth.
+
+With the second settings the small build routed with no violation (``make pnr BUILD=1``), against
+406 with the first.
+
+Buffer floorplan
+~~~~~~~~~~~~~~~~
+
+``gfr_buffer`` holds the 16 ``fakeram7_256x256`` macros of the 128 KiB buffer, one for each of the
+four 256-bit lanes of each of the four banks. A macro is 33.25 um wide and 84 um high and carries
+its 523 signal pins in one column along a long edge. The macros take 44,688 of the unit's 58,977
+square microns, on a die of 380.75 um square.
+
+The macro placer set the pin columns of four macros 2.1 um to 2.8 um from the back of another
+macro, and its own estimate counted 11 wires too many in the passages. That arrangement was laid
+out once for comparison with ``make pnr-layout UNIT=gfr_buffer MACRO_PLACEMENT_TCL=`` in a build
+folder of its own, without the proof. It also routed with no violation and met timing (setup 226
+ps at WC, hold 11 ps at BC), and the global router found 11 % less wire, but it left an overflow
+of 271 tracks on 265 edges against 4 with the hand placement. The hand placement is kept because it
+leaves the router that margin and does not depend on where the placer puts the bank logic.
+
+``pnr/buffer_macros.tcl`` places the macros before the macro placer runs, which then finds none
+left to place. The two lanes of a pair stand back to back, 1 um apart, with their pin columns
+facing out. Each bank takes two pairs, one above the other, and the pin columns face 60 um of rows
+at the die side and 121 um between the two columns of pairs. The report after macro placement
+(``macro room`` in ``2_2_floorplan_macro.log``) gives the clear width in front of every pin column.
+With this placement the global router left an overflow of 4 tracks, and the router finished with no
+violation.
+
+The small build places its four buffer macros with the macro placer, and three of their pin
+columns face another macro at 2.5 um to 3 um. That run still routed with no violation, so the hand
+placement is kept to ``gfr_buffer``.
 
 Equivalence of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
