@@ -890,20 +890,20 @@ four 256-bit lanes of each of the four banks. A macro is 33.25 um wide and 84 um
 its 523 signal pins in one column along a long edge. The macros take 44,688 of the unit's 58,977
 square microns, on a die of 380.75 um square.
 
-The macro placer set the pin columns of four macros 2.1 um to 2.8 um from the back of another
-macro, and its own estimate counted 11 wires too many in the passages. That arrangement was laid
+The macro placer set the pin columns of four macros 2.1 um to 2.8 um from the back of another macro,
+and by its own estimate the passages between macros were short of tracks. That arrangement was laid
 out once for comparison with ``make pnr-layout UNIT=gfr_buffer MACRO_PLACEMENT_TCL=`` in a build
-folder of its own, without the proof. It also routed with no violation and met timing (setup 226
-ps at WC, hold 11 ps at BC), and the global router found 11 % less wire, but it left an overflow
-of 271 tracks on 265 edges against 4 with the hand placement. The hand placement is kept because it
-leaves the router that margin and does not depend on where the placer puts the bank logic.
+folder of its own, without the proof. It also routed with no violation and met timing (setup 226 ps
+at WC, hold 11 ps at BC), and the global route was 11 % shorter, but it still overflowed by 271
+tracks against 4 with the hand placement. The hand placement is kept because it leaves the router
+that margin and does not depend on where the placer puts the bank logic.
 
 ``pnr/buffer_macros.tcl`` places the macros before the macro placer runs, which then finds none
 left to place. The two lanes of a pair stand back to back, 1 um apart, with their pin columns
 facing out. Each bank takes two pairs, one above the other, and the pin columns face 60 um of rows
 at the die side and 121 um between the two columns of pairs. The report after macro placement
 (``macro room`` in ``2_2_floorplan_macro.log``) gives the clear width in front of every pin column.
-With this placement the global router left an overflow of 4 tracks, and the router finished with no
+With this placement the global route overflowed by 4 tracks, and the router finished with no
 violation.
 
 The small build places its four buffer macros with the macro placer, and three of their pin

@@ -1,8 +1,8 @@
 # Buffer macro floorplan
 
 # Place the 16 buffer macros in two columns of back-to-back pairs, four pairs high, with every
-# pin column facing open rows. The macro placer put pin columns 2 um from the back of another
-# macro, too close for the 523 wires that leave each column.
+# pin column facing open rows. The macro placer put some pin columns 2 um from the back of
+# another macro, where the 523 wires of a column crowd the passage.
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
 set core [$block getCoreArea]
