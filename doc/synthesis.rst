@@ -501,7 +501,8 @@ Layout settings
    * - Buffer macros
      - Placed by hand for ``gfr_buffer`` alone (``pnr/buffer_macros.tcl``): two columns of
        back-to-back pairs, four pairs high, banks 0 and 1 on the left and 2 and 3 on the right.
-       The columns share the free width 1:2:1, and the rows share the free height evenly.
+       The columns share the free width 1:2:1, and the rows share the free height evenly. A die
+       too narrow for two columns (``gfr_buffer`` of the small build) takes one.
      - Every pin column of 523 pins faces at least 60 um of open rows (see `Buffer floorplan`_).
    * - Unit port delays
      - Counted from the clock at the unit's first flip-flop (``-reference_pin`` in
