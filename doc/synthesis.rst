@@ -823,10 +823,11 @@ With the second settings the router converges faster, and ``gfr_release_seq`` to
 and ``gfr_req_splitter`` 1,045 s against 1,632 s. Their proofs took from 11 s to 186 s.
 
 The small build, ``gfr_cpl_check`` and ``gfr_buffer`` were laid out with the second settings and
-``LAYOUT_CORES=2``, two runs at a time, on a machine loaded by other jobs.
-Each target synthesized its top first. The layouts took 2,543 s (small build), 966 s
-(``gfr_cpl_check``) and 1,392 s (``gfr_buffer``), and the proofs 517 s, 782 s and 50 s.
-Synthesis of these tops gave the following figures, by the layout estimate.
+``LAYOUT_CORES=2``, two runs at a time, on a machine loaded by other jobs. The targets of the small
+build and ``gfr_cpl_check`` synthesized their tops first, and ``gfr_buffer`` was synthesized before
+its run. The layouts took 2,543 s (small build), 966 s (``gfr_cpl_check``) and 1,392 s
+(``gfr_buffer``), and the proofs 517 s, 782 s and 50 s. Synthesis of these tops gave the following
+figures, by the layout estimate.
 
 .. list-table::
    :header-rows: 1
