@@ -133,8 +133,10 @@ module gfr_release_list
   logic   [   SLOTS-1:0]              slot_abort;
   logic                               done_abort;
 
-  // Appends
+  // Appends, registered from the issue
+  logic                               issue_append;
   logic                               append;
+  logic                               append_has_tag;
   logic   [STREAM_W-1:0]              append_stream;
   logic   [  SLOT_W-1:0]              append_slot;
   link_t                              append_link;
@@ -180,16 +182,31 @@ module gfr_release_list
     end
   end
 
-  // Decode appends, reissues stay out of the lists
-  assign append = issue_valid && !issue.reissue;
-  assign append_stream = issue.stream[STREAM_W-1:0];
-  assign append_slot = issue.slot[SLOT_W-1:0];
-  assign append_link = '{
-          slot: append_slot,
+  // Register appends, which keeps the request handshake off the stream counts. Reissues stay
+  // out of the lists. A read issued in the cycle of its function's reset is dropped here, as the
+  // reset would have dropped it from the list.
+  assign issue_append = issue_valid && !issue.reissue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      append         <= 1'b0;
+      append_stream  <= '0;
+      append_slot    <= '0;
+      append_link    <= '0;
+      append_has_tag <= 1'b0;
+    end else begin
+      append <= issue_append && !kill[issue.stream[STREAM_W-1:0]];
+      append_stream <= issue.stream[STREAM_W-1:0];
+      append_slot <= issue.slot[SLOT_W-1:0];
+      append_link <= '{
+          slot: issue.slot[SLOT_W-1:0],
           beats: issue.out_beats,
           func: issue.func[FUNC_W-1:0],
           flush: issue.flush
       };
+      append_has_tag <= issue.has_tag;
+    end
+  end
 
   // Track per-slot flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -201,12 +218,11 @@ module gfr_release_list
       slot_abort   <= '0;
     end else begin
       if (append) begin
-        slot_done[issue.slot[SLOT_W-1:0]] <= 1'b0;
-        slot_early[issue.slot[SLOT_W-1:0]] <= 1'b0;
-
-        slot_flush[issue.slot[SLOT_W-1:0]] <= issue.flush;
-        slot_has_tag[issue.slot[SLOT_W-1:0]] <= issue.has_tag;
-        slot_abort[issue.slot[SLOT_W-1:0]] <= 1'b0;
+        slot_done[append_slot]    <= 1'b0;
+        slot_early[append_slot]   <= 1'b0;
+        slot_flush[append_slot]   <= append_link.flush;
+        slot_has_tag[append_slot] <= append_has_tag;
+        slot_abort[append_slot]   <= 1'b0;
       end
       if (done_seen) begin
         slot_done[done_slot]  <= 1'b1;
@@ -383,7 +399,7 @@ module gfr_release_list
             func: append_link.func,
             flush: append_link.flush,
             done: 1'b0,
-            early: 1'b0
+            early: early_valid && (early.slot[SLOT_W-1:0] == append_slot)
         };
         filled_next[s][append_index] = 1'b1;
       end
@@ -403,7 +419,7 @@ module gfr_release_list
 
       // Count held, waiting and normal reads
       refill = leaving && (behind[s] != '0);
-      normal_add = appended && !issue.flush;
+      normal_add = appended && !append_link.flush;
       normal_drop = leaving && !ring[s][head_index[s]].flush;
       if (to_window && !(leaving && !refill)) begin
         held_next[s] = held_more[s];
@@ -473,13 +489,16 @@ module gfr_release_list
     end
   end
 
-  // Count the read that the registered grant takes out of the list
+  // Count the read that the registered grant takes out of the list, and the registered append
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
       if (pop_q_leave[s] && !ring[s][head_index[s]].flush) begin
         stream_reads_left[s] = normal_reads[s] > COUNT_W'(1);
       end else begin
         stream_reads_left[s] = normal_reads[s] != '0;
+      end
+      if (append && !append_link.flush && (append_stream == STREAM_W'(s))) begin
+        stream_reads_left[s] = 1'b1;
       end
     end
   end
@@ -554,7 +573,8 @@ module gfr_release_list
   end
 
   // The splitter counts the output beats of each read from its offset in the descriptor
-  assert property (@(posedge clk) disable iff (!rst_n) append |-> issue.out_beats == read_out_beats(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_append |-> issue.out_beats == read_out_beats(
       issue.desc_first, issue.desc_last, issue.desc_off[DB_W-1:0], issue.length
   ));
 
@@ -562,7 +582,7 @@ module gfr_release_list
   assert property (@(posedge clk) disable iff (!rst_n)
       append |-> behind[append_stream] != '1 && normal_reads[append_stream] != '1);
 
-  // A done never arrives in the cycle its slot is issued
+  // A done never arrives in the cycle its slot is appended, one cycle after the issue
   assert property (@(posedge clk) disable iff (!rst_n)
       append && done_seen |-> done_slot != append_slot);
 
