@@ -203,7 +203,6 @@ module gfr_release_seq
     logic [BEATS_W-1:0]  beats;
     logic                last;
     logic [BEATS_W-1:0]  left;
-    logic [CREDIT_W-1:0] credits_from;
     logic [CREDIT_W-1:0] credits_after;
     logic [DEF_W-1:0]    deficit_after;
   } sizing_t;
@@ -221,7 +220,6 @@ module gfr_release_seq
     credits_first = available < CREDIT_W'(deficit);
     budget = credits_first ? DEF_W'(available) : deficit;
     with_return = available + returned;
-    sizing.credits_from = with_return;
     if (DEF_W'(remaining) <= budget) begin
       sizing.beats = remaining;
       sizing.last = 1'b1;
@@ -264,24 +262,24 @@ module gfr_release_seq
   logic       [ STREAMS-1:0][CREDIT_W-1:0] credits_next;
   logic       [ STREAMS-1:0]               has_credit_next;
   logic       [ STREAMS-1:0]               take_hit;
-  logic       [CREDIT_W-1:0]               take_from;
-  logic       [CREDIT_W-1:0]               take_beats;
   logic       [CREDIT_W-1:0]               take_result;
   logic                                    take_left;
+  logic                                    take_close;
   logic       [ STREAMS-1:0][CREDIT_W-1:0] credit_now;
   logic       [ STREAMS-1:0]               credit_any;
   logic       [CREDIT_W-1:0]               cur_available;
   logic       [CREDIT_W-1:0]               cand_available;
   logic                                    return_valid;
   logic       [STREAM_W-1:0]               return_stream;
+  logic       [ STREAMS-1:0]               return_hit;
   logic       [CREDIT_W-1:0]               return_count;
   logic       [ STREAMS-1:0]               pending_close;
   logic       [ STREAMS-1:0]               close_queued;
-  logic       [ STREAMS-1:0]               close_fire;
+  logic       [ STREAMS-1:0]               close_taken;
+  logic       [ STREAMS-1:0]               close_owed;
+  logic       [ STREAMS-1:0]               close_held;
 
   // Function reset
-  logic                                    free_valid;
-  logic       [  FUNC_W-1:0]               free_func;
   logic       [ STREAMS-1:0]               kill;
 
   // Arbitration
@@ -361,33 +359,32 @@ module gfr_release_seq
     end
   end
 
-  // Register credit returns, which keeps the port off the grant decision
+  // Register credit returns and their stream decode, which keeps the port off the grant decision
+  // and the decode off the credit adders
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       return_valid  <= 1'b0;
       return_stream <= '0;
+      return_hit    <= '0;
       return_count  <= '0;
     end else begin
       return_valid  <= credit_valid;
       return_stream <= credit_stream[STREAM_W-1:0];
+      return_hit    <= credit_valid ? onehot_of(credit_stream[STREAM_W-1:0]) : '0;
       return_count  <= CREDIT_W'(credit_count);
     end
   end
 
-  // Decode function reset, a cycle late, which is safe because the function is quiesced
+  // Decode function reset into the streams it drops, a cycle late, which is safe because the
+  // function is quiesced. The decode is registered because the grant choice depends on it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_valid <= 1'b0;
-      free_func  <= '0;
+      kill <= '0;
     end else begin
-      free_valid <= func_free_valid;
-      free_func  <= func_free_func[FUNC_W-1:0];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      kill[s] = free_valid && (stream_cfg[s].func[FUNC_W-1:0] == free_func);
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        kill[s] <= func_free_valid &&
+            (stream_cfg[s].func[FUNC_W-1:0] == func_free_func[FUNC_W-1:0]);
+      end
     end
   end
 
@@ -482,10 +479,10 @@ module gfr_release_seq
   // Classify streams
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      base_ok[s] = offer_ok[s] && (credit_any[s] || (offer[s].beats == '0));
+      base_ok[s] = offer_ok[s] && !kill[s] && (credit_any[s] || (offer[s].beats == '0));
       early_ok[s] = base_ok[s] && !offer[s].done && offer[s].early;
       in_use[s] = (cur_valid && cur_onehot[s]) || (cand_valid && cand_onehot[s]);
-      tree_done[s] = base_ok[s] && offer[s].done && !in_use[s];
+      tree_done[s] = base_ok[s] && offer[s].done && !in_use[s] && !close_taken[s];
       tree_early[s] = early_ok[s] && !in_use[s];
     end
   end
@@ -498,7 +495,7 @@ module gfr_release_seq
       early_request <= '0;
     end else begin
       for (int unsigned s = 0; s < STREAMS; s++) begin
-        done_request[s]  <= base_ok[s] && offer[s].done;
+        done_request[s]  <= base_ok[s] && offer[s].done && !close_taken[s];
         early_request[s] <= early_ok[s];
       end
     end
@@ -660,23 +657,23 @@ module gfr_release_seq
     end
   end
 
-  // Count credits. A grant's beats are taken off its stream's credits in the next cycle, which
-  // keeps the subtraction and its fan-out to every stream off the sizing path. Until then the
-  // stream's credits are shown from the registered take.
+  // Count credits. A grant's stream takes the credits that the sizing left in the next cycle,
+  // which keeps the fan-out to every stream off the sizing path. Until then the stream's credits
+  // are shown from the registered take, which holds the result rather than the operands, so no
+  // subtraction sits in front of the next sizing.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      take_hit   <= '0;
-      take_from  <= '0;
-      take_beats <= '0;
+      take_hit    <= '0;
+      take_result <= '0;
+      take_close  <= 1'b0;
     end else begin
-      take_hit   <= grant_fire ? pop_onehot : '0;
-      take_from  <= fire_cur ? cur_size.credits_from : cand_size.credits_from;
-      take_beats <= CREDIT_W'(grant_beats);
+      take_hit    <= grant_fire ? pop_onehot : '0;
+      take_result <= fire_cur ? cur_size.credits_after : cand_size.credits_after;
+      take_close  <= grant_fire && grant_close;
     end
   end
 
-  assign take_result = take_from - take_beats;
-  assign take_left   = take_from != take_beats;
+  assign take_left = take_result != '0;
 
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
@@ -687,7 +684,7 @@ module gfr_release_seq
 
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      if (return_valid && (return_stream == STREAM_W'(s))) begin
+      if (return_hit[s]) begin
         credits_next[s] = credit_now[s] + return_count;
         has_credit_next[s] = 1'b1;
       end else begin
@@ -710,32 +707,38 @@ module gfr_release_seq
   assign stream_credits = credit_now;
 
   // Track null beats granted but not yet taken by the egress. The egress still shows such a
-  // stream open, so a second reset in that time must not owe it another null beat.
-  assign close_fire = (grant_fire && grant_close) ? pop_onehot : '0;
+  // stream open, so a second reset in that time must not owe it another null beat. The flags
+  // move one cycle after the grant, from the registered take, which keeps the grant decision
+  // off the per-stream registers. In that cycle the stream is neither the current one nor the
+  // candidate, so only the candidate pick must skip it.
+  assign close_taken = take_close ? take_hit : '0;
+  assign close_owed = pending_close & ~close_taken;
+  assign close_held = close_queued | close_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       close_queued <= '0;
     end else begin
       for (int unsigned s = 0; s < STREAMS; s++) begin
-        if (close_fire[s]) begin
-          close_queued[s] <= 1'b1;
-        end else if (out_pop && grant.close && (grant.stream[STREAM_W-1:0] == STREAM_W'(s))) begin
+        if (out_pop && grant.close && (grant.stream[STREAM_W-1:0] == STREAM_W'(s))) begin
           close_queued[s] <= 1'b0;
+        end else if (close_taken[s]) begin
+          close_queued[s] <= 1'b1;
         end
       end
     end
   end
 
-  // Owe a null beat to every open stream of a function under reset
+  // Owe a null beat to every open stream of a function under reset. No stream is granted in
+  // the cycle of its reset, so none of them can take a null beat then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_close <= '0;
     end else begin
       for (int unsigned s = 0; s < STREAMS; s++) begin
         if (kill[s]) begin
-          pending_close[s] <= stream_open[s] && !close_queued[s] && !close_fire[s];
-        end else if (close_fire[s]) begin
+          pending_close[s] <= stream_open[s] && !close_held[s];
+        end else if (close_taken[s]) begin
           pending_close[s] <= 1'b0;
         end
       end
@@ -743,7 +746,7 @@ module gfr_release_seq
   end
 
   // Keep the stream closing until the egress has taken its null beat
-  assign stream_closing = pending_close | close_queued;
+  assign stream_closing = close_owed | close_held;
 
   // Count released reads
   always_ff @(posedge clk or negedge rst_n) begin
@@ -806,13 +809,13 @@ module gfr_release_seq
     assert property (@(posedge clk) disable iff (!rst_n) pending_close[s] |-> !head_valid[s]);
 
     // A stream never owes a null beat while one is on its way to the egress
-    assert property (@(posedge clk) disable iff (!rst_n) !(pending_close[s] && close_queued[s]));
+    assert property (@(posedge clk) disable iff (!rst_n) !(close_owed[s] && close_held[s]));
   end
 
   // Every queued null beat is in the output register or the spare
   int unsigned closes_held;
   assign closes_held = 32'(grant_valid && grant.close) + 32'(spare_valid && spare.close);
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(close_queued) == closes_held);
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(close_held) == closes_held);
 
   // A turn never starts a new quantum while a candidate is ready
   assert property (@(posedge clk) disable iff (!rst_n)
