@@ -342,6 +342,9 @@ module gfr_release_seq
   logic                                    cand_ok;
   logic                                    cand_keep;
   logic                                    cand_load;
+  logic                                    no_waiters;
+  logic                                    cur_rejoin;
+  logic       [   DEF_W-1:0]               cur_stream_quantum;
   logic                                    fire_cur;
   logic                                    fire_cand;
   logic                                    grant_fire;
@@ -580,6 +583,15 @@ module gfr_release_seq
       (cand_ready || (|(cand_onehot & early_ok) && !(offer_valid && offer_is_done)));
   assign cand_load = !cand_keep;
 
+  // Load the stream that hands over its turn as the next candidate when no other stream waits.
+  // Without this, two ready streams whose turns are single grants would leave a cycle without a
+  // grant at every change of turn, because the pick leaves out both of them. The turn pointer
+  // stays, since the rotation picked nothing. The candidate's stream, quantum and one-hot are
+  // selected by the early wait flag alone, because they count only while the candidate is valid.
+  assign no_waiters = !(|done_waiting) && !(|early_waiting);
+  assign cur_rejoin = fire_cand && cur_valid && cur_ready && no_waiters;
+  assign cur_stream_quantum = select_quantum(cur_onehot, stream_quantum);
+
   // Serve the current stream and load candidates. A null beat is not a turn.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -613,10 +625,16 @@ module gfr_release_seq
       end
 
       if (cand_load) begin
-        cand_valid   <= offer_valid && !(|(offer_onehot & kill));
-        cand_stream  <= offer_stream;
-        cand_onehot  <= offer_onehot;
-        cand_quantum <= offer_quantum;
+        cand_valid <= cur_rejoin || (offer_valid && !(|(offer_onehot & kill)));
+        if (no_waiters) begin
+          cand_stream  <= cur_stream;
+          cand_onehot  <= cur_onehot;
+          cand_quantum <= cur_stream_quantum;
+        end else begin
+          cand_stream  <= offer_stream;
+          cand_onehot  <= offer_onehot;
+          cand_quantum <= offer_quantum;
+        end
         if (offer_valid) begin
           turn_pointer <= offer_stream + 1'b1;
         end
@@ -842,6 +860,16 @@ module gfr_release_seq
       cand_load && offer_valid |=> turn_pointer == $past(
       offer_stream
   ) + 1'b1);
+
+  // A stream rejoins only when the pick has nothing to offer, and comes back as the candidate
+  // behind the stream that took the turn, with the pointer left where it was
+  assert property (@(posedge clk) disable iff (!rst_n) cur_rejoin |-> cand_load && !offer_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur_rejoin |=> cand_valid && (cand_stream == $past(
+      cur_stream
+  )) && $stable(
+      turn_pointer
+  ));
 
   // A stream is loaded only when it is in no turn, and starts a new quantum in place only while
   // no other stream waits with a done read
