@@ -35,3 +35,18 @@ unit_release_small_sim:
 
 unit_release_formal_sim:
 	@$(call sim_test,$@,tb_release,-G BUILD=2 $(RELEASE_SOURCES))
+
+# Grant rate of the sequencer alone with two streams ready, every turn a single grant
+RELEASE_RATE_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_release_list.sv \
+  $(RTL_DIR)/gfr_release_seq.sv $(RELEASE_TB_DIR)/tb_release_rate.sv
+
+TESTS += unit_release_rate unit_release_rate_small unit_release_rate_formal
+
+unit_release_rate:
+	@$(call vlt_test,$@,tb_release_rate,$(RELEASE_TB_DIR)/tb_release.vlt $(RELEASE_RATE_SOURCES),,$(RELEASE_VLT_OPTIONS) -GBUILD=0)
+
+unit_release_rate_small:
+	@$(call vlt_test,$@,tb_release_rate,$(RELEASE_TB_DIR)/tb_release.vlt $(RELEASE_RATE_SOURCES),,$(RELEASE_VLT_OPTIONS) -GBUILD=1)
+
+unit_release_rate_formal:
+	@$(call vlt_test,$@,tb_release_rate,$(RELEASE_TB_DIR)/tb_release.vlt $(RELEASE_RATE_SOURCES),,$(RELEASE_VLT_OPTIONS) -GBUILD=2)
