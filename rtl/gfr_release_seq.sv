@@ -262,6 +262,7 @@ module gfr_release_seq
   logic       [ STREAMS-1:0][CREDIT_W-1:0] credits_next;
   logic       [ STREAMS-1:0]               has_credit_next;
   logic       [ STREAMS-1:0]               take_hit;
+  logic                                    take_any;
   logic       [CREDIT_W-1:0]               take_result;
   logic                                    take_left;
   logic                                    take_close;
@@ -538,7 +539,10 @@ module gfr_release_seq
   assign cur_deficit = cur_spend_from - DEF_W'(cur_spent);
   assign cur_spent_all = cur_spend_from == DEF_W'(cur_spent);
   assign cur_budget = cur_spent_all ? cur_quantum : cur_deficit;
-  assign cur_available = |(cur_onehot & take_hit) ? take_result : select_count(cur_onehot, credits);
+  // Take the bypass for the current stream whenever a grant was made in the last cycle, because
+  // that grant was always the current stream's. The candidate never holds the stream of the last
+  // grant, so it reads the credit registers alone.
+  assign cur_available = take_any ? take_result : select_count(cur_onehot, credits);
   assign cur_size = size_grant(
       cur_head.beats,
       cur_available,
@@ -549,9 +553,7 @@ module gfr_release_seq
   assign cand_close = |(cand_onehot & pending_close);
   assign cand_ready = |(cand_onehot & base_ok) &&
       (cand_head.done || (done_seen && (done_slot == cand_head.slot)));
-  assign cand_available = |(cand_onehot & take_hit) ? take_result : select_count(
-      cand_onehot, credits
-  );
+  assign cand_available = select_count(cand_onehot, credits);
   assign cand_size = size_grant(
       cand_head.beats,
       cand_available,
@@ -682,10 +684,12 @@ module gfr_release_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       take_hit    <= '0;
+      take_any    <= 1'b0;
       take_result <= '0;
       take_close  <= 1'b0;
     end else begin
       take_hit    <= grant_fire ? pop_onehot : '0;
+      take_any    <= grant_fire;
       take_result <= fire_cur ? cur_size.credits_after : cand_size.credits_after;
       take_close  <= grant_fire && grant_close;
     end
@@ -883,6 +887,12 @@ module gfr_release_seq
   // The registered take names at most one stream and leaves the credits that the grant was
   // sized to leave
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_hit));
+  assert property (@(posedge clk) disable iff (!rst_n) take_any == (take_hit != '0));
+
+  // The last grant went to the current stream, never to the candidate
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur_valid && take_any |-> |(cur_onehot & take_hit));
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> !(|(cand_onehot & take_hit)));
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |=> credit_now[$past(
       sel_stream
   )] == $past(
