@@ -143,6 +143,10 @@ Verilator and most also run in the simulator, four-state with registers starting
      - Scoreboard byte counting and done order
    * - ``unit_release``, ``unit_release_close``
      - Release sequencer and egress: DRR order, credits, null beats and grant rate
+   * - ``unit_release_rate``
+     - Release sequencer alone: one grant a cycle with two streams ready and every turn a single
+       grant, at weights 1 and 1 and at 1 and 3, where the second stream must take three grants a
+       turn
    * - ``unit_egress``
      - Egress packing, TKEEP, TLAST and error marking
    * - ``unit_regs``
