@@ -482,6 +482,13 @@ remaining output beats and their done and early bits. While a stream's list fits
 issued read goes straight into it. Later reads wait in the link RAM, and each link, written at the
 slot of the read before the tail, names the read two places after that slot.
 
+The issue is registered before it reaches the lists, because the request handshake settles late in
+the cycle and the per-stream counts that an append updates are too far from the port. A read is
+therefore appended one cycle after its issue. An early notice in that cycle is taken into the new
+ring entry, and ``stream_reads_left`` already counts the registered append, so neither shows the
+extra cycle. A done cannot arrive in that cycle, because it follows a completion of the read. A read
+issued in the cycle of its function's reset is dropped with the rest of the list.
+
 The grant is registered before it reaches the rings, because applying it to every stream in the
 cycle of the decision is too slow for the clock. The rings and counts take the grant one cycle
 later, and the head outputs and ``stream_reads_left`` already show it in that cycle. The granted
@@ -505,7 +512,8 @@ Request      Register per stream whether it is ready with a done head, and wheth
 Candidate    Pick the first requesting stream in one rotation over all streams from the
              turn pointer, done heads first, leaving out the current stream and the
              candidate. Load it into the candidate register with its quantum (function weight
-             times 4 beats) if it is still ready in this cycle
+             times 4 beats) if it is still ready in this cycle. When no stream waits, load
+             the current stream instead as it hands over its turn
 Grant        Serve the current stream while its deficit lasts and its head is done, or else
              the candidate. Grant the smallest of credits, deficit and the head's remaining
              beats (zero for a read that completes no beat), register ``grant``
@@ -523,27 +531,39 @@ is served out of its turn. The dropped cycle is rare, because the registered req
 cycle old and the streams that changed in that cycle are mostly the current stream and the
 candidate, which the pick leaves out.
 
-Credits are taken at grant. The granted beats are subtracted from the stream's credits and from the
-deficit in the cycle after the grant, from registered copies of the grant, and until then the
-arbiter and ``stream_credits`` see the result through a bypass. Unused deficit is dropped when a
-stream's turn ends, so every turn starts from one quantum. When the current stream has spent its
-deficit and is still ready, it starts a new quantum in place only if no candidate is ready and no
-other stream had a done head in the last cycle, so a lone stream never waits for the candidate
-pipeline and a stream never takes a second quantum while another waits for its turn. With two
-ready streams whose every turn is a single grant, that rule leaves one cycle in three without a
-grant, because the stream that has just ended its turn can be loaded again only once the other
-one holds the turn. A stream of a function under reset is not granted. A halted stream is granted
-as usual, because its reads come done with the abort code.
+Credits are taken at grant. The sizing works out the credits that each grant leaves, and the granted
+stream takes them from a register in the cycle after the grant. Until then the arbiter and
+``stream_credits`` see them through a bypass, which holds a result and needs no subtraction in front
+of the next sizing. A grant always goes to the stream that is current in the next cycle, so the
+current stream takes the bypass whenever the last cycle made a grant, and the candidate never needs
+it. The deficit is taken in the cycle after the grant too, from registered copies of the budget and
+the granted beats. Credit returns are registered with their stream decoded. Unused deficit is
+dropped when a stream's turn ends, so every turn starts from one quantum.
+
+When the current stream has spent its deficit and is still ready, it starts a new quantum in place
+only if no candidate is ready and no other stream had a done head in the last cycle, so a lone
+stream never waits for the candidate pipeline and a stream never takes a second quantum while
+another waits for its turn. When the candidate takes the turn and no other stream waits, the
+stream that hands over its turn is loaded as the next candidate in the same cycle, if it is still
+ready, and the turn pointer stays where it is. Two ready streams whose every turn is a single grant
+are therefore granted one read a cycle (``unit_release_rate``). Without the rejoin, the pick alone,
+which leaves out both of them, gave 64 grants in 95 cycles in ``unit_release_rate_small``.
+
+A stream of a function under reset is not granted, and the reset decode is registered one cycle
+after ``func_free_valid``. A halted stream is granted as usual, because its reads come done with
+the abort code.
 
 The function free drops the lists, counts and current turn of the function's streams and keeps
 their credits. Each of them whose ``stream_open`` is set then owes a null beat, shown on
 ``stream_closing``. Such a stream offers its null beat to the arbiter instead of a read, as a done
 one-beat read that needs one credit and neither the function's enable nor a deficit. It is granted
 with ``close`` set, takes one credit and is not a turn. A stream without credit is not ready, so
-it holds back no other stream. A close-queued bit per stream is kept from the close grant until
-the egress takes it, and a free step owes a new null beat only while none is queued, so a second
-reset of the function never sends a second one. ``stream_closing`` covers both the owed and the
-queued null beat.
+it holds back no other stream. A close-queued bit per stream is set in the cycle after the close
+grant, from the registered take, and kept until the egress takes it. A free step owes a new null
+beat only while none is queued or just granted, so a second reset of the function never sends a
+second one. In the cycle after the close grant the owed bit is still set, and only the candidate
+pick must skip the stream, because it is neither the current stream nor the candidate then.
+``stream_closing`` covers both the owed and the queued null beat.
 
 ``eg_done`` is registered into ``slot_free``, with the read's stream and flush bit. ``free_tag``
 is low for a read that came done with the abort code and is not a flush read, because its tag is
