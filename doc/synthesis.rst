@@ -98,7 +98,8 @@ in the whole design, so a unit that misses alone can meet the clock at the top. 
 ``gfr_top`` (large) was measured once after every change named under `Tightest paths`_, and that of
 ``gfr_top`` (small) with the netlist simulation. The rows of ``gfr_req_splitter``,
 ``gfr_cpl_check``, ``gfr_release_seq`` and ``gfr_egress`` were measured after the timing changes
-named under `Tightest paths`_, and ``gfr_buf_writer`` after the start beat of each read was added.
+named under `Tightest paths`_, ``gfr_release_seq`` again after its issue, credit and candidate
+changes, and ``gfr_buf_writer`` after the start beat of each read was added.
 The other rows come from earlier runs of the same targets and have not been taken again since.
 
 .. list-table::
@@ -202,12 +203,12 @@ The other rows come from earlier runs of the same targets and have not been take
      - 856
    * - ``gfr_release_seq``
      - ``make synth-unit UNIT=gfr_release_seq``
-     - 84,342
-     - 14,273
+     - 88,451
+     - 14,429
      - 4
-     - 13,911
-     - 1
-     - 539
+     - 14,251
+     - 8
+     - 589
    * - ``gfr_egress``
      - ``make synth-unit UNIT=gfr_egress``
      - 49,784
@@ -326,19 +327,26 @@ the large build is laid out whole.
    * - Port ``rd_req_ready``
      - ``u_release_seq.u_list.behind``
      - -217
-     - The request handshake reaches the release list's per-stream counts in the same cycle, under
-       the input budget of 30 % of the period. Take the issue into the list from the registered
-       handshake.
+     - The request handshake reached the release list's per-stream counts in the same cycle, under
+       the input budget of 30 % of the period. The list now registers the issue and appends the
+       read one cycle later, so no port reaches the counts. ``make synth`` has not been run again
+       since this change.
 
 The ideal-clock list is pessimistic because nets that layout will buffer still carry their full
-fan-out there, but only the first of the three rows above is mostly fan-out, and all three stand
+fan-out there, but only the first of the three rows above is mostly fan-out. The first two stand
 as known misses until their fix is in.
 
 The units were also synthesized alone after their fixes. ``make synth-unit UNIT=gfr_release_seq``
-shows a worst slack of -9 ps under ideal clocks, on the path from the registered credit take
-through the grant sizing into the spare grant register, where the take result fans out to the
-credits of all 64 streams. This figure was taken after the candidate pick became one rotation
-over all streams. ``make synth-unit UNIT=gfr_egress`` shows a worst slack of 51 ps under ideal
+shows a worst slack of -2.8 ps under ideal clocks, at a single endpoint, on the path from the
+deficit registers through the grant sizing into the registered credit take. Before the release
+sequencer's last changes the same target showed -72 ps, from the registered grant in the list
+through the grant choice into the owed null-beat flags of every stream, and -25 ps from the
+registered credit take through the grant sizing into the grant register. The credit take now holds
+the credits that the grant leaves, the current stream's bypass is selected by one registered bit,
+and the null-beat flags, the function reset decode and the credit return decode are registered.
+Intermediate versions of these changes gave between -25 and -103 ps under ideal clocks, each with
+the layout estimate met, so a figure of this list can move by tens of picoseconds with small
+changes to the logic. ``make synth-unit UNIT=gfr_egress`` shows a worst slack of 51 ps under ideal
 clocks, from the lookup stage into the job queue, and 101 ps into the mixed beat register.
 ``make synth-unit UNIT=gfr_cpl_check`` shows -4 ps after the event item slots were added, on the
 cancel pick tree's group pointer, a net that layout will buffer. ``make synth-unit
