@@ -589,7 +589,8 @@ module gfr_release_seq
   // Without this, two ready streams whose turns are single grants would leave a cycle without a
   // grant at every change of turn, because the pick leaves out both of them. The turn pointer
   // stays, since the rotation picked nothing. The candidate's stream, quantum and one-hot are
-  // selected by the early wait flag alone, because they count only while the candidate is valid.
+  // selected by the registered wait flags alone, because they count only while the candidate is
+  // valid.
   assign no_waiters = !(|done_waiting) && !(|early_waiting);
   assign cur_rejoin = fire_cand && cur_valid && cur_ready && no_waiters;
   assign cur_stream_quantum = select_quantum(cur_onehot, stream_quantum);
