@@ -40,7 +40,7 @@ unit_release_formal_sim:
 RELEASE_RATE_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_release_list.sv \
   $(RTL_DIR)/gfr_release_seq.sv $(RELEASE_TB_DIR)/tb_release_rate.sv
 
-TESTS += unit_release_rate unit_release_rate_small unit_release_rate_formal
+TESTS += unit_release_rate unit_release_rate_small unit_release_rate_formal unit_release_rate_small_sim
 
 unit_release_rate:
 	@$(call vlt_test,$@,tb_release_rate,$(RELEASE_TB_DIR)/tb_release.vlt $(RELEASE_RATE_SOURCES),,$(RELEASE_VLT_OPTIONS) -GBUILD=0)
@@ -50,3 +50,6 @@ unit_release_rate_small:
 
 unit_release_rate_formal:
 	@$(call vlt_test,$@,tb_release_rate,$(RELEASE_TB_DIR)/tb_release.vlt $(RELEASE_RATE_SOURCES),,$(RELEASE_VLT_OPTIONS) -GBUILD=2)
+
+unit_release_rate_small_sim:
+	@$(call sim_test,$@,tb_release_rate,-G BUILD=1 $(RELEASE_RATE_SOURCES))
