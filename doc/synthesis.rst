@@ -329,8 +329,10 @@ the large build is laid out whole.
      - -217
      - The request handshake reached the release list's per-stream counts in the same cycle, under
        the input budget of 30 % of the period. The list now registers the issue and appends the
-       read one cycle later, so no port reaches the counts. ``make synth`` has not been run again
-       since this change.
+       read one cycle later, so no port reaches the counts. One ``make synth`` run after this
+       change no longer lists the path, and meets the clock by the layout estimate with 74 ps to
+       spare, but its ideal-clock list is filled by ``u_scoreboard.slot_func`` at -765 ps from
+       ``u_req_splitter.u_issue.out_issue``, which the run before the change did not show.
 
 The ideal-clock list is pessimistic because nets that layout will buffer still carry their full
 fan-out there, but only the first of the three rows above is mostly fan-out. The first two stand
