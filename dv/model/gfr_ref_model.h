@@ -158,6 +158,10 @@ class RefModel {
   // flushed until halt_cleared().
   void abort_stream(unsigned stream);
   void halt_cleared(unsigned stream) { halted_[stream] = false; }
+
+  // Mark a stream halted, or not, without ending its reads: descriptors accepted while it is
+  // marked must leave flushed
+  void set_halted(unsigned stream, bool on) { halted_[stream] = on; }
   bool halted(unsigned stream) const { return halted_[stream]; }
 
   // Match a request to its descriptor and check the cut; returns an empty string when legal

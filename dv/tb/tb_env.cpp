@@ -500,12 +500,12 @@ void Env::enable_func(unsigned func, bool on) {
 // Function reset and stream abort
 //
 
-void Env::reset_write(unsigned func) {
+void Env::reset_write(unsigned func, uint32_t extra) {
   note("function reset of function %u at cycle %llu", func, static_cast<unsigned long long>(cycle));
   expect.reads_unsure += ref.reset_begin(func);
   expect.resets++;
   fence_[func] = FENCE_WINDOW;
-  auto op = regs.start(true, GFR_FN_CTRL(func), GFR_FN_CTRL_RESET);
+  auto op = regs.start(true, GFR_FN_CTRL(func), GFR_FN_CTRL_RESET | extra);
   run_until([&op] { return op->done; }, REG_TIMEOUT, "function reset write");
   reset_write_cycle_[func] = op->accept_cycle;
   reset_answer_cycle_[func] = cycle;

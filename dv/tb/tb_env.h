@@ -348,8 +348,9 @@ class Env {
   // descriptor owes one null beat, and every other beat of its old descriptors is an error.
   // The function and its streams stay disabled until the test enables them. The wait
   // returns false only if the reset never ended or the run has stopped on errors.
+  // The reset write can carry other FN_CTRL bits in extra.
   bool function_reset(unsigned func, uint64_t limit = 20000);
-  void reset_write(unsigned func);
+  void reset_write(unsigned func, uint32_t extra = 0);
   bool wait_reset_done(unsigned func, uint64_t limit = 20000);
   uint64_t reset_write_cycle(unsigned func) const { return reset_write_cycle_[func]; }
   uint64_t reset_done_cycle(unsigned func) const { return reset_done_cycle_[func]; }
