@@ -952,6 +952,9 @@ bool test_live_change_rate(Env& env);
 bool test_random_live(Env& env);
 bool test_drr_weights(Env& env);
 bool test_poison_abort(Env& env);
+bool test_func_reset_storm(Env& env);
+bool test_abort_storm(Env& env);
+bool test_reset_corners(Env& env);
 
 namespace {
 
@@ -997,6 +1000,9 @@ const Entry TESTS[] = {
     {"func_reset_first_cycle", test_func_reset_first_cycle},
     {"drr_weights", test_drr_weights},
     {"poison_abort", test_poison_abort},
+    {"func_reset_storm", test_func_reset_storm},
+    {"abort_storm", test_abort_storm},
+    {"reset_corners", test_reset_corners},
 };
 
 }  // namespace

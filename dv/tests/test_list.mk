@@ -89,7 +89,10 @@ TB_TESTS_BOTH := \
 	func_reset_64 \
 	func_reset_first_cycle \
 	drr_weights \
-	poison_abort
+	poison_abort \
+	func_reset_storm \
+	abort_storm \
+	reset_corners
 
 TB_TESTS_LARGE := throughput throughput_mrrs128
 
