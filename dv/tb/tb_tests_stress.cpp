@@ -53,7 +53,8 @@ struct Tally {
 // next tick, with the completer's totals moved by exactly that completion.
 class CplTally {
  public:
-  CplTally() : tag_func_(1024, -1), slow_(1024, false), now_(CFG.funcs) {}
+  CplTally()
+      : tag_func_(1024, -1), slow_(1024, false), now_(CFG.funcs), late_shift_(CFG.funcs, 0), accepted_shift_(CFG.funcs, 0) {}
 
   void on_request(const Request& request) {
     tag_func_[request.tag & 0x3FF] = static_cast<int>(request.func);
@@ -92,30 +93,35 @@ class CplTally {
   const Tally& now(unsigned func) const { return now_[func]; }
   const Tally& before(unsigned func) const { return history_.empty() ? now_[func] : history_.front()[func]; }
 
-  // Compare one function's counters with the completions classed before and after the reads
+  // Compare one function's counters with the completions classed before and after the reads.
+  // A mismatch is reported once, then the count is taken as the nearest bound, so the next
+  // check reports only what went wrong after this one.
   bool check(Env& env, unsigned func, const char* when) {
-    const Tally low_late = before(func);
-    const uint32_t late = env.counter(func, GFR_EVT_CPL_LATE);
-    const Tally high_late = now(func);
-    const Tally low_accepted = before(func);
-    const uint32_t accepted = env.counter(func, GFR_EVT_CPL_ACCEPTED);
-    const Tally high_accepted = now(func);
+    const Tally low = before(func);
+    const int64_t late = static_cast<int64_t>(env.counter(func, GFR_EVT_CPL_LATE)) + late_shift_[func];
+    const int64_t accepted = static_cast<int64_t>(env.counter(func, GFR_EVT_CPL_ACCEPTED)) + accepted_shift_[func];
+    const Tally high = now(func);
+    const int64_t late_low = static_cast<int64_t>(low.late);
+    const int64_t late_high = static_cast<int64_t>(high.late + high.maybe + 1);
+    const int64_t accepted_low = static_cast<int64_t>(low.accepted);
+    const int64_t accepted_high = static_cast<int64_t>(high.accepted + high.maybe + 1);
     bool good = true;
-    if (late < low_late.late || late > high_late.late + high_late.maybe + 1) {
-      env.error("%s: CPL_LATE of function %u reads %u, expected %llu to %llu (%llu completions sure to be late, %llu "
+    if (late < late_low || late > late_high) {
+      env.error("%s: CPL_LATE of function %u counts %lld, expected %lld to %lld (%llu completions sure to be late, %llu "
                 "either way)",
-                when, func, late, static_cast<unsigned long long>(low_late.late),
-                static_cast<unsigned long long>(high_late.late + high_late.maybe + 1),
-                static_cast<unsigned long long>(low_late.late), static_cast<unsigned long long>(high_late.maybe));
+                when, func, static_cast<long long>(late), static_cast<long long>(late_low),
+                static_cast<long long>(late_high), static_cast<unsigned long long>(low.late),
+                static_cast<unsigned long long>(high.maybe));
+      late_shift_[func] += (late < late_low ? late_low : late_high) - late;
       good = false;
     }
-    if (accepted < low_accepted.accepted ||
-        accepted > high_accepted.accepted + high_accepted.maybe + 1) {
-      env.error("%s: CPL_ACCEPTED of function %u reads %u, expected %llu to %llu (%llu completions sure to be taken, "
+    if (accepted < accepted_low || accepted > accepted_high) {
+      env.error("%s: CPL_ACCEPTED of function %u counts %lld, expected %lld to %lld (%llu completions sure to be taken, "
                 "%llu either way)",
-                when, func, accepted, static_cast<unsigned long long>(low_accepted.accepted),
-                static_cast<unsigned long long>(high_accepted.accepted + high_accepted.maybe + 1),
-                static_cast<unsigned long long>(low_accepted.accepted), static_cast<unsigned long long>(high_accepted.maybe));
+                when, func, static_cast<long long>(accepted), static_cast<long long>(accepted_low),
+                static_cast<long long>(accepted_high), static_cast<unsigned long long>(low.accepted),
+                static_cast<unsigned long long>(high.maybe));
+      accepted_shift_[func] += (accepted < accepted_low ? accepted_low : accepted_high) - accepted;
       good = false;
     }
     checks++;
@@ -130,6 +136,8 @@ class CplTally {
   std::vector<Tally> now_;
   std::deque<std::vector<Tally>> history_;
   CompleterStats last_;
+  std::vector<int64_t> late_shift_;
+  std::vector<int64_t> accepted_shift_;
 };
 
 // Random length with a long tail, at any alignment
