@@ -109,6 +109,19 @@ Each test runs on the large and small builds unless the table says otherwise, as
      - Buffer return after a function reset with 64 reads outstanding, and the other streams' rates
    * - ``func_reset_first_cycle``
      - A register write and a descriptor in the first cycle after a function reset ends
+   * - ``func_reset_storm``
+     - Random traffic with dropped and late reads and repeated function resets at random moments
+       (part way through an output descriptor, while late completions of the function arrive,
+       while a reissue waits for NP credit, and twice in a row), with each function's accepted and
+       late completion counters and its buffer return checked after every reset
+   * - ``abort_storm``
+     - Random traffic with stream aborts under both policies, ``HALT_CLEAR`` written at random
+       moments and to streams that are not halted, consumer credits withheld and function resets.
+       Descriptors accepted while a stream reads halted must leave flushed and request no read
+   * - ``reset_corners``
+     - RESET and ENABLE in one write, a second RESET, and enable, ``ST_FUNC`` and requester ID
+       writes while a reset runs, then a new requester ID while the old tags still take late
+       completions, which must be counted late and not as from a wrong requester
 
 ``smoke`` and ``random`` also run in the second simulator as ``tb_sim2_<test>_<build>``, and
 ``random_live`` on the small build, with the property modules of the formal proofs bound in.

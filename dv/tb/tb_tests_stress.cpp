@@ -668,8 +668,8 @@ bool test_abort_storm(Env& env) {
 }
 
 // Register corners of a function reset under traffic: RESET and ENABLE in one write, a
-// second RESET, enable and ST_FUNC writes while the reset runs, and a new requester ID
-// while the old tags still take late completions
+// second RESET, enable, ST_FUNC and requester ID writes while the reset runs, and a new
+// requester ID while the old tags still take late completions
 bool test_reset_corners(Env& env) {
   const unsigned func = 1;
   const unsigned other = 2 % CFG.funcs;
@@ -730,6 +730,22 @@ bool test_reset_corners(Env& env) {
   env.reg_write(GFR_FN_CTRL(func), GFR_FN_CTRL_RESET);
   env.reg_write(GFR_ST_FUNC(own.front()), other);
   env.reg_write(GFR_ST_FUNC(spare), func);
+  env.reg_write(GFR_FN_REQ_ID(func), 0x0300 + func);
+
+  // Tags still in use after the requester ID write mean it was refused
+  const uint32_t tags_after = env.reg_read(GFR_FN_TAGS_USED(func));
+  const uint32_t id_during = env.reg_read(GFR_FN_REQ_ID(func));
+  const uint32_t irq_during = env.reg_read(GFR_FN_IRQ_STATUS(func));
+  if (tags_after > 0) {
+    if (id_during != env.req_id[func]) {
+      env.error("FN_REQ_ID(%u) reads 0x%04x after a write with %u tags in use", func, id_during, tags_after);
+    }
+    if (!(irq_during & GFR_FIRQ_REQ_ID_REJECT)) env.error("requester ID write with %u tags in use not reported", tags_after);
+  } else {
+    env.note("function %u had no tag in use when the requester ID write was checked, so its refusal is not judged", func);
+  }
+  env.reg_write(GFR_FN_IRQ_STATUS(func), GFR_FIRQ_REQ_ID_REJECT);
+  if (id_during != env.req_id[func]) env.req_id[func] = id_during;
   const uint32_t ctrl = env.reg_read(GFR_FN_CTRL(func));
   const uint32_t st_ctrl = env.reg_read(GFR_ST_CTRL(own.front()));
   const uint32_t status = env.reg_read(GFR_FN_STATUS(func));
@@ -740,8 +756,9 @@ bool test_reset_corners(Env& env) {
   if (st_ctrl & GFR_ST_CTRL_ENABLE) env.error("ST_CTRL(%u) reads 0x%x, enabled, during the reset of its function", own.front(), st_ctrl);
   if (own_func != func) env.error("ST_FUNC(%u) moved to %u while its function %u was in reset", own.front(), own_func, func);
   if (spare_func != other) env.error("ST_FUNC(%u) moved to %u, a function in reset", spare, spare_func);
-  env.note("during the reset: FN_CTRL 0x%x, ST_CTRL 0x%x, FN_STATUS 0x%x, ST_FUNC %u and %u", ctrl, st_ctrl, status, own_func,
-           spare_func);
+  env.note("during the reset: FN_CTRL 0x%x, ST_CTRL 0x%x, FN_STATUS 0x%x, ST_FUNC %u and %u, %u tags in use after the "
+           "requester ID write",
+           ctrl, st_ctrl, status, own_func, spare_func, tags_after);
   env.consumer.ready_prob = 1.0;
   if (!env.wait_reset_done(func)) return false;
   env.reg_write(GFR_FN_IRQ_STATUS(func), GFR_FIRQ_RESET_DONE);
