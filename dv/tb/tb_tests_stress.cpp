@@ -153,6 +153,12 @@ class Storm {
  public:
   explicit Storm(Env& env) : env_(env), feed(CFG.streams, true), drops_due(CFG.funcs) {}
 
+  // A dropped read: when it expires at the latest, and its address
+  struct Drop {
+    uint64_t due = 0;
+    uint64_t addr = 0;
+  };
+
   bool bring_up() {
     env_.completer.cfg.rcb = 64;
     env_.completer.cfg.max_payload = 256;
@@ -203,12 +209,15 @@ class Storm {
   FaultPlan plan(const Request& request, const gfr_ref::RequestView& view, bool slow_ok) {
     tally.on_request(request);
     FaultPlan result;
-    if (view.reissue) return result;
+    if (view.reissue) {
+      reissued_.insert(request.addr);
+      return result;
+    }
     const double pick = env_.uniform();
     if (pick < drop_rate) {
       result.drop = true;
       drops++;
-      drops_due[request.func].push_back(env_.cycle + TIMEOUT_CYCLES);
+      drops_due[request.func].push_back(Drop{env_.cycle + TIMEOUT_CYCLES + 2 * TICK, request.addr});
     } else if (slow_ok && pick < drop_rate + slow_rate) {
       result.delay = static_cast<int>(TIMEOUT_CYCLES + 3 * TICK + env_.range(200, 2000));
       tally.mark_slow(request);
@@ -235,23 +244,23 @@ class Storm {
       func_late_mark_ = tally.now(func).late;
       if (!run_until_quiet(late_arriving, 20000)) mode = 0;
     } else if (mode == 3) {
-      // Stop NP credits just before a dropped read expires, so its reissue waits for credit
-      std::deque<uint64_t>& due = drops_due[func];
-      while (!due.empty() && due.front() + 3 * TICK < env_.cycle) due.pop_front();
-      if (due.empty() || due.front() > env_.cycle + 20000) {
+      // Stop NP credits well before a dropped read expires, so its reissue waits for credit
+      std::deque<Drop>& due = drops_due[func];
+      while (!due.empty() && due.front().due < env_.cycle) due.pop_front();
+      if (due.empty() || due.front().due > env_.cycle + 20000) {
         mode = 0;
       } else {
-        const uint64_t expiry = due.front();
+        const Drop drop = due.front();
         due.pop_front();
-        if (expiry > env_.cycle + 400) env_.run(expiry - env_.cycle - 400);
-        const uint32_t timeouts = env_.counter(func, GFR_EVT_READ_TIMEOUT);
-        const uint64_t reissues = env_.completer.stats.reissues;
+        const uint64_t hold_from = drop.due - 2 * TICK - 1500;
+        if (hold_from > env_.cycle) env_.run(hold_from - env_.cycle);
         env_.controller.hold_limit = true;
         held = true;
-        env_.run(400 + 3 * TICK);
+        if (drop.due > env_.cycle) env_.run(drop.due - env_.cycle + 100);
 
-        // Count the moment only if the read expired and no reissue left meanwhile
-        if (env_.counter(func, GFR_EVT_READ_TIMEOUT) == timeouts || env_.completer.stats.reissues != reissues) mode = 0;
+        // Count the moment only if the read is still live and its reissue has not left
+        const gfr_ref::DescEntry* desc = env_.ref.find(drop.addr);
+        if (reissued_.count(drop.addr) != 0 || desc == nullptr || desc->doom != gfr_ref::DOOM_NONE) mode = 0;
       }
     }
     for (unsigned s : streams) {
@@ -300,10 +309,10 @@ class Storm {
     unsigned best = fallback;
     uint64_t earliest = UINT64_MAX;
     for (unsigned f = 0; f < CFG.funcs; ++f) {
-      std::deque<uint64_t>& due = drops_due[f];
-      while (!due.empty() && due.front() + 3 * TICK < env_.cycle) due.pop_front();
-      if (!due.empty() && due.front() < earliest) {
-        earliest = due.front();
+      std::deque<Drop>& due = drops_due[f];
+      while (!due.empty() && due.front().due < env_.cycle + 2 * TICK + 1500) due.pop_front();
+      if (!due.empty() && due.front().due < earliest) {
+        earliest = due.front().due;
         best = f;
       }
     }
@@ -336,7 +345,7 @@ class Storm {
 
   CplTally tally;
   std::vector<bool> feed;
-  std::vector<std::deque<uint64_t>> drops_due;
+  std::vector<std::deque<Drop>> drops_due;
   // Descriptors left to send
   unsigned budget = 1000000;
   double drop_rate = 0.004;
@@ -361,6 +370,7 @@ class Storm {
 
   Env& env_;
   uint64_t func_late_mark_ = 0;
+  std::set<uint64_t> reissued_;
 };
 
 // Report a null beat still owed on a stream with credit, then drain and check the totals.

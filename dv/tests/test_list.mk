@@ -50,6 +50,18 @@
 # poison_abort poisons a completion in the middle of a read whose rest never
 # comes, then aborts its stream by policy and, on a second stream, by the
 # second expiry of its reissue, about 20,000 cycles (large) and 6,000 (small).
+#
+# Stress: func_reset_storm keeps every stream busy with descriptors of 1 byte
+# to 64 KiB at any alignment, MRRS from 128 to 4,096 per function, split and
+# reordered completions, 1.2 % of reads dropped and 1.5 % delayed past their
+# expiry, through 40 (large) or 60 (small) rounds that each reset a random
+# function, about 180,000 cycles on the large build and 410,000 on the small.
+# After every reset it checks the function's CPL_ACCEPTED and CPL_LATE against
+# the completions on the port and the buffer return against 1,000 cycles, with
+# every tag quota below 64. abort_storm runs 200,000 cycles (large) or 400,000
+# (small) of the same traffic with aborts under both policies, HALT_CLEAR at
+# random moments, credits withheld and function resets. reset_corners runs a
+# few thousand cycles of traffic around one function reset.
 
 TB_TESTS_BOTH := \
 	smoke \
