@@ -151,7 +151,7 @@ uint32_t storm_length(Env& env) {
 // Traffic, faults and function resets shared by both storms
 class Storm {
  public:
-  explicit Storm(Env& env) : env_(env), feed(CFG.streams, true), drops_due(CFG.funcs) {}
+  explicit Storm(Env& env) : feed(CFG.streams, true), drops_due(CFG.funcs), env_(env) {}
 
   // A dropped read: when it expires at the latest, and its address
   struct Drop {
@@ -297,7 +297,6 @@ class Storm {
               names[mode], static_cast<unsigned long long>(written), static_cast<unsigned long long>(back),
               static_cast<unsigned long long>(env_.reset_done_cycle(func) - start));
     resets++;
-    last_reset_func = static_cast<int>(func);
     char when[96];
     std::snprintf(when, sizeof when, "after reset %u of function %u", resets, func);
     tally.check(env_, func, when);
@@ -354,7 +353,6 @@ class Storm {
   uint64_t slows = 0;
   unsigned resets = 0;
   unsigned mode_count[5] = {};
-  int last_reset_func = -1;
   uint64_t worst_return = 0;
 
  private:
