@@ -60,8 +60,8 @@
 # the completions on the port and the buffer return against 1,000 cycles, with
 # every tag quota below 64. abort_storm runs 200,000 cycles (large) or 400,000
 # (small) of the same traffic with aborts under both policies, HALT_CLEAR at
-# random moments, credits withheld and function resets. reset_corners runs a
-# few thousand cycles of traffic around one function reset.
+# random moments, credits withheld and function resets. reset_corners runs
+# about 12,000 cycles of traffic around one function reset, then a drain.
 
 TB_TESTS_BOTH := \
 	smoke \
