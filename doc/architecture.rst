@@ -714,25 +714,34 @@ stream pattern.
 =======================  ====================================================
 Parameter                Value
 =======================  ====================================================
-Write queue depth        3 entries (``MARK + 1``)
-High-water mark          2 queued writes (``MARK``)
+Write queue depth        3 entries (``DEPTH``)
 Age limit                8 cycles (``WAIT_LIMIT``)
 Read latency             data and poison 2 cycles after the grant
 Write completion         ``bwr_done`` in the cycle the write is performed
 =======================  ====================================================
 
-The head write is performed when the queue holds at least ``MARK`` writes, when it has waited
-``WAIT_LIMIT`` cycles behind reads, or when the egress does not ask for the bank. Otherwise the
-egress read is granted. A queued write is therefore performed within 8 cycles, which keeps the
-writer's report queue bounded.
+An egress read wins the bank whenever the queue can wait. The head write is performed instead in
+three cases:
+
+- The queue count plus this cycle's pushes reaches the depth.
+- A queued write would otherwise pass the age limit. Each entry counts its age from its push, and
+  entry i, which needs i + 1 writes to leave, is urgent once its age plus i reaches 8.
+- The egress does not ask for the bank.
+
+Every write is therefore performed within 8 cycles of entering the queue, which keeps the writer's
+report queue bounded. A queue of two writes keeps the bank for reads until a third write arrives,
+because a write is taken only for the push that would fill the queue.
 
 The queue bound follows from the writer. Its two writes of one cycle are the beat and the spill
 of one completion, at positions p and p + 1 of one read. The low bank bit is the low bit of the
 beat in the block, which is the low bit of the position even when p + 1 starts the next block,
 because a block holds an even number of beats. The two writes therefore differ in the low bank bit,
-and a bank receives at most one write a cycle. At two or more queued writes one write is performed
-every cycle, so the count never rises above two and the third entry is spare. ``a_no_overflow`` and
-``a_bound`` in ``gfr_bank`` check the bound of three, ``a_writes_split`` and ``a_pair_positions``
+and a bank receives at most one write a cycle. A queue of two that receives a write performs one
+in the same cycle, so the count never rises above two. The third entry is needed by the weaker rule
+that the bank proof assumes, at most one write more than there are cycles over any run. Under it the
+count reaches three only after a cycle with two writes to the bank, and falls back after the next
+cycle without one. ``a_no_overflow`` and ``a_bound`` in ``gfr_bank`` check the bound of three,
+``a_write_age`` checks the age limit, ``a_writes_split`` and ``a_pair_positions``
 in ``gfr_buf_writer`` check the bank rule, and ``a_beat_position`` and ``a_spill_position`` check
 each write address against its position. The same argument puts host beats 0 and 1 of an egress
 pair read in different banks. With s > 0 they can sit in different blocks (host beats 0 and 1 of a

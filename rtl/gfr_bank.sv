@@ -4,7 +4,7 @@ module gfr_bank
   import gfr_pkg::*;
 #(
     parameter gfr_cfg_t CFG = GFR_CFG_LARGE,
-    parameter int unsigned MARK = 2,
+    parameter int unsigned DEPTH = 3,
     parameter int unsigned WAIT_LIMIT = 8,
     localparam int unsigned DATA_BITS = CFG.data_bytes * 8,
     localparam int unsigned LANES = cfg_lanes(CFG),
@@ -31,10 +31,6 @@ module gfr_bank
     output logic [    LANES-1:0] rd_poison
 );
 
-  // A writer item puts at most one write in a bank, so over any run of cycles a bank receives at
-  // most one write more than there are cycles. With one write drained every cycle at or above the
-  // mark, the queue never holds more than MARK + 1.
-  localparam int unsigned DEPTH = MARK + 1;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned WAIT_W = $clog2(WAIT_LIMIT + 1);
   localparam int unsigned LANE_BITS = LANE_BYTES * 8;
@@ -49,7 +45,11 @@ module gfr_bank
   write_ctl_t                                queue_ctl     [DEPTH];
   logic       [DATA_BITS-1:0]                queue_data    [DEPTH];
   logic       [  COUNT_W-1:0]                queue_count;
-  logic       [   WAIT_W-1:0]                wait_cycles;
+  logic       [   WAIT_W-1:0]                age           [DEPTH];
+  logic                                      urgent;
+  logic       [  COUNT_W-1:0]                arrivals;
+  logic                                      must_write;
+  logic                                      busy;
   logic       [  COUNT_W-1:0]                fill_slot;
   logic                                      lead_valid;
   logic                                      trail_valid;
@@ -71,11 +71,27 @@ module gfr_bank
   logic       [    LANES-1:0]                poison_stage2;
   logic       [DATA_BITS-1:0]                data_stage2;
 
-  // Let the read win below the mark and the write at the mark. A write that has waited
-  // WAIT_LIMIT cycles also wins, so a lone write is never held behind a long run of reads and the
-  // writer's report queue stays bounded.
-  assign write_go = (queue_count != '0) && ((queue_count >= COUNT_W'(MARK))
-      || (wait_cycles == WAIT_W'(WAIT_LIMIT)) || !rd_valid);
+  // Hold the write while a read wants the bank, unless this cycle's pushes would otherwise fill the
+  // queue or a queued write would miss its age limit. Filling is judged with the pushes rather than
+  // the count alone, so a queue of two keeps the bank for reads until a third write arrives. The
+  // writer puts at most one write more than there are cycles into a bank over any run of cycles, so
+  // a queue of three only ever receives one write in a cycle and never overflows.
+  assign arrivals = COUNT_W'(push[0]) + COUNT_W'(push[1]);
+  assign must_write = (32'(queue_count) + 32'(arrivals)) >= DEPTH;
+
+  // Age each entry from its push. Entry i needs i + 1 writes, so it is urgent once its age plus i
+  // reaches the limit, and every write is performed by age WAIT_LIMIT.
+  always_comb begin
+    urgent = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if ((i < int'(queue_count)) && ((int'(age[i]) + i) >= WAIT_LIMIT)) begin
+        urgent = 1'b1;
+      end
+    end
+  end
+
+  assign busy = (queue_count != '0) && (must_write || urgent);
+  assign write_go = busy || ((queue_count != '0) && !rd_valid);
   assign rd_gnt = rd_valid && !write_go;
   assign done = write_go;
 
@@ -128,14 +144,25 @@ module gfr_bank
     end
   end
 
-  // Age the head write while reads hold the bank
+  // Shift ages with their writes, new writes start at zero
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_cycles <= '0;
-    end else if ((queue_count == '0) || write_go) begin
-      wait_cycles <= '0;
-    end else if (wait_cycles != WAIT_W'(WAIT_LIMIT)) begin
-      wait_cycles <= wait_cycles + WAIT_W'(1);
+      for (int i = 0; i < DEPTH; i++) begin
+        age[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        logic [WAIT_W-1:0] kept;
+        kept = (write_go && (i + 1 < DEPTH)) ? age[(i+1)%DEPTH] : age[i];
+        if ((lead_valid && (fill_slot == COUNT_W'(i)))
+            || (trail_valid && (fill_slot + COUNT_W'(1) == COUNT_W'(i)))) begin
+          age[i] <= '0;
+        end else if (kept != WAIT_W'(WAIT_LIMIT)) begin
+          age[i] <= kept + WAIT_W'(1);
+        end else begin
+          age[i] <= kept;
+        end
+      end
     end
   end
 
@@ -209,13 +236,21 @@ module gfr_bank
   else $error("gfr_bank: write queue overflow, %0d queued", queue_count);
 
   a_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) <= MARK + 1)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) <= DEPTH)
   else $error("gfr_bank: write queue above its bound");
 
-  a_mark_wins :
+  a_fill_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) must_write |-> (done && !rd_gnt))
+  else $error("gfr_bank: read granted while the pushes fill the queue");
+
+  a_urgent_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) urgent |-> (done && !rd_gnt))
+  else $error("gfr_bank: read granted over an urgent write");
+
+  a_write_age :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (int'(queue_count) >= MARK) |-> (done && !rd_gnt))
-  else $error("gfr_bank: read granted at the high-water mark");
+      (queue_count != '0) |-> (int'(age[0]) <= WAIT_LIMIT))
+  else $error("gfr_bank: head write past its age limit");
 
   a_gnt_requested :
   assert property (@(posedge clk) disable iff (!rst_n) rd_gnt |-> rd_valid)

@@ -352,7 +352,7 @@ bind gfr_split_issue gfr_cover_issue #(
 );
 
 bind gfr_bank gfr_cover_bank #(
-    .MARK   (MARK),
+    .MARK   (DEPTH - 1),
     .COUNT_W($bits(queue_count))
 ) u_cover_bank (
     .clk        (clk),

@@ -19,7 +19,7 @@ bind gfr_free_pool gfr_pool_props #(
 );
 
 bind gfr_bank gfr_bank_props #(
-    .MARK   (MARK),
+    .MARK   (DEPTH - 1),
     .DEPTH  (DEPTH),
     .COUNT_W(COUNT_W)
 ) u_bank_props (

@@ -15,9 +15,8 @@ module tb_buffer;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_ROWS);
 
   // Bank policy from the buffer description
-  localparam int unsigned MARK = 2;
+  localparam int unsigned DEPTH = 3;
   localparam int unsigned WAIT_LIMIT = 8;
-  localparam int unsigned QUEUE_BOUND = MARK + 1;
 
   // Run shape
   localparam int unsigned PHASE_CYCLES = 1000;
@@ -25,6 +24,7 @@ module tb_buffer;
   localparam int unsigned RESET_CYCLES = 3;
 
   class write_c;
+    int                   age;
     int                   row;
     logic [    LANES-1:0] lanes;
     logic [    LANES-1:0] poison;
@@ -58,7 +58,6 @@ module tb_buffer;
   write_c                                        pending         [BANKS] [        $];
   read_c                                         in_flight       [BANKS] [        $];
   int                                            due_cycle       [BANKS] [        $];
-  int                                            wait_model      [BANKS];
   int                                            pushed_last     [BANKS];
 
   string                                         test_name;
@@ -75,7 +74,7 @@ module tb_buffer;
   int                                            n_doubles;
   int                                            n_reads;
   int                                            n_checked_lanes;
-  int                                            n_mark_wins;
+  int                                            n_fill_wins;
   int                                            n_aged_wins;
   int                                            n_resets;
   int                                            max_queue;
@@ -131,39 +130,55 @@ module tb_buffer;
   function automatic void check_banks();
     for (int b = 0; b < BANKS; b++) begin
       int queued;
+      int arrivals;
+      bit fill;
+      bit urgent;
       bit write_wins;
       queued = pending[b].size();
       if (queued > max_queue) begin
         max_queue = queued;
       end
-      if (queued > int'(QUEUE_BOUND)) begin
+      if (queued > int'(DEPTH)) begin
         fail($sformatf("bank %0d holds %0d writes", b, queued));
       end
       if (brd_gnt[b] && !brd_valid[b]) begin
         fail($sformatf("bank %0d granted without a read", b));
       end
-      write_wins = queued > 0 && (!brd_valid[b] || queued >= int'(MARK)
-          || wait_model[b] == int'(WAIT_LIMIT));
+
+      // Count this cycle's pushes and find a write that would miss its age limit
+      arrivals = 0;
+      for (int i = 0; i < 2; i++) begin
+        if (bwr_valid[i] && (int'(bwr[i].addr) % BANKS == b)) begin
+          arrivals++;
+        end
+      end
+      fill = queued + arrivals >= int'(DEPTH);
+      urgent = 1'b0;
+      for (int i = 0; i < queued; i++) begin
+        if (pending[b][i].age > int'(WAIT_LIMIT)) begin
+          fail($sformatf("bank %0d write %0d waited %0d cycles", b, i, pending[b][i].age));
+        end
+        if (pending[b][i].age + i >= int'(WAIT_LIMIT)) begin
+          urgent = 1'b1;
+        end
+      end
+      write_wins = queued > 0 && (!brd_valid[b] || fill || urgent);
       if (bwr_done[b] != write_wins || (brd_valid[b] && brd_gnt[b] == write_wins)) begin
         fail($sformatf(
-             "bank %0d with %0d queued, waited %0d, read %0d: gnt %0d done %0d",
+             "bank %0d with %0d queued, %0d arriving, urgent %0d, read %0d: gnt %0d done %0d",
              b,
              queued,
-             wait_model[b],
+             arrivals,
+             urgent,
              brd_valid[b],
              brd_gnt[b],
              bwr_done[b]
              ));
       end
-      if (brd_valid[b] && queued >= int'(MARK)) begin
-        n_mark_wins++;
+      if (brd_valid[b] && queued > 0 && fill) begin
+        n_fill_wins++;
       end else if (brd_valid[b] && write_wins) begin
         n_aged_wins++;
-      end
-      if (queued == 0 || bwr_done[b]) begin
-        wait_model[b] = 0;
-      end else if (wait_model[b] < int'(WAIT_LIMIT)) begin
-        wait_model[b]++;
       end
 
       // Apply the performed write lane by lane
@@ -178,6 +193,11 @@ module tb_buffer;
           end
         end
       end
+
+      // Age the writes left behind
+      foreach (pending[b][i]) begin
+        pending[b][i].age++;
+      end
     end
 
     // Queue this cycle's writes, port 0 first
@@ -186,6 +206,7 @@ module tb_buffer;
         write_c w;
         int address;
         w = new;
+        w.age = 0;
         address = int'(bwr[i].addr);
         w.row = address / BANKS;
         w.lanes = bwr[i].lanes[LANES-1:0];
@@ -352,7 +373,6 @@ module tb_buffer;
         pending[b].delete();
         in_flight[b].delete();
         due_cycle[b].delete();
-        wait_model[b]  = 0;
         pushed_last[b] = 0;
       end
 
@@ -383,7 +403,6 @@ module tb_buffer;
     reset_left = 4;
     reset_at = total_cycles / 2 + 7;
     for (int b = 0; b < BANKS; b++) begin
-      wait_model[b]  = 0;
       pushed_last[b] = 0;
     end
     forget_memory();
@@ -398,10 +417,10 @@ module tb_buffer;
 
     $display("writes %0d, shared-bank pairs %0d, reads %0d, lanes checked %0d", n_writes,
              n_doubles, n_reads, n_checked_lanes);
-    $display("writes won at the mark %0d, after waiting %0d, largest queue %0d, resets %0d",
-             n_mark_wins, n_aged_wins, max_queue, n_resets);
-    if (n_doubles < 100 || n_mark_wins < 100 || n_aged_wins < 20 || n_checked_lanes < 1000
-        || max_queue != int'(QUEUE_BOUND) || n_resets < 1) begin
+    $display("writes won on a filling queue %0d, on age %0d, largest queue %0d, resets %0d",
+             n_fill_wins, n_aged_wins, max_queue, n_resets);
+    if (n_doubles < 100 || n_fill_wins < 100 || n_aged_wins < 20 || n_checked_lanes < 1000
+        || max_queue != int'(DEPTH) || n_resets < 1) begin
       fail("run did not reach every case");
     end
     if (errors == 0) begin

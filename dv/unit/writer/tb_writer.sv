@@ -22,9 +22,9 @@ module tb_writer;
   localparam int CROSS_LEN[3] = '{256, 512, 256};
 
   // Bank policy and budgets from the buffer description
-  localparam int unsigned MARK = 2;
+  localparam int unsigned DEPTH = 3;
   localparam int unsigned WAIT_LIMIT = 8;
-  localparam int unsigned QUEUE_BOUND = MARK + 1;
+  localparam int unsigned QUEUE_BOUND = DEPTH;
   localparam int unsigned LATENCY_BUDGET = 5;
 
   // Report queue bound with an event beside every item: two entries for each cycle that the head
@@ -131,7 +131,7 @@ module tb_writer;
   expect_c                                        expected            [    $];
   int                                             pend_addr           [BANKS] [$];
   int                                             pend_lanes          [BANKS] [$];
-  int                                             wait_model          [BANKS];
+  int                                             pend_age            [BANKS] [$];
   check_c                                         check_q             [BANKS] [$];
   check_c                                         req_chk             [BANKS];
   int                                             due_cycle           [BANKS] [$];
@@ -202,7 +202,7 @@ module tb_writer;
   int                                             n_directed_crossing;
   int                                             directed_crossing;
   int                                             n_ignored_issues;
-  int                                             n_mark_wins;
+  int                                             n_fill_wins;
   int                                             n_aged_wins;
   int                                             n_pressure_grants;
   int                                             n_latency;
@@ -249,6 +249,7 @@ module tb_writer;
       .brd_valid (brd_valid),
       .brd_addr  (brd_addr),
       .brd_gnt   (brd_gnt),
+      .brd_busy  (),
       .brd_rvalid(brd_rvalid),
       .brd_data  (brd_data),
       .brd_poison(brd_poison)
@@ -814,34 +815,57 @@ module tb_writer;
         fail($sformatf("bank %0d performed a write it never got", b));
       end
       if (brd_valid[b]) begin
+        int arrivals;
+        bit fill;
+        bit urgent;
         bit write_wins;
-        write_wins = queued >= int'(MARK) || (queued > 0 && wait_model[b] == int'(WAIT_LIMIT));
+
+        // Count this cycle's pushes and find a write that would miss its age limit
+        arrivals = 0;
+        for (int i = 0; i < 2; i++) begin
+          if (bwr_valid[i] && (int'(bwr[i].addr) % BANKS == b)) begin
+            arrivals++;
+          end
+        end
+        fill = queued > 0 && queued + arrivals >= int'(DEPTH);
+        urgent = 1'b0;
+        for (int i = 0; i < queued; i++) begin
+          if (pend_age[b][i] + i >= int'(WAIT_LIMIT)) begin
+            urgent = 1'b1;
+          end
+        end
+        write_wins = fill || urgent;
         if (brd_gnt[b] == write_wins || bwr_done[b] != write_wins) begin
           fail($sformatf(
-               "bank %0d with %0d queued, waited %0d: gnt %0d done %0d",
+               "bank %0d with %0d queued, %0d arriving, urgent %0d: gnt %0d done %0d",
                b,
                queued,
-               wait_model[b],
+               arrivals,
+               urgent,
                brd_gnt[b],
                bwr_done[b]
                ));
         end
-        if (queued >= int'(MARK)) begin
-          n_mark_wins++;
+        if (fill) begin
+          n_fill_wins++;
         end else if (write_wins) begin
           n_aged_wins++;
         end
       end else if (bwr_done[b] != (queued > 0)) begin
         fail($sformatf("bank %0d idle with %0d queued, done %0d", b, queued, bwr_done[b]));
       end
-      if (queued == 0 || bwr_done[b]) begin
-        wait_model[b] = 0;
-      end else if (wait_model[b] < int'(WAIT_LIMIT)) begin
-        wait_model[b]++;
+      for (int i = 0; i < queued; i++) begin
+        if (pend_age[b][i] > int'(WAIT_LIMIT)) begin
+          fail($sformatf("bank %0d write %0d waited %0d cycles", b, i, pend_age[b][i]));
+        end
       end
       if (bwr_done[b] && queued > 0) begin
         void'(pend_addr[b].pop_front());
         void'(pend_lanes[b].pop_front());
+        void'(pend_age[b].pop_front());
+      end
+      foreach (pend_age[b][i]) begin
+        pend_age[b][i]++;
       end
     end
 
@@ -894,6 +918,7 @@ module tb_writer;
         end
         pend_addr[address%BANKS].push_back(address);
         pend_lanes[address%BANKS].push_back(lanes);
+        pend_age[address%BANKS].push_back(0);
       end
     end
   endfunction
@@ -967,10 +992,10 @@ module tb_writer;
     for (int b = 0; b < BANKS; b++) begin
       pend_addr[b].delete();
       pend_lanes[b].delete();
+      pend_age[b].delete();
       check_q[b].delete();
       due_cycle[b].delete();
       due_chk[b].delete();
-      wait_model[b] = 0;
       req_chk[b] = null;
     end
     sending = null;
@@ -1278,8 +1303,8 @@ module tb_writer;
              n_issued, n_reports, n_data_reports, n_poison_reports, n_end, n_reset, n_fence);
     $display("writes %0d, cycles with two writes %0d, beats read back %0d, page-end reads %0d",
              n_writes, n_pairs, n_checks, n_page_end);
-    $display("writes won at the mark %0d, after waiting %0d, pressure reads granted %0d",
-             n_mark_wins, n_aged_wins, n_pressure_grants);
+    $display("writes won on a filling queue %0d, on age %0d, pressure reads granted %0d",
+             n_fill_wins, n_aged_wins, n_pressure_grants);
     $display("largest bank queue %0d, ignored issues %0d, interleaved events %0d, resets %0d",
              max_queue, n_ignored_issues, n_interleaved, n_resets);
     $display("events on the event port %0d, beside an item %0d, inside a completion %0d",
@@ -1326,9 +1351,9 @@ module tb_writer;
         fail($sformatf("only %0d of %0d events taken", n_hold_taken, total_cycles));
       end
     end else if (n_data_reports < 1000 || n_poison_reports < 20 || n_end < 10 || n_reset < 10
-        || n_fence < 10 || n_pairs < 100 || n_mark_wins < 50 || n_aged_wins < 5
+        || n_fence < 10 || n_pairs < 100 || n_fill_wins < 50 || n_aged_wins < 5
         || n_page_end < 2 || n_ignored_issues < 10 || n_interleaved < 5 || n_resets < 1
-        || n_latency < 100 || max_queue < int'(MARK) || n_two_items < 50
+        || n_latency < 100 || max_queue < int'(DEPTH) - 1 || n_two_items < 50
         || n_two_inside < 10 || n_burst_items < 2000 || n_burst_events < 400
         || n_event_lane < 100 || n_placed < 100 || n_crossing < 10 || directed_crossing < 1
         || n_directed_crossing != directed_crossing) begin
