@@ -561,7 +561,8 @@ Lookup     Build the job (host beats to read, received byte bound, lag and resid
            push it into the job queue (4 entries)
 Sequence   One token a cycle from the head job: a bank read of one host beat, of host beats
            0 and 1 together for an unaligned first read, or a residue flush at descriptor
-           end. The token waits for its bank grants and for output room
+           end. The token waits for its bank grants and for output room. While a write
+           holds the head's bank, a one-token job second in the queue can go instead
 Mask       Masks of received bytes, error parts below and above the descriptor offset,
            TKEEP and TLAST, read the stream's residue
 Mix        Bank data arrives. Zero bytes not received, merge the residue above the offset
@@ -581,6 +582,14 @@ finds the output queue empty and the output register free goes straight on to th
 which takes it in the same cycle as the queue would have, so the mixed beat register adds no
 latency. Otherwise it is pushed, and it always finds room because the sequence stage reserves a
 place in the queue or the output register for every beat in flight.
+
+The job queue is a shift register, so that its second job can leave ahead of the head. When a
+write holds the bank of the head's next host beat (``brd_busy``), the sequencer takes the second
+job instead, provided it belongs to another stream, leaves in a single token that reads one host
+beat, its own bank is free and the output has room. The head keeps its sequencer state and goes on
+in a later cycle. Jobs of one stream never pass each other, so the residue, the open flags and the
+output order of each stream are unchanged, and a bank conflict no longer costs an output cycle
+while another stream's one-beat job is queued.
 
 Residue forwarding covers a grant that follows one of the same stream. The residue RAM is read in
 the mask stage, one cycle ahead of the mix, and misses a residue written by the mix stage in that
@@ -729,8 +738,10 @@ three cases:
 - The egress does not ask for the bank.
 
 Every write is therefore performed within 8 cycles of entering the queue, which keeps the writer's
-report queue bounded. A queue of two writes keeps the bank for reads until a third write arrives,
-because a write is taken only for the push that would fill the queue.
+report queue bounded. The first two cases do not depend on the read, and the bank shows them on
+``brd_busy``, so the egress knows in the same cycle which banks will refuse a read. A queue of two
+writes keeps the bank for reads until a third write arrives, because a write is taken only for the
+push that would fill the queue.
 
 The queue bound follows from the writer. Its two writes of one cycle are the beat and the spill
 of one completion, at positions p and p + 1 of one read. The low bank bit is the low bit of the

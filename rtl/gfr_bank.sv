@@ -26,6 +26,7 @@ module gfr_bank
     input  logic                 rd_valid,
     input  logic [    ROW_W-1:0] rd_row,
     output logic                 rd_gnt,
+    output logic                 rd_busy,
     output logic                 rd_rvalid,
     output logic [DATA_BITS-1:0] rd_data,
     output logic [    LANES-1:0] rd_poison
@@ -49,7 +50,6 @@ module gfr_bank
   logic                                      urgent;
   logic       [  COUNT_W-1:0]                arrivals;
   logic                                      must_write;
-  logic                                      busy;
   logic       [  COUNT_W-1:0]                fill_slot;
   logic                                      lead_valid;
   logic                                      trail_valid;
@@ -90,8 +90,8 @@ module gfr_bank
     end
   end
 
-  assign busy = (queue_count != '0) && (must_write || urgent);
-  assign write_go = busy || ((queue_count != '0) && !rd_valid);
+  assign rd_busy = (queue_count != '0) && (must_write || urgent);
+  assign write_go = rd_busy || ((queue_count != '0) && !rd_valid);
   assign rd_gnt = rd_valid && !write_go;
   assign done = write_go;
 

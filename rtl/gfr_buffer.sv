@@ -23,6 +23,7 @@ module gfr_buffer
     input  logic [BANKS-1:0]                  brd_valid,
     input  logic [BANKS-1:0][BANK_ADDR_W-1:0] brd_addr,
     output logic [BANKS-1:0]                  brd_gnt,
+    output logic [BANKS-1:0]                  brd_busy,
     output logic [BANKS-1:0]                  brd_rvalid,
     output logic [BANKS-1:0][  DATA_BITS-1:0] brd_data,
     output logic [BANKS-1:0][      LANES-1:0] brd_poison
@@ -65,6 +66,7 @@ module gfr_buffer
         .rd_valid   (brd_valid[b]),
         .rd_row     (brd_addr[b]),
         .rd_gnt     (brd_gnt[b]),
+        .rd_busy    (brd_busy[b]),
         .rd_rvalid  (brd_rvalid[b]),
         .rd_data    (brd_data[b]),
         .rd_poison  (brd_poison[b])

@@ -33,6 +33,7 @@ module gfr_egress
     output logic [BANKS-1:0]                  brd_valid,
     output logic [BANKS-1:0][BANK_ADDR_W-1:0] brd_addr,
     input  logic [BANKS-1:0]                  brd_gnt,
+    input  logic [BANKS-1:0]                  brd_busy,
     input  logic [BANKS-1:0]                  brd_rvalid,
     input  logic [BANKS-1:0][  DATA_BITS-1:0] brd_data,
     input  logic [BANKS-1:0][      LANES-1:0] brd_poison,
@@ -193,12 +194,25 @@ module gfr_egress
   logic       [      SLOTS-1:0]             slot_done;
 
   // Job queue
+  job_t                                     job_queue  [JOB_DEPTH];
   logic                                     job_push;
   logic                                     job_pop;
   job_t                                     job;
   logic                                     job_empty;
-  logic                                     job_full;
   logic       [  JOB_CNT_W-1:0]             job_count;
+  logic       [  JOB_CNT_W-1:0]             job_fill;
+  logic                                     job_remove;
+  logic                                     remove_second;
+
+  // Second job, taken while the head waits for a bank
+  job_t                                     alt;
+  logic                                     alt_valid;
+  logic                                     alt_single;
+  logic                                     alt_need;
+  logic       [     BANK_W-1:0]             alt_bank;
+  logic                                     head_blocked;
+  logic                                     alt_request;
+  logic                                     take_alt;
 
   // Sequencer
   logic                                     seq_active;
@@ -428,20 +442,32 @@ module gfr_egress
 
   assign job_push = lookup_valid;
 
-  gfr_fifo #(
-      .T    (job_t),
-      .DEPTH(JOB_DEPTH)
-  ) u_job_fifo (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .push (job_push),
-      .din  (new_job),
-      .pop  (job_pop),
-      .dout (job),
-      .empty(job_empty),
-      .full (job_full),
-      .count(job_count)
-  );
+  // Keep jobs in a shift queue, so that the second one can leave ahead of the head
+  assign job = job_queue[0];
+  assign alt = job_queue[1];
+  assign job_empty = job_count == '0;
+  assign alt_valid = job_count >= JOB_CNT_W'(2);
+  assign job_remove = job_pop || take_alt;
+  assign remove_second = take_alt;
+  assign job_fill = job_count - JOB_CNT_W'(job_remove);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_count <= '0;
+    end else begin
+      job_count <= job_fill + JOB_CNT_W'(job_push);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < JOB_DEPTH; i++) begin
+      if (job_push && (job_fill == JOB_CNT_W'(i))) begin
+        job_queue[i] <= new_job;
+      end else if (job_remove && (i >= int'(remove_second)) && (i + 1 < JOB_DEPTH)) begin
+        job_queue[i] <= job_queue[(i+1)%JOB_DEPTH];
+      end
+    end
+  end
 
   // Widen a row to the message format
   function automatic gfr_block_row_t widen_row(input logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row);
@@ -476,15 +502,30 @@ module gfr_egress
   always_comb begin
     brd_valid = '0;
     brd_addr  = '0;
-    if (x_request) begin
+    if (alt_request) begin
+      brd_valid[alt_bank] = 1'b1;
+      brd_addr[alt_bank]  = alt.first_addr[BEAT_ADDR_W-1:BANK_W];
+    end else if (x_request) begin
       brd_valid[x_bank] = 1'b1;
       brd_addr[x_bank]  = x_addr[BEAT_ADDR_W-1:BANK_W];
     end
-    if (y_request) begin
+    if (y_request && !alt_request) begin
       brd_valid[y_bank] = 1'b1;
       brd_addr[y_bank]  = y_addr[BEAT_ADDR_W-1:BANK_W];
     end
   end
+
+  // Let the second job go first while a write holds the bank of the head's next host beat. Only
+  // a job of another stream that leaves in one token qualifies, so the order within a stream is
+  // kept and the head's sequencer state is left alone.
+  assign head_blocked = x_request && brd_busy[x_bank];
+  assign alt_need = alt.first_beat < alt.skip_beat;
+  assign alt_bank = alt.first_addr[BANK_W-1:0];
+  assign alt_single = alt_valid && !alt.close && !alt.flush && (alt.nblocks != '0)
+      && (alt.end_beat == alt.first_beat + HB_W'(1)) && !(alt.lag && (alt.first_beat == '0))
+      && (alt.stream != job.stream);
+  assign alt_request = head_blocked && alt_single && space_ok && alt_need && !brd_busy[alt_bank];
+  assign take_alt = alt_request && brd_gnt[alt_bank];
 
   // Take a token when its banks grant
   assign x_ok = !x_need || (x_request && brd_gnt[x_bank]);
@@ -536,6 +577,40 @@ module gfr_egress
     token.slot = job.slot;
     token.nblocks = job.nblocks;
     token.row = job.row;
+
+    // Build the second job's single token
+    if (take_alt) begin
+      token = '{
+          stream: alt.stream,
+          beat: alt.first_beat,
+          use_residue: alt.desc_off != '0,
+          b_from_y: 1'b0,
+          b_zero: 1'b0,
+          write_residue: alt.desc_off != '0,
+          emit: 1'b1,
+          x_read: alt_need,
+          y_read: 1'b0,
+          x_bank: alt_bank,
+          y_bank: '0,
+          is_flush: 1'b0,
+          close: 1'b0,
+          final_host: alt.desc_last && !alt.read_flush && (alt.first_beat == alt.final_beat),
+          job_end: 1'b1,
+          read_end: alt.read_last,
+          final_beat: alt.final_beat,
+          start: alt.start,
+          desc_off: alt.desc_off,
+          final_end: alt.final_end,
+          zero_base: alt.zero_base,
+          err: alt.err,
+          user: alt.user,
+          irq_on_done: alt.irq_on_done,
+          func: alt.func,
+          slot: alt.slot,
+          nblocks: alt.nblocks,
+          row: alt.row
+      };
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -554,9 +629,10 @@ module gfr_egress
         seq_pos    <= cur_pos + (take_pair ? HB_W'(2) : HB_W'(1));
         seq_addr   <= take_pair ? pair_after_addr : single_after_addr;
       end
-      pending_out <= pending_out + PEND_W'(token_take && token.emit) - PEND_W'(beat_sent);
-      tk_valid    <= token_take;
-      if (token_take) begin
+      pending_out <= pending_out + PEND_W'((token_take || take_alt) && token.emit)
+          - PEND_W'(beat_sent);
+      tk_valid <= token_take || take_alt;
+      if (token_take || take_alt) begin
         tk <= token;
       end
     end
@@ -663,7 +739,11 @@ module gfr_egress
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{issue, early_valid, early, done, grant, job_full};
+  assign unused_inputs = ^{issue, early_valid, early, done, grant};
+
+  // Fields of the second job that a one-token job leaves alone
+  logic unused_alt;
+  assign unused_alt = ^alt;
 
   // Track streams part way through a descriptor. A beat is counted when its token enters the
   // datapath rather than when it leaves, so the flag is already exact when the function's grants
@@ -710,7 +790,19 @@ module gfr_egress
       tk_valid && tk.close |-> tk.emit && tk.job_end && !tk.read_end);
 
   // Queues never overflow
-  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> !job_full || job_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> int'(job_fill) < JOB_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(job_count) <= JOB_DEPTH);
+
+  // The second job leaves alone, one token of another stream, while the head's bank is held
+  assert property (@(posedge clk) disable iff (!rst_n) take_alt |-> !token_take);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_alt |-> head_blocked && alt_valid && (alt.stream != job.stream));
+
+  // A bank that is not busy grants every read asked of it
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        brd_valid[b] |-> (brd_gnt[b] == !brd_busy[b]));
+  end
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_out) <= OUT_DEPTH + 1);
 
   // Jobs stay inside their read
@@ -734,6 +826,10 @@ module gfr_egress
   assert property (@(posedge clk) disable iff (!rst_n)
       y_request |->
       (y_addr == {job.row[ROW_INDEX_W'(y_check_pos >> BPB_W)], y_check_pos[BPB_W-1:0]}));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alt_request |-> (alt.first_addr ==
+      {alt.row[ROW_INDEX_W'(alt.first_pos >> BPB_W)], alt.first_pos[BPB_W-1:0]}));
 
   // The last host beat of a read stays inside its blocks
   assert property (@(posedge clk) disable iff (!rst_n)

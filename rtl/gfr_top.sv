@@ -224,6 +224,7 @@ module gfr_top
   logic            [        BANKS-1:0]                  brd_valid;
   logic            [        BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
   logic            [        BANKS-1:0]                  brd_gnt;
+  logic            [        BANKS-1:0]                  brd_busy;
   logic            [        BANKS-1:0]                  brd_rvalid;
   logic            [        BANKS-1:0][  DATA_BITS-1:0] brd_data;
   logic            [        BANKS-1:0][      LANES-1:0] brd_poison;
@@ -524,6 +525,7 @@ module gfr_top
       .brd_valid (brd_valid),
       .brd_addr  (brd_addr),
       .brd_gnt   (brd_gnt),
+      .brd_busy  (brd_busy),
       .brd_rvalid(brd_rvalid),
       .brd_data  (brd_data),
       .brd_poison(brd_poison)
@@ -605,6 +607,7 @@ module gfr_top
       .brd_valid     (brd_valid),
       .brd_addr      (brd_addr),
       .brd_gnt       (brd_gnt),
+      .brd_busy      (brd_busy),
       .brd_rvalid    (brd_rvalid),
       .brd_data      (brd_data),
       .brd_poison    (brd_poison),

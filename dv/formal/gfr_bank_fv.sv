@@ -46,6 +46,7 @@ module gfr_bank_fv
       .rd_valid   (rd_valid),
       .rd_row     (rd_row),
       .rd_gnt     (),
+      .rd_busy    (),
       .rd_rvalid  (),
       .rd_data    (),
       .rd_poison  ()

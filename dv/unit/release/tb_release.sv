@@ -203,6 +203,7 @@ module tb_release;
       .brd_valid     (brd_valid),
       .brd_addr      (brd_addr),
       .brd_gnt       (brd_gnt),
+      .brd_busy      (~brd_gnt),
       .brd_rvalid    (brd_rvalid),
       .brd_data      (brd_data),
       .brd_poison    (brd_poison),

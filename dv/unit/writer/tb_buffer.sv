@@ -47,6 +47,7 @@ module tb_buffer;
   logic         [    BANKS-1:0]                  brd_valid;
   logic         [    BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
   logic         [    BANKS-1:0]                  brd_gnt;
+  logic         [    BANKS-1:0]                  brd_busy;
   logic         [    BANKS-1:0]                  brd_rvalid;
   logic         [    BANKS-1:0][  DATA_BITS-1:0] brd_data;
   logic         [    BANKS-1:0][      LANES-1:0] brd_poison;
@@ -91,6 +92,7 @@ module tb_buffer;
       .brd_valid (brd_valid),
       .brd_addr  (brd_addr),
       .brd_gnt   (brd_gnt),
+      .brd_busy  (brd_busy),
       .brd_rvalid(brd_rvalid),
       .brd_data  (brd_data),
       .brd_poison(brd_poison)
@@ -163,6 +165,10 @@ module tb_buffer;
         end
       end
       write_wins = queued > 0 && (!brd_valid[b] || fill || urgent);
+      if (brd_busy[b] != (queued > 0 && (fill || urgent))) begin
+        fail($sformatf("bank %0d busy %0d with %0d queued, %0d arriving, urgent %0d", b,
+                       brd_busy[b], queued, arrivals, urgent));
+      end
       if (bwr_done[b] != write_wins || (brd_valid[b] && brd_gnt[b] == write_wins)) begin
         fail($sformatf(
              "bank %0d with %0d queued, %0d arriving, urgent %0d, read %0d: gnt %0d done %0d",
