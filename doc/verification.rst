@@ -113,6 +113,15 @@ Each test runs on the large and small builds unless the table says otherwise, as
 ``smoke`` and ``random`` also run in the second simulator as ``tb_sim2_<test>_<build>``, and
 ``random_live`` on the small build, with the property modules of the formal proofs bound in.
 
+Every Verilator build of the top-level testbench also holds the cycle accounting probe
+``dv/perf/gfr_perf_probe.sv``, bound into ``gfr_top`` and each ``gfr_bank``. It stays silent
+unless the run is given ``+perf=N``, and then prints its running counts every N cycles: output
+beats, read requests and why none was offered, what the egress sequencer did in each cycle, and
+each bank's reads, refused reads and queue depths. ``dv/scripts/perf_breakdown.py`` takes a test
+log and prints each count per cycle over the test's measured window. For example, you can run
+``build/tb_large/Vgfr_top +test=split_rate_func +name=tb_split_rate_func_large +seed=1 +perf=500``
+and pass its output to the script.
+
 Unit tests
 ----------
 

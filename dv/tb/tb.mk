@@ -25,6 +25,9 @@ TB_SOURCES := \
 
 TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h) include/gfr_regs.h
 
+# Cycle accounting, silent unless a run passes +perf=N
+TB_PERF_SOURCES := dv/perf/gfr_perf_probe.sv
+
 # Property modules of the formal proofs, bound into the second simulator's builds
 TB_SVA_SOURCES := \
 	dv/formal/gfr_pool_props.sv \
@@ -49,12 +52,12 @@ TB_BUILD_small := 1
 TB_BUILD_formal := 2
 
 # Verilator builds, then the second simulator's
-$(TB_BUILD_DIR)/tb_large/Vgfr_top $(TB_BUILD_DIR)/tb_small/Vgfr_top $(TB_BUILD_DIR)/tb_formal/Vgfr_top: $(TB_BUILD_DIR)/tb_%/Vgfr_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS) $(COVERAGE_SOURCES)
+$(TB_BUILD_DIR)/tb_large/Vgfr_top $(TB_BUILD_DIR)/tb_small/Vgfr_top $(TB_BUILD_DIR)/tb_formal/Vgfr_top: $(TB_BUILD_DIR)/tb_%/Vgfr_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS) $(COVERAGE_SOURCES) $(TB_PERF_SOURCES)
 	@echo "Building the $* testbench"
 	@mkdir -p $(@D)
 	@TIMEFORMAT="%R %U %S"; { time $(VERILATOR) $(TB_VFLAGS) $(TB_VLT_OPT) $(COVERAGE_BUILD_FLAGS) -GBUILD=$(TB_BUILD_$*) --Mdir $(@D) \
 		-CFLAGS "$(TB_CFLAGS) -DTB_BUILD_SEL=$(TB_BUILD_$*)" \
-		-F $(RTL_LIST) -F $(MODEL_LIST) $(COVERAGE_SOURCES) $(abspath $(TB_SOURCES)) -o Vgfr_top > $(@D)/build.log 2>&1; } 2> $(@D)/build.time \
+		-F $(RTL_LIST) -F $(MODEL_LIST) $(COVERAGE_SOURCES) $(TB_PERF_SOURCES) $(abspath $(TB_SOURCES)) -o Vgfr_top > $(@D)/build.log 2>&1; } 2> $(@D)/build.time \
 		|| { tail -n 40 $(@D)/build.log; exit 1; }
 
 $(TB_BUILD_DIR)/tb_sim2_large/Vgfr_top $(TB_BUILD_DIR)/tb_sim2_small/Vgfr_top: $(TB_BUILD_DIR)/tb_sim2_%/Vgfr_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS) $(TB_SVA_SOURCES)

@@ -91,6 +91,8 @@ bool test_split_rate_func(Env& env) {
   env.run(warmup);
   const uint64_t requests_before = env.completer.stats.requests;
   const uint64_t beats_before = env.beats_out;
+  env.note("measuring cycles %llu to %llu", static_cast<unsigned long long>(env.cycle),
+           static_cast<unsigned long long>(env.cycle + window));
   measuring = true;
   env.run(window);
   measuring = false;
