@@ -855,9 +855,28 @@ the conditions of the target, after 30,000 cycles of warm-up.
 With every stream on one function and every read one output beat long (MRRS 128 and 4 KiB
 descriptors on the large build, 32-byte descriptors on the small one), each output beat costs one
 write and one read of a bank, and the start beat spreads these over the four banks. Completions
-return after 40 to 80 cycles. ``make tb_split_rate_func_large`` measures 0.9880 read requests and
-0.9721 output beats a cycle over 20,000 cycles, and ``make tb_split_rate_func_small`` measures
-0.9674 and 0.9675, against a target of one read a cycle that passes at 0.95.
+return after 40 to 80 cycles. The target is one read a cycle, and the test passes at 0.99.
+
+=====================================  ====================  ====================
+Figure (per cycle)                     Large                 Small
+=====================================  ====================  ====================
+Read requests                          1.0000                0.9908
+Output beats                           0.9947                0.9908
+Egress waits on a busy bank            0.0054                0.0092
+Second job taken past a busy bank      0.0052                0.0032
+Egress idle                            0                     0
+Reads in flight, mean                  143                   114
+=====================================  ====================  ====================
+
+The rates come from ``make tb_split_rate_func_large`` and ``make tb_split_rate_func_small``
+over 20,000 cycles. The other rows are the probe counts of the same runs with ``+perf=500``, over
+the 19,500 cycles between the probe lines inside the window. Every lost output cycle is a cycle in
+which the bank of the head's beat held a queue of two writes and received a third, while no
+one-beat job of another stream was queued behind the head. No read was refused for the age limit.
+The job queue seldom holds a second job in this test, because grants arrive one a cycle and the
+sequencer takes them as fast, so most conflicts find nothing to take instead. In the small build
+the reads in flight keep the tag pool near its issue limit of 128 tags, so the read requests
+follow the output rate.
 
 Function reset
 --------------

@@ -320,8 +320,8 @@ working concrete reads through the writer and the egress and by sweeping traffic
      - medium
      - The block bits are mixed with the low bits of a free-running LFSR in the splitter, sampled
        at issue.
-     - top-level tests ``tb_split_rate_func_large`` and ``tb_split_rate_func_small`` (0.988 and
-       0.972 reads a cycle), and the bank spread check of ``unit_splitter``
+     - top-level tests ``tb_split_rate_func_large`` and ``tb_split_rate_func_small`` (0.9947 and
+       0.9908 output beats a cycle), and the bank spread check of ``unit_splitter``
    * - DR-32
      - With a round trip of 300 to 900 cycles a one-beat read holds a 256-byte block for the whole
        round trip. By Little's law the 512 blocks of the large build then bound one-beat reads near
