@@ -217,6 +217,7 @@ module tb_egress;
   int cov_open_held;
   int cov_crossing_reads;
   int cov_crossing_pairs;
+  int cov_done_passed;
   int beats_out;
 
   // Report a failure
@@ -797,13 +798,21 @@ module tb_egress;
         cov_crossing_pairs++;
       end
 
-      // Reads released by the egress, in grant order
+      // Reads released by the egress, in grant order within each stream. A one-beat read of
+      // another stream may be released ahead of the oldest read.
       if (eg_done_valid) begin
-        if (free_expect.size() == 0) begin
+        int index;
+        index = -1;
+        foreach (free_expect[i]) begin
+          if (index < 0 && int'(eg_done.stream) == free_expect[i].stream) index = i;
+        end
+        if (index < 0) begin
           fail($sformatf("eg_done for slot %0d that was not fully granted", eg_done.slot));
         end else begin
           read_t read;
-          read = free_expect.pop_front();
+          read = free_expect[index];
+          free_expect.delete(index);
+          if (index > 0) cov_done_passed++;
           if (int'(eg_done.slot) != read.slot || int'(eg_done.stream) != read.stream ||
               int'(eg_done.func) != read.func || int'(eg_done.nblocks) != read.nblocks ||
               eg_done.row != row_of(
@@ -1133,6 +1142,7 @@ module tb_egress;
     cut_mrrs = MRRS;
     cov_crossing_reads = 0;
     cov_crossing_pairs = 0;
+    cov_done_passed = 0;
     for (int t = 0; t < SLOTS; t++) begin
       free_slots.push_back(t);
       live_valid[t] = 1'b0;
@@ -1177,10 +1187,12 @@ module tb_egress;
              cov_abort_beats, cov_poison_beats, cov_backpressure, cov_open_checks, cov_open_held);
     $display("cover: reads with beats 0 and 1 in two blocks %0d, pair reads across blocks %0d",
              cov_crossing_reads, cov_crossing_pairs);
+    $display("cover: reads released ahead of an older read of another stream %0d",
+             cov_done_passed);
     if (cov_null_beats < 3 || cov_flush_reads == 0 || cov_cut_reads == 0 ||
         cov_abort_beats == 0 || cov_poison_beats == 0 || cov_backpressure == 0 ||
         cov_open_checks == 0 || cov_open_held == 0 || cov_crossing_reads < 10 ||
-        cov_crossing_pairs < 4) begin
+        cov_crossing_pairs < 4 || cov_done_passed < 10) begin
       fail("a cover point was never reached");
     end
     $display("%s: %0d descriptors, %0d beats, %0d errors", test_name, desc_count, beats_out,
