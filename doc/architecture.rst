@@ -805,7 +805,7 @@ write (up to 8 cycles) and for deficit round-robin.
 The measured figures agree. ``make tb_latency_large`` and ``make tb_latency_small`` each find
 16 cycles for a descriptor that starts on a beat, one that starts 0x13 bytes into a beat and one
 that starts off a DW boundary. With 150 descriptors loading the other streams they report a mean
-of 17.2 cycles (worst 22) on the large build and 28.2 cycles (worst 40) on the small build, for
+of 16.9 cycles (worst 20) on the large build and 28.2 cycles (worst 36) on the small build, for
 which there is no target.
 
 Sweeps add nothing to this count, because event items only take head cycles that no completion
@@ -849,7 +849,7 @@ on one function and with one-read descriptors, each against its target. The rele
 grants one read a cycle to a single stream whose reads are done, however long its list, which
 ``make unit_release`` checks with done one-beat reads of one stream.
 
-``make tb_throughput_large`` measures 0.8498 full output beats a cycle over 200,000 cycles under
+``make tb_throughput_large`` measures 0.8499 full output beats a cycle over 200,000 cycles under
 the conditions of the target, after 30,000 cycles of warm-up.
 
 With every stream on one function and every read one output beat long (MRRS 128 and 4 KiB

@@ -330,5 +330,5 @@ working concrete reads through the writer and the egress and by sweeping traffic
      - Accepted. The bound is set by the buffer size, not the banks, so every one-beat rate is
        given with its round trip.
      - ``tb_throughput_mrrs128_large`` measures one-beat reads at a round trip of 300 to 900 cycles
-       (0.7056 output beats a cycle, where the 504 tags open to new reads bound the rate first)
+       (0.7058 output beats a cycle, where the 504 tags open to new reads bound the rate first)
 

@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Cycle breakdown of a top-level test run with +perf=N.
-
-Reads the test log, takes the probe lines that bracket the test's measured window and prints
-each counter per cycle of the window, with the bank counters summed over the banks.
-"""
+"""Cycle breakdown of a probed test run"""
 
 import re
 import sys
@@ -42,7 +38,7 @@ def main():
         print("no probe lines in the log, run with +perf=N", file=sys.stderr)
         return 1
 
-    # Widest probe interval inside the window
+    # Take the widest probe interval inside the window and sum the banks
     first = min((c for c in top if c >= window[0]), default=None)
     last = max((c for c in top if c <= window[1]), default=None)
     if first is None or last is None or last <= first:
