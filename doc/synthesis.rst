@@ -97,8 +97,9 @@ timed against the port budgets of the constraints, which are stricter than most 
 in the whole design, so a unit that misses alone can meet the clock at the top. The row of
 ``gfr_top`` (large) was measured once after every change named under `Tightest paths`_, and that of
 ``gfr_top`` (small) with the netlist simulation. The rows of ``gfr_req_splitter``,
-``gfr_cpl_check``, ``gfr_release_seq`` and ``gfr_egress`` were measured after the timing changes
-named under `Tightest paths`_, and ``gfr_buf_writer`` after the start beat of each read was added.
+``gfr_cpl_check`` and ``gfr_release_seq`` were measured after the timing changes named under
+`Tightest paths`_, ``gfr_buf_writer`` after the start beat of each read was added, and
+``gfr_egress`` and ``gfr_buffer`` after the bank rule and the egress's second job were added.
 The other rows come from earlier runs of the same targets and have not been taken again since.
 
 .. list-table::
@@ -186,12 +187,12 @@ The other rows come from earlier runs of the same targets and have not been take
      - 868
    * - ``gfr_buffer``
      - ``make synth-unit UNIT=gfr_buffer``
-     - 78,115
-     - 20,736
+     - 78,602
+     - 20,768
      - 16
-     - 56,120
-     - 43
-     - 439
+     - 56,141
+     - 39
+     - 379
    * - ``gfr_scoreboard``
      - ``make synth-unit UNIT=gfr_scoreboard``
      - 3,773
@@ -210,12 +211,12 @@ The other rows come from earlier runs of the same targets and have not been take
      - 539
    * - ``gfr_egress``
      - ``make synth-unit UNIT=gfr_egress``
-     - 49,784
-     - 10,333
+     - 50,844
+     - 10,392
      - 37
-     - 16,832
-     - 7
-     - 396
+     - 16,941
+     - 4
+     - --
    * - ``gfr_regs``
      - ``make synth-unit UNIT=gfr_regs``
      - 15,152
@@ -338,8 +339,11 @@ The units were also synthesized alone after their fixes. ``make synth-unit UNIT=
 shows a worst slack of -9 ps under ideal clocks, on the path from the registered credit take
 through the grant sizing into the spare grant register, where the take result fans out to the
 credits of all 64 streams. This figure was taken after the candidate pick became one rotation
-over all streams. ``make synth-unit UNIT=gfr_egress`` shows a worst slack of 51 ps under ideal
-clocks, from the lookup stage into the job queue, and 101 ps into the mixed beat register.
+over all streams. ``make synth-unit UNIT=gfr_egress`` shows a worst slack of 38 ps under ideal
+clocks, from the lookup stage into the job queue, and 43 ps from the bank grant into the job queue.
+The second job is taken on ``brd_busy`` alone, not on its grant, which took the grant through the
+take into every entry of the job queue and missed by 25 ps. ``make synth-unit UNIT=gfr_buffer``
+shows 68 ps under ideal clocks.
 ``make synth-unit UNIT=gfr_cpl_check`` shows -4 ps after the event item slots were added, on the
 cancel pick tree's group pointer, a net that layout will buffer. ``make synth-unit
 UNIT=gfr_req_splitter`` shows -220 ps, set by the unit's input budget on paths from its

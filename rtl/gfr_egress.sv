@@ -194,7 +194,7 @@ module gfr_egress
   logic       [      SLOTS-1:0]             slot_done;
 
   // Job queue
-  job_t                                     job_queue  [JOB_DEPTH];
+  job_t                                     job_queue         [JOB_DEPTH];
   logic                                     job_push;
   logic                                     job_pop;
   job_t                                     job;
@@ -525,7 +525,10 @@ module gfr_egress
       && (alt.end_beat == alt.first_beat + HB_W'(1)) && !(alt.lag && (alt.first_beat == '0))
       && (alt.stream != job.stream);
   assign alt_request = head_blocked && alt_single && space_ok && alt_need && !brd_busy[alt_bank];
-  assign take_alt = alt_request && brd_gnt[alt_bank];
+
+  // Take the second job on the busy flags alone. A bank grants every read while it is not busy,
+  // and leaving the grant out keeps it off the enables of the job queue.
+  assign take_alt = alt_request;
 
   // Take a token when its banks grant
   assign x_ok = !x_need || (x_request && brd_gnt[x_bank]);
