@@ -76,7 +76,7 @@ module gfr_bank
   // the count alone, so a queue of two keeps the bank for reads until a third write arrives. The
   // writer puts at most one write more than there are cycles into a bank over any run of cycles, so
   // a queue of three only ever receives one write in a cycle and never overflows.
-  assign arrivals = COUNT_W'(push[0]) + COUNT_W'(push[1]);
+  assign arrivals   = COUNT_W'(push[0]) + COUNT_W'(push[1]);
   assign must_write = (32'(queue_count) + 32'(arrivals)) >= DEPTH;
 
   // Age each entry from its push. Entry i needs i + 1 writes, so it is urgent once its age plus i

@@ -76,7 +76,7 @@ module gfr_perf_probe #(
 
   initial begin
     enabled = $value$plusargs("perf=%d", every) != 0;
-    cycles = 0;
+    cycles  = 0;
     for (int i = 0; i < N; i++) count[i] = 0;
   end
 
@@ -174,7 +174,7 @@ module gfr_perf_bank #(
 
   initial begin
     enabled = $value$plusargs("perf=%d", every) != 0;
-    cycles = 0;
+    cycles  = 0;
     for (int i = 0; i < N; i++) count[i] = 0;
   end
 

@@ -1187,8 +1187,7 @@ module tb_egress;
              cov_abort_beats, cov_poison_beats, cov_backpressure, cov_open_checks, cov_open_held);
     $display("cover: reads with beats 0 and 1 in two blocks %0d, pair reads across blocks %0d",
              cov_crossing_reads, cov_crossing_pairs);
-    $display("cover: reads released ahead of an older read of another stream %0d",
-             cov_done_passed);
+    $display("cover: reads released ahead of an older read of another stream %0d", cov_done_passed);
     if (cov_null_beats < 3 || cov_flush_reads == 0 || cov_cut_reads == 0 ||
         cov_abort_beats == 0 || cov_poison_beats == 0 || cov_backpressure == 0 ||
         cov_open_checks == 0 || cov_open_held == 0 || cov_crossing_reads < 10 ||

@@ -154,7 +154,7 @@ module tb_buffer;
           arrivals++;
         end
       end
-      fill = queued + arrivals >= int'(DEPTH);
+      fill   = queued + arrivals >= int'(DEPTH);
       urgent = 1'b0;
       for (int i = 0; i < queued; i++) begin
         if (pending[b][i].age > int'(WAIT_LIMIT)) begin
@@ -166,8 +166,14 @@ module tb_buffer;
       end
       write_wins = queued > 0 && (!brd_valid[b] || fill || urgent);
       if (brd_busy[b] != (queued > 0 && (fill || urgent))) begin
-        fail($sformatf("bank %0d busy %0d with %0d queued, %0d arriving, urgent %0d", b,
-                       brd_busy[b], queued, arrivals, urgent));
+        fail($sformatf(
+             "bank %0d busy %0d with %0d queued, %0d arriving, urgent %0d",
+             b,
+             brd_busy[b],
+             queued,
+             arrivals,
+             urgent
+             ));
       end
       if (bwr_done[b] != write_wins || (brd_valid[b] && brd_gnt[b] == write_wins)) begin
         fail($sformatf(

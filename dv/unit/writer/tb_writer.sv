@@ -827,7 +827,7 @@ module tb_writer;
             arrivals++;
           end
         end
-        fill = queued > 0 && queued + arrivals >= int'(DEPTH);
+        fill   = queued > 0 && queued + arrivals >= int'(DEPTH);
         urgent = 1'b0;
         for (int i = 0; i < queued; i++) begin
           if (pend_age[b][i] + i >= int'(WAIT_LIMIT)) begin
