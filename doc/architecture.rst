@@ -849,7 +849,7 @@ on one function and with one-read descriptors, each against its target. The rele
 grants one read a cycle to a single stream whose reads are done, however long its list, which
 ``make unit_release`` checks with done one-beat reads of one stream.
 
-``make tb_throughput_large`` measures 0.8499 full output beats a cycle over 200,000 cycles under
+``make tb_throughput_large`` measures 0.8500 full output beats a cycle over 200,000 cycles under
 the conditions of the target, after 30,000 cycles of warm-up.
 
 With every stream on one function and every read one output beat long (MRRS 128 and 4 KiB
