@@ -581,7 +581,8 @@ Lookup     Build the job (host beats to read, received byte bound, lag and resid
            push it into the job queue (4 entries)
 Sequence   One token a cycle from the head job: a bank read of one host beat, of host beats
            0 and 1 together for an unaligned first read, or a residue flush at descriptor
-           end. The token waits for its bank grants and for output room
+           end. The token waits for its bank grants and for output room. While a write
+           holds the head's bank, a one-token job second in the queue can go instead
 Mask       Masks of received bytes, error parts below and above the descriptor offset,
            TKEEP and TLAST, read the stream's residue
 Mix        Bank data arrives. Zero bytes not received, merge the residue above the offset
@@ -601,6 +602,14 @@ finds the output queue empty and the output register free goes straight on to th
 which takes it in the same cycle as the queue would have, so the mixed beat register adds no
 latency. Otherwise it is pushed, and it always finds room because the sequence stage reserves a
 place in the queue or the output register for every beat in flight.
+
+The job queue is a shift register, so that its second job can leave ahead of the head. When a
+write holds the bank of the head's next host beat (``brd_busy``), the sequencer takes the second
+job instead, provided it belongs to another stream, leaves in a single token that reads one host
+beat, its own bank is free and the output has room. The head keeps its sequencer state and goes on
+in a later cycle. Jobs of one stream never pass each other, so the residue, the open flags and the
+output order of each stream are unchanged, and a bank conflict no longer costs an output cycle
+while another stream's one-beat job is queued.
 
 Residue forwarding covers a grant that follows one of the same stream. The residue RAM is read in
 the mask stage, one cycle ahead of the mix, and misses a residue written by the mix stage in that
@@ -734,25 +743,36 @@ stream pattern.
 =======================  ====================================================
 Parameter                Value
 =======================  ====================================================
-Write queue depth        3 entries (``MARK + 1``)
-High-water mark          2 queued writes (``MARK``)
+Write queue depth        3 entries (``DEPTH``)
 Age limit                8 cycles (``WAIT_LIMIT``)
 Read latency             data and poison 2 cycles after the grant
 Write completion         ``bwr_done`` in the cycle the write is performed
 =======================  ====================================================
 
-The head write is performed when the queue holds at least ``MARK`` writes, when it has waited
-``WAIT_LIMIT`` cycles behind reads, or when the egress does not ask for the bank. Otherwise the
-egress read is granted. A queued write is therefore performed within 8 cycles, which keeps the
-writer's report queue bounded.
+An egress read wins the bank whenever the queue can wait. The head write is performed instead in
+three cases:
+
+- The queue count plus this cycle's pushes reaches the depth.
+- A queued write would otherwise pass the age limit. Each entry counts its age from its push, and
+  entry i, which needs i + 1 writes to leave, is urgent once its age plus i reaches 8.
+- The egress does not ask for the bank.
+
+Every write is therefore performed within 8 cycles of entering the queue, which keeps the writer's
+report queue bounded. The first two cases do not depend on the read, and the bank shows them on
+``brd_busy``, so the egress knows in the same cycle which banks will refuse a read. A queue of two
+writes keeps the bank for reads until a third write arrives, because a write is taken only for the
+push that would fill the queue.
 
 The queue bound follows from the writer. Its two writes of one cycle are the beat and the spill
 of one completion, at positions p and p + 1 of one read. The low bank bit is the low bit of the
 beat in the block, which is the low bit of the position even when p + 1 starts the next block,
 because a block holds an even number of beats. The two writes therefore differ in the low bank bit,
-and a bank receives at most one write a cycle. At two or more queued writes one write is performed
-every cycle, so the count never rises above two and the third entry is spare. ``a_no_overflow`` and
-``a_bound`` in ``gfr_bank`` check the bound of three, ``a_writes_split`` and ``a_pair_positions``
+and a bank receives at most one write a cycle. A queue of two that receives a write performs one
+in the same cycle, so the count never rises above two. The third entry is needed by the weaker rule
+that the bank proof assumes, at most one write more than there are cycles over any run. Under it the
+count reaches three only after a cycle with two writes to the bank, and falls back after the next
+cycle without one. ``a_no_overflow`` and ``a_bound`` in ``gfr_bank`` check the bound of three,
+``a_write_age`` checks the age limit, ``a_writes_split`` and ``a_pair_positions``
 in ``gfr_buf_writer`` check the bank rule, and ``a_beat_position`` and ``a_spill_position`` check
 each write address against its position. The same argument puts host beats 0 and 1 of an egress
 pair read in different banks. With s > 0 they can sit in different blocks (host beats 0 and 1 of a
@@ -805,7 +825,7 @@ write (up to 8 cycles) and for deficit round-robin.
 The measured figures agree. ``make tb_latency_large`` and ``make tb_latency_small`` each find
 16 cycles for a descriptor that starts on a beat, one that starts 0x13 bytes into a beat and one
 that starts off a DW boundary. With 150 descriptors loading the other streams they report a mean
-of 17.2 cycles (worst 22) on the large build and 28.2 cycles (worst 40) on the small build, for
+of 16.9 cycles (worst 20) on the large build and 28.2 cycles (worst 36) on the small build, for
 which there is no target.
 
 Sweeps add nothing to this count, because event items only take head cycles that no completion
@@ -849,15 +869,34 @@ on one function and with one-read descriptors, each against its target. The rele
 grants one read a cycle to a single stream whose reads are done, however long its list, which
 ``make unit_release`` checks with done one-beat reads of one stream.
 
-``make tb_throughput_large`` measures 0.8498 full output beats a cycle over 200,000 cycles under
+``make tb_throughput_large`` measures 0.8500 full output beats a cycle over 200,000 cycles under
 the conditions of the target, after 30,000 cycles of warm-up.
 
 With every stream on one function and every read one output beat long (MRRS 128 and 4 KiB
 descriptors on the large build, 32-byte descriptors on the small one), each output beat costs one
 write and one read of a bank, and the start beat spreads these over the four banks. Completions
-return after 40 to 80 cycles. ``make tb_split_rate_func_large`` measures 0.9880 read requests and
-0.9721 output beats a cycle over 20,000 cycles, and ``make tb_split_rate_func_small`` measures
-0.9674 and 0.9675, against a target of one read a cycle that passes at 0.95.
+return after 40 to 80 cycles. The target is one read a cycle, and the test passes at 0.99.
+
+=====================================  ====================  ====================
+Figure (per cycle)                     Large                 Small
+=====================================  ====================  ====================
+Read requests                          1.0000                0.9908
+Output beats                           0.9947                0.9908
+Egress waits on a busy bank            0.0054                0.0092
+Second job taken past a busy bank      0.0052                0.0032
+Egress idle                            0                     0
+Reads in flight, mean                  143                   114
+=====================================  ====================  ====================
+
+The rates come from ``make tb_split_rate_func_large`` and ``make tb_split_rate_func_small``
+over 20,000 cycles. The other rows are the probe counts of the same runs with ``+perf=500``, over
+the 19,500 cycles between the probe lines inside the window. Every lost output cycle is a cycle in
+which the bank of the head's beat held a queue of two writes and received a third, while no
+one-beat job of another stream was queued behind the head. No read was refused for the age limit.
+The job queue seldom holds a second job in this test, because grants arrive one a cycle and the
+sequencer takes them as fast, so most conflicts find nothing to take instead. In the small build
+the reads in flight keep the tag pool near its issue limit of 128 tags, so the read requests
+follow the output rate.
 
 Function reset
 --------------

@@ -126,6 +126,15 @@ Each test runs on the large and small builds unless the table says otherwise, as
 ``smoke`` and ``random`` also run in the second simulator as ``tb_sim2_<test>_<build>``, and
 ``random_live`` on the small build, with the property modules of the formal proofs bound in.
 
+Every Verilator build of the top-level testbench also holds the cycle accounting probe
+``dv/perf/gfr_perf_probe.sv``, bound into ``gfr_top`` and each ``gfr_bank``. It stays silent
+unless the run is given ``+perf=N``, and then prints its running counts every N cycles: output
+beats, read requests and why none was offered, what the egress sequencer did in each cycle, and
+each bank's reads, refused reads and queue depths. ``dv/scripts/perf_breakdown.py`` takes a test
+log and prints each count per cycle over the test's measured window. For example, you can run
+``build/tb_large/Vgfr_top +test=split_rate_func +name=tb_split_rate_func_large +seed=1 +perf=500``
+and pass its output to the script.
+
 Unit tests
 ----------
 
@@ -314,7 +323,7 @@ zero and the right byte count and lower address.
      - ``gfr_split_issue``
      - ``tb_dr1_race_small``, ``tb_dr1_stall_small``, ``tb_dr2_small``, ``tb_dr3_small`` and 10 more
    * - ``c_bank_queue_mark``
-     - A bank write queue reaches its mark
+     - A bank write queue holds two writes, so the next push takes the bank
      - ``gfr_bank``
      - ``tb_dr2_small``, ``tb_dr4_small``, ``tb_errors_desc_small``, ``tb_func_reset_64_small`` and 13 more
    * - ``c_commit_wait``
