@@ -378,14 +378,17 @@ module gfr_req_splitter
 
   // Advance the picked stream
   // The next read starts on an MRRS boundary of the code the stream was cut with, so it is
-  // the smaller of that MRRS and what is left.
+  // the smaller of that MRRS and what is left. Its block count and last flag are written in
+  // P1, because the pick may take the stream again in the next cycle. Its length and the
+  // bytes after it are written one cycle later from registers, to keep the 64-way select of
+  // the picked stream off the subtract and the fan-out to every stream.
   next_t                     cur;
   logic                      cur_first;
   logic  [   READ_LEN_W-1:0] cur_mrrs_bytes;
   logic                      after_full;
-  logic  [   READ_LEN_W-1:0] next_len;
-  logic  [   DESC_LEN_W-1:0] next_after;
   logic                      next_last;
+  logic  [READ_BLOCKS_W-1:0] mrrs_nblocks;
+  logic  [READ_BLOCKS_W-1:0] tail_nblocks;
   logic  [READ_BLOCKS_W-1:0] next_nblocks;
 
   assign cur = st_next[p1_stream][0];
@@ -395,10 +398,40 @@ module gfr_req_splitter
   assign read_go = p1_valid && (p1_kind == PICK_READ);
   assign recut_go = p1_valid && (p1_kind == PICK_RECUT);
   assign after_full = cur.after >= DESC_LEN_W'(cur_mrrs_bytes);
-  assign next_len = after_full ? cur_mrrs_bytes : cur.after[READ_LEN_W-1:0];
   assign next_last = cur.after <= DESC_LEN_W'(cur_mrrs_bytes);
-  assign next_after = cur.after - DESC_LEN_W'(next_len);
-  assign next_nblocks = blocks_of({1'b0, next_len});
+  assign mrrs_nblocks = blocks_of({1'b0, cur_mrrs_bytes});
+  assign tail_nblocks = blocks_of({1'b0, cur.after[READ_LEN_W-1:0]});
+  assign next_nblocks = after_full ? mrrs_nblocks : tail_nblocks;
+
+  // Register the step of the current descriptor
+  logic                  step_valid;
+  logic [   STREAMS-1:0] step_gnt;
+  logic                  step_full;
+  logic [READ_LEN_W-1:0] step_mrrs_bytes;
+  logic [DESC_LEN_W-1:0] step_after;
+  logic [READ_LEN_W-1:0] step_len;
+  logic [DESC_LEN_W-1:0] step_rest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid      <= 1'b0;
+      step_gnt        <= '0;
+      step_full       <= 1'b0;
+      step_mrrs_bytes <= '0;
+      step_after      <= '0;
+    end else begin
+      step_valid <= read_go && !cur.last;
+      if (read_go) begin
+        step_gnt        <= p1_gnt;
+        step_full       <= after_full;
+        step_mrrs_bytes <= cur_mrrs_bytes;
+        step_after      <= cur.after;
+      end
+    end
+  end
+
+  assign step_len  = step_full ? step_mrrs_bytes : step_after[READ_LEN_W-1:0];
+  assign step_rest = step_after - DESC_LEN_W'(step_len);
 
   assign pop_valid = p1_valid && p1_pop;
   always_comb begin
@@ -495,10 +528,14 @@ module gfr_req_splitter
       st_recut_d[s] = st_recut[s];
       count = st_count[s];
 
+      // Finish the step begun in the last cycle
+      if (step_valid && step_gnt[s]) begin
+        st_next_d[s][0].len   = step_len;
+        st_next_d[s][0].after = step_rest;
+      end
+
       // Step the current descriptor
       if (here_p1 && read_go && !st_next[s][0].last) begin
-        st_next_d[s][0].len = next_len;
-        st_next_d[s][0].after = next_after;
         st_next_d[s][0].nblocks = next_nblocks;
         st_next_d[s][0].last = next_last;
         st_first_d[s] = 1'b0;
@@ -732,6 +769,11 @@ module gfr_req_splitter
       pick_gnt
   ) && ((pick_gnt & ~eligible) == '0))
   else $error("gfr_req_splitter: pick grant not one-hot or not eligible");
+
+  a_step_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_valid |-> !(p1_valid && |(p1_gnt & step_gnt)))
+  else $error("gfr_req_splitter: stream %0d picked while its step is unfinished", p1_stream);
 
   a_no_repick :
   assert property (@(posedge clk) disable iff (!rst_n) !(p1_valid && |(p1_gnt & pick_gnt)))

@@ -78,7 +78,7 @@ module gfr_split_cut
   logic       [     READ_BLOCKS_W-1:0]              p2_nblocks;
   logic                                             p2_first;
   logic                                             p2_last;
-  logic       [        DESC_LEN_W-1:0]              p2_rem;
+  logic       [        DESC_LEN_W-1:0]              p2_after;
   logic       [         TIMEOUT_W-1:0]              p2_timeout;
 
   logic                                             p3_valid;
@@ -170,7 +170,7 @@ module gfr_split_cut
       p2_nblocks <= pick_nblocks;
       p2_first   <= pick_first;
       p2_last    <= pick_last;
-      p2_rem     <= pick_after + DESC_LEN_W'(pick_len);
+      p2_after   <= pick_after;
       p2_timeout <= pick_timeout;
     end
   end
@@ -195,8 +195,8 @@ module gfr_split_cut
       p3_nblocks <= p2_nblocks;
       p3_first   <= p2_first;
       p3_last    <= p2_last;
-      p3_rem     <= p2_rem;
-      p3_off     <= stored_desc.length - p2_rem;
+      p3_rem     <= p2_after + DESC_LEN_W'(p2_len);
+      p3_off     <= stored_desc.length - p2_after - DESC_LEN_W'(p2_len);
       p3_timeout <= p2_timeout;
       p3_addr    <= stored_desc.addr;
       p3_irq     <= stored_desc.irq_on_done;
