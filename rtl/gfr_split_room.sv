@@ -203,7 +203,8 @@ module gfr_split_room
 
   // Keep a reservation until the pools' counts have taken it over
   // The pools update their counts within two cycles of a take. A dropped read gives its
-  // reservation back one cycle later, which only delays headroom.
+  // reservation back from the registered cancel, one cycle after the cancel, to keep the
+  // queue head's function lookup off the count adders. That only delays headroom.
   logic [RELEASE_DELAY-1:0]                    start_q;
   logic [RELEASE_DELAY-1:0][       FUNC_W-1:0] start_func_q;
   logic [RELEASE_DELAY-1:0][     STREAM_W-1:0] start_stream_q;
@@ -249,18 +250,16 @@ module gfr_split_room
   logic                     release_soon;
   logic [       FUNC_W-1:0] release_soon_func;
   logic [READ_BLOCKS_W-1:0] release_soon_nblocks;
-  logic                     cancel_soon;
 
   assign release_valid        = start_q[RELEASE_DELAY-1];
   assign release_func         = start_func_q[RELEASE_DELAY-1];
   assign release_stream       = start_stream_q[RELEASE_DELAY-1];
   assign release_nblocks      = start_nblocks_q[RELEASE_DELAY-1];
 
-  // Take off the release and cancel of the next cycle, one stage ahead
+  // Take off the release of the next cycle, one stage ahead
   assign release_soon         = start_q[RELEASE_DELAY-2];
   assign release_soon_func    = start_func_q[RELEASE_DELAY-2];
   assign release_soon_nblocks = start_nblocks_q[RELEASE_DELAY-2];
-  assign cancel_soon          = cancel_valid && !head_flush;
 
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
@@ -270,14 +269,14 @@ module gfr_split_room
 
       add_here = p1_charge && (p1_func == FUNC_W'(f));
       release_next = release_soon && (release_soon_func == FUNC_W'(f));
-      cancel_next = cancel_soon && (head_func == FUNC_W'(f));
+      cancel_next = cancel_q && (cancel_func_q == FUNC_W'(f));
 
       tag_infl_base_next[f] = tag_infl_base[f] + TAG_INFL_W'(add_here) -
           TAG_INFL_W'(release_next) - TAG_INFL_W'(cancel_next);
       func_blk_infl_base_next[f] = func_blk_infl_base[f] +
           (add_here ? BLK_INFL_W'(p1_nblocks) : '0) -
           (release_next ? BLK_INFL_W'(release_soon_nblocks) : '0) -
-          (cancel_next ? BLK_INFL_W'(head_nblocks) : '0);
+          (cancel_next ? BLK_INFL_W'(cancel_nblocks_q) : '0);
     end
     for (int s = 0; s < STREAMS; s++) begin
       logic add_here;
@@ -386,15 +385,13 @@ module gfr_split_room
   end
 
   for (genvar f = 0; f < FUNCS; f++) begin : g_func_check
-    // The kept counts trail the full ones by exactly this cycle's releases and cancels
+    // The kept counts trail the full ones by exactly this cycle's releases
     a_base_counts :
     assert property (@(posedge clk) disable iff (!rst_n)
         (tag_infl_base[f] == tag_infl[f] -
-         TAG_INFL_W'(release_valid && (release_func == FUNC_W'(f))) -
-         TAG_INFL_W'(cancel_q && (cancel_func_q == FUNC_W'(f)))) &&
+         TAG_INFL_W'(release_valid && (release_func == FUNC_W'(f)))) &&
         (func_blk_infl_base[f] == func_blk_infl[f] -
-         ((release_valid && (release_func == FUNC_W'(f))) ? BLK_INFL_W'(release_nblocks) : '0) -
-         ((cancel_q && (cancel_func_q == FUNC_W'(f))) ? BLK_INFL_W'(cancel_nblocks_q) : '0)))
+         ((release_valid && (release_func == FUNC_W'(f))) ? BLK_INFL_W'(release_nblocks) : '0)))
     else $error("gfr_split_room: kept reservation counts of function %0d are off", f);
 
     a_headroom_covers_charge :
