@@ -61,6 +61,8 @@ module gfr_free_pool
   logic [    COUNT_W-1:0]            removed;
   logic [    COUNT_W-1:0]            keep_count;
   logic [    ENTRIES-1:0]            take_mask;
+  logic [    ENTRIES-1:0]            taken_mask;
+  logic [    ENTRIES-1:0]            in_use_q;
 
   // Summarize each group
   always_comb begin
@@ -106,6 +108,39 @@ module gfr_free_pool
   assign remove1 = take1 && (queued >= COUNT_W'(2));
   assign removed = COUNT_W'(remove0) + COUNT_W'(remove1);
 
+  // Register the takes before the in-use map
+  // A take arrives late in the cycle, and its decode reaches every entry. It is registered
+  // first and ORed into the map's output, so the map reads as if it were written at once.
+  logic             take0_q;
+  logic             take1_q;
+  logic [IDX_W-1:0] head0_q;
+  logic [IDX_W-1:0] head1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take0_q <= 1'b0;
+      take1_q <= 1'b0;
+      head0_q <= '0;
+      head1_q <= '0;
+    end else begin
+      take0_q <= take0;
+      take1_q <= take1;
+      head0_q <= head0;
+      head1_q <= head1;
+    end
+  end
+
+  always_comb begin
+    taken_mask = '0;
+    if (take0_q) begin
+      taken_mask[head0_q] = 1'b1;
+    end
+    if (take1_q) begin
+      taken_mask[head1_q] = 1'b1;
+    end
+  end
+
+  // Decode this cycle's takes for the checks
   always_comb begin
     take_mask = '0;
     if (take0) begin
@@ -140,11 +175,13 @@ module gfr_free_pool
     queued_d = keep_count + COUNT_W'(pick_valid);
   end
 
+  assign in_use = in_use_q | taken_mask;
+
   // Update state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_map   <= '1;
-      in_use     <= '0;
+      in_use_q   <= '0;
       group_any  <= '0;
       group_low  <= '0;
       last_group <= '0;
@@ -152,7 +189,7 @@ module gfr_free_pool
       queued     <= '0;
     end else begin
       free_map   <= (free_map & ~pick_mask) | release_mask;
-      in_use     <= (in_use & ~release_mask) | take_mask;
+      in_use_q   <= in_use & ~release_mask;
       group_any  <= group_any_d;
       group_low  <= group_low_d;
       last_group <= pick_valid ? (GROUPS'(1) << pick_group) : '0;

@@ -85,6 +85,10 @@ module gfr_tag_mgr
 
   // Slot owners
   logic [   TAGS-1:0][ FUNC_W-1:0] slot_func;
+  logic                            alloc_q;
+  logic [  TAG_W-1:0]              alloc_slot_q;
+  logic [ FUNC_W-1:0]              alloc_idx_q;
+  logic [   TAGS-1:0]              alloc_hit;
   logic                            take_tag;
   logic [   TAGS-1:0]              slot_bulk_mask;
   logic [   TAGS-1:0]              tag_bulk_mask;
@@ -143,7 +147,8 @@ module gfr_tag_mgr
   // quarantine takes it over.
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
-      slot_bulk_mask[t] = clear_valid && slots_in_use[t] && slot_func[t] == clear_idx;
+      slot_bulk_mask[t] = clear_valid && slots_in_use[t] &&
+          (alloc_hit[t] ? (alloc_idx_q == clear_idx) : (slot_func[t] == clear_idx));
       tag_bulk_mask[t]  = clear_valid && charged[t] && tag_func[t] == clear_idx &&
           !(quar_q_valid && quar_q_tag == TAG_W'(t));
     end
@@ -259,14 +264,35 @@ module gfr_tag_mgr
   );
 
   // Track which map holds the current tag of each slot, and its owner
+  // The allocation is registered before it is written, because it arrives late from the
+  // splitter's queue head. Readers in the next cycle take the registered allocation instead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q      <= 1'b0;
+      alloc_slot_q <= '0;
+      alloc_idx_q  <= '0;
+    end else begin
+      alloc_q      <= alloc_valid;
+      alloc_slot_q <= slot_head0;
+      alloc_idx_q  <= alloc_idx;
+    end
+  end
+
+  always_comb begin
+    alloc_hit = '0;
+    if (alloc_q) begin
+      alloc_hit[alloc_slot_q] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reissued  <= '0;
       slot_func <= '0;
     end else begin
-      if (alloc_valid) begin
-        slot_func[slot_head0] <= alloc_idx;
-        reissued[slot_head0]  <= 1'b0;
+      if (alloc_q) begin
+        slot_func[alloc_slot_q] <= alloc_idx_q;
+        reissued[alloc_slot_q]  <= 1'b0;
       end
       if (realloc_valid) begin
         reissued[realloc_slot[TAG_W-1:0]] <= 1'b1;
@@ -285,7 +311,7 @@ module gfr_tag_mgr
       return_func      <= '0;
     end else begin
       release_pending  <= map_read;
-      release_reissued <= reissued[free_slot];
+      release_reissued <= reissued[free_slot] && !alloc_hit[free_slot];
       release_func     <= slot_free.func[FUNC_W-1:0];
       return_valid     <= release_pending;
       return_tag       <= tag_release_tag[TAG_W-1:0];
@@ -439,7 +465,8 @@ module gfr_tag_mgr
 
   a_realloc_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      realloc_valid |-> slot_func[realloc_slot[TAG_W-1:0]] == realloc_idx)
+      realloc_valid |-> (alloc_hit[realloc_slot[TAG_W-1:0]] ? alloc_idx_q :
+      slot_func[realloc_slot[TAG_W-1:0]]) == realloc_idx)
   else $error("gfr_tag_mgr: reissue for slot %0d names another function", realloc_slot);
 
   a_realloc_avail :
