@@ -311,7 +311,7 @@ module gfr_tag_mgr
       return_func      <= '0;
     end else begin
       release_pending  <= map_read;
-      release_reissued <= reissued[free_slot] && !alloc_hit[free_slot];
+      release_reissued <= reissued[free_slot] && !(alloc_q && (alloc_slot_q == free_slot));
       release_func     <= slot_free.func[FUNC_W-1:0];
       return_valid     <= release_pending;
       return_tag       <= tag_release_tag[TAG_W-1:0];
