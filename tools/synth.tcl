@@ -102,4 +102,9 @@ report_estimate -path_count $opt(-paths)
 report_checks -path_count $opt(-paths) -format end
 report_checks -path_count 10
 
+# Paths inside a unit, which the port budgets would otherwise hide behind its input paths
+puts ""
+puts "Worst endpoints under ideal clocks from register to register:"
+report_checks -from [all_registers] -to [all_registers] -path_count $opt(-paths) -format end
+
 puts "==== end"
