@@ -170,9 +170,11 @@ Request splitter
 Stage      Work
 =========  ================================================================================
 Pick       Kind and eligibility of every stream from flops, then a round-robin grant
-P1         Step the stream's pre-cut read to the next one, read the descriptor store,
-           forward the read's charge to the headroom, pop the next descriptor
-P2         Descriptor data arrives, offset of the read in its descriptor
+P1         Select the stream's pre-cut read, write the next read's blocks and last flag,
+           read the descriptor store, forward the read's charge to the headroom, pop the
+           next descriptor
+P2         Descriptor data arrives, offset of the read in its descriptor, write the next
+           read's length and the bytes after it
 P3         Add the offset to the low 21 address bits
 P4         Carry into the high bits, host beats and output beats, push into the cut queue
            (8 entries)
@@ -189,6 +191,11 @@ read to the next MRRS boundary. The function's MRRS is read with the stream when
 the cut again enters these stages, and the cut records the code it used. When the current
 descriptor's last read is picked, the next one moves up, and a first cut that arrives in that cycle
 goes straight into the freed place, so a run of one-read descriptors keeps its pace.
+
+The step to the next read is split over two stages to keep the 64-way select of the P1 stream off
+the arithmetic. P1 writes the next read's block count and last flag, which the pick needs in the
+following cycle. P2 writes its length and the bytes after it from registers. The stream cannot
+reach P1 again before P2 has written, because it is not picked in the cycle after its own pick.
 
 A pick is one of three kinds:
 
@@ -217,8 +224,9 @@ headroom bits, one without that read's charge and one n places higher with it, a
 P1 function with its own selects between them late in the cycle. The stream in P1 cannot be
 picked, so its own limit needs no forwarding. The round-robin pointer of the pick moves one cycle
 late, from the registered pick in P1, to keep it off the pick path. A read's reservation is kept
-until two cycles after it takes its slot, when the pools' counts have taken it over, and a read
-cancelled at the queue head gives its reservation back one cycle later.
+until two cycles after it takes its slot, when the pools' counts have taken it over. A read
+cancelled at the queue head gives its reservation back two cycles later, from the registered
+cancel, which keeps the lookup of the head's function off the count adders.
 
 A halted stream is cut into flush reads instead. A flush read needs a slot and room in the cut
 queue only, is not charged, and carries no blocks. It is picked only while fewer than two of the
@@ -288,6 +296,12 @@ At a function free the tag manager returns, in one cycle, every slot in use that
 owns and every tag still charged to it. A tag that the checker quarantines in the same cycle stays
 out, because its quarantine takes it over. The count of free tags rises by the function's tag
 count.
+
+The take of the queue head arrives late in the cycle from the splitter. Each pool therefore
+registers its takes before it writes the in-use map, and ORs the registered take into the map's
+output, so the map reads as before. The tag manager also registers the allocation before it writes
+the slot's owner and clears its reissue bit, and a function free, a slot free or a reissue in the
+next cycle takes the owner and the bit from the registered allocation.
 
 The block allocator registers charges and frees on entry with their count updates decoded. A
 finished read's row returns its blocks in one cycle, and a function free returns every block the

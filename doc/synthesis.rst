@@ -39,7 +39,8 @@ The results go to ``build/syn/<top>_build<BUILD>/``:
      - Cells by type with their area, memories built from registers, and the total area
    * - ``timing.rpt``
      - Worst paths by the layout estimate, then the worst endpoints of the netlist under ideal
-       clocks and the ten worst of them in full
+       clocks and the ten worst of them in full, then the worst endpoints under ideal clocks of
+       the paths from register to register
    * - ``summary.txt``
      - Cells, registers, area and the slack by the layout estimate
    * - ``synth.log``
@@ -86,6 +87,11 @@ that layout will buffer still have their full fan-out there, so that list is pes
 show negative slack where the estimate meets the clock. Use it to find the logic behind a path,
 and the estimate to decide whether the path fails. Hold time is checked after layout.
 
+A unit's input paths start at its input delay, so in a unit run they usually head the list. The
+last list of ``timing.rpt`` leaves the ports out and shows the paths inside the unit. Note that
+synthesis trades a path's spare time for area once the clock is met, so the slack of a path that
+is not the worst says little about its depth.
+
 Measured results
 ----------------
 
@@ -96,9 +102,11 @@ marks a build that synthesis did not find loose, so it has no margin beyond its 
 timed against the port budgets of the constraints, which are stricter than most of its neighbours
 in the whole design, so a unit that misses alone can meet the clock at the top. The row of
 ``gfr_top`` (large) was measured once after every change named under `Tightest paths`_, and that of
-``gfr_top`` (small) with the netlist simulation. The rows of ``gfr_req_splitter``,
-``gfr_cpl_check``, ``gfr_release_seq`` and ``gfr_egress`` were measured after the timing changes
-named under `Tightest paths`_, and ``gfr_buf_writer`` after the start beat of each read was added.
+``gfr_top`` (small) with the netlist simulation. The rows of ``gfr_req_splitter`` and
+``gfr_tag_mgr`` were measured after the changes in the first two rows of the second table under
+`Tightest paths`_. The rows of ``gfr_cpl_check``, ``gfr_release_seq`` and ``gfr_egress`` were
+measured after the timing changes named there, and ``gfr_buf_writer`` after the start beat of each
+read was added.
 The other rows come from earlier runs of the same targets and have not been taken again since.
 
 .. list-table::
@@ -138,20 +146,20 @@ The other rows come from earlier runs of the same targets and have not been take
      - 376
    * - ``gfr_req_splitter``
      - ``make synth-unit UNIT=gfr_req_splitter``
-     - 108,801
-     - 17,992
+     - 109,360
+     - 18,106
      - 12
-     - 19,754
-     - 37
+     - 19,864
+     - 31
      - --
    * - ``gfr_tag_mgr``
      - ``make synth-unit UNIT=gfr_tag_mgr``
-     - 26,055
-     - 4,768
+     - 40,675
+     - 7,352
      - 8
-     - 6,334
-     - 16
-     - 665
+     - 8,280
+     - 34
+     - 656
    * - ``gfr_buf_alloc``
      - ``make synth-unit UNIT=gfr_buf_alloc``
      - 29,347
@@ -299,8 +307,9 @@ showed -231 ps, with the four paths of the first table at its top.
        empty.
 
 None of these endpoints is among the 200 worst of the new run. The worst endpoints under ideal
-clocks are now the ones below. They are not fixed yet, and each needs its change in the RTL before
-the large build is laid out whole.
+clocks of that run are the ones below. Each needs its change in the RTL before the large build is
+laid out whole. The first two rows have been changed in the RTL since, as their last column says,
+and the large build has not been synthesized again after that.
 
 .. list-table::
    :header-rows: 1
@@ -312,17 +321,21 @@ the large build is laid out whole.
    * - ``u_req_splitter.p1_stream``
      - ``u_req_splitter.st_next`` (the pre-cut read of every stream), ``u_cut.p2_rem``
      - -229
-     - The P1 stream selects its pre-cut read out of 64 (a net of 157 loads), the next cut is
-       added up in the same cycle, and the result fans out to every stream's register. Register the
-       selected pre-cut read and step it in the next stage, with the one stream in flight
-       forwarded to the pick.
+     - The P1 stream selected its pre-cut read out of 64 (a net of 157 loads), the next cut was
+       added up in the same cycle, and the result fanned out to every stream's register. Changed:
+       P1 now works out only the next read's block count and last flag, by a compare with the
+       MRRS, and P2 writes its length and the bytes after it from registers. The offset stage
+       adds the read's length in P2, so ``u_cut.p2_rem`` is replaced by ``u_cut.p2_after``.
    * - ``u_req_splitter.u_issue.u_cut_fifo.read_ptr``
      - ``u_tag_mgr.u_slot_pool.in_use``, ``u_tag_mgr.slot_func``,
        ``u_req_splitter.u_room.func_blk_infl_base``
      - -218
-     - The cut queue's head decides the cancel and the slot taken in the same cycle in which the
+     - The cut queue's head decided the cancel and the slot taken in the same cycle in which the
        slot's bits in the tag manager and the function's in-flight block count (an 8-bit ripple
-       add) are written. Register the head's take before the slot pool and the count update.
+       add) were written. Changed: each pool registers its takes before its in-use map, the tag
+       manager registers the allocation before the slot's owner, and the kept reservation counts
+       take a cancel from the registered cancel. The head still reaches the pools' prefetch
+       queues and the tag counts in its own cycle.
    * - Port ``rd_req_ready``
      - ``u_release_seq.u_list.behind``
      - -217
@@ -331,8 +344,8 @@ the large build is laid out whole.
        handshake.
 
 The ideal-clock list is pessimistic because nets that layout will buffer still carry their full
-fan-out there, but only the first of the three rows above is mostly fan-out, and all three stand
-as known misses until their fix is in.
+fan-out there, but only the first of the three rows above is mostly fan-out. All three stand as
+known misses until a run of ``make synth`` after their fix shows them met.
 
 The units were also synthesized alone after their fixes. ``make synth-unit UNIT=gfr_release_seq``
 shows a worst slack of -9 ps under ideal clocks, on the path from the registered credit take
@@ -341,13 +354,50 @@ credits of all 64 streams. This figure was taken after the candidate pick became
 over all streams. ``make synth-unit UNIT=gfr_egress`` shows a worst slack of 51 ps under ideal
 clocks, from the lookup stage into the job queue, and 101 ps into the mixed beat register.
 ``make synth-unit UNIT=gfr_cpl_check`` shows -4 ps after the event item slots were added, on the
-cancel pick tree's group pointer, a net that layout will buffer. ``make synth-unit
-UNIT=gfr_req_splitter`` shows -220 ps, set by the unit's input budget on paths from its
-``func_cfg``, ``stream_cfg`` and ``func_blks_used`` ports, which are registers in the whole design.
-Three paths that failed inside the splitter were fixed along the way: the group pick of the
-reissue tree, which now takes groups of 16 (-171 ps before), the per-stream busy count, which now
-counts a cancel one cycle late, and the first cut, which now looks up the function's MRRS one stage
-early (-145 ps before).
+cancel pick tree's group pointer, a net that layout will buffer.
+
+``make synth-unit UNIT=gfr_req_splitter`` shows -190 ps under ideal clocks after the changes of
+the first two rows above, against -233 ps in a run of the same target just before them. Both are
+set by the unit's input budget on paths from its ``func_cfg`` and ``func_blks_used`` ports, which
+are registers in the whole design. The list from register to register in its report shows -59 ps
+after the changes (-109 ps in the netlist before them, timed as described below), on the pick path from ``u_room.st_func_q`` through the headroom bits and the
+round-robin grant into the P1 registers, which is also the unit's tightest path by the layout
+estimate. Three paths that failed inside the splitter were fixed before this round: the group pick
+of the reissue tree, which now takes groups of 16 (-171 ps before), the per-stream busy count, which
+now counts a cancel one cycle late, and the first cut, which now looks up the function's MRRS one
+stage early (-145 ps before).
+
+``make synth-unit UNIT=gfr_tag_mgr`` shows 83 ps under ideal clocks after the changes and 41 ps
+before, on paths that the changes do not touch.
+
+In the units alone the paths of the first two rows met the clock before the changes as well, so the
+gain shows in their logic rather than in the units' worst slack. The table below gives these paths
+in the netlists that the runs of ``make synth-unit`` wrote before and after the changes. They were
+timed one by one with the synthesis tool's own timing, which no make target runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack before (ps)
+     - Slack after (ps)
+   * - ``p1_stream``
+     - ``st_next``
+     - 69
+     - 42, through the block count and last flag only
+   * - ``p1_stream``
+     - ``u_cut.p2_rem``, after the change ``u_cut.p2_after``
+     - 44
+     - 477, a plain register
+   * - ``u_issue.u_cut_fifo.read_ptr``
+     - ``u_room.func_blk_infl_base``
+     - 43
+     - No path
+   * - Port ``alloc_valid`` of ``gfr_tag_mgr``
+     - ``u_slot_pool.in_use``, ``slot_func``
+     - 639, 595
+     - No path
 
 Netlist simulation
 ------------------
