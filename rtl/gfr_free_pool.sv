@@ -34,35 +34,35 @@ module gfr_free_pool
   end
 
   // Entries free and not yet picked
-  logic [    ENTRIES-1:0]            free_map;
+  logic [    ENTRIES-1:0]                             free_map;
 
   // First level, registered
-  logic [     GROUPS-1:0]            group_any_d;
-  logic [     GROUPS-1:0][LOW_W-1:0] group_low_d;
-  logic [     GROUPS-1:0]            group_any;
-  logic [     GROUPS-1:0][LOW_W-1:0] group_low;
-  logic [     GROUPS-1:0]            last_group;
+  logic [     GROUPS-1:0]                             group_any_d;
+  logic [     GROUPS-1:0][      LOW_W-1:0]            group_low_d;
+  logic [     GROUPS-1:0]                             group_any;
+  logic [     GROUPS-1:0][      LOW_W-1:0]            group_low;
+  logic [     GROUPS-1:0]                             last_group;
 
   // Second level
-  logic [     GROUPS-1:0]            group_cand;
-  logic [    GROUP_W-1:0]            pick_group;
-  logic                              pick_found;
-  logic                              pick_valid;
-  logic [      IDX_W-1:0]            pick_idx;
-  logic [    ENTRIES-1:0]            pick_mask;
+  logic [     GROUPS-1:0]                             group_cand;
+  logic [    GROUP_W-1:0]                             pick_group;
+  logic                                               pick_found;
+  logic                                               pick_valid;
+  logic [      IDX_W-1:0]                             pick_idx;
+  logic [    ENTRIES-1:0]                             pick_mask;
 
   // Prefetch queue
-  logic [QUEUE_DEPTH-1:0][IDX_W-1:0] queue;
-  logic [  PAD_DEPTH-1:0][IDX_W-1:0] queue_ext;
-  logic [QUEUE_DEPTH-1:0][IDX_W-1:0] queue_d;
-  logic [    COUNT_W-1:0]            queued_d;
-  logic                              remove0;
-  logic                              remove1;
-  logic [    COUNT_W-1:0]            removed;
-  logic [    COUNT_W-1:0]            keep_count;
-  logic [    ENTRIES-1:0]            take_mask;
-  logic [    ENTRIES-1:0]            taken_mask;
-  logic [    ENTRIES-1:0]            in_use_q;
+  logic [QUEUE_DEPTH-1:0][      IDX_W-1:0]            queue;
+  logic [  PAD_DEPTH-1:0][      IDX_W-1:0]            queue_ext;
+  logic [QUEUE_DEPTH-1:0][      IDX_W-1:0]            queue_d;
+  logic [    COUNT_W-1:0]                             queued_d;
+  logic                                               remove0;
+  logic                                               remove1;
+  logic [            3:0][QUEUE_DEPTH-1:0][IDX_W-1:0] queue_shape;
+  logic [            3:0][    COUNT_W-1:0]            queued_shape;
+  logic [    ENTRIES-1:0]                             take_mask;
+  logic [    ENTRIES-1:0]                             taken_mask;
+  logic [    ENTRIES-1:0]                             in_use_q;
 
   // Summarize each group
   always_comb begin
@@ -106,7 +106,6 @@ module gfr_free_pool
   assign head1   = (queued >= COUNT_W'(2)) ? queue[1] : queue[0];
   assign remove0 = take0 || (take1 && (queued < COUNT_W'(2)));
   assign remove1 = take1 && (queued >= COUNT_W'(2));
-  assign removed = COUNT_W'(remove0) + COUNT_W'(remove1);
 
   // Register the takes before the in-use map
   // A take arrives late in the cycle, and its decode reaches every entry. It is registered
@@ -152,30 +151,42 @@ module gfr_free_pool
   end
 
   // Compact the queue and append the pick
+  // Every pattern of removals is worked out from registers, and the takes, which arrive late
+  // from the queue head of the splitter, only select one of them.
   always_comb begin
     queue_ext = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       queue_ext[i] = queue[i];
     end
-    keep_count = queued - removed;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if ((i == 0) && !remove0) begin
-        queue_d[i] = queue_ext[i];
-      end else if (remove0 && remove1) begin
-        queue_d[i] = queue_ext[i+2];
-      end else if (remove0 || remove1) begin
-        queue_d[i] = queue_ext[i+1];
-      end else begin
-        queue_d[i] = queue_ext[i];
+    for (int shape = 0; shape < 4; shape++) begin
+      logic               drop0;
+      logic               drop1;
+      logic [COUNT_W-1:0] kept;
+      drop0 = (shape % 2) != 0;
+      drop1 = shape >= 2;
+      kept  = queued - COUNT_W'(drop0) - COUNT_W'(drop1);
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if ((i == 0) && !drop0) begin
+          queue_shape[shape][i] = queue_ext[i];
+        end else if (drop0 && drop1) begin
+          queue_shape[shape][i] = queue_ext[i+2];
+        end else if (drop0 || drop1) begin
+          queue_shape[shape][i] = queue_ext[i+1];
+        end else begin
+          queue_shape[shape][i] = queue_ext[i];
+        end
+        if (pick_valid && (kept == COUNT_W'(i))) begin
+          queue_shape[shape][i] = pick_idx;
+        end
       end
-      if (pick_valid && (keep_count == COUNT_W'(i))) begin
-        queue_d[i] = pick_idx;
-      end
+      queued_shape[shape] = kept + COUNT_W'(pick_valid);
     end
-    queued_d = keep_count + COUNT_W'(pick_valid);
   end
 
-  assign in_use = in_use_q | taken_mask;
+  assign queue_d  = queue_shape[{remove1, remove0}];
+  assign queued_d = queued_shape[{remove1, remove0}];
+
+  assign in_use   = in_use_q | taken_mask;
 
   // Update state
   always_ff @(posedge clk or negedge rst_n) begin
