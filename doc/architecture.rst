@@ -299,7 +299,8 @@ count.
 
 The take of the queue head arrives late in the cycle from the splitter. Each pool therefore
 registers its takes before it writes the in-use map, and ORs the registered take into the map's
-output, so the map reads as before. The tag manager also registers the allocation before it writes
+output, so the map reads as before. It compacts its prefetch queue for each pattern of takes from
+registers, and the takes only select one. The tag manager also registers the allocation before it writes
 the slot's owner and clears its reissue bit, and a function free, a slot free or a reissue in the
 next cycle takes the owner and the bit from the registered allocation.
 

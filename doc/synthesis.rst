@@ -154,11 +154,11 @@ The other rows come from earlier runs of the same targets and have not been take
      - --
    * - ``gfr_tag_mgr``
      - ``make synth-unit UNIT=gfr_tag_mgr``
-     - 40,675
+     - 40,556
      - 7,352
      - 8
-     - 8,280
-     - 34
+     - 8,276
+     - 7
      - 656
    * - ``gfr_buf_alloc``
      - ``make synth-unit UNIT=gfr_buf_alloc``
@@ -334,8 +334,9 @@ and the large build has not been synthesized again after that.
        slot's bits in the tag manager and the function's in-flight block count (an 8-bit ripple
        add) were written. Changed: each pool registers its takes before its in-use map, the tag
        manager registers the allocation before the slot's owner, and the kept reservation counts
-       take a cancel from the registered cancel. The head still reaches the pools' prefetch
-       queues and the tag counts in its own cycle.
+       take a cancel from the registered cancel. Each pool also compacts its prefetch queue for
+       every pattern of takes from registers, and the takes only select one. The head still
+       reaches the tag counts in its own cycle.
    * - Port ``rd_req_ready``
      - ``u_release_seq.u_list.behind``
      - -217
@@ -367,8 +368,9 @@ of the reissue tree, which now takes groups of 16 (-171 ps before), the per-stre
 now counts a cancel one cycle late, and the first cut, which now looks up the function's MRRS one
 stage early (-145 ps before).
 
-``make synth-unit UNIT=gfr_tag_mgr`` shows 83 ps under ideal clocks after the changes and 41 ps
-before, on paths that the changes do not touch.
+``make synth-unit UNIT=gfr_tag_mgr`` shows 37 ps under ideal clocks after the changes, on the
+per-function tag counts from the ``alloc_valid`` port, and 41 ps before, on the same counts from
+``return_tag``.
 
 In the units alone the paths of the first two rows met the clock before the changes as well, so the
 gain shows in their logic rather than in the units' worst slack. The table below gives these paths
