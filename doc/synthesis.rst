@@ -308,8 +308,14 @@ showed -231 ps, with the four paths of the first table at its top.
 
 None of these endpoints is among the 200 worst of the new run. The worst endpoints under ideal
 clocks of that run are the ones below. Each needs its change in the RTL before the large build is
-laid out whole. The first two rows have been changed in the RTL since, as their last column says,
-and the large build has not been synthesized again after that.
+laid out whole. The first two rows have been changed in the RTL since, as their last column says.
+``make synth`` run after these changes meets the clock by the layout estimate with 45 ps to spare
+(604,624 cells, 113,801 registers, 162,486 square microns, 475 s on one thread), and no endpoint of
+the first two rows is among its 200 worst under ideal clocks. Its worst under ideal clocks is -334
+ps, from the egress job queue's read pointer into its count, which this change does not touch, and
+its worst in the splitter is -140 ps, on the pick path from ``u_room.st_func_q`` into the P1
+registers. A run before the pools compacted their queues ahead of the takes showed the queue head
+into the tag pool's prefetch queue at -109 ps, which led to that part of the change.
 
 .. list-table::
    :header-rows: 1
