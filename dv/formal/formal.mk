@@ -28,6 +28,8 @@ $(eval $(call formal_job,pool,k-induction,8, \
   p4_pool_owned_once p4_pool_queue_bound p4_pool_take_unowned))
 $(eval $(call formal_job,bank,k-induction,12, \
   p3_bank_no_overflow p3_bank_bound))
+$(eval $(call formal_job,tags,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/tags.sby), \
+  p2_live_tag_owned p2_issue_free_tag))
 
 # The release sequencer is proved by PDR, which has not converged within 600 s, so make formal
 # gives each of its jobs a shorter limit
@@ -37,12 +39,13 @@ $(eval $(call formal_job,release_order,pdr,unbounded, \
 $(eval $(call formal_job,release_wait,pdr,unbounded, \
   p5_head_grant_bound,$(FORMAL_RELEASE_TIMEOUT)))
 
-# Bounded checks of the whole top, and how deep their stages lie. The checks on tags, space and
-# ownership count only if a read request is reached. The byte check on the output would need an
-# output beat, which lies deeper than the run can go, so it is failed as vacuous.
+# Bounded checks of the whole top, and how deep their stages lie. The checks on tag links, space
+# and ownership count only if a read request is reached. The byte check on the output would need
+# an output beat, which lies deeper than the run can go, so it is failed as vacuous.
 FORMAL_TOP_DEPTH := $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/top.sby)
-FORMAL_INNER := p2_live_tag_owned p2_issue_free_tag p3_cpl_ready_held p3_bank_writer_rate \
-  p4_pool_release_owned
+FORMAL_INNER := p3_cpl_ready_held p3_bank_writer_rate p4_pool_release_owned \
+  p2_tags_release_linked p2_tags_free_linked p2_tags_quar_linked p2_tags_quar_end_linked \
+  p2_tags_quar_waiting p2_tags_issue_taken p2_tags_slot_free_done p2_tags_reset_drained
 FORMAL_OUTER := p1_byte_once
 
 $(eval $(call formal_job,top,bounded,$(FORMAL_TOP_DEPTH),$(FORMAL_INNER) $(FORMAL_OUTER)))

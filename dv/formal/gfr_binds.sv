@@ -32,24 +32,16 @@ bind gfr_bank gfr_bank_props #(
 );
 
 bind gfr_top gfr_top_props #(
-    .TAGS      (CFG.tags),
     .DATA_BYTES(DATA_BYTES)
 ) u_top_props (
-    .clk              (clk),
-    .rst_n            (rst_sync_n),
-    .init_done        (init_done),
-    .cpl_ready        (cpl_ready),
-    .check_active     (u_cpl_check.u_tags.tag_active),
-    .check_quarantined(u_cpl_check.u_tags.tag_quarantined),
-    .tags_in_use      (u_tag_mgr.u_tag_pool.in_use),
-    .iss_valid        (u_cpl_check.iss_valid),
-    .iss_tag          (9'(u_cpl_check.iss_tag)),
-    .rel_valid        (u_cpl_check.u_tags.rel_valid),
-    .rel_tag          (9'(u_cpl_check.u_tags.rel_tag)),
-    .m_axis_tvalid    (m_axis_tvalid),
-    .m_axis_tready    (m_axis_tready),
-    .m_axis_tlast     (m_axis_tlast),
-    .m_axis_tkeep     (m_axis_tkeep)
+    .clk          (clk),
+    .rst_n        (rst_sync_n),
+    .init_done    (init_done),
+    .cpl_ready    (cpl_ready),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tkeep (m_axis_tkeep)
 );
 
 bind gfr_release_seq gfr_release_props #(
@@ -83,4 +75,51 @@ bind gfr_release_seq gfr_release_props #(
     .kill           (kill),
     .grant_fire     (grant_fire),
     .grant_new      (grant_new)
+);
+
+bind gfr_top gfr_tag_props #(
+    .TAGS (CFG.tags),
+    .FUNCS(CFG.funcs)
+) u_tag_props (
+    .clk              (clk),
+    .rst_n            (rst_sync_n),
+    .tags_in_use      (u_tag_mgr.tags_in_use),
+    .pool_release     (u_tag_mgr.tag_release_mask),
+    .slot_take_valid  (u_tag_mgr.alloc_valid),
+    .slot_take        (u_tag_mgr.slot_head0),
+    .take_valid       (u_tag_mgr.take_tag),
+    .take_tag         (u_tag_mgr.tag_head0),
+    .take_func        (u_tag_mgr.alloc_idx),
+    .retake_valid     (u_tag_mgr.realloc_valid),
+    .retake_tag       (u_tag_mgr.tag_head1),
+    .retake_func      (u_tag_mgr.realloc_idx),
+    .retake_slot      (u_tag_mgr.realloc_slot),
+    .slot_free_valid  (u_tag_mgr.slot_free_valid),
+    .slot_free_slot   (u_tag_mgr.free_slot),
+    .slot_free_tag    (u_tag_mgr.slot_free.free_tag),
+    .mgr_release_valid(u_tag_mgr.tag_release_valid),
+    .mgr_release_tag  (u_tag_mgr.tag_release_tag),
+    .quar_valid       (u_tag_mgr.quar_valid),
+    .quar_tag         (u_tag_mgr.quar_tag),
+    .quar_end_valid   (u_tag_mgr.quar_end_valid),
+    .quar_end_tag     (u_tag_mgr.quar_end_tag),
+    .func_free_valid  (u_tag_mgr.func_free_valid),
+    .func_free_func   (u_tag_mgr.func_free_func),
+    .check_active     (u_cpl_check.u_tags.tag_active),
+    .check_quarantined(u_cpl_check.u_tags.tag_quarantined),
+    .check_received   (u_cpl_check.u_tags.tag_received),
+    .check_func       (u_cpl_check.u_tags.tag_func),
+    .iss_valid        (u_cpl_check.u_tags.iss_valid),
+    .iss_tag          (u_cpl_check.u_tags.iss_tag),
+    .iss_func         (u_cpl_check.u_tags.iss_func),
+    .rel_valid        (u_cpl_check.u_tags.rel_valid),
+    .rel_tag          (u_cpl_check.u_tags.rel_tag),
+    .free_valid       (u_cpl_check.u_tags.free_valid),
+    .free_func        (u_cpl_check.u_tags.free_func),
+    .ev_quarantine    (u_cpl_check.u_tags.ev_quarantine),
+    .ev_free          (u_cpl_check.u_tags.ev_free),
+    .ev_tag           (u_cpl_check.u_tags.ev_tag),
+    .cpl_received     (u_cpl_check.u_tags.cpl_touch && u_cpl_check.u_tags.cpl_received),
+    .cpl_free         (u_cpl_check.u_tags.cpl_touch && u_cpl_check.u_tags.cpl_free),
+    .chk_tag          (u_cpl_check.u_tags.chk_tag)
 );

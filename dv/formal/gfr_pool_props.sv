@@ -65,6 +65,16 @@ module gfr_pool_props #(
   end
 `endif
 
+`ifdef GFR_POOL_PROVED
+  // Take the invariants that the pool job proves as given, to keep a larger proof shallow
+  always_comb begin
+    if (rst_n) begin
+      pool_owned_once : assume (owned_once);
+      pool_queue_bound : assume (queue_bound);
+      pool_take_unowned : assume (taken_free);
+    end
+  end
+`else
   always_comb begin
     if (rst_n) begin
       p4_pool_owned_once : assert (owned_once);
@@ -72,6 +82,7 @@ module gfr_pool_props #(
       p4_pool_take_unowned : assert (taken_free);
     end
   end
+`endif
 `else
   // Simulation form
   p4_pool_owned_once :

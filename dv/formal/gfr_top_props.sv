@@ -1,20 +1,12 @@
-// Top-level tag and ingress properties
+// Top-level ingress and output properties
 
 module gfr_top_props #(
-    parameter int unsigned TAGS       = 8,
     parameter int unsigned DATA_BYTES = 32
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            init_done,
-    input logic            cpl_ready,
-    input logic [TAGS-1:0] check_active,
-    input logic [TAGS-1:0] check_quarantined,
-    input logic [TAGS-1:0] tags_in_use,
-    input logic            iss_valid,
-    input logic [     8:0] iss_tag,
-    input logic            rel_valid,
-    input logic [     8:0] rel_tag,
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic cpl_ready,
 
     // Output beats
     input logic                  m_axis_tvalid,
@@ -34,13 +26,8 @@ module gfr_top_props #(
     end
   end
 
-  logic live_owned;
-  logic issue_free;
   logic ready_held;
 
-  assign live_owned = ((check_active | check_quarantined) & ~tags_in_use) == '0;
-  assign issue_free = !iss_valid || (rel_valid && (rel_tag == iss_tag)) ||
-      (!check_active[iss_tag[$clog2(TAGS)-1:0]] && !check_quarantined[iss_tag[$clog2(TAGS)-1:0]]);
   assign ready_held = !init_seen || cpl_ready;
 
   // Place byte k of a descriptor in lane k mod DB, so only a last beat is partial, from lane 0 up
@@ -54,22 +41,12 @@ module gfr_top_props #(
   // Proof form
   always_comb begin
     if (rst_n) begin
-      p2_live_tag_owned : assert (live_owned);
-      p2_issue_free_tag : assert (issue_free);
       p3_cpl_ready_held : assert (ready_held);
       p1_beat_framed : assert (beat_framed);
     end
   end
 `else
   // Simulation form
-  p2_live_tag_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) live_owned)
-  else $error("tag live in the checker but free in the tag pool");
-
-  p2_issue_free_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_free)
-  else $error("tag issued while a completion for it can still be accepted");
-
   p3_cpl_ready_held :
   assert property (@(posedge clk) disable iff (!rst_n) init_seen |-> cpl_ready)
   else $error("completion ready dropped after initialization");
