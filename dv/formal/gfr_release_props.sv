@@ -6,7 +6,7 @@ module gfr_release_props
     parameter int unsigned STREAMS    = 2,
     parameter int unsigned SLOTS      = 8,
     parameter int unsigned FUNCS      = 2,
-    parameter int unsigned GRANT_WAIT = 12,
+    parameter int unsigned GRANT_WAIT = 14,
     localparam int unsigned STREAM_W  = clog2_min1(STREAMS),
     localparam int unsigned SLOT_W    = clog2_min1(SLOTS),
     localparam int unsigned FUNC_W    = clog2_min1(FUNCS)
@@ -111,6 +111,20 @@ module gfr_release_props
     end
   end
 
+  // Mark a stream whose last append completes no output beat
+  logic [STREAMS-1:0] zero_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_last <= '0;
+    end else begin
+      zero_last <= zero_last & ~kill;
+      if (append) begin
+        zero_last[issue.stream[STREAM_W-1:0]] <= issue.out_beats == '0;
+      end
+    end
+  end
+
   // Register credit returns, as the sequencer does
   logic                return_valid;
   logic [STREAM_W-1:0] return_stream;
@@ -131,6 +145,7 @@ module gfr_release_props
   // Neighbour protocol
   logic issue_ok;
   logic done_ok;
+  logic zero_ok;
   logic early_ok;
   logic eg_done_ok;
   logic credit_ok;
@@ -142,6 +157,8 @@ module gfr_release_props
         !live[issue_slot] && !kill[issue.stream[STREAM_W-1:0]]);
     done_ok = !done_valid || ((32'(done.slot) < SLOTS) && live[done_slot] &&
         !slot_done[done_slot] && !(append && (issue_slot == done_slot)));
+    zero_ok = !append || (issue.out_beats != '0) ||
+        (issue.desc_first && !issue.desc_last && !zero_last[issue.stream[STREAM_W-1:0]]);
     early_ok = !early_valid || ((32'(early.slot) < SLOTS) && live[early_slot]);
     eg_done_ok = !eg_done_valid || ((32'(eg_done.slot) < SLOTS) && live[eg_done_slot] &&
         last_granted[eg_done_slot]);
@@ -259,6 +276,7 @@ module gfr_release_props
   always_comb begin
     if (rst_n) begin
       release_issue_free : assume (issue_ok);
+      release_zero_first : assume (zero_ok);
       release_done_live : assume (done_ok);
       release_early_live : assume (early_ok);
       release_eg_done_last : assume (eg_done_ok);
@@ -271,6 +289,7 @@ module gfr_release_props
   always_comb begin
     if (rst_n) begin
       p5_release_issue_free : assert (issue_ok);
+      p5_release_zero_first : assert (zero_ok);
       p5_release_done_live : assert (done_ok);
       p5_release_early_live : assert (early_ok);
       p5_release_eg_done_last : assert (eg_done_ok);
@@ -297,6 +316,11 @@ module gfr_release_props
   p5_release_issue_free :
   assert property (@(posedge clk) disable iff (!rst_n) issue_ok)
   else $error("read appended on a slot that is still in a release list");
+
+  p5_release_zero_first :
+  assert property (@(posedge clk) disable iff (!rst_n) zero_ok)
+  else $error("zero-beat read on stream %0d that is not a first read ahead of one with beats",
+              issue.stream);
 
   p5_release_done_live :
   assert property (@(posedge clk) disable iff (!rst_n) done_ok)

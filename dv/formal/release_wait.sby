@@ -1,8 +1,9 @@
 [options]
-mode prove
+mode bmc
+depth 20
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -DGFR_RELEASE_UNIT -DGFR_RELEASE_WAIT --top gfr_release_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_pool_props.sv gfr_bank_props.sv gfr_release_props.sv gfr_top_props.sv gfr_tag_props.sv gfr_binds.sv gfr_release_fv.sv
