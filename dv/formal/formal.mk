@@ -30,6 +30,8 @@ $(eval $(call formal_job,bank,k-induction,12, \
   p3_bank_no_overflow p3_bank_bound))
 $(eval $(call formal_job,tags,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/tags.sby), \
   p2_live_tag_owned p2_issue_free_tag))
+$(eval $(call formal_job,space,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/space.sby), \
+  p3_write_in_read p3_progress_falls))
 
 # The release order is proved by PDR, which has not converged within 600 s, so make formal gives
 # it a shorter limit. The grant bound is checked to a fixed depth instead.
@@ -43,7 +45,8 @@ $(eval $(call formal_job,release_wait,bounded,$(shell sed -n 's/^depth //p' $(FO
 # and ownership count only if a read request is reached. The byte check on the output would need
 # an output beat, which lies deeper than the run can go, so it is failed as vacuous.
 FORMAL_TOP_DEPTH := $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/top.sby)
-FORMAL_INNER := p3_cpl_ready_held p3_bank_writer_rate p4_pool_release_owned p5_release_zero_first \
+FORMAL_INNER := p3_cpl_ready_held p3_bank_writer_rate p3_space_progress_held p4_pool_release_owned \
+  p5_release_zero_first \
   p2_tags_release_linked p2_tags_free_linked p2_tags_quar_linked p2_tags_quar_end_linked \
   p2_tags_quar_waiting p2_tags_issue_taken p2_tags_slot_free_done p2_tags_reset_drained
 FORMAL_OUTER := p1_byte_once

@@ -123,3 +123,21 @@ bind gfr_top gfr_tag_props #(
     .cpl_free         (u_cpl_check.u_tags.cpl_touch && u_cpl_check.u_tags.cpl_free),
     .chk_tag          (u_cpl_check.u_tags.chk_tag)
 );
+
+bind gfr_check_verdict gfr_space_props #(
+    .DATA_BYTES(CFG.data_bytes)
+) u_space_props (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .chk_head       (chk_head),
+    .cur_active     (cur_active),
+    .cur_fresh      (cur_fresh),
+    .ctx_length     (ctx_length),
+    .ctx_addr_lo    (ctx_addr_lo),
+    .prior_remaining(prior_remaining),
+    .remaining      (remaining),
+    .cpl_touch      (cpl_touch),
+    .upd_remaining  (upd_remaining),
+    .cpl_cw_valid   (cpl_cw_valid),
+    .cpl_cw         (cpl_cw)
+);
