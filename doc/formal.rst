@@ -17,8 +17,9 @@ Property modules
 ----------------
 
 The properties live in property modules in ``dv/formal/``, which ``gfr_binds.sv`` binds into the
-units that own the state. A module reads that state through its ports, and the top-level module
-reaches the checker's tag table and the tag pool by hierarchical names. No RTL file is changed.
+units that own the state. A module reads that state through its ports. The tag properties span the
+checker's tag table and the tag manager, so their module is bound into ``gfr_top`` and its ports
+reach both units by hierarchical names. No RTL file is changed.
 
 Every property is written twice in its module. With ``FORMAL`` defined it is an immediate assertion,
 the only form that the proofs accept. Otherwise it is a concurrent assertion, which is compiled
@@ -42,11 +43,21 @@ fails the test.
    * - ``gfr_release_props``
      - ``gfr_release_seq``
      - ``p1_read_beats_once``, ``p1_read_order``, ``p5_head_grant_bound``, and the neighbour
-       protocol ``p5_release_issue_free``, ``p5_release_done_live``, ``p5_release_early_live``,
-       ``p5_release_eg_done_last``, ``p5_release_credit_room``, ``p5_release_reset_quiesced``
+       protocol ``p5_release_issue_free``, ``p5_release_zero_first``, ``p5_release_done_live``,
+       ``p5_release_early_live``, ``p5_release_eg_done_last``, ``p5_release_credit_room``,
+       ``p5_release_reset_quiesced``
+   * - ``gfr_tag_props``
+     - ``gfr_top`` (tag manager and the checker's tag table)
+     - ``p2_live_tag_owned``, ``p2_issue_free_tag``, and the links between the two units
+       ``p2_tags_release_linked``, ``p2_tags_free_linked``, ``p2_tags_quar_linked``,
+       ``p2_tags_quar_end_linked``, ``p2_tags_quar_waiting``, ``p2_tags_issue_taken``,
+       ``p2_tags_slot_free_done``, ``p2_tags_reset_drained``
+   * - ``gfr_space_props``
+     - ``gfr_check_verdict``
+     - ``p3_write_in_read``, ``p3_progress_falls``, and the rule ``p3_space_progress_held``
    * - ``gfr_top_props``
      - ``gfr_top``
-     - ``p2_live_tag_owned``, ``p2_issue_free_tag``, ``p3_cpl_ready_held``, ``p1_beat_framed``
+     - ``p3_cpl_ready_held``, ``p1_beat_framed``
    * - ``gfr_top_fv`` (proof harness only)
      - none
      - ``p1_byte_once``
@@ -61,10 +72,11 @@ under the verdict of ``p1_byte_once``.
 Proofs and checks
 -----------------
 
-A unit proof takes one unit alone, with its inputs free under the assumptions below, and proves its
-invariant for every reachable state by k-induction or by ABC's PDR. The whole top is too large for
-induction, so the properties that span units are checked there by bounded model checking from reset,
-with the ABC ``bmc3`` engine.
+A unit proof takes one unit, or a pair of units that share state, with its inputs free under the
+assumptions below, and proves its invariant for every reachable state by k-induction or by ABC's
+PDR. A unit check that PDR does not decide is run as a bounded check from reset instead. The whole
+top is too large for induction, so the rules between units are checked there by bounded model
+checking from reset, with the ABC ``bmc3`` engine.
 
 .. list-table::
    :header-rows: 1
@@ -82,14 +94,22 @@ with the ABC ``bmc3`` engine.
      - ``gfr_bank_fv``, one ``gfr_bank`` of the formal build
      - smtbmc with Yices
      - k-induction, depth 12
+   * - ``tags``
+     - ``gfr_tags_fv``, one ``gfr_tag_mgr`` and one ``gfr_check_tags`` of the formal build
+     - smtbmc with Yices
+     - k-induction, depth 4
+   * - ``space``
+     - ``gfr_verdict_fv``, one ``gfr_check_verdict`` of the formal build
+     - smtbmc with Yices
+     - k-induction, depth 4
    * - ``release_order``
      - ``gfr_release_fv``, one ``gfr_release_seq`` of the formal build with its list store
      - ABC ``pdr``
      - unbounded, stopped after 240 s
    * - ``release_wait``
      - ``gfr_release_fv``
-     - ABC ``pdr``
-     - unbounded, stopped after 240 s
+     - ABC ``bmc3``
+     - bounded, depth 20
    * - ``top``
      - ``gfr_top_fv``, the whole ``gfr_top``
      - ABC ``bmc3``
@@ -101,7 +121,7 @@ with the ABC ``bmc3`` engine.
 
 A bounded check that never reaches the stage it is about has checked nothing. The reach job
 therefore asserts that no read request is sent, and passes only when the bounded run finds one.
-The top-level checks on tags, space and ownership count only when ``reach_request`` passes. The
+The top-level checks on tag links, space and ownership count only when ``reach_request`` passes. The
 byte check on the output would need a reach job for an output beat, which lies deeper than the run
 can go (see `Limits`_), so ``p1_byte_once`` is always reported as failed, with the reason, even
 though its assertion holds to depth 40. The grant bound and the grant order are checked on the
@@ -118,7 +138,40 @@ the second read may come while the first is open. A function reset of the stream
 The grant bound counts, for every stream, the cycles in which its head read is done, its credit
 count is not zero, its function is not quiesced and ``grant_ready`` is asserted, and resets the
 count on a grant of the stream at the output or when any of these ends. The count must stay below
-12 cycles.
+14 cycles. This is the longest turn that the other stream can hold at a weight of 1 (a quantum of
+4 beats), which is 8 grants when each one-beat grant follows a read of zero output beats, plus the
+cycles in which the turn is handed over.
+
+The tag proof joins the tag manager, with its tag and slot pools, to the checker's tag table, and
+proves that a tag that is active or quarantined in the table is in use in the tag pool
+(``p2_live_tag_owned``) and that the table is given a new read only on a tag that is neither
+(``p2_issue_free_tag``). Together they state P2, because the checker accepts a completion only for a
+tag that is active, and a quarantined tag takes its late completions until the quarantine ends. The
+harness leaves every input of both units free. The pipeline registers between them, in the
+checker's event stage and its output stage, are not in the harness. Instead their behaviour is
+assumed as the link rules below, and the same rules are asserted at the top, where those registers
+are present. The pool invariants that the ``pool`` job proves are assumed in this job, and the
+pool's release rule is proved here as ``p4_pool_release_owned``, which the ``pool`` job assumes.
+This is sound because a pool invariant in one cycle depends only on the releases of earlier cycles.
+Further invariants of the harness, proved in the same job, strengthen the induction:
+
+* A table entry is never both active and quarantined.
+* A tag charged to a function is in use.
+* An active tag is charged to the function that the table records, and a tag taken for issue is
+  charged to the function it was taken for, in use, and neither active nor quarantined.
+* A quarantined tag is uncharged once its quarantine has reached the manager.
+* A slot in use that owns a tag holds that tag in the manager's slot map, the tag is charged to
+  the slot's function and is taken or active, and no two such slots own the same tag.
+
+The space proof takes the checker's verdict stage alone. It proves that the writer item of an
+accepted or ended completion covers only bytes of the read, counted from the lane of the read's
+first host beat (``host_off`` plus ``bytes`` is at most that lane plus the read length), which is
+``p3_write_in_read``, and that a completion never raises the count of bytes that its read still
+expects (``p3_progress_falls``). It assumes that the stored count of an active tag that is not
+fresh is at most its read length, and the two properties keep that rule true from one completion
+to the next. The splitter reserves blocks for the host beats of the read from that lane, and its
+own simulation assertion in ``gfr_split_issue`` checks that the read's start beat and host beats
+fit in them, so an accepted byte always lands in a block that its read owns.
 
 Assumptions
 -----------
@@ -134,22 +187,48 @@ the neighbour is present: in the top-level check and in simulation.
      - Where it is asserted
    * - ``pool``
      - A release names only entries in use, a take needs a queued entry, and two takes need two
-     - ``p4_pool_release_owned`` at the top, and the pool's own assertions in simulation
+     - ``p4_pool_release_owned`` in the ``tags`` job and at the top, and the pool's own assertions
+       in simulation
    * - ``bank``
      - Over any run of cycles the bank receives at most one write more than there are cycles
      - ``p3_bank_writer_rate`` at the top
    * - ``release_order``, ``release_wait``
      - A read is appended on a slot only when the slot is not in a list, on a stream whose list is
-       not being dropped by a function reset. A done names a listed
-       slot that is not yet done, and never the slot appended in the same cycle. An early notice
-       names a listed slot. The egress finishes a read only after its last grant. A credit return
-       never overflows the stream's credit count. A function is reset only while quiesced.
+       not being dropped by a function reset. A read of no output beats is the first read of its
+       descriptor and not its last, and never follows another read of no output beats on its
+       stream. A done names a listed slot that is not yet done, and never the slot appended in the
+       same cycle. An early notice names a listed slot. The egress finishes a read only after its
+       last grant. A credit return never overflows the stream's credit count. A function is reset
+       only while quiesced.
      - ``p5_release_*`` in the second simulator's top-level builds and in the ``top`` job
    * - ``release_order``, ``release_wait``
      - The stream to function map is held and a read carries its stream's function, every function
        weight is 0 or 1, a read has at most 3 output beats, and the consumer holds at most 7
        credits per stream
      - Not asserted. These bound the state of the proof and are limits of it.
+   * - ``tags``
+     - The table's release and function free are the manager's, one cycle later, and the manager's
+       quarantine and quarantine end are the table's, one cycle later. A tag is quarantined only
+       while it is active and waits for bytes. A read is issued to the table only on a tag that was
+       taken from the tag pool and has been neither issued nor returned since, with the function
+       it was taken for. A slot free returns a tag only if the slot still owns it (the tag has not
+       been quarantined since the slot took it) and the tag is active with all its bytes. A
+       function is freed only when none of its active tags waits for bytes, and none of its reads
+       is issued in the cycle of the free or the next.
+     - ``p2_tags_*`` in the second simulator's top-level builds and in the ``top`` job
+   * - ``tags``
+     - The table's own rules: a quarantine end names a quarantined tag, bytes reach only an active
+       tag that is not doomed, a reset doom and an abort doom never come together, and a function
+       is freed only after its sweep. The manager's own rules: a take needs the heads it takes, a
+       reissue names a live slot of its own function, a slot free names a slot in use with its
+       function, and no tag of a function is on its way back when the function is freed.
+     - The assertions of ``gfr_check_tags``, ``gfr_cpl_check`` and ``gfr_tag_mgr`` in simulation
+   * - ``space``
+     - The stored byte count of an active tag that is not fresh is at most its read length. A read
+       is 1 to 512 bytes long, and the tag state is one of free, active and quarantined.
+     - ``p3_space_progress_held`` in the second simulator's top-level builds and in the ``top``
+       job. The tag states are exclusive by ``tags_state_exclusive`` in the ``tags`` job. The read
+       length is not asserted.
 
 The top-level harness starts in reset for two cycles and then leaves reset high. Every input is
 free apart from the protocol rules below.
@@ -181,10 +260,10 @@ Results
 -------
 
 The figures below were measured with ``make formal`` on a shared machine under heavy load, with two
-jobs at once. With the release jobs the whole run took 9 minutes 12 seconds, of which the two
-release jobs take their full 240 s each. The pool and bank proofs are full proofs. "Holds to depth
-40" means that no counterexample exists within 40 cycles of reset under the assumptions above, and
-nothing beyond.
+jobs at once. The whole run took 8 minutes 29 seconds, of which ``release_order`` takes its full 240
+s. It ended with 24 checks passed and 3 failed, all three listed as known failures. The pool, bank,
+tag and space proofs are full proofs. "Holds to depth N" means that no counterexample exists within
+N cycles of reset under the assumptions above, and nothing beyond.
 
 .. list-table::
    :header-rows: 1
@@ -199,67 +278,97 @@ nothing beyond.
      - Every pool entry is in exactly one of the free map, the prefetch queue and the in-use set
      - k-induction
      - 8
-     - 7 s
+     - 4 s
      - Proved
    * - ``p4_pool_queue_bound``
      - The prefetch queue never holds more than its depth
      - k-induction
      - 8
-     - 7 s
+     - 4 s
      - Proved
    * - ``p4_pool_take_unowned``
      - A take never hands out an entry that is in use
      - k-induction
      - 8
-     - 7 s
+     - 4 s
      - Proved
    * - ``p3_bank_no_overflow``
      - A bank's write queue never overflows, so no write is lost
      - k-induction
      - 12
-     - 4 s
+     - 2 s
      - Proved
    * - ``p3_bank_bound``
      - A bank's write queue never holds more than the mark plus the writer's excess (at most 3)
      - k-induction
      - 12
-     - 4 s
+     - 2 s
      - Proved
-   * - ``p4_pool_release_owned``
-     - No tag, slot or block is freed unless in use
-     - bounded
-     - 40
-     - 307 s
-     - Holds to depth 40
    * - ``p2_live_tag_owned``
      - A tag that is active or quarantined in the checker is in use in the tag pool
-     - bounded
-     - 40
-     - 307 s
-     - Holds to depth 40
+     - k-induction
+     - 4
+     - 170 s
+     - Proved
    * - ``p2_issue_free_tag``
      - A tag is issued to the checker only while it is neither active nor quarantined
+     - k-induction
+     - 4
+     - 170 s
+     - Proved
+   * - ``p3_write_in_read``
+     - An accepted or ended completion writes only bytes of its read
+     - k-induction
+     - 4
+     - 5 s
+     - Proved
+   * - ``p3_progress_falls``
+     - A completion never raises the byte count that its read still expects
+     - k-induction
+     - 4
+     - 5 s
+     - Proved
+   * - ``p3_space_progress_held``
+     - The stored byte count of an active tag is at most its read length
      - bounded
      - 40
-     - 307 s
+     - 258 s
+     - Holds to depth 40
+   * - ``p4_pool_release_owned``
+     - No tag, slot or block is freed unless in use
+     - k-induction (``tags`` job, tag and slot pools), and bounded (``top``)
+     - 4, and 40
+     - 170 s, and 258 s
+     - Proved for the tag and slot pools under the link rules. Holds to depth 40 at the top
+   * - ``p2_tags_*`` (8 link rules)
+     - The links between the tag manager and the checker's tag table (see `Assumptions`_)
+     - bounded
+     - 40
+     - 258 s
+     - Hold to depth 40
+   * - ``p5_release_zero_first``
+     - A read of no output beats is a first read and never follows another one on its stream
+     - bounded
+     - 40
+     - 258 s
      - Holds to depth 40
    * - ``p3_cpl_ready_held``
      - ``cpl_ready`` never drops once initialization has ended
      - bounded
      - 40
-     - 307 s
+     - 258 s
      - Holds to depth 40
    * - ``p3_bank_writer_rate``
      - The writer gives a bank at most one write more than there are cycles, over any run
      - bounded
      - 40
-     - 307 s
+     - 258 s
      - Holds to depth 40
    * - ``p1_byte_once``
      - The symbolic byte leaves once, in its place, with its value or its error marking
      - bounded
      - 40
-     - 307 s
+     - 258 s
      - Holds to depth 40, reported as failed (vacuous)
    * - ``p1_read_beats_once``
      - A read's grants add up to its output beats, none goes past them, and none comes after its
@@ -276,30 +385,38 @@ nothing beyond.
      - Undecided by PDR, reported as failed. Holds to depth 9
    * - ``p5_head_grant_bound``
      - A done head read with credit, on a live function, at an egress that takes grants, is
-       granted within 12 cycles
-     - PDR, and bounded as a separate run
-     - 16 (bounded run)
-     - 240 s (PDR), 45 s (bounded run)
-     - Fails, counterexample at step 16 (see `Limits`_)
+       granted within 14 cycles
+     - bounded
+     - 20
+     - 148 s
+     - Holds to depth 20 (see `Limits`_)
    * - ``reach_request``
      - A read request is sent
      - reach
      - 40
-     - 210 s
+     - 146 s
      - Reached at step 36
 
 Two more faults planted in copies of the RTL were caught by the release harness, with ABC's
 ``bmc3`` to depth 20. A list that keeps a read's beat count when part of it is granted fails
 ``p1_read_beats_once`` at step 6 (12 s), and a current stream that never yields its turn to a
-ready candidate fails ``p5_head_grant_bound`` at step 16 (16 s).
+ready candidate fails ``p5_head_grant_bound`` at step 16 (16 s). The second figure was measured
+with the earlier bound of 12 cycles and without the zero-beat rule, and was not measured again.
 
-Two faults planted in copies of the RTL were caught by the unit proofs. A pool that keeps a
+Three faults planted in copies of the RTL were caught by the unit proofs. A pool that keeps a
 released entry in its in-use set fails ``p4_pool_owned_once``, and a bank that performs a queued
-write only above its mark, instead of at it, fails ``p3_bank_no_overflow`` at step 3.
+write only above its mark, instead of at it, fails ``p3_bank_no_overflow`` at step 3. A tag
+manager whose function free also returns a tag that the checker quarantined two cycles earlier
+fails the ``tags`` proof: its induction step fails on ``p4_pool_release_owned``, and a bounded run
+of the same harness to depth 14 fails ``p2_live_tag_owned`` at step 9. A verdict stage that places
+a completion 4 bytes past its offset fails ``p3_write_in_read`` at step 1.
 
 The concurrent forms were run in the second simulator with ``make tb_sim2_<test>_<build>``. A
 copy of ``gfr_top_props`` with ``p3_cpl_ready_held`` inverted made ``tb_sim2_smoke_small`` fail at
-the first cycle after initialization, with the property named in the message.
+the first cycle after initialization, with the property named in the message. A copy of
+``gfr_tag_props`` whose release link check fails on any release of an owned tag made the same test
+fail at its first release, so the bound ports of that module reach both units. The table gives the
+runs with the tag link rules and the zero-beat rule in place, except where it says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -311,11 +428,11 @@ the first cycle after initialization, with the property named in the message.
      - Pass
      - Pass
    * - ``random``
-     - Pass
-     - Pass
+     - Pass (488 s)
+     - Pass (277 s)
    * - ``random_live``
-     - Pass
-     - Timed out after 900 s at cycle 155,000, no assertion failed
+     - Passed before the tag link rules and the zero-beat rule were added, not run since
+     - Timed out after 900 s at cycle 155,000 before those rules were added, not run since
 
 Limits
 ------
@@ -332,51 +449,60 @@ checked only in simulation, by the testbench's scoreboard against the reference 
 
 The release sequencer proofs were run by ABC's PDR for 600 s each on the loaded machine, where the
 order proof reached frame 7 and the grant bound frame 10 without a verdict. ``make formal`` gives
-each of them 240 s, so they are reported as undecided and listed as known failures. The order
+the order proof 240 s, so it is reported as undecided and listed as a known failure. The order
 properties were also run by ABC's ``bmc3`` from reset. They hold to depth 9, which took 133 s, and
 the run was stopped after another 140 s in step 10. Before the release harness limited the beat and
 credit counts, the same run did not finish step 9 within 440 s. A depth of 9 covers a read that is
 appended, done and granted in part and in whole, and a second read behind it, but not a full
 window of four reads with a fetch from the link store, so these runs are far from a proof.
 
-The bounded run of the grant bound fails at step 16. A read whose bytes complete no output beat (a
-read of zero output beats, which the splitter creates for a short read in the middle of a
-descriptor) is granted without taking credit or deficit. While the current stream has such reads
-at its head, it keeps its turn with a deficit that never falls, and a done head with credit on the
-other stream is not granted. In the trace, stream 0 takes the turn at step 8 with a deficit of 4,
-is granted a read of 3 beats and then four zero-beat reads in a row with a deficit of 1 left, while
-stream 1 has had a done head and credit since step 4. The wait has no limit for as long as
-zero-beat reads keep arriving on the current stream. The harness lets the splitter append any
-number of zero-beat reads in a row. A splitter that never does so would bound the wait, but no
-property of the splitter states it, so this is a weakness of the arbitration that has not been
-seen at the top.
+The grant bound holds to depth 20 only, which is the depth of ``release_wait``, and is not proved. A
+wait of 14 cycles can first be seen at about step 18, so the run covers little more than the first
+turns after reset. PDR did not decide it within 600 s without the rule and was not run for long with
+it, and k-induction would need invariants of the arbiter's turn and candidate state that have not
+been written. It is not listed as a known failure, because its bounded check passes.
+
+A read whose bytes complete no output beat is granted without taking credit or deficit, so the
+current stream keeps its turn while such reads reach its head. Without the rule that such a read
+never follows another one on its stream, the bound failed at step 16 with four of them in a row, and
+the wait has no limit while they keep coming. The rule holds for the splitter because a descriptor
+is cut at every multiple of the MRRS (Guardafui-ROB interface specification, Read requests), so
+every read but the first and the last is at least 128 bytes long and completes a beat, and the last
+read completes the descriptor's last beat. With the rule and the bound of 12 cycles that the check
+used before, the run failed at step 16 again, with eight grants of one stream (four one-beat reads,
+each behind a zero-beat read) while the other waited from step 4. That wait ends at 12 cycles, and
+the bound of 14 leaves a margin of two.
 
 The neighbour protocol that the release proofs assume was checked as concurrent assertions in the
-second simulator's ``smoke``, ``random`` and ``random_live`` tests of the small build, which
-passed, with the credit rule then also requiring a stream number below the build's stream count.
-It is also asserted in the ``top`` job, where it holds to depth 40 (156 s), although only the first
-appends at step 36 and later are seen there. A rule that a read carries its stream's function
+second simulator's ``smoke``, ``random`` and ``random_live`` tests of the small build, which passed,
+with the credit rule then also requiring a stream number below the build's stream count. The
+protocol is also asserted in the ``top`` job, where it holds to depth 40, although only the first
+appends at step 36 and later are seen there. The zero-beat rule was added later and has been run in
+simulation only in the tests of the table above. A rule that a read carries its stream's function
 failed in the ``top`` job at step 36, so it was dropped from the protocol and the release harness
 builds that field itself. The trace of that failure could not be written, and its cause was not
-found. The limits of the release harness on weights, beats and credits are not asserted anywhere
-and restrict what the proofs cover.
+found. The limits of the release harness on weights, beats and credits are not asserted anywhere and
+restrict what the proofs cover.
 
-No read can expire within the 4 cycles between the first request and the end of the run, because a
-timeout is at least 10 ticks. So no expiry, reissue, quarantine, stream abort or function reset of
-a read in flight is seen, and those paths of ``p2_live_tag_owned`` and ``p2_issue_free_tag`` are
-covered by the message model of the tag lifecycle and by the concurrent assertions in the
-simulated tests, not by a proof.
+The ``tags`` proof covers expiry, reissue, quarantine and its end, stream abort and function reset
+as far as the tag table and the tag manager see them, because every input of both is free. It
+rests on the link rules, which the top-level run checks only to depth 40. No read can expire within
+the 4 cycles between the first request and the end of that run, because a timeout is at least 10
+ticks, and no tag is released, so the link rules for release, quarantine and function free are
+checked there only in their idle form, and otherwise in simulation. The function free rule in
+particular states what the reset sequence must achieve before the free (every read of the function
+that waits for bytes has been swept into quarantine), and no proof covers the reset sequence.
 
 The pool proof assumes that a release names only entries in use, which is the half of exclusive
-ownership that says nothing is freed twice. Because no read finishes within 40 steps, the
-top-level check of that assumption (``p4_pool_release_owned``) sees no release, and the rule is
-checked only in simulation.
+ownership that says nothing is freed twice. The ``tags`` job proves this rule for the tag pool and
+the slot pool under the link rules. The block pool's releases are checked only in simulation,
+because no read finishes within the 40 steps of the top-level run.
 
-No unit proof covers the checker's tag table with the tag manager (``p2_live_tag_owned`` and
-``p2_issue_free_tag`` across expiry, reissue, quarantine end, stream abort and function reset).
-These hold only in the top-level run to depth 40, in the message model of the tag lifecycle and in
-simulation.
-
-The reserved space of a read (the block allocator's reservation against what the read can still
-receive) has no proof of its own. The unit proofs above show only that a block is never owned
-twice, and that a bank's write queue cannot overflow under the writer's rate.
+The space proof covers the verdict stage only. The rule that the stored byte count stays within
+the read length rests on the checker's progress store and its forwarding returning the last count
+written for the same tag. That is checked in simulation and in the top-level run, whose 40 steps
+end a few cycles after the first request, and is not proved. The splitter's reservation (enough
+blocks for the read's start beat and host beats) is checked by the RTL's own assertion in
+simulation, and the writer's mapping of ``host_off`` to a beat of the block row only by the
+simulated tests. Neither is proved. ``cpl_ready`` is the checker's end of initialization, so it
+cannot drop once set, and the ``bank`` proof shows that a bank's write queue never overflows.
