@@ -431,7 +431,7 @@ runs with the tag link rules and the zero-beat rule in place, except where it sa
      - Pass (488 s)
      - Pass (277 s)
    * - ``random_live``
-     - Passed before the tag link rules and the zero-beat rule were added, not run since
+     - Pass (150 s)
      - Timed out after 900 s at cycle 155,000 before those rules were added, not run since
 
 Limits
