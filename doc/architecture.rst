@@ -228,14 +228,16 @@ on their way, and the free step of the reset clears their flush counts.
 
 In ``gfr_split_issue`` the head of the cut queue takes the slot and tag queue heads
 (``alloc_valid``), charges its blocks (``charge_valid``) and writes its request record (address,
-length, timeout, stream, function) in one cycle. A flush read takes a slot only, with
-``alloc_tag`` low, and charges nothing. A read at the head whose function is in reset is dropped
-there (cancelled) and takes nothing. One collector then takes one block a cycle. It takes the last
-block only when the two-entry ready queue has room, so the next read starts in the same cycle and
-a read of b blocks holds the collector for b cycles. The output register prefers a reissue over
-the ready queue and sends while ``np_credit_limit - consumed``, with the limit registered one
-cycle, is between 1 and 128 modulo 256. A read popped from the ready queue into the output
-register takes its start beat there, as described under `Buffer bank policy`_.
+length, timeout, stream, function) in one cycle. A flush read takes a slot only, with ``alloc_tag``
+low, and charges nothing. A read at the head whose function is in reset is dropped there (cancelled)
+and takes nothing. One collector then takes one block a cycle. It takes the last block only when the
+two-entry ready queue has room, so the next read starts in the same cycle and a read of b blocks
+holds the collector for b cycles. If the read's function enters reset while it collects, the
+collector stops taking blocks one cycle later and the read leaves for the ready queue with the
+blocks it has, to be converted there. Those blocks are returned by the free step. The output
+register prefers a reissue over the ready queue and sends while ``np_credit_limit - consumed``, with
+the limit registered one cycle, is between 1 and 128 modulo 256. A read popped from the ready queue
+into the output register takes its start beat there, as described under `Buffer bank policy`_.
 
 Reads that cannot be sent leave the output register as flush broadcasts, without a request and
 without NP credit:
@@ -862,7 +864,8 @@ cannot starve any of them.
    * - Splitter drain
      - The splitter's busy flag for the function is low
      - Reads of the function still in the splitter are cancelled or leave as flush broadcasts,
-       and a request already offered waits until it is accepted
+       and a request already offered waits until it is accepted. A read that is collecting
+       blocks stops collecting
    * - Reset event
      - The event is granted
      - ``reset_evt`` goes to the checker, which dooms the function's tags and sends a fence
@@ -887,15 +890,17 @@ The drain step waits four cycles because the egress busy count does not see the 
 function's last ``eg_done`` to the tag manager's slot return. It also waits for the sweep, so that
 the free never meets a tag still on its way to quarantine.
 
-From the quiesce to the report the function is quiesced. The intake drops its descriptors with
-cause 7, each with its slot return. The splitter drops the descriptors its streams hold and picks
-none of them. A read of the function at the head of the cut queue is cancelled, and a read or
-reissue that reaches the output register, or waits there unoffered for NP credit, leaves as a
-converted cut or a dead reissue. A queued reissue is dropped at its tag step. The release
-sequencer grants none of the function's streams. In the checker the reset event dooms every
-active tag of the function that has not received all its bytes, so their completions are
-discarded and counted late, and the sweep quarantines them one a cycle without an end item. These
-reads raise no timeout and leave no data.
+From the quiesce to the report the function is quiesced. The intake drops its descriptors with cause
+7, each with its slot return. The splitter drops the descriptors its streams hold and picks none of
+them. A read of the function at the head of the cut queue is cancelled, a read in the collector
+stops taking blocks, and a read or reissue that reaches the output register, or waits there
+unoffered for NP credit, leaves as a converted cut or a dead reissue. The collector must not wait
+for blocks here, because the function's own blocks come back only at the free step, and until then
+the blocks it lacks can come only from other functions' reads leaving the output. A queued reissue
+is dropped at its tag step. The release sequencer grants none of the function's streams. In the
+checker the reset event dooms every active tag of the function that has not received all its bytes,
+so their completions are discarded and counted late, and the sweep quarantines them one a cycle
+without an end item. These reads raise no timeout and leave no data.
 
 At the free step each unit clears what it keeps for the function:
 

@@ -332,3 +332,29 @@ working concrete reads through the writer and the egress and by sweeping traffic
      - ``tb_throughput_mrrs128_large`` measures one-beat reads at a round trip of 300 to 900 cycles
        (0.7056 output beats a cycle, where the 504 tags open to new reads bound the rate first)
 
+Faults found by tests
+---------------------
+
+The faults below were found by failing tests rather than by a review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-34
+     - A function is reset while a 4 KiB read of it collects blocks in the splitter and the
+       function's done reads hold most of the buffer. The collector waits for blocks that only
+       other functions' reads can return, so the splitter stays busy, the reset event waits about
+       650 cycles on the small build, and the function's completions are accepted meanwhile. No
+       function issues a read in that time, and if the other functions hold too few blocks the
+       reset never ends.
+     - critical
+     - The collector stops taking blocks for a function in reset, and the read leaves with the
+       blocks it has and is converted at the ready head. The free step returns those blocks.
+     - ``tb_func_reset_egress_small`` (reset done 75 cycles after the write) and
+       ``a_dead_collect_quiesced``

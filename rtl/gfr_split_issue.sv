@@ -162,14 +162,28 @@ module gfr_split_issue
   logic           need_block;
   logic           last_block;
   logic           take_block;
+  logic           collect_dead;
   gfr_block_row_t row_next;
 
   assign need_block = collect_taken != collect_read.nblocks;
   assign last_block = need_block && (collect_taken + READ_BLOCKS_W'(1) == collect_read.nblocks);
-  assign take_block = collect_valid && need_block && blk_avail && (!last_block || !ready_full);
+  assign take_block = collect_valid && need_block && !collect_dead && blk_avail &&
+      (!last_block || !ready_full);
   assign collect_leave = collect_valid &&
-      ((!need_block && !ready_full) || (take_block && last_block));
+      (((!need_block || collect_dead) && !ready_full) || (take_block && last_block));
   assign collect_free = !collect_valid || collect_leave;
+
+  // Stop collecting for a function in reset
+  // Its read leaves with the blocks it already holds and is converted at the ready head. The
+  // reset waits for this read, and the blocks it still lacks can be held by the function
+  // itself, which frees them only at the end of the reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      collect_dead <= 1'b0;
+    end else begin
+      collect_dead <= !collect_free && func_quiesce[collect_read.func[FUNC_W-1:0]];
+    end
+  end
 
   assign blk_take = take_block;
   assign blk_take_func = collect_read.func;
@@ -528,6 +542,11 @@ module gfr_split_issue
       (int'(issue.addr_lo) + int'(issue.length) <= PAGE_BYTES))
   else
     $error("gfr_split_issue: read of %0d bytes at %h crosses a page", issue.length, issue.addr_lo);
+
+  a_dead_collect_quiesced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      collect_valid && collect_dead |-> func_quiesce[collect_read.func[FUNC_W-1:0]])
+  else $error("gfr_split_issue: collection stopped for a function not in reset");
 
   a_ready_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
