@@ -109,6 +109,9 @@ Each test runs on the large and small builds unless the table says otherwise, as
      - Buffer return after a function reset with 64 reads outstanding, and the other streams' rates
    * - ``func_reset_first_cycle``
      - A register write and a descriptor in the first cycle after a function reset ends
+   * - ``func_reset_stalled``
+     - A function reset while other functions' 4 KiB reads fill the buffer, every read waits for
+       blocks and the function's consumer returns no credit
 
 ``smoke`` and ``random`` also run in the second simulator as ``tb_sim2_<test>_<build>``, and
 ``random_live`` on the small build, with the property modules of the formal proofs bound in.

@@ -943,6 +943,7 @@ struct Entry {
 }  // namespace
 
 bool test_func_reset_egress(Env& env);
+bool test_func_reset_stalled(Env& env);
 bool test_func_reset_idle(Env& env);
 bool test_reset_reissue(Env& env);
 bool test_reset_null_beat(Env& env);
@@ -990,6 +991,7 @@ const Entry TESTS[] = {
     {"live_change_rate", test_live_change_rate},
     {"random_live", test_random_live},
     {"func_reset_egress", test_func_reset_egress},
+    {"func_reset_stalled", test_func_reset_stalled},
     {"func_reset_idle", test_func_reset_idle},
     {"reset_reissue", test_reset_reissue},
     {"reset_null_beat", test_reset_null_beat},

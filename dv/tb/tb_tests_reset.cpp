@@ -211,6 +211,77 @@ bool test_func_reset_egress(Env& env) {
   return finish_traffic(env, true);
 }
 
+// A reset while the buffer is full, the issue of every function waits for blocks and reads of
+// the function wait in the splitter behind other functions' 4 KiB reads. The function's consumer
+// returns no credit, so none of its reads leaves before the reset.
+bool test_func_reset_stalled(Env& env) {
+  const unsigned func = 1;
+  const uint64_t quiet_cycles = 200;
+  env.completer.cfg.rcb = 64;
+  env.completer.cfg.delay_min = 40;
+  env.completer.cfg.delay_max = 80;
+  env.controller.initial_limit = 96;
+  for (unsigned s = 0; s < CFG.streams; ++s) {
+    if (s % CFG.funcs != func) continue;
+    env.consumer.window[s] = 0;
+    env.consumer.hold[s] = true;
+  }
+  if (!bring_up(env)) return false;
+  const std::vector<unsigned> own = streams_of(env, func);
+  const std::vector<unsigned> others = streams_not_of(env, func);
+  for (unsigned s : own) {
+    if (env.consumer.window[s] != 0) env.error("stream %u of function %u has a consumer window", s, func);
+  }
+  for (unsigned f = 0; f < CFG.funcs; ++f) {
+    if (f != func && !env.set_mrrs(f, GFR_MRRS_4096)) return false;
+  }
+
+  // Queue 512-byte reads of the function and 4 KiB reads elsewhere
+  for (unsigned s : own) {
+    for (unsigned i = 0; i < CFG.desc_depth; ++i) env.queue_desc(env.make_desc(s, 65536, 0));
+  }
+  Feeder feeder;
+  feeder.streams = others;
+  feeder.length_min = 4096;
+  feeder.length_max = 16384;
+  feeder.install(env);
+
+  // Wait until no read has been requested for a while
+  uint64_t requests = env.completer.stats.requests;
+  uint64_t last_request = env.cycle;
+  auto stalled = [&env, &requests, &last_request, quiet_cycles] {
+    if (env.completer.stats.requests != requests) {
+      requests = env.completer.stats.requests;
+      last_request = env.cycle;
+    }
+    return env.cycle - last_request >= quiet_cycles;
+  };
+  if (!env.run_until(stalled, 20000, "the issue waiting for blocks")) return false;
+  env.note("issue waiting since cycle %llu, function %u holds %u of %u blocks",
+           static_cast<unsigned long long>(last_request), func, env.reg_read(GFR_FN_BLKS_USED(func)), CFG.blocks());
+
+  // Reset the function, which must not wait for the other functions' reads
+  const uint64_t others_before = beats_on(env, others);
+  env.reset_write(func);
+  if (!env.wait_reset_done(func, 3000)) return false;
+  const uint64_t took = env.cycle - env.reset_write_cycle(func);
+  if (took > 1000) env.error("reset of function %u done %llu cycles after the write, more than 1,000", func, static_cast<unsigned long long>(took));
+  env.run(2000);
+  if (beats_on(env, others) == others_before) env.error("the other functions sent nothing after the reset");
+
+  // Bring the function back with its consumer and send through it again
+  for (unsigned s : own) {
+    env.consumer.hold[s] = false;
+    env.consumer.give(s, 64);
+  }
+  env.enable_func(func, true);
+  for (unsigned s : own) env.enable_stream(s, true);
+  for (unsigned s : own) env.queue_desc(env.make_desc(s, static_cast<uint32_t>(env.range(1, 20000)), 0x20));
+  env.run(2000);
+  feeder.on = false;
+  return finish_traffic(env, true);
+}
+
 // A reset of an idle stream holding queued descriptors and banked consumer credits
 bool test_func_reset_idle(Env& env) {
   const unsigned func = 1;

@@ -28,7 +28,9 @@
 # way through a descriptor; func_reset_64 measures the buffer return with 64
 # reads outstanding and every other stream's rate over at least 12,000 cycles
 # on each side of the write; func_reset_first_cycle writes a register and sends
-# a descriptor in the first cycle after a reset ends.
+# a descriptor in the first cycle after a reset ends; func_reset_stalled resets
+# a function, whose consumer returns no credit, while the 4 KiB reads of the
+# other functions fill the buffer and every read waits for blocks.
 #
 # Stream abort: abort_policy and abort_second halt a stream by policy and by a
 # second expiry; halt_clear writes HALT_CLEAR before and after the old reads
@@ -83,6 +85,7 @@ TB_TESTS_BOTH := \
 	live_change_rate \
 	random_live \
 	func_reset_egress \
+	func_reset_stalled \
 	func_reset_idle \
 	reset_reissue \
 	reset_null_beat \
