@@ -873,8 +873,11 @@ cannot starve any of them.
      - The writer reports ``fence_done`` for the function
      - Every report older than the fence has reached the scoreboard
    * - Egress drain
-     - ``eg_func_busy`` of the function is low
-     - Beats already granted to the function's streams leave
+     - ``eg_func_busy`` of the function is low, and the release sequencer's two-entry grant queue
+       holds no grant of it (``grant_func_queued``)
+     - Beats already granted to the function's streams leave. A grant made just before the
+       quiesce can wait in the grant queue while the egress is stalled, and the egress counts it
+       only once it takes it
    * - Drain
      - Four cycles have passed and the checker's ``sweep_busy`` of the function is low
      - The last ``eg_done`` reaches the tag manager's slot return, and the doomed tags are

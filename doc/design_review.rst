@@ -358,3 +358,15 @@ The faults below were found by failing tests rather than by a review.
        blocks it has and is converted at the ready head. The free step returns those blocks.
      - ``tb_func_reset_egress_small`` (reset done 75 cycles after the write) and
        ``a_dead_collect_quiesced``
+   * - DR-36
+     - A grant of a function's stream is made just before the function's reset and waits in the
+       release sequencer's grant queue while the egress is stalled. The egress counts a grant only
+       when it takes it, so the reset's egress drain passes, the free step returns the read's
+       blocks and slot, and the egress then reads the freed blocks and frees them again. A block
+       can then be given to two reads. A faster splitter drain made this reachable in
+       ``tb_random_live_small``.
+     - critical
+     - The egress drain also waits while the grant queue holds a grant of the function, which the
+       release sequencer flags per function.
+     - ``tb_random_live_small`` (``gfr_reconfig`` free-step assertion, ``a_free_row`` and
+       ``a_no_double_free``)

@@ -43,8 +43,9 @@ module gfr_release_seq
     output gfr_slot_free_t slot_free,
 
     // Function reset
-    input logic                  func_free_valid,
-    input logic [MAX_FUNC_W-1:0] func_free_func,
+    input  logic                  func_free_valid,
+    input  logic [MAX_FUNC_W-1:0] func_free_func,
+    output logic [     FUNCS-1:0] grant_func_queued,
 
     // Events
     output gfr_evt_t      evt,
@@ -657,6 +658,16 @@ module gfr_release_seq
         spare_valid <= 1'b1;
         spare       <= grant_new;
       end
+    end
+  end
+
+  // Flag each function with a grant still waiting for the egress
+  // A function reset counts these as egress work, because the egress counts a grant only once
+  // it has taken it, and a grant made just before the reset can wait here for many cycles.
+  always_comb begin
+    for (int unsigned f = 0; f < FUNCS; f++) begin
+      grant_func_queued[f] = (grant_valid && !grant.close && (grant.func == MAX_FUNC_W'(f))) ||
+          (spare_valid && !spare.close && (spare.func == MAX_FUNC_W'(f)));
     end
   end
 

@@ -127,6 +127,8 @@ module gfr_top
   logic            [        FUNCS-1:0]                  func_hold;
   logic            [        FUNCS-1:0]                  split_func_busy;
   logic            [        FUNCS-1:0]                  eg_func_busy;
+  logic            [        FUNCS-1:0]                  grant_func_queued;
+  logic            [        FUNCS-1:0]                  out_func_busy;
   logic            [      STREAMS-1:0]                  halt_clear;
   logic            [      STREAMS-1:0]                  stream_halted;
   logic            [      STREAMS-1:0]                  stream_in_reset;
@@ -578,6 +580,7 @@ module gfr_top
       .slot_free        (slot_free),
       .func_free_valid  (func_free_valid),
       .func_free_func   (func_free_func),
+      .grant_func_queued(grant_func_queued),
       .evt              (rel_evt),
       .evt_func         (rel_evt_func),
       .stream_open      (stream_open),
@@ -643,6 +646,9 @@ module gfr_top
       .tmo         (tmo)
   );
 
+  // Count grants still queued for the egress as egress work of their function
+  assign out_func_busy = eg_func_busy | grant_func_queued;
+
   // Live configuration and function reset
   gfr_reconfig #(
       .CFG(CFG)
@@ -666,7 +672,7 @@ module gfr_top
       .reset_evt_func   (reset_evt_func),
       .fence_done_valid (fence_done_valid),
       .fence_done_func  (fence_done_func),
-      .eg_func_busy     (eg_func_busy),
+      .eg_func_busy     (out_func_busy),
       .func_free_valid  (func_free_valid),
       .func_free_func   (func_free_func),
       .abort_valid      (abort_valid),

@@ -178,6 +178,7 @@ module gfr_release_fv
       .slot_free        (),
       .func_free_valid  (func_free_valid),
       .func_free_func   (MAX_FUNC_W'(func_free_func)),
+      .grant_func_queued(),
       .evt              (),
       .evt_func         (),
       .stream_open      (stream_open),

@@ -108,6 +108,7 @@ module tb_release;
   gfr_slot_free_t                                      slot_free;
   logic                                                func_free_valid;
   logic            [  MAX_FUNC_W-1:0]                  func_free_func;
+  logic            [       FUNCS-1:0]                  grant_func_queued;
   gfr_evt_t                                            rel_evt;
   gfr_evt_func_t                                       rel_evt_func;
   logic                                                rel_init_done;
@@ -166,6 +167,7 @@ module tb_release;
       .slot_free        (slot_free),
       .func_free_valid  (func_free_valid),
       .func_free_func   (func_free_func),
+      .grant_func_queued(grant_func_queued),
       .evt              (rel_evt),
       .evt_func         (rel_evt_func),
       .stream_open      (stream_open),
