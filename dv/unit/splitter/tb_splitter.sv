@@ -238,6 +238,7 @@ module tb_splitter;
     int unsigned     func;
     int unsigned     stream;
     int unsigned     nblocks;
+    int unsigned     taken;
     int unsigned     row[MAX_READ_BLOCKS];
     longint unsigned addr;
     int unsigned     length;
@@ -256,6 +257,7 @@ module tb_splitter;
     int unsigned slot;
     int unsigned func;
     bit          has_tag;
+    int unsigned taken;
   } alloc_t;
 
   // Run state
@@ -698,7 +700,11 @@ module tb_splitter;
     o.length = issue.length;
     o.timeout = issue.timeout_us;
     o.nblocks = issue.nblocks;
-    for (int b = 0; b < int'(issue.nblocks); b++) begin
+    o.taken = a.taken;
+    if ((a.taken != issue.nblocks) && !(issue.flush && func_quiesce[f])) begin
+      fail($sformatf("read of %0d blocks took %0d outside a reset", issue.nblocks, a.taken));
+    end
+    for (int b = 0; b < int'(a.taken); b++) begin
       if (taken_q.size() == 0) begin
         fail("row holds more blocks than were taken");
         break;
@@ -778,7 +784,7 @@ module tb_splitter;
         tags_used[o.func]--;
       end
       slot_free.push_back(done_slots[i]);
-      for (int b = 0; b < int'(o.nblocks); b++) begin
+      for (int b = 0; b < int'(o.taken); b++) begin
         blk_free.push_back(o.row[b]);
       end
       fblk_used[o.func] -= o.nblocks;
@@ -873,6 +879,7 @@ module tb_splitter;
       if (!slot_avail) fail("slot taken while the pool is not available");
       a.tag = 0;
       a.has_tag = 1'b0;
+      a.taken = 0;
       a.slot = slot_free.pop_front();
       a.func = alloc_func;
       alloc_q.push_back(a);
@@ -881,6 +888,7 @@ module tb_splitter;
       if (!tag_avail || !slot_avail) fail("allocation while the pool is not available");
       a.tag = tag_free.pop_front();
       a.has_tag = 1'b1;
+      a.taken = 0;
       a.slot = slot_free.pop_front();
       a.func = alloc_func;
       alloc_q.push_back(a);
@@ -915,8 +923,13 @@ module tb_splitter;
       end
     end
     if (blk_take) begin
+      int unsigned owner;
       if (!blk_avail) fail("block taken while none is offered");
       taken_q.push_back(blk_free.pop_front());
+
+      // Count the take against the collecting read, allocated before any read started now
+      owner = alloc_q.size() - (alloc_valid ? 2 : 1);
+      alloc_q[owner].taken++;
     end
 
     // Controller credits
@@ -1192,7 +1205,7 @@ module tb_splitter;
         tags_used[o.func]--;
       end
       slot_free.push_back(done_slots[i]);
-      for (int b = 0; b < int'(o.nblocks); b++) blk_free.push_back(o.row[b]);
+      for (int b = 0; b < int'(o.taken); b++) blk_free.push_back(o.row[b]);
       fblk_used[o.func] -= o.nblocks;
       sblk_used[o.stream] -= o.nblocks;
       if (o.flush && !o.has_tag) flush_held[o.stream]--;
