@@ -862,10 +862,11 @@ cannot starve any of them.
      - After one cycle
      - ``func_quiesce`` rises. The cycle lets the splitter see it before its busy flag is trusted
    * - Splitter drain
-     - The splitter's busy flag for the function is low
-     - Reads of the function still in the splitter are cancelled or leave as flush broadcasts,
-       and a request already offered waits until it is accepted. A read that is collecting
-       blocks stops collecting
+     - No read of the function is in the splitter outside its cut queue
+       (``issue_func_busy`` low)
+     - Reads of the function past the cut queue leave as flush broadcasts, and a request already
+       offered waits until it is accepted. A read that is collecting blocks stops collecting.
+       Reads in the cut queue are cancelled at its head and are not waited for
    * - Reset event
      - The event is granted
      - ``reset_evt`` goes to the checker, which dooms the function's tags and sends a fence
@@ -899,11 +900,16 @@ them. A read of the function at the head of the cut queue is cancelled, a read i
 stops taking blocks, and a read or reissue that reaches the output register, or waits there
 unoffered for NP credit, leaves as a converted cut or a dead reissue. The collector must not wait
 for blocks here, because the function's own blocks come back only at the free step, and until then
-the blocks it lacks can come only from other functions' reads leaving the output. A queued reissue
-is dropped at its tag step. The release sequencer grants none of the function's streams. In the
-checker the reset event dooms every active tag of the function that has not received all its bytes,
-so their completions are discarded and counted late, and the sweep quarantines them one a cycle
-without an end item. These reads raise no timeout and leave no data.
+the blocks it lacks can come only from other functions' reads leaving the output. For the same
+reason the reset does not wait for the function's reads in the cut queue, which can sit behind
+another function's read that waits for blocks. These reads hold no tag, slot or block. The splitter
+counts each function's reads in the queue, and at the free step it keeps that count as reads to
+drop, so they are cancelled at the head even after the reset has ended and the function is enabled
+again. Reads of the function queued later are behind them. A queued reissue is dropped at its tag
+step. The release sequencer grants none of the function's streams. In the checker the reset event
+dooms every active tag of the function that has not received all its bytes, so their completions are
+discarded and counted late, and the sweep quarantines them one a cycle without an end item. These
+reads raise no timeout and leave no data.
 
 At the free step each unit clears what it keeps for the function:
 
@@ -912,7 +918,8 @@ Unit                     Work at ``func_free``
 =======================  ==========================================================================
 Intake                   Discards the queued descriptors of the function's streams, each owing a
                          slot return, sent one a cycle
-Splitter                 Drops the descriptors its streams hold and clears their flush counts
+Splitter                 Drops the descriptors its streams hold and clears their flush counts,
+                         and marks the function's reads still in the cut queue for dropping
 Tag manager              Returns every slot the function owns and every tag still charged to it
 Block allocator          Returns every block the function owns and clears its counts
 Checker                  Frees the function's tags that are active and not quarantined

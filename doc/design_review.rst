@@ -358,6 +358,18 @@ The faults below were found by failing tests rather than by a review.
        blocks it has and is converted at the ready head. The free step returns those blocks.
      - ``tb_func_reset_egress_small`` (reset done 75 cycles after the write) and
        ``a_dead_collect_quiesced``
+   * - DR-35
+     - A function is reset while reads of it wait in the splitter's cut queue behind another
+       function's 4 KiB read, which waits in the collector for blocks. The reset waits for the
+       splitter to drain, so it ends only as other reads return blocks, 1,483 cycles after the
+       write on the small build. If the function in reset holds the blocks that read lacks, the
+       reset never ends and no function issues a read (a case no test reaches).
+     - critical
+     - The reset waits only for reads of the function outside the cut queue. Its reads in the
+       queue hold nothing, are cancelled at the head, and those still queued at the free step are
+       counted and dropped at the head after the reset as well.
+     - ``tb_func_reset_stalled_small`` and ``tb_func_reset_stalled_large``, ``a_drop_queued`` and
+       ``a_queued_held``
    * - DR-36
      - A grant of a function's stream is made just before the function's reset and waits in the
        release sequencer's grant queue while the egress is stalled. The egress counts a grant only

@@ -17,6 +17,7 @@ module gfr_reconfig
     output logic            [  FUNCS-1:0] commit_pending,
     output logic            [  FUNCS-1:0] func_hold,
     input  logic            [  FUNCS-1:0] split_func_busy,
+    input  logic            [  FUNCS-1:0] issue_func_busy,
 
     // Live settings
     output gfr_func_cfg_t   [  FUNCS-1:0] func_cfg,
@@ -241,7 +242,7 @@ module gfr_reconfig
           // Give the splitter one cycle to see the quiesce before trusting its busy flag
           RESET_QUIESCE: reset_state_q[f] <= RESET_SPLIT;
           RESET_SPLIT: begin
-            if (!split_func_busy[f]) begin
+            if (!issue_func_busy[f]) begin
               reset_state_q[f] <= RESET_EVENT;
             end
           end
@@ -397,7 +398,7 @@ module gfr_reconfig
         (state_view[f] == RESET_IDLE && $past(state_view[f]) == RESET_REPORT));
     assert property (@(posedge clk) disable iff (!rst_n)
         state_view[f] == RESET_EVENT && $past(state_view[f]) == RESET_SPLIT |->
-        $past(!split_func_busy[f]));
+        $past(!issue_func_busy[f]));
     assert property (@(posedge clk) disable iff (!rst_n)
         state_view[f] == RESET_EGRESS && $past(state_view[f]) == RESET_FENCE |->
         $past(fence_done_valid && fence_done_func == MAX_FUNC_W'(f)));

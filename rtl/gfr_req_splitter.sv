@@ -19,6 +19,7 @@ module gfr_req_splitter
     input  logic            [  FUNCS-1:0] func_hold,
     input  logic            [STREAMS-1:0] stream_halted,
     output logic            [  FUNCS-1:0] func_busy,
+    output logic            [  FUNCS-1:0] func_issue_busy,
 
     // Descriptor queues
     input  logic       [     STREAMS-1:0] q_nonempty,
@@ -90,6 +91,7 @@ module gfr_req_splitter
   localparam int unsigned FUNC_W = clog2_min1(FUNCS);
   localparam int unsigned BLOCK_SHIFT = $clog2(CFG.block_bytes);
   localparam int unsigned CUT_DEPTH = 8;
+  localparam int unsigned CUT_COUNT_W = $clog2(CUT_DEPTH + 1);
   localparam int unsigned ENTRY_W = 2;
   localparam int unsigned SPOTS = 3;
   localparam int unsigned FLUSH_LIMIT = 2;
@@ -171,6 +173,7 @@ module gfr_req_splitter
   logic                                                    fire_valid;
   logic       [             FUNC_W-1:0]                    fire_func;
   logic       [              FUNCS-1:0]                    reissue_busy;
+  logic       [              FUNCS-1:0][  CUT_COUNT_W-1:0] func_queued;
   logic                                                    ri_drop_valid;
   logic       [           STREAM_W-1:0]                    ri_drop_stream;
   logic                                                    convert_pending;
@@ -223,13 +226,15 @@ module gfr_req_splitter
       .fire_valid      (fire_valid),
       .fire_func       (fire_func),
       .reissue_busy    (reissue_busy),
+      .func_queued     (func_queued),
       .func_ok         (func_ok),
       .st_func_q       (st_func_q),
       .st_enable_q     (st_enable_q),
       .mrrs_ok_q       (mrrs_ok_q),
       .read_fits       (read_fits),
       .timeout_q       (timeout_q),
-      .func_busy       (func_busy)
+      .func_busy       (func_busy),
+      .func_issue_busy (func_issue_busy)
   );
 
   // Global checks
@@ -651,6 +656,8 @@ module gfr_req_splitter
       .func_cfg        (func_cfg),
       .func_quiesce    (func_quiesce),
       .stream_halted   (stream_halted),
+      .func_free_valid (func_free_valid),
+      .func_free_func  (func_free_func),
       .push_valid      (push_valid),
       .push_read       (push_read),
       .cut_count       (cut_count),
@@ -698,6 +705,7 @@ module gfr_req_splitter
       .reissue_busy    (reissue_busy),
       .ri_drop_valid   (ri_drop_valid),
       .ri_drop_stream  (ri_drop_stream),
+      .func_queued     (func_queued),
       .evt             (evt),
       .evt_func        (evt_func)
   );

@@ -21,6 +21,10 @@ module gfr_split_issue
     input logic          [  FUNCS-1:0] func_quiesce,
     input logic          [STREAMS-1:0] stream_halted,
 
+    // Function free
+    input logic                  func_free_valid,
+    input logic [MAX_FUNC_W-1:0] func_free_func,
+
     // Cut reads from the front
     input  logic                   push_valid,
     input  cut_t                   push_read,
@@ -82,6 +86,9 @@ module gfr_split_issue
     output logic                     ri_drop_valid,
     output logic [     STREAM_W-1:0] ri_drop_stream,
 
+    // Reads of each function in the cut queue
+    output logic [FUNCS-1:0][CUT_COUNT_W-1:0] func_queued,
+
     // Events
     output gfr_evt_t      evt,
     output gfr_evt_func_t evt_func
@@ -129,9 +136,44 @@ module gfr_split_issue
   assign head_nblocks = head_read.nblocks;
   assign head_flush = head_read.flush;
 
+  // Count each function's reads in the cut queue
+  // A function reset does not wait for these reads, because they hold no tag, slot or block
+  // yet. The ones still queued at its free step are dropped when they reach the head, which
+  // can be after the reset has ended.
+  logic [FUNCS-1:0][CUT_COUNT_W-1:0] drop_left;
+  logic [FUNCS-1:0]                  func_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_queued <= '0;
+      drop_left   <= '0;
+    end else begin
+      for (int f = 0; f < FUNCS; f++) begin
+        logic [CUT_COUNT_W-1:0] queued_next;
+        logic                   popped;
+        popped = head_pop && (head_func == FUNC_W'(f));
+        queued_next = func_queued[f] +
+            CUT_COUNT_W'(push_valid && (push_read.func[FUNC_W-1:0] == FUNC_W'(f))) -
+            CUT_COUNT_W'(popped);
+        func_queued[f] <= queued_next;
+        if (func_free_valid && (func_free_func == MAX_FUNC_W'(f))) begin
+          drop_left[f] <= queued_next;
+        end else if (popped && (drop_left[f] != '0)) begin
+          drop_left[f] <= drop_left[f] - CUT_COUNT_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      func_drop[f] = func_quiesce[f] || (drop_left[f] != '0);
+    end
+  end
+
   // Reserve slot, tag and blocks
-  // A read of a function being reset is dropped here unless it already holds its tag. A
-  // flush read takes a slot only.
+  // A read of a function being reset, or queued at its last free step, is dropped here unless
+  // it already holds its tag. A flush read takes a slot only.
   logic collect_valid;
   cut_t collect_read;
   logic [MAX_TAG_IDX_W-1:0] collect_tag;
@@ -143,7 +185,7 @@ module gfr_split_issue
   logic ready_full;
   logic ready_empty;
 
-  assign cancel_valid = head_valid && func_quiesce[head_func];
+  assign cancel_valid = head_valid && func_drop[head_func];
   assign start_valid = head_valid && !cancel_valid && collect_free && slot_avail &&
       (tag_avail || head_read.flush);
   assign head_pop = cancel_valid || start_valid;
@@ -542,6 +584,12 @@ module gfr_split_issue
       (int'(issue.addr_lo) + int'(issue.length) <= PAGE_BYTES))
   else
     $error("gfr_split_issue: read of %0d bytes at %h crosses a page", issue.length, issue.addr_lo);
+
+  for (genvar f = 0; f < FUNCS; f++) begin : g_func_check
+    a_drop_queued :
+    assert property (@(posedge clk) disable iff (!rst_n) drop_left[f] <= func_queued[f])
+    else $error("gfr_split_issue: function %0d drops more reads than it has queued", f);
+  end
 
   a_dead_collect_quiesced :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -8,7 +8,8 @@ module gfr_split_room
     localparam int unsigned STREAMS = CFG.streams,
     localparam int unsigned FUNCS = CFG.funcs,
     localparam int unsigned STREAM_W = clog2_min1(STREAMS),
-    localparam int unsigned FUNC_W = clog2_min1(FUNCS)
+    localparam int unsigned FUNC_W = clog2_min1(FUNCS),
+    localparam int unsigned CUT_COUNT_W = $clog2(CUT_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,6 +45,9 @@ module gfr_split_room
     input logic [       FUNC_W-1:0] fire_func,
     input logic [        FUNCS-1:0] reissue_busy,
 
+    // Reads of each function in the cut queue
+    input logic [FUNCS-1:0][CUT_COUNT_W-1:0] func_queued,
+
     // To the pick
     output logic [  FUNCS-1:0]                func_ok,
     output logic [STREAMS-1:0][   FUNC_W-1:0] st_func_q,
@@ -51,7 +55,8 @@ module gfr_split_room
     output logic [STREAMS-1:0]                mrrs_ok_q,
     output logic [STREAMS-1:0]                read_fits,
     output logic [  FUNCS-1:0][TIMEOUT_W-1:0] timeout_q,
-    output logic [  FUNCS-1:0]                func_busy
+    output logic [  FUNCS-1:0]                func_busy,
+    output logic [  FUNCS-1:0]                func_issue_busy
 );
 
   localparam int unsigned ROOM_W = QUOTA_W + 2;
@@ -327,6 +332,16 @@ module gfr_split_room
     end
   end
 
+  // Reset safe point
+  // A function reset waits only for the reads that have left the cut queue or not yet reached
+  // it. The queued ones hold nothing and are dropped at the queue head.
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      func_issue_busy[f] = (p1_read && (p1_func == FUNC_W'(f))) ||
+          (held[f] != BUSY_W'(func_queued[f])) || (reissue_busy[f] && func_quiesce[f]);
+    end
+  end
+
 `ifndef SYNTHESIS
   // Work out the headroom from the full next counts, charge included, as a reference for the
   // selected bits
@@ -408,6 +423,10 @@ module gfr_split_room
         (int'(tag_infl[f]) <= CUT_DEPTH + 4) && (int'(held[f]) <= CUT_DEPTH + 8) &&
         (int'(func_blk_infl[f]) <= (CUT_DEPTH + 4) * MAX_READ_BLOCKS))
     else $error("gfr_split_room: reservation count of function %0d out of range", f);
+
+    a_queued_held :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(func_queued[f]) <= int'(held[f]))
+    else $error("gfr_split_room: function %0d has more reads queued than held", f);
 
     // A function held since two cycles back takes on no new read
     a_hold_no_growth :

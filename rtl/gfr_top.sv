@@ -126,6 +126,7 @@ module gfr_top
   logic            [        FUNCS-1:0]                  func_quiesce;
   logic            [        FUNCS-1:0]                  func_hold;
   logic            [        FUNCS-1:0]                  split_func_busy;
+  logic            [        FUNCS-1:0]                  issue_func_busy;
   logic            [        FUNCS-1:0]                  eg_func_busy;
   logic            [        FUNCS-1:0]                  grant_func_queued;
   logic            [        FUNCS-1:0]                  out_func_busy;
@@ -324,6 +325,7 @@ module gfr_top
       .func_hold        (func_hold),
       .stream_halted    (stream_halted),
       .func_busy        (split_func_busy),
+      .func_issue_busy  (issue_func_busy),
       .q_nonempty       (q_nonempty),
       .pop_valid        (pop_valid),
       .pop_stream       (pop_stream),
@@ -661,6 +663,7 @@ module gfr_top
       .commit_pending   (commit_pending),
       .func_hold        (func_hold),
       .split_func_busy  (split_func_busy),
+      .issue_func_busy  (issue_func_busy),
       .func_cfg         (func_cfg),
       .stream_cfg       (stream_cfg),
       .reset_req        (reset_req),

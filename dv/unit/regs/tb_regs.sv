@@ -322,6 +322,7 @@ module tb_regs;
       .commit_pending  (commit_pending),
       .func_hold       (func_hold),
       .split_func_busy (split_func_busy),
+      .issue_func_busy (split_func_busy),
       .func_cfg        (func_cfg),
       .stream_cfg      (stream_cfg),
       .reset_req       (reset_req),

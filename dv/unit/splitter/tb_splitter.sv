@@ -81,6 +81,7 @@ module tb_splitter;
   logic            [        FUNCS-1:0]              func_hold;
   logic            [      STREAMS-1:0]              stream_halted;
   logic            [        FUNCS-1:0]              func_busy;
+  logic            [        FUNCS-1:0]              func_issue_busy;
   logic                                             tag_avail;
   logic                                             slot_avail;
   logic            [MAX_TAG_IDX_W-1:0]              tag_head;
@@ -164,6 +165,7 @@ module tb_splitter;
       .func_hold        (func_hold),
       .stream_halted    (stream_halted),
       .func_busy        (func_busy),
+      .func_issue_busy  (func_issue_busy),
       .q_nonempty       (q_nonempty),
       .pop_valid        (pop_valid),
       .pop_stream       (pop_stream),
@@ -943,6 +945,9 @@ module tb_splitter;
 
     for (int f = 0; f < FUNCS; f++) begin
       if (hold_quiet[f] && func_busy[f]) fail($sformatf("held function %0d busy again", f));
+      if (func_issue_busy[f] && !func_busy[f]) begin
+        fail($sformatf("function %0d has reads past the cut queue while not busy", f));
+      end
     end
 
     // Reissues handed back by a stream abort
