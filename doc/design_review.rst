@@ -368,8 +368,8 @@ The faults below were found by failing tests rather than by a review.
      - The reset waits only for reads of the function outside the cut queue. Its reads in the
        queue hold nothing, are cancelled at the head, and those still queued at the free step are
        counted and dropped at the head after the reset as well.
-     - ``tb_func_reset_stalled_small`` and ``tb_func_reset_stalled_large``, ``a_drop_queued`` and
-       ``a_queued_held``
+     - ``tb_func_reset_stalled_small`` (reset done 28 cycles after the write), ``a_drop_queued``
+       and ``a_queued_held``. The large build's run of the test has not been made yet
    * - DR-36
      - A grant of a function's stream is made just before the function's reset and waits in the
        release sequencer's grant queue while the egress is stalled. The egress counts a grant only
