@@ -332,3 +332,53 @@ working concrete reads through the writer and the egress and by sweeping traffic
      - ``tb_throughput_mrrs128_large`` measures one-beat reads at a round trip of 300 to 900 cycles
        (0.7058 output beats a cycle, where the 504 tags open to new reads bound the rate first)
 
+Faults found by tests
+---------------------
+
+The faults below were found by failing tests rather than by a review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-34
+     - A function is reset while a 4 KiB read of it collects blocks in the splitter and the
+       function's done reads hold most of the buffer. The collector waits for blocks that only
+       other functions' reads can return, so the splitter stays busy, the reset event waits about
+       650 cycles on the small build, and the function's completions are accepted meanwhile. No
+       function issues a read in that time, and if the other functions hold too few blocks the
+       reset never ends.
+     - critical
+     - The collector stops taking blocks for a function in reset, and the read leaves with the
+       blocks it has and is converted at the ready head. The free step returns those blocks.
+     - ``tb_func_reset_egress_small`` (reset done 75 cycles after the write) and
+       ``a_dead_collect_quiesced``
+   * - DR-35
+     - A function is reset while reads of it wait in the splitter's cut queue behind another
+       function's 4 KiB read, which waits in the collector for blocks. The reset waits for the
+       splitter to drain, so it ends only as other reads return blocks, 1,483 cycles after the
+       write on the small build. If the function in reset holds the blocks that read lacks, the
+       reset never ends and no function issues a read (a case no test reaches).
+     - critical
+     - The reset waits only for reads of the function outside the cut queue. Its reads in the
+       queue hold nothing, are cancelled at the head, and those still queued at the free step are
+       counted and dropped at the head after the reset as well.
+     - ``tb_func_reset_stalled_small`` (reset done 28 cycles after the write), ``a_drop_queued``
+       and ``a_queued_held``. The large build's run of the test has not been made yet
+   * - DR-36
+     - A grant of a function's stream is made just before the function's reset and waits in the
+       release sequencer's grant queue while the egress is stalled. The egress counts a grant only
+       when it takes it, so the reset's egress drain passes, the free step returns the read's
+       blocks and slot, and the egress then reads the freed blocks and frees them again. A block
+       can then be given to two reads. A faster splitter drain made this reachable in
+       ``tb_random_live_small``.
+     - critical
+     - The egress drain also waits while the grant queue holds a grant of the function, which the
+       release sequencer flags per function.
+     - ``tb_random_live_small`` (``gfr_reconfig`` free-step assertion, ``a_free_row`` and
+       ``a_no_double_free``)

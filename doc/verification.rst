@@ -122,6 +122,9 @@ Each test runs on the large and small builds unless the table says otherwise, as
      - RESET and ENABLE in one write, a second RESET, and enable, ``ST_FUNC`` and requester ID
        writes while a reset runs, then a new requester ID while the old tags still take late
        completions, which must be counted late and not as from a wrong requester
+   * - ``func_reset_stalled``
+     - A function reset while other functions' 4 KiB reads fill the buffer, every read waits for
+       blocks and the function's consumer returns no credit
 
 ``smoke`` and ``random`` also run in the second simulator as ``tb_sim2_<test>_<build>``, and
 ``random_live`` on the small build, with the property modules of the formal proofs bound in.
