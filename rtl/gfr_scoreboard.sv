@@ -46,6 +46,9 @@ module gfr_scoreboard
   // Function of each slot
   logic        [     SLOTS-1:0][FUNC_W-1:0] slot_func;
   logic        [     SLOTS-1:0]             func_freed;
+  logic                                     func_wr_valid;
+  logic        [    SLOT_W-1:0]             func_wr_slot;
+  logic        [    FUNC_W-1:0]             func_wr_func;
 
   // Input stage
   logic                                     issue_take;
@@ -309,18 +312,36 @@ module gfr_scoreboard
   // ---------------------------------------------------------------------------------------------
 
   // Record the function of each slot at issue
+  // The write lands one cycle after the issue, from a local copy, because the issue broadcast
+  // reaches every unit and cannot also drive the decode into every slot's function in its cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_func <= '0;
-    end else if (issue_valid && !issue.reissue) begin
-      slot_func[issue.slot[SLOT_W-1:0]] <= issue.func[FUNC_W-1:0];
+      func_wr_valid <= 1'b0;
+      func_wr_slot  <= '0;
+      func_wr_func  <= '0;
+    end else begin
+      func_wr_valid <= issue_valid && !issue.reissue;
+      func_wr_slot  <= issue.slot[SLOT_W-1:0];
+      func_wr_func  <= issue.func[FUNC_W-1:0];
     end
   end
 
-  // Find the slots of a function at its free step
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_func <= '0;
+    end else if (func_wr_valid) begin
+      slot_func[func_wr_slot] <= func_wr_func;
+    end
+  end
+
+  // Find the slots of a function at its free step, with the write still on its way
   always_comb begin
     for (int unsigned t = 0; t < SLOTS; t++) begin
-      func_freed[t] = func_free_valid && (slot_func[t] == func_free_func[FUNC_W-1:0]);
+      if (func_wr_valid && (func_wr_slot == SLOT_W'(t))) begin
+        func_freed[t] = func_free_valid && (func_wr_func == func_free_func[FUNC_W-1:0]);
+      end else begin
+        func_freed[t] = func_free_valid && (slot_func[t] == func_free_func[FUNC_W-1:0]);
+      end
     end
   end
 
