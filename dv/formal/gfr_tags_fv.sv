@@ -218,6 +218,19 @@ module gfr_tags_fv
       .chk_tag          (chk_tag)
   );
 
+  // Read each slot's owner and map choice as the manager does
+  // An allocation reaches slot_func and reissued one cycle late, so the manager's readers take
+  // the registered allocation in that cycle, and the harness must read the slot the same way.
+  logic [TAGS-1:0][FUNC_W-1:0] owner;
+  logic [TAGS-1:0]             reissued;
+
+  always_comb begin
+    for (int unsigned s = 0; s < TAGS; s++) begin
+      owner[s]    = u_mgr.alloc_hit[s] ? u_mgr.alloc_idx_q : u_mgr.slot_func[s];
+      reissued[s] = u_mgr.reissued[s] && !u_mgr.alloc_hit[s];
+    end
+  end
+
   // Keep to the protocol that the table's and the manager's own assertions check in simulation
   logic [TAGS-1:0] doomed_now;
 
@@ -239,9 +252,9 @@ module gfr_tags_fv
       assume (!alloc_valid || (slot_avail && (tag_avail || !alloc_tag)));
       assume (!realloc_valid || (realloc_avail && u_mgr.slots_in_use[realloc_slot] &&
           !(slot_free_valid && (slot_free_slot == realloc_slot)) &&
-          (u_mgr.slot_func[realloc_slot] == realloc_func)));
+          (owner[realloc_slot] == realloc_func)));
       assume (!slot_free_valid || (u_mgr.slots_in_use[slot_free_slot] &&
-          (u_mgr.slot_func[slot_free_slot] == slot_free_func)));
+          (owner[slot_free_slot] == slot_free_func)));
       assume (!u_mgr.clear_valid || (!(slot_free_valid && slot_free_tag &&
           (slot_free_func == u_mgr.clear_idx)) &&
           !(u_mgr.release_pending && (u_mgr.release_func == u_mgr.clear_idx)) &&
@@ -259,11 +272,11 @@ module gfr_tags_fv
     for (int unsigned t = 0; t < TAGS; t++) begin
       logic [TAG_W-1:0] mapped;
       logic             in_flight;
-      mapped = u_mgr.reissued[t] ? u_mgr.u_reissue_map.g_flops.words[t] :
+      mapped = reissued[t] ? u_mgr.u_reissue_map.g_flops.words[t] :
           u_mgr.u_issue_map.g_flops.words[t];
       slot_tag_kept[t] = !(u_mgr.slots_in_use[t] && u_props.slot_owns[t]) ||
           ((u_props.slot_tag[t] == mapped) &&
-           (u_mgr.tag_func[u_props.slot_tag[t]] == u_mgr.slot_func[t]) &&
+           (u_mgr.tag_func[u_props.slot_tag[t]] == owner[t]) &&
            (u_props.taken[u_props.slot_tag[t]] || u_tags.tag_active[u_props.slot_tag[t]]));
       for (int unsigned other = 0; other < TAGS; other++) begin
         if ((other != t) && u_mgr.slots_in_use[t] && u_props.slot_owns[t] &&
