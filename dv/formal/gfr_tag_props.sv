@@ -10,28 +10,32 @@ module gfr_tag_props #(
     input logic rst_n,
 
     // Tag manager
-    input logic [  TAGS-1:0] tags_in_use,
-    input logic [  TAGS-1:0] pool_release,
-    input logic              slot_take_valid,
-    input logic [ TAG_W-1:0] slot_take,
-    input logic              take_valid,
-    input logic [ TAG_W-1:0] take_tag,
-    input logic [FUNC_W-1:0] take_func,
-    input logic              retake_valid,
-    input logic [ TAG_W-1:0] retake_tag,
-    input logic [FUNC_W-1:0] retake_func,
-    input logic [ TAG_W-1:0] retake_slot,
-    input logic              slot_free_valid,
-    input logic [ TAG_W-1:0] slot_free_slot,
-    input logic              slot_free_tag,
-    input logic              mgr_release_valid,
-    input logic [ TAG_W-1:0] mgr_release_tag,
-    input logic              quar_valid,
-    input logic [ TAG_W-1:0] quar_tag,
-    input logic              quar_end_valid,
-    input logic [ TAG_W-1:0] quar_end_tag,
-    input logic              func_free_valid,
-    input logic [FUNC_W-1:0] func_free_func,
+    input logic [  TAGS-1:0]             tags_in_use,
+    input logic [  TAGS-1:0]             pool_release,
+    input logic                          slot_take_valid,
+    input logic [ TAG_W-1:0]             slot_take,
+    input logic                          take_valid,
+    input logic [ TAG_W-1:0]             take_tag,
+    input logic [FUNC_W-1:0]             take_func,
+    input logic                          retake_valid,
+    input logic [ TAG_W-1:0]             retake_tag,
+    input logic [FUNC_W-1:0]             retake_func,
+    input logic [ TAG_W-1:0]             retake_slot,
+    input logic                          slot_free_valid,
+    input logic [ TAG_W-1:0]             slot_free_slot,
+    input logic [FUNC_W-1:0]             slot_free_func,
+    input logic                          slot_free_tag,
+    input logic [  TAGS-1:0][FUNC_W-1:0] slot_func,
+    input logic [  TAGS-1:0]             alloc_hit,
+    input logic [FUNC_W-1:0]             alloc_func,
+    input logic                          mgr_release_valid,
+    input logic [ TAG_W-1:0]             mgr_release_tag,
+    input logic                          quar_valid,
+    input logic [ TAG_W-1:0]             quar_tag,
+    input logic                          quar_end_valid,
+    input logic [ TAG_W-1:0]             quar_end_tag,
+    input logic                          func_free_valid,
+    input logic [FUNC_W-1:0]             func_free_func,
 
     // Checker tag table
     input logic [  TAGS-1:0] check_active,
@@ -133,6 +137,7 @@ module gfr_tag_props #(
   logic quar_waiting;
   logic issue_taken;
   logic slot_free_done;
+  logic slot_free_owner;
   logic reset_drained;
 
   always_comb begin
@@ -151,6 +156,11 @@ module gfr_tag_props #(
     freed = slot_tag[slot_free_slot];
     slot_free_done = !(slot_free_valid && slot_free_tag) ||
         (slot_owns[slot_free_slot] && check_active[freed] && check_received[freed]);
+
+    // Name the slot's owner on a slot free, which the manager takes from the registered
+    // allocation in the cycle after it
+    slot_free_owner = !slot_free_valid || (slot_free_func ==
+        (alloc_hit[slot_free_slot] ? alloc_func : slot_func[slot_free_slot]));
 
     // Free a function only once its sweep is over and its reads left have all their bytes, and
     // issue none of its reads around the free
@@ -180,6 +190,8 @@ module gfr_tag_props #(
 
 `ifdef FORMAL
 `ifdef GFR_TAGS_UNIT
+  // The tags harness assumes the slot free's owner itself. Assumed here as well, the same rule
+  // slowed its induction more than threefold.
   always_comb begin
     if (rst_n) begin
       tags_release_linked : assume (release_linked);
@@ -202,6 +214,7 @@ module gfr_tag_props #(
       p2_tags_quar_waiting : assert (quar_waiting);
       p2_tags_issue_taken : assert (issue_taken);
       p2_tags_slot_free_done : assert (slot_free_done);
+      p2_tags_slot_free_owner : assert (slot_free_owner);
       p2_tags_reset_drained : assert (reset_drained);
     end
   end
@@ -241,6 +254,13 @@ module gfr_tag_props #(
   p2_tags_slot_free_done :
   assert property (@(posedge clk) disable iff (!rst_n) slot_free_done)
   else $error("slot %0d frees a tag that is not active with all its bytes", slot_free_slot);
+
+  p2_tags_slot_free_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_free_owner)
+  else
+    $error(
+        "slot %0d freed for function %0d, which does not own it", slot_free_slot, slot_free_func
+    );
 
   p2_tags_reset_drained :
   assert property (@(posedge clk) disable iff (!rst_n) reset_drained)
