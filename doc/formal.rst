@@ -51,7 +51,7 @@ fails the test.
      - ``p2_live_tag_owned``, ``p2_issue_free_tag``, and the links between the two units
        ``p2_tags_release_linked``, ``p2_tags_free_linked``, ``p2_tags_quar_linked``,
        ``p2_tags_quar_end_linked``, ``p2_tags_quar_waiting``, ``p2_tags_issue_taken``,
-       ``p2_tags_slot_free_done``, ``p2_tags_reset_drained``
+       ``p2_tags_slot_free_done``, ``p2_tags_slot_free_owner``, ``p2_tags_reset_drained``
    * - ``gfr_space_props``
      - ``gfr_check_verdict``
      - ``p3_write_in_read``, ``p3_progress_falls``, and the rule ``p3_space_progress_held``
@@ -163,6 +163,13 @@ Further invariants of the harness, proved in the same job, strengthen the induct
 * A slot in use that owns a tag holds that tag in the manager's slot map, the tag is charged to
   the slot's function and is taken or active, and no two such slots own the same tag.
 
+The tag manager registers an allocation before it writes the slot's function and clears its
+reissue bit, and in the cycle after the allocation its readers take the function and the map
+choice from that register. The harness reads a slot the same way, in these invariants and in the
+rules on reissue and slot free. Read directly, ``slot_func`` and ``reissued`` still hold the slot's
+previous owner in that cycle, which made the slot map invariant false and failed the induction
+step.
+
 The space proof takes the checker's verdict stage alone. It proves that the writer item of an
 accepted or ended completion covers only bytes of the read, counted from the lane of the read's
 first host beat (``host_off`` plus ``bytes`` is at most that lane plus the read length), which is
@@ -212,16 +219,17 @@ the neighbour is present: in the top-level check and in simulation.
        while it is active and waits for bytes. A read is issued to the table only on a tag that was
        taken from the tag pool and has been neither issued nor returned since, with the function
        it was taken for. A slot free returns a tag only if the slot still owns it (the tag has not
-       been quarantined since the slot took it) and the tag is active with all its bytes. A
-       function is freed only when none of its active tags waits for bytes, and none of its reads
-       is issued in the cycle of the free or the next.
+       been quarantined since the slot took it) and the tag is active with all its bytes. A slot
+       free names the function that owns the slot. A function is freed only when none of its
+       active tags waits for bytes, and none of its reads is issued in the cycle of the free or
+       the next.
      - ``p2_tags_*`` in the second simulator's top-level builds and in the ``top`` job
    * - ``tags``
      - The table's own rules: a quarantine end names a quarantined tag, bytes reach only an active
        tag that is not doomed, a reset doom and an abort doom never come together, and a function
        is freed only after its sweep. The manager's own rules: a take needs the heads it takes, a
-       reissue names a live slot of its own function, a slot free names a slot in use with its
-       function, and no tag of a function is on its way back when the function is freed.
+       reissue names a live slot of its own function, a slot free names a slot in use, and no tag
+       of a function is on its way back when the function is freed.
      - The assertions of ``gfr_check_tags``, ``gfr_cpl_check`` and ``gfr_tag_mgr`` in simulation
    * - ``space``
      - The stored byte count of an active tag that is not fresh is at most its read length. A read
@@ -260,8 +268,8 @@ Results
 -------
 
 The figures below were measured with ``make formal`` on a shared machine under heavy load, with two
-jobs at once. The whole run took 8 minutes 29 seconds, of which ``release_order`` takes its full 240
-s. It ended with 24 checks passed and 3 failed, all three listed as known failures. The pool, bank,
+jobs at once. The whole run took 6 minutes 2 seconds, of which ``release_order`` takes its full 240
+s. It ended with 25 checks passed and 3 failed, all three listed as known failures. The pool, bank,
 tag and space proofs are full proofs. "Holds to depth N" means that no counterexample exists within
 N cycles of reset under the assumptions above, and nothing beyond.
 
@@ -278,19 +286,19 @@ N cycles of reset under the assumptions above, and nothing beyond.
      - Every pool entry is in exactly one of the free map, the prefetch queue and the in-use set
      - k-induction
      - 8
-     - 4 s
+     - 3 s
      - Proved
    * - ``p4_pool_queue_bound``
      - The prefetch queue never holds more than its depth
      - k-induction
      - 8
-     - 4 s
+     - 3 s
      - Proved
    * - ``p4_pool_take_unowned``
      - A take never hands out an entry that is in use
      - k-induction
      - 8
-     - 4 s
+     - 3 s
      - Proved
    * - ``p3_bank_no_overflow``
      - A bank's write queue never overflows, so no write is lost
@@ -308,67 +316,67 @@ N cycles of reset under the assumptions above, and nothing beyond.
      - A tag that is active or quarantined in the checker is in use in the tag pool
      - k-induction
      - 4
-     - 170 s
+     - 149 s
      - Proved
    * - ``p2_issue_free_tag``
      - A tag is issued to the checker only while it is neither active nor quarantined
      - k-induction
      - 4
-     - 170 s
+     - 149 s
      - Proved
    * - ``p3_write_in_read``
      - An accepted or ended completion writes only bytes of its read
      - k-induction
      - 4
-     - 5 s
+     - 2 s
      - Proved
    * - ``p3_progress_falls``
      - A completion never raises the byte count that its read still expects
      - k-induction
      - 4
-     - 5 s
+     - 2 s
      - Proved
    * - ``p3_space_progress_held``
      - The stored byte count of an active tag is at most its read length
      - bounded
      - 40
-     - 258 s
+     - 178 s
      - Holds to depth 40
    * - ``p4_pool_release_owned``
      - No tag, slot or block is freed unless in use
      - k-induction (``tags`` job, tag and slot pools), and bounded (``top``)
      - 4, and 40
-     - 170 s, and 258 s
+     - 149 s, and 178 s
      - Proved for the tag and slot pools under the link rules. Holds to depth 40 at the top
-   * - ``p2_tags_*`` (8 link rules)
+   * - ``p2_tags_*`` (9 link rules)
      - The links between the tag manager and the checker's tag table (see `Assumptions`_)
      - bounded
      - 40
-     - 258 s
+     - 178 s
      - Hold to depth 40
    * - ``p5_release_zero_first``
      - A read of no output beats is a first read and never follows another one on its stream
      - bounded
      - 40
-     - 258 s
+     - 178 s
      - Holds to depth 40
    * - ``p3_cpl_ready_held``
      - ``cpl_ready`` never drops once initialization has ended
      - bounded
      - 40
-     - 258 s
+     - 178 s
      - Holds to depth 40
    * - ``p3_bank_writer_rate``
      - The writer gives a bank at most one write more than there are cycles, over any run
      - bounded
      - 40
-     - 258 s
+     - 178 s
      - Holds to depth 40
    * - ``p1_byte_once``
      - The symbolic byte leaves once, in its place, with its value or its error marking
      - bounded
      - 40
-     - 258 s
+     - 178 s
      - Holds to depth 40, reported as failed (vacuous)
    * - ``p1_read_beats_once``
      - A read's grants add up to its output beats, none goes past them, and none comes after its
@@ -388,13 +396,13 @@ N cycles of reset under the assumptions above, and nothing beyond.
        granted within 14 cycles
      - bounded
      - 20
-     - 148 s
+     - 30 s
      - Holds to depth 20 (see `Limits`_)
    * - ``reach_request``
      - A read request is sent
      - reach
      - 40
-     - 146 s
+     - 93 s
      - Reached at step 36
 
 Two more faults planted in copies of the RTL were caught by the release harness, with ABC's
@@ -409,14 +417,18 @@ write only above its mark, instead of at it, fails ``p3_bank_no_overflow`` at st
 manager whose function free also returns a tag that the checker quarantined two cycles earlier
 fails the ``tags`` proof: its induction step fails on ``p4_pool_release_owned``, and a bounded run
 of the same harness to depth 14 fails ``p2_live_tag_owned`` at step 9. A verdict stage that places
-a completion 4 bytes past its offset fails ``p3_write_in_read`` at step 1.
+a completion 4 bytes past its offset fails ``p3_write_in_read`` at step 1. These faults were planted
+before the pools and the tag manager registered their takes and were not run again since.
 
 The concurrent forms were run in the second simulator with ``make tb_sim2_<test>_<build>``. A
 copy of ``gfr_top_props`` with ``p3_cpl_ready_held`` inverted made ``tb_sim2_smoke_small`` fail at
 the first cycle after initialization, with the property named in the message. A copy of
 ``gfr_tag_props`` whose release link check fails on any release of an owned tag made the same test
 fail at its first release, so the bound ports of that module reach both units. The table gives the
-runs with the tag link rules and the zero-beat rule in place, except where it says otherwise.
+runs with the tag link rules and the zero-beat rule in place, except where it says otherwise. The
+``smoke`` tests of both builds and ``random_live`` of the small build were run again after the
+registered allocation of the tag manager, the registered issue of the release list and the slot
+free owner rule, and passed. The ``random`` tests were not run again since those changes.
 
 .. list-table::
    :header-rows: 1
@@ -428,8 +440,8 @@ runs with the tag link rules and the zero-beat rule in place, except where it sa
      - Pass
      - Pass
    * - ``random``
-     - Pass (488 s)
-     - Pass (277 s)
+     - Pass (488 s), before the changes above
+     - Pass (277 s), before the changes above
    * - ``random_live``
      - Pass (150 s)
      - Timed out after 900 s at cycle 155,000 before those rules were added, not run since
@@ -488,10 +500,11 @@ The ``tags`` proof covers expiry, reissue, quarantine and its end, stream abort 
 as far as the tag table and the tag manager see them, because every input of both is free. It
 rests on the link rules, which the top-level run checks only to depth 40. No read can expire within
 the 4 cycles between the first request and the end of that run, because a timeout is at least 10
-ticks, and no tag is released, so the link rules for release, quarantine and function free are
-checked there only in their idle form, and otherwise in simulation. The function free rule in
-particular states what the reset sequence must achieve before the free (every read of the function
-that waits for bytes has been swept into quarantine), and no proof covers the reset sequence.
+ticks, and no tag is released and no slot freed, so the link rules for release, quarantine, slot
+free and function free are checked there only in their idle form, and otherwise in simulation.
+The function free rule in particular states what the reset sequence must achieve before the free
+(every read of the function that waits for bytes has been swept into quarantine), and no proof
+covers the reset sequence.
 
 The pool proof assumes that a release names only entries in use, which is the half of exclusive
 ownership that says nothing is freed twice. The ``tags`` job proves this rule for the tag pool and
