@@ -424,9 +424,10 @@ The concurrent forms were run in the second simulator with ``make tb_sim2_<test>
 copy of ``gfr_top_props`` with ``p3_cpl_ready_held`` inverted made ``tb_sim2_smoke_small`` fail at
 the first cycle after initialization, with the property named in the message. A copy of
 ``gfr_tag_props`` whose release link check fails on any release of an owned tag made the same test
-fail at its first release, so the bound ports of that module reach both units. The table gives the
-runs with the tag link rules and the zero-beat rule in place, except where it says otherwise. The
-``smoke`` tests of both builds and ``random_live`` of the small build were run again after the
+fail at its first release, so the bound ports of that module reach both units. A copy with
+``p2_tags_slot_free_owner`` inverted made the same test fail at its first slot free. The table
+gives the runs with the tag link rules and the zero-beat rule in place, except where it says
+otherwise. The ``smoke`` tests of both builds and ``random_live`` of the small build were run again after the
 registered allocation of the tag manager, the registered issue of the release list and the slot
 free owner rule, and passed. The ``random`` tests were not run again since those changes.
 
