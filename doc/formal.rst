@@ -427,9 +427,9 @@ the first cycle after initialization, with the property named in the message. A 
 fail at its first release, so the bound ports of that module reach both units. A copy with
 ``p2_tags_slot_free_owner`` inverted made the same test fail at its first slot free. The table
 gives the runs with the tag link rules and the zero-beat rule in place, except where it says
-otherwise. The ``smoke`` tests of both builds and ``random_live`` of the small build were run again after the
-registered allocation of the tag manager, the registered issue of the release list and the slot
-free owner rule, and passed. The ``random`` tests were not run again since those changes.
+otherwise. The ``smoke`` tests of both builds and ``random_live`` of the small build were run again
+after the registered allocation of the tag manager, the registered issue of the release list and
+the slot free owner rule, and passed. The ``random`` tests were not run again since those changes.
 
 .. list-table::
    :header-rows: 1
