@@ -123,12 +123,12 @@ The other rows come from earlier runs of the same targets and have not been take
      - Margin (ps)
    * - ``gfr_top`` (large)
      - ``make synth``
-     - 604,381
-     - 113,670
+     - 608,043
+     - 114,129
      - 121
-     - 162,442
-     - 32
-     - 352
+     - 162,788
+     - 73
+     - 371
    * - ``gfr_top`` (small)
      - ``make synth BUILD=1``
      - 222,507
@@ -355,8 +355,40 @@ into the tag pool's prefetch queue at -109 ps, which led to that part of the cha
        ``u_req_splitter.u_issue.out_issue``, which the run before the change did not show.
 
 The ideal-clock list is pessimistic because nets that layout will buffer still carry their full
-fan-out there, but only the first of the three rows above is mostly fan-out. Each stands as a
-known miss until a run of ``make synth`` after its fix shows it met.
+fan-out there.
+
+``make synth`` was run on the merged RTL with all three changes and the function reset fixes. It
+met the clock by the layout estimate with 17 ps to spare, and under ideal clocks showed -827 ps on
+``u_scoreboard.slot_func`` from the issue broadcast. The scoreboard now writes each slot's function
+from a local copy of the issue one cycle later, and its free step looks at the write still on its
+way. The run after that change gives the figures of the table above and below:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area
+     - Slack by the layout estimate (ps)
+     - Worst slack under ideal clocks (ps)
+     - Run time
+   * - ``make synth``, large build, final RTL
+     - 608,043
+     - 114,129
+     - 162,788
+     - 73
+     - -860
+     - 412 s
+
+No endpoint of the three rows above is among the 400 worst of this run under ideal clocks. Every
+one of those 400 is a bit of the scoreboard's per-slot state (``slot_fresh``, ``flush_pending``)
+decoded from the slot field of ``u_req_splitter.u_issue.out_issue``. That register feeds every
+unit that takes the issue broadcast and, in the scoreboard alone, three 512-way decodes, so the
+ideal-clock figure is the delay of one unbuffered net of some thousands of loads. The layout
+estimate, which buffers it, meets the clock with 73 ps to spare. The large build is laid out unit
+by unit, so no layout run holds this net whole, and the ideal-clock figure is listed as missed in
+the README.
 
 The units were also synthesized alone after their fixes. ``make synth-unit UNIT=gfr_release_seq``
 shows a worst slack of -2.8 ps under ideal clocks, at a single endpoint, on the path from the
