@@ -722,15 +722,30 @@ bool test_reset_corners(Env& env) {
   env.enable_stream(spare, false);
   env.note("stream %u of function %u drained and disabled", spare, other);
 
-  // Stall the output so the reset waits on a granted beat while the writes land
+  // Wait for a beat of the function at the output, then stall the output under it. A granted
+  // beat must leave before the reset frees the function, so the reset stays busy until TREADY.
   const uint32_t tags = env.reg_read(GFR_FN_TAGS_USED(func));
   env.note("function %u holds %u tags, %llu reads held so far", func, tags, static_cast<unsigned long long>(held));
+  auto own_beat = [&env, &own] {
+    if (!env.top->m_axis_tvalid) return false;
+    return std::find(own.begin(), own.end(), static_cast<unsigned>(env.top->m_axis_tdest)) != own.end();
+  };
+  if (!env.run_until(own_beat, 200000, "a beat of the function at the output")) return false;
+  env.consumer.ready_prob = 0.0;
+  const unsigned held_stream = env.top->m_axis_tdest;
   for (unsigned s : own) {
     feed[s] = false;
     env.producer.pending[s].clear();
   }
-  env.consumer.ready_prob = 0.0;
+  env.run(4);
+  if (!own_beat() || env.top->m_axis_tdest != held_stream) {
+    env.error("beat of stream %u left the stalled output before the reset write", held_stream);
+    return false;
+  }
+  env.note("beat of stream %u held at the stalled output at cycle %llu", held_stream, static_cast<unsigned long long>(env.cycle));
   env.reset_write(func, GFR_FN_CTRL_ENABLE);
+  const uint32_t status_start = env.reg_read(GFR_FN_STATUS(func));
+  if (!(status_start & GFR_FN_STATUS_RESET_BUSY)) env.error("reset of function %u not busy after its write", func);
 
   // Writes while the reset runs
   env.reg_write(GFR_FN_CTRL(func), GFR_FN_CTRL_ENABLE);
@@ -760,6 +775,7 @@ bool test_reset_corners(Env& env) {
   const uint32_t own_func = env.reg_read(GFR_ST_FUNC(own.front()));
   const uint32_t spare_func = env.reg_read(GFR_ST_FUNC(spare));
   if (!(status & GFR_FN_STATUS_RESET_BUSY)) env.error("reset of function %u ended before the writes under it were checked", func);
+  if (!own_beat() || env.top->m_axis_tdest != held_stream) env.error("held beat of stream %u left the stalled output", held_stream);
   if (ctrl & GFR_FN_CTRL_ENABLE) env.error("FN_CTRL(%u) reads 0x%x, enabled, during its reset", func, ctrl);
   if (st_ctrl & GFR_ST_CTRL_ENABLE) env.error("ST_CTRL(%u) reads 0x%x, enabled, during the reset of its function", own.front(), st_ctrl);
   if (own_func != func) env.error("ST_FUNC(%u) moved to %u while its function %u was in reset", own.front(), own_func, func);
