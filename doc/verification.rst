@@ -121,7 +121,8 @@ Each test runs on the large and small builds unless the table says otherwise, as
    * - ``reset_corners``
      - RESET and ENABLE in one write, a second RESET, and enable, ``ST_FUNC`` and requester ID
        writes while a reset runs, then a new requester ID while the old tags still take late
-       completions, which must be counted late and not as from a wrong requester
+       completions, which must be counted late and not as from a wrong requester. The reset is
+       held open by a granted beat of the function that waits at the output with TREADY low
    * - ``func_reset_stalled``
      - A function reset while other functions' 4 KiB reads fill the buffer, every read waits for
        blocks and the function's consumer returns no credit

@@ -63,7 +63,9 @@
 # every tag quota below 64. abort_storm runs 200,000 cycles (large) or 400,000
 # (small) of the same traffic with aborts under both policies, HALT_CLEAR at
 # random moments, credits withheld and function resets. reset_corners runs
-# about 12,000 cycles of traffic around one function reset, then a drain.
+# about 12,000 cycles of traffic around one function reset, then a drain. It
+# holds the reset open by stalling the output under a beat of the function, and
+# checks that the beat stays at the port while the writes under the reset land.
 
 TB_TESTS_BOTH := \
 	smoke \
