@@ -37,7 +37,9 @@ tenant functions.
   and CA with error offsets, and poison, with counters, captures and interrupts.
 - Rotation of completion data by lower address, carry merge of bus beats and lane-masked writes
   into a banked buffer of ASAP7 SRAM macros, with a write queue per bank. Each read is placed at a
-  start beat inside its blocks, so reads of one bus beat spread over every bank.
+  start beat inside its blocks, so reads of one bus beat spread over every bank. An output read
+  keeps its bank against a write that can wait, and the output sends a one-beat read of another
+  stream while its head waits for a bank.
 - In-order release per stream by deficit round-robin weighted per function, in one rotation over
   every stream, grants from one beat up, and TKEEP, TLAST and error codes in TUSER on the output.
 - A timer wheel with per-function timeouts, reissue under a new tag, and quarantine of old tags
@@ -49,6 +51,8 @@ tenant functions.
 - Function reset under traffic: the function's reads are cancelled or quarantined, its buffer,
   slots and tags are freed in one cycle once its writes and grants are finished, and each of its
   streams that was part way through a descriptor is closed by one null beat against one credit.
+  The reset waits for nothing that only other functions' traffic can end: a read collecting
+  blocks stops, and the function's reads still queued in the splitter are dropped at its head.
 - Live reconfiguration through shadow registers committed at a safe point.
 
 The documents are in `doc/`: the interface specification (ports, registers, errors and every
@@ -72,7 +76,11 @@ outside CI), and outside CI `make synth`, `make synth-unit UNIT=name`, `make gls
 build's netlist in simulation), `make pnr` and `make equiv` (layout and equivalence).
 
 The top-level tests run on the large and small builds, except the two throughput tests (large
-only) and the report-queue test (small only). The smoke test also runs on the formal
+only) and the report-queue test (small only). The function reset and stream abort storms mix
+resets, aborts, `HALT_CLEAR` writes, expiries, reissues and withheld credits at random moments
+under random traffic, judged byte for byte by the reference model. A probe bound into the
+top-level builds prints where output cycles go when a test is run with `+perf=N` (see the
+verification plan). The smoke test also runs on the formal
 configuration (8 tags, 2 streams), and smoke, random and random_live (small) also run in the
 second simulator with the formal property modules bound in.
 
