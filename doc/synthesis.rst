@@ -701,11 +701,11 @@ settings were not run again with the second, except for the small build.
      - Second
      - 32,626
      - 12
-     - 7,809
-     - 418
-     - 68
-     - 824
-     - 29
+     - 7,824
+     - 447
+     - 81
+     - 839
+     - 28
      - 0
      - 0
      - proved
@@ -856,6 +856,10 @@ figures, by the layout estimate.
      - 20,736
      - 56,120
      - 43
+
+``gfr_buf_writer`` was laid out again after the change to its checker event take, in the same
+way. Its target synthesized it first (25,740 cells, 5,622 registers, 7,220 square microns and
+4 ps of slack by the layout estimate). The layout took 321 s and the proof 19 s.
 
 Macro pin access
 ~~~~~~~~~~~~~~~~
