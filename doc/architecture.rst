@@ -170,9 +170,11 @@ Request splitter
 Stage      Work
 =========  ================================================================================
 Pick       Kind and eligibility of every stream from flops, then a round-robin grant
-P1         Step the stream's pre-cut read to the next one, read the descriptor store,
-           forward the read's charge to the headroom, pop the next descriptor
-P2         Descriptor data arrives, offset of the read in its descriptor
+P1         Select the stream's pre-cut read, write the next read's blocks and last flag,
+           read the descriptor store, forward the read's charge to the headroom, pop the
+           next descriptor
+P2         Descriptor data arrives, offset of the read in its descriptor, write the next
+           read's length and the bytes after it
 P3         Add the offset to the low 21 address bits
 P4         Carry into the high bits, host beats and output beats, push into the cut queue
            (8 entries)
@@ -189,6 +191,11 @@ read to the next MRRS boundary. The function's MRRS is read with the stream when
 the cut again enters these stages, and the cut records the code it used. When the current
 descriptor's last read is picked, the next one moves up, and a first cut that arrives in that cycle
 goes straight into the freed place, so a run of one-read descriptors keeps its pace.
+
+The step to the next read is split over two stages to keep the 64-way select of the P1 stream off
+the arithmetic. P1 writes the next read's block count and last flag, which the pick needs in the
+following cycle. P2 writes its length and the bytes after it from registers. The stream cannot
+reach P1 again before P2 has written, because it is not picked in the cycle after its own pick.
 
 A pick is one of three kinds:
 
@@ -217,8 +224,9 @@ headroom bits, one without that read's charge and one n places higher with it, a
 P1 function with its own selects between them late in the cycle. The stream in P1 cannot be
 picked, so its own limit needs no forwarding. The round-robin pointer of the pick moves one cycle
 late, from the registered pick in P1, to keep it off the pick path. A read's reservation is kept
-until two cycles after it takes its slot, when the pools' counts have taken it over, and a read
-cancelled at the queue head gives its reservation back one cycle later.
+until two cycles after it takes its slot, when the pools' counts have taken it over. A read
+cancelled at the queue head gives its reservation back two cycles later, from the registered
+cancel, which keeps the lookup of the head's function off the count adders.
 
 A halted stream is cut into flush reads instead. A flush read needs a slot and room in the cut
 queue only, is not charged, and carries no blocks. It is picked only while fewer than two of the
@@ -228,14 +236,16 @@ on their way, and the free step of the reset clears their flush counts.
 
 In ``gfr_split_issue`` the head of the cut queue takes the slot and tag queue heads
 (``alloc_valid``), charges its blocks (``charge_valid``) and writes its request record (address,
-length, timeout, stream, function) in one cycle. A flush read takes a slot only, with
-``alloc_tag`` low, and charges nothing. A read at the head whose function is in reset is dropped
-there (cancelled) and takes nothing. One collector then takes one block a cycle. It takes the last
-block only when the two-entry ready queue has room, so the next read starts in the same cycle and
-a read of b blocks holds the collector for b cycles. The output register prefers a reissue over
-the ready queue and sends while ``np_credit_limit - consumed``, with the limit registered one
-cycle, is between 1 and 128 modulo 256. A read popped from the ready queue into the output
-register takes its start beat there, as described under `Buffer bank policy`_.
+length, timeout, stream, function) in one cycle. A flush read takes a slot only, with ``alloc_tag``
+low, and charges nothing. A read at the head whose function is in reset is dropped there (cancelled)
+and takes nothing. One collector then takes one block a cycle. It takes the last block only when the
+two-entry ready queue has room, so the next read starts in the same cycle and a read of b blocks
+holds the collector for b cycles. If the read's function enters reset while it collects, the
+collector stops taking blocks one cycle later and the read leaves for the ready queue with the
+blocks it has, to be converted there. Those blocks are returned by the free step. The output
+register prefers a reissue over the ready queue and sends while ``np_credit_limit - consumed``, with
+the limit registered one cycle, is between 1 and 128 modulo 256. A read popped from the ready queue
+into the output register takes its start beat there, as described under `Buffer bank policy`_.
 
 Reads that cannot be sent leave the output register as flush broadcasts, without a request and
 without NP credit:
@@ -288,6 +298,13 @@ At a function free the tag manager returns, in one cycle, every slot in use that
 owns and every tag still charged to it. A tag that the checker quarantines in the same cycle stays
 out, because its quarantine takes it over. The count of free tags rises by the function's tag
 count.
+
+The take of the queue head arrives late in the cycle from the splitter. Each pool therefore
+registers its takes before it writes the in-use map, and ORs the registered take into the map's
+output, so the map reads as before. It compacts its prefetch queue for each pattern of takes from
+registers, and the takes only select one. The tag manager also registers the allocation before it writes
+the slot's owner and clears its reissue bit, and a function free, a slot free or a reissue in the
+next cycle takes the owner and the bit from the registered allocation.
 
 The block allocator registers charges and frees on entry with their count updates decoded. A
 finished read's row returns its blocks in one cycle, and a function free returns every block the
@@ -482,6 +499,13 @@ remaining output beats and their done and early bits. While a stream's list fits
 issued read goes straight into it. Later reads wait in the link RAM, and each link, written at the
 slot of the read before the tail, names the read two places after that slot.
 
+The issue is registered before it reaches the lists, because the request handshake settles late in
+the cycle and the per-stream counts that an append updates are too far from the port. A read is
+therefore appended one cycle after its issue. An early notice in that cycle is taken into the new
+ring entry, and ``stream_reads_left`` already counts the registered append, so neither shows the
+extra cycle. A done cannot arrive in that cycle, because it follows a completion of the read. A read
+issued in the cycle of its function's reset is dropped with the rest of the list.
+
 The grant is registered before it reaches the rings, because applying it to every stream in the
 cycle of the decision is too slow for the clock. The rings and counts take the grant one cycle
 later, and the head outputs and ``stream_reads_left`` already show it in that cycle. The granted
@@ -505,7 +529,8 @@ Request      Register per stream whether it is ready with a done head, and wheth
 Candidate    Pick the first requesting stream in one rotation over all streams from the
              turn pointer, done heads first, leaving out the current stream and the
              candidate. Load it into the candidate register with its quantum (function weight
-             times 4 beats) if it is still ready in this cycle
+             times 4 beats) if it is still ready in this cycle. When no stream waits, load
+             the current stream instead as it hands over its turn
 Grant        Serve the current stream while its deficit lasts and its head is done, or else
              the candidate. Grant the smallest of credits, deficit and the head's remaining
              beats (zero for a read that completes no beat), register ``grant``
@@ -523,27 +548,39 @@ is served out of its turn. The dropped cycle is rare, because the registered req
 cycle old and the streams that changed in that cycle are mostly the current stream and the
 candidate, which the pick leaves out.
 
-Credits are taken at grant. The granted beats are subtracted from the stream's credits and from the
-deficit in the cycle after the grant, from registered copies of the grant, and until then the
-arbiter and ``stream_credits`` see the result through a bypass. Unused deficit is dropped when a
-stream's turn ends, so every turn starts from one quantum. When the current stream has spent its
-deficit and is still ready, it starts a new quantum in place only if no candidate is ready and no
-other stream had a done head in the last cycle, so a lone stream never waits for the candidate
-pipeline and a stream never takes a second quantum while another waits for its turn. With two
-ready streams whose every turn is a single grant, that rule leaves one cycle in three without a
-grant, because the stream that has just ended its turn can be loaded again only once the other
-one holds the turn. A stream of a function under reset is not granted. A halted stream is granted
-as usual, because its reads come done with the abort code.
+Credits are taken at grant. The sizing works out the credits that each grant leaves, and the granted
+stream takes them from a register in the cycle after the grant. Until then the arbiter and
+``stream_credits`` see them through a bypass, which holds a result and needs no subtraction in front
+of the next sizing. A grant always goes to the stream that is current in the next cycle, so the
+current stream takes the bypass whenever the last cycle made a grant, and the candidate never needs
+it. The deficit is taken in the cycle after the grant too, from registered copies of the budget and
+the granted beats. Credit returns are registered with their stream decoded. Unused deficit is
+dropped when a stream's turn ends, so every turn starts from one quantum.
+
+When the current stream has spent its deficit and is still ready, it starts a new quantum in place
+only if no candidate is ready and no other stream had a done head in the last cycle, so a lone
+stream never waits for the candidate pipeline and a stream never takes a second quantum while
+another waits for its turn. When the candidate takes the turn and no other stream waits, the
+stream that hands over its turn is loaded as the next candidate in the same cycle, if it is still
+ready, and the turn pointer stays where it is. Two ready streams whose every turn is a single grant
+are therefore granted one read a cycle (``unit_release_rate``). Without the rejoin, the pick alone,
+which leaves out both of them, gave 64 grants in 95 cycles in ``unit_release_rate_small``.
+
+A stream of a function under reset is not granted, and the reset decode is registered one cycle
+after ``func_free_valid``. A halted stream is granted as usual, because its reads come done with
+the abort code.
 
 The function free drops the lists, counts and current turn of the function's streams and keeps
 their credits. Each of them whose ``stream_open`` is set then owes a null beat, shown on
 ``stream_closing``. Such a stream offers its null beat to the arbiter instead of a read, as a done
 one-beat read that needs one credit and neither the function's enable nor a deficit. It is granted
 with ``close`` set, takes one credit and is not a turn. A stream without credit is not ready, so
-it holds back no other stream. A close-queued bit per stream is kept from the close grant until
-the egress takes it, and a free step owes a new null beat only while none is queued, so a second
-reset of the function never sends a second one. ``stream_closing`` covers both the owed and the
-queued null beat.
+it holds back no other stream. A close-queued bit per stream is set in the cycle after the close
+grant, from the registered take, and kept until the egress takes it. A free step owes a new null
+beat only while none is queued or just granted, so a second reset of the function never sends a
+second one. In the cycle after the close grant the owed bit is still set, and only the candidate
+pick must skip the stream, because it is neither the current stream nor the candidate then.
+``stream_closing`` covers both the owed and the queued null beat.
 
 ``eg_done`` is registered into ``slot_free``, with the read's stream and flush bit. ``free_tag``
 is low for a read that came done with the abort code and is not a flush read, because its tag is
@@ -561,7 +598,8 @@ Lookup     Build the job (host beats to read, received byte bound, lag and resid
            push it into the job queue (4 entries)
 Sequence   One token a cycle from the head job: a bank read of one host beat, of host beats
            0 and 1 together for an unaligned first read, or a residue flush at descriptor
-           end. The token waits for its bank grants and for output room
+           end. The token waits for its bank grants and for output room. While a write
+           holds the head's bank, a one-token job second in the queue can go instead
 Mask       Masks of received bytes, error parts below and above the descriptor offset,
            TKEEP and TLAST, read the stream's residue
 Mix        Bank data arrives. Zero bytes not received, merge the residue above the offset
@@ -581,6 +619,14 @@ finds the output queue empty and the output register free goes straight on to th
 which takes it in the same cycle as the queue would have, so the mixed beat register adds no
 latency. Otherwise it is pushed, and it always finds room because the sequence stage reserves a
 place in the queue or the output register for every beat in flight.
+
+The job queue is a shift register, so that its second job can leave ahead of the head. When a
+write holds the bank of the head's next host beat (``brd_busy``), the sequencer takes the second
+job instead, provided it belongs to another stream, leaves in a single token that reads one host
+beat, its own bank is free and the output has room. The head keeps its sequencer state and goes on
+in a later cycle. Jobs of one stream never pass each other, so the residue, the open flags and the
+output order of each stream are unchanged, and a bank conflict no longer costs an output cycle
+while another stream's one-beat job is queued.
 
 Residue forwarding covers a grant that follows one of the same stream. The residue RAM is read in
 the mask stage, one cycle ahead of the mix, and misses a residue written by the mix stage in that
@@ -714,25 +760,36 @@ stream pattern.
 =======================  ====================================================
 Parameter                Value
 =======================  ====================================================
-Write queue depth        3 entries (``MARK + 1``)
-High-water mark          2 queued writes (``MARK``)
+Write queue depth        3 entries (``DEPTH``)
 Age limit                8 cycles (``WAIT_LIMIT``)
 Read latency             data and poison 2 cycles after the grant
 Write completion         ``bwr_done`` in the cycle the write is performed
 =======================  ====================================================
 
-The head write is performed when the queue holds at least ``MARK`` writes, when it has waited
-``WAIT_LIMIT`` cycles behind reads, or when the egress does not ask for the bank. Otherwise the
-egress read is granted. A queued write is therefore performed within 8 cycles, which keeps the
-writer's report queue bounded.
+An egress read wins the bank whenever the queue can wait. The head write is performed instead in
+three cases:
+
+- The queue count plus this cycle's pushes reaches the depth.
+- A queued write would otherwise pass the age limit. Each entry counts its age from its push, and
+  entry i, which needs i + 1 writes to leave, is urgent once its age plus i reaches 8.
+- The egress does not ask for the bank.
+
+Every write is therefore performed within 8 cycles of entering the queue, which keeps the writer's
+report queue bounded. The first two cases do not depend on the read, and the bank shows them on
+``brd_busy``, so the egress knows in the same cycle which banks will refuse a read. A queue of two
+writes keeps the bank for reads until a third write arrives, because a write is taken only for the
+push that would fill the queue.
 
 The queue bound follows from the writer. Its two writes of one cycle are the beat and the spill
 of one completion, at positions p and p + 1 of one read. The low bank bit is the low bit of the
 beat in the block, which is the low bit of the position even when p + 1 starts the next block,
 because a block holds an even number of beats. The two writes therefore differ in the low bank bit,
-and a bank receives at most one write a cycle. At two or more queued writes one write is performed
-every cycle, so the count never rises above two and the third entry is spare. ``a_no_overflow`` and
-``a_bound`` in ``gfr_bank`` check the bound of three, ``a_writes_split`` and ``a_pair_positions``
+and a bank receives at most one write a cycle. A queue of two that receives a write performs one
+in the same cycle, so the count never rises above two. The third entry is needed by the weaker rule
+that the bank proof assumes, at most one write more than there are cycles over any run. Under it the
+count reaches three only after a cycle with two writes to the bank, and falls back after the next
+cycle without one. ``a_no_overflow`` and ``a_bound`` in ``gfr_bank`` check the bound of three,
+``a_write_age`` checks the age limit, ``a_writes_split`` and ``a_pair_positions``
 in ``gfr_buf_writer`` check the bank rule, and ``a_beat_position`` and ``a_spill_position`` check
 each write address against its position. The same argument puts host beats 0 and 1 of an egress
 pair read in different banks. With s > 0 they can sit in different blocks (host beats 0 and 1 of a
@@ -785,7 +842,7 @@ write (up to 8 cycles) and for deficit round-robin.
 The measured figures agree. ``make tb_latency_large`` and ``make tb_latency_small`` each find
 16 cycles for a descriptor that starts on a beat, one that starts 0x13 bytes into a beat and one
 that starts off a DW boundary. With 150 descriptors loading the other streams they report a mean
-of 17.2 cycles (worst 22) on the large build and 28.2 cycles (worst 40) on the small build, for
+of 16.9 cycles (worst 20) on the large build and 28.2 cycles (worst 36) on the small build, for
 which there is no target.
 
 Sweeps add nothing to this count, because event items only take head cycles that no completion
@@ -829,15 +886,34 @@ on one function and with one-read descriptors, each against its target. The rele
 grants one read a cycle to a single stream whose reads are done, however long its list, which
 ``make unit_release`` checks with done one-beat reads of one stream.
 
-``make tb_throughput_large`` measures 0.8498 full output beats a cycle over 200,000 cycles under
+``make tb_throughput_large`` measures 0.8500 full output beats a cycle over 200,000 cycles under
 the conditions of the target, after 30,000 cycles of warm-up.
 
 With every stream on one function and every read one output beat long (MRRS 128 and 4 KiB
 descriptors on the large build, 32-byte descriptors on the small one), each output beat costs one
 write and one read of a bank, and the start beat spreads these over the four banks. Completions
-return after 40 to 80 cycles. ``make tb_split_rate_func_large`` measures 0.9880 read requests and
-0.9721 output beats a cycle over 20,000 cycles, and ``make tb_split_rate_func_small`` measures
-0.9674 and 0.9675, against a target of one read a cycle that passes at 0.95.
+return after 40 to 80 cycles. The target is one read a cycle, and the test passes at 0.99.
+
+=====================================  ====================  ====================
+Figure (per cycle)                     Large                 Small
+=====================================  ====================  ====================
+Read requests                          1.0000                0.9908
+Output beats                           0.9947                0.9908
+Egress waits on a busy bank            0.0054                0.0092
+Second job taken past a busy bank      0.0052                0.0032
+Egress idle                            0                     0
+Reads in flight, mean                  143                   114
+=====================================  ====================  ====================
+
+The rates come from ``make tb_split_rate_func_large`` and ``make tb_split_rate_func_small``
+over 20,000 cycles. The other rows are the probe counts of the same runs with ``+perf=500``, over
+the 19,500 cycles between the probe lines inside the window. Every lost output cycle is a cycle in
+which the bank of the head's beat held a queue of two writes and received a third, while no
+one-beat job of another stream was queued behind the head. No read was refused for the age limit.
+The job queue seldom holds a second job in this test, because grants arrive one a cycle and the
+sequencer takes them as fast, so most conflicts find nothing to take instead. In the small build
+the reads in flight keep the tag pool near its issue limit of 128 tags, so the read requests
+follow the output rate.
 
 Function reset
 --------------
@@ -860,9 +936,11 @@ cannot starve any of them.
      - After one cycle
      - ``func_quiesce`` rises. The cycle lets the splitter see it before its busy flag is trusted
    * - Splitter drain
-     - The splitter's busy flag for the function is low
-     - Reads of the function still in the splitter are cancelled or leave as flush broadcasts,
-       and a request already offered waits until it is accepted
+     - No read of the function is in the splitter outside its cut queue
+       (``issue_func_busy`` low)
+     - Reads of the function past the cut queue leave as flush broadcasts, and a request already
+       offered waits until it is accepted. A read that is collecting blocks stops collecting.
+       Reads in the cut queue are cancelled at its head and are not waited for
    * - Reset event
      - The event is granted
      - ``reset_evt`` goes to the checker, which dooms the function's tags and sends a fence
@@ -870,8 +948,11 @@ cannot starve any of them.
      - The writer reports ``fence_done`` for the function
      - Every report older than the fence has reached the scoreboard
    * - Egress drain
-     - ``eg_func_busy`` of the function is low
-     - Beats already granted to the function's streams leave
+     - ``eg_func_busy`` of the function is low, and the release sequencer's two-entry grant queue
+       holds no grant of it (``grant_func_queued``)
+     - Beats already granted to the function's streams leave. A grant made just before the
+       quiesce can wait in the grant queue while the egress is stalled, and the egress counts it
+       only once it takes it
    * - Drain
      - Four cycles have passed and the checker's ``sweep_busy`` of the function is low
      - The last ``eg_done`` reaches the tag manager's slot return, and the doomed tags are
@@ -887,13 +968,20 @@ The drain step waits four cycles because the egress busy count does not see the 
 function's last ``eg_done`` to the tag manager's slot return. It also waits for the sweep, so that
 the free never meets a tag still on its way to quarantine.
 
-From the quiesce to the report the function is quiesced. The intake drops its descriptors with
-cause 7, each with its slot return. The splitter drops the descriptors its streams hold and picks
-none of them. A read of the function at the head of the cut queue is cancelled, and a read or
-reissue that reaches the output register, or waits there unoffered for NP credit, leaves as a
-converted cut or a dead reissue. A queued reissue is dropped at its tag step. The release
-sequencer grants none of the function's streams. In the checker the reset event dooms every
-active tag of the function that has not received all its bytes, so their completions are
+From the quiesce to the report the function is quiesced. The intake drops its descriptors with cause
+7, each with its slot return. The splitter drops the descriptors its streams hold and picks none of
+them. A read of the function at the head of the cut queue is cancelled, a read in the collector
+stops taking blocks, and a read or reissue that reaches the output register, or waits there
+unoffered for NP credit, leaves as a converted cut or a dead reissue. The collector must not wait
+for blocks here, because the function's own blocks come back only at the free step, and until then
+the blocks it lacks can come only from other functions' reads leaving the output. For the same
+reason the reset does not wait for the function's reads in the cut queue, which can sit behind
+another function's read that waits for blocks. These reads hold no tag, slot or block. The splitter
+counts each function's reads in the queue, and at the free step it keeps that count as reads to
+drop, so they are cancelled at the head even after the reset has ended and the function is enabled
+again. Reads of the function queued later are behind them. A queued reissue is dropped at its tag
+step. The release sequencer grants none of the function's streams. In the checker the reset event
+dooms every active tag of the function that has not received all its bytes, so their completions are
 discarded and counted late, and the sweep quarantines them one a cycle without an end item. These
 reads raise no timeout and leave no data.
 
@@ -904,7 +992,8 @@ Unit                     Work at ``func_free``
 =======================  ==========================================================================
 Intake                   Discards the queued descriptors of the function's streams, each owing a
                          slot return, sent one a cycle
-Splitter                 Drops the descriptors its streams hold and clears their flush counts
+Splitter                 Drops the descriptors its streams hold and clears their flush counts,
+                         and marks the function's reads still in the cut queue for dropping
 Tag manager              Returns every slot the function owns and every tag still charged to it
 Block allocator          Returns every block the function owns and clears its counts
 Checker                  Frees the function's tags that are active and not quarantined

@@ -109,9 +109,34 @@ Each test runs on the large and small builds unless the table says otherwise, as
      - Buffer return after a function reset with 64 reads outstanding, and the other streams' rates
    * - ``func_reset_first_cycle``
      - A register write and a descriptor in the first cycle after a function reset ends
+   * - ``func_reset_storm``
+     - Random traffic with dropped and late reads and repeated function resets at random moments
+       (part way through an output descriptor, while late completions of the function arrive,
+       while a reissue waits for NP credit, and twice in a row), with each function's accepted and
+       late completion counters and its buffer return checked after every reset
+   * - ``abort_storm``
+     - Random traffic with stream aborts under both policies, ``HALT_CLEAR`` written at random
+       moments and to streams that are not halted, consumer credits withheld and function resets.
+       Descriptors accepted while a stream reads halted must leave flushed and request no read
+   * - ``reset_corners``
+     - RESET and ENABLE in one write, a second RESET, and enable, ``ST_FUNC`` and requester ID
+       writes while a reset runs, then a new requester ID while the old tags still take late
+       completions, which must be counted late and not as from a wrong requester
+   * - ``func_reset_stalled``
+     - A function reset while other functions' 4 KiB reads fill the buffer, every read waits for
+       blocks and the function's consumer returns no credit
 
 ``smoke`` and ``random`` also run in the second simulator as ``tb_sim2_<test>_<build>``, and
 ``random_live`` on the small build, with the property modules of the formal proofs bound in.
+
+Every Verilator build of the top-level testbench also holds the cycle accounting probe
+``dv/perf/gfr_perf_probe.sv``, bound into ``gfr_top`` and each ``gfr_bank``. It stays silent
+unless the run is given ``+perf=N``, and then prints its running counts every N cycles: output
+beats, read requests and why none was offered, what the egress sequencer did in each cycle, and
+each bank's reads, refused reads and queue depths. ``dv/scripts/perf_breakdown.py`` takes a test
+log and prints each count per cycle over the test's measured window. For example, you can run
+``build/tb_large/Vgfr_top +test=split_rate_func +name=tb_split_rate_func_large +seed=1 +perf=500``
+and pass its output to the script.
 
 Unit tests
 ----------
@@ -143,6 +168,10 @@ Verilator and most also run in the simulator, four-state with registers starting
      - Scoreboard byte counting and done order
    * - ``unit_release``, ``unit_release_close``
      - Release sequencer and egress: DRR order, credits, null beats and grant rate
+   * - ``unit_release_rate``
+     - Release sequencer alone: one grant a cycle with two streams ready and every turn a single
+       grant, at weights 1 and 1 and at 1 and 3, where the second stream must take three grants a
+       turn
    * - ``unit_egress``
      - Egress packing, TKEEP, TLAST and error marking
    * - ``unit_regs``
@@ -297,7 +326,7 @@ zero and the right byte count and lower address.
      - ``gfr_split_issue``
      - ``tb_dr1_race_small``, ``tb_dr1_stall_small``, ``tb_dr2_small``, ``tb_dr3_small`` and 10 more
    * - ``c_bank_queue_mark``
-     - A bank write queue reaches its mark
+     - A bank write queue holds two writes, so the next push takes the bank
      - ``gfr_bank``
      - ``tb_dr2_small``, ``tb_dr4_small``, ``tb_errors_desc_small``, ``tb_func_reset_64_small`` and 13 more
    * - ``c_commit_wait``

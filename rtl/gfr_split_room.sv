@@ -8,7 +8,8 @@ module gfr_split_room
     localparam int unsigned STREAMS = CFG.streams,
     localparam int unsigned FUNCS = CFG.funcs,
     localparam int unsigned STREAM_W = clog2_min1(STREAMS),
-    localparam int unsigned FUNC_W = clog2_min1(FUNCS)
+    localparam int unsigned FUNC_W = clog2_min1(FUNCS),
+    localparam int unsigned CUT_COUNT_W = $clog2(CUT_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,6 +45,9 @@ module gfr_split_room
     input logic [       FUNC_W-1:0] fire_func,
     input logic [        FUNCS-1:0] reissue_busy,
 
+    // Reads of each function in the cut queue
+    input logic [FUNCS-1:0][CUT_COUNT_W-1:0] func_queued,
+
     // To the pick
     output logic [  FUNCS-1:0]                func_ok,
     output logic [STREAMS-1:0][   FUNC_W-1:0] st_func_q,
@@ -51,7 +55,8 @@ module gfr_split_room
     output logic [STREAMS-1:0]                mrrs_ok_q,
     output logic [STREAMS-1:0]                read_fits,
     output logic [  FUNCS-1:0][TIMEOUT_W-1:0] timeout_q,
-    output logic [  FUNCS-1:0]                func_busy
+    output logic [  FUNCS-1:0]                func_busy,
+    output logic [  FUNCS-1:0]                func_issue_busy
 );
 
   localparam int unsigned ROOM_W = QUOTA_W + 2;
@@ -203,7 +208,8 @@ module gfr_split_room
 
   // Keep a reservation until the pools' counts have taken it over
   // The pools update their counts within two cycles of a take. A dropped read gives its
-  // reservation back one cycle later, which only delays headroom.
+  // reservation back from the registered cancel, one cycle after the cancel, to keep the
+  // queue head's function lookup off the count adders. That only delays headroom.
   logic [RELEASE_DELAY-1:0]                    start_q;
   logic [RELEASE_DELAY-1:0][       FUNC_W-1:0] start_func_q;
   logic [RELEASE_DELAY-1:0][     STREAM_W-1:0] start_stream_q;
@@ -249,18 +255,16 @@ module gfr_split_room
   logic                     release_soon;
   logic [       FUNC_W-1:0] release_soon_func;
   logic [READ_BLOCKS_W-1:0] release_soon_nblocks;
-  logic                     cancel_soon;
 
   assign release_valid        = start_q[RELEASE_DELAY-1];
   assign release_func         = start_func_q[RELEASE_DELAY-1];
   assign release_stream       = start_stream_q[RELEASE_DELAY-1];
   assign release_nblocks      = start_nblocks_q[RELEASE_DELAY-1];
 
-  // Take off the release and cancel of the next cycle, one stage ahead
+  // Take off the release of the next cycle, one stage ahead
   assign release_soon         = start_q[RELEASE_DELAY-2];
   assign release_soon_func    = start_func_q[RELEASE_DELAY-2];
   assign release_soon_nblocks = start_nblocks_q[RELEASE_DELAY-2];
-  assign cancel_soon          = cancel_valid && !head_flush;
 
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
@@ -270,14 +274,14 @@ module gfr_split_room
 
       add_here = p1_charge && (p1_func == FUNC_W'(f));
       release_next = release_soon && (release_soon_func == FUNC_W'(f));
-      cancel_next = cancel_soon && (head_func == FUNC_W'(f));
+      cancel_next = cancel_q && (cancel_func_q == FUNC_W'(f));
 
       tag_infl_base_next[f] = tag_infl_base[f] + TAG_INFL_W'(add_here) -
           TAG_INFL_W'(release_next) - TAG_INFL_W'(cancel_next);
       func_blk_infl_base_next[f] = func_blk_infl_base[f] +
           (add_here ? BLK_INFL_W'(p1_nblocks) : '0) -
           (release_next ? BLK_INFL_W'(release_soon_nblocks) : '0) -
-          (cancel_next ? BLK_INFL_W'(head_nblocks) : '0);
+          (cancel_next ? BLK_INFL_W'(cancel_nblocks_q) : '0);
     end
     for (int s = 0; s < STREAMS; s++) begin
       logic add_here;
@@ -324,6 +328,16 @@ module gfr_split_room
     for (int f = 0; f < FUNCS; f++) begin
       func_busy[f] = (p1_read && (p1_func == FUNC_W'(f))) || (held[f] != '0) ||
           (reissue_busy[f] && func_quiesce[f]);
+    end
+  end
+
+  // Reset safe point
+  // A function reset waits only for the reads that have left the cut queue or not yet reached
+  // it. The queued ones hold nothing and are dropped at the queue head.
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      func_issue_busy[f] = (p1_read && (p1_func == FUNC_W'(f))) ||
+          (held[f] != BUSY_W'(func_queued[f])) || (reissue_busy[f] && func_quiesce[f]);
     end
   end
 
@@ -386,15 +400,13 @@ module gfr_split_room
   end
 
   for (genvar f = 0; f < FUNCS; f++) begin : g_func_check
-    // The kept counts trail the full ones by exactly this cycle's releases and cancels
+    // The kept counts trail the full ones by exactly this cycle's releases
     a_base_counts :
     assert property (@(posedge clk) disable iff (!rst_n)
         (tag_infl_base[f] == tag_infl[f] -
-         TAG_INFL_W'(release_valid && (release_func == FUNC_W'(f))) -
-         TAG_INFL_W'(cancel_q && (cancel_func_q == FUNC_W'(f)))) &&
+         TAG_INFL_W'(release_valid && (release_func == FUNC_W'(f)))) &&
         (func_blk_infl_base[f] == func_blk_infl[f] -
-         ((release_valid && (release_func == FUNC_W'(f))) ? BLK_INFL_W'(release_nblocks) : '0) -
-         ((cancel_q && (cancel_func_q == FUNC_W'(f))) ? BLK_INFL_W'(cancel_nblocks_q) : '0)))
+         ((release_valid && (release_func == FUNC_W'(f))) ? BLK_INFL_W'(release_nblocks) : '0)))
     else $error("gfr_split_room: kept reservation counts of function %0d are off", f);
 
     a_headroom_covers_charge :
@@ -408,6 +420,10 @@ module gfr_split_room
         (int'(tag_infl[f]) <= CUT_DEPTH + 4) && (int'(held[f]) <= CUT_DEPTH + 8) &&
         (int'(func_blk_infl[f]) <= (CUT_DEPTH + 4) * MAX_READ_BLOCKS))
     else $error("gfr_split_room: reservation count of function %0d out of range", f);
+
+    a_queued_held :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(func_queued[f]) <= int'(held[f]))
+    else $error("gfr_split_room: function %0d has more reads queued than held", f);
 
     // A function held since two cycles back takes on no new read
     a_hold_no_growth :

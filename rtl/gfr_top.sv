@@ -126,7 +126,10 @@ module gfr_top
   logic            [        FUNCS-1:0]                  func_quiesce;
   logic            [        FUNCS-1:0]                  func_hold;
   logic            [        FUNCS-1:0]                  split_func_busy;
+  logic            [        FUNCS-1:0]                  issue_func_busy;
   logic            [        FUNCS-1:0]                  eg_func_busy;
+  logic            [        FUNCS-1:0]                  grant_func_queued;
+  logic            [        FUNCS-1:0]                  out_func_busy;
   logic            [      STREAMS-1:0]                  halt_clear;
   logic            [      STREAMS-1:0]                  stream_halted;
   logic            [      STREAMS-1:0]                  stream_in_reset;
@@ -224,6 +227,7 @@ module gfr_top
   logic            [        BANKS-1:0]                  brd_valid;
   logic            [        BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
   logic            [        BANKS-1:0]                  brd_gnt;
+  logic            [        BANKS-1:0]                  brd_busy;
   logic            [        BANKS-1:0]                  brd_rvalid;
   logic            [        BANKS-1:0][  DATA_BITS-1:0] brd_data;
   logic            [        BANKS-1:0][      LANES-1:0] brd_poison;
@@ -322,6 +326,7 @@ module gfr_top
       .func_hold        (func_hold),
       .stream_halted    (stream_halted),
       .func_busy        (split_func_busy),
+      .func_issue_busy  (issue_func_busy),
       .q_nonempty       (q_nonempty),
       .pop_valid        (pop_valid),
       .pop_stream       (pop_stream),
@@ -524,6 +529,7 @@ module gfr_top
       .brd_valid (brd_valid),
       .brd_addr  (brd_addr),
       .brd_gnt   (brd_gnt),
+      .brd_busy  (brd_busy),
       .brd_rvalid(brd_rvalid),
       .brd_data  (brd_data),
       .brd_poison(brd_poison)
@@ -578,6 +584,7 @@ module gfr_top
       .slot_free        (slot_free),
       .func_free_valid  (func_free_valid),
       .func_free_func   (func_free_func),
+      .grant_func_queued(grant_func_queued),
       .evt              (rel_evt),
       .evt_func         (rel_evt_func),
       .stream_open      (stream_open),
@@ -605,6 +612,7 @@ module gfr_top
       .brd_valid     (brd_valid),
       .brd_addr      (brd_addr),
       .brd_gnt       (brd_gnt),
+      .brd_busy      (brd_busy),
       .brd_rvalid    (brd_rvalid),
       .brd_data      (brd_data),
       .brd_poison    (brd_poison),
@@ -643,6 +651,9 @@ module gfr_top
       .tmo         (tmo)
   );
 
+  // Count grants still queued for the egress as egress work of their function
+  assign out_func_busy = eg_func_busy | grant_func_queued;
+
   // Live configuration and function reset
   gfr_reconfig #(
       .CFG(CFG)
@@ -655,6 +666,7 @@ module gfr_top
       .commit_pending   (commit_pending),
       .func_hold        (func_hold),
       .split_func_busy  (split_func_busy),
+      .issue_func_busy  (issue_func_busy),
       .func_cfg         (func_cfg),
       .stream_cfg       (stream_cfg),
       .reset_req        (reset_req),
@@ -666,7 +678,7 @@ module gfr_top
       .reset_evt_func   (reset_evt_func),
       .fence_done_valid (fence_done_valid),
       .fence_done_func  (fence_done_func),
-      .eg_func_busy     (eg_func_busy),
+      .eg_func_busy     (out_func_busy),
       .func_free_valid  (func_free_valid),
       .func_free_func   (func_free_func),
       .abort_valid      (abort_valid),

@@ -943,6 +943,7 @@ struct Entry {
 }  // namespace
 
 bool test_func_reset_egress(Env& env);
+bool test_func_reset_stalled(Env& env);
 bool test_func_reset_idle(Env& env);
 bool test_reset_reissue(Env& env);
 bool test_reset_null_beat(Env& env);
@@ -952,6 +953,9 @@ bool test_live_change_rate(Env& env);
 bool test_random_live(Env& env);
 bool test_drr_weights(Env& env);
 bool test_poison_abort(Env& env);
+bool test_func_reset_storm(Env& env);
+bool test_abort_storm(Env& env);
+bool test_reset_corners(Env& env);
 
 namespace {
 
@@ -990,6 +994,7 @@ const Entry TESTS[] = {
     {"live_change_rate", test_live_change_rate},
     {"random_live", test_random_live},
     {"func_reset_egress", test_func_reset_egress},
+    {"func_reset_stalled", test_func_reset_stalled},
     {"func_reset_idle", test_func_reset_idle},
     {"reset_reissue", test_reset_reissue},
     {"reset_null_beat", test_reset_null_beat},
@@ -997,6 +1002,9 @@ const Entry TESTS[] = {
     {"func_reset_first_cycle", test_func_reset_first_cycle},
     {"drr_weights", test_drr_weights},
     {"poison_abort", test_poison_abort},
+    {"func_reset_storm", test_func_reset_storm},
+    {"abort_storm", test_abort_storm},
+    {"reset_corners", test_reset_corners},
 };
 
 }  // namespace

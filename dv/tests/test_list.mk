@@ -28,7 +28,9 @@
 # way through a descriptor; func_reset_64 measures the buffer return with 64
 # reads outstanding and every other stream's rate over at least 12,000 cycles
 # on each side of the write; func_reset_first_cycle writes a register and sends
-# a descriptor in the first cycle after a reset ends.
+# a descriptor in the first cycle after a reset ends; func_reset_stalled resets
+# a function, whose consumer returns no credit, while the 4 KiB reads of the
+# other functions fill the buffer and every read waits for blocks.
 #
 # Stream abort: abort_policy and abort_second halt a stream by policy and by a
 # second expiry; halt_clear writes HALT_CLEAR before and after the old reads
@@ -50,6 +52,18 @@
 # poison_abort poisons a completion in the middle of a read whose rest never
 # comes, then aborts its stream by policy and, on a second stream, by the
 # second expiry of its reissue, about 20,000 cycles (large) and 6,000 (small).
+#
+# Stress: func_reset_storm keeps every stream busy with descriptors of 1 byte
+# to 64 KiB at any alignment, MRRS from 128 to 4,096 per function, split and
+# reordered completions, 1.2 % of reads dropped and 1.5 % delayed past their
+# expiry, through 40 (large) or 60 (small) rounds that each reset a random
+# function, about 180,000 cycles on the large build and 410,000 on the small.
+# After every reset it checks the function's CPL_ACCEPTED and CPL_LATE against
+# the completions on the port and the buffer return against 1,000 cycles, with
+# every tag quota below 64. abort_storm runs 200,000 cycles (large) or 400,000
+# (small) of the same traffic with aborts under both policies, HALT_CLEAR at
+# random moments, credits withheld and function resets. reset_corners runs
+# about 12,000 cycles of traffic around one function reset, then a drain.
 
 TB_TESTS_BOTH := \
 	smoke \
@@ -83,13 +97,17 @@ TB_TESTS_BOTH := \
 	live_change_rate \
 	random_live \
 	func_reset_egress \
+	func_reset_stalled \
 	func_reset_idle \
 	reset_reissue \
 	reset_null_beat \
 	func_reset_64 \
 	func_reset_first_cycle \
 	drr_weights \
-	poison_abort
+	poison_abort \
+	func_reset_storm \
+	abort_storm \
+	reset_corners
 
 TB_TESTS_LARGE := throughput throughput_mrrs128
 
