@@ -50,6 +50,13 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 10
 
+# Repair the splitter's setup to 20 ps past zero. Its paths from func_cfg into the P1 registers
+# end within a few picoseconds of zero after global routing and lose some more to the detailed
+# route's wires.
+ifeq ($(DESIGN_NAME),gfr_req_splitter)
+export SETUP_SLACK_MARGIN = 20
+endif
+
 # Time the reset tree once placement has buffered it
 export PRE_CTS_TCL = $(PROJECT_DIR)/pnr/reset_timing.tcl
 
