@@ -647,12 +647,17 @@ above without the macro pin placement and the unit port delays. The second setti
 current ones, in which only ``gfr_buffer`` has its macros placed by hand. Rows of the first
 settings were not run again with the second, except for the small build.
 
+The RTL column tells whether a row was laid out on the RTL as it stands (Current) or on an
+earlier version of the unit's files (Earlier). An earlier row shows how the unit laid out then
+and says nothing about its present RTL.
+
 .. list-table::
    :header-rows: 1
 
    * - Top
      - Target
      - Settings
+     - RTL
      - Cells
      - Macros
      - Area
@@ -666,6 +671,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_top`` (small)
      - ``make pnr BUILD=1``
      - First
+     - Earlier
      - --
      - --
      - --
@@ -679,19 +685,21 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_top`` (small)
      - ``make pnr BUILD=1``
      - Second
-     - 257,785
+     - Current
+     - 263,216
      - 21
-     - 51,811
-     - 79
-     - 56
-     - 463
-     - 8
+     - 52,310
+     - 86
+     - 55
+     - 448
+     - 6
      - 0
      - 0
      - proved
    * - ``gfr_irq``
      - ``make pnr UNIT=gfr_irq``
      - Second
+     - Earlier
      - 1,464
      - 0
      - 172
@@ -705,6 +713,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_scoreboard``
      - ``make pnr UNIT=gfr_scoreboard``
      - Second
+     - Earlier
      - 22,019
      - 8
      - 5,240
@@ -718,6 +727,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_timeout``
      - ``make pnr UNIT=gfr_timeout``
      - Second
+     - Earlier
      - 7,977
      - 8
      - 3,298
@@ -731,6 +741,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_desc_intake``
      - ``make pnr UNIT=gfr_desc_intake``
      - Second
+     - Earlier
      - 8,881
      - 4
      - 2,288
@@ -744,6 +755,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_reconfig``
      - ``make pnr UNIT=gfr_reconfig``
      - Second
+     - Earlier
      - 13,102
      - 0
      - 1,604
@@ -757,6 +769,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_regs``
      - ``make pnr UNIT=gfr_regs``
      - Second
+     - Earlier
      - 23,519
      - 0
      - 3,000
@@ -770,6 +783,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_buf_writer``
      - ``make pnr UNIT=gfr_buf_writer``
      - Second
+     - Current
      - 32,626
      - 12
      - 7,824
@@ -783,6 +797,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_tag_mgr``
      - ``make pnr UNIT=gfr_tag_mgr``
      - Second
+     - Earlier
      - 46,307
      - 8
      - 8,742
@@ -796,6 +811,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_stats``
      - ``make pnr UNIT=gfr_stats``
      - Second
+     - Earlier
      - 30,915
      - 0
      - 5,716
@@ -809,6 +825,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_buf_alloc``
      - ``make pnr UNIT=gfr_buf_alloc``
      - First
+     - Earlier
      - 33,078
      - 0
      - 4,502
@@ -822,6 +839,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_egress``
      - ``make pnr UNIT=gfr_egress``
      - Second
+     - Earlier
      - 66,426
      - 37
      - 18,302
@@ -835,19 +853,21 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_release_seq``
      - ``make pnr UNIT=gfr_release_seq``
      - Second
-     - 99,315
+     - Current
+     - 101,939
      - 4
-     - 15,123
-     - 249
-     - 62
-     - 743
-     - 29
+     - 15,303
+     - 160
+     - 60
+     - 732
+     - 21
      - 0
      - 0
      - proved
    * - ``gfr_req_splitter``
      - ``make pnr UNIT=gfr_req_splitter``
      - Second
+     - Earlier
      - 130,720
      - 12
      - 21,712
@@ -861,6 +881,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_cpl_check``
      - ``make pnr UNIT=gfr_cpl_check``
      - Second
+     - Earlier
      - 101,755
      - 12
      - 16,510
@@ -874,6 +895,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_buffer``
      - ``make pnr UNIT=gfr_buffer``
      - Second
+     - Earlier
      - 104,059
      - 16
      - 58,977
