@@ -647,9 +647,9 @@ above without the macro pin placement and the unit port delays. The second setti
 current ones, in which only ``gfr_buffer`` has its macros placed by hand. Rows of the first
 settings were not run again with the second, except for the small build.
 
-The RTL column tells whether a row was laid out on the RTL as it stands (Current) or on an
-earlier version of the unit's files (Earlier). An earlier row shows how the unit laid out then
-and says nothing about its present RTL.
+The RTL column tells whether the unit's files were the same at the run as they are now
+(Current) or have changed since (Earlier). An earlier row shows how the unit laid out then and
+says nothing about its present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -699,7 +699,7 @@ and says nothing about its present RTL.
    * - ``gfr_irq``
      - ``make pnr UNIT=gfr_irq``
      - Second
-     - Earlier
+     - Current
      - 1,464
      - 0
      - 172
@@ -713,7 +713,7 @@ and says nothing about its present RTL.
    * - ``gfr_scoreboard``
      - ``make pnr UNIT=gfr_scoreboard``
      - Second
-     - Earlier
+     - Current
      - 22,019
      - 8
      - 5,240
@@ -727,7 +727,7 @@ and says nothing about its present RTL.
    * - ``gfr_timeout``
      - ``make pnr UNIT=gfr_timeout``
      - Second
-     - Earlier
+     - Current
      - 7,977
      - 8
      - 3,298
@@ -741,7 +741,7 @@ and says nothing about its present RTL.
    * - ``gfr_desc_intake``
      - ``make pnr UNIT=gfr_desc_intake``
      - Second
-     - Earlier
+     - Current
      - 8,881
      - 4
      - 2,288
@@ -769,7 +769,7 @@ and says nothing about its present RTL.
    * - ``gfr_regs``
      - ``make pnr UNIT=gfr_regs``
      - Second
-     - Earlier
+     - Current
      - 23,519
      - 0
      - 3,000
@@ -811,7 +811,7 @@ and says nothing about its present RTL.
    * - ``gfr_stats``
      - ``make pnr UNIT=gfr_stats``
      - Second
-     - Earlier
+     - Current
      - 30,915
      - 0
      - 5,716
@@ -881,7 +881,7 @@ and says nothing about its present RTL.
    * - ``gfr_cpl_check``
      - ``make pnr UNIT=gfr_cpl_check``
      - Second
-     - Earlier
+     - Current
      - 101,755
      - 12
      - 16,510
