@@ -797,14 +797,14 @@ says nothing about its present RTL.
    * - ``gfr_tag_mgr``
      - ``make pnr UNIT=gfr_tag_mgr``
      - Second
-     - Earlier
-     - 46,307
+     - Current
+     - 46,154
      - 8
-     - 8,742
-     - 192
-     - 68
-     - 749
-     - 34
+     - 8,767
+     - 221
+     - 59
+     - 755
+     - 36
      - 0
      - 0
      - proved
