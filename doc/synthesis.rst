@@ -839,13 +839,13 @@ says nothing about its present RTL.
    * - ``gfr_egress``
      - ``make pnr UNIT=gfr_egress``
      - Second
-     - Earlier
-     - 66,426
+     - Current
+     - 66,162
      - 37
-     - 18,302
-     - 415
-     - 38
-     - 827
+     - 18,293
+     - 216
+     - 50
+     - 463
      - 34
      - 0
      - 0
