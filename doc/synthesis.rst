@@ -587,6 +587,10 @@ Layout settings
    * - Hold margin
      - 10 ps
      - Covers the change from placement estimates to extracted wires
+   * - Setup margin
+     - 20 ps for ``gfr_req_splitter`` (``SETUP_SLACK_MARGIN``), none for the other tops
+     - Repair to zero left the splitter's paths from ``func_cfg`` into the P1 registers a few
+       picoseconds short once the wires were routed (see `Failing paths`_).
    * - Reset pins
      - Timed from clock tree synthesis on (``pnr/reset_timing.tcl``)
      - The exception in the constraints only holds while the reset net is unbuffered.
@@ -643,9 +647,10 @@ nets are not known (a dash), and the slack in parentheses is the estimate of
 laid out.
 
 The Settings column names the settings of each run. The first settings are those of the table
-above without the macro pin placement and the unit port delays. The second settings are the
-current ones, in which only ``gfr_buffer`` has its macros placed by hand. Rows of the first
-settings were not run again with the second, except for the small build.
+above without the macro pin placement, the unit port delays and the splitter's setup margin. The
+second settings are the current ones, in which only ``gfr_buffer`` has its macros placed by hand
+and only ``gfr_req_splitter`` has a setup margin. Rows of the first settings were not run again
+with the second, except for the small build.
 
 The RTL column tells whether the unit's files were the same at the run as they are now
 (Current) or have changed since (Earlier). An earlier row shows how the unit laid out then and
@@ -867,14 +872,14 @@ says nothing about its present RTL.
    * - ``gfr_req_splitter``
      - ``make pnr UNIT=gfr_req_splitter``
      - Second
-     - Earlier
-     - 130,720
+     - Current
+     - 131,133
      - 12
-     - 21,712
-     - 13
-     - 52
-     - 380
-     - 22
+     - 21,962
+     - 42
+     - 42
+     - 388
+     - 20
      - 0
      - 0
      - proved
@@ -1068,3 +1073,10 @@ The ``gfr_req_splitter`` path lies in the RTL, and the splitter's headroom logic
 (``gfr_split_room``) has changed since the first run. ``make pnr UNIT=gfr_req_splitter`` with the
 second settings meets setup at WC with 13 ps, on a path from the ``func_cfg`` port into
 ``p1_pop``, and the path into ``u_room.tag_ok_more_q`` is not the worst of that run.
+
+On the current RTL, with repair to zero, ``make pnr UNIT=gfr_req_splitter`` missed setup at WC
+by 5.7 ps, from ``func_cfg[937]`` into ``p1_nblocks[4]``. The path takes 522 ps of input delay
+and 34 cells of the P1 pick, and repair after global routing had left it at -2.6 ps. With the
+setup margin of 20 ps the same netlist met setup at WC with 42 ps. In the whole design
+``func_cfg`` is driven straight from registers of ``gfr_reconfig`` and ``gfr_regs``, so there the
+path starts at a flip-flop and not 522 ps into the cycle.
