@@ -760,14 +760,14 @@ says nothing about its present RTL.
    * - ``gfr_reconfig``
      - ``make pnr UNIT=gfr_reconfig``
      - Second
-     - Earlier
-     - 13,102
+     - Current
+     - 13,141
      - 0
      - 1,604
-     - 348
+     - 344
      - 63
-     - 525
-     - 36
+     - 523
+     - 35
      - 0
      - 0
      - proved
