@@ -920,12 +920,9 @@ With the second settings the router converges faster, and ``gfr_release_seq`` to
 322 s against 686 s, ``gfr_timeout`` 141 s against 626 s, ``gfr_scoreboard`` 221 s against 322 s
 and ``gfr_req_splitter`` 1,045 s against 1,632 s. Their proofs took from 11 s to 186 s.
 
-The small build, ``gfr_cpl_check`` and ``gfr_buffer`` were laid out with the second settings and
-``LAYOUT_CORES=2``, two runs at a time, on a machine loaded by other jobs. The targets of the small
-build and ``gfr_cpl_check`` synthesized their tops first, and ``gfr_buffer`` was synthesized before
-its run. The layouts took 2,543 s (small build), 966 s (``gfr_cpl_check``) and 1,392 s
-(``gfr_buffer``), and the proofs 517 s, 782 s and 50 s. Synthesis of these tops gave the following
-figures, by the layout estimate.
+The runs on the current RTL were made with ``LAYOUT_CORES=2``, two runs at a time, on a machine
+loaded by other jobs. Each target synthesized its top first. The table gives the synthesis
+figures by the layout estimate and the run times of the layout and the proof.
 
 .. list-table::
    :header-rows: 1
@@ -936,28 +933,72 @@ figures, by the layout estimate.
      - Registers
      - Area
      - Slack (ps)
+     - Layout (s)
+     - Proof (s)
    * - ``gfr_top`` (small)
-     - ``make synth BUILD=1``
-     - 225,825
-     - 53,160
-     - 48,603
-     - 47
-   * - ``gfr_cpl_check``
-     - ``make synth-unit UNIT=gfr_cpl_check``
-     - 86,207
-     - 14,017
-     - 15,198
+     - ``make pnr BUILD=1``
+     - 230,713
+     - 53,354
+     - 49,048
+     - 10
+     - 1,165
+     - 212
+   * - ``gfr_req_splitter``
+     - ``make pnr UNIT=gfr_req_splitter``
+     - 109,943
+     - 18,235
+     - 20,015
      - 39
-   * - ``gfr_buffer``
-     - ``make synth-unit UNIT=gfr_buffer``
-     - 78,115
-     - 20,736
-     - 56,120
-     - 43
+     - 1,546
+     - 263
+   * - ``gfr_release_seq``
+     - ``make pnr UNIT=gfr_release_seq``
+     - 88,432
+     - 14,429
+     - 14,240
+     - 26
+     - 623
+     - 103
+   * - ``gfr_tag_mgr``
+     - ``make pnr UNIT=gfr_tag_mgr``
+     - 40,556
+     - 7,352
+     - 8,276
+     - 7
+     - 422
+     - 33
+   * - ``gfr_egress``
+     - ``make pnr UNIT=gfr_egress``
+     - 50,844
+     - 10,392
+     - 16,941
+     - 4
+     - 422
+     - 66
+   * - ``gfr_buf_writer``
+     - ``make pnr UNIT=gfr_buf_writer``
+     - 25,740
+     - 5,622
+     - 7,220
+     - 4
+     - 321
+     - 19
+   * - ``gfr_reconfig``
+     - ``make pnr UNIT=gfr_reconfig``
+     - 8,845
+     - 1,722
+     - 1,287
+     - 314
+     - 161
+     - 5
 
-``gfr_buf_writer`` was laid out again after the change to its checker event take, in the same
-way. Its target synthesized it first (25,740 cells, 5,622 registers, 7,220 square microns and
-4 ps of slack by the layout estimate). The layout took 321 s and the proof 19 s.
+The first run of ``gfr_req_splitter`` on this RTL repaired setup to zero and missed setup at WC
+by 5.7 ps (see `Failing paths`_). Its layout took 1,326 s, and its routed netlist was proved
+equal in 250 s. The table gives the run with the setup margin, which used the same netlist.
+
+``gfr_cpl_check`` was laid out earlier on RTL that has not changed since, with the same
+settings and ``LAYOUT_CORES=2``. Its target synthesized it first (86,207 cells, 14,017 registers,
+15,198 square microns and 39 ps of slack). The layout took 966 s and the proof 782 s.
 
 Macro pin access
 ~~~~~~~~~~~~~~~~
