@@ -829,15 +829,15 @@ says nothing about its present RTL.
      - proved
    * - ``gfr_buf_alloc``
      - ``make pnr UNIT=gfr_buf_alloc``
-     - First
-     - Earlier
-     - 33,078
+     - Second
+     - Current
+     - 32,815
      - 0
-     - 4,502
-     - 762
-     - 49
-     - 995
-     - 38
+     - 4,549
+     - 640
+     - 86
+     - 951
+     - 36
      - 0
      - 0
      - proved
@@ -991,6 +991,14 @@ figures by the layout estimate and the run times of the layout and the proof.
      - 314
      - 161
      - 5
+   * - ``gfr_buf_alloc``
+     - ``make pnr UNIT=gfr_buf_alloc``
+     - 29,065
+     - 4,514
+     - 4,209
+     - 6
+     - 220
+     - 28
 
 The first run of ``gfr_req_splitter`` on this RTL repaired setup to zero and missed setup at WC
 by 5.7 ps (see `Failing paths`_). Its layout took 1,326 s, and its routed netlist was proved
