@@ -649,8 +649,8 @@ laid out.
 The Settings column names the settings of each run. The first settings are those of the table
 above without the macro pin placement, the unit port delays and the splitter's setup margin. The
 second settings are the current ones, in which only ``gfr_buffer`` has its macros placed by hand
-and only ``gfr_req_splitter`` has a setup margin. Rows of the first settings were not run again
-with the second, except for the small build.
+and only ``gfr_req_splitter`` has a setup margin. The first row of the small build is kept to
+show the faults that the macro pin placement removed.
 
 The RTL column tells whether the unit's files were the same at the run as they are now
 (Current) or have changed since (Earlier). An earlier row shows how the unit laid out then and
