@@ -900,14 +900,14 @@ says nothing about its present RTL.
    * - ``gfr_buffer``
      - ``make pnr UNIT=gfr_buffer``
      - Second
-     - Earlier
-     - 104,059
+     - Current
+     - 103,978
      - 16
-     - 58,977
-     - 217
-     - 56
-     - 438
-     - 11
+     - 58,929
+     - 162
+     - 72
+     - 413
+     - 10
      - 0
      - 0
      - proved
@@ -999,6 +999,14 @@ figures by the layout estimate and the run times of the layout and the proof.
      - 6
      - 220
      - 28
+   * - ``gfr_buffer``
+     - ``make pnr UNIT=gfr_buffer``
+     - 78,602
+     - 20,768
+     - 56,141
+     - 39
+     - 742
+     - 43
 
 The first run of ``gfr_req_splitter`` on this RTL repaired setup to zero and missed setup at WC
 by 5.7 ps (see `Failing paths`_). Its layout took 1,326 s, and its routed netlist was proved
@@ -1040,12 +1048,12 @@ Buffer floorplan
 
 ``gfr_buffer`` holds the 16 ``fakeram7_256x256`` macros of the 128 KiB buffer, one for each of the
 four 256-bit lanes of each of the four banks. A macro is 33.25 um wide and 84 um high and carries
-its 523 signal pins in one column along a long edge. The macros take 44,688 of the unit's 58,977
-square microns, on a die of 380.75 um square.
+its 523 signal pins in one column along a long edge. The macros take 44,688 of the unit's 58,929
+square microns, on a die of 380.82 um square.
 
 The macro placer set the pin columns of four macros 2.1 um to 2.8 um from the back of another macro,
 and by its own estimate the passages between macros were short of tracks. That arrangement was laid
-out once for comparison with ``make pnr-layout UNIT=gfr_buffer MACRO_PLACEMENT_TCL=`` in a build
+out once for comparison, on an earlier version of the buffer's RTL, with ``make pnr-layout UNIT=gfr_buffer MACRO_PLACEMENT_TCL=`` in a build
 folder of its own, without the proof. It also routed with no violation and met timing (setup 226 ps
 at WC, hold 11 ps at BC), and the global route was 11 % shorter, but it still overflowed by 271
 tracks against 4 with the hand placement. The hand placement is kept because it leaves the router
