@@ -1053,11 +1053,12 @@ square microns, on a die of 380.82 um square.
 
 The macro placer set the pin columns of four macros 2.1 um to 2.8 um from the back of another macro,
 and by its own estimate the passages between macros were short of tracks. That arrangement was laid
-out once for comparison, on an earlier version of the buffer's RTL, with ``make pnr-layout UNIT=gfr_buffer MACRO_PLACEMENT_TCL=`` in a build
-folder of its own, without the proof. It also routed with no violation and met timing (setup 226 ps
-at WC, hold 11 ps at BC), and the global route was 11 % shorter, but it still overflowed by 271
-tracks against 4 with the hand placement. The hand placement is kept because it leaves the router
-that margin and does not depend on where the placer puts the bank logic.
+out once for comparison, on an earlier version of the buffer's RTL, with ``make pnr-layout
+UNIT=gfr_buffer MACRO_PLACEMENT_TCL=`` in a build folder of its own, without the proof. It also
+routed with no violation and met timing (setup 226 ps at WC, hold 11 ps at BC), and the global route
+was 11 % shorter, but it still overflowed by 271 tracks against 4 with the hand placement. The hand
+placement is kept because it leaves the router that margin and does not depend on where the placer
+puts the bank logic.
 
 ``pnr/buffer_macros.tcl`` places the macros before the macro placer runs, which then finds none
 left to place. The two lanes of a pair stand back to back, 1 um apart, with their pin columns
