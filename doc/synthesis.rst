@@ -619,6 +619,10 @@ Layout settings
    * - Hold margin
      - 10 ps
      - Covers the change from placement estimates to extracted wires
+   * - Setup margin
+     - 20 ps for ``gfr_req_splitter`` (``SETUP_SLACK_MARGIN``), none for the other tops
+     - Repair to zero left the splitter's paths from ``func_cfg`` into the P1 registers a few
+       picoseconds short once the wires were routed (see `Failing paths`_).
    * - Reset pins
      - Timed from clock tree synthesis on (``pnr/reset_timing.tcl``)
      - The exception in the constraints only holds while the reset net is unbuffered.
@@ -675,9 +679,14 @@ nets are not known (a dash), and the slack in parentheses is the estimate of
 laid out.
 
 The Settings column names the settings of each run. The first settings are those of the table
-above without the macro pin placement and the unit port delays. The second settings are the
-current ones, in which only ``gfr_buffer`` has its macros placed by hand. Rows of the first
-settings were not run again with the second, except for the small build.
+above without the macro pin placement, the unit port delays and the splitter's setup margin. The
+second settings are the current ones, in which only ``gfr_buffer`` has its macros placed by hand
+and only ``gfr_req_splitter`` has a setup margin. The first row of the small build is kept to
+show the faults that the macro pin placement removed.
+
+The RTL column tells whether the unit's files were the same at the run as they are now
+(Current) or have changed since (Earlier). An earlier row shows how the unit laid out then and
+says nothing about its present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -685,6 +694,7 @@ settings were not run again with the second, except for the small build.
    * - Top
      - Target
      - Settings
+     - RTL
      - Cells
      - Macros
      - Area
@@ -698,6 +708,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_top`` (small)
      - ``make pnr BUILD=1``
      - First
+     - Earlier
      - --
      - --
      - --
@@ -711,19 +722,21 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_top`` (small)
      - ``make pnr BUILD=1``
      - Second
-     - 257,785
+     - Current
+     - 263,216
      - 21
-     - 51,811
-     - 79
-     - 56
-     - 463
-     - 8
+     - 52,310
+     - 86
+     - 55
+     - 448
+     - 6
      - 0
      - 0
      - proved
    * - ``gfr_irq``
      - ``make pnr UNIT=gfr_irq``
      - Second
+     - Current
      - 1,464
      - 0
      - 172
@@ -737,6 +750,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_scoreboard``
      - ``make pnr UNIT=gfr_scoreboard``
      - Second
+     - Current
      - 22,019
      - 8
      - 5,240
@@ -750,6 +764,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_timeout``
      - ``make pnr UNIT=gfr_timeout``
      - Second
+     - Current
      - 7,977
      - 8
      - 3,298
@@ -763,6 +778,7 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_desc_intake``
      - ``make pnr UNIT=gfr_desc_intake``
      - Second
+     - Current
      - 8,881
      - 4
      - 2,288
@@ -776,19 +792,21 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_reconfig``
      - ``make pnr UNIT=gfr_reconfig``
      - Second
-     - 13,102
+     - Current
+     - 13,141
      - 0
      - 1,604
-     - 348
+     - 344
      - 63
-     - 525
-     - 36
+     - 523
+     - 35
      - 0
      - 0
      - proved
    * - ``gfr_regs``
      - ``make pnr UNIT=gfr_regs``
      - Second
+     - Current
      - 23,519
      - 0
      - 3,000
@@ -802,32 +820,35 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_buf_writer``
      - ``make pnr UNIT=gfr_buf_writer``
      - Second
+     - Current
      - 32,626
      - 12
-     - 7,809
-     - 418
-     - 68
-     - 824
-     - 29
+     - 7,824
+     - 447
+     - 81
+     - 839
+     - 28
      - 0
      - 0
      - proved
    * - ``gfr_tag_mgr``
      - ``make pnr UNIT=gfr_tag_mgr``
      - Second
-     - 46,307
+     - Current
+     - 46,154
      - 8
-     - 8,742
-     - 192
-     - 68
-     - 749
-     - 34
+     - 8,767
+     - 221
+     - 59
+     - 755
+     - 36
      - 0
      - 0
      - proved
    * - ``gfr_stats``
      - ``make pnr UNIT=gfr_stats``
      - Second
+     - Current
      - 30,915
      - 0
      - 5,716
@@ -840,26 +861,28 @@ settings were not run again with the second, except for the small build.
      - proved
    * - ``gfr_buf_alloc``
      - ``make pnr UNIT=gfr_buf_alloc``
-     - First
-     - 33,078
+     - Second
+     - Current
+     - 32,815
      - 0
-     - 4,502
-     - 762
-     - 49
-     - 995
-     - 38
+     - 4,549
+     - 640
+     - 86
+     - 951
+     - 36
      - 0
      - 0
      - proved
    * - ``gfr_egress``
      - ``make pnr UNIT=gfr_egress``
      - Second
-     - 66,426
+     - Current
+     - 66,162
      - 37
-     - 18,302
-     - 415
-     - 38
-     - 827
+     - 18,293
+     - 216
+     - 50
+     - 463
      - 34
      - 0
      - 0
@@ -867,32 +890,35 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_release_seq``
      - ``make pnr UNIT=gfr_release_seq``
      - Second
-     - 99,315
+     - Current
+     - 101,939
      - 4
-     - 15,123
-     - 249
-     - 62
-     - 743
-     - 29
+     - 15,303
+     - 160
+     - 60
+     - 732
+     - 21
      - 0
      - 0
      - proved
    * - ``gfr_req_splitter``
      - ``make pnr UNIT=gfr_req_splitter``
      - Second
-     - 130,720
+     - Current
+     - 131,133
      - 12
-     - 21,712
-     - 13
-     - 52
-     - 380
-     - 22
+     - 21,962
+     - 42
+     - 42
+     - 388
+     - 20
      - 0
      - 0
      - proved
    * - ``gfr_cpl_check``
      - ``make pnr UNIT=gfr_cpl_check``
      - Second
+     - Current
      - 101,755
      - 12
      - 16,510
@@ -906,13 +932,14 @@ settings were not run again with the second, except for the small build.
    * - ``gfr_buffer``
      - ``make pnr UNIT=gfr_buffer``
      - Second
-     - 104,059
+     - Current
+     - 103,978
      - 16
-     - 58,977
-     - 217
-     - 56
-     - 438
-     - 11
+     - 58,929
+     - 162
+     - 72
+     - 413
+     - 10
      - 0
      - 0
      - proved
@@ -925,12 +952,9 @@ With the second settings the router converges faster, and ``gfr_release_seq`` to
 322 s against 686 s, ``gfr_timeout`` 141 s against 626 s, ``gfr_scoreboard`` 221 s against 322 s
 and ``gfr_req_splitter`` 1,045 s against 1,632 s. Their proofs took from 11 s to 186 s.
 
-The small build, ``gfr_cpl_check`` and ``gfr_buffer`` were laid out with the second settings and
-``LAYOUT_CORES=2``, two runs at a time, on a machine loaded by other jobs. The targets of the small
-build and ``gfr_cpl_check`` synthesized their tops first, and ``gfr_buffer`` was synthesized before
-its run. The layouts took 2,543 s (small build), 966 s (``gfr_cpl_check``) and 1,392 s
-(``gfr_buffer``), and the proofs 517 s, 782 s and 50 s. Synthesis of these tops gave the following
-figures, by the layout estimate.
+The runs on the current RTL were made with ``LAYOUT_CORES=2``, two runs at a time, on a machine
+loaded by other jobs. Each target synthesized its top first. The table gives the synthesis
+figures by the layout estimate and the run times of the layout and the proof.
 
 .. list-table::
    :header-rows: 1
@@ -941,24 +965,88 @@ figures, by the layout estimate.
      - Registers
      - Area
      - Slack (ps)
+     - Layout (s)
+     - Proof (s)
    * - ``gfr_top`` (small)
-     - ``make synth BUILD=1``
-     - 225,825
-     - 53,160
-     - 48,603
-     - 47
-   * - ``gfr_cpl_check``
-     - ``make synth-unit UNIT=gfr_cpl_check``
-     - 86,207
-     - 14,017
-     - 15,198
+     - ``make pnr BUILD=1``
+     - 230,713
+     - 53,354
+     - 49,048
+     - 10
+     - 1,165
+     - 212
+   * - ``gfr_req_splitter``
+     - ``make pnr UNIT=gfr_req_splitter``
+     - 109,943
+     - 18,235
+     - 20,015
      - 39
+     - 1,546
+     - 263
+   * - ``gfr_release_seq``
+     - ``make pnr UNIT=gfr_release_seq``
+     - 88,432
+     - 14,429
+     - 14,240
+     - 26
+     - 623
+     - 103
+   * - ``gfr_tag_mgr``
+     - ``make pnr UNIT=gfr_tag_mgr``
+     - 40,556
+     - 7,352
+     - 8,276
+     - 7
+     - 422
+     - 33
+   * - ``gfr_egress``
+     - ``make pnr UNIT=gfr_egress``
+     - 50,844
+     - 10,392
+     - 16,941
+     - 4
+     - 422
+     - 66
+   * - ``gfr_buf_writer``
+     - ``make pnr UNIT=gfr_buf_writer``
+     - 25,740
+     - 5,622
+     - 7,220
+     - 4
+     - 321
+     - 19
+   * - ``gfr_reconfig``
+     - ``make pnr UNIT=gfr_reconfig``
+     - 8,845
+     - 1,722
+     - 1,287
+     - 314
+     - 161
+     - 5
+   * - ``gfr_buf_alloc``
+     - ``make pnr UNIT=gfr_buf_alloc``
+     - 29,065
+     - 4,514
+     - 4,209
+     - 6
+     - 220
+     - 28
    * - ``gfr_buffer``
-     - ``make synth-unit UNIT=gfr_buffer``
-     - 78,115
-     - 20,736
-     - 56,120
+     - ``make pnr UNIT=gfr_buffer``
+     - 78,602
+     - 20,768
+     - 56,141
+     - 39
+     - 742
      - 43
+
+The first run of ``gfr_req_splitter`` on this RTL repaired setup to zero and missed setup at WC
+by 5.7 ps (see `Failing paths`_). Its layout took 1,326 s, and its routed netlist was proved
+equal in 250 s. The table gives the run with the setup margin, which used the same netlist.
+
+``gfr_cpl_check`` was laid out earlier on RTL that has not changed since, with the same
+settings and ``LAYOUT_CORES=2``. Its target synthesized it first (86,207 cells, 14,017 registers,
+15,198 square microns and 39 ps of slack). The layout took 966 s and the proof 782 s.
 
 Macro pin access
 ~~~~~~~~~~~~~~~~
@@ -992,16 +1080,17 @@ Buffer floorplan
 
 ``gfr_buffer`` holds the 16 ``fakeram7_256x256`` macros of the 128 KiB buffer, one for each of the
 four 256-bit lanes of each of the four banks. A macro is 33.25 um wide and 84 um high and carries
-its 523 signal pins in one column along a long edge. The macros take 44,688 of the unit's 58,977
-square microns, on a die of 380.75 um square.
+its 523 signal pins in one column along a long edge. The macros take 44,688 of the unit's 58,929
+square microns, on a die of 380.82 um square.
 
 The macro placer set the pin columns of four macros 2.1 um to 2.8 um from the back of another macro,
 and by its own estimate the passages between macros were short of tracks. That arrangement was laid
-out once for comparison with ``make pnr-layout UNIT=gfr_buffer MACRO_PLACEMENT_TCL=`` in a build
-folder of its own, without the proof. It also routed with no violation and met timing (setup 226 ps
-at WC, hold 11 ps at BC), and the global route was 11 % shorter, but it still overflowed by 271
-tracks against 4 with the hand placement. The hand placement is kept because it leaves the router
-that margin and does not depend on where the placer puts the bank logic.
+out once for comparison, on an earlier version of the buffer's RTL, with ``make pnr-layout
+UNIT=gfr_buffer MACRO_PLACEMENT_TCL=`` in a build folder of its own, without the proof. It also
+routed with no violation and met timing (setup 226 ps at WC, hold 11 ps at BC), and the global route
+was 11 % shorter, but it still overflowed by 271 tracks against 4 with the hand placement. The hand
+placement is kept because it leaves the router that margin and does not depend on where the placer
+puts the bank logic.
 
 ``pnr/buffer_macros.tcl`` places the macros before the macro placer runs, which then finds none
 left to place. The two lanes of a pair stand back to back, 1 um apart, with their pin columns
@@ -1074,3 +1163,10 @@ The ``gfr_req_splitter`` path lies in the RTL, and the splitter's headroom logic
 (``gfr_split_room``) has changed since the first run. ``make pnr UNIT=gfr_req_splitter`` with the
 second settings meets setup at WC with 13 ps, on a path from the ``func_cfg`` port into
 ``p1_pop``, and the path into ``u_room.tag_ok_more_q`` is not the worst of that run.
+
+On the current RTL, with repair to zero, ``make pnr UNIT=gfr_req_splitter`` missed setup at WC
+by 5.7 ps, from ``func_cfg[937]`` into ``p1_nblocks[4]``. The path takes 522 ps of input delay
+and 34 cells of the P1 pick, and repair after global routing had left it at -2.6 ps. With the
+setup margin of 20 ps the same netlist met setup at WC with 42 ps. In the whole design
+``func_cfg`` is driven straight from registers of ``gfr_reconfig`` and ``gfr_regs``, so there the
+path starts at a flip-flop and not 522 ps into the cycle.
