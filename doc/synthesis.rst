@@ -686,7 +686,12 @@ show the faults that the macro pin placement removed.
 
 The RTL column tells whether the unit's files were the same at the run as they are now
 (Current) or have changed since (Earlier). An earlier row shows how the unit laid out then and
-says nothing about its present RTL.
+says nothing about its present RTL. The rows of the small build and ``gfr_scoreboard`` were taken
+again after the scoreboard's function write was moved a cycle later. The small build took
+1,245 s to lay out and 318 s to prove, and ``gfr_scoreboard`` 181 s and 17 s. The run of the small
+build before that change passed as well (263,216 cells, setup 86 ps and hold 55 ps at the slow
+corner, setup 448 ps and hold 6.4 ps at the fast corner). Its hold slack at the fast corner,
+3.5 ps in the last run, is the thinnest of every run.
 
 .. list-table::
    :header-rows: 1
@@ -723,13 +728,13 @@ says nothing about its present RTL.
      - ``make pnr BUILD=1``
      - Second
      - Current
-     - 263,216
+     - 262,253
      - 21
-     - 52,310
-     - 86
-     - 55
-     - 448
-     - 6
+     - 52,241
+     - 53
+     - 54
+     - 429
+     - 3.5
      - 0
      - 0
      - proved
@@ -751,13 +756,13 @@ says nothing about its present RTL.
      - ``make pnr UNIT=gfr_scoreboard``
      - Second
      - Current
-     - 22,019
+     - 22,673
      - 8
-     - 5,240
-     - 346
-     - 81
-     - 856
-     - 37
+     - 5,343
+     - 317
+     - 72
+     - 831
+     - 36
      - 0
      - 0
      - proved
