@@ -412,9 +412,9 @@ cancel pick tree's group pointer, a net that layout will buffer.
 the first two rows above, against -233 ps in a run of the same target just before them. Both are
 set by the unit's input budget on paths from its ``func_cfg`` and ``func_blks_used`` ports, which
 are registers in the whole design. The list from register to register in its report shows -59 ps
-after the changes (-109 ps in the netlist before them, timed as described below), on the pick path from ``u_room.st_func_q`` through the headroom bits and the
-round-robin grant into the P1 registers, which is also the unit's tightest path by the layout
-estimate. Three paths that failed inside the splitter were fixed before this round: the group pick
+after the changes (-109 ps in the netlist before them, timed as described below), on the pick
+path from ``u_room.st_func_q`` through the headroom bits and the round-robin grant into the P1
+registers, which is also the unit's tightest path by the layout estimate. Three paths that failed inside the splitter were fixed before this round: the group pick
 of the reissue tree, which now takes groups of 16 (-171 ps before), the per-stream busy count, which
 now counts a cancel one cycle late, and the first cut, which now looks up the function's MRRS one
 stage early (-145 ps before).
