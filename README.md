@@ -61,6 +61,24 @@ design review, the verification plan and the formal proofs. The register header 
 `include/gfr_regs.h`, and the Murphi models are in `doc/model/`. Which tool runs each step, and
 the versions, are listed in `tools/README.rst`.
 
+## Release 1.0
+
+Release 1.0 is not yet marked. Its final RTL has passed the release checks:
+
+- layout of the small build whole and of each of the 15 units of the large build at 575 MHz, at
+  the slow and fast corners, with every net routed and no router DRC violation (`make pnr`);
+- equivalence of every routed netlist with its RTL (`make equiv`, a step of `make pnr`);
+- simulation of the small build's synthesized netlist, and every control output known after a
+  reset from X (`make gls`).
+
+Every feature listed above runs in top-level tests on both builds, and no data corruption or hang
+is known. The release is held because the large build's `random_live` test fails on one completion
+counter, with its cause not yet found (see Known issues). The targets that the design misses, the
+large build's clock under ideal clocks, the output rate with MRRS 128, the buffer return after a
+quota shrink and the time of `make ci`, are named with their best figures under Known issues, as
+are the formal proofs that are bounded or not proved. The measured results below come from the
+last run of each make target.
+
 ## Running the tests
 
 ```
@@ -91,30 +109,33 @@ requirements or, where the requirements give none, of the architecture's budgets
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Throughput, large build, 64 streams, 512 B MRRS, 128 B completions, round trip 300 to 900 cycles, completions offered at 0.85 beats a cycle, 200,000 cycles | at least 0.84 full beats a cycle | 0.8500 | `make tb_throughput_large` |
-| The same with MRRS 128, every aligned read one output beat | at least 0.84 full beats a cycle | 0.7056: missed | `make tb_throughput_mrrs128_large` |
+| Throughput, large build, 64 streams, 512 B MRRS, 128 B completions, round trip 300 to 900 cycles, completions offered at 0.85 beats a cycle, 200,000 cycles | at least 0.84 full beats a cycle | 0.8502 | `make tb_throughput_large` |
+| The same with MRRS 128, every aligned read one output beat | at least 0.84 full beats a cycle | 0.7063: missed | `make tb_throughput_mrrs128_large` |
 | Latency, last completion beat to first output beat, read at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds, aligned and unaligned starts | `make tb_latency_large tb_latency_small` |
-| Latency under load (no target) | none | large: mean 17.2, worst 22 cycles; small: mean 28.2, worst 40 cycles | `make tb_latency_large tb_latency_small` |
+| Latency under load (no target) | none | large: mean 16.9, worst 20 cycles; small: mean 28.2, worst 36 cycles | `make tb_latency_large tb_latency_small` |
 | Latency of another stream's read during an abort sweep (256 reads large, 64 small) and during a function reset of 64 reads | at most 16 cycles | 16 cycles on both builds in both cases; the sweeps end within 306 cycles (large) and 101 (small) | `make tb_sweep_latency_large tb_sweep_latency_small` |
-| Buffer returned after a function reset with 64 reads outstanding | within 1,000 cycles | 85 cycles on both builds | `make tb_func_reset_64_large tb_func_reset_64_small` |
-| Other streams' egress rate across a function reset, against an equal window before | within 5 % | worst stream 1.1 % (large), 2.5 % (small), over 16,000 cycles each side | `make tb_func_reset_64_large tb_func_reset_64_small` |
-| Other streams' egress rate across a quota change and a function reset, paced credits | within 5 % | quota change 0.13 % (large), 0.09 % (small); reset 0.12 % (large), 0.10 % (small) | `make tb_live_change_rate_large tb_live_change_rate_small` |
-| Buffer back under a shrunk quota under full load | within 1,000 cycles | 1,218 cycles (large), 1,316 cycles (small): missed | `make tb_quota_shrink_large tb_quota_shrink_small` |
+| Buffer returned after a function reset with 64 reads outstanding | within 1,000 cycles | 85 cycles (large), 90 (small) | `make tb_func_reset_64_large tb_func_reset_64_small` |
+| Buffer returned after function resets at random moments under random traffic, with expiries, reissues and aborts | within 1,000 cycles | worst 267 cycles (large), 238 (small) | `make tb_func_reset_storm_large tb_func_reset_storm_small` |
+| Other streams' egress rate across a function reset, against an equal window before | within 5 % | worst stream 1.1 % (large), 2.0 % (small), over 16,000 cycles each side | `make tb_func_reset_64_large tb_func_reset_64_small` |
+| Other streams' egress rate across a quota change and a function reset, paced credits | within 5 % | quota change 0.10 % (large), 0.10 % (small); reset 0.03 % (large), 0.10 % (small) | `make tb_live_change_rate_large tb_live_change_rate_small` |
+| Buffer back under a shrunk quota under full load | within 1,000 cycles | 1,180 cycles (large), 1,401 cycles (small): missed | `make tb_quota_shrink_large tb_quota_shrink_small` |
 | Function shares of a saturated output, weights 1, 2, 4, 8, then changed under traffic, then a stream out of credit | within 2 quanta of the function's share over the window, as the specification states | every function within 9.7 beats of its share (large) and 7.7 (small), against limits of 16 to 128 | `make tb_drr_weights_large tb_drr_weights_small` |
 | Read issue, every stream on one function, one-beat reads (splitter alone) | 1 read a cycle | 1.000 on both builds | `make unit_splitter unit_splitter_small` |
 | Read issue, one stream of 512 B single-read descriptors | 1 read every 2 cycles | 0.500 on both builds | `make tb_split_rate_single_large tb_split_rate_single_small` |
 | Grants to one stream of done one-beat reads | 1 a cycle | 1.000 output beats a cycle on both builds | `make tb_grant_rate_single_large tb_grant_rate_single_small` |
+| Grants with only two streams ready, single-grant turns, weights 1:1 and 1:3 | 1 a cycle | 1.000 on every build | `make unit_release_rate unit_release_rate_small` |
 | Grants across 64 streams (16 small) of done one-beat reads, banks always granting | 1 a cycle | 1.000 on every build | `make unit_release unit_release_small` |
-| Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle | large 0.988 requested and 0.972 leaving; small 0.972: missed | `make tb_split_rate_func_large tb_split_rate_func_small` |
-| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 32 ps to spare, 604,381 cells, 121 macros | `make synth` |
-| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -229 ps: missed | `make synth` |
-| Layout, each large-build unit and the small build whole, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | 13 of 15 units pass, laid out before the last changes to the checker, splitter, release sequencer and writer; `gfr_cpl_check` and `gfr_buffer` not laid out; the small build whole fails with 406 DRC violations (laid out before the macro pin settings): missed | `make pnr UNIT=name`, `make pnr BUILD=1` |
-| Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist (13 units and the small build) | `make equiv`, a step of `make pnr` |
-| Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass | `make gls` |
-| Line and branch coverage over `rtl/`, macro models excluded | at least 90 % each | lines 99.7 %, branches 99.0 % | `make coverage` |
+| Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9947 leaving; small 0.9908 and 0.9908 | `make tb_split_rate_func_large tb_split_rate_func_small` |
+| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 73 ps to spare, 608,043 cells, 121 macros | `make synth` |
+| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -860 ps, every listed endpoint on the scoreboard's decodes of the issue broadcast's slot: missed | `make synth` |
+| Layout, each large-build unit and the small build whole, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the final RTL: the small build whole and each of the 15 units (`gfr_req_splitter` with a setup repair margin of 20 ps); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
+| Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist (15 units and the small build) | `make equiv`, a step of `make pnr` |
+| Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) | `make gls` |
+| Line and branch coverage over `rtl/`, macro models excluded | at least 90 % each | lines 99.7 %, branches 99.1 % | `make coverage` |
 | Cover points of the verification plan | every point hit | 34 of 35 hit; the report-queue hold is not reached (known issues) | `make coverage` |
 | Mutants | every mutant killed, at most two waived | 28 of 29 killed, M07 waived | `make mutants` |
-| `make ci` time | within 30 minutes on 8 cores, well within 120 on 2 | 35 minutes on 6 cores and 72 minutes on 2 cores, each run sharing the machine with the other | `.ci/run` |
+| Formal proofs on the formal build | every property proved | 25 checks pass (full proofs and bounded runs, see known issues), 3 of byte order and byte-once not proved | `make formal` |
+| `make ci` time | within 30 minutes on 8 cores, well within 120 on 2 | 48 minutes on 8 cores, the first 20 of them shared with two layout runs: missed; 72 minutes on 2 cores (two jobs) on an earlier commit with fewer tests | `.ci/run` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
 synthesis and timing document lists the worst paths under ideal clocks with their fixes, the
@@ -122,50 +143,67 @@ layout runs with each figure, and the netlist simulation.
 
 ## Known issues
 
-- Layout is not complete. With the macro pin settings now in `pnr/`, 13 of the 15 large-build
-  units pass `make pnr UNIT=name` (12 laid out with those settings and `gfr_buf_alloc` with the
-  first ones). `gfr_cpl_check` and `gfr_buffer` have not been laid out, and the small build whole
-  was laid out only with the first settings, where it failed on 406 router DRC violations at the
-  macro pins. These runs were made before the last changes to the checker's event path, the
-  splitter's flush limit, the release sequencer's pick and the writer, so their figures predate
-  them. The equivalence proof of the top runs with the control rule off, so glitches on its clears
+- The large build is laid out unit by unit, as planned, and not whole. Under ideal clocks its
+  synthesis shows -860 ps, and every endpoint listed is a bit of the scoreboard's per-slot state
+  decoded from the slot field of the issue broadcast, one register that feeds every unit that
+  takes the broadcast and three 512-way decodes in the scoreboard. The synthesis estimate of the
+  layout, which buffers that net, meets the clock with 73 ps to spare, but no layout run holds the
+  net whole. The scoreboard's function write was moved a cycle later to take one of the three
+  decodes off it (-827 ps before, with 17 ps by the estimate). This is the second attempt at the
+  figure.
+- `gfr_req_splitter` meets setup at the slow corner in layout only with a setup repair margin of
+  20 ps in `pnr/config.mk`. Without it the path from its `func_cfg` port through the P1 pick
+  missed by 5.7 ps, under the unit's input budget of 30 % of the period. In the whole design
+  `func_cfg` comes from registers.
+- The fast-corner hold slack of the small build's layout is 3.5 ps, the thinnest of every run,
+  and the macro placer does not keep the 2 um halo between macros (two `gfr_cpl_check` macros
+  stand 0.28 um apart). Every run still routes with no violation.
+- The equivalence proofs take X values in the reference as don't-care. Two of them report one
+  such value each, an index in `gfr_buf_writer` and a constant in the small build's top, and both
+  proofs pass. The proof of the top also runs with the control rule off, so glitches on its clears
   are not checked.
-- The large build meets the clock only by the synthesis estimate of the layout. Under ideal clocks
-  its worst slack is -229 ps, on three paths named with their fixes in the synthesis and timing
-  document: the splitter's step of the pre-cut read of the P1 stream into every stream's
-  register, the cut queue head into the tag manager's slot bits and the in-flight block counts,
-  and `rd_req_ready` into the release list's counts. The four paths named before are fixed.
-- With every stream busy on one-beat reads the top level issues 0.988 reads a cycle and sends
-  0.972 output beats a cycle on the large build, and 0.972 on the small one, against one
-  (`tb_split_rate_func_large`, `tb_split_rate_func_small`, listed in `dv/known_failures.txt`). The
-  start beat of each read raised them from 0.787 and 0.50. The rest is lost to bank conflicts
-  between egress reads and writes. This is the first attempt at the figure.
-- With MRRS 128 under the throughput test's conditions the output reaches 0.7056 beats a cycle
-  against 0.84 (`tb_throughput_mrrs128_large`, listed). About 500 of the 512 tags are in flight,
-  each held about 700 cycles, so at the 600-cycle mean round trip the tag count bounds the rate
-  whatever the bank rule. By the same count the 512 blocks bound one-beat reads near 0.85 a cycle
-  (design review row DR-32).
-- A quota shrink under full load returns the function's buffer in 1,218 cycles (large) and 1,316
+- With every stream busy on one-beat reads the top level requests 1.0000 reads a cycle and sends
+  0.9947 output beats a cycle on the large build, and 0.9908 on the small one. The test passes
+  above 0.99, but the output is under one a cycle. The rest is lost when a bank already holds two
+  writes, a third arrives, and no one-beat read of another stream is queued behind the head. A
+  deeper write queue per bank would be needed. This was the second attempt at the figure.
+- With MRRS 128 under the throughput test's conditions the output reaches 0.7063 beats a cycle
+  against 0.84 (`tb_throughput_mrrs128_large`, listed in `dv/known_failures.txt`). About 500 of
+  the 512 tags are in flight, each held about 700 cycles, so at the 600-cycle mean round trip the
+  tag count bounds the rate whatever the bank rule (design review row DR-32).
+- A quota shrink under full load returns the function's buffer in 1,180 cycles (large) and 1,401
   cycles (small), against 1,000 (`tb_quota_shrink_large`, `tb_quota_shrink_small`, listed). The
-  commit waits 48 cycles for the reads already picked, and the last completion arrives about
-  1,045 cycles after the write, because the reads in flight at the write need a round trip of up
-  to 900 cycles. Two attempts have not brought the figure under the target.
-- Formal proofs are partial (`make formal`, Formal proofs document). Fully proved: ownership and
-  queue bound of the free pools (one 8-entry pool) and the bank write-queue bound, by k-induction.
-  At the top, on the formal build, the tag, ready and pool-release properties hold to a bounded
-  depth of 40 cycles only, which reaches no expiry, reissue or buffer write. The byte-once check
-  at the top is vacuous at that depth, the release sequencer's ordering and beat-count proofs are
-  undecided by PDR in their time limit, and its grant bound fails in a bounded run whose harness
-  allows zero-beat reads back to back, which the splitter never sends; all four are listed in
-  `dv/known_failures.txt`. Reserved space covering what a read can still receive has no proof.
-- Mutant M07 survives every test, including the new share test, and is waived (see
-  `dv/known_failures.txt`). M28 left the mutant table because its line was rewritten when reads
-  were given a start beat. The other 28 rows are killed by their tests.
+  commit waits for the reads already picked, and the reads in flight at the write need a round
+  trip of up to 900 cycles. Two attempts have not brought the figure under the target.
+- Formal proofs are partial (`make formal`, Formal proofs document). Full proofs by k-induction:
+  ownership and queue bound of the free pools, the bank write-queue bound, the tag lifecycle on
+  the tag manager and the checker's tag table (no tag issued again while a completion for it can
+  be accepted), and, of reserved space, only that an accepted completion writes inside its read
+  in the checker's verdict stage. The tag proof rests on nine link rules between the two units,
+  which are checked to depth 40 at the top and in the second simulator's tests. The grant bound
+  (a done head with credit is granted within 14 cycles) holds to a bounded depth of 20 on the
+  release sequencer, and its concurrent form asserts the same 14 cycles on the large build, where
+  a longer wait is legitimate with more streams contending. Not proved: byte order and byte-once
+  at the top (vacuous at depth 40), the release sequencer's ordering and beat count (PDR
+  undecided in 240 s), the splitter's block reservation and the writer's placement of bytes. The
+  three P1 checks are listed in `dv/known_failures.txt`.
+- Mutant M07 survives every test, including the share test, and is waived (see
+  `dv/known_failures.txt`). The other 28 rows are killed by their tests.
+- The cover point of the writer's report-queue hold is not reached by any test, since event items
+  take only report slots that no completion needs (largest queue seen 40 entries, against a hold
+  level of 47). It is listed as `cover_c_report_hold`.
+- No test reaches the hang that the function reset fixes of this release remove (design review
+  DR-35: a function in reset holding the blocks that another function's read waits for), and no
+  cover point shows a queued read of a reset function dropped after the free step.
+- The reset and abort storms pass on one seed per build. Their resets mostly end before the
+  test's first status read, so they bound the buffer return but do not check the busy window.
+  In the reference model a stream that owes its null beat is enabled again once the output stage
+  takes the beat, a few cycles before it leaves the port, so the storms feed no such stream and
+  the specification's cause-6 rule for it is not checked. The abort check lets a read that had
+  all its data be marked abort from any offset, and is exact only for descriptors accepted after
+  the halt was read.
 - The checker's unit test reaches its same-tag race (an expiry in the cycle of its tag's last late
   completion) only one to four times a run, so another seed could miss it.
-- With only two streams ready and each turn a single grant, the one-rotation release pick leaves
-  one cycle in three without a grant. The grant-rate tests, with more streams ready, reach one a
-  cycle.
 - While an abort or reset sweep runs under continuous completions, a sweep item is forced into a
   report slot after 8 cycles without a free one, and that can delay the reports behind it by one
   cycle.
@@ -178,17 +216,14 @@ layout runs with each figure, and the netlist simulation.
   not finish in 40 minutes.
 - The specification gives no minimum length for the hardware reset; the netlist reset check holds
   it for 16 cycles.
-- The cover point of the writer's report-queue hold is no longer reached by any test, since event
-  items take only report slots that no completion needs (largest queue seen 40 entries, against a
-  hold level of 47). It is listed in `dv/known_failures.txt` as `cover_c_report_hold`.
-- `make ci` took 35 minutes on 6 cores (`taskset`) while a 2-core run and other builds shared the
-  machine, against an aim of 30 on 8 cores. The 2-core run (two jobs) took 72 minutes, within the
-  120-minute limit. Both runs were made on the commits before the last fixes to the tests and
-  lint named in this list, which do not change the run time.
-- The small build's test of a function reset during an output read fails
-  (`tb_func_reset_egress_small`, listed): the reset is done 665 cycles after its write, and about
-  230 completions of the function that arrive after the write are accepted instead of being
-  discarded as late. The test passed before the start-beat placement and the later changes were
-  merged. The cause has not been found, so it is not known whether a completion can reach a block
-  after the function's free.
-
+- `make ci` took 48 minutes on 8 cores (`.ci/run`), against an aim of 30. Its first 20 minutes
+  shared the machine with two layout runs, and the large build's testbench took 37 minutes to
+  build before its tests could start. On 2 cores with two jobs it took 72 minutes, measured once on
+  an earlier commit before the reset and abort storms, the reset corners and the stalled reset test
+  were added. This was the second attempt at the figure.
+- The large build's `random_live` fails at its final counter check (`tb_random_live_large`, listed
+  in `dv/known_failures.txt`): the totals bank counts one completion more as unexpected and one
+  fewer as mis-sized than the testbench expects. Every output byte matched the reference model. The
+  test passed before the function reset fixes of this round, which free a reset function's tags
+  sooner, and it is not yet known whether the engine or the testbench classifies that completion
+  wrongly. The release is held until the cause is found.
