@@ -29,15 +29,23 @@ def main():
             rows.append((name, stages.get("build", (0.0, 0.0)), stages.get("run", (0.0, 0.0))))
 
     # Add the shared testbench builds
+    # Each line of build.time is a stage: its name, wall, user and system seconds
     for path in sorted(glob.glob(os.path.join(args.build, "tb_*", "build.time"))):
         name = os.path.basename(os.path.dirname(path))
+        wall = cpu = 0.0
+        finished = False
         with open(path) as handle:
-            fields = handle.read().split()
-        if len(fields) != 3:
+            for line in handle:
+                fields = line.split()
+                if len(fields) != 4:
+                    continue
+                wall += float(fields[1])
+                cpu += float(fields[2]) + float(fields[3])
+                finished = fields[0] in ("compile", "build")
+        if not finished:
             print(f"test_times: {path} holds no time, so its build did not finish")
             continue
-        wall, user, system = (float(field) for field in fields)
-        rows.append((name + " (build)", (wall, user + system), (0.0, 0.0)))
+        rows.append((name + " (build)", (wall, cpu), (0.0, 0.0)))
 
     if not rows:
         print(f"test_times: no timed logs under {args.build}")

@@ -7,7 +7,6 @@
 include dv/tests/test_list.mk
 
 TB_BUILD_DIR ?= $(BUILD_DIR)
-TB_BUILD_JOBS ?= 4
 TB_TIMEOUT ?= 900
 
 TB_SOURCES := \
@@ -40,37 +39,63 @@ TB_SVA_SOURCES := \
 	dv/formal/gfr_binds.sv
 TB_RTL_DEPS = $(RTL_LIST) $(MODEL_LIST) $(call tool_list_files,$(RTL_LIST)) $(call tool_list_files,$(MODEL_LIST))
 
-# The model's start-up code is built without optimization, which takes a third off the build's
-# CPU time and leaves the run time as it was. The rest of the model and the harness take -O2.
 TB_CFLAGS = -std=c++17 -I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath include)
 
-TB_VFLAGS = --cc --exe --build -O2 --assert -j $(TB_BUILD_JOBS) \
+TB_VFLAGS = --cc --exe -O2 --assert \
 	--x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style \
 	--top-module gfr_top
-TB_VLT_OPT = -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
+
+# Verilator translates without building, and the compile runs as a sub-make that shares the
+# jobs of make -j, so its files spread over every core. Files are not grouped, because groups
+# of six large files were the longest compiles.
+TB_VLT_FLAGS = $(TB_VFLAGS) --output-groups 0
+
+# C++ optimization of the model per build. The start-up code (OPT_SLOW) stays unoptimized and
+# the harness and reference model take -O2.
+TB_OPT_large ?= -O1
+TB_OPT_small ?= -O1
+TB_OPT_formal ?= -O1
+tb_make_opt = OPT_FAST=$(TB_OPT_$(1)) OPT_GLOBAL=-O2 OPT_SLOW=
+
+# Lines and branches are counted on the small build only, which runs the same RTL. The large
+# build counts cover points, unless TB_LARGE_LINES=1 (make coverage-large-only).
+TB_LARGE_LINES ?= 0
+TB_COVERAGE_large = $(if $(filter 1,$(COVERAGE)),$(if $(filter 1,$(TB_LARGE_LINES)),--coverage-line) --coverage-user)
+TB_COVERAGE_small = $(COVERAGE_BUILD_FLAGS)
+TB_COVERAGE_formal = $(COVERAGE_BUILD_FLAGS)
+
+# The second simulator builds on its own, outside the jobs of make -j
+TB_SIM2_JOBS ?= 2
+TB_SIM2_OPT ?= -O2
 
 TB_BUILD_large := 0
 TB_BUILD_small := 1
 TB_BUILD_formal := 2
 
-# Verilator builds, then the second simulator's
+# Verilator builds, then the second simulator's. Each leaves build.time with the wall, user and
+# system seconds of its translation and of its compile.
 $(TB_BUILD_DIR)/tb_large/Vgfr_top $(TB_BUILD_DIR)/tb_small/Vgfr_top $(TB_BUILD_DIR)/tb_formal/Vgfr_top: $(TB_BUILD_DIR)/tb_%/Vgfr_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS) $(COVERAGE_SOURCES) $(TB_PERF_SOURCES)
 	@echo "Building the $* testbench"
 	@mkdir -p $(@D)
-	@TIMEFORMAT="%R %U %S"; { time $(VERILATOR) $(TB_VFLAGS) $(TB_VLT_OPT) $(COVERAGE_BUILD_FLAGS) -GBUILD=$(TB_BUILD_$*) --Mdir $(@D) \
+	@TIMEFORMAT="translate %R %U %S"; { time $(VERILATOR) $(TB_VLT_FLAGS) $(TB_COVERAGE_$*) -GBUILD=$(TB_BUILD_$*) --Mdir $(@D) \
 		-CFLAGS "$(TB_CFLAGS) -DTB_BUILD_SEL=$(TB_BUILD_$*)" \
 		-F $(RTL_LIST) -F $(MODEL_LIST) $(COVERAGE_SOURCES) $(TB_PERF_SOURCES) $(abspath $(TB_SOURCES)) -o Vgfr_top > $(@D)/build.log 2>&1; } 2> $(@D)/build.time \
 		|| { tail -n 40 $(@D)/build.log; exit 1; }
+	@echo "Compiling the $* testbench"
+	@TIMEFORMAT="compile %R %U %S"; { time $(MAKE) --no-print-directory -C $(@D) -f Vgfr_top.mk $(call tb_make_opt,$*) Vgfr_top >> $(@D)/build.log 2>&1; } 2>> $(@D)/build.time \
+		|| { tail -n 40 $(@D)/build.log; exit 1; }
+	@echo "Built the $* testbench: $$(tr '\n' ' ' < $(@D)/build.time)"
 
 $(TB_BUILD_DIR)/tb_sim2_large/Vgfr_top $(TB_BUILD_DIR)/tb_sim2_small/Vgfr_top: $(TB_BUILD_DIR)/tb_sim2_%/Vgfr_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_RTL_DEPS) $(TB_SVA_SOURCES)
 	@echo "Building the $* testbench for the second simulator"
 	@if [ -z "$(SIM_VERILATE)" ]; then echo "SIM_VERILATE is not defined"; exit 1; fi
 	@mkdir -p $(@D)
-	@$(SIM_VERILATE) $(TB_VFLAGS) -GBUILD=$(TB_BUILD_$*) --Mdir $(@D) \
-		-CFLAGS "-O2 $(TB_CFLAGS) -DTB_BUILD_SEL=$(TB_BUILD_$*)" \
-		-F $(RTL_LIST) -F $(MODEL_LIST) $(TB_SVA_SOURCES) $(abspath $(TB_SOURCES)) -o Vgfr_top > $(@D)/build.log 2>&1 \
+	@TIMEFORMAT="build %R %U %S"; { time $(SIM_VERILATE) $(TB_VFLAGS) --build -j $(TB_SIM2_JOBS) -GBUILD=$(TB_BUILD_$*) --Mdir $(@D) \
+		-CFLAGS "$(TB_SIM2_OPT) $(TB_CFLAGS) -DTB_BUILD_SEL=$(TB_BUILD_$*)" \
+		-F $(RTL_LIST) -F $(MODEL_LIST) $(TB_SVA_SOURCES) $(abspath $(TB_SOURCES)) -o Vgfr_top > $(@D)/build.log 2>&1; } 2> $(@D)/build.time \
 		|| { tail -n 40 $(@D)/build.log; exit 1; }
+	@echo "Built the $* testbench for the second simulator: $$(cat $(@D)/build.time)"
 
 # One check per test and build, named tb_<test>_<build>
 tb_seed = $(or $(TB_SEED_$(1)),$(TB_SEED_DEFAULT))
@@ -80,7 +105,7 @@ define tb_rule
 .PHONY: $(3)$(1)_$(2)
 $(3)$(1)_$(2): $(TB_BUILD_DIR)/$(4)/Vgfr_top
 	@$(RUN_CHECK) $$@ $(RESULTS) $(WORK)/$$@/test.log --pass-line --timeout $(TB_TIMEOUT) \
-		--run "rm -f $(WORK)/$$@/coverage.dat; $(TB_BUILD_DIR)/$(4)/Vgfr_top +test=$(1) +name=$$@ +seed=$(call tb_seed,$(1)) $(TB_ARGS_$(1)) $(if $(filter tb_,$(3)),$(call coverage_run_flags,$$@))"
+		--run "rm -f $(WORK)/$$@/coverage.dat; $(TB_BUILD_DIR)/$(4)/Vgfr_top +test=$(1) +name=$$@ +seed=$(call tb_seed,$(1)) $(TB_ARGS_$(1)) $(TB_ARGS_$(1)_$(2)) $(if $(filter tb_,$(3)),$(call coverage_run_flags,$$@))"
 endef
 
 TB_TEST_TARGETS := \
