@@ -61,7 +61,7 @@ sim_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
   --build "$(call sim_build,$(2),$(3))" \
   --run "$(call sim_run,$(2),$(3),$(SEED),+test=$(1) $(4))"
 
-.PHONY: help ci lint elab test coverage model mutants clean check-files versions
+.PHONY: help ci lint elab test coverage coverage-large-only model mutants clean check-files versions
 .PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
 help:
@@ -134,17 +134,23 @@ TESTS :=
 -include $(wildcard dv/tb/tb.mk)
 .PHONY: $(TESTS)
 
+# Start the longest tests first, so that the run does not end on one of them
+TEST_ORDER = $(foreach t,$(TESTS_FIRST),$(filter $(t),$(TESTS))) $(filter-out $(TESTS_FIRST),$(TESTS))
+
 test:
 	@if [ -z "$(strip $(TESTS))" ]; then echo "no tests found in dv/unit/*/unit.mk or dv/tb/tb.mk"; exit 1; fi
 	@rm -f $(addprefix $(RESULTS)/,$(TESTS)) $(RESULTS)/test-output.log
 	@rm -f $(foreach t,$(COVERAGE_TESTS),$(WORK)/$(t)/coverage.dat)
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory -k $(TESTS) 2>&1 | tee $(RESULTS)/test-output.log || true
+	@$(MAKE) --no-print-directory -k $(TEST_ORDER) 2>&1 | tee $(RESULTS)/test-output.log || true
 	@$(SUMMARIZE) test $(RESULTS) $(KNOWN_FAILURES) --log $(RESULTS)/test-output.log $(TESTS)
 
 # Coverage of the last make test: merge every Verilator test's counts and judge them against
-# the line and branch target and the cover points
+# the line and branch target and the cover points. The large build's top-level tests count
+# cover points only, and COVERAGE_LARGE_ONLY lists the lines and branches that they alone reach.
 COVERAGE_TESTS = $(filter-out %_sim tb_sim2_%,$(TESTS))
+COVERAGE_LARGE_TESTS = $(filter tb_%_large,$(COVERAGE_TESTS))
+COVERAGE_LARGE_ONLY := dv/coverage/large_only.txt
 COVERAGE_TARGET ?= 90
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVER_CHECKS := $(addprefix cover_,$(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' -e 's/[[:space:]].*//' dv/cover/cover_points.txt))
@@ -154,11 +160,24 @@ coverage:
 	@rm -f $(RESULTS)/coverage $(addprefix $(RESULTS)/,$(COVER_CHECKS))
 	@dv/scripts/coverage.py --work $(WORK) --out $(COVERAGE_DIR) --rtl $(RTL_DIR) \
 	    --exclusions dv/coverage/exclusions.txt --cover-points dv/cover/cover_points.txt \
-	    --results $(RESULTS) \
+	    --results $(RESULTS) --large-only $(COVERAGE_LARGE_ONLY) \
 	    --target $(COVERAGE_TARGET) $(COVERAGE_TESTS) 2>&1 | tee $(COVERAGE_DIR)/coverage.log; \
 	  if [ $${PIPESTATUS[0]} -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
 	  echo "$$verdict coverage" | tee $(RESULTS)/coverage
 	@$(SUMMARIZE) coverage $(RESULTS) $(KNOWN_FAILURES) coverage $(COVER_CHECKS)
+
+# List of the lines and branches that only the large build reaches, outside CI. Run make test
+# first. This target runs the large build's top-level tests again in a build folder of their own
+# with lines and branches counted, and compares them with the other tests of the last make test.
+LARGE_LINES_DIR := $(BUILD_DIR)/large_lines
+
+coverage-large-only:
+	@$(MAKE) --no-print-directory -k BUILD_DIR=$(LARGE_LINES_DIR) TB_LARGE_LINES=1 $(COVERAGE_LARGE_TESTS) || true
+	@dv/scripts/coverage.py --work $(WORK) --out $(LARGE_LINES_DIR)/coverage --rtl $(RTL_DIR) \
+	    --exclusions dv/coverage/exclusions.txt --cover-points dv/cover/cover_points.txt \
+	    --results $(LARGE_LINES_DIR)/results --target $(COVERAGE_TARGET) \
+	    --large-only $(COVERAGE_LARGE_ONLY) --write-large-only --large-work $(LARGE_LINES_DIR)/work \
+	    --large-tests $(COVERAGE_LARGE_TESTS) $(COVERAGE_TESTS)
 
 # Murphi models, outside CI. A model that runs past MODEL_TIMEOUT seconds fails and must be
 # cut down.
