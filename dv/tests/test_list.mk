@@ -135,3 +135,17 @@ TB_SIM2_TESTS := smoke random
 # The second simulator runs the large build at about 200 cycles a second, too slow for
 # random_live's 3,000 descriptors, so random_live runs there on the small build only
 TB_SIM2_TESTS_SMALL := random_live
+
+# Tests that start first, longest first, so that the run does not end on one of them. The rest
+# follow in the order of the fragments.
+TESTS_FIRST := \
+	tb_random_live_large \
+	tb_sim2_random_live_small \
+	tb_abort_storm_small \
+	tb_func_reset_storm_small \
+	tb_sim2_random_large \
+	tb_abort_storm_large \
+	tb_func_reset_storm_large \
+	tb_random_live_small \
+	tb_throughput_large \
+	tb_throughput_mrrs128_large
