@@ -15,7 +15,7 @@ build_dir=${BUILD_DIR:-build}
 table=${MUTANT_TABLE:-dv/mutants/table.csv}
 units=dv/mutants/units_in_ci.txt
 results=$build_dir/results
-jobs=${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+jobs=${MUTANT_JOBS:-$(nproc)}
 
 # Run one mutant and record PASS when it is killed
 run_one() {
