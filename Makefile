@@ -130,11 +130,15 @@ $(foreach b,$(BUILDS),$(eval $(call build_checks,$(b))))
 # through $(RTL_DIR), $(LIB_SOURCES), $(RTL_LIST) and $(MODEL_LIST), never rtl/ itself, so that
 # mutant runs can point them at a copy, and build only below $(WORK)/<test name>.
 TESTS :=
+TEST_BUILDS :=
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include $(wildcard dv/tb/tb.mk)
 .PHONY: $(TESTS)
 
-# Start the longest tests first, so that the run does not end on one of them
+# The shared testbench builds that fragments add to TEST_BUILDS are made first, with every core,
+# and then the tests start in TEST_ORDER, the longest first. Make starts goals in the order given
+# but passes over a goal whose build is still running, so without the first stage the long tests
+# would start after every unit test.
 TEST_ORDER = $(foreach t,$(TESTS_FIRST),$(filter $(t),$(TESTS))) $(filter-out $(TESTS_FIRST),$(TESTS))
 
 test:
@@ -142,7 +146,8 @@ test:
 	@rm -f $(addprefix $(RESULTS)/,$(TESTS)) $(RESULTS)/test-output.log
 	@rm -f $(foreach t,$(COVERAGE_TESTS),$(WORK)/$(t)/coverage.dat)
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory -k $(TEST_ORDER) 2>&1 | tee $(RESULTS)/test-output.log || true
+	@{ $(if $(strip $(TEST_BUILDS)),$(MAKE) --no-print-directory -k $(TEST_BUILDS) || true;) \
+	  $(MAKE) --no-print-directory -k $(TEST_ORDER) || true; } 2>&1 | tee $(RESULTS)/test-output.log
 	@$(SUMMARIZE) test $(RESULTS) $(KNOWN_FAILURES) --log $(RESULTS)/test-output.log $(TESTS)
 
 # Coverage of the last make test: merge every Verilator test's counts and judge them against

@@ -129,3 +129,4 @@ tb_tests: $(TB_TEST_TARGETS)
 tb_sim2_tests: $(TB_SIM2_TARGETS)
 
 TESTS += $(TB_TEST_TARGETS) $(TB_SIM2_TARGETS)
+TEST_BUILDS += $(addprefix $(TB_BUILD_DIR)/,$(addsuffix /Vgfr_top,tb_large tb_small tb_formal tb_sim2_large tb_sim2_small))
