@@ -11,6 +11,9 @@ namespace gfr_ref {
 
 namespace {
 
+// Cycles from a completion's last beat on the port to the engine's received offset
+constexpr uint64_t ABORT_LAG = 64;
+
 std::string format(const char* fmt, unsigned long long a, unsigned long long b = 0,
                    unsigned long long c = 0) {
   char text[256];
@@ -32,6 +35,7 @@ RefModel::RefModel(unsigned data_bytes, unsigned streams, unsigned funcs)
       null_owed_(streams, false),
       abort_ok_(streams, false),
       halted_(streams, false),
+      abort_from_(streams, NO_CYCLE),
       queues_(streams) {
   for (unsigned s = 0; s < streams; ++s) stream_func_[s] = s % funcs;
 }
@@ -106,6 +110,7 @@ std::string RefModel::on_request(uint64_t addr, uint32_t length, unsigned func, 
     found->second.has_outcome = false;
     found->second.has_plan = false;
     found->second.delivered = 0;
+    found->second.received_at.push_back(std::make_pair(now, 0u));
     view.read = &found->second;
     view.reissue = true;
     view.read_index = static_cast<unsigned>(std::distance(entry->reads.begin(), found));
@@ -129,6 +134,7 @@ std::string RefModel::on_request(uint64_t addr, uint32_t length, unsigned func, 
   read.addr = addr;
   read.length = length;
   read.issues = 1;
+  read.received_at.push_back(std::make_pair(now, 0u));
   view.read_index = static_cast<unsigned>(entry->reads.size());
   auto inserted = entry->reads.emplace(addr, read);
   view.read = &inserted.first->second;
@@ -231,6 +237,60 @@ void RefModel::deliver(ReadEntry& read, uint32_t offset, uint32_t bytes, bool en
   read.has_plan = true;
   if (offset != read.delivered) return;
   read.delivered = ends_read ? read.length : std::min(read.length, offset + bytes);
+  read.received_at.push_back(std::make_pair(now, read.delivered));
+}
+
+uint64_t RefModel::abort_from(unsigned stream) {
+  if (abort_from_[stream] != NO_CYCLE || !expiry_from) return abort_from_[stream];
+  uint64_t earliest = NO_CYCLE;
+  for (const auto& entry : queues_[stream]) {
+    for (const auto& item : entry->reads) earliest = std::min(earliest, expiry_from(item.second));
+  }
+  abort_from_[stream] = earliest;
+  return earliest;
+}
+
+bool RefModel::check_abort_offset(unsigned stream, const ReadEntry& read, uint32_t offset, std::string& why) {
+  const uint64_t earliest = abort_from(stream);
+  if (earliest == NO_CYCLE || read.received_at.empty()) return true;
+  abort_checks_++;
+
+  // Offsets received from the earliest abort on, with the completion pipeline's lag
+  const uint64_t from = earliest > ABORT_LAG ? earliest - ABORT_LAG : 0;
+  std::vector<uint32_t> allowed;
+  uint32_t at_start = 0;
+  for (const auto& step : read.received_at) {
+    if (step.first <= from) {
+      at_start = step.second;
+    } else {
+      allowed.push_back(step.second);
+    }
+  }
+  allowed.push_back(at_start);
+  if (at_start == read.length) {
+    why = format("read 0x%llx had all its data before the earliest abort at cycle %llu, yet is marked from offset %llu",
+                 read.addr, earliest, offset);
+    return false;
+  }
+
+  // A marked zero byte that host memory also holds as zero looks unmarked
+  for (uint32_t value : allowed) {
+    if (value > offset) continue;
+    bool zero = true;
+    for (uint32_t k = value; k < offset && zero; ++k) {
+      uint8_t byte = host_byte(read.addr + k);
+      for (const auto& range : read.plan.poisoned) {
+        if (k >= range.first && k < range.second) byte ^= POISON_XOR;
+      }
+      zero = byte == 0;
+    }
+    if (zero) return true;
+  }
+  std::string seen;
+  for (uint32_t value : allowed) seen += (seen.empty() ? "" : ", ") + std::to_string(value);
+  why = format("read 0x%llx marked abort from offset %llu, which it never had received from cycle %llu on", read.addr,
+               offset, from) + " (received " + seen + ")";
+  return false;
 }
 
 void RefModel::abort_stream(unsigned stream) {
@@ -318,6 +378,13 @@ bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why) 
         }
         if (seen.err != ERR_ABORT) {
           why = format("byte %llu of read 0x%llx left unmarked before it was received", i, read->addr);
+          return false;
+        }
+
+        // Check where the first marked byte lies, unless it is a zero byte after a UR or CA
+        const bool status_zero = byte_code == ERR_UR || byte_code == ERR_CA;
+        if (read->mark_from == NO_MARK && !status_zero && !check_abort_offset(stream, *read, offset, why)) {
+          read->mark_from = offset;
           return false;
         }
         read->mark_from = offset;
@@ -432,6 +499,7 @@ void RefModel::clear() {
     null_owed_[s] = false;
     abort_ok_[s] = false;
     halted_[s] = false;
+    abort_from_[s] = NO_CYCLE;
   }
   for (unsigned f = 0; f < funcs_; ++f) {
     func_enable_[f] = false;

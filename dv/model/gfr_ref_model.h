@@ -5,6 +5,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <limits>
 #include <map>
 #include <memory>
@@ -74,6 +75,9 @@ struct ReadEntry {
 
   // First byte seen abort-marked on the output
   uint32_t mark_from = NO_MARK;
+
+  // Received offset from each cycle on, starting at zero with every issue
+  std::vector<std::pair<uint64_t, uint32_t>> received_at;
 };
 
 struct DescEntry {
@@ -146,7 +150,10 @@ class RefModel {
   // Stream abort. While a stream may abort, each read leaves as a prefix of correct bytes
   // (no longer than what it has received) followed by zero bytes marked abort, and bytes
   // never requested leave as zero bytes marked abort.
-  void set_abort_allowed(unsigned stream, bool on) { abort_ok_[stream] = on; }
+  void set_abort_allowed(unsigned stream, bool on) {
+    abort_ok_[stream] = on;
+    abort_from_[stream] = NO_CYCLE;
+  }
   bool abort_allowed(unsigned stream) const { return abort_ok_[stream]; }
   bool abort_mode(unsigned stream) const { return abort_ok_[stream] && !null_owed_[stream]; }
   bool match_abort(unsigned stream, const Beat& seen, std::string& why);
@@ -157,7 +164,19 @@ class RefModel {
   // never requested leave as zero marked abort, and descriptors accepted from now on are
   // flushed until halt_cleared().
   void abort_stream(unsigned stream);
-  void halt_cleared(unsigned stream) { halted_[stream] = false; }
+  void halt_cleared(unsigned stream) {
+    halted_[stream] = false;
+    abort_from_[stream] = NO_CYCLE;
+  }
+
+  // Earliest cycle at which the current issue of a read can expire, or NO_CYCLE when it
+  // finished too early to expire. With it the first abort-marked byte of each read must
+  // lie at an offset that the read had received at some cycle from the earliest abort of
+  // its stream to the beat, and a read that had all its data before then leaves unmarked.
+  static constexpr uint64_t NO_CYCLE = std::numeric_limits<uint64_t>::max();
+  std::function<uint64_t(const ReadEntry&)> expiry_from;
+  uint64_t now = 0;
+  uint64_t abort_checks() const { return abort_checks_; }
 
   // Mark a stream halted, or not, without ending its reads: descriptors accepted while it is
   // marked must leave flushed
@@ -191,6 +210,8 @@ class RefModel {
   const ReadEntry* read_at(const DescEntry& entry, uint64_t addr) const;
   ReadEntry* read_at(DescEntry& entry, uint64_t addr);
   void drop_doomed(unsigned stream);
+  uint64_t abort_from(unsigned stream);
+  bool check_abort_offset(unsigned stream, const ReadEntry& read, uint32_t offset, std::string& why);
 
   unsigned data_bytes_;
   unsigned streams_;
@@ -204,6 +225,8 @@ class RefModel {
   std::vector<bool> null_owed_;
   std::vector<bool> abort_ok_;
   std::vector<bool> halted_;
+  std::vector<uint64_t> abort_from_;
+  uint64_t abort_checks_ = 0;
   std::vector<std::deque<std::unique_ptr<DescEntry>>> queues_;
   std::map<uint64_t, DescEntry*> by_addr_;
   uint64_t next_id_ = 0;
