@@ -84,6 +84,14 @@ Env::Env(int argc, char** argv, const std::string& test_name)
   consumer.reset();
   producer.reset();
   regs.reset();
+
+  // Tell the model when each read's current issue can expire at the earliest
+  ref.expiry_from = [this](const gfr_ref::ReadEntry& read) {
+    const IssueRecord* record = expiry.latest(read.addr);
+    if (record == nullptr || record->issue != read.issues) return gfr_ref::RefModel::NO_CYCLE;
+    if (expiry.safe(*record)) return gfr_ref::RefModel::NO_CYCLE;
+    return expiry.expiry_low(*record, cycle);
+  };
   std::printf("[%s] build %s, seed %llu\n", name.c_str(), CFG.name, static_cast<unsigned long long>(seed));
 }
 
@@ -107,6 +115,7 @@ Env::~Env() {
 //
 
 void Env::tick() {
+  ref.now = cycle;
   if (on_tick) on_tick();
   if (rst_n_ && !top->rst_n) reset_release_ = cycle;
   top->rst_n = rst_n_;
@@ -207,6 +216,7 @@ void Env::hold_reset(unsigned cycles) {
   producer.loose.clear();
   completer.stats = CompleterStats();
   expect = Expect();
+  expiry.clear(cycle);
   for (unsigned f = 0; f < CFG.funcs; ++f) req_id[f] = 0x100 + f;
   fence_.assign(CFG.funcs, FENCE_OPEN);
   offered_tag_.assign(CFG.funcs, -1);
@@ -825,6 +835,10 @@ void Env::note(const char* fmt, ...) {
 bool Env::error_limit() const { return errors_ >= MAX_ERRORS_SHOWN; }
 
 int Env::finish() {
+  // The test's hooks may point into its own frame, which is gone
+  on_tick = nullptr;
+  completer.policy = nullptr;
+  expiry.finish(*this);
   if (errors_ == 0) {
     std::printf("PASS %s\n", name.c_str());
   } else {

@@ -16,6 +16,7 @@
 #include "Vgfr_top.h"
 #include "gfr_ref_model.h"
 #include "tb_cfg.h"
+#include "tb_expiry.h"
 
 class VerilatedContext;
 class VerilatedVcdC;
@@ -55,6 +56,9 @@ struct Request {
   unsigned req_id = 0;
   unsigned func = 0;
   uint64_t cycle = 0;
+
+  // First cycle of the port's busy run that ended with this request
+  uint64_t busy_from = 0;
 };
 
 // What the completer does with one request
@@ -158,6 +162,8 @@ class Controller {
   uint8_t consumed_ = 0;
   unsigned outstanding_ = 0;
   bool ready_ = false;
+  bool busy_ = false;
+  uint64_t busy_from_ = 0;
   std::deque<uint64_t> returns_;
 };
 
@@ -243,6 +249,7 @@ class Producer {
   bool idle() const;
   size_t queued() const;
   unsigned slots(unsigned stream) const { return slots_[stream]; }
+  bool holding(unsigned stream) const { return holding_ && current_.stream == stream; }
   uint64_t accepted = 0;
   uint64_t returned = 0;
 
@@ -385,6 +392,7 @@ class Env {
   Producer producer;
   RegDriver regs;
   Expect expect;
+  ExpiryCheck expiry;
 
   std::vector<unsigned> req_id;
   uint64_t beats_out = 0;

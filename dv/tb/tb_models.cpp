@@ -50,6 +50,7 @@ void Controller::reset() {
   consumed_ = 0;
   outstanding_ = 0;
   ready_ = false;
+  busy_ = false;
   returns_.clear();
 }
 
@@ -77,6 +78,13 @@ void Controller::observe(Env& env) {
   request.addr = get_bits(top.rd_req, REQ_ADDR_LSB, 64);
   request.tag = static_cast<unsigned>(get_bits(top.rd_req, REQ_TAG_LSB, 10));
   request.cycle = env.cycle;
+
+  // The port is busy while a request is presented or no NP credit is left, because a
+  // read can wait in either state after its deadline was stamped
+  const bool busy = top.rd_req_valid || static_cast<uint8_t>(limit_ - consumed_) == 0;
+  if (busy && !busy_) busy_from_ = env.cycle;
+  busy_ = busy;
+  request.busy_from = busy_from_;
 
   // Check valid held and request stable
   if (env.req_hold_ && (!top.rd_req_valid || request.addr != env.req_hold_addr_ || request.tag != env.req_hold_tag_)) {
@@ -312,6 +320,30 @@ void Completer::accept(Env& env, const Request& request) {
   flow->outcome = outcome;
   for (auto& piece : pieces) flow->packets.push_back(piece);
   if (tag_in_range) tag_pending_[request.tag] += static_cast<unsigned>(flow->packets.size());
+
+  // Count the completions that end the read, wherever they are held
+  std::vector<uint64_t> serials(1, flow->serial);
+  unsigned real_pieces = 0;
+  bool ends_read = false;
+  for (const auto& other : flows_) {
+    if (other->serial > flow->serial) serials.push_back(other->serial);
+  }
+  for (const auto& piece : flow->packets) {
+    if (piece.bogus != BOGUS_NONE) continue;
+    real_pieces++;
+    ends_read = ends_read || piece.final_piece;
+  }
+  for (size_t i = 1; i < serials.size(); ++i) {
+    for (const auto& other : flows_) {
+      if (other->serial != serials[i]) continue;
+      for (const auto& piece : other->packets) {
+        if (piece.bogus != BOGUS_NONE) continue;
+        real_pieces++;
+        ends_read = ends_read || piece.final_piece;
+      }
+    }
+  }
+  env.expiry.on_issue(env, request, view, serials, real_pieces, ends_read);
   flows_.push_back(std::move(flow));
 }
 
@@ -485,6 +517,7 @@ void Completer::observe(Env& env) {
                       active_flow_->outcome);
     }
   }
+  env.expiry.on_sent(env, packet_.serial, packet_.bogus != BOGUS_NONE);
   if (packet_.bogus != BOGUS_NONE) {
     stats.bogus[packet_.bogus]++;
     last_bogus = packet_;
@@ -731,7 +764,10 @@ void RegDriver::observe(Env& env) {
       op->addr_done = true;
     }
   }
-  if (op != nullptr && op->done) ops_.pop_front();
+  if (op != nullptr && op->done) {
+    env.expiry.on_register(op->write, op->addr, op->data, env.cycle);
+    ops_.pop_front();
+  }
 }
 
 }  // namespace tb
