@@ -194,9 +194,10 @@ class Storm {
   }
 
   // Keep about two descriptors waiting on each fed stream. A stream that owes its null beat
-  // is skipped, because the engine enables it once the output stage has taken the beat,
-  // which can be some cycles before the beat leaves the port.
+  // is skipped unless it is probed, because the engine enables it once the output stage has
+  // taken the beat, and no port event tells when that is.
   void feed_tick() {
+    finish_probes();
     if (budget == 0 || env_.producer.queued() >= 2 * CFG.streams) return;
     const unsigned stream = static_cast<unsigned>(env_.range(0, CFG.streams - 1));
     if (!feed[stream] || env_.ref.null_owed(stream) || env_.producer.pending[stream].size() >= 2) return;
@@ -238,7 +239,14 @@ class Storm {
         if (!env_.top->m_axis_tvalid || !env_.top->m_axis_tready || env_.top->m_axis_tlast) return false;
         return std::find(streams.begin(), streams.end(), env_.top->m_axis_tdest) != streams.end();
       };
-      if (!run_until_quiet(mid_output, 20000)) mode = 0;
+      if (!run_until_quiet(mid_output, 20000)) {
+        mode = 0;
+      } else {
+        // Withhold the stream's credit, so its null beat may find none
+        const unsigned stream = env_.top->m_axis_tdest;
+        env_.consumer.hold[stream] = true;
+        credit_held_.insert(stream);
+      }
     } else if (mode == 2) {
       auto late_arriving = [this, func] { return tally.now(func).late != func_late_mark_; };
       func_late_mark_ = tally.now(func).late;
@@ -276,12 +284,31 @@ class Storm {
       env_.controller.hold_limit = false;
     }
     const uint64_t written = env_.reset_write_cycle(func);
+
+    // Follow the reset until its buffer is back. Blocks are freed before the busy bit falls,
+    // so blocks read after an idle status are an error, and every busy read is compared with
+    // the model's view of a reset in progress.
     uint32_t blocks = 0;
-    if (!env_.run_until([&] { blocks = env_.reg_read(GFR_FN_BLKS_USED(func)); return blocks == 0; }, 20000,
-                        "buffer of the function in reset back")) {
+    bool caught = false;
+    auto buffer_back = [&] {
+      const uint32_t status = env_.reg_read(GFR_FN_STATUS(func));
+      const bool busy = (status & GFR_FN_STATUS_RESET_BUSY) != 0;
+      if (busy && !caught) {
+        caught = true;
+        check_busy(func, streams);
+      }
+      blocks = env_.reg_read(GFR_FN_BLKS_USED(func));
+      if (!busy && blocks != 0) {
+        env_.error("function %u reset %s: FN_STATUS 0x%x reads idle, then FN_BLKS_USED reads %u blocks", func,
+                   names[mode], status, blocks);
+      }
+      return blocks == 0;
+    };
+    if (!env_.run_until(buffer_back, 20000, "buffer of the function in reset back")) {
       env_.error("function %u reset %s: %u blocks still held", func, names[mode], blocks);
       return false;
     }
+    if (caught) busy_caught++;
     const uint64_t back = env_.cycle - written;
     worst_return = std::max(worst_return, back);
     if (back > RESET_RETURN_BOUND) {
@@ -319,10 +346,29 @@ class Storm {
   }
 
   void restart(unsigned func) {
+    const std::vector<unsigned> streams = streams_of(env_, func);
+    for (unsigned s : streams) env_.producer.pending[s].clear();
     env_.enable_func(func, true);
-    for (unsigned s : streams_of(env_, func)) env_.enable_stream(s, true);
-    for (unsigned s : streams_of(env_, func)) feed[s] = true;
+    for (unsigned s : streams) env_.enable_stream(s, true);
+    for (unsigned s : streams) {
+      feed[s] = true;
+
+      // A stream that owes its null beat and has no credit for it stays disabled, so a
+      // descriptor sent now must be dropped with cause 6. Credit is held back until the
+      // descriptor's slot has come back.
+      if (env_.ref.null_owed(s) && env_.consumer.available(s) == 0 && env_.producer.slots(s) > 0) {
+        env_.consumer.hold[s] = true;
+        credit_held_.erase(s);
+        probing_.insert(s);
+        env_.queue_desc(env_.make_desc(s, storm_length(env_), static_cast<unsigned>(env_.range(0, 4095))));
+        probes_sent++;
+      } else if (credit_held_.erase(s) > 0) {
+        env_.consumer.hold[s] = false;
+      }
+    }
   }
+
+  bool probing(unsigned stream) const { return probing_.count(stream) != 0; }
 
   // Check every function's completion counters
   void check_all(const char* when) {
@@ -330,6 +376,9 @@ class Storm {
   }
 
   void summary() {
+    env_.note("%u of %u function resets caught busy at a status read (%u descriptors sent to their streams while busy), "
+              "%u descriptors sent to a stream owing its null beat without credit (%u slots back)",
+              busy_caught, resets, busy_descs, probes_sent, probes_done);
     env_.note("%u function resets (%u at a random cycle, %u mid-descriptor, %u with late completions arriving, %u with a "
               "reissue waiting, %u back to back), worst buffer return %llu cycles (bound %llu)",
               resets, mode_count[0], mode_count[1], mode_count[2], mode_count[3], mode_count[4],
@@ -354,8 +403,46 @@ class Storm {
   unsigned resets = 0;
   unsigned mode_count[5] = {};
   uint64_t worst_return = 0;
+  unsigned busy_caught = 0;
+  unsigned busy_descs = 0;
+  unsigned probes_sent = 0;
+  unsigned probes_done = 0;
 
  private:
+  // Compare a reset seen busy with the model: the model holds the function in reset, the
+  // enables read zero, and a descriptor sent to one of its streams now is dropped
+  void check_busy(unsigned func, const std::vector<unsigned>& streams) {
+    if (!env_.ref.func_in_reset(func)) env_.error("function %u reads reset busy, which the model has not started", func);
+    const uint32_t ctrl = env_.reg_read(GFR_FN_CTRL(func));
+    if (!(ctrl & GFR_FN_CTRL_RESET) || (ctrl & GFR_FN_CTRL_ENABLE)) {
+      env_.error("FN_CTRL(%u) reads 0x%x while its reset is busy", func, ctrl);
+    }
+    if (streams.empty()) return;
+    const unsigned stream = streams[env_.range(0, streams.size() - 1)];
+    const uint32_t st_ctrl = env_.reg_read(GFR_ST_CTRL(stream));
+    if (st_ctrl & GFR_ST_CTRL_ENABLE) env_.error("ST_CTRL(%u) reads 0x%x while function %u is in reset", stream, st_ctrl, func);
+    if (env_.producer.slots(stream) > 0 && env_.producer.pending[stream].empty()) {
+      env_.queue_desc(env_.make_desc(stream, storm_length(env_), static_cast<unsigned>(env_.range(0, 4095))));
+      busy_descs++;
+    }
+  }
+
+  // Give credit back to a probed stream once its descriptor's slot has returned
+  void finish_probes() {
+    for (auto it = probing_.begin(); it != probing_.end();) {
+      const unsigned s = *it;
+      if (env_.producer.pending[s].empty() && !env_.producer.holding(s) &&
+          env_.producer.slots(s) == CFG.desc_depth) {
+        if (!env_.ref.null_owed(s)) env_.error("stream %u sent its null beat with its credit held back", s);
+        env_.consumer.hold[s] = false;
+        probes_done++;
+        it = probing_.erase(it);
+      } else {
+        ++it;
+      }
+    }
+  }
+
   // Wait for a condition without reporting an error when it never comes
   bool run_until_quiet(const std::function<bool()>& done, uint64_t limit) {
     for (uint64_t i = 0; i < limit; ++i) {
@@ -369,6 +456,8 @@ class Storm {
   Env& env_;
   uint64_t func_late_mark_ = 0;
   std::set<uint64_t> reissued_;
+  std::set<unsigned> credit_held_;
+  std::set<unsigned> probing_;
 };
 
 // Report a null beat still owed on a stream with credit, then drain and check the totals.
@@ -382,6 +471,9 @@ bool finish_storm(Env& env, Storm& storm, uint64_t aborts_low, uint64_t aborts_h
         return true;
       }, 5000, "null beats owed on streams with credit")) {
     return false;
+  }
+  if (storm.resets > 0 && storm.busy_caught == 0) {
+    env.error("none of %u function resets was still busy at its first status read", storm.resets);
   }
   if (!env.drain(5000000)) return false;
   storm.check_all("after the drain");
@@ -577,6 +669,7 @@ bool test_abort_storm(Env& env) {
 
     // Withhold credits of a few random streams for a few rounds
     for (unsigned s = 0; s < CFG.streams; ++s) {
+      if (storm.probing(s)) continue;
       if (!env.consumer.hold[s] && env.uniform() < 0.03) {
         env.consumer.hold[s] = true;
         holds++;
@@ -665,8 +758,8 @@ bool test_abort_storm(Env& env) {
   env.on_tick = [&env, &storm] { storm.tally.sample(env); };
   storm.summary();
   env.note("%u aborts seen, %u HALT_CLEAR writes while old reads remained, %u repeated, %u to streams not halted, %u "
-           "credit holds",
-           aborts, early_clears, repeat_clears, idle_clears, holds);
+           "credit holds, %llu marked reads checked against their received offsets",
+           aborts, early_clears, repeat_clears, idle_clears, holds, static_cast<unsigned long long>(env.ref.abort_checks()));
   if (env.error_limit()) return false;
   for (unsigned s = 0; s < CFG.streams; ++s) {
     if (halt[s] != HALT_NONE) env.error("stream %u left in halt state %u", s, halt[s]);
