@@ -105,3 +105,6 @@ tb_tests: $(TB_TEST_TARGETS)
 tb_sim2_tests: $(TB_SIM2_TARGETS)
 
 TESTS += $(TB_TEST_TARGETS) $(TB_SIM2_TARGETS)
+
+# Seed sweep, outside CI
+include dv/tests/regress.mk
