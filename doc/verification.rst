@@ -30,6 +30,23 @@ error is also compared byte by byte with host memory. At the end of a test the h
 every stream, checks that no descriptor is left and compares the statistics counters with its own
 count of descriptors, reads, reissues and discarded completions.
 
+Every read is also judged by when it expires. For each issue of a read the harness keeps the
+cycle in which the completer sent the last completion that ends it, and the earliest cycle in which
+its deadline can pass. That cycle is the start of the request port's busy run before the request
+(cycles with a request presented or no NP credit left), less 64 cycles, plus the function's
+timeout less one tick. The timeout and the tick come from the register writes of the test, and
+while a commit is pending the smaller of the old and new timeout is used. An issue whose last
+completion was sent at least one tick and 64 cycles before that cycle must never expire, so its
+reissue fails the test at once, and a reissue seen before the earliest cycle fails it too. At the
+end of every top-level test ``READ_TIMEOUT`` may not exceed the number of issues that could expire.
+This catches a read whose completions were discarded although they came in time, for example
+because its tag was free, even when its reissue later delivers the right bytes.
+
+The first abort-marked byte of each read of an aborted stream must lie at an offset that the read
+had received in address order at some cycle from the stream's earliest possible abort (the
+earliest expiry of its reads that could expire, less 64 cycles) until the beat, and a read that had
+all its data before then must leave unmarked.
+
 The tests that measure a target print the figure and fail below it. The figures are given in the
 README with the test that measured them.
 
@@ -113,7 +130,10 @@ Each test runs on the large and small builds unless the table says otherwise, as
      - Random traffic with dropped and late reads and repeated function resets at random moments
        (part way through an output descriptor, while late completions of the function arrive,
        while a reissue waits for NP credit, and twice in a row), with each function's accepted and
-       late completion counters and its buffer return checked after every reset
+       late completion counters and its buffer return checked after every reset. While a reset
+       reads busy, its enables must read zero and a descriptor sent to one of its streams must be
+       dropped, and a stream that owes its null beat with no credit for it must drop a descriptor
+       with cause 6. Both storms fail unless at least one reset is caught busy
    * - ``abort_storm``
      - Random traffic with stream aborts under both policies, ``HALT_CLEAR`` written at random
        moments and to streams that are not halted, consumer credits withheld and function resets.
@@ -366,6 +386,17 @@ zero and the right byte count and lower address.
      - A stream has reads left and no consumer credit
      - ``gfr_top``
      - ``tb_abort_flush_slots_small``, ``tb_dr1_stall_small``, ``tb_dr5_small``, ``tb_func_reset_64_small`` and 7 more
+
+Seed sweep
+----------
+
+``make regress`` runs outside CI. It runs ``random``, ``random_init``, ``random_live``,
+``func_reset_storm``, ``abort_storm`` and ``reset_corners`` on the large and small builds over ten
+seeds that CI does not use (101 to 110), ``REGRESS_JOBS`` runs at a time (by default the number of
+processors), with the testbench builds of ``make test``. Each run prints its result as it ends and
+leaves its log in ``build/regress``. The sweep ends with ``N passed, M failed`` and lists each
+failed run with the command that repeats it alone. A run that crashes or passes
+``REGRESS_TIMEOUT`` seconds (3,600 by default) fails.
 
 Continuous integration
 ----------------------
