@@ -13,6 +13,7 @@ TB_SOURCES := \
 	dv/tb/tb_main.cpp \
 	dv/tb/tb_env.cpp \
 	dv/tb/tb_models.cpp \
+	dv/tb/tb_expiry.cpp \
 	dv/tb/tb_tests.cpp \
 	dv/tb/tb_tests_rates.cpp \
 	dv/tb/tb_tests_abort.cpp \
@@ -130,3 +131,6 @@ tb_sim2_tests: $(TB_SIM2_TARGETS)
 
 TESTS += $(TB_TEST_TARGETS) $(TB_SIM2_TARGETS)
 TEST_BUILDS += $(addprefix $(TB_BUILD_DIR)/,$(addsuffix /Vgfr_top,tb_large tb_small tb_formal tb_sim2_large tb_sim2_small))
+
+# Seed sweep, outside CI
+include dv/tests/regress.mk
