@@ -46,13 +46,17 @@ module gfr_scoreboard
   // Function of each slot
   logic        [     SLOTS-1:0][FUNC_W-1:0] slot_func;
   logic        [     SLOTS-1:0]             func_freed;
-  logic                                     func_wr_valid;
-  logic        [    SLOT_W-1:0]             func_wr_slot;
-  logic        [    FUNC_W-1:0]             func_wr_func;
+
+  // Issue, registered
+  logic                                     iss_new;
+  logic                                     iss_take;
+  logic                                     iss_flush;
+  logic        [    SLOT_W-1:0]             iss_slot;
+  logic        [    FUNC_W-1:0]             iss_func;
+  logic        [READ_LEN_W-1:0]             iss_length;
+  logic                                     iss_freed;
 
   // Input stage
-  logic                                     issue_take;
-  logic                                     flush_take;
   logic        [    SLOT_W-1:0]             rpt_slot;
 
   // Score stage
@@ -134,12 +138,31 @@ module gfr_scoreboard
   // Input stage
   // ---------------------------------------------------------------------------------------------
 
-  // Sort issues. A reissue keeps the slot's length and is restarted by its reset report. A flush
-  // read, with or without a tag, is done at once, and a dead reissue (reissue and flush) of a
-  // function in reset is ignored.
-  assign issue_take = issue_valid && !issue.flush && !issue.reissue;
-  assign flush_take = issue_valid && issue.flush && !issue.reissue;
-  assign rpt_slot   = rpt.slot[SLOT_W-1:0];
+  // Register the issue
+  // Every use of the broadcast here is one cycle after it, from these registers, because the
+  // broadcast reaches every unit and cannot also drive the per-slot decodes in its own cycle. A
+  // reissue keeps the slot's length and is restarted by its reset report. A flush read, with or
+  // without a tag, is done at once, and a dead reissue (reissue and flush) of a function in reset
+  // is ignored.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_new    <= 1'b0;
+      iss_take   <= 1'b0;
+      iss_flush  <= 1'b0;
+      iss_slot   <= '0;
+      iss_func   <= '0;
+      iss_length <= '0;
+    end else begin
+      iss_new    <= issue_valid && !issue.reissue;
+      iss_take   <= issue_valid && !issue.flush && !issue.reissue;
+      iss_flush  <= issue_valid && issue.flush && !issue.reissue;
+      iss_slot   <= issue.slot[SLOT_W-1:0];
+      iss_func   <= issue.func[FUNC_W-1:0];
+      iss_length <= issue.length;
+    end
+  end
+
+  assign rpt_slot = rpt.slot[SLOT_W-1:0];
 
   // Read length, written only at issue
   gfr_ram_1r1w #(
@@ -147,9 +170,9 @@ module gfr_scoreboard
       .DEPTH(SLOTS)
   ) u_length_ram (
       .clk  (clk),
-      .we   (issue_take),
-      .waddr(issue.slot[SLOT_W-1:0]),
-      .wdata(issue.length),
+      .we   (iss_take),
+      .waddr(iss_slot),
+      .wdata(iss_length),
       .re   (rpt_valid),
       .raddr(rpt_slot),
       .rdata(length_rdata)
@@ -280,9 +303,10 @@ module gfr_scoreboard
   end
 
   // Mark fresh slots. An issue and a report never meet on one slot, because a slot is issued
-  // again only after its done. The event lane's reset is younger than the report beside it, so it
-  // is applied last and the slot stays fresh over that report's update. The fresh bit then hides
-  // every older update, in the forwarding registers or the RAM, from the reports after the reset.
+  // again only after its done and its first report comes at least two cycles after its issue. The
+  // event lane's reset is younger than the report beside it, so it is applied last and the slot
+  // stays fresh over that report's update. The fresh bit then hides every older update, in the
+  // forwarding registers or the RAM, from the reports after the reset.
   always_comb begin
     fresh_next = slot_fresh;
     if (upd_valid) begin
@@ -294,8 +318,8 @@ module gfr_scoreboard
     if (sce_restart) begin
       fresh_next[sce_slot] = 1'b1;
     end
-    if (issue_take) begin
-      fresh_next[issue.slot[SLOT_W-1:0]] = 1'b1;
+    if (iss_take) begin
+      fresh_next[iss_slot] = 1'b1;
     end
   end
 
@@ -311,34 +335,22 @@ module gfr_scoreboard
   // Done
   // ---------------------------------------------------------------------------------------------
 
-  // Record the function of each slot at issue
-  // The write lands one cycle after the issue, from a local copy, because the issue broadcast
-  // reaches every unit and cannot also drive the decode into every slot's function in its cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      func_wr_valid <= 1'b0;
-      func_wr_slot  <= '0;
-      func_wr_func  <= '0;
-    end else begin
-      func_wr_valid <= issue_valid && !issue.reissue;
-      func_wr_slot  <= issue.slot[SLOT_W-1:0];
-      func_wr_func  <= issue.func[FUNC_W-1:0];
-    end
-  end
-
+  // Record the function of each slot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_func <= '0;
-    end else if (func_wr_valid) begin
-      slot_func[func_wr_slot] <= func_wr_func;
+    end else if (iss_new) begin
+      slot_func[iss_slot] <= iss_func;
     end
   end
 
-  // Find the slots of a function at its free step, with the write still on its way
+  // Find the slots of a function at its free step, with the issue still on its way
+  assign iss_freed = func_free_valid && (iss_func == func_free_func[FUNC_W-1:0]);
+
   always_comb begin
     for (int unsigned t = 0; t < SLOTS; t++) begin
-      if (func_wr_valid && (func_wr_slot == SLOT_W'(t))) begin
-        func_freed[t] = func_free_valid && (func_wr_func == func_free_func[FUNC_W-1:0]);
+      if (iss_new && (iss_slot == SLOT_W'(t))) begin
+        func_freed[t] = iss_freed;
       end else begin
         func_freed[t] = func_free_valid && (slot_func[t] == func_free_func[FUNC_W-1:0]);
       end
@@ -348,7 +360,7 @@ module gfr_scoreboard
   // Keep one pending bit per slot for flush reads, so the wait for a cycle without a scored done
   // can never overflow, however many streams are halted. The free step drops the pending dones
   // of its function, because the slot can be issued again to another function before a late
-  // done would leave.
+  // done would leave. A flush read still in the issue register is dropped by the same step.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_pending <= '0;
@@ -358,8 +370,8 @@ module gfr_scoreboard
           flush_pending[t] <= 1'b0;
         end
       end
-      if (flush_take) begin
-        flush_pending[issue.slot[SLOT_W-1:0]] <= 1'b1;
+      if (iss_flush && !iss_freed) begin
+        flush_pending[iss_slot] <= 1'b1;
       end
     end
   end
@@ -438,6 +450,25 @@ module gfr_scoreboard
   assert property (@(posedge clk) disable iff (!rst_n)
       (func_free_valid && issue_valid && !issue.reissue) |-> (issue.func != func_free_func))
   else $error("gfr_scoreboard: function %0d issued at its free step", func_free_func);
+
+  // A report never names a slot in its issue cycle or the next, while the issue is still in the
+  // registers above. Every report comes from the buffer writer after the completion checker has
+  // taken a completion or an expiry, abort or reset event for the read's tag, and the checker
+  // learns of the tag from the same broadcast. The checker's two stages and the writer's path
+  // (four cycles at least) keep the first report several cycles clear of this rule.
+  a_report_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rpt_valid && (rpt.kind != RPT_FENCE)) |->
+      !(issue_valid && !issue.reissue && (issue.slot[SLOT_W-1:0] == rpt_slot)) &&
+      !(iss_new && (iss_slot == rpt_slot)))
+  else $error("gfr_scoreboard: report for slot %0d within a cycle of its issue", rpt.slot);
+
+  a_reset_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rpte_valid && (rpte.kind == RPT_RESET)) |->
+      !(issue_valid && !issue.reissue && (issue.slot == rpte.slot)) &&
+      !(iss_new && (iss_slot == rpte.slot[SLOT_W-1:0])))
+  else $error("gfr_scoreboard: reset for slot %0d within a cycle of its issue", rpte.slot);
 
   a_report_open_slot :
   assert property (@(posedge clk) disable iff (!rst_n)

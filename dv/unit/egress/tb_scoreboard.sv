@@ -24,6 +24,7 @@ module tb_scoreboard;
     int     err_off;
     bit     due_poisoned;
     longint due_cycle;
+    longint issue_cycle;
   } slot_t;
 
   // Clock and reset
@@ -146,6 +147,7 @@ module tb_scoreboard;
     model[slot].flush = flush;
     model[slot].length = length;
     model[slot].remaining = length;
+    model[slot].issue_cycle = cycle;
     if (flush) begin
       model[slot].due = 1'b1;
       model[slot].err = ERR_ABORT;
@@ -197,14 +199,16 @@ module tb_scoreboard;
     model[slot].poisoned = 1'b0;
   endtask
 
-  // A read that still waits for bytes, other than one slot
+  // A read that still waits for bytes, other than one slot. The unit takes no report for a read
+  // in its issue cycle or the next, so one planned two cycles after its issue is the first.
   function automatic int waiting_slot(input int other);
     int start;
     start = $urandom % SLOTS;
     for (int k = 0; k < SLOTS; k++) begin
       int t;
       t = (start + k) % SLOTS;
-      if (t != other && model[t].active && !model[t].flush && !model[t].due) begin
+      if (t != other && model[t].active && !model[t].flush && !model[t].due &&
+          cycle >= model[t].issue_cycle + 2) begin
         return t;
       end
     end
