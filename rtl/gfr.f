@@ -15,6 +15,8 @@ gfr_check_tags.sv
 gfr_desc_intake.sv
 gfr_split_cut.sv
 gfr_split_room.sv
+gfr_split_pick.sv
+gfr_split_count.sv
 gfr_req_splitter.sv
 gfr_tag_mgr.sv
 gfr_buf_alloc.sv

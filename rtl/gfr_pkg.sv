@@ -260,6 +260,15 @@ package gfr_pkg;
     gfr_block_row_t row;
   } gfr_issue_t;
 
+  // Copies of the broadcast register, one for each unit that takes it
+  localparam int unsigned ISSUE_TO_CHECK = 0;
+  localparam int unsigned ISSUE_TO_WRITER = 1;
+  localparam int unsigned ISSUE_TO_SCOREBOARD = 2;
+  localparam int unsigned ISSUE_TO_RELEASE = 3;
+  localparam int unsigned ISSUE_TO_EGRESS = 4;
+  localparam int unsigned ISSUE_TO_TIMEOUT = 5;
+  localparam int unsigned ISSUE_COPIES = 6;
+
   // Kind of an item on the checker to writer path
   typedef enum logic [1:0] {
     CW_DATA  = 2'd0,

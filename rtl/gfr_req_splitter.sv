@@ -65,9 +65,9 @@ module gfr_req_splitter
     input logic         reissue_valid,
     input gfr_reissue_t reissue,
 
-    // Issue broadcast
-    output logic       issue_valid,
-    output gfr_issue_t issue,
+    // Issue broadcast, one copy for each unit that takes it
+    output logic       [ISSUE_COPIES-1:0] issue_valid,
+    output gfr_issue_t [ISSUE_COPIES-1:0] issue,
 
     // Events
     output gfr_evt_t      evt,
@@ -77,10 +77,7 @@ module gfr_req_splitter
     input  logic                            func_free_valid,
     input  logic           [MAX_FUNC_W-1:0] func_free_func,
     input  logic                            slot_free_valid,
-    // The slot, function and tag flag of a freed read are not needed here
-    // verilator lint_off UNUSEDSIGNAL
     input  gfr_slot_free_t                  slot_free,
-    // verilator lint_on UNUSEDSIGNAL
     output logic           [   STREAMS-1:0] split_stream_busy,
     output logic                            ri_cancel_valid,
     output gfr_reissue_t                    ri_cancel,
@@ -94,9 +91,6 @@ module gfr_req_splitter
   localparam int unsigned CUT_COUNT_W = $clog2(CUT_DEPTH + 1);
   localparam int unsigned ENTRY_W = 2;
   localparam int unsigned SPOTS = 3;
-  localparam int unsigned FLUSH_LIMIT = 2;
-  localparam int unsigned FLUSH_COUNT_W = 5;
-  localparam int unsigned STREAM_BUSY_W = $clog2(CFG.tags + CUT_DEPTH + 16);
 
   // Read as cut, before its tag, slot and blocks
   typedef struct packed {
@@ -126,13 +120,6 @@ module gfr_req_splitter
     logic [ENTRY_W-1:0]       entry;
   } next_t;
 
-  // What a pick does
-  typedef enum logic [1:0] {
-    PICK_READ,
-    PICK_POP,
-    PICK_RECUT
-  } pick_kind_e;
-
   function automatic logic [READ_BLOCKS_W-1:0] blocks_of(input logic [READ_LEN_W:0] span);
     return READ_BLOCKS_W'(span >> BLOCK_SHIFT) + READ_BLOCKS_W'(span[BLOCK_SHIFT-1:0] != '0);
   endfunction
@@ -147,12 +134,9 @@ module gfr_req_splitter
   logic       [            STREAMS-1:0][              1:0] st_loading;
   logic       [            STREAMS-1:0]                    st_first;
   logic       [            STREAMS-1:0]                    st_recut;
-  logic       [            STREAMS-1:0][FLUSH_COUNT_W-1:0] flush_count;
-  logic       [            STREAMS-1:0][STREAM_BUSY_W-1:0] stream_busy_count;
 
   // Stage registers
   logic                                                    p1_valid;
-  pick_kind_e                                              p1_kind;
   logic                                                    p1_flush;
   logic                                                    p1_pop;
   logic       [            STREAMS-1:0]                    p1_gnt;
@@ -178,6 +162,10 @@ module gfr_req_splitter
   logic       [           STREAM_W-1:0]                    ri_drop_stream;
   logic                                                    convert_pending;
   logic       [           STREAM_W-1:0]                    convert_stream;
+  logic                                                    own_issue_valid;
+  gfr_issue_t                                              own_issue;
+  logic       [            STREAMS-1:0]                    flush_room;
+  logic       [            STREAMS-1:0]                    reads_held;
 
   // Headroom, settings and reservations
   logic                                                    read_go;
@@ -237,149 +225,54 @@ module gfr_req_splitter
       .func_issue_busy (func_issue_busy)
   );
 
-  // Global checks
-  logic [2:0] front_reads;
-  logic       room_ok;
-  logic       recut_free;
-  logic       recut_busy;
-
-  assign front_reads = 3'(p1_valid && (p1_kind == PICK_READ)) + 3'(cut_reads);
-  assign room_ok = (32'(cut_count) + 32'(front_reads)) < CUT_DEPTH;
-  assign recut_free = !recut_busy && !(p1_valid && (p1_kind == PICK_RECUT));
-
-  // Flush room per stream
-  // A read turned into a flush in this cycle raises the count in the next cycle, before a flush
-  // read picked now is counted. Count it against the limit here, or the stream could be cut a
-  // third flush read.
-  logic [STREAMS-1:0] flush_room;
-
-  always_comb begin
-    for (int s = 0; s < STREAMS; s++) begin
-      logic converting;
-      converting = convert_pending && (convert_stream == STREAM_W'(s));
-      flush_room[s] = (32'(flush_count[s]) + 32'(converting)) < FLUSH_LIMIT;
-    end
-  end
-
-  // Stream eligibility
-  // A stream is not picked in the cycle after its own pick, while its progress is updated.
-  logic       [STREAMS-1:0] eligible;
-  pick_kind_e [STREAMS-1:0] kind;
-  logic       [STREAMS-1:0] pop_with;
-
-  always_comb begin
-    for (int s = 0; s < STREAMS; s++) begin
-      logic [FUNC_W-1:0] f;
-      logic              enabled;
-      logic              mrrs_ok;
-      logic              has_read;
-      logic              spot_free;
-      logic              read_ok;
-      logic              flush_ok;
-
-      f = st_func_q[s];
-      enabled = all_init_done && st_enable_q[s] && func_ok[f] && !(p1_valid && p1_gnt[s]);
-      mrrs_ok = mrrs_ok_q[s];
-      has_read = st_count[s] != '0;
-      spot_free = (32'(st_count[s]) + 32'(st_loading[s])) < SPOTS;
-      read_ok = !stream_halted[s] && read_fits[s] && np_ok && tag_avail;
-      flush_ok = stream_halted[s] && flush_room[s];
-
-      kind[s] = PICK_READ;
-      eligible[s] = 1'b0;
-      if (!has_read && spot_free) begin
-        kind[s] = PICK_POP;
-        eligible[s] = enabled && q_nonempty[s];
-      end else if (has_read && !st_recut[s] && !mrrs_ok) begin
-        kind[s] = PICK_RECUT;
-        eligible[s] = enabled && recut_free;
-      end else if (has_read && !st_recut[s]) begin
-        eligible[s] = enabled && room_ok && slot_avail && (read_ok || flush_ok);
-      end
-      pop_with[s] = q_nonempty[s] && ((kind[s] == PICK_POP) ||
-          ((kind[s] == PICK_READ) && (spot_free || st_next[s][0].last)));
-    end
-  end
-
   // Pick a stream
-  // The round-robin pointer moves past the stream in the second stage, one cycle after its
-  // pick, to keep the grant off the pointer's input. That stream is not picked again in this
-  // cycle, so the pick still goes round the streams in turn.
-  logic [ STREAMS-1:0] pick_gnt;
-  logic [STREAM_W-1:0] pick_idx;
-  logic                pick_valid;
-  logic [STREAM_W-1:0] pick_pointer;
-  logic [ STREAMS-1:0] upper_eligible;
-  logic [ STREAMS-1:0] candidates;
+  logic recut_busy;
+  logic [STREAMS-1:0] st_last;
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      upper_eligible[s] = eligible[s] && (STREAM_W'(s) >= pick_pointer);
+      st_last[s] = st_next[s][0].last;
     end
   end
 
-  assign candidates = (|upper_eligible) ? upper_eligible : eligible;
-  assign pick_gnt   = candidates & (~candidates + STREAMS'(1));
-  assign pick_valid = |eligible;
-
-  // Encode the grant
-  always_comb begin
-    pick_idx = '0;
-    for (int s = 0; s < STREAMS; s++) begin
-      if (pick_gnt[s]) begin
-        pick_idx = pick_idx | STREAM_W'(s);
-      end
-    end
-  end
-
-  // Move past the stream picked last cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pick_pointer <= '0;
-    end else if (p1_valid) begin
-      pick_pointer <= (p1_stream == STREAM_W'(STREAMS - 1)) ? '0 : p1_stream + STREAM_W'(1);
-    end
-  end
-
-  // Select the picked stream's fields with the one-hot grant
-  pick_kind_e                     pick_kind;
-  logic       [       FUNC_W-1:0] pick_func;
-  logic       [READ_BLOCKS_W-1:0] pick_nblocks;
-
-  always_comb begin
-    logic [1:0] kind_bits;
-    kind_bits = '0;
-    pick_func = '0;
-    pick_nblocks = '0;
-    for (int s = 0; s < STREAMS; s++) begin
-      kind_bits = kind_bits | ({2{pick_gnt[s]}} & kind[s]);
-      pick_func = pick_func | ({FUNC_W{pick_gnt[s]}} & st_func_q[s]);
-      pick_nblocks = pick_nblocks | ({READ_BLOCKS_W{pick_gnt[s]}} & st_nblocks[s]);
-    end
-    pick_kind = pick_kind_e'(kind_bits);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p1_valid   <= 1'b0;
-      p1_kind    <= PICK_READ;
-      p1_flush   <= 1'b0;
-      p1_pop     <= 1'b0;
-      p1_gnt     <= '0;
-      p1_stream  <= '0;
-      p1_func    <= '0;
-      p1_nblocks <= '0;
-    end else begin
-      p1_valid   <= pick_valid;
-      p1_kind    <= pick_kind;
-      p1_flush   <= |(pick_gnt & stream_halted);
-      p1_pop     <= |(pick_gnt & pop_with);
-      p1_gnt     <= pick_gnt;
-      p1_stream  <= pick_idx;
-      p1_func    <= pick_func;
-      p1_nblocks <= pick_nblocks;
-    end
-  end
+  gfr_split_pick #(
+      .CFG      (CFG),
+      .CUT_DEPTH(CUT_DEPTH),
+      .SPOTS    (SPOTS)
+  ) u_pick (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .all_init_done(all_init_done),
+      .func_hold    (func_hold),
+      .q_nonempty   (q_nonempty),
+      .stream_halted(stream_halted),
+      .st_count     (st_count),
+      .st_loading   (st_loading),
+      .st_recut     (st_recut),
+      .st_last      (st_last),
+      .st_nblocks   (st_nblocks),
+      .func_ok      (func_ok),
+      .st_func_q    (st_func_q),
+      .st_enable_q  (st_enable_q),
+      .mrrs_ok_q    (mrrs_ok_q),
+      .read_fits    (read_fits),
+      .flush_room   (flush_room),
+      .np_ok        (np_ok),
+      .tag_avail    (tag_avail),
+      .slot_avail   (slot_avail),
+      .cut_count    (cut_count),
+      .cut_reads    (cut_reads),
+      .recut_busy   (recut_busy),
+      .p1_valid     (p1_valid),
+      .p1_flush     (p1_flush),
+      .p1_pop       (p1_pop),
+      .p1_gnt       (p1_gnt),
+      .p1_stream    (p1_stream),
+      .p1_func      (p1_func),
+      .p1_nblocks   (p1_nblocks),
+      .read_go      (read_go),
+      .recut_go     (recut_go)
+  );
 
   // Advance the picked stream
   // The next read starts on an MRRS boundary of the code the stream was cut with, so it is
@@ -400,8 +293,6 @@ module gfr_req_splitter
   assign cur_first = st_first[p1_stream];
   assign cur_mrrs_bytes = mrrs_bytes(cur.mrrs);
 
-  assign read_go = p1_valid && (p1_kind == PICK_READ);
-  assign recut_go = p1_valid && (p1_kind == PICK_RECUT);
   assign after_full = cur.after >= DESC_LEN_W'(cur_mrrs_bytes);
   assign next_last = cur.after <= DESC_LEN_W'(cur_mrrs_bytes);
   assign mrrs_nblocks = blocks_of({1'b0, cur_mrrs_bytes});
@@ -605,79 +496,40 @@ module gfr_req_splitter
     end
   end
 
-  // Flush reads and held reads per stream
-  // A flush read counts from its pick until its slot is freed. A normal read turned into a
-  // flush broadcast at the output register counts from its broadcast, because its slot is
-  // freed as a flush read too. The busy count covers every read that holds or will hold a
-  // tag and every queued reissue, until it is broadcast or dropped.
-  logic                issue_converted;
-  logic                issue_held;
-  logic [STREAM_W-1:0] issue_stream;
-
-  assign issue_stream = issue.stream[STREAM_W-1:0];
-  assign issue_converted = issue_valid && issue.flush && issue.has_tag && !issue.reissue;
-  assign issue_held = issue_valid && issue.has_tag;
-
-  // Count a cancel one cycle late, to keep the queue head's function lookup off the counts. The
-  // count then stays busy one cycle longer, which only delays a halt clear.
-  logic                cancel_count_q;
-  logic [STREAM_W-1:0] cancel_count_stream_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cancel_count_q        <= 1'b0;
-      cancel_count_stream_q <= '0;
-    end else begin
-      cancel_count_q        <= cancel_valid && !head_flush;
-      cancel_count_stream_q <= head_stream;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_count       <= '0;
-      stream_busy_count <= '0;
-    end else begin
-      for (int s = 0; s < STREAMS; s++) begin
-        logic add_pick;
-        logic add_converted;
-        logic sub_free;
-        logic add_read;
-        logic add_reissue;
-        logic sub_issue;
-        logic sub_cancel;
-        logic sub_drop;
-        logic freed;
-
-        add_pick = read_go && p1_flush && p1_gnt[s];
-        add_converted = issue_converted && (issue_stream == STREAM_W'(s));
-        sub_free = slot_free_valid && slot_free.flush &&
-            (slot_free.stream[STREAM_W-1:0] == STREAM_W'(s));
-        freed = func_free_valid && (func_free_func == MAX_FUNC_W'(stream_cfg[s].func[FUNC_W-1:0]));
-        if (freed) begin
-          flush_count[s] <= '0;
-        end else begin
-          flush_count[s] <= flush_count[s] + FLUSH_COUNT_W'(add_pick) +
-              FLUSH_COUNT_W'(add_converted) - FLUSH_COUNT_W'(sub_free);
-        end
-
-        add_read = read_go && !p1_flush && p1_gnt[s];
-        add_reissue = reissue_valid && (reissue.stream[STREAM_W-1:0] == STREAM_W'(s));
-        sub_issue = issue_held && (issue_stream == STREAM_W'(s));
-        sub_cancel = cancel_count_q && (cancel_count_stream_q == STREAM_W'(s));
-        sub_drop = ri_drop_valid && (ri_drop_stream == STREAM_W'(s));
-        stream_busy_count[s] <= stream_busy_count[s] + STREAM_BUSY_W'(add_read) +
-            STREAM_BUSY_W'(add_reissue) - STREAM_BUSY_W'(sub_issue) -
-            STREAM_BUSY_W'(sub_cancel) - STREAM_BUSY_W'(sub_drop);
-      end
-    end
-  end
+  // Reads held per stream
+  gfr_split_count #(
+      .CFG      (CFG),
+      .CUT_DEPTH(CUT_DEPTH)
+  ) u_count (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .stream_cfg     (stream_cfg),
+      .read_go        (read_go),
+      .pick_flush     (p1_flush),
+      .pick_gnt       (p1_gnt),
+      .convert_pending(convert_pending),
+      .convert_stream (convert_stream),
+      .issue_valid    (own_issue_valid),
+      .issue          (own_issue),
+      .reissue_valid  (reissue_valid),
+      .reissue        (reissue),
+      .cancel_valid   (cancel_valid),
+      .cancel_flush   (head_flush),
+      .cancel_stream  (head_stream),
+      .ri_drop_valid  (ri_drop_valid),
+      .ri_drop_stream (ri_drop_stream),
+      .slot_free_valid(slot_free_valid),
+      .slot_free      (slot_free),
+      .func_free_valid(func_free_valid),
+      .func_free_func (func_free_func),
+      .flush_room     (flush_room),
+      .reads_held     (reads_held)
+  );
 
   // Count held descriptors as busy so that a halt clear waits until each is flushed in full
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      split_stream_busy[s] = (stream_busy_count[s] != '0) || (st_count[s] != '0) ||
-          (st_loading[s] != '0);
+      split_stream_busy[s] = reads_held[s] || (st_count[s] != '0) || (st_loading[s] != '0);
     end
   end
 
@@ -729,6 +581,8 @@ module gfr_req_splitter
       .ri_cancel       (ri_cancel),
       .issue_valid     (issue_valid),
       .issue           (issue),
+      .own_issue_valid (own_issue_valid),
+      .own_issue       (own_issue),
       .convert_pending (convert_pending),
       .convert_stream  (convert_stream),
       .start_valid     (start_valid),
@@ -748,12 +602,6 @@ module gfr_req_splitter
   );
 
 `ifndef SYNTHESIS
-  a_convert_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      convert_pending == issue_converted &&
-      (!convert_pending || convert_stream == issue_stream))
-  else $error("gfr_req_splitter: flush conversion flag differs from the broadcast");
-
   a_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> q_nonempty[p1_stream])
   else $error("gfr_req_splitter: pop of empty stream %0d", p1_stream);
@@ -763,50 +611,16 @@ module gfr_req_splitter
       pop_rd_valid |-> st_loading[pop_rd_stream[STREAM_W-1:0]] != '0)
   else $error("gfr_req_splitter: descriptor for stream %0d that did not pop", pop_rd_stream);
 
-  a_hold_no_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> !func_hold[pick_func])
-  else $error("gfr_req_splitter: stream %0d of held function %0d picked", pick_idx, pick_func);
-
-  a_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(cut_count) + 32'(front_reads) <= CUT_DEPTH)
-  else $error("gfr_req_splitter: more reads in flight than the cut queue holds");
-
-  a_pick_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      pick_gnt
-  ) && ((pick_gnt & ~eligible) == '0))
-  else $error("gfr_req_splitter: pick grant not one-hot or not eligible");
-
   a_step_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       step_valid |-> !(p1_valid && |(p1_gnt & step_gnt)))
   else $error("gfr_req_splitter: stream %0d picked while its step is unfinished", p1_stream);
-
-  a_no_repick :
-  assert property (@(posedge clk) disable iff (!rst_n) !(p1_valid && |(p1_gnt & pick_gnt)))
-  else $error("gfr_req_splitter: stream %0d picked in two cycles running", pick_idx);
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream_check
     a_spots :
     assert property (@(posedge clk) disable iff (!rst_n)
         32'(st_count[s]) + 32'(st_loading[s]) <= SPOTS)
     else $error("gfr_req_splitter: stream %0d holds more than %0d descriptors", s, SPOTS);
-
-    a_flush_limit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        read_go && p1_flush && p1_gnt[s] |-> flush_count[s] < FLUSH_COUNT_W'(FLUSH_LIMIT))
-    else $error("gfr_req_splitter: stream %0d cut a third flush read", s);
-
-    a_flush_free_counted :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        slot_free_valid && slot_free.flush && (slot_free.stream[STREAM_W-1:0] == STREAM_W'(s)) |->
-        flush_count[s] != '0)
-    else $error("gfr_req_splitter: flush slot of stream %0d freed that was never counted", s);
-
-    a_busy_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n) stream_busy_count[s] != '1)
-    else $error("gfr_req_splitter: busy count of stream %0d wrapped", s);
   end
 `endif
 

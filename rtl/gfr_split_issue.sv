@@ -67,11 +67,13 @@ module gfr_split_issue
     output logic         ri_cancel_valid,
     output gfr_reissue_t ri_cancel,
 
-    // Issue broadcast
-    output logic                      issue_valid,
-    output gfr_issue_t                issue,
-    output logic                      convert_pending,
-    output logic       [STREAM_W-1:0] convert_stream,
+    // Issue broadcast, a copy for each unit and one for the splitter
+    output logic       [ISSUE_COPIES-1:0] issue_valid,
+    output gfr_issue_t [ISSUE_COPIES-1:0] issue,
+    output logic                          own_issue_valid,
+    output gfr_issue_t                    own_issue,
+    output logic                          convert_pending,
+    output logic       [    STREAM_W-1:0] convert_stream,
 
     // Accounting back to the front
     output logic                     start_valid,
@@ -448,58 +450,117 @@ module gfr_split_issue
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Next broadcast and request
+  gfr_issue_t issue_next;
+  rd_req_t    req_next;
+  logic       issue_load;
+
+  assign issue_load = reissue_load || ready_pop;
+
+  always_comb begin
+    issue_next = '0;
+    req_next   = '0;
     if (reissue_load) begin
-      out_issue            <= '0;
-      out_issue.reissue    <= 1'b1;
-      out_issue.flush      <= func_quiesce[record_func];
-      out_issue.has_tag    <= 1'b1;
-      out_issue.tag        <= ri_tag;
-      out_issue.slot       <= ri_slot;
-      out_issue.stream     <= ri_stream;
-      out_issue.func       <= ri_func;
-      out_issue.addr_lo    <= ri_addr[PAGE_BITS-1:0];
-      out_issue.length     <= ri_length;
-      out_issue.timeout_us <= ri_timeout;
-      out_req.tag          <= WIRE_TAG_W'(TAG_BASE) + WIRE_TAG_W'(ri_tag);
-      out_req.addr         <= ri_addr;
-      out_req.length       <= ri_length;
-      out_req.req_id       <= func_cfg[record_func].req_id;
-      out_req.func         <= ri_func;
+      issue_next.reissue    = 1'b1;
+      issue_next.flush      = func_quiesce[record_func];
+      issue_next.has_tag    = 1'b1;
+      issue_next.tag        = ri_tag;
+      issue_next.slot       = ri_slot;
+      issue_next.stream     = ri_stream;
+      issue_next.func       = ri_func;
+      issue_next.addr_lo    = ri_addr[PAGE_BITS-1:0];
+      issue_next.length     = ri_length;
+      issue_next.timeout_us = ri_timeout;
+      req_next.tag          = WIRE_TAG_W'(TAG_BASE) + WIRE_TAG_W'(ri_tag);
+      req_next.addr         = ri_addr;
+      req_next.length       = ri_length;
+      req_next.req_id       = func_cfg[record_func].req_id;
+      req_next.func         = ri_func;
     end else if (ready_pop) begin
-      out_issue.reissue     <= 1'b0;
-      out_issue.flush       <= ready_dead;
-      out_issue.has_tag     <= !ready_head.read.flush;
-      out_issue.tag         <= ready_head.tag;
-      out_issue.slot        <= ready_head.slot;
-      out_issue.stream      <= ready_head.read.stream;
-      out_issue.func        <= ready_head.read.func;
-      out_issue.addr_lo     <= ready_head.read.addr[PAGE_BITS-1:0];
-      out_issue.length      <= ready_head.read.length;
-      out_issue.host_beats  <= ready_head.read.host_beats;
-      out_issue.out_beats   <= ready_head.read.out_beats;
-      out_issue.nblocks     <= ready_head.read.nblocks;
-      out_issue.place       <= ready_place;
-      out_issue.desc_off    <= ready_head.read.desc_off;
-      out_issue.desc_first  <= ready_head.read.desc_first;
-      out_issue.desc_last   <= ready_head.read.desc_last;
-      out_issue.irq_on_done <= ready_head.read.irq_on_done;
-      out_issue.user        <= ready_head.read.user;
-      out_issue.timeout_us  <= ready_head.read.timeout_us;
-      out_issue.row         <= ready_head.row;
-      out_req.tag           <= WIRE_TAG_W'(TAG_BASE) + WIRE_TAG_W'(ready_head.tag);
-      out_req.addr          <= ready_head.read.addr;
-      out_req.length        <= ready_head.read.length;
-      out_req.req_id        <= func_cfg[ready_func].req_id;
-      out_req.func          <= ready_head.read.func;
+      issue_next.flush       = ready_dead;
+      issue_next.has_tag     = !ready_head.read.flush;
+      issue_next.tag         = ready_head.tag;
+      issue_next.slot        = ready_head.slot;
+      issue_next.stream      = ready_head.read.stream;
+      issue_next.func        = ready_head.read.func;
+      issue_next.addr_lo     = ready_head.read.addr[PAGE_BITS-1:0];
+      issue_next.length      = ready_head.read.length;
+      issue_next.host_beats  = ready_head.read.host_beats;
+      issue_next.out_beats   = ready_head.read.out_beats;
+      issue_next.nblocks     = ready_head.read.nblocks;
+      issue_next.place       = ready_place;
+      issue_next.desc_off    = ready_head.read.desc_off;
+      issue_next.desc_first  = ready_head.read.desc_first;
+      issue_next.desc_last   = ready_head.read.desc_last;
+      issue_next.irq_on_done = ready_head.read.irq_on_done;
+      issue_next.user        = ready_head.read.user;
+      issue_next.timeout_us  = ready_head.read.timeout_us;
+      issue_next.row         = ready_head.row;
+      req_next.tag           = WIRE_TAG_W'(TAG_BASE) + WIRE_TAG_W'(ready_head.tag);
+      req_next.addr          = ready_head.read.addr;
+      req_next.length        = ready_head.read.length;
+      req_next.req_id        = func_cfg[ready_func].req_id;
+      req_next.func          = ready_head.read.func;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_load) begin
+      out_issue <= issue_next;
+      out_req   <= req_next;
     end else if (!fire && out_kill) begin
       out_issue.flush <= 1'b1;
     end
   end
 
+  // Copies of the broadcast
+  // Each unit that takes the issue gets a register of its own, loaded in the same cycle from the
+  // same logic as out_issue, because one register would drive a net of thousands of loads across
+  // the die (the slot field alone feeds per-slot decodes in several units). Keep stops synthesis
+  // from merging the copies back into one.
+  (* keep *)logic       copy_valid[ISSUE_COPIES];
+  (* keep *)gfr_issue_t copy_issue[ISSUE_COPIES];
+  logic       send_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < ISSUE_COPIES; c++) begin
+        copy_valid[c] <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < ISSUE_COPIES; c++) begin
+        if (issue_load) begin
+          copy_valid[c] <= 1'b1;
+        end else if (fire) begin
+          copy_valid[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < ISSUE_COPIES; c++) begin
+      if (issue_load) begin
+        copy_issue[c] <= issue_next;
+      end else if (!fire && out_kill) begin
+        copy_issue[c].flush <= 1'b1;
+      end
+    end
+  end
+
+  // Fire each copy as the output register fires
+  assign send_ok = np_ok && rd_req_ready;
+
+  always_comb begin
+    for (int c = 0; c < ISSUE_COPIES; c++) begin
+      issue_valid[c] = copy_valid[c] && (copy_issue[c].flush || send_ok);
+      issue[c] = copy_issue[c];
+    end
+  end
+
   assign rd_req = out_req;
-  assign issue_valid = fire;
-  assign issue = out_issue;
+  assign own_issue_valid = fire;
+  assign own_issue = out_issue;
   assign fire_valid = fire && !out_reissue;
   assign fire_func = out_func;
 
@@ -567,11 +628,11 @@ module gfr_split_issue
 
   a_flush_slot_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid && issue.flush && !issue.has_tag |->
-      !issue.reissue && (issue.nblocks == '0) && !rd_req_valid)
+      own_issue_valid && own_issue.flush && !own_issue.has_tag |->
+      !own_issue.reissue && (own_issue.nblocks == '0) && !rd_req_valid)
   else
     $error(
-        "gfr_split_issue: tagless flush read of stream %0d holds more than a slot", issue.stream
+        "gfr_split_issue: tagless flush read of stream %0d holds more than a slot", own_issue.stream
     );
 
   a_flush_no_request :
@@ -580,10 +641,14 @@ module gfr_split_issue
 
   a_issue_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid |-> (issue.length != '0) &&
-      (int'(issue.addr_lo) + int'(issue.length) <= PAGE_BYTES))
+      own_issue_valid |-> (own_issue.length != '0) &&
+      (int'(own_issue.addr_lo) + int'(own_issue.length) <= PAGE_BYTES))
   else
-    $error("gfr_split_issue: read of %0d bytes at %h crosses a page", issue.length, issue.addr_lo);
+    $error(
+        "gfr_split_issue: read of %0d bytes at %h crosses a page",
+        own_issue.length,
+        own_issue.addr_lo
+    );
 
   for (genvar f = 0; f < FUNCS; f++) begin : g_func_check
     a_drop_queued :
@@ -603,9 +668,9 @@ module gfr_split_issue
 
   a_place_in_blocks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid && !issue.reissue && (issue.nblocks != '0) |->
-      (int'(issue.host_beats) + int'(issue.place)) <= (int'(issue.nblocks) << BPB_W))
-  else $error("gfr_split_issue: start beat %0d runs past the read's blocks", issue.place);
+      own_issue_valid && !own_issue.reissue && (own_issue.nblocks != '0) |->
+      (int'(own_issue.host_beats) + int'(own_issue.place)) <= (int'(own_issue.nblocks) << BPB_W))
+  else $error("gfr_split_issue: start beat %0d runs past the read's blocks", own_issue.place);
 
   a_slack_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -619,11 +684,20 @@ module gfr_split_issue
 
   a_issue_blocks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid && !issue.reissue && issue.has_tag |->
-      (issue.nblocks != '0) && (int'(issue.nblocks) <= cfg_read_blocks(
+      own_issue_valid && !own_issue.reissue && own_issue.has_tag |->
+      (own_issue.nblocks != '0) && (int'(own_issue.nblocks) <= cfg_read_blocks(
       CFG
   )))
-  else $error("gfr_split_issue: read issued with %0d blocks", issue.nblocks);
+  else $error("gfr_split_issue: read issued with %0d blocks", own_issue.nblocks);
+
+  // Every copy fires and carries what the splitter's own register does
+  for (genvar c = 0; c < ISSUE_COPIES; c++) begin : g_copy_check
+    a_copy_agrees :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (issue_valid[c] == own_issue_valid) && (copy_valid[c] == out_valid) &&
+        (!out_valid || (issue[c] == own_issue)))
+    else $error("gfr_split_issue: broadcast copy %0d differs from the splitter's own", c);
+  end
 `endif
 
 endmodule

@@ -195,9 +195,9 @@ module gfr_top
   logic            [        FUNCS-1:0][    QUOTA_W-1:0] func_blks_used;
   logic            [      STREAMS-1:0][    QUOTA_W-1:0] stream_blks_used;
 
-  // Issue broadcast
-  logic                                                 issue_valid;
-  gfr_issue_t                                           issue;
+  // Issue broadcast, one copy for each unit that takes it
+  logic            [ ISSUE_COPIES-1:0]                  issue_valid;
+  gfr_issue_t      [ ISSUE_COPIES-1:0]                  issue;
 
   // Reissue and timer wheel
   logic                                                 reissue_valid;
@@ -448,8 +448,8 @@ module gfr_top
       .cpl_last         (cpl_last),
       .func_cfg         (func_cfg),
       .stream_cfg       (stream_cfg),
-      .issue_valid      (issue_valid),
-      .issue            (issue),
+      .issue_valid      (issue_valid[ISSUE_TO_CHECK]),
+      .issue            (issue[ISSUE_TO_CHECK]),
       .tag_release_valid(tag_release_valid),
       .tag_release_tag  (tag_release_tag),
       .tmo_valid        (tmo_valid),
@@ -495,8 +495,8 @@ module gfr_top
   ) u_buf_writer (
       .clk             (clk),
       .rst_n           (rst_sync_n),
-      .issue_valid     (issue_valid),
-      .issue           (issue),
+      .issue_valid     (issue_valid[ISSUE_TO_WRITER]),
+      .issue           (issue[ISSUE_TO_WRITER]),
       .cw_valid        (cw_valid),
       .cw              (cw),
       .cw_data         (cw_data),
@@ -542,8 +542,8 @@ module gfr_top
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .init_done      (sb_init_done),
-      .issue_valid    (issue_valid),
-      .issue          (issue),
+      .issue_valid    (issue_valid[ISSUE_TO_SCOREBOARD]),
+      .issue          (issue[ISSUE_TO_SCOREBOARD]),
       .rpt_valid      (rpt_valid),
       .rpt            (rpt),
       .rpte_valid     (rpte_valid),
@@ -565,8 +565,8 @@ module gfr_top
       .stream_cfg       (stream_cfg),
       .func_quiesce     (func_quiesce),
       .stream_halted    (stream_halted),
-      .issue_valid      (issue_valid),
-      .issue            (issue),
+      .issue_valid      (issue_valid[ISSUE_TO_RELEASE]),
+      .issue            (issue[ISSUE_TO_RELEASE]),
       .early_valid      (early_valid),
       .early            (early),
       .done_valid       (done_valid),
@@ -600,8 +600,8 @@ module gfr_top
       .clk           (clk),
       .rst_n         (rst_sync_n),
       .init_done     (eg_init_done),
-      .issue_valid   (issue_valid),
-      .issue         (issue),
+      .issue_valid   (issue_valid[ISSUE_TO_EGRESS]),
+      .issue         (issue[ISSUE_TO_EGRESS]),
       .early_valid   (early_valid),
       .early         (early),
       .done_valid    (done_valid),
@@ -642,8 +642,8 @@ module gfr_top
       .init_done   (tmo_init_done),
       .tick_cycles (tick_cycles),
       .quar_time_us(quar_time_us),
-      .issue_valid (issue_valid),
-      .issue       (issue),
+      .issue_valid (issue_valid[ISSUE_TO_TIMEOUT]),
+      .issue       (issue[ISSUE_TO_TIMEOUT]),
       .arm_valid   (arm_valid),
       .arm         (arm),
       .tmo_valid   (tmo_valid),

@@ -338,8 +338,8 @@ bind gfr_req_splitter gfr_cover_split #(
     .func_cfg      (func_cfg),
     .func_tags_used(func_tags_used),
     .func_blks_used(func_blks_used),
-    .issue_valid   (issue_valid),
-    .issue         (issue)
+    .issue_valid   (own_issue_valid),
+    .issue         (own_issue)
 );
 
 bind gfr_split_issue gfr_cover_issue #(

@@ -110,6 +110,8 @@ module tb_splitter;
   gfr_rd_req_t                                      rd_req;
   logic                                             reissue_valid;
   gfr_reissue_t                                     reissue;
+  logic            [ ISSUE_COPIES-1:0]              issue_valid_copies;
+  gfr_issue_t      [ ISSUE_COPIES-1:0]              issue_copies;
   logic                                             issue_valid;
   gfr_issue_t                                       issue;
   gfr_evt_t                                         split_evt;
@@ -120,6 +122,10 @@ module tb_splitter;
   logic                                             ri_cancel_valid;
   gfr_reissue_t                                     ri_cancel;
   logic                                             alloc_tag;
+
+  // Judge the broadcast by its first copy
+  assign issue_valid = issue_valid_copies[0];
+  assign issue = issue_copies[0];
 
   // Units under test
   gfr_desc_intake #(
@@ -200,8 +206,8 @@ module tb_splitter;
       .rd_req           (rd_req),
       .reissue_valid    (reissue_valid),
       .reissue          (reissue),
-      .issue_valid      (issue_valid),
-      .issue            (issue),
+      .issue_valid      (issue_valid_copies),
+      .issue            (issue_copies),
       .evt              (split_evt),
       .evt_func         (split_evt_func),
       .func_free_valid  (func_free_valid),
@@ -979,6 +985,11 @@ module tb_splitter;
       end
     end
 
+    // Check that every copy of the broadcast fires with the same read
+    for (int c = 1; c < ISSUE_COPIES; c++) begin
+      if ((issue_valid_copies[c] != issue_valid) || (issue_valid && (issue_copies[c] != issue)))
+        fail($sformatf("broadcast copy %0d differs from copy 0", c));
+    end
     if (issue_valid) check_issue();
     release_reads();
   endtask
