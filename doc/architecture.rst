@@ -29,9 +29,17 @@ large build. Their sizes and tiling are listed under `Arrays`_.
      - Queue pointers, counts and owed returns per stream (flops)
      - Queue (RAM)
    * - ``gfr_req_splitter``
-     - Picks a stream and steps its next read, counts flush reads and busy reads per stream
+     - Steps the picked stream's next read and wires the splitter's parts together
      - Up to three pre-cut descriptors per stream with their next read, load and cut-again
-       flags, flush count and busy count per stream, pick stage (flops)
+       flags (flops)
+     - None
+   * - ``gfr_split_pick``
+     - Decides which streams are eligible and picks one a cycle by round robin
+     - Round-robin pointer, pick stage P1 (flops)
+     - None
+   * - ``gfr_split_count``
+     - Counts flush reads and busy reads per stream for the flush limit and the halt clear
+     - Flush count and busy count per stream (flops)
      - None
    * - ``gfr_split_room``
      - Quota, limit and tag headroom for the pick, reservations not yet in the pools' counts,
@@ -47,7 +55,8 @@ large build. Their sizes and tiling are listed under `Arrays`_.
    * - ``gfr_split_issue``
      - Reserves slot, tag and blocks, collects blocks, sends requests, turns dead reads into
        flush broadcasts
-     - Cut queue, collector, ready queue, output register, NP count, start-beat LFSR (flops)
+     - Cut queue, collector, ready queue, output register and its broadcast copies, NP count,
+       start-beat LFSR (flops)
      - None
    * - ``gfr_split_reissue``
      - Keeps the request record, takes a new tag for each reissue, cancels or drops reissues of
@@ -180,8 +189,9 @@ P4         Carry into the high bits, host beats and output beats, push into the 
            (8 entries)
 =========  ================================================================================
 
-``gfr_req_splitter`` holds the pick and P1, ``gfr_split_cut`` holds P2 to P4, the first-cut stages
-and the descriptor store, and ``gfr_split_room`` the headroom. Each stream holds up to three
+``gfr_split_pick`` holds the pick and P1, ``gfr_req_splitter`` the per-stream progress that P1
+steps, ``gfr_split_cut`` P2 to P4, the first-cut stages and the descriptor store, and
+``gfr_split_room`` the headroom. Each stream holds up to three
 descriptors, the current one first, and descriptors on their way from the queue count against the
 three. Each of them has its next read already cut (length, bytes left after it, blocks, last flag
 and the MRRS code it was cut with), so a pick needs no arithmetic on the stream's address. The store
@@ -261,6 +271,14 @@ without NP credit:
 
 A request that has been offered on ``rd_req`` stays up until it is accepted.
 
+The output register has one copy for each unit that takes the ``issue`` broadcast (checker, writer,
+scoreboard, release sequencer, egress and timer wheel), indexed by the ``ISSUE_TO_*`` constants of
+the package. Every copy is loaded in the same cycle from the same logic and fires with the
+splitter's own register, so every unit sees an issue in the same cycle. The copies keep the slot and
+tag fields, which feed per-slot decodes and RAM addresses, from being one net of thousands of loads
+across the die. They carry the ``keep`` attribute, so synthesis does not merge them, and unread
+fields of a copy are kept too.
+
 Reissues are kept in ``gfr_split_reissue`` as one pending bit per slot, picked by a two-level tree
 with groups of 16, and take these steps: read the record (two cycles), take any free tag
 (``realloc_valid``), wait for the output register, send. At the tag step a reissue whose function is
@@ -269,7 +287,8 @@ too and handed back to the checker on ``ri_cancel``, which ends the read with th
 reissue that has taken its tag before its stream halts is still sent, and the checker dooms it at
 issue.
 
-``split_stream_busy`` is raised for a stream while it has a read picked and not yet broadcast with a
+The per-stream counts below are kept in ``gfr_split_count``, from the splitter's own copy of the
+broadcast. ``split_stream_busy`` is raised for a stream while it has a read picked and not yet broadcast with a
 tag or cancelled, or a reissue queued and not yet broadcast or dropped. A cancel is counted one
 cycle late, which keeps the lookup of the queue head's function off the per-stream counts. The halt
 clear waits on it. The function's busy flag, which commits and resets wait on, covers a read in P1,
@@ -481,14 +500,21 @@ bytes it has received. A reset report arrives on the event lane, touches no RAM 
 fresh again after the update of the ``rpt`` report of its cycle, so the fresh bit hides every
 older update still in the forwarding registers or the RAM. A fence changes no slot.
 
-Issues are sorted on entry. A new read writes the length RAM and marks its slot fresh, and a
-reissue keeps the slot's length and is restarted by its reset report. A flush broadcast, with or
+The scoreboard registers its copy of the issue broadcast, and every use of it is one cycle after
+the issue: a new read writes the length RAM, marks its slot fresh and records its function from
+that register, so no per-slot decode hangs on the broadcast. This is safe because no report names a
+slot in its issue cycle or the cycle after (``a_report_after_issue`` and ``a_reset_after_issue``).
+Every report comes from the writer after the checker has taken a completion or an event for the
+read's tag, and the checker learns of the tag from the same broadcast, so its two stages and the
+writer's write path keep the first report several cycles later. A reissue keeps the slot's length
+and is restarted by its reset report. A flush broadcast, with or
 without a tag, sets a pending bit for its slot, and a dead reissue is ignored. The pending bits are
 picked by a two-level tree, and a flush done, with the abort code at offset 0, is sent in a cycle
 without a scored ``done``. One bit per slot means the wait can never overflow, however many
 streams are halted. The scoreboard keeps the function of each slot in flops, and the function
 free drops the function's pending flush dones in one cycle, holding the flush pick in that cycle,
-so no done reaches a slot after it has been freed and issued again. A slot freed without a done is
+so no done reaches a slot after it has been freed and issued again. A flush read still in the issue
+register at the free step is dropped with them. A slot freed without a done is
 marked fresh again at its next issue.
 
 Release sequencer
