@@ -26,8 +26,11 @@ gfr_scoreboard.sv
 gfr_buf_writer.sv
 gfr_buffer.sv
 gfr_release_list.sv
+gfr_release_credits.sv
+gfr_release_pick.sv
 gfr_release_seq.sv
 gfr_egress_pack.sv
+gfr_egress_intake.sv
 gfr_egress.sv
 gfr_regs_read.sv
 gfr_regs.sv

@@ -83,27 +83,6 @@ module gfr_egress
   localparam int unsigned PEND_W = $clog2(OUT_DEPTH + 2);
   localparam int unsigned BUSY_W = 4;
 
-  // Issue-time facts about a read
-  typedef struct packed {
-    logic [DB_W-1:0]                    start;
-    logic [DB_W-1:0]                    desc_off;
-    logic [READ_LEN_W-1:0]              length;
-    logic [HB_W-1:0]                    host_beats;
-    logic                               desc_first;
-    logic                               desc_last;
-    logic                               irq_on_done;
-    logic [USER_W-1:0]                  user;
-    logic [READ_BLOCKS_W-1:0]           nblocks;
-    logic [PLACE_W-1:0]                 place;
-    logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
-  } slot_info_t;
-
-  // Outcome of a read
-  typedef struct packed {
-    logic [ERR_W-1:0]      err;
-    logic [READ_LEN_W-1:0] err_off;
-  } done_info_t;
-
   // Grant with everything the sequencer needs
   typedef struct packed {
     logic [STREAM_W-1:0]                stream;
@@ -176,86 +155,74 @@ module gfr_egress
     logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
   } end_t;
 
-  localparam int unsigned INFO_W = $bits(slot_info_t);
-  localparam int unsigned DONE_W = $bits(done_info_t);
-
   // Grant intake
-  logic                                     lookup_valid;
-  gfr_grant_t                               lookup;
-  logic       [     INFO_W-1:0]             info_rdata;
-  logic       [     DONE_W-1:0]             done_rdata;
-  slot_info_t                               info;
-  done_info_t                               outcome;
-  slot_info_t                               issue_info;
-  done_info_t                               done_info;
-  logic       [    STREAMS-1:0][  HB_W-1:0] next_beat;
-  job_t                                     new_job;
-  logic                                     grant_take;
-  logic       [      SLOTS-1:0]             slot_done;
+  logic                                 lookup_valid;
+  job_t                                 new_job;
+  logic                                 grant_take;
 
   // Job queue
-  job_t                                     job_queue         [JOB_DEPTH];
-  logic                                     job_push;
-  logic                                     job_pop;
-  job_t                                     job;
-  logic                                     job_empty;
-  logic       [  JOB_CNT_W-1:0]             job_count;
-  logic       [  JOB_CNT_W-1:0]             job_fill;
-  logic                                     job_remove;
-  logic                                     remove_second;
+  job_t                                 job_queue         [JOB_DEPTH];
+  logic                                 job_push;
+  logic                                 job_pop;
+  job_t                                 job;
+  logic                                 job_empty;
+  logic   [  JOB_CNT_W-1:0]             job_count;
+  logic   [  JOB_CNT_W-1:0]             job_fill;
+  logic                                 job_remove;
+  logic                                 remove_second;
 
   // Second job, taken while the head waits for a bank
-  job_t                                     alt;
-  logic                                     alt_valid;
-  logic                                     alt_single;
-  logic                                     alt_need;
-  logic       [     BANK_W-1:0]             alt_bank;
-  logic                                     head_blocked;
-  logic                                     alt_request;
-  logic                                     take_alt;
+  job_t                                 alt;
+  logic                                 alt_valid;
+  logic                                 alt_single;
+  logic                                 alt_need;
+  logic   [     BANK_W-1:0]             alt_bank;
+  logic                                 head_blocked;
+  logic                                 alt_request;
+  logic                                 take_alt;
 
   // Sequencer
-  logic                                     seq_active;
-  logic       [       HB_W-1:0]             seq_beat;
-  logic       [       HB_W-1:0]             seq_pos;
-  logic       [       HB_W-1:0]             cur_pos;
-  logic       [BEAT_ADDR_W-1:0]             seq_addr;
-  logic       [BEAT_ADDR_W-1:0]             single_after_addr;
-  logic       [BEAT_ADDR_W-1:0]             pair_after_addr;
-  logic       [       HB_W-1:0]             cur_beat;
-  logic                                     host_left;
-  logic                                     lag_beat;
-  logic                                     pair_try;
-  logic                                     x_need;
-  logic                                     y_need;
-  logic       [BEAT_ADDR_W-1:0]             x_addr;
-  logic       [BEAT_ADDR_W-1:0]             y_addr;
-  logic       [     BANK_W-1:0]             x_bank;
-  logic       [     BANK_W-1:0]             y_bank;
-  logic                                     space_ok;
-  logic                                     x_request;
-  logic                                     y_request;
-  logic                                     x_ok;
-  logic                                     y_ok;
-  logic                                     take_pair;
-  logic                                     take_single;
-  logic                                     take_flush;
-  logic                                     take_close;
-  logic                                     take_none;
-  logic                                     token_take;
-  logic       [       HB_W-1:0]             after_beat;
-  logic                                     token_job_end;
-  token_t                                   token;
-  logic       [     PEND_W-1:0]             pending_out;
-  logic                                     tk_valid;
-  token_t                                   tk;
-  logic                                     tk_last;
-  logic                                     beat_sent;
+  logic                                 seq_active;
+  logic   [       HB_W-1:0]             seq_beat;
+  logic   [       HB_W-1:0]             seq_pos;
+  logic   [       HB_W-1:0]             cur_pos;
+  logic   [BEAT_ADDR_W-1:0]             seq_addr;
+  logic   [BEAT_ADDR_W-1:0]             single_after_addr;
+  logic   [BEAT_ADDR_W-1:0]             pair_after_addr;
+  logic   [       HB_W-1:0]             cur_beat;
+  logic                                 host_left;
+  logic                                 lag_beat;
+  logic                                 pair_try;
+  logic                                 x_need;
+  logic                                 y_need;
+  logic   [BEAT_ADDR_W-1:0]             x_addr;
+  logic   [BEAT_ADDR_W-1:0]             y_addr;
+  logic   [     BANK_W-1:0]             x_bank;
+  logic   [     BANK_W-1:0]             y_bank;
+  logic                                 space_ok;
+  logic                                 x_request;
+  logic                                 y_request;
+  logic                                 x_ok;
+  logic                                 y_ok;
+  logic                                 take_pair;
+  logic                                 take_single;
+  logic                                 take_flush;
+  logic                                 take_close;
+  logic                                 take_none;
+  logic                                 token_take;
+  logic   [       HB_W-1:0]             after_beat;
+  logic                                 token_job_end;
+  token_t                               token;
+  logic   [     PEND_W-1:0]             pending_out;
+  logic                                 tk_valid;
+  token_t                               tk;
+  logic                                 tk_last;
+  logic                                 beat_sent;
 
   // Release tracking
-  logic                                     end_valid;
-  end_t                                     end_token;
-  logic       [      FUNCS-1:0][BUSY_W-1:0] busy_count;
+  logic                                 end_valid;
+  end_t                                 end_token;
+  logic   [      FUNCS-1:0][BUSY_W-1:0] busy_count;
 
   // Initialization
   always_ff @(posedge clk or negedge rst_n) begin
@@ -266,179 +233,26 @@ module gfr_egress
     end
   end
 
-  // Record issue-time facts
-  function automatic logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row_of(input gfr_block_row_t full_row);
-    logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
-    for (int unsigned k = 0; k < ROW_BLOCKS; k++) begin
-      row[k] = full_row[k][BLOCK_W-1:0];
-    end
-    return row;
-  endfunction
-
-  assign issue_info = '{
-          start: issue.addr_lo[DB_W-1:0],
-          desc_off: issue.desc_off[DB_W-1:0],
-          length: issue.length,
-          host_beats: issue.host_beats,
-          desc_first: issue.desc_first,
-          desc_last: issue.desc_last,
-          irq_on_done: issue.irq_on_done,
-          user: issue.user,
-          nblocks: issue.nblocks,
-          place: issue.place[PLACE_W-1:0],
-          row: row_of(issue.row)
-      };
-
-  gfr_ram_1r1w #(
-      .WIDTH(INFO_W),
-      .DEPTH(SLOTS)
-  ) u_info_ram (
-      .clk  (clk),
-      .we   (issue_valid && !issue.reissue),
-      .waddr(issue.slot[SLOT_W-1:0]),
-      .wdata(issue_info),
-      .re   (grant_take),
-      .raddr(grant.slot[SLOT_W-1:0]),
-      .rdata(info_rdata)
+  // Look up each grant and build its job
+  gfr_egress_intake #(
+      .CFG      (CFG),
+      .job_t    (job_t),
+      .JOB_DEPTH(JOB_DEPTH)
+  ) u_intake (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .issue_valid (issue_valid),
+      .issue       (issue),
+      .done_valid  (done_valid),
+      .done        (done),
+      .grant_valid (grant_valid),
+      .grant_ready (grant_ready),
+      .grant       (grant),
+      .grant_take  (grant_take),
+      .job_count   (job_count),
+      .lookup_valid(lookup_valid),
+      .new_job     (new_job)
   );
-
-  // Record read outcomes
-  assign done_info = '{err: done.err, err_off: done.err_off};
-
-  gfr_ram_1r1w #(
-      .WIDTH(DONE_W),
-      .DEPTH(SLOTS)
-  ) u_done_ram (
-      .clk  (clk),
-      .we   (done_valid),
-      .waddr(done.slot[SLOT_W-1:0]),
-      .wdata(done_info),
-      .re   (grant_take),
-      .raddr(grant.slot[SLOT_W-1:0]),
-      .rdata(done_rdata)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_done <= '0;
-    end else begin
-      if (issue_valid && !issue.reissue) begin
-        slot_done[issue.slot[SLOT_W-1:0]] <= 1'b0;
-      end
-      if (done_valid) begin
-        slot_done[done.slot[SLOT_W-1:0]] <= 1'b1;
-      end
-    end
-  end
-
-  // Accept grants while the job queue has room
-  assign grant_ready = (32'(job_count) + 32'(lookup_valid)) < JOB_DEPTH;
-  assign grant_take  = grant_valid && grant_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_valid <= 1'b0;
-      lookup       <= '0;
-    end else begin
-      lookup_valid <= grant_take;
-      if (grant_take) begin
-        lookup <= grant;
-      end
-    end
-  end
-
-  // Locate a position of the block list. Host beat v of a read sits at position v + place.
-  function automatic logic [BEAT_ADDR_W-1:0] beat_address(
-      input logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row, input logic [HB_W-1:0] pos);
-    logic [ROW_INDEX_W-1:0] index;
-    index = ROW_INDEX_W'(pos >> BPB_W);
-    return {row[index], pos[BPB_W-1:0]};
-  endfunction
-
-  // Build the job from the grant and the slot facts
-  assign info = slot_info_t'(info_rdata);
-  assign outcome = done_info_t'(done_rdata);
-
-  always_comb begin
-    logic [STREAM_W-1:0] stream;
-    logic [OFF_W-1:0] received;
-    logic [KEEP_W-1:0] final_end;
-    logic lag;
-    logic [HB_W-1:0] first_beat;
-    logic [HB_W-1:0] first_pos;
-    stream = lookup.stream[STREAM_W-1:0];
-
-    // Read nothing of a read without blocks, whatever its outcome says
-    if (info.nblocks == '0) begin
-      received = '0;
-    end else if (outcome.err == ERR_NONE) begin
-      received = OFF_W'(info.length);
-    end else begin
-      received = OFF_W'(outcome.err_off);
-    end
-    final_end = KEEP_W'((DB_W + 1)'(info.start) + (DB_W + 1)'(info.length - 1'b1)
-        & (DB_W + 1)'(DB - 1)) + 1'b1;
-    lag = info.desc_first && (info.desc_off != '0);
-    first_beat = lookup.read_first ? '0 : next_beat[stream];
-    first_pos = first_beat + HB_W'(info.place);
-
-    new_job.stream = stream;
-    new_job.slot = lookup.slot[SLOT_W-1:0];
-    new_job.func = lookup.func[FUNC_W-1:0];
-    new_job.read_last = lookup.read_last;
-    new_job.first_beat = first_beat;
-    new_job.end_beat = lookup.read_last ? info.host_beats :
-        first_beat + HB_W'(lookup.beats) + HB_W'(lag && (first_beat == '0));
-    new_job.zero_base = received + OFF_W'(info.start);
-    new_job.skip_beat = (received == '0) ? '0 : HB_W'((new_job.zero_base + OFF_W'(DB - 1)) >> DB_W);
-    new_job.final_beat = info.host_beats - 1'b1;
-    new_job.start = info.start;
-    new_job.desc_off = info.desc_off;
-    new_job.final_end = final_end;
-    new_job.lag = lag;
-    new_job.read_flush = info.desc_last && (info.desc_off != '0) &&
-        (final_end > KEEP_W'(info.desc_off));
-    new_job.flush = lookup.read_last && new_job.read_flush;
-    new_job.close = 1'b0;
-    new_job.desc_last = info.desc_last;
-    new_job.err = outcome.err;
-    new_job.user = info.user;
-    new_job.irq_on_done = info.irq_on_done;
-    new_job.nblocks = info.nblocks;
-    new_job.row = info.row;
-    new_job.place = info.place;
-    new_job.first_pos = first_pos;
-    new_job.first_addr = beat_address(info.row, first_pos);
-    new_job.pair_addr = beat_address(info.row, HB_W'(info.place) + HB_W'(1));
-
-    // Turn a close grant into a job of one null beat
-    if (lookup.close) begin
-      new_job.read_last = 1'b0;
-      new_job.first_beat = '0;
-      new_job.end_beat = '0;
-      new_job.skip_beat = '0;
-      new_job.start = '0;
-      new_job.desc_off = '0;
-      new_job.lag = 1'b0;
-      new_job.read_flush = 1'b0;
-      new_job.flush = 1'b0;
-      new_job.close = 1'b1;
-      new_job.desc_last = 1'b0;
-      new_job.err = ERR_RESET;
-      new_job.user = '0;
-      new_job.irq_on_done = 1'b0;
-      new_job.nblocks = '0;
-    end
-  end
-
-  // Keep the next host beat of each stream
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_beat <= '0;
-    end else if (lookup_valid) begin
-      next_beat[lookup.stream[STREAM_W-1:0]] <= lookup.read_last ? '0 : new_job.end_beat;
-    end
-  end
 
   assign job_push = lookup_valid;
 
@@ -477,6 +291,14 @@ module gfr_egress
       widened[k] = MAX_BLOCK_W'(row[k]);
     end
     return widened;
+  endfunction
+
+  // Locate a position of the block list. Host beat v of a read sits at position v + place.
+  function automatic logic [BEAT_ADDR_W-1:0] beat_address(
+      input logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row, input logic [HB_W-1:0] pos);
+    logic [ROW_INDEX_W-1:0] index;
+    index = ROW_INDEX_W'(pos >> BPB_W);
+    return {row[index], pos[BPB_W-1:0]};
   endfunction
 
   assign cur_beat = seq_active ? seq_beat : job.first_beat;
@@ -742,7 +564,7 @@ module gfr_egress
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{issue, early_valid, early, done, grant};
+  assign unused_inputs = ^{early_valid, early};
 
   // Fields of the second job that a one-token job leaves alone
   logic unused_alt;
@@ -769,21 +591,6 @@ module gfr_egress
   end
 
 `ifndef SYNTHESIS
-  // Grant handshake holds until taken
-  // verilog_format: off
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid && !grant_ready |=> grant_valid && $stable(grant));
-  // verilog_format: on
-
-  // Only done reads are granted
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_take && !grant.close |-> slot_done[grant.slot[SLOT_W-1:0]]);
-
-  // A read without blocks is a flush read, done with the abort code from offset 0
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_valid && !lookup.close && (info.nblocks == '0) |->
-      (outcome.err == ERR_ABORT) && (outcome.err_off == '0));
-
   // Reads without blocks and null beats never read the buffer
   assert property (@(posedge clk) disable iff (!rst_n)
       !job_empty && (job.close || (job.nblocks == '0)) |-> !x_request && !y_request);
@@ -808,12 +615,7 @@ module gfr_egress
   end
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_out) <= OUT_DEPTH + 1);
 
-  // Jobs stay inside their read
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_valid && !lookup.close |-> new_job.end_beat <= info.host_beats);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_valid && !lookup.close |->
-      (outcome.err == ERR_NONE) || (outcome.err_off <= info.length));
+  // No job is left with nothing to send
   assert property (@(posedge clk) disable iff (!rst_n) token_take |-> !take_none);
 
   // Every bank read sits at its host beat's position, each position in its own block
@@ -833,11 +635,6 @@ module gfr_egress
   assert property (@(posedge clk) disable iff (!rst_n)
       alt_request |-> (alt.first_addr ==
       {alt.row[ROW_INDEX_W'(alt.first_pos >> BPB_W)], alt.first_pos[BPB_W-1:0]}));
-
-  // The last host beat of a read stays inside its blocks
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_valid && !lookup.close && (info.nblocks != '0) |->
-      (int'(info.host_beats) + int'(info.place)) <= (int'(info.nblocks) << BPB_W));
 
   // Two host beats of a pair sit in different banks
   assert property (@(posedge clk) disable iff (!rst_n) x_request && y_request |-> x_bank != y_bank);

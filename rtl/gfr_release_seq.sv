@@ -63,10 +63,6 @@ module gfr_release_seq
   localparam int unsigned FUNC_W = clog2_min1(FUNCS);
   localparam int unsigned BEATS_W = OUT_BEATS_W;
   localparam int unsigned DEF_W = WEIGHT_W + 2;
-  localparam int unsigned GROUP_SIZE = (STREAMS < 8) ? STREAMS : 8;
-  localparam int unsigned GROUPS = STREAMS / GROUP_SIZE;
-  localparam int unsigned MEMBER_W = clog2_min1(GROUP_SIZE);
-  localparam int unsigned GROUP_W = clog2_min1(GROUPS);
 
   // What a stream offers to the arbiter, its head read or its null beat
   typedef struct packed {
@@ -96,105 +92,6 @@ module gfr_release_seq
     picked = '0;
     for (int unsigned s = 0; s < STREAMS; s++) begin
       picked = picked | (counts[s] & {CREDIT_W{onehot[s]}});
-    end
-    return picked;
-  endfunction
-
-  function automatic logic [STREAMS-1:0] onehot_of(input logic [STREAM_W-1:0] stream);
-    logic [STREAMS-1:0] onehot;
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      onehot[s] = (stream == STREAM_W'(s));
-    end
-    return onehot;
-  endfunction
-
-  // Lowest request of a vector, one-hot
-  function automatic logic [GROUP_SIZE-1:0] lowest_member(input logic [GROUP_SIZE-1:0] request);
-    logic [GROUP_SIZE-1:0] lowest;
-    logic seen;
-    seen = 1'b0;
-    for (int unsigned k = 0; k < GROUP_SIZE; k++) begin
-      lowest[k] = request[k] && !seen;
-      seen = seen || request[k];
-    end
-    return lowest;
-  endfunction
-
-  function automatic logic [GROUPS-1:0] lowest_group(input logic [GROUPS-1:0] request);
-    logic [GROUPS-1:0] lowest;
-    logic seen;
-    seen = 1'b0;
-    for (int unsigned k = 0; k < GROUPS; k++) begin
-      lowest[k] = request[k] && !seen;
-      seen = seen || request[k];
-    end
-    return lowest;
-  endfunction
-
-  function automatic logic [STREAM_W-1:0] index_of(input logic [STREAMS-1:0] onehot);
-    logic [STREAM_W-1:0] index;
-    index = '0;
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      index = index | (STREAM_W'(s) & {STREAM_W{onehot[s]}});
-    end
-    return index;
-  endfunction
-
-  // Round-robin pick over every stream, as one rotation, one-hot. The tree looks in the
-  // pointer's group at or after the pointer, then in the later groups, and else wraps to the
-  // first request. Each group needs only the OR and the lowest of its requests.
-  function automatic logic [STREAMS-1:0] pick_stream(input logic [STREAMS-1:0] request,
-                                                     input logic [STREAM_W-1:0] pointer);
-    logic [ GROUP_W-1:0] pointer_group;
-    logic [MEMBER_W-1:0] pointer_member;
-    logic [  GROUPS-1:0] group_any;
-    logic [  GROUPS-1:0] group_own;
-    logic [  GROUPS-1:0] group_later;
-    logic [  GROUPS-1:0] later_pick;
-    logic [  GROUPS-1:0] wrap_pick;
-    logic [ STREAMS-1:0] first_of_group;
-    logic [ STREAMS-1:0] own_first;
-    logic [ STREAMS-1:0] pick;
-    pointer_group  = GROUP_W'(32'(pointer) >> MEMBER_W);
-    pointer_member = MEMBER_W'(pointer);
-
-    // Summarize each group, and the pointer's group at or after the pointer
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      logic [GROUP_SIZE-1:0] own_request;
-      for (int unsigned k = 0; k < GROUP_SIZE; k++) begin
-        own_request[k] = request[g*GROUP_SIZE+k] && (32'(pointer_group) == g) &&
-            (32'(pointer_member) <= k);
-      end
-      group_any[g] = |request[g*GROUP_SIZE+:GROUP_SIZE];
-      group_own[g] = |own_request;
-      group_later[g] = group_any[g] && (32'(pointer_group) < g);
-      first_of_group[g*GROUP_SIZE+:GROUP_SIZE] = lowest_member(request[g*GROUP_SIZE+:GROUP_SIZE]);
-      own_first[g*GROUP_SIZE+:GROUP_SIZE] = lowest_member(own_request);
-    end
-    later_pick = lowest_group(group_later);
-    wrap_pick  = lowest_group(group_any);
-
-    // Take the first of the three
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      if (|group_own) begin
-        pick[g*GROUP_SIZE+:GROUP_SIZE] = own_first[g*GROUP_SIZE+:GROUP_SIZE];
-      end else if (|group_later) begin
-        pick[g*GROUP_SIZE+:GROUP_SIZE] = first_of_group[g*GROUP_SIZE+:GROUP_SIZE] &
-            {GROUP_SIZE{later_pick[g]}};
-      end else begin
-        pick[g*GROUP_SIZE+:GROUP_SIZE] = first_of_group[g*GROUP_SIZE+:GROUP_SIZE] &
-            {GROUP_SIZE{wrap_pick[g]}};
-      end
-    end
-    return pick;
-  endfunction
-
-  function automatic logic [DEF_W-1:0] select_quantum(input logic [STREAMS-1:0] onehot,
-                                                      input logic [STREAMS-1:0][DEF_W-1:0] quanta);
-    logic [DEF_W-1:0] picked;
-    picked = '0;
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      picked = picked | (quanta[s] & {DEF_W{onehot[s]}});
     end
     return picked;
   endfunction
@@ -259,52 +156,28 @@ module gfr_release_seq
 
   // Credits and null beats
   logic       [ STREAMS-1:0][CREDIT_W-1:0] credits;
-  logic       [ STREAMS-1:0]               has_credit;
-  logic       [ STREAMS-1:0][CREDIT_W-1:0] credits_next;
-  logic       [ STREAMS-1:0]               has_credit_next;
-  logic       [ STREAMS-1:0]               take_hit;
-  logic                                    take_any;
-  logic       [CREDIT_W-1:0]               take_result;
-  logic                                    take_left;
-  logic                                    take_close;
   logic       [ STREAMS-1:0][CREDIT_W-1:0] credit_now;
   logic       [ STREAMS-1:0]               credit_any;
+  logic                                    take_any;
+  logic       [CREDIT_W-1:0]               take_result;
+  logic       [CREDIT_W-1:0]               grant_credits;
   logic       [CREDIT_W-1:0]               cur_available;
   logic       [CREDIT_W-1:0]               cand_available;
   logic                                    return_valid;
   logic       [STREAM_W-1:0]               return_stream;
-  logic       [ STREAMS-1:0]               return_hit;
   logic       [CREDIT_W-1:0]               return_count;
   logic       [ STREAMS-1:0]               pending_close;
-  logic       [ STREAMS-1:0]               close_queued;
   logic       [ STREAMS-1:0]               close_taken;
-  logic       [ STREAMS-1:0]               close_owed;
   logic       [ STREAMS-1:0]               close_held;
 
   // Function reset
   logic       [ STREAMS-1:0]               kill;
 
   // Arbitration
-  logic       [ STREAMS-1:0]               blocked;
   entry_t     [ STREAMS-1:0]               offer;
-  logic       [ STREAMS-1:0]               offer_ok;
   logic       [ STREAMS-1:0]               base_ok;
   logic       [ STREAMS-1:0]               early_ok;
-  logic       [ STREAMS-1:0]               in_use;
-  logic       [ STREAMS-1:0]               tree_done;
-  logic       [ STREAMS-1:0]               tree_early;
-
-  logic       [ STREAMS-1:0]               done_request;
-  logic       [ STREAMS-1:0]               early_request;
-  logic       [ STREAMS-1:0]               done_waiting;
-  logic       [ STREAMS-1:0]               early_waiting;
-  logic       [STREAM_W-1:0]               turn_pointer;
-  logic       [ STREAMS-1:0]               done_pick;
-  logic       [ STREAMS-1:0]               early_pick;
-  logic                                    done_live;
-  logic                                    early_live;
   logic                                    rivals;
-  logic       [ STREAMS-1:0][   DEF_W-1:0] stream_quantum;
 
   logic                                    offer_valid;
   logic                                    offer_is_done;
@@ -364,22 +237,6 @@ module gfr_release_seq
     end
   end
 
-  // Register credit returns and their stream decode, which keeps the port off the grant decision
-  // and the decode off the credit adders
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      return_valid  <= 1'b0;
-      return_stream <= '0;
-      return_hit    <= '0;
-      return_count  <= '0;
-    end else begin
-      return_valid  <= credit_valid;
-      return_stream <= credit_stream[STREAM_W-1:0];
-      return_hit    <= credit_valid ? onehot_of(credit_stream[STREAM_W-1:0]) : '0;
-      return_count  <= CREDIT_W'(credit_count);
-    end
-  end
-
   // Decode function reset into the streams it drops, a cycle late, which is safe because the
   // function is quiesced. The decode is registered because the grant choice depends on it.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -427,104 +284,43 @@ module gfr_release_seq
       .stream_reads_left(stream_reads_left)
   );
 
-  // Register the quantum of each stream, the function weight times four beats. A weight of zero
-  // counts as one.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stream_quantum <= '0;
-    end else begin
-      for (int unsigned s = 0; s < STREAMS; s++) begin
-        logic [WEIGHT_W-1:0] weight;
-        weight = func_cfg[stream_cfg[s].func[FUNC_W-1:0]].weight;
-        if (weight == '0) begin
-          weight = WEIGHT_W'(1);
-        end
-        stream_quantum[s] <= {weight, 2'b00};
-      end
-    end
-  end
-
-  // Register quiesce per stream. A halted stream is granted as usual, because its reads come
-  // done with the abort code.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      blocked <= '0;
-    end else begin
-      for (int unsigned s = 0; s < STREAMS; s++) begin
-        blocked[s] <= func_quiesce[stream_cfg[s].func[FUNC_W-1:0]];
-      end
-    end
-  end
-
-  // Offer the null beat ahead of the list. It needs one credit and nothing else.
-  always_comb begin
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      if (pending_close[s]) begin
-        offer_ok[s] = 1'b1;
-        offer[s] = '{
-            slot: '0,
-            beats: BEATS_W'(1),
-            func: stream_cfg[s].func[FUNC_W-1:0],
-            done: 1'b1,
-            early: 1'b0
-        };
-      end else begin
-        offer_ok[s] = head_valid[s] && !blocked[s];
-        offer[s] = '{
-            slot: head_slot[s],
-            beats: head_beats[s],
-            func: head_func[s],
-            done: head_done[s],
-            early: head_early[s]
-        };
-      end
-    end
-  end
-
-  // Classify streams
-  always_comb begin
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      base_ok[s] = offer_ok[s] && !kill[s] && (credit_any[s] || (offer[s].beats == '0));
-      early_ok[s] = base_ok[s] && !offer[s].done && offer[s].early;
-      in_use[s] = (cur_valid && cur_onehot[s]) || (cand_valid && cand_onehot[s]);
-      tree_done[s] = base_ok[s] && offer[s].done && !in_use[s] && !close_taken[s];
-      tree_early[s] = early_ok[s] && !in_use[s];
-    end
-  end
-
-  // Register the streams that could take a turn. Streams in a turn are kept, because the
-  // pick below leaves out the turn and candidate of its own cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_request  <= '0;
-      early_request <= '0;
-    end else begin
-      for (int unsigned s = 0; s < STREAMS; s++) begin
-        done_request[s]  <= base_ok[s] && offer[s].done && !close_taken[s];
-        early_request[s] <= early_ok[s];
-      end
-    end
-  end
-
-  // Pick the next turn in one rotation over all streams, done reads first. The pick is offered
-  // only if its stream is still ready in this cycle, and never falls back to a later stream, so
-  // no stream is served out of its turn.
-  assign done_waiting = done_request & ~in_use;
-  assign early_waiting = early_request & ~in_use;
-  assign done_pick = pick_stream(done_waiting, turn_pointer);
-  assign early_pick = pick_stream(early_waiting, turn_pointer);
-
-  assign done_live = |(done_pick & tree_done);
-  assign early_live = |(early_pick & tree_early);
-
-  assign offer_is_done = |done_waiting;
-  assign offer_valid = offer_is_done ? done_live : early_live;
-  assign offer_onehot = offer_is_done ? done_pick : early_pick;
-  assign offer_stream = index_of(offer_onehot);
-  assign offer_quantum = select_quantum(offer_onehot, stream_quantum);
-
-  // Streams other than the current one that waited with a done read in the last cycle
-  assign rivals = |(done_request & ~cur_onehot & ~(cand_onehot &{STREAMS{cand_valid}}));
+  // Offer every stream and pick the next turn
+  gfr_release_pick #(
+      .CFG    (CFG),
+      .entry_t(entry_t)
+  ) u_pick (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .func_cfg          (func_cfg),
+      .stream_cfg        (stream_cfg),
+      .func_quiesce      (func_quiesce),
+      .head_valid        (head_valid),
+      .head_slot         (head_slot),
+      .head_beats        (head_beats),
+      .head_func         (head_func),
+      .head_done         (head_done),
+      .head_early        (head_early),
+      .credit_any        (credit_any),
+      .pending_close     (pending_close),
+      .close_taken       (close_taken),
+      .kill              (kill),
+      .offer             (offer),
+      .base_ok           (base_ok),
+      .early_ok          (early_ok),
+      .cur_valid         (cur_valid),
+      .cur_onehot        (cur_onehot),
+      .cand_valid        (cand_valid),
+      .cand_onehot       (cand_onehot),
+      .cand_load         (cand_load),
+      .cur_stream_quantum(cur_stream_quantum),
+      .rivals            (rivals),
+      .no_waiters        (no_waiters),
+      .offer_valid       (offer_valid),
+      .offer_is_done     (offer_is_done),
+      .offer_onehot      (offer_onehot),
+      .offer_stream      (offer_stream),
+      .offer_quantum     (offer_quantum)
+  );
 
   // Size both possible grants before the choice. A done arriving in this cycle already counts,
   // which saves a cycle of latency. The current stream starts a new quantum when its deficit is
@@ -592,9 +388,7 @@ module gfr_release_seq
   // stays, since the rotation picked nothing. The candidate's stream, quantum and one-hot are
   // selected by the registered wait flags alone, because they count only while the candidate is
   // valid.
-  assign no_waiters = !(|done_waiting) && !(|early_waiting);
   assign cur_rejoin = fire_cand && cur_valid && cur_ready && no_waiters;
-  assign cur_stream_quantum = select_quantum(cur_onehot, stream_quantum);
 
   // Serve the current stream and load candidates. A null beat is not a turn.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -609,7 +403,6 @@ module gfr_release_seq
       cand_stream    <= '0;
       cand_onehot    <= '0;
       cand_quantum   <= '0;
-      turn_pointer   <= '0;
     end else begin
       if (fire_cand) begin
         cur_valid      <= !cand_close;
@@ -638,9 +431,6 @@ module gfr_release_seq
           cand_stream  <= offer_stream;
           cand_onehot  <= offer_onehot;
           cand_quantum <= offer_quantum;
-        end
-        if (offer_valid) begin
-          turn_pointer <= offer_stream + 1'b1;
         end
       end
     end
@@ -689,98 +479,40 @@ module gfr_release_seq
     end
   end
 
-  // Count credits. A grant's stream takes the credits that the sizing left in the next cycle,
-  // which keeps the fan-out to every stream off the sizing path. Until then the stream's credits
-  // are shown from the registered take, which holds the result rather than the operands, so no
-  // subtraction sits in front of the next sizing.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      take_hit    <= '0;
-      take_any    <= 1'b0;
-      take_result <= '0;
-      take_close  <= 1'b0;
-    end else begin
-      take_hit    <= grant_fire ? pop_onehot : '0;
-      take_any    <= grant_fire;
-      take_result <= fire_cur ? cur_size.credits_after : cand_size.credits_after;
-      take_close  <= grant_fire && grant_close;
-    end
-  end
+  // Count credits and null beats
+  assign grant_credits = fire_cur ? cur_size.credits_after : cand_size.credits_after;
 
-  assign take_left = take_result != '0;
-
-  always_comb begin
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      credit_now[s] = take_hit[s] ? take_result : credits[s];
-      credit_any[s] = take_hit[s] ? take_left : has_credit[s];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      if (return_hit[s]) begin
-        credits_next[s] = credit_now[s] + return_count;
-        has_credit_next[s] = 1'b1;
-      end else begin
-        credits_next[s] = credit_now[s];
-        has_credit_next[s] = credit_any[s];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credits    <= '0;
-      has_credit <= '0;
-    end else begin
-      credits    <= credits_next;
-      has_credit <= has_credit_next;
-    end
-  end
+  gfr_release_credits #(
+      .CFG(CFG)
+  ) u_credits (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .credit_valid    (credit_valid),
+      .credit_stream   (credit_stream),
+      .credit_count    (credit_count),
+      .return_valid    (return_valid),
+      .return_stream   (return_stream),
+      .return_count    (return_count),
+      .grant_fire      (grant_fire),
+      .grant_close     (grant_close),
+      .grant_onehot    (pop_onehot),
+      .grant_credits   (grant_credits),
+      .credits         (credits),
+      .credit_now      (credit_now),
+      .credit_any      (credit_any),
+      .take_any        (take_any),
+      .take_result     (take_result),
+      .kill            (kill),
+      .stream_open     (stream_open),
+      .close_pop       (out_pop && grant.close),
+      .close_pop_stream(grant.stream[STREAM_W-1:0]),
+      .pending_close   (pending_close),
+      .close_taken     (close_taken),
+      .close_held      (close_held),
+      .stream_closing  (stream_closing)
+  );
 
   assign stream_credits = credit_now;
-
-  // Track null beats granted but not yet taken by the egress. The egress still shows such a
-  // stream open, so a second reset in that time must not owe it another null beat. The flags
-  // move one cycle after the grant, from the registered take, which keeps the grant decision
-  // off the per-stream registers. In that cycle the stream is neither the current one nor the
-  // candidate, so only the candidate pick must skip it.
-  assign close_taken = take_close ? take_hit : '0;
-  assign close_owed = pending_close & ~close_taken;
-  assign close_held = close_queued | close_taken;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      close_queued <= '0;
-    end else begin
-      for (int unsigned s = 0; s < STREAMS; s++) begin
-        if (out_pop && grant.close && (grant.stream[STREAM_W-1:0] == STREAM_W'(s))) begin
-          close_queued[s] <= 1'b0;
-        end else if (close_taken[s]) begin
-          close_queued[s] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Owe a null beat to every open stream of a function under reset. No stream is granted in
-  // the cycle of its reset, so none of them can take a null beat then.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_close <= '0;
-    end else begin
-      for (int unsigned s = 0; s < STREAMS; s++) begin
-        if (kill[s]) begin
-          pending_close[s] <= stream_open[s] && !close_held[s];
-        end else if (close_taken[s]) begin
-          pending_close[s] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Keep the stream closing until the egress has taken its null beat
-  assign stream_closing = close_owed | close_held;
 
   // Count released reads
   always_ff @(posedge clk or negedge rst_n) begin
@@ -795,27 +527,15 @@ module gfr_release_seq
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{
-      cur_head.early,
-      cand_head.early,
-      eg_done,
-      credit_stream,
-      func_free_func,
-      stream_halted
-  };
+  assign unused_inputs = ^{cur_head.early, cand_head.early, eg_done, func_free_func, stream_halted};
 
 `ifndef SYNTHESIS
-  // First request in rotation from a pointer, stream by stream
-  function automatic logic [STREAM_W:0] rotation_first(input logic [STREAMS-1:0] request,
-                                                       input logic [STREAM_W-1:0] pointer);
-    for (int unsigned k = 0; k < STREAMS; k++) begin
-      logic [STREAM_W-1:0] stream;
-      stream = pointer + STREAM_W'(k);
-      if (request[stream]) begin
-        return {1'b1, stream};
-      end
+  function automatic logic [STREAMS-1:0] onehot_of(input logic [STREAM_W-1:0] stream);
+    logic [STREAMS-1:0] onehot;
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      onehot[s] = (stream == STREAM_W'(s));
     end
-    return '0;
+    return onehot;
   endfunction
 
   // Grant handshake holds until taken
@@ -841,9 +561,6 @@ module gfr_release_seq
       grant_fire && grant_close |-> credit_now[sel_stream] != '0);
   for (genvar s = 0; s < STREAMS; s++) begin : g_close_checks
     assert property (@(posedge clk) disable iff (!rst_n) pending_close[s] |-> !head_valid[s]);
-
-    // A stream never owes a null beat while one is on its way to the egress
-    assert property (@(posedge clk) disable iff (!rst_n) !(close_owed[s] && close_held[s]));
   end
 
   // Every queued null beat is in the output register or the spare
@@ -855,60 +572,32 @@ module gfr_release_seq
   assert property (@(posedge clk) disable iff (!rst_n)
       fire_cur && (cur_deficit == '0) |-> !cand_ok);
 
-  // The tree picks the first waiting stream in rotation from the pointer, and the pointer moves
-  // to the stream after the one loaded
-  assert property (@(posedge clk) disable iff (!rst_n) (done_waiting != '0) |-> $onehot(
-      done_pick
-  ) && ({1'b1, index_of(
-      done_pick
-  )} == rotation_first(
-      done_waiting, turn_pointer
-  )));
-  assert property (@(posedge clk) disable iff (!rst_n) (early_waiting != '0) |-> $onehot(
-      early_pick
-  ) && ({1'b1, index_of(
-      early_pick
-  )} == rotation_first(
-      early_waiting, turn_pointer
-  )));
-  assert property (@(posedge clk) disable iff (!rst_n) (done_waiting == '0) |-> (done_pick == '0));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cand_load && offer_valid |=> turn_pointer == $past(
-      offer_stream
-  ) + 1'b1);
-
   // A stream rejoins only when the pick has nothing to offer, and comes back as the candidate
-  // behind the stream that took the turn, with the pointer left where it was
+  // behind the stream that took the turn
   assert property (@(posedge clk) disable iff (!rst_n) cur_rejoin |-> cand_load && !offer_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       cur_rejoin |=> cand_valid && (cand_stream == $past(
       cur_stream
-  )) && $stable(
-      turn_pointer
-  ));
+  )));
 
-  // A stream is loaded only when it is in no turn, and starts a new quantum in place only while
-  // no other stream waits with a done read
-  assert property (@(posedge clk) disable iff (!rst_n) offer_valid |-> !in_use[offer_stream]);
+  // A stream starts a new quantum in place only while no other stream waits with a done read
   assert property (@(posedge clk) disable iff (!rst_n)
       fire_cur && cur_spent_all |-> !rivals && !cand_ok);
 
-  // The streams fill whole groups, so the pointer splits into group and member
-  assert property (@(posedge clk) (GROUPS * GROUP_SIZE == STREAMS) && (STREAMS == (1 << STREAM_W)));
-
-  // The registered take names at most one stream and leaves the credits that the grant was
-  // sized to leave
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_hit));
-  assert property (@(posedge clk) disable iff (!rst_n) take_any == (take_hit != '0));
-
-  // The last grant went to the current stream, never to the candidate
+  // The last grant went to the current stream, never to the candidate, and left the credits
+  // that it was sized to leave
   assert property (@(posedge clk) disable iff (!rst_n)
-      cur_valid && take_any |-> |(cur_onehot & take_hit));
-  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> !(|(cand_onehot & take_hit)));
+      cur_valid && take_any |-> |(cur_onehot & $past(
+      pop_onehot
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid && take_any |-> !(|(cand_onehot & $past(
+      pop_onehot
+  ))));
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |=> credit_now[$past(
       sel_stream
   )] == $past(
-      fire_cur ? cur_size.credits_after : cand_size.credits_after
+      grant_credits
   ));
 
   // A grant never spends more than the deficit it was sized from
@@ -920,14 +609,6 @@ module gfr_release_seq
       cand_size.deficit_after
   ));
 
-  // Credit counters never wrap
-  assert property (@(posedge clk) disable iff (!rst_n)
-      return_valid |-> {1'b0, credit_now[return_stream]} + (CREDIT_W + 1)'(return_count) <
-          (CREDIT_W + 1)'(1 << CREDIT_W));
-  for (genvar s = 0; s < STREAMS; s++) begin : g_credit_checks
-    assert property (@(posedge clk) disable iff (!rst_n) has_credit[s] == (credits[s] != '0));
-    assert property (@(posedge clk) disable iff (!rst_n) credit_any[s] == (credit_now[s] != '0));
-  end
 
   // The output queue never overflows
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> !spare_valid);

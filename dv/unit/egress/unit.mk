@@ -2,7 +2,7 @@
 
 EGRESS_TB_DIR := dv/unit/egress
 EGRESS_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_egress_pack.sv \
-  $(RTL_DIR)/gfr_egress.sv $(EGRESS_TB_DIR)/tb_egress.sv
+  $(RTL_DIR)/gfr_egress_intake.sv $(RTL_DIR)/gfr_egress.sv $(EGRESS_TB_DIR)/tb_egress.sv
 SCOREBOARD_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_pick_tree.sv \
   $(RTL_DIR)/gfr_scoreboard.sv $(EGRESS_TB_DIR)/tb_scoreboard.sv
 

@@ -1,8 +1,11 @@
 # Release sequencer and egress unit tests, on every build, in Verilator and in the simulator
 
 RELEASE_TB_DIR := dv/unit/release
-RELEASE_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_release_list.sv $(RTL_DIR)/gfr_release_seq.sv \
-  $(RTL_DIR)/gfr_egress_pack.sv $(RTL_DIR)/gfr_egress.sv $(RELEASE_TB_DIR)/tb_release.sv
+RELEASE_SEQ_SOURCES := $(addprefix $(RTL_DIR)/,gfr_release_list.sv gfr_release_credits.sv \
+  gfr_release_pick.sv gfr_release_seq.sv)
+RELEASE_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RELEASE_SEQ_SOURCES) \
+  $(RTL_DIR)/gfr_egress_pack.sv $(RTL_DIR)/gfr_egress_intake.sv $(RTL_DIR)/gfr_egress.sv \
+  $(RELEASE_TB_DIR)/tb_release.sv
 
 # The testbench waits on clock edges inside its tasks
 RELEASE_VLT_OPTIONS := --timing -O2
@@ -37,8 +40,8 @@ unit_release_formal_sim:
 	@$(call sim_test,$@,tb_release,-G BUILD=2 $(RELEASE_SOURCES))
 
 # Grant rate of the sequencer alone with two streams ready, every turn a single grant
-RELEASE_RATE_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_release_list.sv \
-  $(RTL_DIR)/gfr_release_seq.sv $(RELEASE_TB_DIR)/tb_release_rate.sv
+RELEASE_RATE_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RELEASE_SEQ_SOURCES) \
+  $(RELEASE_TB_DIR)/tb_release_rate.sv
 
 TESTS += unit_release_rate unit_release_rate_small unit_release_rate_formal unit_release_rate_small_sim
 
