@@ -96,12 +96,12 @@ large build. Their sizes and tiling are listed under `Arrays`_.
      - Four-entry window, tails and counts per stream, done, early, flush, tag and abort bit per
        slot (flops)
      - Link (RAM)
-   * - ``gfr_release_seq``
+   * - ``gfr_release_seq``, ``gfr_release_pick``, ``gfr_release_credits``
      - Counts credits, grants by deficit round-robin, sends null beats, frees slots and tags
      - Credits, deficits, current turn, request bits and owed null beat per stream, candidate
        and turn pointer (flops)
      - None
-   * - ``gfr_egress``, ``gfr_egress_pack``
+   * - ``gfr_egress``, ``gfr_egress_intake``, ``gfr_egress_pack``
      - Reads granted beats, aligns them to the descriptor, marks errors, emits, frees reads
      - Next host beat and open flag per stream, job and output queues, busy count per function
        (flops)
@@ -519,7 +519,10 @@ the RAM directly, and the fetch lands three cycles after the grant, before the r
 stream whose reads are done is granted one read a cycle however long its list is. A per-stream
 count of reads that are not flush reads drives ``stream_reads_left``.
 
-``gfr_release_seq`` holds the arbiter below, the credits and the null beats.
+``gfr_release_seq`` holds the arbiter below. Its request and candidate stages, with the null beat
+offered ahead of each list, are placed in ``gfr_release_pick``, and the credit counters and owed
+null beats in ``gfr_release_credits``. The sizing, the turn registers and the grant stay in
+``gfr_release_seq``.
 
 ===========  ==============================================================================
 Stage        Work
@@ -610,8 +613,9 @@ Queue      Rotate by whole 8-byte groups, push into the output queue (4 entries)
 Output     Rotate by the remaining 0 to 7 bytes into the output register
 =========  ================================================================================
 
-``gfr_egress`` holds the take, lookup and sequence stages, and ``gfr_egress_pack`` the mask, mix,
-queue and output stages with the residue RAM. The lookup adds the read's start beat to the first
+``gfr_egress_intake`` holds the take and lookup stages with the slot info and outcome RAMs,
+``gfr_egress`` the job queue and the sequence stage, and ``gfr_egress_pack`` the mask, mix, queue
+and output stages with the residue RAM. The lookup adds the read's start beat to the first
 host beat of the job and addresses it, and the pair address is that of position s + 1, which can be
 in the next block. The sequencer keeps the position of its next host beat beside the host beat, so
 the next bank address is prepared from registers, away from the late bank grant. A mixed beat that
