@@ -107,4 +107,14 @@ puts ""
 puts "Worst endpoints under ideal clocks from register to register:"
 report_checks -from [all_registers] -to [all_registers] -path_count $opt(-paths) -format end
 
+# Port paths, which the budgets between units decide
+puts ""
+puts "Worst endpoints under ideal clocks from the inputs:"
+report_checks -from [all_inputs -no_clocks] -path_count 40 -format end
+report_checks -from [all_inputs -no_clocks] -path_count 3
+puts ""
+puts "Worst outputs under ideal clocks:"
+report_checks -to [all_outputs] -path_count 40 -format end
+report_checks -to [all_outputs] -path_count 3
+
 puts "==== end"
