@@ -35,10 +35,12 @@ results=$work_dir/results/asap7/$nickname/base
 log=$work_dir/flow.log
 
 # Hand the netlist and constraints to the flow as its own synthesis results. make is told that
-# both are up to date (-o), so it starts at the floorplan and never synthesizes again.
+# both are up to date (-o), so it starts at the floorplan and never synthesizes again. The table
+# of top ports goes beside the constraints, which read it from their own folder.
 mkdir -p "$results"
 cp "$netlist" "$results/1_2_yosys.v"
 cp "$here/../syn/gfr.sdc" "$results/1_2_yosys.sdc"
+cp "$here/../syn/unit_ports.tcl" "$results/unit_ports.tcl"
 
 # Run the flow
 flow_args=(

@@ -2,7 +2,6 @@
 
 PNR_DIR := $(BUILD_DIR)/pnr
 EQUIV_DIR := $(BUILD_DIR)/equiv
-PYTHON ?= python3
 
 # Top of one run: gfr_top at BUILD=1 unless a unit of the large build is named
 LAYOUT_TOP = $(if $(UNIT),$(UNIT),$(TOP))
@@ -42,7 +41,7 @@ pnr-check:
 
 # Synthesize when the netlist is missing or older than the RTL or constraints. A missed
 # estimate still leaves a netlist, and the layout then judges the clock.
-$(SYN_DIR)/%.v: $(call tool_list_files,$(RTL_LIST)) $(SYN_SDC)
+$(SYN_DIR)/%.v: $(call tool_list_files,$(RTL_LIST)) $(SYN_SDC) $(SYN_PORT_TABLE)
 	-@$(MAKE) --no-print-directory $(if $(UNIT),synth-unit UNIT=$(UNIT),synth) \
 	  BUILD=$(LAYOUT_BUILD) SYN_THREADS=$(LAYOUT_CORES)
 	@test -s $@ || { echo "FAIL pnr: synthesis wrote no netlist $@"; exit 1; }

@@ -2,6 +2,8 @@
 
 SYN_DIR := $(BUILD_DIR)/syn
 SYN_SDC := syn/gfr.sdc
+SYN_PORT_TABLE := syn/unit_ports.tcl
+PYTHON ?= python3
 SYN_BUILD = $(if $(BUILD),$(BUILD),0)
 SYN_THREADS ?= 4
 
@@ -27,11 +29,16 @@ include tools/synth.mk
 
 .PHONY: synth synth-unit
 
+# Refuse a table of top ports that no longer matches the top
+SYN_PORT_CHECK = $(PYTHON) syn/unit_ports.py --check
+
 # Whole design
 synth:
+	@$(SYN_PORT_CHECK)
 	@$(call synth_run,$(TOP),$(SYN_BUILD),$(SYN_DIR)/$(TOP)_build$(SYN_BUILD),$(SYN_SDC),$(RTL_LIST),$(SYN_LIBS),$(SYN_LEFS),$(SYN_DONT_USE),$(SYN_THREADS))
 
 # One unit, such as make synth-unit UNIT=gfr_cpl_check
 synth-unit:
 	@if [ -z "$(UNIT)" ]; then echo "synth-unit: give UNIT=<module>"; exit 1; fi
+	@$(SYN_PORT_CHECK)
 	@$(call synth_run,$(UNIT),$(SYN_BUILD),$(SYN_DIR)/$(UNIT)_build$(SYN_BUILD),$(SYN_SDC),$(RTL_LIST),$(SYN_LIBS),$(SYN_LEFS),$(SYN_DONT_USE),$(SYN_THREADS))
