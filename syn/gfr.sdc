@@ -26,11 +26,13 @@ set out_hold 20
 # design, whose ports all meet the outside. A module that the top does not instance has no top
 # ports.
 set is_top [expr {[llength [get_cells -quiet -hierarchical *u_rst_sync*]] > 0}]
-set design [current_design]
-if {[catch {get_name $design} design_name]} {
-  set design_name $design
-}
 source [file join [file dirname [info script]] unit_ports.tcl]
+
+# Take the design's name. The router gives it as a string, synthesis as an object.
+set design_name [current_design]
+if {!$is_top && ![info exists unit_top_ports($design_name)]} {
+  catch {set design_name [get_name $design_name]}
+}
 set top_port_names {}
 if {[info exists unit_top_ports($design_name)]} {
   set top_port_names $unit_top_ports($design_name)
