@@ -13,10 +13,12 @@ set top_out_max_share 0.30
 
 # Budgets between two units. The launching unit's share before its output, the wire and the
 # capturing unit's share after its input add up to one period, so a path that crosses two units
-# laid out alone is checked against one period in the whole design.
-set unit_out_share 0.45
+# laid out alone is checked against one period in the whole design. Most unit outputs leave a
+# register, so the capturing unit gets the larger share. Nets with a split of their own are
+# listed in net_budgets.txt.
+set unit_out_share 0.30
 set wire_share 0.10
-set unit_in_share 0.45
+set unit_in_share [expr {1.0 - $unit_out_share - $wire_share}]
 
 # External hold requirement at every output. An input between units can change as early as the
 # output hold of the unit that drives it, because no minimum wire delay is counted.
@@ -40,30 +42,39 @@ if {[info exists unit_top_ports($design_name)]} {
   puts "constraints: $design_name is not a unit of gfr_top, every port is budgeted as internal"
 }
 
-# Split the ports into the top's and those between units
-set top_inputs {}
-set unit_inputs {}
+# Give every port bit its maximum delay from its budget, and gather the bits by delay
+set net_shares {}
+if {[info exists unit_port_shares($design_name)]} {
+  set net_shares $unit_port_shares($design_name)
+}
+proc port_budget {port is_top top_port_names net_shares top_share unit_share side} {
+  regsub {\[.*} [get_name $port] {} base
+  if {$is_top || [lsearch -exact $top_port_names $base] >= 0} {
+    return [list top $top_share]
+  }
+  if {[dict exists $net_shares $base]} {
+    return [list unit [format %.2f [expr {1.0 - [lindex [dict get $net_shares $base] $side]}]]]
+  }
+  return [list unit [format %.2f [expr {1.0 - $unit_share}]]]
+}
+array set input_groups {}
 foreach port [all_inputs -no_clocks] {
-  regsub {\[.*} [get_name $port] {} base
-  if {$is_top || [lsearch -exact $top_port_names $base] >= 0} {
-    lappend top_inputs $port
-  } else {
-    lappend unit_inputs $port
-  }
+  lappend input_groups([port_budget $port $is_top $top_port_names $net_shares \
+    $top_in_max_share $unit_in_share 1]) $port
 }
-set top_outputs {}
-set unit_outputs {}
+array set output_groups {}
 foreach port [all_outputs] {
-  regsub {\[.*} [get_name $port] {} base
-  if {$is_top || [lsearch -exact $top_port_names $base] >= 0} {
-    lappend top_outputs $port
-  } else {
-    lappend unit_outputs $port
-  }
+  lappend output_groups([port_budget $port $is_top $top_port_names $net_shares \
+    $top_out_max_share $unit_out_share 0]) $port
 }
-puts "constraints: $design_name has [llength $top_inputs] top input bits,\
-  [llength $unit_inputs] unit input bits, [llength $top_outputs] top output bits and\
-  [llength $unit_outputs] unit output bits"
+foreach {budget ports} [array get input_groups] {
+  puts "constraints: $design_name, [llength $ports] input bits of [lindex $budget 0] budget\
+    [lindex $budget 1]"
+}
+foreach {budget ports} [array get output_groups] {
+  puts "constraints: $design_name, [llength $ports] output bits of [lindex $budget 0] budget\
+    [lindex $budget 1]"
+}
 
 # Count the clock tree in a unit's port delays. A unit laid out alone has its registers clocked
 # through its own tree, about 500 ps after the ideal edge, while the registers of its neighbours in
@@ -77,25 +88,18 @@ if {!$is_top} {
   set reference [list -reference_pin $tree_pin]
 }
 
-# Set input and output delays, the reset's included
-if {[llength $top_inputs] > 0} {
-  set_input_delay -clock clk -max [expr {$top_in_max_share * $clk_period}] {*}$reference \
-    $top_inputs
-  set_input_delay -clock clk -min [expr {$top_in_min_share * $clk_period}] {*}$reference \
-    $top_inputs
+# Set input and output delays, the reset's included. The top's inputs may change from a share
+# of the period after the edge, an input between units from the output hold of its driver.
+foreach {budget ports} [array get input_groups] {
+  set_input_delay -clock clk -max [expr {[lindex $budget 1] * $clk_period}] {*}$reference $ports
+  if {[lindex $budget 0] eq "top"} {
+    set_input_delay -clock clk -min [expr {$top_in_min_share * $clk_period}] {*}$reference $ports
+  } else {
+    set_input_delay -clock clk -min $out_hold {*}$reference $ports
+  }
 }
-if {[llength $unit_inputs] > 0} {
-  set_input_delay -clock clk -max [expr {(1.0 - $unit_in_share) * $clk_period}] {*}$reference \
-    $unit_inputs
-  set_input_delay -clock clk -min $out_hold {*}$reference $unit_inputs
-}
-if {[llength $top_outputs] > 0} {
-  set_output_delay -clock clk -max [expr {$top_out_max_share * $clk_period}] {*}$reference \
-    $top_outputs
-}
-if {[llength $unit_outputs] > 0} {
-  set_output_delay -clock clk -max [expr {(1.0 - $unit_out_share) * $clk_period}] \
-    {*}$reference $unit_outputs
+foreach {budget ports} [array get output_groups] {
+  set_output_delay -clock clk -max [expr {[lindex $budget 1] * $clk_period}] {*}$reference $ports
 }
 set_output_delay -clock clk -min [expr {-$out_hold}] {*}$reference [all_outputs]
 
