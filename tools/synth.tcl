@@ -76,6 +76,10 @@ set_design_rules -same_polarity
 # Name the reset, which every top and unit takes as rst_n
 set_reset_inputs rst_n
 set_thread_count $opt(-threads)
+
+# Port delays of a unit count from the clock at its registers, which this tool times only on a
+# virtual clock
+set ports_on_virtual_clock 1
 read_sdc $opt(-sdc)
 
 # Build
