@@ -80,28 +80,36 @@ foreach {budget ports} [array get output_groups] {
 # through its own tree, about 500 ps after the ideal edge, while the registers of its neighbours in
 # the whole design sit on the same balanced tree. Its port delays are therefore given from the
 # clock at one of its own flip-flops, which is the ideal edge until the tree is built. The top's
-# ports meet the outside world and keep the ideal edge.
+# ports meet the outside world and keep the ideal edge. Synthesis estimates the tree itself and
+# does not read a reference pin, so its script sets ports_on_virtual_clock, and the port delays
+# then go on a virtual clock of the same period, which it times from the edge at the registers.
+set port_clock clk
 set reference {}
 if {!$is_top} {
-  set tree_pin [lindex [get_pins -of_objects [all_registers -edge_triggered] \
-    -filter "lib_pin_name==CLK"] 0]
-  set reference [list -reference_pin $tree_pin]
+  if {[info exists ports_on_virtual_clock] && $ports_on_virtual_clock} {
+    create_clock -name clk_ports -period $clk_period
+    set port_clock clk_ports
+  } else {
+    set tree_pin [lindex [get_pins -of_objects [all_registers -edge_triggered] \
+      -filter "lib_pin_name==CLK"] 0]
+    set reference [list -reference_pin $tree_pin]
+  }
 }
 
 # Set input and output delays, the reset's included. The top's inputs may change from a share
 # of the period after the edge, an input between units from the output hold of its driver.
 foreach {budget ports} [array get input_groups] {
-  set_input_delay -clock clk -max [expr {[lindex $budget 1] * $clk_period}] {*}$reference $ports
+  set_input_delay -clock $port_clock -max [expr {[lindex $budget 1] * $clk_period}] {*}$reference $ports
   if {[lindex $budget 0] eq "top"} {
-    set_input_delay -clock clk -min [expr {$top_in_min_share * $clk_period}] {*}$reference $ports
+    set_input_delay -clock $port_clock -min [expr {$top_in_min_share * $clk_period}] {*}$reference $ports
   } else {
-    set_input_delay -clock clk -min $out_hold {*}$reference $ports
+    set_input_delay -clock $port_clock -min $out_hold {*}$reference $ports
   }
 }
 foreach {budget ports} [array get output_groups] {
-  set_output_delay -clock clk -max [expr {[lindex $budget 1] * $clk_period}] {*}$reference $ports
+  set_output_delay -clock $port_clock -max [expr {[lindex $budget 1] * $clk_period}] {*}$reference $ports
 }
-set_output_delay -clock clk -min [expr {-$out_hold}] {*}$reference [all_outputs]
+set_output_delay -clock $port_clock -min [expr {-$out_hold}] {*}$reference [all_outputs]
 
 # Drive and load the ports
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
