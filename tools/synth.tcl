@@ -76,6 +76,10 @@ set_design_rules -same_polarity
 # Name the reset, which every top and unit takes as rst_n
 set_reset_inputs rst_n
 set_thread_count $opt(-threads)
+
+# Port delays of a unit count from the clock at its registers, which this tool times only on a
+# virtual clock
+set ports_on_virtual_clock 1
 read_sdc $opt(-sdc)
 
 # Build
@@ -106,5 +110,15 @@ report_checks -path_count 10
 puts ""
 puts "Worst endpoints under ideal clocks from register to register:"
 report_checks -from [all_registers] -to [all_registers] -path_count $opt(-paths) -format end
+
+# Port paths, which the budgets between units decide
+puts ""
+puts "Worst endpoints under ideal clocks from the inputs:"
+report_checks -from [all_inputs -no_clocks] -path_count 40 -format end
+report_checks -from [all_inputs -no_clocks] -path_count 3
+puts ""
+puts "Worst outputs under ideal clocks:"
+report_checks -to [all_outputs] -path_count 40 -format end
+report_checks -to [all_outputs] -path_count 3
 
 puts "==== end"
