@@ -281,6 +281,7 @@ module tb_splitter;
   int unsigned     reissue_rate;
   int unsigned     realloc_gate;
   bit              stall_free       [  STREAMS];
+  int unsigned     stall_pass       [  STREAMS];
   int unsigned     tag_pool_limit;
   int unsigned     blk_pool_limit;
 
@@ -771,10 +772,13 @@ module tb_splitter;
   task automatic release_reads();
     int unsigned done_slots[$];
     foreach (outstanding[slot]) begin
+      bit stalled;
+      stalled = outstanding[slot].flush && stall_free[outstanding[slot].stream];
       if ((outstanding[slot].release_at <= cycle) &&
           (!outstanding[slot].reissue_asked || outstanding[slot].reissued) &&
-          !(outstanding[slot].flush && stall_free[outstanding[slot].stream])) begin
+          (!stalled || (stall_pass[outstanding[slot].stream] != 0))) begin
         done_slots.push_back(slot);
+        if (stalled) stall_pass[outstanding[slot].stream]--;
       end
     end
     foreach (done_slots[i]) begin
@@ -1107,6 +1111,7 @@ module tb_splitter;
     reissue_rate = 0;
     realloc_gate = 100;
     for (int s = 0; s < STREAMS; s++) stall_free[s] = 1'b0;
+    for (int s = 0; s < STREAMS; s++) stall_pass[s] = 0;
     tag_pool_limit = TAGS;
     blk_pool_limit = BLOCKS;
   endtask
@@ -1586,6 +1591,19 @@ module tb_splitter;
     if (flush_held[0] != FLUSH_LIMIT) begin
       fail($sformatf(
            "stalled halted stream holds %0d flush reads, expected %0d", flush_held[0], FLUSH_LIMIT
+           ));
+    end
+
+    // Free one held flush read and expect its place to be taken again
+    stall_pass[0] = 1;
+    repeat (STALL_WAIT) @(posedge clk);
+    $display("[%0d] after one free the stalled stream holds %0d flush reads (expected %0d)", cycle,
+             flush_held[0], FLUSH_LIMIT);
+    if ((stall_pass[0] != 0) || (flush_held[0] != FLUSH_LIMIT)) begin
+      fail($sformatf(
+           "stalled halted stream holds %0d flush reads after one free, expected %0d",
+           flush_held[0],
+           FLUSH_LIMIT
            ));
     end
     @(negedge clk);
