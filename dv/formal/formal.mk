@@ -33,6 +33,11 @@ $(eval $(call formal_job,tags,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL
 $(eval $(call formal_job,space,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/space.sby), \
   p3_write_in_read p3_progress_falls))
 
+# The completion ready is proved on the whole top, whose induction needs only the units'
+# initialization flags
+$(eval $(call formal_job,ready,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/ready.sby), \
+  p3_cpl_ready_kept ready_units_done))
+
 # The release order is proved by PDR, which has not converged within 600 s, so make formal gives
 # it a shorter limit. The grant bound is checked to a fixed depth instead.
 FORMAL_RELEASE_TIMEOUT ?= 240
@@ -63,3 +68,32 @@ formal:
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_request $(FORMAL_INNER) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_output $(FORMAL_OUTER) || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
+
+# Checks outside CI, which take far longer than make formal is given. The splitter's first
+# descriptor of two reads is issued near step 17, and the symbolic byte first leaves the top at
+# step 52. The splitter checks count only if that descriptor is reached.
+FORMAL_FULL_TIMEOUT ?= 5400
+FORMAL_SPLIT := p1_cut_owned p1_cut_in_order p1_cut_framed p1_cut_bounds p1_cut_queue_fit \
+  p3_reserve_beats p3_reserve_covers p3_reissue_same
+FORMAL_FULL_CHECKS := formal_reach_cut $(addprefix formal_,$(FORMAL_SPLIT)) formal_reach_output \
+  formal_p1_byte_once
+
+.PHONY: formal-full
+formal-full:
+	@rm -f $(addprefix $(RESULTS)/,$(FORMAL_FULL_CHECKS))
+	@mkdir -p $(RESULTS)
+	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_cut.sby $(FORMAL_WORK)/reach_cut $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_cut.sby) \
+	  reach_cut || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/split.sby $(FORMAL_WORK)/split $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split.sby) \
+	  $(FORMAL_SPLIT) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_SPLIT) || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_output.sby $(FORMAL_WORK)/reach_output $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_output.sby) \
+	  reach_output || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/byte_deep.sby $(FORMAL_WORK)/byte_deep $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/byte_deep.sby) \
+	  p1_byte_once || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_output p1_byte_once || true
+	@$(SUMMARIZE) formal-full $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_FULL_CHECKS)

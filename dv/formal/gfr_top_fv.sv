@@ -378,11 +378,15 @@ module gfr_top_fv
   end
 
 `ifndef GFR_REACH_REQUEST
+`ifndef GFR_REACH_OUTPUT
+`ifndef GFR_READY
   always_comb begin
     if (rst_n) begin
       p1_byte_once : assert (byte_ok && frame_ok);
     end
   end
+`endif
+`endif
 `endif
 
   // Show how deep a stage lies, as a failure of its negation
@@ -390,6 +394,35 @@ module gfr_top_fv
   always_comb begin
     if (rst_n) begin
       reach_request : assert (!(rd_req_valid && rd_req_ready));
+    end
+  end
+`endif
+
+`ifdef GFR_REACH_OUTPUT
+  always_comb begin
+    if (rst_n) begin
+      reach_output : assert (!(out_here && (out_beat == (track_offset >> 5))));
+    end
+  end
+`endif
+
+  // Keep the completion ready once initialization has ended
+`ifdef GFR_READY
+  logic ready_seen;
+  logic units_ready;
+
+  always_ff @(posedge clk) begin
+    ready_seen <= cpl_ready && u_top.rst_sync_n;
+  end
+
+  assign units_ready = u_top.intake_init_done && u_top.tag_init_done && u_top.alloc_init_done &&
+      u_top.check_init_done && u_top.sb_init_done && u_top.rel_init_done &&
+      u_top.eg_init_done && u_top.tmo_init_done;
+
+  always_comb begin
+    if (u_top.rst_sync_n) begin
+      p3_cpl_ready_kept : assert (!ready_seen || cpl_ready);
+      ready_units_done : assert (!u_top.init_done || units_ready);
     end
   end
 `endif
