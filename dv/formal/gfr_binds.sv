@@ -145,3 +145,28 @@ bind gfr_check_verdict gfr_space_props #(
     .cpl_cw_valid   (cpl_cw_valid),
     .cpl_cw         (cpl_cw)
 );
+
+bind gfr_req_splitter gfr_split_props #(
+    .STREAMS    (STREAMS),
+    .FUNCS      (FUNCS),
+    .SLOTS      (CFG.tags),
+    .DATA_BYTES (CFG.data_bytes),
+    .BLOCK_BYTES(CFG.block_bytes),
+    .MAX_MRRS   (CFG.max_mrrs)
+) u_split_props (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .stream_cfg     (stream_cfg),
+    .func_quiesce   (func_quiesce),
+    .func_free_valid(func_free_valid),
+    .func_free_func (func_free_func),
+    .pop_rd_valid   (pop_rd_valid),
+    .pop_rd_stream  (pop_rd_stream),
+    .pop_rd_desc    (pop_rd_desc),
+    .issue_valid    (issue_valid),
+    .issue          (issue),
+    .rd_req_addr    (rd_req.addr),
+    .rd_req_length  (rd_req.length),
+    .slot_free_valid(slot_free_valid),
+    .slot_free_slot (slot_free.slot)
+);
