@@ -361,7 +361,20 @@ fan-out there.
 met the clock by the layout estimate with 17 ps to spare, and under ideal clocks showed -827 ps on
 ``u_scoreboard.slot_func`` from the issue broadcast. The scoreboard now writes each slot's function
 from a local copy of the issue one cycle later, and its free step looks at the write still on its
-way. The run after that change gives the figures of the table above and below:
+way. The run after that change met the clock by the layout estimate with 73 ps to spare (608,043
+cells, 114,129 registers, area 162,788, 412 s) and showed -860 ps under ideal clocks. Every one of
+the 400 worst endpoints of that run was a bit of the scoreboard's per-slot state (``slot_fresh``,
+``flush_pending``) decoded from the slot field of ``u_req_splitter.u_issue.out_issue``. That register
+fed every unit that takes the issue broadcast and, in the scoreboard alone, three 512-way decodes,
+so the figure was the delay of one unbuffered net of some thousands of loads.
+
+Two changes followed. The splitter's output register now has one copy for each unit that takes the
+broadcast, loaded in the same cycle from the same logic and held apart by the ``keep`` attribute.
+The netlist of the run below holds all six copies, 258 bits each (1,548 registers), and six copies
+of the valid bit, while ``out_issue`` keeps only the 9 bits that the splitter itself reads. The
+scoreboard registers its copy, and writes its length RAM, fresh bits, pending flush bits and slot
+functions from that register one cycle after the issue. The run after these changes gives the
+figures of the table above and below:
 
 .. list-table::
    :header-rows: 1
@@ -374,21 +387,45 @@ way. The run after that change gives the figures of the table above and below:
      - Worst slack under ideal clocks (ps)
      - Run time
    * - ``make synth``, large build, final RTL
-     - 608,043
-     - 114,129
-     - 162,788
-     - 73
-     - -860
-     - 412 s
+     - 612,291
+     - 115,493
+     - 163,508
+     - 57
+     - -342
+     - 1,741 s
 
-No endpoint of the three rows above is among the 400 worst of this run under ideal clocks. Every
-one of those 400 is a bit of the scoreboard's per-slot state (``slot_fresh``, ``flush_pending``)
-decoded from the slot field of ``u_req_splitter.u_issue.out_issue``. That register feeds every
-unit that takes the issue broadcast and, in the scoreboard alone, three 512-way decodes, so the
-ideal-clock figure is the delay of one unbuffered net of some thousands of loads. The layout
-estimate, which buffers it, meets the clock with 73 ps to spare. The large build is laid out unit
-by unit, so no layout run holds this net whole, and the ideal-clock figure is listed as missed in
-the README.
+The run time was taken on a machine shared with other heavy jobs. By the layout estimate the worst
+path runs from ``u_release_seq.cur_onehot`` to ``u_release_seq.take_result``. No endpoint of the
+three rows above, no scoreboard per-slot bit and no broadcast copy is among the 200 worst endpoints
+under ideal clocks. These remain, by source and endpoint net:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Worst slack under ideal clocks (ps)
+   * - ``u_cpl_check.u_events.u_cancel_pick`` member pointers
+     - ``u_cpl_check.u_events.u_cancel_func_ram.rdata``
+     - -342
+   * - ``u_reconfig.blk_quota_q``, ``u_req_splitter.u_room.st_func_q``
+     - ``u_req_splitter.u_pick.p1_*`` (the P1 pick registers)
+     - -232
+   * - ``u_cpl_check.u_events.ev_tag``
+     - ``ev_tag`` and the address pins of ``u_event_ctx_ram``
+     - -199
+   * - ``u_regs.st_func_q``
+     - ``u_req_splitter.u_room.mrrs_ok_q``, ``u_req_splitter.st_next``
+     - -149
+   * - ``u_scoreboard.u_flush_pick.u_group_arb.pointer``
+     - the same pointer
+     - -38
+
+The first and third rows are the checker's cancel pick and event stage, the second and fourth the
+splitter's pick from the headroom and settings registers, and the last the group pointer of the
+scoreboard's flush pick, which ``make synth-unit UNIT=gfr_scoreboard`` shows at -95 ps before the
+change and -90 ps after it. The large build is laid out unit by unit, so these figures are those of
+unbuffered nets, and the ideal-clock figure is still listed as missed in the README.
 
 The units were also synthesized alone after their fixes. ``make synth-unit UNIT=gfr_release_seq``
 shows a worst slack of -2.8 ps under ideal clocks, at a single endpoint, on the path from the
@@ -418,6 +455,10 @@ registers, which is also the unit's tightest path by the layout estimate. Three 
 of the reissue tree, which now takes groups of 16 (-171 ps before), the per-stream busy count, which
 now counts a cancel one cycle late, and the first cut, which now looks up the function's MRRS one
 stage early (-145 ps before).
+After the broadcast copies were added and the pick and the per-stream counts moved into
+``gfr_split_pick`` and ``gfr_split_count``, the same target meets the clock by the layout estimate
+with 16 ps to spare and shows -204 ps under ideal clocks, -68 ps from register to register on the
+same pick path, now into ``u_pick.p1_kind``.
 
 ``make synth-unit UNIT=gfr_tag_mgr`` shows 37 ps under ideal clocks after the changes, on the
 per-function tag counts from the ``alloc_valid`` port, and 41 ps before, on the same counts from
@@ -693,6 +734,12 @@ build before that change passed as well (263,216 cells, setup 86 ps and hold 55 
 corner, setup 448 ps and hold 6.4 ps at the fast corner). Its hold slack at the fast corner,
 3.5 ps in the last run, is the thinnest of every run.
 
+The rows of the small build, ``gfr_scoreboard`` and ``gfr_req_splitter`` became earlier when the
+issue broadcast was copied per unit, the scoreboard took its issue from a register and the
+splitter's pick and read counts moved into ``gfr_split_pick`` and ``gfr_split_count``. These
+three have not been laid out since. The package constants added for the copies change no other
+unit.
+
 .. list-table::
    :header-rows: 1
 
@@ -727,7 +774,7 @@ corner, setup 448 ps and hold 6.4 ps at the fast corner). Its hold slack at the 
    * - ``gfr_top`` (small)
      - ``make pnr BUILD=1``
      - Second
-     - Current
+     - Earlier
      - 262,253
      - 21
      - 52,241
@@ -755,7 +802,7 @@ corner, setup 448 ps and hold 6.4 ps at the fast corner). Its hold slack at the 
    * - ``gfr_scoreboard``
      - ``make pnr UNIT=gfr_scoreboard``
      - Second
-     - Current
+     - Earlier
      - 22,673
      - 8
      - 5,343
@@ -909,7 +956,7 @@ corner, setup 448 ps and hold 6.4 ps at the fast corner). Its hold slack at the 
    * - ``gfr_req_splitter``
      - ``make pnr UNIT=gfr_req_splitter``
      - Second
-     - Current
+     - Earlier
      - 131,133
      - 12
      - 21,962

@@ -63,7 +63,8 @@ the versions, are listed in `tools/README.rst`.
 
 ## Release 1.0
 
-Release 1.0 is not yet marked. Its final RTL has passed the release checks:
+Release 1.0 is not yet marked. Its RTL has passed the release checks, with the exceptions named
+under Known issues:
 
 - layout of the small build whole and of each of the 15 units of the large build at 575 MHz, at
   the slow and fast corners, with every net routed and no router DRC violation (`make pnr`);
@@ -126,9 +127,9 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Grants with only two streams ready, single-grant turns, weights 1:1 and 1:3 | 1 a cycle | 1.000 on every build | `make unit_release_rate unit_release_rate_small` |
 | Grants across 64 streams (16 small) of done one-beat reads, banks always granting | 1 a cycle | 1.000 on every build | `make unit_release unit_release_small` |
 | Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9947 leaving; small 0.9908 and 0.9908 | `make tb_split_rate_func_large tb_split_rate_func_small` |
-| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 73 ps to spare, 608,043 cells, 121 macros | `make synth` |
-| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -860 ps, every listed endpoint on the scoreboard's decodes of the issue broadcast's slot: missed | `make synth` |
-| Layout, each large-build unit and the small build whole, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the final RTL: the small build whole and each of the 15 units (`gfr_req_splitter` with a setup repair margin of 20 ps); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
+| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 57 ps to spare, 612,291 cells, 121 macros | `make synth` |
+| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -342 ps, on the checker's cancel pick and the splitter's pick: missed | `make synth` |
+| Layout, each large-build unit and the small build whole, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes: the small build whole and each of the 15 units, the splitter, the scoreboard and the small build on RTL before the broadcast copies (`gfr_req_splitter` with a setup repair margin of 20 ps); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist (15 units and the small build) | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) | `make gls` |
 | Line and branch coverage over `rtl/`, macro models excluded | at least 90 % each | lines 99.7 %, branches 99.1 % | `make coverage` |
@@ -144,13 +145,16 @@ layout runs with each figure, and the netlist simulation.
 ## Known issues
 
 - The large build is laid out unit by unit, as planned, and not whole. Under ideal clocks its
-  synthesis shows -860 ps, and every endpoint listed is a bit of the scoreboard's per-slot state
-  decoded from the slot field of the issue broadcast, one register that feeds every unit that
-  takes the broadcast and three 512-way decodes in the scoreboard. The synthesis estimate of the
-  layout, which buffers that net, meets the clock with 73 ps to spare, but no layout run holds the
-  net whole. The scoreboard's function write was moved a cycle later to take one of the three
-  decodes off it (-827 ps before, with 17 ps by the estimate). This is the second attempt at the
-  figure.
+  synthesis shows -342 ps, from the checker's cancel pick into its cancel function RAM (-342 ps),
+  from the function and stream settings registers into the splitter's pick stage (-232 ps) and
+  from the checker's event tag into its context RAM (-199 ps). The synthesis estimate of the
+  layout, which buffers these nets, meets the clock with 57 ps to spare. The issue broadcast,
+  which set the earlier figure of -860 ps, now has one register copy for each unit that takes it,
+  and the scoreboard decodes its slot a cycle later from a register of its own. The egress still
+  decodes the slot of its copy into its per-slot done bits in the issue cycle.
+- The layouts, equivalence proofs and netlist simulation of `gfr_req_splitter`, `gfr_scoreboard`
+  and the small build whole were run before the issue broadcast was copied per unit and the
+  splitter's pick and read counts were moved into units of their own, and have not been run again.
 - `gfr_req_splitter` meets setup at the slow corner in layout only with a setup repair margin of
   20 ps in `pnr/config.mk`. Without it the path from its `func_cfg` port through the P1 pick
   missed by 5.7 ps, under the unit's input budget of 30 % of the period. In the whole design
