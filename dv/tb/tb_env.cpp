@@ -700,12 +700,30 @@ bool Env::check_counters(bool exact_reads) {
   expect_counter_range(bank, GFR_EVT_CPL_UR, st.ur, st.ur + st.maybe, "cpl_ur");
   expect_counter_range(bank, GFR_EVT_CPL_CA, st.ca, st.ca + st.maybe, "cpl_ca");
   expect_counter_range(bank, GFR_EVT_CPL_POISONED, st.poisoned, st.poisoned + st.maybe, "cpl_poisoned");
-  expect_counter(bank, GFR_EVT_CPL_UNEXPECTED, st.bogus[BOGUS_UNEXPECTED], "cpl_unexpected");
-  expect_counter(bank, GFR_EVT_CPL_WRONG_REQ, st.bogus[BOGUS_WRONG_REQ], "cpl_wrong_req");
-  const uint64_t missized = st.bogus[BOGUS_BYTE_COUNT] + st.bogus[BOGUS_LOWER_ADDR] + st.bogus[BOGUS_LENGTH] +
-                            st.bogus[BOGUS_BOUNDARY] + st.bogus[BOGUS_OUT_OF_ORDER] +
-                            st.bogus[BOGUS_ZERO_LENGTH];
-  expect_counter(bank, GFR_EVT_CPL_MISSIZED, missized, "cpl_missized");
+
+  // A discarded copy whose tag a reset or an abort may have quarantined counts as its kind or as
+  // late, and the completions behind it may find the tag freed and count as unexpected
+  const unsigned missized_kinds[] = {BOGUS_BYTE_COUNT, BOGUS_LOWER_ADDR, BOGUS_LENGTH,
+                                     BOGUS_BOUNDARY,   BOGUS_OUT_OF_ORDER, BOGUS_ZERO_LENGTH};
+  uint64_t missized = 0;
+  uint64_t missized_maybe = 0;
+  for (unsigned kind : missized_kinds) {
+    missized += st.bogus[kind];
+    missized_maybe += st.bogus_maybe[kind];
+  }
+  uint64_t copies_maybe = 0;
+  for (unsigned kind = 0; kind < BOGUS_KINDS; ++kind) copies_maybe += st.bogus_maybe[kind];
+  if (copies_maybe + st.maybe_free + st.orphans > 0) {
+    note("%llu discarded copies may count as late, %llu completions behind them may count as unexpected, %llu "
+         "dropped after their tag was given to a new read",
+         static_cast<unsigned long long>(copies_maybe), static_cast<unsigned long long>(st.maybe_free),
+         static_cast<unsigned long long>(st.orphans));
+  }
+  expect_counter_range(bank, GFR_EVT_CPL_UNEXPECTED, st.bogus[BOGUS_UNEXPECTED],
+                       st.bogus[BOGUS_UNEXPECTED] + st.maybe_free, "cpl_unexpected");
+  expect_counter_range(bank, GFR_EVT_CPL_WRONG_REQ, st.bogus[BOGUS_WRONG_REQ],
+                       st.bogus[BOGUS_WRONG_REQ] + st.bogus_maybe[BOGUS_WRONG_REQ], "cpl_wrong_req");
+  expect_counter_range(bank, GFR_EVT_CPL_MISSIZED, missized, missized + missized_maybe, "cpl_missized");
   if (exact_reads) {
     expect_counter(bank, GFR_EVT_READ_REISSUED, st.reissues, "read_reissued");
     if (expect.abort_used) {
@@ -714,7 +732,19 @@ bool Env::check_counters(bool exact_reads) {
     } else {
       expect_counter(bank, GFR_EVT_READ_TIMEOUT, st.reissues, "read_timeout");
     }
-    expect_counter_range(bank, GFR_EVT_CPL_LATE, st.late, st.late + st.maybe, "cpl_late");
+    const uint64_t late_low = st.late > st.maybe_free ? st.late - st.maybe_free : 0;
+    expect_counter_range(bank, GFR_EVT_CPL_LATE, late_low, st.late + st.maybe + copies_maybe, "cpl_late");
+
+    // Every copy counted either way is discarded, as its kind or as late
+    const uint64_t discarded = static_cast<uint64_t>(counter(bank, GFR_EVT_CPL_UNEXPECTED)) +
+                               counter(bank, GFR_EVT_CPL_WRONG_REQ) + counter(bank, GFR_EVT_CPL_MISSIZED) +
+                               counter(bank, GFR_EVT_CPL_LATE);
+    const uint64_t discarded_low =
+        st.bogus[BOGUS_UNEXPECTED] + st.bogus[BOGUS_WRONG_REQ] + missized + st.late + copies_maybe;
+    if (discarded < discarded_low || discarded > discarded_low + st.maybe) {
+      error("discarded completions add up to %llu, expected %llu to %llu", static_cast<unsigned long long>(discarded),
+            static_cast<unsigned long long>(discarded_low), static_cast<unsigned long long>(discarded_low + st.maybe));
+    }
   }
   const uint32_t issued = counter(bank, GFR_EVT_READ_ISSUED);
   const bool issued_exact = issued == static_cast<uint32_t>(reads) || issued == static_cast<uint32_t>(st.requests);

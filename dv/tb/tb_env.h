@@ -116,6 +116,10 @@ struct Flow {
   uint64_t issue_cycle = 0;
   gfr_ref::ReadOutcome outcome;
   std::deque<Packet> packets;
+
+  // A copy of this flow may have been discarded as late, taking bytes off a quarantined tag's
+  // count, so the tag may be free before the flow's last completion
+  bool may_free = false;
 };
 
 struct CompleterStats {
@@ -133,6 +137,17 @@ struct CompleterStats {
   // Completions that the engine may either take or discard as late, depending on when a
   // function reset or a stream abort reached it
   uint64_t maybe = 0;
+
+  // Discarded copies that count as their kind or as late, depending on whether a function reset
+  // or a stream abort had quarantined their tag
+  uint64_t bogus_maybe[BOGUS_KINDS] = {};
+
+  // Completions that may find their tag freed early by a late copy ahead of them, and count as
+  // unexpected instead of late or taken
+  uint64_t maybe_free = 0;
+
+  // Completions not sent because the engine gave their tag to a new read first
+  uint64_t orphans = 0;
 };
 
 // PCIe controller: request port and non-posted credit limit
@@ -188,6 +203,8 @@ class Completer {
  private:
   void finish_flow(Env& env, Flow& flow);
   void start_packet(Env& env);
+  unsigned drop_orphans(Env& env, unsigned tag);
+  void count_copy(Env& env);
 
   std::vector<std::unique_ptr<Flow>> flows_;
   std::vector<unsigned> tag_pending_;

@@ -149,7 +149,7 @@ void Completer::accept(Env& env, const Request& request) {
   const bool tag_in_range = request.tag >= TAG_BASE && request.tag < TAG_BASE + CFG.tags;
   if (!tag_in_range) {
     env.error("read request tag %u outside the issued range", request.tag);
-  } else if (tag_pending_[request.tag] > 0) {
+  } else if (tag_pending_[request.tag] > drop_orphans(env, request.tag)) {
     env.error("tag %u issued again while %u of its completions are still to come", request.tag,
               tag_pending_[request.tag]);
   }
@@ -335,6 +335,35 @@ void Completer::inject_unexpected(Env& env, unsigned tag, uint64_t when) {
   flows_.push_back(std::move(flow));
 }
 
+// Drop the completions still queued on a tag that a late copy may have freed early, since the
+// engine has now given the tag to a new read. Returns how many of the tag's completions may
+// still be counted as pending, which is the one on the port if it is one of them.
+unsigned Completer::drop_orphans(Env& env, unsigned tag) {
+  unsigned dropped = 0;
+  for (auto& flow : flows_) {
+    if (flow->tag != tag || !flow->may_free || flow->packets.empty()) continue;
+    dropped += static_cast<unsigned>(flow->packets.size());
+    flow->packets.clear();
+    flow->records = false;
+  }
+  if (dropped > 0) {
+    tag_pending_[tag] -= std::min(tag_pending_[tag], dropped);
+    stats.orphans += dropped;
+    env.note("tag %u given to a new read at cycle %llu after a late copy used up its quarantine, %u completions of "
+             "the old read dropped",
+             tag, static_cast<unsigned long long>(env.cycle), dropped);
+  }
+  const bool on_port = active_ && active_flow_ != nullptr && active_flow_->tag == tag && active_flow_->may_free;
+  return on_port ? 1 : 0;
+}
+
+// Bytes that a completion takes off a quarantined tag's count
+static uint32_t late_bytes(const Packet& packet) {
+  if (packet.length_dw == 0) return 0;
+  const uint32_t payload = packet.length_dw * 4 - (packet.lower_addr & 3);
+  return std::min(payload, packet.byte_count);
+}
+
 bool Completer::retime(uint64_t read_addr, unsigned issue, uint64_t ready) {
   for (auto& flow : flows_) {
     if (flow->read_addr == read_addr && flow->issue == issue && !flow->packets.empty()) {
@@ -486,7 +515,7 @@ void Completer::observe(Env& env) {
     }
   }
   if (packet_.bogus != BOGUS_NONE) {
-    stats.bogus[packet_.bogus]++;
+    count_copy(env);
     last_bogus = packet_;
   } else if (maybe) {
     stats.maybe++;
@@ -501,8 +530,42 @@ void Completer::observe(Env& env) {
   } else {
     stats.good++;
   }
+  if (packet_.bogus == BOGUS_NONE && active_flow_ != nullptr && active_flow_->may_free && (maybe || packet_.late)) {
+    stats.maybe_free++;
+  }
   if (active_flow_ != nullptr && active_flow_->packets.empty()) finish_flow(env, *active_flow_);
   if (active_flow_ != nullptr && !active_flow_->burst) active_flow_ = nullptr;
+}
+
+// Count a discarded copy. The tag check comes before the others, so a copy whose tag a function
+// reset or a stream abort has quarantined counts as late, and its payload comes off the tag's
+// count, which can then run out ahead of the read's own completions.
+void Completer::count_copy(Env& env) {
+  const unsigned kind = packet_.bogus;
+  Flow* flow = active_flow_;
+  if (kind == BOGUS_UNEXPECTED || packet_.late || flow == nullptr) {
+    stats.bogus[kind]++;
+    return;
+  }
+
+  // Find the read the copy belongs to
+  gfr_ref::DescEntry* desc = env.ref.find(flow->read_addr);
+  auto it = desc == nullptr ? decltype(desc->reads.end())() : desc->reads.find(flow->read_addr);
+  const bool stale = desc == nullptr || it == desc->reads.end() || it->second.issues != flow->issue;
+
+  // Sort it by what the tag can be at the engine
+  const bool sure_late =
+      !stale && desc->doom == gfr_ref::DOOM_SURE && start_cycle_ > env.reset_grace_end_[desc->desc.func];
+  const bool may_late =
+      stale || desc->doom != gfr_ref::DOOM_NONE || env.ref.abort_allowed(desc->desc.stream);
+  if (sure_late) {
+    stats.late++;
+  } else if (may_late) {
+    stats.bogus_maybe[kind]++;
+  } else {
+    stats.bogus[kind]++;
+  }
+  if ((sure_late || may_late) && late_bytes(packet_) > 0) flow->may_free = true;
 }
 
 //
