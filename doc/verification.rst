@@ -28,7 +28,11 @@ TUSER error code and user field, including the null beats and the abort and rese
 beat that differs from the prediction in any field or byte fails the test. A beat marked with no
 error is also compared byte by byte with host memory. At the end of a test the harness drains
 every stream, checks that no descriptor is left and compares the statistics counters with its own
-count of descriptors, reads, reissues and discarded completions.
+count of descriptors, reads, reissues and discarded completions. A discarded copy that the
+completer sends for a read that a stream abort or a function reset may already have quarantined
+is allowed to count as late instead of as its own kind, because the tag check comes first. Its
+payload then comes off the tag's count, so the read's completions behind it are allowed to count
+as unexpected. Every such copy must still be counted as discarded.
 
 The tests that measure a target print the figure and fail below it. The figures are given in the
 README with the test that measured them.
@@ -97,6 +101,9 @@ Each test runs on the large and small builds unless the table says otherwise, as
      - A stream abort with a stalled consumer
    * - ``abort_late_reissue``
      - A late completion for an aborted read
+   * - ``abort_late_copy``
+     - A mis-sized copy ahead of the two completions of an aborted 128-byte read. The copy and the
+       first completion count as late, and the second finds its tag freed and counts as unexpected
    * - ``live_change_rate``
      - Every other stream's rate across a quota change and a function reset
    * - ``random_live``

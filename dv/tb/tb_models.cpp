@@ -543,7 +543,7 @@ void Completer::observe(Env& env) {
 void Completer::count_copy(Env& env) {
   const unsigned kind = packet_.bogus;
   Flow* flow = active_flow_;
-  if (kind == BOGUS_UNEXPECTED || packet_.late || flow == nullptr) {
+  if (kind == BOGUS_UNEXPECTED || flow == nullptr) {
     stats.bogus[kind]++;
     return;
   }

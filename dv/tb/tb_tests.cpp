@@ -22,6 +22,7 @@ bool test_abort_second(Env& env);
 bool test_halt_clear(Env& env);
 bool test_abort_flush_slots(Env& env);
 bool test_abort_late_reissue(Env& env);
+bool test_abort_late_copy(Env& env);
 bool test_sweep_latency(Env& env);
 bool test_throughput_mrrs128(Env& env);
 
@@ -991,6 +992,7 @@ const Entry TESTS[] = {
     {"halt_clear", test_halt_clear},
     {"abort_flush_slots", test_abort_flush_slots},
     {"abort_late_reissue", test_abort_late_reissue},
+    {"abort_late_copy", test_abort_late_copy},
     {"live_change_rate", test_live_change_rate},
     {"random_live", test_random_live},
     {"func_reset_egress", test_func_reset_egress},

@@ -728,4 +728,86 @@ bool test_abort_late_reissue(Env& env) {
   return env.check_counters(true);
 }
 
+
+// A copy of a completion for a read that an abort has quarantined is discarded as late, and its
+// payload comes off the tag's count. The copy and the read's first completion use up its 128
+// bytes, so the tag is free when the second completion comes, which is unexpected.
+bool test_abort_late_copy(Env& env) {
+  env.completer.cfg.rcb = 64;
+  env.completer.cfg.delay_min = 40;
+  env.completer.cfg.delay_max = 80;
+  env.consumer.window.assign(TDEST_STREAMS, 512);
+  if (!start(env)) return false;
+  short_timeouts(env, 1000);
+  const unsigned stream = 1;
+  const unsigned func = env.ref.stream_func(stream);
+  if (!set_stream(env, stream, GFR_POLICY_ABORT, 4)) return false;
+  env.allow_reissue = false;
+  env.allow_abort(stream);
+
+  // Hold both completions of the read, behind a copy of the first at a wrong lower address
+  const Descriptor read = env.make_desc(stream, 128, 0);
+  Packet last;
+  bool issued = false;
+  env.completer.policy = [&](const Request& request, const gfr_ref::RequestView&) {
+    FaultPlan plan;
+    if (request.addr != read.addr) return plan;
+    plan.late = true;
+    plan.delay = HOLD_DELAY;
+    plan.bogus = BOGUS_LOWER_ADDR;
+    plan.bogus_piece = 0;
+    last.tag = request.tag;
+    last.req_id = request.req_id;
+    last.addr = request.addr + 64;
+    last.bytes = 64;
+    last.byte_count = 64;
+    last.lower_addr = static_cast<unsigned>(last.addr & 0x7F);
+    last.length_dw = 16;
+    last.final_piece = true;
+    issued = true;
+    return plan;
+  };
+  env.queue_desc(read);
+
+  // The read expires, the stream halts and the read leaves marked abort
+  if (!wait_halted(env, stream, expiry_bound())) return false;
+  check_halt_registers(env, func, 1, 0, 1);
+  if (!wait_stream_empty(env, stream, 100000, "output of the halted stream")) return false;
+  if (!issued) {
+    env.error("read 0x%llx was never requested", static_cast<unsigned long long>(read.addr));
+    return false;
+  }
+  env.note("read 0x%llx on tag %u ended by the abort, sending its copy and completions", static_cast<unsigned long long>(read.addr),
+           last.tag);
+
+  // Send the copy and both completions
+  const uint32_t late_before = env.counter(func, GFR_EVT_CPL_LATE);
+  const uint32_t unexpected_before = env.counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_CPL_UNEXPECTED);
+  const uint32_t missized_before = env.counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_CPL_MISSIZED);
+  if (!env.completer.retime(read.addr, 1, env.cycle + 10)) {
+    env.error("no held completions of read 0x%llx", static_cast<unsigned long long>(read.addr));
+    return false;
+  }
+  if (!env.run_until([&env] { return env.completer.idle(); }, 20000, "held completions sent")) return false;
+  env.run(100);
+  env.expect_counter(func, GFR_EVT_CPL_LATE, late_before + 2, "cpl_late of the copy and the first completion");
+  env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_CPL_UNEXPECTED, unexpected_before + 1,
+                     "cpl_unexpected of the second completion");
+  env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_CPL_MISSIZED, missized_before, "cpl_missized");
+
+  // The capture holds the second completion, because a late copy is not captured
+  const uint32_t info = env.reg_read(GFR_CPL_CAP_INFO);
+  if (!(info & GFR_CAP_VALID) || GFR_CAP_CAUSE(info) != 1) {
+    env.error("CPL_CAP_INFO 0x%08x, expected valid with cause 1", info);
+  }
+  const uint64_t header = completion_header(last);
+  for (unsigned i = 0; i < 2; ++i) {
+    const uint32_t want = static_cast<uint32_t>(header >> (32 * i));
+    const uint32_t value = env.reg_read(GFR_CPL_CAP_DATA(i));
+    if (value != want) env.error("CPL_CAP_DATA(%u) 0x%08x, expected 0x%08x", i, value, want);
+  }
+  if (!env.drain(100000)) return false;
+  return env.check_counters(false);
+}
+
 }  // namespace tb

@@ -96,6 +96,7 @@ TB_TESTS_BOTH := \
 	halt_clear \
 	abort_flush_slots \
 	abort_late_reissue \
+	abort_late_copy \
 	live_change_rate \
 	random_live \
 	func_reset_egress \
