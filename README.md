@@ -72,12 +72,10 @@ Release 1.0 is not yet marked. Its final RTL has passed the release checks:
   reset from X (`make gls`).
 
 Every feature listed above runs in top-level tests on both builds, and no data corruption or hang
-is known. The release is held because the large build's `random_live` test fails on one completion
-counter, with its cause not yet found (see Known issues). The targets that the design misses, the
-large build's clock under ideal clocks, the output rate with MRRS 128, the buffer return after a
-quota shrink and the time of `make ci`, are named with their best figures under Known issues, as
-are the formal proofs that are bounded or not proved. The measured results below come from the
-last run of each make target.
+is known. The targets that the design misses, the large build's clock under ideal clocks, the
+output rate with MRRS 128, the buffer return after a quota shrink and the time of `make ci`, are
+named with their best figures under Known issues, as are the formal proofs that are bounded or not
+proved. The measured results below come from the last run of each make target.
 
 ## Running the tests
 
@@ -221,9 +219,3 @@ layout runs with each figure, and the netlist simulation.
   build before its tests could start. On 2 cores with two jobs it took 72 minutes, measured once on
   an earlier commit before the reset and abort storms, the reset corners and the stalled reset test
   were added. This was the second attempt at the figure.
-- The large build's `random_live` fails at its final counter check (`tb_random_live_large`, listed
-  in `dv/known_failures.txt`): the totals bank counts one completion more as unexpected and one
-  fewer as mis-sized than the testbench expects. Every output byte matched the reference model. The
-  test passed before the function reset fixes of this round, which free a reset function's tags
-  sooner, and it is not yet known whether the engine or the testbench classifies that completion
-  wrongly. The release is held until the cause is found.
