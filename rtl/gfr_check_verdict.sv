@@ -89,6 +89,7 @@ module gfr_check_verdict
   logic                        ends_aligned;
   logic     [  READ_LEN_W-1:0] late_bytes;
   logic     [  READ_LEN_W-1:0] late_left;
+  logic                        late_counts;
   logic     [LOWER_ADDR_W-1:0] expect_lower;
   logic     [  READ_LEN_W-1:0] host_off;
   logic                        req_id_ok;
@@ -146,6 +147,11 @@ module gfr_check_verdict
   assign host_off = READ_LEN_W'(ctx_addr_lo[BEAT_OFF_W-1:0]) + ctx_length - chk_hdr.byte_count;
   assign req_id_ok = (chk_hdr.req_id == func_cfg[ctx_func].req_id);
 
+  // A late completion counts against its tag only when well formed. Its byte count is held to the
+  // read's length, not to the bytes still expected, because a read's completions come in any order.
+  assign late_counts = status_sc && req_id_ok && (chk_hdr.lower_addr == expect_lower) &&
+                       (chk_hdr.byte_count <= ctx_length) && !too_long && has_data;
+
   // Check in the order of the error table
   always_comb begin
     verdict    = VERDICT_ACCEPT;
@@ -192,11 +198,13 @@ module gfr_check_verdict
     if (chk_head) begin
       case (verdict)
         VERDICT_LATE: begin
-          cpl_touch     = 1'b1;
-          upd_remaining = late_left;
-          // A timer quarantine end in the event stage takes the quar_end port, so a tag whose
-          // count runs out in that cycle stays quarantined until its own deadline.
-          cpl_quar_end  = cur_quarantined && (late_left == '0) && !quar_end_event;
+          cpl_touch = 1'b1;
+          if (late_counts) begin
+            upd_remaining = late_left;
+            // A timer quarantine end in the event stage takes the quar_end port, so a tag whose
+            // count runs out in that cycle stays quarantined until its own deadline.
+            cpl_quar_end  = cur_quarantined && (late_left == '0) && !quar_end_event;
+          end
         end
         VERDICT_END: begin
           cpl_touch         = 1'b1;
@@ -326,6 +334,12 @@ module gfr_check_verdict
   assert property (@(posedge clk) disable iff (!rst_n)
       (chk_head && (verdict == VERDICT_LATE)) |-> (!cpl_finish && !cpl_cw_valid))
   else $error("gfr_check_verdict: late completion changed the read");
+
+  a_malformed_late_keeps_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chk_head && (verdict == VERDICT_LATE) && !late_counts) |->
+      ((upd_remaining == remaining) && !cpl_quar_end))
+  else $error("gfr_check_verdict: malformed late completion changed its tag's count");
 `endif
 
 endmodule
