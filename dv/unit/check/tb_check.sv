@@ -2281,6 +2281,7 @@ module tb_check;
              model.freed_tags);
     $display("quarantine ends: by count %0d, by deadline %0d, held for the deadline %0d",
              model.late_quar_end, model.timer_quar_end, model.late_held);
+    $display("late completions left off their tag's count %0d", model.late_uncounted);
     $display("fences %0d; back-to-back completions of one tag %0d", model.fences, back_to_back);
     $display(
         "races: before %0d, same cycle %0d, after %0d; timer waits %0d; events while saturated %0d",
@@ -2296,6 +2297,7 @@ module tb_check;
     need(model.verdicts[V_ACCEPT] > 0, "accepted completion");
     need(model.verdicts[V_UNEXPECTED] > 0, "unexpected completion");
     need(model.verdicts[V_LATE] > 0, "late completion");
+    need(model.late_uncounted > 0, "late completion left off its tag's count");
     need(model.verdicts[V_WRONG_REQ] > 0, "wrong requester");
     need(model.verdicts[V_END] > 0, "UR or CA");
     for (int c = CCAP_BYTE_COUNT; c <= CCAP_BOUNDARY; c++) begin

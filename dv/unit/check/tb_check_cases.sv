@@ -1,4 +1,4 @@
-// Completion checker directed cases of reset and abort
+// Completion checker directed cases of reset, abort and late completions
 
 module tb_check_cases;
   import gfr_pkg::*;
@@ -14,6 +14,13 @@ module tb_check_cases;
   // One-beat reads in every build
   localparam int unsigned READ_BYTES = 32;
 
+  // Reads of several completions for the late cases
+  localparam int unsigned LATE_BYTES = 128;
+  localparam int unsigned LATE_SPLIT = 64;
+  localparam int unsigned SPAN_ADDR_LO = 32;
+  localparam int unsigned SPAN_BYTES = 160;
+  localparam int unsigned MALFORMED_KINDS = 5;
+
   // Case shapes
   localparam int unsigned RESET_TAGS = 8;
   localparam int unsigned ABORT_TAGS = 6;
@@ -26,6 +33,7 @@ module tb_check_cases;
   localparam int unsigned FUNC_ABORT = 1;
   localparam int unsigned FUNC_CANCEL = 2;
   localparam int unsigned FUNC_RACE = 3;
+  localparam int unsigned FUNC_LATE = 1;
 
   typedef struct {
     int      cycle;
@@ -164,6 +172,7 @@ module tb_check_cases;
   quar_rec_t             quars           [    $];
   tag_rec_t              earlies         [    $];
   tag_rec_t              reissues        [    $];
+  tag_rec_t              qends           [    $];
   int                    late_count;
   int                    tmo_taken_cycle;
   int                    busy_fall       [FUNCS];
@@ -196,6 +205,9 @@ module tb_check_cases;
       end
       if (reissue_valid) begin
         reissues.push_back('{cycle: cycle, tag: int'(reissue.slot)});
+      end
+      if (quar_end_valid) begin
+        qends.push_back('{cycle: cycle, tag: int'(quar_end_tag)});
       end
       if (evt.cpl_late) begin
         late_count <= late_count + 1;
@@ -249,8 +261,9 @@ module tb_check_cases;
     return func + FUNCS * index;
   endfunction
 
-  // Issue a one-beat read whose slot index equals its tag
-  task automatic issue_read(input int tag, input int func, input int stream);
+  // Issue a read whose slot index equals its tag
+  task automatic issue_read_at(input int tag, input int func, input int stream, input int addr_lo,
+                               input int length);
     issue_valid      = 1'b1;
     issue            = '0;
     issue.has_tag    = 1'b1;
@@ -258,12 +271,64 @@ module tb_check_cases;
     issue.slot       = MAX_SLOT_W'(tag);
     issue.func       = MAX_FUNC_W'(func);
     issue.stream     = MAX_STREAM_W'(stream);
-    issue.length     = READ_LEN_W'(READ_BYTES);
+    issue.addr_lo    = PAGE_BITS'(addr_lo);
+    issue.length     = READ_LEN_W'(length);
     issue.host_beats = '0;
     issue.timeout_us = TIMEOUT_W'(1000);
     issue.desc_first = 1'b1;
     issue.desc_last  = 1'b1;
     step();
+  endtask
+
+  task automatic issue_read(input int tag, input int func, input int stream);
+    issue_read_at(tag, func, stream, 0, READ_BYTES);
+  endtask
+
+  // Header of the completion that carries bytes start to stop of a read, cut as a completer does
+  function automatic gfr_cpl_hdr_t read_header(input int tag, input int func, input int addr_lo,
+                                               input int length, input int start, input int stop);
+    gfr_cpl_hdr_t hdr;
+    int           last;
+    int           dwords;
+    last = addr_lo + length;
+    if (stop == last) begin
+      dwords = (start % 4 + (last - start) + 3) / 4;
+    end else begin
+      dwords = (stop - (start / 4) * 4) / 4;
+    end
+    hdr            = '0;
+    hdr.tag        = WIRE_TAG_W'(TAG_BASE + tag);
+    hdr.req_id     = func_cfg[func].req_id;
+    hdr.status     = CPL_SC;
+    hdr.byte_count = BYTE_COUNT_W'(last - start);
+    hdr.lower_addr = LOWER_ADDR_W'(start % 128);
+    hdr.length_dw  = LEN_DW_W'(dwords);
+    return hdr;
+  endfunction
+
+  // Send a whole completion, holding each beat until the checker takes it
+  task automatic send_completion(input gfr_cpl_hdr_t hdr);
+    int beats;
+    int guard;
+    beats = (int'(hdr.length_dw) * 4 + CFG.data_bytes - 1) / CFG.data_bytes;
+    if (beats == 0) begin
+      beats = 1;
+    end
+    for (int b = 0; b < beats; b++) begin
+      cpl_valid = 1'b1;
+      cpl_hdr   = hdr;
+      cpl_data  = {(DATA_BITS / 32) {$urandom()}};
+      cpl_last  = (b == beats - 1);
+      #1;
+      guard = 0;
+      while (!cpl_ready && guard < 1000) begin
+        @(posedge clk);
+        #1;
+        guard++;
+      end
+      check(cpl_ready, "completion port never ready");
+      step();
+    end
   endtask
 
   // Drive the only completion of a read in this cycle, without moving on
@@ -336,6 +401,17 @@ module tb_check_cases;
       end
     end
     return -1;
+  endfunction
+
+  function automatic int qend_count(input int tag, input int from);
+    int n;
+    n = 0;
+    foreach (qends[i]) begin
+      if (qends[i].tag == tag && qends[i].cycle >= from) begin
+        n++;
+      end
+    end
+    return n;
   endfunction
 
   function automatic int end_count(input int slot, input int from);
@@ -708,6 +784,119 @@ module tb_check_cases;
     clear_halt(stream);
   endtask
 
+  // Quarantine a read's tag by expiring it on a stream whose policy is abort
+  task automatic quarantine_read(input int tag, input int stream, input int addr_lo,
+                                 input int length);
+    int start;
+    start = cycle;
+    stream_cfg[stream].policy = POLICY_ABORT;
+    issue_read_at(tag, FUNC_LATE, stream, addr_lo, length);
+    run(4);
+    present_expiry(tag);
+    wait_expiry_taken();
+    run(SETTLE_CYCLES);
+    check(quar_count(tag, start) == 1, $sformatf("expired tag %0d not quarantined", tag));
+  endtask
+
+  // A malformed copy of a read's only completion reaches the quarantined tag ahead of the read's
+  // own completions. The copy is counted late and leaves the tag's count alone, so the tag stays
+  // quarantined until the last of the read's bytes are in.
+  task automatic case_malformed_late(input int kind, input int tag);
+    int           stream;
+    int           start;
+    int           late_before;
+    string        name;
+    gfr_cpl_hdr_t copy;
+    stream = stream_of(FUNC_LATE, 1);
+    quarantine_read(tag, stream, 0, LATE_BYTES);
+    start = cycle;
+    late_before = late_count;
+
+    // Spoil one field of the read's whole completion
+    copy = read_header(tag, FUNC_LATE, 0, LATE_BYTES, 0, LATE_BYTES);
+    case (kind)
+      0: begin
+        name = "lower address 0x04";
+        copy.lower_addr = LOWER_ADDR_W'(4);
+      end
+      1: begin
+        name = "byte count 4 over the read";
+        copy.byte_count = BYTE_COUNT_W'(LATE_BYTES + 4);
+      end
+      2: begin
+        name = "byte count 4 over the read, lower address to match";
+        copy.byte_count = BYTE_COUNT_W'(LATE_BYTES + 4);
+        copy.lower_addr = LOWER_ADDR_W'(128 - 4);
+        copy.length_dw = LEN_DW_W'(LATE_BYTES / 4 + 1);
+      end
+      3: begin
+        name = "payload one DW too long";
+        copy.length_dw = LEN_DW_W'(LATE_BYTES / 4 + 1);
+      end
+      default: begin
+        name = "wrong requester ID";
+        copy.req_id = copy.req_id ^ REQ_ID_W'(1);
+      end
+    endcase
+    $display("[%0d] case: malformed late completion for tag %0d, %s", cycle, tag, name);
+    send_completion(copy);
+    run(SETTLE_CYCLES);
+    check(late_count == late_before + 1, $sformatf("copy with %s not counted late", name));
+    check(qend_count(tag, start) == 0, $sformatf(
+          "copy with %s ended the quarantine of tag %0d", name, tag));
+
+    // Send the read's own completions in address order
+    send_completion(read_header(tag, FUNC_LATE, 0, LATE_BYTES, 0, LATE_SPLIT));
+    run(SETTLE_CYCLES);
+    check(qend_count(tag, start) == 0, $sformatf(
+          "tag %0d left quarantine with %0d bytes still due after a copy with %s",
+          tag,
+          LATE_BYTES - LATE_SPLIT,
+          name
+          ));
+    send_completion(read_header(tag, FUNC_LATE, 0, LATE_BYTES, LATE_SPLIT, LATE_BYTES));
+    run(SETTLE_CYCLES);
+    check(
+        qend_count(tag, start) == 1, $sformatf(
+        "tag %0d left quarantine %0d times after the read's last bytes", tag, qend_count(tag, start)
+        ));
+    check(late_count == late_before + 3, $sformatf(
+          "%0d late completions counted, 3 sent", late_count - late_before));
+    clear_halt(stream);
+  endtask
+
+  // The late completions of a read in three parts arrive last part first. Each counts, so the
+  // quarantine ends at the third and not before.
+  task automatic case_late_reverse(input int tag);
+    int stream;
+    int start;
+    int late_before;
+    int bounds[4];
+    stream = stream_of(FUNC_LATE, 2);
+    bounds = '{SPAN_ADDR_LO, 64, 128, SPAN_ADDR_LO + SPAN_BYTES};
+    quarantine_read(tag, stream, SPAN_ADDR_LO, SPAN_BYTES);
+    start = cycle;
+    late_before = late_count;
+    $display("[%0d] case: late completions of tag %0d in reverse order", cycle, tag);
+    for (int part = 2; part >= 0; part--) begin
+      send_completion(read_header(
+                      tag, FUNC_LATE, SPAN_ADDR_LO, SPAN_BYTES, bounds[part], bounds[part+1]));
+      run(SETTLE_CYCLES);
+      check(qend_count(tag, start) == int'(part == 0), $sformatf(
+            "tag %0d left quarantine %0d times after bytes %0d to %0d",
+            tag,
+            qend_count(
+                tag, start
+            ),
+            bounds[part],
+            bounds[part+1]
+            ));
+    end
+    check(late_count == late_before + 3, $sformatf(
+          "%0d late completions counted, 3 sent", late_count - late_before));
+    clear_halt(stream);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------------------------
@@ -765,6 +954,12 @@ module tb_check_cases;
     case_expiry_after_abort(next_tag);
     next_tag += 3;
     case_reset_after_abort(next_tag);
+    next_tag += 3;
+    for (int kind = 0; kind < MALFORMED_KINDS; kind++) begin
+      case_malformed_late(kind, next_tag);
+      next_tag++;
+    end
+    case_late_reverse(next_tag);
 
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
     if (errors != 0) begin

@@ -149,6 +149,7 @@ package tb_check_pkg;
     int        expiry_abort;
     int        expiry_doomed;
     int        late_quar_end;
+    int        late_uncounted;
     int        late_held;
     int        late_met_expiry;
     int        late_met_quar_end;
@@ -305,6 +306,21 @@ package tb_check_pkg;
       end
     endfunction
 
+    // A late completion takes its payload off its tag's count only when it is well formed for
+    // the read, with its byte count held to the read's length
+    function bit late_counts(cpl_c c, tag_rec_c t);
+      int la;
+      int bc;
+      int len;
+      int need;
+      la   = c.hdr.lower_addr;
+      bc   = c.hdr.byte_count;
+      len  = c.hdr.length_dw;
+      need = (la % 4 + bc + 3) / 4;
+      return c.hdr.status == CPL_SC && c.hdr.req_id == req_id[t.func] &&
+          la == (t.addr_lo + t.length - bc) % 128 && bc <= t.length && len <= need && len != 0;
+    endfunction
+
     // Completion header seen at the port in this cycle
     function void completion(cpl_c c, int cycle);
       int       wire_tag;
@@ -383,15 +399,19 @@ package tb_check_pkg;
         V_MISSIZED:   count(out, EVT_CPL_MISSIZED, c.func);
         V_LATE: begin
           count(out, EVT_CPL_LATE, c.func);
-          payload = (len == 0) ? 0 : len * 4 - la % 4;
-          if (payload > bc) begin
-            payload = bc;
-          end
-          t.remaining = (t.remaining > payload) ? t.remaining - payload : 0;
-          // Whether this ends the quarantine depends on a timer quarantine end taken in the same
-          // cycle, which resolve() learns in the next one
-          if (t.state == M_QUARANTINED && t.remaining == 0 && t.zero_cycle < 0) begin
-            t.zero_cycle = cycle;
+          if (late_counts(c, t)) begin
+            payload = len * 4 - la % 4;
+            if (payload > bc) begin
+              payload = bc;
+            end
+            t.remaining = (t.remaining > payload) ? t.remaining - payload : 0;
+            // Whether this ends the quarantine depends on a timer quarantine end taken in the
+            // same cycle, which resolve() learns in the next one
+            if (t.state == M_QUARANTINED && t.remaining == 0 && t.zero_cycle < 0) begin
+              t.zero_cycle = cycle;
+            end
+          end else begin
+            late_uncounted++;
           end
         end
         V_END: begin
