@@ -352,6 +352,14 @@ issue and cleared by the first accepted completion, selects the read length inst
 value, so issue never writes the progress RAM. A flush broadcast that holds a tag writes the
 completion context too, so that a completion for its tag is counted against its function.
 
+A completion for a quarantined or doomed tag takes the late verdict ahead of every other check. It
+still writes the progress RAM, but the count drops by its payload only when it passes the status,
+requester ID, lower address, payload size and length checks of an accepted completion, with its
+byte count held to the read's length instead of the bytes still expected. The read's late
+completions therefore count in any order. Otherwise the old count is written back and no
+quarantine end is sent. The test reuses the comparisons of the accept checks and acts on the
+select of the progress mux, off the path from the progress RAM read data through the subtraction.
+
 Tag state is kept in flops as these bits per tag, with the tag's function and stream written at
 issue:
 

@@ -382,3 +382,26 @@ The faults below were found by failing tests rather than by a review.
        release sequencer flags per function.
      - ``tb_random_live_small`` (``gfr_reconfig`` free-step assertion, ``a_free_row`` and
        ``a_no_double_free``)
+   * - DR-37
+     - A stream aborts with a 128-byte read outstanding, so its tag is quarantined with a count of
+       128. A malformed copy of the read's completion (lower address 0x04 where 0x00 is due, byte
+       count 128, payload 128) arrives first, takes the count to zero and frees the tag. The read's
+       own completion then finds the tag free, and the tag is given to a new read 112 cycles later.
+       Had that completion arrived after the new read's issue, with a fitting byte count and lower
+       address, it would have been accepted as the new read's data, so one malformed completion
+       lets a tag be reissued while a completion for it can still arrive.
+     - critical
+     - A late completion is still discarded and counted late, but its payload comes off the count
+       only when it is well formed for its read: status SC, the function's requester ID, a byte
+       count no larger than the read's length, the lower address that byte count implies, and a
+       payload neither empty nor larger than the byte count. None of these depends on the count, so late completions in any order still end the
+       quarantine. A malformed completion can only leave the tag waiting for its deadline. An exact
+       duplicate of a well-formed completion is still counted twice, as the interface
+       specification states.
+     - ``unit_check_cases`` and ``unit_check_cases_small`` (malformed copies with a wrong lower
+       address, a byte count 4 over the read with and without a matching lower address, a payload
+       one DW too long and a wrong requester ID, then the read's own completions, and a read's
+       late completions in reverse order), ``unit_check`` and ``unit_check_small`` (random
+       malformed copies against the reference model), and ``a_malformed_late_keeps_count``. The
+       top-level ``tb_abort_late_copy_small`` still expects the old counts (2 late, 1 unexpected)
+       and fails until its expectations follow this rule

@@ -401,7 +401,8 @@ Errors
      - ``CPL_UNEXPECTED`` (totals bank only)
      - global ``UNEXPECTED``
    * - Completion for a quarantined tag
-     - Discarded, its payload bytes subtracted from the tag's expected count
+     - Discarded. If the completion is well formed for its read, its payload bytes are subtracted
+       from the tag's expected count
      - ``CPL_LATE`` against the tag's last function
      - none
    * - Requester ID differs from the tag's function's requester ID
@@ -497,13 +498,32 @@ comes while a clear waits, or in the same cycle, wins and cancels the clear, so 
 ``HALT_CLEAR`` again. A ``HALT_CLEAR`` of a stream that is not halted has no effect. A function
 reset ends the halts of its streams.
 
-A quarantined tag is charged to no function. It keeps the count of bytes it still expected, and
-each late completion for it is discarded and its payload subtracted from that count. The tag
-returns to the pool when the count reaches zero or when its quarantine deadline expires. The
-quarantine deadline is the larger of the function's timeout and ``GFR_QUAR_TIME_US`` after the
+A quarantined tag is charged to no function. It keeps the count of bytes it still expected. Each
+late completion for it is discarded and counted, and its payload is subtracted from that count only
+if the completion is well formed for its read. That is the case when all of these hold:
+
+- The status is SC and the requester ID is the function's.
+- The byte count is no larger than the read's length.
+- The lower address equals the read's start address plus its length minus the byte count, modulo
+  128.
+- The payload is not empty and not larger than the byte count.
+
+These checks do not depend on the bytes counted so far, so the read's completions may arrive in any
+order. A malformed completion, a UR and a CA leave the count unchanged, so they never shorten a
+quarantine. The same rule applies to completions for a read that an abort or a function reset has
+ended before its tag is quarantined.
+
+The tag returns to the pool when the count reaches zero or when its quarantine deadline expires.
+The quarantine deadline is the larger of the function's timeout and ``GFR_QUAR_TIME_US`` after the
 expiry. You must set ``GFR_QUAR_TIME_US`` no shorter than the longest delay a completion can see in
 your system, because a tag that leaves quarantine earlier could accept an old completion as a new
-read's data. A UR or CA for a quarantined tag does not end its quarantine.
+read's data.
+
+Note that a completion that is well formed but repeats bytes already counted, such as an exact
+duplicate, is subtracted again. It can take the count to zero while one of the read's own
+completions is still on its way, and that completion can then be accepted as the data of a new
+read that reuses the tag. The deadline does not help in this case, because the count has already
+ended the quarantine. The engine relies on the completer never to send a completion twice.
 
 Live reconfiguration and function reset
 ---------------------------------------
