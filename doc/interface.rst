@@ -506,7 +506,7 @@ if the completion is well formed for its read. That is the case when all of thes
 - The byte count is no larger than the read's length.
 - The lower address equals the read's start address plus its length minus the byte count, modulo
   128.
-- The payload is not empty and not larger than the byte count.
+- The payload passes the length checks of capture causes 5 and 6.
 
 These checks do not depend on the bytes counted so far, so the read's completions may arrive in any
 order. A malformed completion, a UR and a CA leave the count unchanged, so they never shorten a
