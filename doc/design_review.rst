@@ -403,5 +403,6 @@ The faults below were found by failing tests rather than by a review.
        one DW too long and a wrong requester ID, then the read's own completions, and a read's
        late completions in reverse order), ``unit_check`` and ``unit_check_small`` (random
        malformed copies against the reference model), and ``a_malformed_late_keeps_count``. The
-       top-level ``tb_abort_late_copy_small`` still expects the old counts (2 late, 1 unexpected)
-       and fails until its expectations follow this rule
+       top-level ``tb_abort_late_copy_small`` still expects the old outcome and fails: it reads 3
+       late completions, none unexpected and no capture, where it expects 2, 1 and a cause-1
+       capture
