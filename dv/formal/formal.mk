@@ -1,11 +1,12 @@
 # Formal proofs of the formal build
 #
 # Included by the top Makefile. Each job is one SymbiYosys run, and every property it checks gets
-# its own verdict in $(RESULTS). Two jobs run at once.
+# its own verdict in $(RESULTS). Four jobs run at once.
 
 FORMAL_DIR := dv/formal
 FORMAL_WORK := $(WORK)/formal
 FORMAL_TIMEOUT ?= 480
+FORMAL_PARALLEL ?= 4
 FORMAL_RUN := $(FORMAL_DIR)/run_proof.sh
 FORMAL_SOURCES := $(wildcard $(FORMAL_DIR)/*.sv $(FORMAL_DIR)/*.sby) $(FORMAL_RUN)
 
@@ -60,35 +61,38 @@ FORMAL_OUTER := p1_byte_once
 $(eval $(call formal_job,top,bounded,$(FORMAL_TOP_DEPTH),$(FORMAL_INNER) $(FORMAL_OUTER)))
 $(eval $(call formal_job,reach_request,reach,$(FORMAL_TOP_DEPTH),reach_request))
 
+# Bounded checks of the splitter's cuts and reservations. The first descriptor of two reads ends
+# at step 18, and the checks count only if the reach job finds it within the depth.
+FORMAL_SPLIT := p1_cut_owned p1_cut_in_order p1_cut_framed p1_cut_bounds p1_cut_queue_fit \
+  p3_reserve_beats p3_reserve_covers p3_reissue_same
+$(eval $(call formal_job,split,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split.sby),$(FORMAL_SPLIT)))
+$(eval $(call formal_job,reach_cut,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_cut.sby),reach_cut))
+
 .PHONY: formal
 formal:
 	@rm -f $(addprefix $(RESULTS)/,$(FORMAL_CHECKS) formal_reach_output)
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory -k -j2 $(FORMAL_JOBS) || true
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(FORMAL_JOBS) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_request $(FORMAL_INNER) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_SPLIT) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_output $(FORMAL_OUTER) || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
 
-# Checks outside CI, which take far longer than make formal is given. The splitter's first
-# descriptor of two reads is issued near step 17, and the symbolic byte first leaves the top at
-# step 52. The splitter checks count only if that descriptor is reached.
+# Checks outside CI, which take far longer than make formal is given. The splitter's full request
+# address is checked as deep as its other properties, and the symbolic byte first leaves the top
+# at step 52.
 FORMAL_FULL_TIMEOUT ?= 5400
-FORMAL_SPLIT := p1_cut_owned p1_cut_in_order p1_cut_framed p1_cut_bounds p1_cut_queue_fit \
-  p3_reserve_beats p3_reserve_covers p3_reissue_same
-FORMAL_FULL_CHECKS := formal_reach_cut $(addprefix formal_,$(FORMAL_SPLIT)) formal_reach_output \
-  formal_p1_byte_once
+FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address formal_reach_output formal_p1_byte_once
 
 .PHONY: formal-full
 formal-full:
 	@rm -f $(addprefix $(RESULTS)/,$(FORMAL_FULL_CHECKS))
 	@mkdir -p $(RESULTS)
-	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_cut.sby $(FORMAL_WORK)/reach_cut $(RESULTS) \
-	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_cut.sby) \
-	  reach_cut || true
-	@$(FORMAL_RUN) $(FORMAL_DIR)/split.sby $(FORMAL_WORK)/split $(RESULTS) \
-	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split.sby) \
-	  $(FORMAL_SPLIT) || true
-	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_SPLIT) || true
+	@$(MAKE) --no-print-directory formal-reach_cut || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/split_address.sby $(FORMAL_WORK)/split_address $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split_address.sby) \
+	  p1_cut_address || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut p1_cut_address || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_output.sby $(FORMAL_WORK)/reach_output $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_output.sby) \
 	  reach_output || true

@@ -146,6 +146,8 @@ bind gfr_check_verdict gfr_space_props #(
     .cpl_cw         (cpl_cw)
 );
 
+// The top-level proof leaves the splitter's properties out, to keep within its time
+`ifndef GFR_SPLIT_UNBOUND
 bind gfr_req_splitter gfr_split_props #(
     .STREAMS    (STREAMS),
     .FUNCS      (FUNCS),
@@ -170,3 +172,4 @@ bind gfr_req_splitter gfr_split_props #(
     .slot_free_valid(slot_free_valid),
     .slot_free_slot (slot_free.slot)
 );
+`endif

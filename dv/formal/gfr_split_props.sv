@@ -144,14 +144,16 @@ module gfr_split_props
   // Cuts of a descriptor, in order, each byte once
   logic cut_owned;
   logic cut_in_order;
+  logic cut_address;
   logic cut_framed;
   logic cut_bounds;
   logic cut_queue_fit;
 
   assign cut_owned = !cut_issue || (count[cut_stream] != '0);
   assign cut_in_order = !cut_issue || (count[cut_stream] == '0) ||
-      ((issue.addr_lo == expect_addr[PAGE_BITS-1:0]) &&
-       (issue.flush || (rd_req_addr == expect_addr)));
+      (issue.addr_lo == expect_addr[PAGE_BITS-1:0]);
+  assign cut_address = !cut_issue || (count[cut_stream] == '0) || issue.flush ||
+      (rd_req_addr == expect_addr);
   assign cut_framed = !cut_issue || (count[cut_stream] == '0) ||
       ((issue.length != '0) && (DESC_LEN_W'(issue.length) <= expect_left) &&
        (issue.desc_first == expect_first) && (issue.desc_last == ends_desc));
@@ -181,6 +183,9 @@ module gfr_split_props
     if (rst_n) begin
       p1_cut_owned : assert (cut_owned);
       p1_cut_in_order : assert (cut_in_order);
+`ifndef GFR_SPLIT_PAGE_ONLY
+      p1_cut_address : assert (cut_address);
+`endif
       p1_cut_framed : assert (cut_framed);
       p1_cut_bounds : assert (cut_bounds);
       p1_cut_queue_fit : assert (cut_queue_fit);
@@ -197,6 +202,11 @@ module gfr_split_props
 
   p1_cut_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) cut_in_order)
+  else $error("read at page offset %h on stream %0d, expected %h", issue.addr_lo, cut_stream,
+              expect_addr[PAGE_BITS-1:0]);
+
+  p1_cut_address :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_address)
   else $error("read at %h on stream %0d, expected %h", rd_req_addr, cut_stream, expect_addr);
 
   p1_cut_framed :
