@@ -58,9 +58,14 @@ fails the test.
    * - ``gfr_top_props``
      - ``gfr_top``
      - ``p3_cpl_ready_held``, ``p1_beat_framed``
+   * - ``gfr_split_props``
+     - ``gfr_req_splitter``
+     - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_address``, ``p1_cut_framed``,
+       ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p3_reserve_beats``, ``p3_reserve_covers``,
+       ``p3_reissue_same``
    * - ``gfr_top_fv`` (proof harness only)
      - none
-     - ``p1_byte_once``
+     - ``p1_byte_once``, ``p3_cpl_ready_kept`` and its helper ``ready_units_done``
 
 ``p1_byte_once`` follows a symbolic byte through a symbolic memory, which a simulation has no use
 for, so it exists only in the proof harness. In simulation the bytes, their order and their error
@@ -75,8 +80,8 @@ Proofs and checks
 A unit proof takes one unit, or a pair of units that share state, with its inputs free under the
 assumptions below, and proves its invariant for every reachable state by k-induction or by ABC's
 PDR. A unit check that PDR does not decide is run as a bounded check from reset instead. The whole
-top is too large for induction, so the rules between units are checked there by bounded model
-checking from reset, with the ABC ``bmc3`` engine.
+top is too large for induction on anything but its initialization flags, so the rules between
+units are checked there by bounded model checking from reset, with the ABC ``bmc3`` engine.
 
 .. list-table::
    :header-rows: 1
@@ -118,13 +123,40 @@ checking from reset, with the ABC ``bmc3`` engine.
      - ``gfr_top_fv`` with an assertion that no read request is sent
      - ABC ``bmc3``
      - bounded, depth 40
+   * - ``ready``
+     - ``gfr_top_fv``, the whole ``gfr_top``, with ``p3_cpl_ready_kept`` only
+     - smtbmc with Yices
+     - k-induction, depth 2
+   * - ``split``
+     - ``gfr_split_fv``, one ``gfr_req_splitter`` of the formal build, without
+       ``p1_cut_address``
+     - ABC ``bmc3``
+     - bounded, depth 19
+   * - ``reach_cut``
+     - ``gfr_split_fv`` with an assertion that no descriptor of two or more reads ends at the
+       issue port
+     - ABC ``bmc3``
+     - bounded, depth 19
+   * - ``split_address`` (``make formal-full``)
+     - ``gfr_split_fv`` with ``p1_cut_address``
+     - ABC ``bmc3``
+     - bounded, depth 19
+   * - ``reach_output`` (``make formal-full``)
+     - ``gfr_top_fv`` with an assertion that the symbolic byte never leaves
+     - ABC ``bmc3``
+     - bounded, depth 56
+   * - ``byte_deep`` (``make formal-full``)
+     - ``gfr_top_fv`` with ``p1_byte_once`` only
+     - ABC ``bmc3``
+     - bounded, depth 53
 
 A bounded check that never reaches the stage it is about has checked nothing. The reach job
 therefore asserts that no read request is sent, and passes only when the bounded run finds one.
 The top-level checks on tag links, space and ownership count only when ``reach_request`` passes. The
-byte check on the output would need a reach job for an output beat, which lies deeper than the run
-can go (see `Limits`_), so ``p1_byte_once`` is always reported as failed, with the reason, even
-though its assertion holds to depth 40. The grant bound and the grant order are checked on the
+byte check on the output needs a reach job for an output beat, which lies deeper than ``make
+formal`` can go (see `Limits`_), so there ``p1_byte_once`` is always reported as failed, with the
+reason, even though its assertion holds to depth 40. ``make formal-full`` runs that reach job and
+the deeper check. The grant bound and the grant order are checked on the
 release sequencer alone instead.
 
 The release proof follows a symbolic stream and two symbolic slots, which are chosen freely at the
@@ -177,8 +209,93 @@ first host beat (``host_off`` plus ``bytes`` is at most that lane plus the read 
 expects (``p3_progress_falls``). It assumes that the stored count of an active tag that is not
 fresh is at most its read length, and the two properties keep that rule true from one completion
 to the next. The splitter reserves blocks for the host beats of the read from that lane, and its
-own simulation assertion in ``gfr_split_issue`` checks that the read's start beat and host beats
-fit in them, so an accepted byte always lands in a block that its read owns.
+own simulation assertion in ``gfr_split_issue`` and ``p3_reserve_covers`` (see `Byte order by
+parts`_) check that the read's start beat and host beats fit in them, so an accepted byte always
+lands in a block that its read owns.
+
+Byte order by parts
+-------------------
+
+The first invariant (every descriptor byte leaves exactly once, in stream order, equal to memory)
+is split into five links, each checked on the unit that owns it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Unit
+     - Properties
+     - Status
+   * - The cuts of each descriptor tile its bytes in order, and no cut crosses the MRRS or a
+       4 KiB boundary
+     - Splitter
+     - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_address``, ``p1_cut_framed``,
+       ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p3_reissue_same``
+     - Bounded, depth 19
+   * - The blocks of a read cover its host beats from its start beat, and an accepted completion
+       writes only bytes of its read
+     - Splitter, checker
+     - ``p3_reserve_beats``, ``p3_reserve_covers``, ``p3_write_in_read``
+     - Bounded at the splitter (depth 19), proved at the checker
+   * - An accepted byte is written once, to its read's address for its offset, and no write is
+       lost
+     - Writer and banks
+     - ``p3_bank_no_overflow``, ``p3_bank_bound``
+     - Proved for the banks. The writer's mapping is not proved
+   * - The reads of a stream are granted in issue order, and each beat once
+     - Release sequencer
+     - ``p1_read_order``, ``p1_read_beats_once``
+     - Undecided
+   * - Bytes leave in grant order, each once, with TKEEP and TLAST framing them
+     - Egress
+     - ``p1_beat_framed``
+     - Bounded at the top only
+
+The links compose as follows. Take byte k of descriptor d on stream s. The splitter's properties
+place it in exactly one read r of d, at offset k minus the bytes of the earlier reads of d, and
+issue r after every read of earlier descriptors of s and before every read of later ones. A
+reissue of r asks for the same bytes. The completer returns the byte in a completion for r's tag,
+the checker accepts it only inside r, and the reservation properties give it a place in a block
+that r owns. If the writer puts it there exactly once and no write is lost, the byte sits at r's
+offset when r is done. If the release sequencer grants r's beats once each, in issue order, and the
+egress sends the granted beats in grant order, the byte leaves once, at its place in the stream.
+Every link is needed, so the invariant holds only when all five are proved. Today the chain is
+broken at the writer's mapping, the release sequencer and the egress, and only the bounded
+top-level check ``p1_byte_once`` follows a byte through all of them.
+
+The splitter harness ``gfr_split_fv`` leaves every input of one ``gfr_req_splitter`` free, apart
+from the rules below. The reach job ``reach_cut`` shows that a descriptor of two reads is cut and
+issued at step 18, within the depth of the check.
+
+* A pop is answered two cycles later on the same stream, as the intake does, with a descriptor of
+  1 byte to 1 MiB whose end does not pass 2^64.
+* The MRRS code of every function is at most that of 512 bytes, and the stream to function map is
+  held.
+* The slot pool hands out only slots that are not held, a slot free names a held slot, and a
+  reissue names a slot whose read was issued with a tag and not yet reissued.
+* No function is quiesced or freed.
+
+Settings, quotas, limits, halts, pool levels, NP credits and the controller's ready are free in
+every cycle, so the reservation checks cover a quota or limit change at any time. A read's blocks
+are fixed when it is issued, and the splitter never takes them back. The block pool frees them
+only when the read ends or its function is freed, which ``p4_pool_release_owned`` checks at the top
+to depth 40 and simulation checks in full, so no proof shows that a live read keeps its blocks.
+
+``gfr_split_props`` keeps, for every stream, the descriptors popped whose last read has not been
+issued (16 at most, which ``p1_cut_queue_fit`` checks) and the bytes issued of the oldest. Each
+issued read that is not a reissue must start at the next byte of that descriptor, by its page
+offset in the broadcast (``p1_cut_in_order``) and by its full address in the request
+(``p1_cut_address``), be 1 byte or longer, fit in what is left, and carry ``desc_first`` and
+``desc_last`` exactly on the first and the last read. A function reset drops what its streams
+hold, and reads already cut may still be issued, so a stream is followed again from its next pop. For every read with a tag, the broadcast's host beats must equal the beats
+that its bytes span from their lane, and its start beat plus those beats must fit in its blocks. A
+reissue must request the address and length that its slot's read requested.
+
+``p3_cpl_ready_kept`` is proved on the whole top. ``cpl_ready`` is the top's end of initialization,
+a register loaded with the AND of every unit's own initialization flag, each of which stays set
+until reset. The helper invariant ``ready_units_done`` states that every unit's flag is set while
+the top's is, and with it the induction closes in two steps. The ready does not depend on the
+banks, so it holds with their write queues at any level, and ``p3_bank_bound`` bounds those levels.
 
 Assumptions
 -----------
@@ -267,11 +384,19 @@ before a descriptor is queued.
 Results
 -------
 
-The figures below were measured with ``make formal`` on a shared machine under heavy load, with two
-jobs at once. The whole run took 6 minutes 2 seconds, of which ``release_order`` takes its full 240
-s. It ended with 25 checks passed and 3 failed, all three listed as known failures. The pool, bank,
-tag and space proofs are full proofs. "Holds to depth N" means that no counterexample exists within
-N cycles of reset under the assumptions above, and nothing beyond.
+The figures below were measured on a shared machine under heavy load, a load average of 20 to 57
+on 8 cores, so the wall times are several times what an idle machine needs, and the CPU times are
+given beside them where they were taken. The earlier properties were measured with ``make
+formal`` running two jobs at once, in a run of 6 minutes 2 seconds that ended with 25 checks
+passed and 3 failed, all three listed as known failures. With the ``ready``, ``split`` and
+``reach_cut`` jobs added, ``make formal`` runs four jobs at once. Its last run took 685 s of wall
+time and 327 s of CPU, and there the ``tags`` and ``top`` jobs, whose models did not change, ran
+past their limit of 480 s. Run alone afterwards, ``tags`` took 228 s (140 s of CPU) and ``top``
+301 s (173 s of CPU), and both passed. The CPU times of all jobs add up to about 800 s, which four
+jobs at once should finish within the 6 minutes that CI gives on 8 cores and the 12 minutes on 2
+cores, but no run on an idle machine was made. The pool, bank, tag, space and ready proofs are
+full proofs. "Holds to depth N" means that no counterexample exists within N cycles of reset under
+the assumptions above, and nothing beyond.
 
 .. list-table::
    :header-rows: 1
@@ -404,6 +529,55 @@ N cycles of reset under the assumptions above, and nothing beyond.
      - 40
      - 93 s
      - Reached at step 36
+   * - ``p3_cpl_ready_kept``
+     - ``cpl_ready`` never drops once it is high, with the banks' write queues at any level
+     - k-induction
+     - 2
+     - 212 s (23 s of CPU) alone, 96 s in ``make formal``
+     - Proved
+   * - ``reach_cut``
+     - A descriptor of two or more reads ends at the splitter's issue port
+     - reach
+     - 19
+     - 216 s (34 s of CPU) alone, 161 s in ``make formal``
+     - Reached at step 18
+   * - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_framed``, ``p1_cut_bounds``,
+       ``p1_cut_queue_fit``, ``p3_reserve_beats``, ``p3_reserve_covers``, ``p3_reissue_same``
+     - The splitter's cuts and reservations (see `Byte order by parts`_)
+     - bounded
+     - 19
+     - 380 s (70 s of CPU) alone, 427 s in ``make formal``
+     - Hold to depth 19
+   * - ``p1_cut_address`` (``make formal-full``)
+     - Every read requests the full address of the next byte of its descriptor
+     - bounded
+     - 19
+     - Stopped in step 17 after 30 minutes
+     - Holds to depth 17, short of the cut at step 18, so it has checked nothing
+   * - ``reach_output`` (``make formal-full``)
+     - The symbolic byte leaves on its stream
+     - reach
+     - 56
+     - 1,195 s (444 s of CPU)
+     - Reached at step 52
+   * - ``p1_byte_once`` (``make formal-full``)
+     - As above, checked past the step at which the byte first leaves
+     - bounded
+     - 53
+     - 2,968 s (429 s of CPU)
+     - Holds to depth 53, past the byte's first output at step 52
+
+Faults planted in copies of the RTL were caught by the splitter checks at depth 20. A cut stage
+that marks every read but a descriptor's first as its first fails ``p1_cut_framed`` at step 16
+(34 s of solving). A cut stage that rounds a read's host beats down instead of up fails
+``p3_reserve_beats`` at step 16 (47 s). A stream step that leaves one byte too few after each read
+of a full MRRS fails ``p1_cut_in_order`` and ``p1_cut_bounds`` at step 18 (130 s). With the
+followed queue cut to 4 descriptors a stream, ``p1_cut_queue_fit`` failed at step 13, so the
+queue of 16 is not a bound that the check takes on trust. The first fault also made
+``tb_sim2_smoke_small`` fail on ``p1_cut_framed`` at the first read. The other two passed that
+test, whose reads do not reach them, and were not run in the longer tests. A checker whose ready
+drops on the last beat of a completion fails the induction step of the ``ready`` job on
+``p3_cpl_ready_kept``.
 
 Two more faults planted in copies of the RTL were caught by the release harness, with ABC's
 ``bmc3`` to depth 20. A list that keeps a read's beat count when part of it is granted fails
@@ -429,7 +603,11 @@ fail at its first release, so the bound ports of that module reach both units. A
 gives the runs with the tag link rules and the zero-beat rule in place, except where it says
 otherwise. The ``smoke`` tests of both builds and ``random_live`` of the small build were run again
 after the registered allocation of the tag manager, the registered issue of the release list and
-the slot free owner rule, and passed. The ``random`` tests were not run again since those changes.
+the slot free owner rule, and passed. The ``random`` tests were not run again since those
+changes. With ``gfr_split_props`` bound into the splitter, ``tb_sim2_smoke_small``,
+``tb_sim2_random_small`` (1,722 s of wall time on the loaded machine, 372 s of CPU),
+``tb_sim2_random_live_small`` (207 s, 133 s of CPU) and ``tb_sim2_smoke_large`` passed. The
+``random`` and ``random_live`` tests of the large build were not run with it.
 
 .. list-table::
    :header-rows: 1
@@ -454,11 +632,12 @@ The top-level bounded run spends 11 cycles in initialization and needs AXI4-Lite
 a function and a stream before the first descriptor is taken, so the first read request is sent at
 step 36. A run of the same harness that asserted that no buffer write occurs found none within 40
 steps. The top-level checks therefore see the first requests and the completions that arrive for
-them, but no completion that is written, no finished read and no freed tag or block. An ABC run of
-the whole top with every input free found no output beat up to step 46, and each further step took
-more than 30 seconds, so an output beat cannot be reached within the time that ``make formal`` is
-given. ``p1_byte_once`` is therefore not proved. It is listed as a known failure, and the bytes are
-checked only in simulation, by the testbench's scoreboard against the reference model.
+them, but no completion that is written, no finished read and no freed tag or block. The reach
+job ``reach_output`` first finds the symbolic byte on the output at step 52, after about 20
+minutes, so an output beat cannot be reached within the time that ``make formal`` is given.
+``p1_byte_once`` is therefore not proved, and in ``make formal`` it is listed as a known failure.
+``make formal-full`` checks it to depth 53, one step past the first output of the byte, and
+simulation checks every byte with the testbench's scoreboard against the reference model.
 
 The release sequencer proofs were run by ABC's PDR for 600 s each on the loaded machine, where the
 order proof reached frame 7 and the grant bound frame 10 without a verdict. ``make formal`` gives
@@ -516,7 +695,27 @@ The space proof covers the verdict stage only. The rule that the stored byte cou
 the read length rests on the checker's progress store and its forwarding returning the last count
 written for the same tag. That is checked in simulation and in the top-level run, whose 40 steps
 end a few cycles after the first request, and is not proved. The splitter's reservation (enough
-blocks for the read's start beat and host beats) is checked by the RTL's own assertion in
-simulation, and the writer's mapping of ``host_off`` to a beat of the block row only by the
-simulated tests. Neither is proved. ``cpl_ready`` is the checker's end of initialization, so it
-cannot drop once set, and the ``bank`` proof shows that a bank's write queue never overflows.
+blocks for the read's start beat and host beats) is checked by ``p3_reserve_covers`` to a bounded
+depth and in simulation, and the writer's mapping of ``host_off`` to a beat of the block row only by
+the simulated tests. Neither is proved. ``p3_cpl_ready_kept`` is proved, and the ``bank`` proof
+shows that a bank's write queue never overflows.
+
+The splitter checks are bounded, not proved. The comparison of the full request address makes
+every step several times slower, so ``p1_cut_address`` is left out of ``make formal`` and runs in
+``make formal-full`` only. An induction would need invariants that tie every
+stream's progress registers, the cut stages, the descriptor store and the cut queue to the
+descriptors that ``gfr_split_props`` follows, and these have not been written. ABC's PDR on the
+same harness, without ``p1_cut_address``, was stopped undecided after 35 minutes, with every
+output timing out from frame 13 to frame 25. The bounded run
+reaches the end of a descriptor of two reads at step 18 and covers little more than the first
+descriptors of each stream. The harness never quiesces or frees a function, so the drop of a
+stream's descriptors in a function reset is checked only in simulation. ``p1_cut_bounds`` checks
+the build's largest MRRS, not the function's live one, because the code that a read was cut with is
+not seen at the splitter's ports. The MRRS rule for a live code is the RTL's own concern, checked
+in the splitter's unit test.
+
+The symbolic byte first leaves the top at step 52, which ``reach_output`` found in about 20
+minutes, and ``p1_byte_once`` holds to depth 53, which took 50 minutes. These runs are in ``make
+formal-full``, outside CI. In ``make formal`` the byte check still runs to depth 40 and is reported
+as vacuous. Depth 53 covers the first output beats of the followed descriptor only, with the
+completions, writes and grants that the first 52 cycles allow, so it is no proof of byte order.

@@ -133,7 +133,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) | `make gls` |
 | Line and branch coverage over `rtl/`, macro models excluded | at least 90 % each | lines 99.7 %, branches 99.1 % | `make coverage` |
 | Cover points of the verification plan | every point hit | 34 of 35 hit; the report-queue hold is not reached (known issues) | `make coverage` |
-| Mutants | every mutant killed, at most two waived | 28 of 29 killed, M07 waived | `make mutants` |
+| Mutants | every mutant killed, at most two waived | 29 of 30 killed, M07 waived | `make mutants` |
 | Formal proofs on the formal build | every property proved | 25 checks pass (full proofs and bounded runs, see known issues), 3 of byte order and byte-once not proved | `make formal` |
 | `make ci` time | within 30 minutes on 8 cores, well within 120 on 2 | 48 minutes on 8 cores, the first 20 of them shared with two layout runs: missed; 72 minutes on 2 cores (two jobs) on an earlier commit with fewer tests | `.ci/run` |
 
@@ -179,16 +179,20 @@ layout runs with each figure, and the netlist simulation.
   ownership and queue bound of the free pools, the bank write-queue bound, the tag lifecycle on
   the tag manager and the checker's tag table (no tag issued again while a completion for it can
   be accepted), and, of reserved space, only that an accepted completion writes inside its read
-  in the checker's verdict stage. The tag proof rests on nine link rules between the two units,
+  in the checker's verdict stage, and that the completion ready stays high once initialization
+  ends. The tag proof rests on nine link rules between the two units,
   which are checked to depth 40 at the top and in the second simulator's tests. The grant bound
   (a done head with credit is granted within 14 cycles) holds to a bounded depth of 20 on the
   release sequencer, and its concurrent form asserts the same 14 cycles on the large build, where
-  a longer wait is legitimate with more streams contending. Not proved: byte order and byte-once
-  at the top (vacuous at depth 40), the release sequencer's ordering and beat count (PDR
-  undecided in 240 s), the splitter's block reservation and the writer's placement of bytes. The
-  three P1 checks are listed in `dv/known_failures.txt`.
+  a longer wait is legitimate with more streams contending. The splitter's cuts (each
+  descriptor's bytes once and in order, no read across an MRRS or 4 KiB boundary) and its block
+  reservation hold to a bounded depth of 19, where the first descriptor of two reads ends at step
+  18. Not proved: byte order and byte-once at the top (vacuous at depth 40 in `make formal`; the
+  byte first leaves at step 52, which only `make formal-full` reaches), the release sequencer's
+  ordering and beat count (PDR undecided in 240 s) and the writer's placement of bytes. The three
+  P1 checks are listed in `dv/known_failures.txt`.
 - Mutant M07 survives every test, including the share test, and is waived (see
-  `dv/known_failures.txt`). The other 28 rows are killed by their tests.
+  `dv/known_failures.txt`). The other 29 rows are killed by their tests.
 - The cover point of the writer's report-queue hold is not reached by any test, since event items
   take only report slots that no completion needs (largest queue seen 40 entries, against a hold
   level of 47). It is listed as `cover_c_report_hold`.
