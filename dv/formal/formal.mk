@@ -62,11 +62,16 @@ $(eval $(call formal_job,top,bounded,$(FORMAL_TOP_DEPTH),$(FORMAL_INNER) $(FORMA
 $(eval $(call formal_job,reach_request,reach,$(FORMAL_TOP_DEPTH),reach_request))
 
 # Bounded checks of the splitter's cuts and reservations. The first descriptor of two reads ends
-# at step 18, and the checks count only if the reach job finds it within the depth.
+# at step 18, and the first reissue is issued at step 25. Each check counts only if its reach job
+# finds that stage within the depth.
 FORMAL_SPLIT := p1_cut_owned p1_cut_in_order p1_cut_framed p1_cut_bounds p1_cut_queue_fit \
-  p3_reserve_beats p3_reserve_covers p3_reissue_same
+  p3_reserve_beats p3_reserve_covers
 $(eval $(call formal_job,split,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split.sby),$(FORMAL_SPLIT)))
 $(eval $(call formal_job,reach_cut,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_cut.sby),reach_cut))
+$(eval $(call formal_job,split_reissue,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split_reissue.sby), \
+  p3_reissue_same))
+$(eval $(call formal_job,reach_reissue,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_reissue.sby), \
+  reach_reissue))
 
 .PHONY: formal
 formal:
@@ -75,6 +80,7 @@ formal:
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(FORMAL_JOBS) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_request $(FORMAL_INNER) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_SPLIT) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_reissue p3_reissue_same || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_output $(FORMAL_OUTER) || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
 

@@ -91,29 +91,41 @@ module gfr_split_fv
   // Follow which slots hold a read, and whether it was reissued
   logic [SLOTS-1:0]                 slot_held;
   logic [SLOTS-1:0]                 slot_issued;
+  logic [SLOTS-1:0]                 slot_sent;
   logic [SLOTS-1:0]                 slot_reissued;
+  logic [SLOTS-1:0]                 slot_reissue_wait;
   logic [SLOTS-1:0][MAX_STREAM_W-1:0] slot_stream;
   logic [SLOTS-1:0][  MAX_FUNC_W-1:0] slot_func;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_held     <= '0;
-      slot_issued   <= '0;
-      slot_reissued <= '0;
+      slot_held         <= '0;
+      slot_issued       <= '0;
+      slot_sent         <= '0;
+      slot_reissued     <= '0;
+      slot_reissue_wait <= '0;
     end else begin
       if (slot_free_valid) begin
         slot_held[slot_free_slot[SLOT_W-1:0]]     <= 1'b0;
         slot_issued[slot_free_slot[SLOT_W-1:0]]   <= 1'b0;
+        slot_sent[slot_free_slot[SLOT_W-1:0]]     <= 1'b0;
         slot_reissued[slot_free_slot[SLOT_W-1:0]] <= 1'b0;
       end
       if (alloc_valid) begin
         slot_held[slot_head[SLOT_W-1:0]] <= 1'b1;
       end
+      if (issue_valid && !issue.reissue) begin
+        slot_sent[issue.slot[SLOT_W-1:0]] <= 1'b1;
+      end
       if (issue_valid && !issue.reissue && issue.has_tag && !issue.flush) begin
         slot_issued[issue.slot[SLOT_W-1:0]] <= 1'b1;
       end
+      if (issue_valid && issue.reissue) begin
+        slot_reissue_wait[issue.slot[SLOT_W-1:0]] <= 1'b0;
+      end
       if (reissue_valid) begin
-        slot_reissued[reissue_slot[SLOT_W-1:0]] <= 1'b1;
+        slot_reissued[reissue_slot[SLOT_W-1:0]]     <= 1'b1;
+        slot_reissue_wait[reissue_slot[SLOT_W-1:0]] <= 1'b1;
       end
     end
   end
@@ -157,8 +169,12 @@ module gfr_split_fv
                                !slot_reissued[reissue_slot[SLOT_W-1:0]] &&
                                (32'(reissue_slot) < SLOTS));
       end
+      // A read ends, and frees its slot, only after it was issued and any reissue of it was sent
       if (slot_free_valid) begin
-        free_held : assume ((32'(slot_free_slot) < SLOTS) && slot_held[slot_free_slot[SLOT_W-1:0]]);
+        free_held : assume ((32'(slot_free_slot) < SLOTS) && slot_held[slot_free_slot[SLOT_W-1:0]] &&
+                            slot_sent[slot_free_slot[SLOT_W-1:0]] &&
+                            !slot_reissue_wait[slot_free_slot[SLOT_W-1:0]] &&
+                            !(reissue_valid && (reissue_slot == slot_free_slot)));
       end
     end
   end
@@ -244,6 +260,15 @@ module gfr_split_fv
   always_comb begin
     if (rst_n) begin
       reach_cut : assert (!(issue_valid && !issue.reissue && issue.desc_last && !issue.desc_first));
+    end
+  end
+`endif
+
+  // Show how deep a reissue is issued
+`ifdef GFR_REACH_REISSUE
+  always_comb begin
+    if (rst_n) begin
+      reach_reissue : assert (!(issue_valid && issue.reissue && !issue.flush));
     end
   end
 `endif

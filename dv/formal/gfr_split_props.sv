@@ -181,6 +181,7 @@ module gfr_split_props
   // Proof form
   always_comb begin
     if (rst_n) begin
+`ifndef GFR_SPLIT_REISSUE_ONLY
       p1_cut_owned : assert (cut_owned);
       p1_cut_in_order : assert (cut_in_order);
 `ifndef GFR_SPLIT_PAGE_ONLY
@@ -191,6 +192,7 @@ module gfr_split_props
       p1_cut_queue_fit : assert (cut_queue_fit);
       p3_reserve_beats : assert (reserve_beats);
       p3_reserve_covers : assert (reserve_covers);
+`endif
       p3_reissue_same : assert (reissue_same);
     end
   end
