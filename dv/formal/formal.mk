@@ -62,16 +62,11 @@ $(eval $(call formal_job,top,bounded,$(FORMAL_TOP_DEPTH),$(FORMAL_INNER) $(FORMA
 $(eval $(call formal_job,reach_request,reach,$(FORMAL_TOP_DEPTH),reach_request))
 
 # Bounded checks of the splitter's cuts and reservations. The first descriptor of two reads ends
-# at step 18, and the first reissue is issued at step 25. Each check counts only if its reach job
-# finds that stage within the depth.
+# at step 18, and the checks count only if the reach job finds it within the depth.
 FORMAL_SPLIT := p1_cut_owned p1_cut_in_order p1_cut_framed p1_cut_bounds p1_cut_queue_fit \
   p3_reserve_beats p3_reserve_covers
 $(eval $(call formal_job,split,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split.sby),$(FORMAL_SPLIT)))
 $(eval $(call formal_job,reach_cut,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_cut.sby),reach_cut))
-$(eval $(call formal_job,split_reissue,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split_reissue.sby), \
-  p3_reissue_same))
-$(eval $(call formal_job,reach_reissue,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_reissue.sby), \
-  reach_reissue))
 
 .PHONY: formal
 formal:
@@ -80,15 +75,15 @@ formal:
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(FORMAL_JOBS) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_request $(FORMAL_INNER) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_SPLIT) || true
-	@$(FORMAL_RUN) --needs $(RESULTS) reach_reissue p3_reissue_same || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_output $(FORMAL_OUTER) || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
 
 # Checks outside CI, which take far longer than make formal is given. The splitter's full request
-# address is checked as deep as its other properties, and the symbolic byte first leaves the top
-# at step 52.
+# address is checked as deep as its other properties, its first reissue is sent at step 25, and the
+# symbolic byte first leaves the top at step 52.
 FORMAL_FULL_TIMEOUT ?= 5400
-FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address formal_reach_output formal_p1_byte_once
+FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address formal_reach_reissue \
+  formal_p3_reissue_same formal_reach_output formal_p1_byte_once
 
 .PHONY: formal-full
 formal-full:
@@ -99,6 +94,13 @@ formal-full:
 	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split_address.sby) \
 	  p1_cut_address || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut p1_cut_address || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_reissue.sby $(FORMAL_WORK)/reach_reissue $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_reissue.sby) \
+	  reach_reissue || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/split_reissue.sby $(FORMAL_WORK)/split_reissue $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split_reissue.sby) \
+	  p3_reissue_same || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_reissue p3_reissue_same || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_output.sby $(FORMAL_WORK)/reach_output $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_output.sby) \
 	  reach_output || true
