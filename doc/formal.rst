@@ -137,6 +137,14 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
        issue port
      - ABC ``bmc3``
      - bounded, depth 19
+   * - ``split_reissue`` (``make formal-full``)
+     - ``gfr_split_fv`` with ``p3_reissue_same`` only
+     - ABC ``bmc3``
+     - bounded, depth 26
+   * - ``reach_reissue`` (``make formal-full``)
+     - ``gfr_split_fv`` with an assertion that no reissue is sent
+     - ABC ``bmc3``
+     - bounded, depth 26
    * - ``split_address`` (``make formal-full``)
      - ``gfr_split_fv`` with ``p1_cut_address``
      - ABC ``bmc3``
@@ -231,7 +239,7 @@ is split into five links, each checked on the unit that owns it.
      - Splitter
      - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_address``, ``p1_cut_framed``,
        ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p3_reissue_same``
-     - Bounded, depth 19
+     - Bounded, depth 19 in CI, and the reissue to depth 26 outside it
    * - The blocks of a read cover its host beats from its start beat, and an accepted completion
        writes only bytes of its read
      - Splitter, checker
@@ -271,8 +279,12 @@ issued at step 18, within the depth of the check.
   1 byte to 1 MiB whose end does not pass 2^64.
 * The MRRS code of every function is at most that of 512 bytes, and the stream to function map is
   held.
-* The slot pool hands out only slots that are not held, a slot free names a held slot, and a
-  reissue names a slot whose read was issued with a tag and not yet reissued.
+* The slot pool hands out only slots that are not held, and a reissue names a slot whose read was
+  issued with a tag and not yet reissued.
+* A slot is freed only after its read was issued and any reissue of it was sent, and never in the
+  cycle of a reissue of the same slot. Without this rule the check failed at step 25 on a reissue
+  sent for a slot that had been freed, which the engine cannot do, because an expiry of a read
+  that has ended is dropped.
 * No function is quiesced or freed.
 
 Settings, quotas, limits, halts, pool levels, NP credits and the controller's ready are free in
@@ -384,19 +396,19 @@ before a descriptor is queued.
 Results
 -------
 
-The figures below were measured on a shared machine under heavy load, a load average of 20 to 57
+The figures below were measured on a shared machine under heavy load, a load average of 13 to 57
 on 8 cores, so the wall times are several times what an idle machine needs, and the CPU times are
 given beside them where they were taken. The earlier properties were measured with ``make
 formal`` running two jobs at once, in a run of 6 minutes 2 seconds that ended with 25 checks
 passed and 3 failed, all three listed as known failures. With the ``ready``, ``split`` and
-``reach_cut`` jobs added, ``make formal`` runs four jobs at once. Its last run took 685 s of wall
-time and 327 s of CPU, and there the ``tags`` and ``top`` jobs, whose models did not change, ran
-past their limit of 480 s. Run alone afterwards, ``tags`` took 228 s (140 s of CPU) and ``top``
-301 s (173 s of CPU), and both passed. The CPU times of all jobs add up to about 800 s, which four
-jobs at once should finish within the 6 minutes that CI gives on 8 cores and the 12 minutes on 2
-cores, but no run on an idle machine was made. The pool, bank, tag, space and ready proofs are
-full proofs. "Holds to depth N" means that no counterexample exists within N cycles of reset under
-the assumptions above, and nothing beyond.
+``reach_cut`` jobs added, ``make formal`` runs four jobs at once. Its last run took 528 s of wall
+time and 591 s of CPU and ended with 33 checks passed and 5 failed: the three known failures, and
+``p2_live_tag_owned`` and ``p2_issue_free_tag``, whose ``tags`` job, unchanged, ran past its limit
+of 480 s under that load. Run alone, ``tags`` took 228 s (140 s of CPU) and passed. Four jobs at
+once should finish within the 6 minutes that CI gives on 8 cores and the 12 minutes on 2 cores,
+since the CPU times add up to about 600 s, but no run on an idle machine was made. The pool,
+bank, tag, space and ready proofs are full proofs. "Holds to depth N" means that no counterexample
+exists within N cycles of reset under the assumptions above, and nothing beyond.
 
 .. list-table::
    :header-rows: 1
@@ -533,27 +545,39 @@ the assumptions above, and nothing beyond.
      - ``cpl_ready`` never drops once it is high, with the banks' write queues at any level
      - k-induction
      - 2
-     - 212 s (23 s of CPU) alone, 96 s in ``make formal``
+     - 212 s (23 s of CPU) alone, 66 s in ``make formal``
      - Proved
    * - ``reach_cut``
      - A descriptor of two or more reads ends at the splitter's issue port
      - reach
      - 19
-     - 216 s (34 s of CPU) alone, 161 s in ``make formal``
+     - 216 s (34 s of CPU) alone, 102 s in ``make formal``
      - Reached at step 18
    * - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_framed``, ``p1_cut_bounds``,
-       ``p1_cut_queue_fit``, ``p3_reserve_beats``, ``p3_reserve_covers``, ``p3_reissue_same``
+       ``p1_cut_queue_fit``, ``p3_reserve_beats``, ``p3_reserve_covers``
      - The splitter's cuts and reservations (see `Byte order by parts`_)
      - bounded
      - 19
-     - 380 s (70 s of CPU) alone, 427 s in ``make formal``
+     - 380 s (70 s of CPU) alone, 229 s in ``make formal``
      - Hold to depth 19
+   * - ``reach_reissue`` (``make formal-full``)
+     - A reissue is sent
+     - reach
+     - 26
+     - 136 s (57 s of CPU)
+     - Reached at step 25
+   * - ``p3_reissue_same`` (``make formal-full``)
+     - A reissue requests the address and length of its slot's read
+     - bounded
+     - 26
+     - 1,290 s (765 s of CPU)
+     - Holds to depth 26
    * - ``p1_cut_address`` (``make formal-full``)
      - Every read requests the full address of the next byte of its descriptor
      - bounded
      - 19
-     - Stopped in step 17 after 30 minutes
-     - Holds to depth 17, short of the cut at step 18, so it has checked nothing
+     - Stopped in step 18 after 54 minutes
+     - Holds to depth 18, short of the cut at step 18, so it has checked nothing
    * - ``reach_output`` (``make formal-full``)
      - The symbolic byte leaves on its stream
      - reach
@@ -571,7 +595,8 @@ Faults planted in copies of the RTL were caught by the splitter checks at depth 
 that marks every read but a descriptor's first as its first fails ``p1_cut_framed`` at step 16
 (34 s of solving). A cut stage that rounds a read's host beats down instead of up fails
 ``p3_reserve_beats`` at step 16 (47 s). A stream step that leaves one byte too few after each read
-of a full MRRS fails ``p1_cut_in_order`` and ``p1_cut_bounds`` at step 18 (130 s). With the
+of a full MRRS fails ``p1_cut_in_order`` and ``p1_cut_bounds`` at step 18 (130 s). An issue stage
+that requests one byte less for a reissue fails ``p3_reissue_same`` at step 25 (5 s, depth 26). With the
 followed queue cut to 4 descriptors a stream, ``p1_cut_queue_fit`` failed at step 13, so the
 queue of 16 is not a bound that the check takes on trust. The first fault also made
 ``tb_sim2_smoke_small`` fail on ``p1_cut_framed`` at the first read. The other two passed that
@@ -702,7 +727,9 @@ shows that a bank's write queue never overflows.
 
 The splitter checks are bounded, not proved. The comparison of the full request address makes
 every step several times slower, so ``p1_cut_address`` is left out of ``make formal`` and runs in
-``make formal-full`` only. An induction would need invariants that tie every
+``make formal-full`` only. A reissue is first sent at step 25, past the depth of the ``split`` job,
+so ``p3_reissue_same`` is checked in ``make formal-full`` and in simulation, where
+``tb_sim2_random_small`` sent 186 reissues, and not in ``make formal``. An induction would need invariants that tie every
 stream's progress registers, the cut stages, the descriptor store and the cut queue to the
 descriptors that ``gfr_split_props`` follows, and these have not been written. ABC's PDR on the
 same harness, without ``p1_cut_address``, was stopped undecided after 35 minutes, with every

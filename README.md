@@ -134,7 +134,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Line and branch coverage over `rtl/`, macro models excluded | at least 90 % each | lines 99.7 %, branches 99.1 % | `make coverage` |
 | Cover points of the verification plan | every point hit | 34 of 35 hit; the report-queue hold is not reached (known issues) | `make coverage` |
 | Mutants | every mutant killed, at most two waived | 29 of 30 killed, M07 waived | `make mutants` |
-| Formal proofs on the formal build | every property proved | 25 checks pass (full proofs and bounded runs, see known issues), 3 of byte order and byte-once not proved | `make formal` |
+| Formal proofs on the formal build | every property proved | 35 checks pass (full proofs and bounded runs, see known issues), 3 of byte order and byte-once not proved; in the last run, on a loaded machine, the tag proof ran past its time limit | `make formal` |
 | `make ci` time | within 30 minutes on 8 cores, well within 120 on 2 | 48 minutes on 8 cores, the first 20 of them shared with two layout runs: missed; 72 minutes on 2 cores (two jobs) on an earlier commit with fewer tests | `.ci/run` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
@@ -187,7 +187,7 @@ layout runs with each figure, and the netlist simulation.
   a longer wait is legitimate with more streams contending. The splitter's cuts (each
   descriptor's bytes once and in order, no read across an MRRS or 4 KiB boundary) and its block
   reservation hold to a bounded depth of 19, where the first descriptor of two reads ends at step
-  18. Not proved: byte order and byte-once at the top (vacuous at depth 40 in `make formal`; the
+  18, and a reissue's request is checked to depth 26 outside CI. Not proved: byte order and byte-once at the top (vacuous at depth 40 in `make formal`; the
   byte first leaves at step 52, which only `make formal-full` reaches), the release sequencer's
   ordering and beat count (PDR undecided in 240 s) and the writer's placement of bytes. The three
   P1 checks are listed in `dv/known_failures.txt`.
