@@ -471,8 +471,7 @@ module gfr_regs
   logic                  commit_req_q;
   logic                  reset_req_q;
   logic [MAX_FUNC_W-1:0] pulse_func_q;
-  logic                  halt_clear_q;
-  logic [  STREAM_W-1:0] pulse_stream_q;
+  logic [   STREAMS-1:0] halt_clear_q;
   logic                  func_w1c_q;
   logic                  glb_w1c_q;
   logic [     IRQ_W-1:0] w1c_mask_q;
@@ -483,8 +482,7 @@ module gfr_regs
       commit_req_q   <= 1'b0;
       reset_req_q    <= 1'b0;
       pulse_func_q   <= '0;
-      halt_clear_q   <= 1'b0;
-      pulse_stream_q <= '0;
+      halt_clear_q   <= '0;
       func_w1c_q     <= 1'b0;
       glb_w1c_q      <= 1'b0;
       w1c_mask_q     <= '0;
@@ -496,10 +494,11 @@ module gfr_regs
       reject_q <= write_function && write_word == WORD_FN_REQ_ID && !req_id_accept;
       func_w1c_q <= write_function && write_word == WORD_FN_IRQ_STATUS && write_strb_q[0];
       glb_w1c_q <= write_global && write_word == WORD_GLB_IRQ_STATUS && write_strb_q[0];
-      halt_clear_q <= write_stream && write_word == WORD_ST_CTRL && write_strb_q[0] &&
-          write_data_q[CTRL_HALT_CLEAR];
+      for (int s = 0; s < STREAMS; s++) begin
+        halt_clear_q[s] <= write_stream && write_word == WORD_ST_CTRL && write_strb_q[0] &&
+            write_data_q[CTRL_HALT_CLEAR] && write_stream_index == STREAM_W'(s);
+      end
       pulse_func_q <= write_decode_q.index[MAX_FUNC_W-1:0];
-      pulse_stream_q <= write_stream_index;
       w1c_mask_q <= write_data_q[IRQ_W-1:0];
     end
   end
@@ -507,15 +506,14 @@ module gfr_regs
   always_comb begin
     commit_req = '0;
     reset_req  = '0;
-    halt_clear = '0;
     for (int f = 0; f < FUNCS; f++) begin
       commit_req[f] = commit_req_q && pulse_func_q == MAX_FUNC_W'(f);
       reset_req[f]  = reset_req_q && pulse_func_q == MAX_FUNC_W'(f);
     end
-    for (int s = 0; s < STREAMS; s++) begin
-      halt_clear[s] = halt_clear_q && pulse_stream_q == STREAM_W'(s);
-    end
   end
+
+  // Decode the stream of a halt clear in its own cycle, so every bit leaves a register
+  assign halt_clear = halt_clear_q;
 
   assign req_id_reject_valid = reject_q;
   assign req_id_reject_func  = pulse_func_q;
