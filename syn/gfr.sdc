@@ -32,7 +32,9 @@ source [file join [file dirname [info script]] unit_ports.tcl]
 
 # Take the design's name. The router gives it as a string, synthesis as an object.
 set design_name [current_design]
-if {!$is_top && ![info exists unit_top_ports($design_name)]} {
+if {$is_top} {
+  set design_name "the top"
+} elseif {![info exists unit_top_ports($design_name)]} {
   catch {set design_name [get_name $design_name]}
 }
 set top_port_names {}
