@@ -138,8 +138,8 @@ requirements or, where the requirements give none, of the architecture's budgets
 | `make ci` time | within 30 minutes on 8 cores, well within 120 on 2 | 48 minutes on 8 cores, the first 20 of them shared with two layout runs: missed; 72 minutes on 2 cores (two jobs) on an earlier commit with fewer tests | `.ci/run` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
-synthesis and timing document lists the worst paths under ideal clocks with their fixes, the
-layout runs with each figure, and the netlist simulation.
+synthesis and timing document gives the port budgets between units, the synthesis and layout
+figures of each unit and build, and the netlist simulation.
 
 ## Known issues
 
@@ -153,8 +153,8 @@ layout runs with each figure, and the netlist simulation.
   figure.
 - `gfr_req_splitter` meets setup at the slow corner in layout only with a setup repair margin of
   20 ps in `pnr/config.mk`. Without it the path from its `func_cfg` port through the P1 pick
-  missed by 5.7 ps, under the unit's input budget of 30 % of the period. In the whole design
-  `func_cfg` comes from registers.
+  missed by 5.7 ps, under the input delay of 30 % of the period that every unit port had before
+  the port budgets. In the whole design `func_cfg` comes from registers.
 - The fast-corner hold slack of the small build's layout is 3.5 ps, the thinnest of every run,
   and the macro placer does not keep the 2 um halo between macros (two `gfr_cpl_check` macros
   stand 0.28 um apart). Every run still routes with no violation.
