@@ -305,140 +305,30 @@ Slack is in picoseconds by the layout estimate, and the ideal-clock column gives
 the netlist under ideal clocks, which is pessimistic (see `Running synthesis`_). The last column
 names the tightest path by the layout estimate.
 
-.. list-table::
-   :header-rows: 1
+====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
+Unit                  Target                                     Cells    Registers  Area    Slack  Ideal clocks  Tightest path
+====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
+``gfr_irq``           ``make synth-unit UNIT=gfr_irq``           774      149        121     266    278           ``abort_stream`` to ``func_status_q``
+``gfr_timeout``       ``make synth-unit UNIT=gfr_timeout``       6,307    1,187      3,140   1      22            ``tmo_ready`` to ``out_event``
+``gfr_desc_intake``   ``make synth-unit UNIT=gfr_desc_intake``   7,111    1,220      2,136   8      -12           ``decide_high_ones`` to ``evt``
+``gfr_reconfig``      ``make synth-unit UNIT=gfr_reconfig``      8,769    1,722      1,284   1      55            ``sh_stream_cfg`` to ``stream_cfg``
+``gfr_regs``          ``make synth-unit UNIT=gfr_regs``          15,876   3,049      2,433   31     119           ``reset_busy`` to ``st_func_q``
+``gfr_stats``         ``make synth-unit UNIT=gfr_stats``         28,471   8,170      5,497   322    383           ``cnt_rd_data`` to ``cnt_rd_data``
+``gfr_buf_alloc``     ``make synth-unit UNIT=gfr_buf_alloc``     29,031   4,514      4,207   49     165           ``free_nblocks`` to ``u_pool.free_map``
+``gfr_buf_writer``    ``make synth-unit UNIT=gfr_buf_writer``    25,845   5,622      7,225   2      66            ``cw`` to ``s1_end_lane``
+``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       40,899   7,352      8,295   4      -92           ``u_tag_pool.queued`` to ``realloc_tag_head``
+``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    19,973   3,465      5,094   5      -87           ``u_flush_pick.u_group_arb.pointer`` to ``u_flush_pick.u_group_arb.pointer``
+``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        77,803   20,768     56,181  -358   -404          ``brd_valid`` to ``bwr_done``
+``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     86,989   14,017     15,275  6      -38           ``u_events.ev_tag`` to ``tmo_ready``
+``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        50,764   10,392     16,942  20     -133          ``brd_busy`` to ``brd_addr``
+``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   87,831   14,429     14,186  5      -133          ``u_list.append_link`` to ``stream_reads_left``
+``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  108,247  18,235     19,985  -413   -441          ``func_quiesce`` to ``realloc_valid``
+====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 
-   * - Unit
-     - Target
-     - Cells
-     - Registers
-     - Area
-     - Slack
-     - Ideal clocks
-     - Tightest path
-   * - ``gfr_irq``
-     - ``make synth-unit UNIT=gfr_irq``
-     - 774
-     - 149
-     - 121
-     - 266
-     - 278
-     - ``abort_stream`` to ``func_status_q``
-   * - ``gfr_timeout``
-     - ``make synth-unit UNIT=gfr_timeout``
-     - 6,307
-     - 1,187
-     - 3,140
-     - 1
-     - 22
-     - ``tmo_ready`` to ``out_event``
-   * - ``gfr_desc_intake``
-     - ``make synth-unit UNIT=gfr_desc_intake``
-     - 7,111
-     - 1,220
-     - 2,136
-     - 8
-     - -12
-     - ``decide_high_ones`` to ``evt``
-   * - ``gfr_reconfig``
-     - ``make synth-unit UNIT=gfr_reconfig``
-     - 8,769
-     - 1,722
-     - 1,284
-     - 1
-     - 55
-     - ``sh_stream_cfg`` to ``stream_cfg``
-   * - ``gfr_regs``
-     - ``make synth-unit UNIT=gfr_regs``
-     - 15,876
-     - 3,049
-     - 2,433
-     - 31
-     - 119
-     - ``reset_busy`` to ``st_func_q``
-   * - ``gfr_stats``
-     - ``make synth-unit UNIT=gfr_stats``
-     - 28,471
-     - 8,170
-     - 5,497
-     - 322
-     - 383
-     - ``cnt_rd_data`` to ``cnt_rd_data``
-   * - ``gfr_buf_alloc``
-     - ``make synth-unit UNIT=gfr_buf_alloc``
-     - 29,031
-     - 4,514
-     - 4,207
-     - 49
-     - 165
-     - ``free_nblocks`` to ``u_pool.free_map``
-   * - ``gfr_buf_writer``
-     - ``make synth-unit UNIT=gfr_buf_writer``
-     - 25,845
-     - 5,622
-     - 7,225
-     - 2
-     - 66
-     - ``cw`` to ``s1_end_lane``
-   * - ``gfr_tag_mgr``
-     - ``make synth-unit UNIT=gfr_tag_mgr``
-     - 40,899
-     - 7,352
-     - 8,295
-     - 4
-     - -92
-     - ``u_tag_pool.queued`` to ``realloc_tag_head``
-   * - ``gfr_scoreboard``
-     - ``make synth-unit UNIT=gfr_scoreboard``
-     - 19,973
-     - 3,465
-     - 5,094
-     - 5
-     - -87
-     - ``u_flush_pick.u_group_arb.pointer`` to ``u_flush_pick.u_group_arb.pointer``
-   * - ``gfr_buffer``
-     - ``make synth-unit UNIT=gfr_buffer``
-     - 77,803
-     - 20,768
-     - 56,181
-     - -358
-     - -404
-     - ``brd_valid`` to ``bwr_done``
-   * - ``gfr_cpl_check``
-     - ``make synth-unit UNIT=gfr_cpl_check``
-     - 86,989
-     - 14,017
-     - 15,275
-     - 6
-     - -38
-     - ``u_events.ev_tag`` to ``tmo_ready``
-   * - ``gfr_egress``
-     - ``make synth-unit UNIT=gfr_egress``
-     - 50,764
-     - 10,392
-     - 16,942
-     - 20
-     - -133
-     - ``brd_busy`` to ``brd_addr``
-   * - ``gfr_release_seq``
-     - ``make synth-unit UNIT=gfr_release_seq``
-     - 87,831
-     - 14,429
-     - 14,186
-     - 5
-     - -133
-     - ``u_list.append_link`` to ``stream_reads_left``
-   * - ``gfr_req_splitter``
-     - ``make synth-unit UNIT=gfr_req_splitter``
-     - 108,247
-     - 18,235
-     - 19,985
-     - -413
-     - -441
-     - ``func_quiesce`` to ``realloc_valid``
-
-Two units miss. Their paths are below, with the slack by the layout estimate. A missed path
-makes synthesis relax the whole clock, so the rest of these two runs says little.
+Two units miss. For these, synthesis gives the miss in the Slack column by a timing of the netlist
+without wires, because its estimate did not hold the path. Their paths are below, with the slack
+of each in the estimate's own list. A missed path makes synthesis relax the whole clock, so the
+rest of these two runs says little.
 
 .. list-table::
    :header-rows: 1
@@ -530,135 +420,18 @@ include the macros and leave out fill, tap and decap cells, area is in square mi
 picoseconds, and the last two columns give the run times of the layout and the proof in seconds.
 Each run laid out a netlist synthesized under the same budgets.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Top
-     - Target
-     - Cells
-     - Macros
-     - Area
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - Unrouted
-     - DRC
-     - Equivalence
-     - Layout
-     - Proof
-   * - ``gfr_irq``
-     - ``make pnr UNIT=gfr_irq``
-     - 1,418
-     - 0
-     - 168
-     - 327
-     - 24
-     - 434
-     - 22
-     - 0
-     - 0
-     - proved
-     - 426
-     - 8
-   * - ``gfr_timeout``
-     - ``make pnr UNIT=gfr_timeout``
-     - 7,948
-     - 8
-     - 3,296
-     - 182
-     - 17
-     - 329
-     - 14
-     - 0
-     - 0
-     - proved
-     - 713
-     - 36
-   * - ``gfr_desc_intake``
-     - ``make pnr UNIT=gfr_desc_intake``
-     - 8,872
-     - 4
-     - 2,290
-     - 192
-     - 50
-     - 245
-     - 9.0
-     - 0
-     - 0
-     - proved
-     - 734
-     - 30
-   * - ``gfr_reconfig``
-     - ``make pnr UNIT=gfr_reconfig``
-     - 13,618
-     - 0
-     - 1,656
-     - 14
-     - 24
-     - 67
-     - 15
-     - 0
-     - 0
-     - proved
-     - 526
-     - 16
-   * - ``gfr_regs``
-     - ``make pnr UNIT=gfr_regs``
-     - 23,871
-     - 0
-     - 3,031
-     - 105
-     - 34
-     - 278
-     - 22
-     - 0
-     - 0
-     - proved
-     - 303
-     - 21
-   * - ``gfr_stats``
-     - ``make pnr UNIT=gfr_stats``
-     - 31,128
-     - 0
-     - 5,737
-     - 351
-     - 18
-     - 444
-     - 15
-     - 0
-     - 0
-     - proved
-     - 405
-     - 36
-   * - ``gfr_tag_mgr``
-     - ``make pnr UNIT=gfr_tag_mgr``
-     - 47,005
-     - 8
-     - 8,798
-     - 98
-     - 28
-     - 279
-     - 21
-     - 0
-     - 0
-     - proved
-     - 524
-     - 63
-   * - ``gfr_buf_alloc``
-     - ``make pnr UNIT=gfr_buf_alloc``
-     - 32,579
-     - 0
-     - 4,507
-     - 254
-     - 32
-     - 395
-     - 24
-     - 0
-     - 0
-     - proved
-     - 323
-     - 55
+===================  =================================  ======  ======  =====  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+Top                  Target                             Cells   Macros  Area   Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
+===================  =================================  ======  ======  =====  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+``gfr_irq``          ``make pnr UNIT=gfr_irq``          1,418   0       168    327       24       434       22       0         0    proved       426     8
+``gfr_timeout``      ``make pnr UNIT=gfr_timeout``      7,948   8       3,296  182       17       329       14       0         0    proved       713     36
+``gfr_desc_intake``  ``make pnr UNIT=gfr_desc_intake``  8,872   4       2,290  192       50       245       9.0      0         0    proved       734     30
+``gfr_reconfig``     ``make pnr UNIT=gfr_reconfig``     13,618  0       1,656  14        24       67        15       0         0    proved       526     16
+``gfr_regs``         ``make pnr UNIT=gfr_regs``         23,871  0       3,031  105       34       278       22       0         0    proved       303     21
+``gfr_stats``        ``make pnr UNIT=gfr_stats``        31,128  0       5,737  351       18       444       15       0         0    proved       405     36
+``gfr_tag_mgr``      ``make pnr UNIT=gfr_tag_mgr``      47,005  8       8,798  98        28       279       21       0         0    proved       524     63
+``gfr_buf_alloc``    ``make pnr UNIT=gfr_buf_alloc``    32,579  0       4,507  254       32       395       24       0         0    proved       323     55
+===================  =================================  ======  ======  =====  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 ``gfr_buffer`` and ``gfr_req_splitter`` were not laid out under the port budgets, because their
 synthesis misses on the paths listed above. ``gfr_scoreboard``, ``gfr_egress``,
@@ -672,135 +445,18 @@ present constraints. The rows of the units show how they laid out under the earl
 nothing of the present one. ``gfr_req_splitter`` met setup only with its setup margin, and missed
 it at WC by 5.7 ps without it, from ``func_cfg`` into ``p1_nblocks``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Top
-     - Target
-     - Cells
-     - Macros
-     - Area
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - Unrouted
-     - DRC
-     - Equivalence
-     - Layout
-     - Proof
-   * - ``gfr_top`` (small)
-     - ``make pnr BUILD=1``
-     - 262,253
-     - 21
-     - 52,241
-     - 53
-     - 54
-     - 429
-     - 3.5
-     - 0
-     - 0
-     - proved
-     - 1,245
-     - 318
-   * - ``gfr_scoreboard``
-     - ``make pnr UNIT=gfr_scoreboard``
-     - 22,673
-     - 8
-     - 5,343
-     - 317
-     - 72
-     - 831
-     - 36
-     - 0
-     - 0
-     - proved
-     - 181
-     - 17
-   * - ``gfr_buffer``
-     - ``make pnr UNIT=gfr_buffer``
-     - 103,978
-     - 16
-     - 58,929
-     - 162
-     - 72
-     - 413
-     - 10
-     - 0
-     - 0
-     - proved
-     - 742
-     - 43
-   * - ``gfr_egress``
-     - ``make pnr UNIT=gfr_egress``
-     - 66,162
-     - 37
-     - 18,293
-     - 216
-     - 50
-     - 463
-     - 34
-     - 0
-     - 0
-     - proved
-     - 422
-     - 66
-   * - ``gfr_release_seq``
-     - ``make pnr UNIT=gfr_release_seq``
-     - 101,939
-     - 4
-     - 15,303
-     - 160
-     - 60
-     - 732
-     - 21
-     - 0
-     - 0
-     - proved
-     - 623
-     - 103
-   * - ``gfr_req_splitter``
-     - ``make pnr UNIT=gfr_req_splitter``
-     - 131,133
-     - 12
-     - 21,962
-     - 42
-     - 42
-     - 388
-     - 20
-     - 0
-     - 0
-     - proved
-     - 1,546
-     - 263
-   * - ``gfr_cpl_check``
-     - ``make pnr UNIT=gfr_cpl_check``
-     - 101,755
-     - 12
-     - 16,510
-     - 160
-     - 59
-     - 451
-     - 29
-     - 0
-     - 0
-     - proved
-     - 966
-     - 782
-   * - ``gfr_buf_writer``
-     - ``make pnr UNIT=gfr_buf_writer``
-     - 32,626
-     - 12
-     - 7,824
-     - 447
-     - 81
-     - 839
-     - 28
-     - 0
-     - 0
-     - proved
-     - 321
-     - 19
+====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+Top                   Target                              Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
+====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+``gfr_top`` (small)   ``make pnr BUILD=1``                262,253  21      52,241  53        54       429       3.5      0         0    proved       1,245   318
+``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    22,673   8       5,343   317       72       831       36       0         0    proved       181     17
+``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        103,978  16      58,929  162       72       413       10       0         0    proved       742     43
+``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,162   37      18,293  216       50       463       34       0         0    proved       422     66
+``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   101,939  4       15,303  160       60       732       21       0         0    proved       623     103
+``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  131,133  12      21,962  42        42       388       20       0         0    proved       1,546   263
+``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     101,755  12      16,510  160       59       451       29       0         0    proved       966     782
+``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    32,626   12      7,824   447       81       839       28       0         0    proved       321     19
+====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 Netlist simulation
 ------------------
