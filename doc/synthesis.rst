@@ -420,22 +420,27 @@ include the macros and leave out fill, tap and decap cells, area is in square mi
 picoseconds, and the last two columns give the run times of the layout and the proof in seconds.
 Each run laid out a netlist synthesized under the same budgets.
 
-===================  =================================  ======  ======  =====  ========  =======  ========  =======  ========  ===  ===========  ======  =====
-Top                  Target                             Cells   Macros  Area   Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
-===================  =================================  ======  ======  =====  ========  =======  ========  =======  ========  ===  ===========  ======  =====
-``gfr_irq``          ``make pnr UNIT=gfr_irq``          1,418   0       168    327       24       434       22       0         0    proved       426     8
-``gfr_timeout``      ``make pnr UNIT=gfr_timeout``      7,948   8       3,296  182       17       329       14       0         0    proved       713     36
-``gfr_desc_intake``  ``make pnr UNIT=gfr_desc_intake``  8,872   4       2,290  192       50       245       9.0      0         0    proved       734     30
-``gfr_reconfig``     ``make pnr UNIT=gfr_reconfig``     13,618  0       1,656  14        24       67        15       0         0    proved       526     16
-``gfr_regs``         ``make pnr UNIT=gfr_regs``         23,871  0       3,031  105       34       278       22       0         0    proved       303     21
-``gfr_stats``        ``make pnr UNIT=gfr_stats``        31,128  0       5,737  351       18       444       15       0         0    proved       405     36
-``gfr_tag_mgr``      ``make pnr UNIT=gfr_tag_mgr``      47,005  8       8,798  98        28       279       21       0         0    proved       524     63
-``gfr_buf_alloc``    ``make pnr UNIT=gfr_buf_alloc``    32,579  0       4,507  254       32       395       24       0         0    proved       323     55
-===================  =================================  ======  ======  =====  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+===================  =================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+Top                  Target                             Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
+===================  =================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+``gfr_irq``          ``make pnr UNIT=gfr_irq``          1,418    0       168     327       24       434       22       0         0    proved       426     8
+``gfr_timeout``      ``make pnr UNIT=gfr_timeout``      7,948    8       3,296   182       17       329       14       0         0    proved       713     36
+``gfr_desc_intake``  ``make pnr UNIT=gfr_desc_intake``  8,872    4       2,290   192       50       245       9.0      0         0    proved       734     30
+``gfr_reconfig``     ``make pnr UNIT=gfr_reconfig``     13,618   0       1,656   14        24       67        15       0         0    proved       526     16
+``gfr_regs``         ``make pnr UNIT=gfr_regs``         23,871   0       3,031   105       34       278       22       0         0    proved       303     21
+``gfr_stats``        ``make pnr UNIT=gfr_stats``        31,128   0       5,737   351       18       444       15       0         0    proved       405     36
+``gfr_tag_mgr``      ``make pnr UNIT=gfr_tag_mgr``      47,005   8       8,798   98        28       279       21       0         0    proved       524     63
+``gfr_buf_alloc``    ``make pnr UNIT=gfr_buf_alloc``    32,579   0       4,507   254       32       395       24       0         0    proved       323     55
+``gfr_buf_writer``   ``make pnr UNIT=gfr_buf_writer``   32,516   12      7,816   54        31       137       18       0         0    proved       363     25
+``gfr_cpl_check``    ``make pnr UNIT=gfr_cpl_check``    103,728  12      16,637  49        26       193       19       0         0    proved       766     484
+``gfr_buffer``       ``make pnr UNIT=gfr_buffer``       102,020  16      58,933  -374      28       -300      13       0         0    proved       784     80
+===================  =================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
-``gfr_buffer`` and ``gfr_req_splitter`` were not laid out under the port budgets, because their
-synthesis misses on the paths listed above. ``gfr_scoreboard``, ``gfr_egress``,
-``gfr_release_seq``, ``gfr_cpl_check``, ``gfr_buf_writer`` and the small build whole were not laid
+``gfr_buffer`` misses setup at both corners, on the ports of the loop described above. Its worst
+ends at WC are ``bwr_done`` and ``brd_gnt`` (from ``brd_valid``, -374 ps), ``brd_busy``
+(-196 ps) and the bank's read stage behind ``brd_addr`` (-79 ps). ``gfr_req_splitter`` was not
+laid out under the port budgets, because its synthesis misses on the paths listed above.
+``gfr_scoreboard``, ``gfr_egress``, ``gfr_release_seq`` and the small build whole were not laid
 out under them either. Their last layouts are in the table below.
 
 The runs below were made before the port budgets, when every unit port had 30 % of the period
@@ -454,8 +459,6 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,162   37      18,293  216       50       463       34       0         0    proved       422     66
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   101,939  4       15,303  160       60       732       21       0         0    proved       623     103
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  131,133  12      21,962  42        42       388       20       0         0    proved       1,546   263
-``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     101,755  12      16,510  160       59       451       29       0         0    proved       966     782
-``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    32,626   12      7,824   447       81       839       28       0         0    proved       321     19
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 Netlist simulation
