@@ -66,7 +66,9 @@ the versions, are listed in `tools/README.rst`.
 Release 1.0 is not yet marked. Its final RTL has passed the release checks:
 
 - layout of the small build whole and of each of the 15 units of the large build at 575 MHz, at
-  the slow and fast corners, with every net routed and no router DRC violation (`make pnr`);
+  the slow and fast corners, with every net routed and no router DRC violation (`make pnr`), under
+  the earlier budget of 30 % of the period outside every unit port. Under the port budgets between
+  units, which now hold, `gfr_buffer` and `gfr_req_splitter` miss (see Known issues);
 - equivalence of every routed netlist with its RTL (`make equiv`, a step of `make pnr`);
 - simulation of the small build's synthesized netlist, and every control output known after a
   reset from X (`make gls`).
@@ -128,7 +130,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9947 leaving; small 0.9908 and 0.9908 | `make tb_split_rate_func_large tb_split_rate_func_small` |
 | Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 73 ps to spare, 608,043 cells, 121 macros | `make synth` |
 | Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -860 ps, every listed endpoint on the scoreboard's decodes of the issue broadcast's slot: missed | `make synth` |
-| Layout, each large-build unit and the small build whole, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the final RTL: the small build whole and each of the 15 units (`gfr_req_splitter` with a setup repair margin of 20 ps); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
+| Layout, each large-build unit and the small build whole, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | under the port budgets between units: 10 of the 11 units laid out pass, `gfr_buffer` misses setup by 374 ps at WC, and the splitter, scoreboard, release sequencer, egress and small build are not yet laid out under them; under the earlier budget every run passed (`gfr_req_splitter` with a setup repair margin of 20 ps); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist (15 units and the small build) | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) | `make gls` |
 | Line and branch coverage over `rtl/`, macro models excluded | at least 90 % each | lines 99.7 %, branches 99.1 % | `make coverage` |
@@ -155,6 +157,14 @@ figures of each unit and build, and the netlist simulation.
   20 ps in `pnr/config.mk`. Without it the path from its `func_cfg` port through the P1 pick
   missed by 5.7 ps, under the input delay of 30 % of the period that every unit port had before
   the port budgets. In the whole design `func_cfg` comes from registers.
+- Under the port budgets between units, the bank handshake is a loop through three units in one
+  cycle: the writer's bank write sets the bank's busy flag, the egress turns the busy flags into
+  its read request, and the bank's write done follows that request back into the writer's report
+  logic. It is about 90 ps longer than one period less the wire allowances, so `gfr_buffer`
+  misses in synthesis and layout (`make synth-unit UNIT=gfr_buffer`, `make pnr UNIT=gfr_buffer`).
+  A register on the write done would cost a cycle of the idle latency, which has none to spare.
+  `gfr_req_splitter` misses by 212 ps in synthesis on its tag, slot and block take valids, which
+  follow the quiesce and halt flags in the same cycle (`make synth-unit UNIT=gfr_req_splitter`).
 - The fast-corner hold slack of the small build's layout is 3.5 ps, the thinnest of every run,
   and the macro placer does not keep the 2 um halo between macros (two `gfr_cpl_check` macros
   stand 0.28 um apart). Every run still routes with no violation.
