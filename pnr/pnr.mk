@@ -40,8 +40,10 @@ pnr-check:
 	  echo "FAIL pnr: the large build is laid out unit by unit, give UNIT=<module>"; exit 1; fi
 
 # Synthesize when the netlist is missing or older than the RTL or constraints. A missed
-# estimate still leaves a netlist, and the layout then judges the clock.
+# estimate still leaves a netlist, and the layout then judges the clock. A stale table of top
+# ports stops the run before an older netlist could be laid out.
 $(SYN_DIR)/%.v: $(call tool_list_files,$(RTL_LIST)) $(SYN_SDC) $(SYN_PORT_TABLE)
+	@$(SYN_PORT_CHECK)
 	-@$(MAKE) --no-print-directory $(if $(UNIT),synth-unit UNIT=$(UNIT),synth) \
 	  BUILD=$(LAYOUT_BUILD) SYN_THREADS=$(LAYOUT_CORES)
 	@test -s $@ || { echo "FAIL pnr: synthesis wrote no netlist $@"; exit 1; }
