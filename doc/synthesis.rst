@@ -366,10 +366,10 @@ rest of these two runs says little.
 Whole design
 ~~~~~~~~~~~~
 
-The ports of ``gfr_top`` keep the same budget under the port budgets, so these runs hold for the
-present constraints. Both were made before the halt-clear decode of ``gfr_regs`` was registered,
-and the small build's also before the scoreboard's function write was moved a cycle later. Area
-is in square microns and includes the macros, and slack is in picoseconds.
+The ports of ``gfr_top`` keep the same budget under the port budgets, so both runs hold for the
+present constraints. The run of the large build was made before the halt-clear decode of
+``gfr_regs`` was registered, and that of the small build on the RTL of this document. Area is in
+square microns and includes the macros, and slack is in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -394,13 +394,13 @@ is in square microns and includes the macros, and slack is in picoseconds.
      - 412 s
    * - Small
      - ``make pnr BUILD=1``, its synthesis step
-     - 230,713
-     - 53,354
+     - 229,501
+     - 53,375
      - 21
-     - 49,048
-     - 10
-     - --
-     - --
+     - 49,044
+     - 24
+     - -221
+     - 201 s
 
 The macros of the large build are 16 ``fakeram7_256x256`` for the buffer, 88
 ``fakeregfile_128x64`` and 17 ``fakeregfile_64x64``. Every one of the 400 worst endpoints of the
