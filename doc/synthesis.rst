@@ -418,11 +418,13 @@ The runs below were made under the port budgets with the target in each row, on 
 document, with three cores each and two runs at a time on a machine loaded by other jobs. Cells
 include the macros and leave out fill, tap and decap cells, area is in square microns, slack is in
 picoseconds, and the last two columns give the run times of the layout and the proof in seconds.
-Each run laid out a netlist synthesized under the same budgets.
+Each run laid out a netlist synthesized under the same budgets. The ports of the small build are
+all ports of ``gfr_top``, so its budget is the same as before the port budgets.
 
 ===================  =================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 Top                  Target                             Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
 ===================  =================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+``gfr_top`` (small)  ``make pnr BUILD=1``               259,467  21      52,046  93        62       425       13       0         0    proved       1,006   248
 ``gfr_irq``          ``make pnr UNIT=gfr_irq``          1,418    0       168     327       24       434       22       0         0    proved       426     8
 ``gfr_timeout``      ``make pnr UNIT=gfr_timeout``      7,948    8       3,296   182       17       329       14       0         0    proved       713     36
 ``gfr_desc_intake``  ``make pnr UNIT=gfr_desc_intake``  8,872    4       2,290   192       50       245       9.0      0         0    proved       734     30
@@ -440,20 +442,17 @@ Top                  Target                             Cells    Macros  Area   
 ends at WC are ``bwr_done`` and ``brd_gnt`` (from ``brd_valid``, -374 ps), ``brd_busy``
 (-196 ps) and the bank's read stage behind ``brd_addr`` (-79 ps). ``gfr_req_splitter`` was not
 laid out under the port budgets, because its synthesis misses on the paths listed above.
-``gfr_scoreboard``, ``gfr_egress``, ``gfr_release_seq`` and the small build whole were not laid
-out under them either. Their last layouts are in the table below.
+``gfr_scoreboard``, ``gfr_egress`` and ``gfr_release_seq`` were not laid out under them either.
+Their last layouts are in the table below.
 
 The runs below were made before the port budgets, when every unit port had 30 % of the period
-outside the unit, on the RTL of this document but for the halt-clear decode of ``gfr_regs``. The
-ports of ``gfr_top`` had the same budget then as now, so the row of the small build holds for the
-present constraints. The rows of the units show how they laid out under the earlier budget and say
-nothing of the present one. ``gfr_req_splitter`` met setup only with its setup margin, and missed
-it at WC by 5.7 ps without it, from ``func_cfg`` into ``p1_nblocks``.
+outside the unit, on the RTL of this document. They show how the units laid out under the earlier
+budget and say nothing of the present one. ``gfr_req_splitter`` met setup only with its setup
+margin, and missed it at WC by 5.7 ps without it, from ``func_cfg`` into ``p1_nblocks``.
 
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 Top                   Target                              Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
-``gfr_top`` (small)   ``make pnr BUILD=1``                262,253  21      52,241  53        54       429       3.5      0         0    proved       1,245   318
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    22,673   8       5,343   317       72       831       36       0         0    proved       181     17
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        103,978  16      58,929  162       72       413       10       0         0    proved       742     43
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,162   37      18,293  216       50       463       34       0         0    proved       422     66

@@ -130,7 +130,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9947 leaving; small 0.9908 and 0.9908 | `make tb_split_rate_func_large tb_split_rate_func_small` |
 | Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 73 ps to spare, 608,043 cells, 121 macros | `make synth` |
 | Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -860 ps, every listed endpoint on the scoreboard's decodes of the issue broadcast's slot: missed | `make synth` |
-| Layout, each large-build unit and the small build whole, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | under the port budgets between units: 10 of the 11 units laid out pass, `gfr_buffer` misses setup by 374 ps at WC, and the splitter, scoreboard, release sequencer, egress and small build are not yet laid out under them; under the earlier budget every run passed (`gfr_req_splitter` with a setup repair margin of 20 ps); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
+| Layout, each large-build unit and the small build whole, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | under the port budgets between units: the small build whole and 10 of the 11 units laid out pass, `gfr_buffer` misses setup by 374 ps at WC, and the splitter, scoreboard, release sequencer and egress are not yet laid out under them; under the earlier budget every run passed (`gfr_req_splitter` with a setup repair margin of 20 ps); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist (15 units and the small build) | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) | `make gls` |
 | Line and branch coverage over `rtl/`, macro models excluded | at least 90 % each | lines 99.7 %, branches 99.1 % | `make coverage` |
