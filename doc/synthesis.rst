@@ -499,8 +499,8 @@ the testbenches connect to the netlist unchanged.
      - The bench fails and names ``s_axil_bvalid``
 
 The control outputs are ``s_desc_tready``, ``desc_ret_valid``, ``rd_req_valid``, ``cpl_ready``,
-``m_axis_tvalid``, ``m_axis_tlast``, the five AXI4-Lite readies and valids, every bit of
-``irq_func`` and ``irq_global``. Until ``cpl_ready`` rises, the bench also expects
+``m_axis_tvalid``, ``m_axis_tlast``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+``s_axil_arready``, ``s_axil_rvalid``, every bit of ``irq_func`` and ``irq_global``. Until ``cpl_ready`` rises, the bench also expects
 ``s_desc_tready``, the three AXI4-Lite readies, ``rd_req_valid`` and ``m_axis_tvalid`` low. You can
 pick other top-level tests with ``GLS_TESTS``, such as ``make gls GLS_TESTS=smoke``.
 
