@@ -49,7 +49,6 @@ Env::Env(int argc, char** argv, const std::string& test_name)
   if (const char* value = plusarg(argc, argv, "+seed=")) seed = std::strtoull(value, nullptr, 0);
   if (plusarg(argc, argv, "+no_status_faults") != nullptr) no_status_faults = true;
   if (const char* value = plusarg(argc, argv, "+report=")) report_every_ = std::strtoull(value, nullptr, 0);
-  if (const char* value = plusarg(argc, argv, "+length=")) length_ = std::strtoull(value, nullptr, 0);
   next_report_ = report_every_;
   rng.seed(seed * 0x9E3779B97F4A7C15ull + 7);
   top = new Vgfr_top(context_.get());

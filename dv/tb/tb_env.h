@@ -398,9 +398,6 @@ class Env {
   bool no_status_faults = false;
   std::function<void()> on_tick;
 
-  // Run length of a long random test: its own figure, or +length=N from the test list
-  uint64_t length(uint64_t standard) const { return length_ != 0 ? length_ : standard; }
-
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
   uint64_t range(uint64_t low, uint64_t high) {
     return std::uniform_int_distribution<uint64_t>(low, high)(rng);
@@ -428,7 +425,6 @@ class Env {
   uint64_t req_hold_addr_ = 0;
   unsigned req_hold_tag_ = 0;
   uint64_t report_every_ = 100000;
-  uint64_t length_ = 0;
   uint64_t next_report_ = 100000;
 
   // Read request fence of a function in reset

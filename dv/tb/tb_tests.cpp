@@ -134,7 +134,7 @@ bool test_smoke(Env& env) {
 
 bool test_random(Env& env) {
   TrafficShape shape;
-  shape.descs = static_cast<unsigned>(env.length(CFG.build == 0 ? 300 : 400));
+  shape.descs = CFG.build == 0 ? 300 : 400;
   shape.big_max = CFG.build == 0 ? 65536 : DESC_LEN_MAX;
   return random_traffic(env, shape);
 }

@@ -284,7 +284,7 @@ bool test_live_change_rate(Env& env) {
 }
 
 bool test_random_live(Env& env) {
-  const unsigned total = static_cast<unsigned>(env.length(CFG.build == 0 ? 3000 : 1500));
+  const unsigned total = CFG.build == 0 ? 3000 : 1500;
   env.consumer.ready_prob = 0.7;
   env.consumer.return_prob = 0.5;
   env.consumer.max_chunk = static_cast<unsigned>(env.range(1, 64));

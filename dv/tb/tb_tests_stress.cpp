@@ -398,7 +398,7 @@ bool finish_storm(Env& env, Storm& storm, uint64_t aborts_low, uint64_t aborts_h
 
 bool test_func_reset_storm(Env& env) {
   Storm storm(env);
-  const unsigned rounds = static_cast<unsigned>(env.length(CFG.build == 0 ? 40 : 60));
+  const unsigned rounds = CFG.build == 0 ? 40 : 60;
   if (!storm.bring_up()) return false;
   env.completer.policy = [&storm](const Request& request, const gfr_ref::RequestView& view) {
     return storm.plan(request, view, true);
@@ -445,7 +445,7 @@ bool test_func_reset_storm(Env& env) {
 
 bool test_abort_storm(Env& env) {
   Storm storm(env);
-  const uint64_t run_cycles = env.length(CFG.build == 0 ? 200000 : 400000);
+  const uint64_t run_cycles = CFG.build == 0 ? 200000 : 400000;
   if (!storm.bring_up()) return false;
 
   // Pick each stream's policy
