@@ -137,15 +137,23 @@ TB_SIM2_TESTS := smoke random
 TB_SIM2_TESTS_SMALL := random_live
 
 # Tests that start first, longest first, so that the run does not end on one of them. The rest
-# follow in the order of the fragments.
+# follow in the order of the fragments. The order is that of their CPU time on two cores.
 TESTS_FIRST := \
-	tb_random_live_large \
+	tb_sim2_random_large \
+	unit_check \
 	tb_sim2_random_live_small \
+	unit_pools_small \
+	tb_random_live_large \
+	unit_check_small \
+	unit_check_cases \
+	tb_func_reset_storm_large \
+	tb_throughput_large \
+	tb_throughput_mrrs128_large \
+	unit_egress \
+	unit_egress_small \
+	tb_abort_storm_large \
+	unit_check_cases_small \
+	unit_egress_formal \
 	tb_abort_storm_small \
 	tb_func_reset_storm_small \
-	tb_sim2_random_large \
-	tb_abort_storm_large \
-	tb_func_reset_storm_large \
-	tb_random_live_small \
-	tb_throughput_large \
-	tb_throughput_mrrs128_large
+	tb_random_live_small
