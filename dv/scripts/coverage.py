@@ -286,6 +286,8 @@ def main():
         return f"{name}:{number}: branch {comment} at column {column}"
 
     if args.write_large_only:
+        if status:
+            return fail("not writing the list, because some data is missing")
         return write_large_only(args, files, count_code, describe)
 
     lines, branches, user = count_code(points)
