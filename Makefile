@@ -71,7 +71,7 @@ sim_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
 .PHONY: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
 help:
-	@echo "Targets: lint elab test coverage formal mutants model ci clean versions synth synth-unit gls pnr equiv pnr-units pnr-summary"
+	@echo "Targets: lint elab test coverage coverage-large-only formal mutants model ci clean versions synth synth-unit gls pnr equiv pnr-units pnr-summary"
 	@echo "Variables: BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SEED=$(SEED)"
 
 # Continuous integration, the test command of the README. Every step runs, and the run fails
