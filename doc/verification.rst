@@ -182,7 +182,9 @@ Coverage
 --------
 
 Every Verilator build of ``make test`` is made with line and branch counting and user cover
-points (``--coverage-line --coverage-user``), and each test writes its counts to
+points (``--coverage-line --coverage-user``), except the large build's top-level testbench, which
+counts cover points only (``--coverage-user``). Both builds run the same RTL, and line counting
+adds about a third to the large build's compile. Each test writes its counts to
 ``build/work/<test>/coverage.dat``. ``make coverage`` runs no simulation. It merges the counts of
 every Verilator test with ``verilator_coverage`` and judges the result, so you must run
 ``make test`` first. The step fails when a test left no counts, when a line of the data cannot be
@@ -194,6 +196,13 @@ A line counts as hit when any instance in any build executed it. The branches ar
 else arms and the case items that Verilator counts. The merged data, an lcov file
 (``coverage.info``), the lines and branches missed (``missed.txt``) and the tests that hit each
 cover point (``cover_tests.txt``) are left in ``build/coverage``.
+
+Lines and branches that only the large build's top-level tests reach are listed in
+``dv/coverage/large_only.txt``, and ``make coverage`` prints that list under its table. The listed
+lines count as missed, and the report marks any that a test of the run has since reached. The list
+is made outside CI by ``make coverage-large-only``, which you run after ``make test``. It runs the
+large build's top-level tests again in ``build/large_lines`` with lines counted, compares them with
+the other tests of the last ``make test`` and writes the list with the commit it was made on.
 
 Code that no build can reach is excluded in ``dv/coverage/exclusions.txt``, one rule a line
 with its reason. A rule names a file and a piece of source text, so it follows its line when the
@@ -377,6 +386,48 @@ does not fail its step. Every test runs exactly once: the coverage step reads wh
 left, and each mutant runs only the test named in its row of the mutant table, against its own
 copy of the RTL and without coverage counts.
 
-The log of each test holds a ``TIME`` line for its build and its run, with wall and CPU seconds,
-and each shared testbench build leaves ``build.time`` beside it. ``dv/scripts/test_times.py``
-lists them all, longest first, with the CPU time summed per core for 8 and 2 cores.
+Each top-level testbench is built once and shared by every test of its build. The test step
+first makes the shared builds that the fragments list in ``TEST_BUILDS`` and then starts the
+tests, those in ``TESTS_FIRST`` of ``dv/tests/test_list.mk`` first and longest first, so that the
+run does not end on one long test. Make passes over a test whose build is still running, so
+without the first stage the long tests would start after every unit test.
+
+Verilator only translates a top-level testbench, and the C++ compile runs as a sub-make under the
+jobs of ``make -j``, so its files spread over every core that ``.ci/run`` gives (``nproc``). The
+files are not grouped into larger units (``--output-groups 0``). Grouped by the build's job count,
+one group of the small build took about 1,060 CPU seconds at ``-O2`` and the whole build 1,270.
+The model is compiled at ``-O1`` (``TB_OPT_large``, ``TB_OPT_small``), its start-up code without
+optimization, and the harness and reference model at ``-O2``. The table gives the CPU seconds
+(user and system) of the large build's compile without line counting, with 6 jobs, and of one
+run of ``tb_throughput_large``, on a shared machine. The two runs at ``-O1`` and ``-O2`` ran side by
+side. The throughput test runs about 300,000 cycles in all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model optimization
+     - Compile
+     - ``tb_throughput_large``
+   * - ``-O0``
+     - 190
+     - stopped unfinished after 172, past cycle 80,000
+   * - ``-O1``
+     - 316
+     - 63
+   * - ``-O2``
+     - 1,027
+     - 57
+
+Line counting adds about a third to the large build's compile (414 CPU seconds at ``-O1``), so the
+large build's top-level tests count cover points only (see Coverage).
+
+Unit testbenches run for seconds, so their C++ is compiled at ``-O0`` without grouping. For
+``unit_check``, the longest, that took the build from 193 to 136 CPU seconds and the run from 15 to
+65. Each unit build compiles Verilator's runtime again, about 20 CPU seconds, so where ``ccache`` is
+installed the Makefile gives it to Verilator's builds (``OBJCACHE``), and ``.ci/run`` installs it.
+
+No test is cut for time, because the test step fits its share of the run (see the README). The
+log of each test holds a ``TIME`` line for its build and its run, with wall and CPU seconds, and
+each shared testbench build leaves ``build.time`` beside it, one line a stage.
+``dv/scripts/test_times.py`` lists them all, longest first, with the CPU time summed per core for 8
+and 2 cores.
