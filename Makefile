@@ -188,7 +188,7 @@ coverage-large-only:
 	    --exclusions dv/coverage/exclusions.txt --cover-points dv/cover/cover_points.txt \
 	    --results $(LARGE_LINES_DIR)/results --target $(COVERAGE_TARGET) \
 	    --large-only $(COVERAGE_LARGE_ONLY) --write-large-only --large-work $(LARGE_LINES_DIR)/work \
-	    --large-tests $(COVERAGE_LARGE_TESTS) $(COVERAGE_TESTS)
+	    --large-tests $(COVERAGE_LARGE_TESTS) -- $(COVERAGE_TESTS)
 
 # Murphi models, outside CI. A model that runs past MODEL_TIMEOUT seconds fails and must be
 # cut down.
