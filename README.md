@@ -74,9 +74,9 @@ Release 1.0 is not yet marked. Its final RTL has passed the release checks:
 Every feature listed above runs in top-level tests on both builds, and no data corruption or hang
 is known. The release is held because the large build's `random_live` test fails on one completion
 counter, with its cause not yet found (see Known issues). The targets that the design misses, the
-large build's clock under ideal clocks, the output rate with MRRS 128, the buffer return after a
-quota shrink and the time of `make ci`, are named with their best figures under Known issues, as
-are the formal proofs that are bounded or not proved. The measured results below come from the
+large build's clock under ideal clocks, the output rate with MRRS 128 and the buffer return after
+a quota shrink, are named with their best figures under Known issues, as are the formal proofs
+that are bounded or not proved and the time of `make ci` on 8 cores, which is not yet measured. The measured results below come from the
 last run of each make target.
 
 ## Running the tests
@@ -135,7 +135,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Cover points of the verification plan | every point hit | 34 of 35 hit; the report-queue hold is not reached (known issues) | `make coverage` |
 | Mutants | every mutant killed, at most two waived | 28 of 29 killed, M07 waived | `make mutants` |
 | Formal proofs on the formal build | every property proved | 25 checks pass (full proofs and bounded runs, see known issues), 3 of byte order and byte-once not proved | `make formal` |
-| `make ci` time | within 30 minutes on 8 cores, well within 120 on 2 | 48 minutes on 8 cores, the first 20 of them shared with two layout runs: missed; 72 minutes on 2 cores (two jobs) on an earlier commit with fewer tests | `.ci/run` |
+| `make ci` time | within 30 minutes on 8 cores and 90 on 2 | 56 minutes on 2 cores (`.ci/run` under `taskset -c 0,1`, clean clone, empty HOME, commit of 2026-12-21); 8 cores not yet measured on an idle machine | `.ci/run` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
 synthesis and timing document lists the worst paths under ideal clocks with their fixes, the
@@ -216,11 +216,11 @@ layout runs with each figure, and the netlist simulation.
   not finish in 40 minutes.
 - The specification gives no minimum length for the hardware reset; the netlist reset check holds
   it for 16 cycles.
-- `make ci` took 48 minutes on 8 cores (`.ci/run`), against an aim of 30. Its first 20 minutes
-  shared the machine with two layout runs, and the large build's testbench took 37 minutes to
-  build before its tests could start. On 2 cores with two jobs it took 72 minutes, measured once on
-  an earlier commit before the reset and abort storms, the reset corners and the stalled reset test
-  were added. This was the second attempt at the figure.
+- `make ci` has not been timed on 8 cores since the testbench builds were reworked, because the
+  machine was shared. On 2 cores it took 56 minutes from a clean clone (lint 26 s, elab 2 s, test
+  2,919 s, coverage 4 s, formal 329 s, mutants 55 s), on the commit of 2026-12-21 before the list
+  of large-build lines was added, so its coverage step failed on the missing list. Before the
+  rework the large build's testbench alone took 37 minutes to build on 8 cores.
 - The large build's `random_live` fails at its final counter check (`tb_random_live_large`, listed
   in `dv/known_failures.txt`): the totals bank counts one completion more as unexpected and one
   fewer as mis-sized than the testbench expects. Every output byte matched the reference model. The
