@@ -33,14 +33,16 @@ build_number = $(if $(filter large,$(1)),0,$(if $(filter small,$(1)),1,2))
 RUN_CHECK := dv/scripts/run_check.sh
 SUMMARIZE := dv/scripts/summarize.sh
 
-# Verilator for tests: random start state, assertions on. Unit testbenches run for seconds, so
-# their C++ is compiled without optimization and without grouping files, which took a third off
-# their build time. The compiler cache, where installed, saves compiling Verilator's own runtime
-# again for every build.
+# Verilator for tests: random start state, assertions on. Most unit testbenches run for seconds,
+# so their C++ is compiled without optimization and without grouping files, which took a third off
+# their build time. The builds in VLT_OPTIMIZED run for a minute or more unoptimized and take -O1.
+# The compiler cache, where installed, saves compiling Verilator's own runtime again for every
+# build.
 VLT_BUILD_JOBS ?= 2
-VLT_FLAGS ?= --binary -j $(VLT_BUILD_JOBS) --output-groups 0 -MAKEFLAGS OPT_FAST=-O0 \
-  -MAKEFLAGS OPT_GLOBAL=-O0 --assert --timescale 1ns/1ps -Wno-fatal \
-  --x-assign unique --x-initial unique
+VLT_FLAGS ?= --binary -j $(VLT_BUILD_JOBS) --output-groups 0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+  --assert --timescale 1ns/1ps -Wno-fatal --x-assign unique --x-initial unique
+VLT_OPTIMIZED := unit_check unit_pools unit_regs unit_release unit_release_close unit_splitter \
+  unit_splitter_small
 OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
 export OBJCACHE
 VLT_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+seed+$(SEED)
@@ -59,8 +61,9 @@ coverage_run_flags = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(WOR
 # build is locked, so the second test waits and then finds nothing left to compile.
 # $(call vlt_test,NAME,TOP,SOURCES[,PLUSARGS[,VERILATOR_OPTIONS[,BUILD_NAME]]])
 vlt_obj = $(WORK)/$(or $(6),$(1))/obj
+vlt_opt = $(if $(filter $(or $(6),$(1)),$(VLT_OPTIMIZED)),-O1,-O0)
 vlt_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
-  --build "mkdir -p $(vlt_obj) && flock $(vlt_obj).lock $(VERILATOR) $(VLT_FLAGS) $(COVERAGE_BUILD_FLAGS) $(5) --top-module $(2) -Mdir $(vlt_obj) $(3)" \
+  --build "mkdir -p $(vlt_obj) && flock $(vlt_obj).lock $(VERILATOR) $(VLT_FLAGS) -MAKEFLAGS OPT_FAST=$(vlt_opt) $(COVERAGE_BUILD_FLAGS) $(5) --top-module $(2) -Mdir $(vlt_obj) $(3)" \
   --run "rm -f $(WORK)/$(1)/coverage.dat; $(vlt_obj)/V$(2) +test=$(1) $(VLT_RUN_FLAGS) $(call coverage_run_flags,$(1)) $(4)"
 # $(call sim_test,NAME,TOP,SOURCES[,PLUSARGS])
 sim_test = $(RUN_CHECK) $(1) $(RESULTS) $(WORK)/$(1)/test.log --pass-line \
