@@ -137,23 +137,34 @@ TB_SIM2_TESTS := smoke random
 TB_SIM2_TESTS_SMALL := random_live
 
 # Tests that start first, longest first, so that the run does not end on one of them. The rest
-# follow in the order of the fragments. The order is that of their CPU time on two cores.
+# follow in the order of the fragments. The order is that of their wall time, build and run, on
+# two cores.
 TESTS_FIRST := \
+	unit_splitter \
+	tb_sim2_random_small \
 	tb_sim2_random_large \
+	unit_release \
+	unit_release_close \
 	unit_check \
+	unit_pools \
 	tb_sim2_random_live_small \
+	unit_splitter_small \
+	unit_check_small \
+	unit_release_close_small \
+	unit_regs \
+	unit_release_small \
+	tb_quota_shrink_large \
 	unit_pools_small \
 	tb_random_live_large \
-	unit_check_small \
-	unit_check_cases \
+	tb_throughput_mrrs128_large \
+	unit_pools_formal \
 	tb_func_reset_storm_large \
 	tb_throughput_large \
-	tb_throughput_mrrs128_large \
+	unit_writer \
+	unit_release_formal \
 	unit_egress \
+	unit_writer_small \
 	unit_egress_small \
+	unit_regs_small \
 	tb_abort_storm_large \
-	unit_check_cases_small \
-	unit_egress_formal \
-	tb_abort_storm_small \
-	tb_func_reset_storm_small \
-	tb_random_live_small
+	unit_splitter_formal
