@@ -421,9 +421,10 @@ side. The throughput test runs about 300,000 cycles in all.
 Line counting adds about a third to the large build's compile (414 CPU seconds at ``-O1``), so the
 large build's top-level tests count cover points only (see Coverage).
 
-Unit testbenches run for seconds, so their C++ is compiled at ``-O0`` without grouping. For
-``unit_check``, the longest, that took the build from 193 to 136 CPU seconds and the run from 15 to
-65. Each unit build compiles Verilator's runtime again, about 20 CPU seconds, so where ``ccache`` is
+Most unit testbenches run for seconds, so their C++ is compiled at ``-O0`` without grouping. For
+``unit_check`` that took the build from 193 to 136 CPU seconds and the run from 15 to 65. The
+builds listed in ``VLT_OPTIMIZED`` in the Makefile run for a minute or more unoptimized and take
+``-O1`` (``unit_splitter`` ran for 338 CPU seconds at ``-O0`` and 55 at ``-O1``). Each unit build compiles Verilator's runtime again, about 20 CPU seconds, so where ``ccache`` is
 installed the Makefile gives it to Verilator's builds (``OBJCACHE``), and ``.ci/run`` installs it.
 
 No test is cut for time, because the test step fits its share of the run (see the README). The
