@@ -114,7 +114,7 @@ def report_large_only(path, lines, branches):
         return fail(f"missing {path}")
     header = [entry for entry in entries if entry.startswith("#")]
     items = [entry for entry in entries if entry and not entry.startswith("#")]
-    print("coverage: lines and branches are counted on the small and formal builds and the unit tests;")
+    print("coverage: lines and branches come from the small and formal builds and the unit tests, and")
     print("coverage: the large build's top-level tests count cover points only")
     for entry in header:
         print(f"coverage: {entry.lstrip('# ')}")
