@@ -114,7 +114,7 @@ def report_large_only(path, lines, branches):
         return fail(f"missing {path}")
     header = [entry for entry in entries if entry.startswith("#")]
     items = [entry for entry in entries if entry and not entry.startswith("#")]
-    print("coverage: lines and branches are counted on the small and formal builds and the unit tests;")
+    print("coverage: lines and branches come from the small and formal builds and the unit tests, and")
     print("coverage: the large build's top-level tests count cover points only")
     for entry in header:
         print(f"coverage: {entry.lstrip('# ')}")
@@ -286,6 +286,8 @@ def main():
         return f"{name}:{number}: branch {comment} at column {column}"
 
     if args.write_large_only:
+        if status:
+            return fail("not writing the list, because some data is missing")
         return write_large_only(args, files, count_code, describe)
 
     lines, branches, user = count_code(points)
