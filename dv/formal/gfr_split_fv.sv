@@ -65,12 +65,18 @@ module gfr_split_fv
   logic                                  pop_valid;
   logic       [    MAX_STREAM_W-1:0]     pop_stream;
   logic                                  alloc_valid;
+  logic       [    ISSUE_COPIES-1:0]     issue_copy_valid;
+  gfr_issue_t [    ISSUE_COPIES-1:0]     issue_copy;
   logic                                  issue_valid;
   gfr_issue_t                            issue;
   logic                                  rd_req_valid;
   gfr_rd_req_t                           rd_req;
   gfr_reissue_t                          reissue;
   gfr_slot_free_t                        slot_free;
+
+  // Watch the checker's copy of the issue
+  assign issue_valid = issue_copy_valid[ISSUE_TO_CHECK];
+  assign issue       = issue_copy[ISSUE_TO_CHECK];
 
   // Answer a pop two cycles later, as the intake does
   logic       [                   1:0] pop_pipe;
@@ -241,8 +247,8 @@ module gfr_split_fv
       .rd_req           (rd_req),
       .reissue_valid    (reissue_valid),
       .reissue          (reissue),
-      .issue_valid      (issue_valid),
-      .issue            (issue),
+      .issue_valid      (issue_copy_valid),
+      .issue            (issue_copy),
       .evt              (),
       .evt_func         (),
       .func_free_valid  (1'b0),
