@@ -45,7 +45,8 @@ because its tag was free, even when its reissue later delivers the right bytes.
 The first abort-marked byte of each read of an aborted stream must lie at an offset that the read
 had received in address order at some cycle from the stream's earliest possible abort (the
 earliest expiry of its reads that could expire, less 64 cycles) until the beat, and a read that had
-all its data before then must leave unmarked.
+all its data before then must leave unmarked. An abort-marked read on a stream none of whose reads
+could expire fails the test, which catches the same fault under the abort policy.
 
 The tests that measure a target print the figure and fail below it. The figures are given in the
 README with the test that measured them.

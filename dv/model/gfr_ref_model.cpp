@@ -251,9 +251,16 @@ uint64_t RefModel::abort_from(unsigned stream) {
 }
 
 bool RefModel::check_abort_offset(unsigned stream, const ReadEntry& read, uint32_t offset, std::string& why) {
-  const uint64_t earliest = abort_from(stream);
-  if (earliest == NO_CYCLE || read.received_at.empty()) return true;
+  if (!expiry_from || read.received_at.empty()) return true;
   abort_checks_++;
+
+  // An abort comes only from an expiry, so some read of the stream must have been able to expire
+  const uint64_t earliest = abort_from(stream);
+  if (earliest == NO_CYCLE) {
+    why = format("read 0x%llx marked abort from offset %llu, although no read of stream %llu could expire", read.addr,
+                 offset, stream);
+    return false;
+  }
 
   // Offsets received from the earliest abort on, with the completion pipeline's lag
   const uint64_t from = earliest > ABORT_LAG ? earliest - ABORT_LAG : 0;

@@ -172,7 +172,8 @@ class RefModel {
   // Earliest cycle at which the current issue of a read can expire, or NO_CYCLE when it
   // finished too early to expire. With it the first abort-marked byte of each read must
   // lie at an offset that the read had received at some cycle from the earliest abort of
-  // its stream to the beat, and a read that had all its data before then leaves unmarked.
+  // its stream to the beat, a read that had all its data before then leaves unmarked, and
+  // no read is marked on a stream none of whose reads could expire.
   static constexpr uint64_t NO_CYCLE = std::numeric_limits<uint64_t>::max();
   std::function<uint64_t(const ReadEntry&)> expiry_from;
   uint64_t now = 0;
