@@ -118,6 +118,10 @@ struct Flow {
   uint64_t read_addr = 0;
   unsigned issue = 0;
   uint64_t issue_cycle = 0;
+
+  // Bytes the request asked for, and those its completions have carried so far
+  uint32_t length = 0;
+  uint32_t sent_bytes = 0;
   gfr_ref::ReadOutcome outcome;
   std::deque<Packet> packets;
 };
@@ -194,9 +198,14 @@ class Completer {
  private:
   void finish_flow(Env& env, Flow& flow);
   void start_packet(Env& env);
+  bool quarantined_flow(Env& env, const Flow& flow) const;
+  int64_t expected_bytes(const Flow& flow) const;
 
   std::vector<std::unique_ptr<Flow>> flows_;
   std::vector<unsigned> tag_pending_;
+
+  // Bytes a quarantined tag still expects, or -1 before its first late completion
+  std::vector<int64_t> quar_left_;
   uint64_t next_serial_ = 1;
   double tokens_ = 0.0;
   bool active_ = false;

@@ -126,6 +126,7 @@ uint64_t completion_header(const Packet& packet) {
 void Completer::reset() {
   flows_.clear();
   tag_pending_.assign(1024, 0);
+  quar_left_.assign(1024, -1);
   tokens_ = 0.0;
   active_ = false;
   valid_ = false;
@@ -166,10 +167,12 @@ void Completer::accept(Env& env, const Request& request) {
               request.req_id, env.req_id[request.func]);
   }
 
+  if (request.tag < quar_left_.size()) quar_left_[request.tag] = -1;
   std::unique_ptr<Flow> flow(new Flow);
   flow->serial = next_serial_++;
   flow->tag = request.tag;
   flow->read_addr = request.addr;
+  flow->length = request.length;
   flow->issue_cycle = env.cycle;
   if (!problem.empty()) {
     env.error("bad read request tag %u: %s", request.tag, problem.c_str());
@@ -397,6 +400,22 @@ void Completer::finish_flow(Env& env, Flow& flow) {
   last_finish_serial = flow.serial;
 }
 
+bool Completer::quarantined_flow(Env& env, const Flow& flow) const {
+  gfr_ref::DescEntry* desc = env.ref.find(flow.read_addr);
+  if (desc == nullptr) return true;
+  auto it = desc->reads.find(flow.read_addr);
+  if (it == desc->reads.end() || it->second.issues != flow.issue) return true;
+  return desc->doom == gfr_ref::DOOM_SURE && start_cycle_ > env.reset_grace_end_[desc->desc.func];
+}
+
+int64_t Completer::expected_bytes(const Flow& flow) const {
+  int64_t bytes = flow.length;
+  for (const auto& other : flows_) {
+    if (other->tag == flow.tag && other->read_addr == flow.read_addr && other->issue == flow.issue) bytes -= other->sent_bytes;
+  }
+  return std::max<int64_t>(0, bytes);
+}
+
 void Completer::start_packet(Env& env) {
   Flow* chosen = nullptr;
   if (active_flow_ != nullptr && active_flow_->burst && !active_flow_->packets.empty()) {
@@ -517,10 +536,31 @@ void Completer::observe(Env& env) {
                       active_flow_->outcome);
     }
   }
+  // A completion for a quarantined tag is discarded as late before the requester and size
+  // checks, and its payload comes off the bytes the tag still expects. Once they reach zero
+  // the tag is free, and whatever still comes for it is unexpected.
+  bool quarantined = false;
+  bool freed = false;
+  if (active_flow_ != nullptr && !maybe && packet_.bogus != BOGUS_UNEXPECTED && packet_.tag < quar_left_.size()) {
+    quarantined = quarantined_flow(env, *active_flow_);
+  }
+  if (quarantined) {
+    int64_t& left = quar_left_[packet_.tag];
+    if (left < 0) left = expected_bytes(*active_flow_);
+    const int64_t payload = std::min<int64_t>(static_cast<int64_t>(packet_.length_dw) * 4 - (packet_.lower_addr & 3),
+                                              packet_.byte_count);
+    freed = left == 0;
+    left = std::max<int64_t>(0, left - std::max<int64_t>(0, payload));
+  }
+  if (active_flow_ != nullptr && packet_.bogus == BOGUS_NONE) active_flow_->sent_bytes += packet_.bytes;
   env.expiry.on_sent(env, packet_.serial, packet_.bogus != BOGUS_NONE);
-  if (packet_.bogus != BOGUS_NONE) {
+  if (packet_.bogus != BOGUS_NONE) last_bogus = packet_;
+  if (freed) {
+    stats.bogus[BOGUS_UNEXPECTED]++;
+  } else if (quarantined) {
+    stats.late++;
+  } else if (packet_.bogus != BOGUS_NONE) {
     stats.bogus[packet_.bogus]++;
-    last_bogus = packet_;
   } else if (maybe) {
     stats.maybe++;
   } else if (packet_.late) {
