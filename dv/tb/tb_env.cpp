@@ -687,9 +687,10 @@ bool Env::check_counters(bool exact_reads) {
   const CompleterStats& st = completer.stats;
   const unsigned bank = GFR_CNT_GLOBAL_BANK;
   const uint64_t reads = st.requests - st.reissues;
-  std::printf("[%s] checking counters: %llu descriptors, %llu reads, %llu reissues\n", name.c_str(),
-              static_cast<unsigned long long>(expect.desc_accepted), static_cast<unsigned long long>(reads),
-              static_cast<unsigned long long>(st.reissues));
+  std::printf("[%s] checking counters: %llu descriptors, %llu reads, %llu reissues, %llu discarded copies that raced "
+              "a reset or an abort\n",
+              name.c_str(), static_cast<unsigned long long>(expect.desc_accepted), static_cast<unsigned long long>(reads),
+              static_cast<unsigned long long>(st.reissues), static_cast<unsigned long long>(st.bogus_maybe));
 
   // A descriptor in a reset write's window counts as accepted or malformed, never both
   const uint64_t unsure = expect.desc_unsure;
@@ -710,12 +711,15 @@ bool Env::check_counters(bool exact_reads) {
   expect_counter_range(bank, GFR_EVT_CPL_UR, st.ur, st.ur + st.maybe, "cpl_ur");
   expect_counter_range(bank, GFR_EVT_CPL_CA, st.ca, st.ca + st.maybe, "cpl_ca");
   expect_counter_range(bank, GFR_EVT_CPL_POISONED, st.poisoned, st.poisoned + st.maybe, "cpl_poisoned");
-  expect_counter(bank, GFR_EVT_CPL_UNEXPECTED, st.bogus[BOGUS_UNEXPECTED], "cpl_unexpected");
-  expect_counter(bank, GFR_EVT_CPL_WRONG_REQ, st.bogus[BOGUS_WRONG_REQ], "cpl_wrong_req");
+  const uint64_t racing = st.bogus_maybe;
+  expect_counter_range(bank, GFR_EVT_CPL_UNEXPECTED, st.bogus[BOGUS_UNEXPECTED], st.bogus[BOGUS_UNEXPECTED] + racing,
+                       "cpl_unexpected");
+  const uint64_t wrong_req = st.bogus[BOGUS_WRONG_REQ];
+  expect_counter_range(bank, GFR_EVT_CPL_WRONG_REQ, wrong_req - std::min(wrong_req, racing), wrong_req, "cpl_wrong_req");
   const uint64_t missized = st.bogus[BOGUS_BYTE_COUNT] + st.bogus[BOGUS_LOWER_ADDR] + st.bogus[BOGUS_LENGTH] +
                             st.bogus[BOGUS_BOUNDARY] + st.bogus[BOGUS_OUT_OF_ORDER] +
                             st.bogus[BOGUS_ZERO_LENGTH];
-  expect_counter(bank, GFR_EVT_CPL_MISSIZED, missized, "cpl_missized");
+  expect_counter_range(bank, GFR_EVT_CPL_MISSIZED, missized - std::min(missized, racing), missized, "cpl_missized");
   if (exact_reads) {
     expect_counter(bank, GFR_EVT_READ_REISSUED, st.reissues, "read_reissued");
     if (expect.abort_used) {
@@ -724,7 +728,7 @@ bool Env::check_counters(bool exact_reads) {
     } else {
       expect_counter(bank, GFR_EVT_READ_TIMEOUT, st.reissues, "read_timeout");
     }
-    expect_counter_range(bank, GFR_EVT_CPL_LATE, st.late, st.late + st.maybe, "cpl_late");
+    expect_counter_range(bank, GFR_EVT_CPL_LATE, st.late, st.late + st.maybe + racing, "cpl_late");
   }
   const uint32_t issued = counter(bank, GFR_EVT_READ_ISSUED);
   const bool issued_exact = issued == static_cast<uint32_t>(reads) || issued == static_cast<uint32_t>(st.requests);

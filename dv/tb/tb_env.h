@@ -141,6 +141,9 @@ struct CompleterStats {
   // Completions that the engine may either take or discard as late, depending on when a
   // function reset or a stream abort reached it
   uint64_t maybe = 0;
+
+  // Discarded copies, counted in bogus, that may instead be late for the same reason
+  uint64_t bogus_maybe = 0;
 };
 
 // PCIe controller: request port and non-posted credit limit

@@ -544,6 +544,15 @@ void Completer::observe(Env& env) {
   if (active_flow_ != nullptr && !maybe && packet_.bogus != BOGUS_UNEXPECTED && packet_.tag < quar_left_.size()) {
     quarantined = quarantined_flow(env, *active_flow_);
   }
+
+  // A discarded copy for a read that a reset or an abort may already have ended can be
+  // counted late, and can use up its tag's bytes so that a later completion is unexpected
+  if (!quarantined && active_flow_ != nullptr && packet_.bogus != BOGUS_NONE && packet_.bogus != BOGUS_UNEXPECTED) {
+    const gfr_ref::DescEntry* desc = env.ref.find(active_flow_->read_addr);
+    if (desc != nullptr && (desc->doom != gfr_ref::DOOM_NONE || env.ref.abort_allowed(desc->desc.stream))) {
+      stats.bogus_maybe++;
+    }
+  }
   if (quarantined) {
     int64_t& left = quar_left_[packet_.tag];
     if (left < 0) left = expected_bytes(*active_flow_);
