@@ -350,6 +350,7 @@ bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why) 
   // Walk the bytes: correct data until the read's first marked byte, zero from there on
   unsigned code = ERR_NONE;
   bool marked = false;
+  bool either = false;
   for (uint32_t i = 0; i < count; ++i) {
     const uint64_t addr = entry.desc.addr + first + i;
     ReadEntry* read = read_at(entry, addr);
@@ -371,8 +372,8 @@ bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why) 
             }
           }
         }
-        // Bytes never received after a UR or CA are zero either way, so under an abort
-        // marker they count as marked
+        // Under an abort marker a received byte passes only with its data, and never as a
+        // zero byte after a UR or CA, which is judged below
         const bool received = read->has_plan && offset < read->delivered;
         const bool unmarked = seen.err != ERR_ABORT || (seen.data[i] == value && byte_code != ERR_UR && byte_code != ERR_CA);
         if (received && unmarked) {
@@ -388,9 +389,19 @@ bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why) 
           return false;
         }
 
-        // Check where the first marked byte lies, unless it is a zero byte after a UR or CA
+        // A zero byte after a UR or CA may carry either code, because the UR or CA and the
+        // abort can meet in either order, so it neither marks the read nor decides the code
         const bool status_zero = byte_code == ERR_UR || byte_code == ERR_CA;
-        if (read->mark_from == NO_MARK && !status_zero && !check_abort_offset(stream, *read, offset, why)) {
+        if (status_zero && received) {
+          if (seen.data[i] != 0) {
+            why = format("byte %llu after a UR or CA is 0x%02llx, not zero", i, seen.data[i]);
+            return false;
+          }
+          code = std::max(code, byte_code);
+          either = true;
+          continue;
+        }
+        if (read->mark_from == NO_MARK && !check_abort_offset(stream, *read, offset, why)) {
           read->mark_from = offset;
           return false;
         }
@@ -407,7 +418,7 @@ bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why) 
     }
   }
   if (marked) code = ERR_ABORT;
-  if (seen.err != code) {
+  if (seen.err != code && !(either && seen.err == ERR_ABORT)) {
     why = format("error %llu expected %llu", seen.err, code);
     return false;
   }
