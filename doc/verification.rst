@@ -28,11 +28,25 @@ TUSER error code and user field, including the null beats and the abort and rese
 beat that differs from the prediction in any field or byte fails the test. A beat marked with no
 error is also compared byte by byte with host memory. At the end of a test the harness drains
 every stream, checks that no descriptor is left and compares the statistics counters with its own
-count of descriptors, reads, reissues and discarded completions. A discarded copy that the
-completer sends for a read that a stream abort or a function reset may already have quarantined
-is allowed to count as late instead of as its own kind, because the tag check comes first. Its
-payload then comes off the tag's count, so the read's completions behind it are allowed to count
-as unexpected. Every such copy must still be counted as discarded.
+count of descriptors, reads, reissues and discarded completions.
+
+The completer keeps the byte count of every tag that a stream abort or a function reset has
+quarantined, starting from the bytes the read had not yet received. Each completion for such a tag
+is expected to count as late, and it takes its payload off the count only if it is well formed for
+its read, by the rule of the interface specification. Once the count reaches zero the tag is
+expected to be free, so any completion that still comes for it must count as unexpected. Among the
+discarded copies the completer sends, these are well formed and take bytes off the count:
+
+* a copy of the next completion sent first (``BOGUS_OUT_OF_ORDER``) and a non-final completion
+  one DW short (``BOGUS_BOUNDARY``)
+* a completion one DW long (``BOGUS_LENGTH``) whose payload still fits its byte count, as a
+  non-final one's usually does
+
+A copy with a wrong requester ID, a byte count 4 over, a lower address 4 off or no payload takes
+nothing off, and neither does a UR or CA. A copy for a read that an abort or a reset may or may
+not have reached yet is allowed to count as late or as its own kind. If it is well formed, the
+read's completions behind it are also allowed to count as unexpected instead of late. Every such
+copy must still be counted as discarded.
 
 Every read is also judged by when it expires. For each issue of a read the harness keeps the
 cycle in which the completer sent the last completion that ends it, and the earliest cycle in which
@@ -49,7 +63,8 @@ because its tag was free, even when its reissue later delivers the right bytes.
 The first abort-marked byte of each read of an aborted stream must lie at an offset that the read
 had received in address order at some cycle from the stream's earliest possible abort (the
 earliest expiry of its reads that could expire, less 64 cycles) until the beat, and a read that had
-all its data before then must leave unmarked.
+all its data before then must leave unmarked. An abort-marked read on a stream none of whose reads
+could expire fails the test, which catches the same fault under the abort policy.
 
 The tests that measure a target print the figure and fail below it. The figures are given in the
 README with the test that measured them.
@@ -119,8 +134,10 @@ Each test runs on the large and small builds unless the table says otherwise, as
    * - ``abort_late_reissue``
      - A late completion for an aborted read
    * - ``abort_late_copy``
-     - A mis-sized copy ahead of the two completions of an aborted 128-byte read. The copy and the
-       first completion count as late, and the second finds its tag freed and counts as unexpected
+     - A copy with a wrong lower address ahead of the two completions of an aborted 128-byte read.
+       All three count as late and nothing is captured. A further completion for the tag then
+       counts as unexpected with capture cause 1, because the two completions ended the
+       quarantine, and a new read of the function completes
    * - ``live_change_rate``
      - Every other stream's rate across a quota change and a function reset
    * - ``random_live``

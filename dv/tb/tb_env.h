@@ -118,12 +118,22 @@ struct Flow {
   uint64_t read_addr = 0;
   unsigned issue = 0;
   uint64_t issue_cycle = 0;
+
+  // Bytes the request asked for, and those its completions have carried so far
+  uint32_t length = 0;
+  uint32_t sent_bytes = 0;
   gfr_ref::ReadOutcome outcome;
   std::deque<Packet> packets;
 
-  // A copy of this flow may have been discarded as late, taking bytes off a quarantined tag's
-  // count, so the tag may be free before the flow's last completion
+  // Function the read was issued for
+  unsigned func = 0;
+
+  // A well-formed copy of this flow raced a reset or an abort and may have been counted late,
+  // taking bytes off the tag's count, so the tag may be free before the flow's last completion
   bool may_free = false;
+
+  // The quarantined tag's count has reached zero, so the engine may give the tag to a new read
+  bool freed = false;
 };
 
 struct CompleterStats {
@@ -210,10 +220,17 @@ class Completer {
   void finish_flow(Env& env, Flow& flow);
   void start_packet(Env& env);
   unsigned drop_orphans(Env& env, unsigned tag);
-  void count_copy(Env& env);
+  void count_copy(Env& env, uint32_t credit);
+  uint32_t late_credit(const Env& env, const Packet& packet, const Flow& flow) const;
+  bool take_quarantined(uint32_t credit);
+  bool quarantined_flow(Env& env, const Flow& flow) const;
+  int64_t expected_bytes(const Flow& flow) const;
 
   std::vector<std::unique_ptr<Flow>> flows_;
   std::vector<unsigned> tag_pending_;
+
+  // Bytes a quarantined tag still expects, or -1 before its first late completion
+  std::vector<int64_t> quar_left_;
   uint64_t next_serial_ = 1;
   double tokens_ = 0.0;
   bool active_ = false;

@@ -126,6 +126,7 @@ uint64_t completion_header(const Packet& packet) {
 void Completer::reset() {
   flows_.clear();
   tag_pending_.assign(1024, 0);
+  quar_left_.assign(1024, -1);
   tokens_ = 0.0;
   active_ = false;
   valid_ = false;
@@ -166,10 +167,13 @@ void Completer::accept(Env& env, const Request& request) {
               request.req_id, env.req_id[request.func]);
   }
 
+  if (request.tag < quar_left_.size()) quar_left_[request.tag] = -1;
   std::unique_ptr<Flow> flow(new Flow);
   flow->serial = next_serial_++;
   flow->tag = request.tag;
   flow->read_addr = request.addr;
+  flow->length = request.length;
+  flow->func = request.func;
   flow->issue_cycle = env.cycle;
   if (!problem.empty()) {
     env.error("bad read request tag %u: %s", request.tag, problem.c_str());
@@ -367,13 +371,14 @@ void Completer::inject_unexpected(Env& env, unsigned tag, uint64_t when) {
   flows_.push_back(std::move(flow));
 }
 
-// Drop the completions still queued on a tag that a late copy may have freed early, since the
-// engine has now given the tag to a new read. Returns how many of the tag's completions may
-// still be counted as pending, which is the one on the port if it is one of them.
+// Drop the completions still queued on a tag whose quarantine count has run out, or may have run
+// out after a copy that raced a reset or an abort, since the engine has now given the tag to a
+// new read. Returns how many of the tag's completions may still be counted as pending, which is
+// the one on the port if it is one of them.
 unsigned Completer::drop_orphans(Env& env, unsigned tag) {
   unsigned dropped = 0;
   for (auto& flow : flows_) {
-    if (flow->tag != tag || !flow->may_free || flow->packets.empty()) continue;
+    if (flow->tag != tag || !(flow->may_free || flow->freed) || flow->packets.empty()) continue;
     dropped += static_cast<unsigned>(flow->packets.size());
     flow->packets.clear();
     flow->records = false;
@@ -381,19 +386,45 @@ unsigned Completer::drop_orphans(Env& env, unsigned tag) {
   if (dropped > 0) {
     tag_pending_[tag] -= std::min(tag_pending_[tag], dropped);
     stats.orphans += dropped;
-    env.note("tag %u given to a new read at cycle %llu after a late copy used up its quarantine, %u completions of "
+    env.note("tag %u given to a new read at cycle %llu after its quarantine count ran out, %u completions of "
              "the old read dropped",
              tag, static_cast<unsigned long long>(env.cycle), dropped);
   }
-  const bool on_port = active_ && active_flow_ != nullptr && active_flow_->tag == tag && active_flow_->may_free;
+  const bool on_port = active_ && active_flow_ != nullptr && active_flow_->tag == tag &&
+                       (active_flow_->may_free || active_flow_->freed);
   return on_port ? 1 : 0;
 }
 
-// Bytes that a completion takes off a quarantined tag's count
-static uint32_t late_bytes(const Packet& packet) {
-  if (packet.length_dw == 0) return 0;
-  const uint32_t payload = packet.length_dw * 4 - (packet.lower_addr & 3);
-  return std::min(payload, packet.byte_count);
+// Bytes a completion takes off its quarantined tag's count. Only a completion well formed for its
+// read counts, whatever the bytes counted so far, so a malformed copy never ends a quarantine.
+uint32_t Completer::late_credit(const Env& env, const Packet& packet, const Flow& flow) const {
+  if (packet.status != STATUS_SC || packet.length_dw == 0) return 0;
+  if (flow.func >= env.req_id.size() || packet.req_id != env.req_id[flow.func]) return 0;
+  if (packet.byte_count > flow.length) return 0;
+  const unsigned implied = static_cast<unsigned>((flow.read_addr + flow.length - packet.byte_count) & 0x7F);
+  if (packet.lower_addr != implied) return 0;
+  const uint32_t offset = packet.lower_addr & 3;
+  if (packet.length_dw > (offset + packet.byte_count + 3) / 4) return 0;
+  return std::min(packet.length_dw * 4 - offset, packet.byte_count);
+}
+
+// Take a late completion's bytes off its tag's count. Returns whether the count had already run
+// out, which leaves the tag free and the completion unexpected.
+bool Completer::take_quarantined(uint32_t credit) {
+  int64_t& left = quar_left_[packet_.tag];
+  if (left < 0) left = expected_bytes(*active_flow_);
+  if (left == 0) return true;
+  left = std::max<int64_t>(0, left - credit);
+  if (left > 0) return false;
+
+  // Mark the read's flows, whose completions still queued now find the tag free
+  for (auto& flow : flows_) {
+    if (flow->tag == active_flow_->tag && flow->read_addr == active_flow_->read_addr &&
+        flow->issue == active_flow_->issue) {
+      flow->freed = true;
+    }
+  }
+  return false;
 }
 
 bool Completer::retime(uint64_t read_addr, unsigned issue, uint64_t ready) {
@@ -424,6 +455,22 @@ void Completer::finish_flow(Env& env, Flow& flow) {
   finished_at[flow.read_addr] = env.cycle;
   last_finish = env.cycle;
   last_finish_serial = flow.serial;
+}
+
+bool Completer::quarantined_flow(Env& env, const Flow& flow) const {
+  gfr_ref::DescEntry* desc = env.ref.find(flow.read_addr);
+  if (desc == nullptr) return true;
+  auto it = desc->reads.find(flow.read_addr);
+  if (it == desc->reads.end() || it->second.issues != flow.issue) return true;
+  return desc->doom == gfr_ref::DOOM_SURE && start_cycle_ > env.reset_grace_end_[desc->desc.func];
+}
+
+int64_t Completer::expected_bytes(const Flow& flow) const {
+  int64_t bytes = flow.length;
+  for (const auto& other : flows_) {
+    if (other->tag == flow.tag && other->read_addr == flow.read_addr && other->issue == flow.issue) bytes -= other->sent_bytes;
+  }
+  return std::max<int64_t>(0, bytes);
 }
 
 void Completer::start_packet(Env& env) {
@@ -546,10 +593,24 @@ void Completer::observe(Env& env) {
                       active_flow_->outcome);
     }
   }
+  // A completion for a quarantined tag is discarded as late before the requester and size
+  // checks, and a well-formed one takes its payload off the bytes the tag still expects. Once
+  // they reach zero the tag is free, and whatever still comes for it is unexpected.
+  bool quarantined = false;
+  if (active_flow_ != nullptr && !maybe && packet_.bogus != BOGUS_UNEXPECTED && packet_.tag < quar_left_.size()) {
+    quarantined = quarantined_flow(env, *active_flow_);
+  }
+  const uint32_t credit = active_flow_ == nullptr ? 0 : late_credit(env, packet_, *active_flow_);
+  const bool freed = quarantined && take_quarantined(credit);
+  if (active_flow_ != nullptr && packet_.bogus == BOGUS_NONE) active_flow_->sent_bytes += packet_.bytes;
   env.expiry.on_sent(env, packet_.serial, packet_.bogus != BOGUS_NONE);
-  if (packet_.bogus != BOGUS_NONE) {
-    count_copy(env);
-    last_bogus = packet_;
+  if (packet_.bogus != BOGUS_NONE) last_bogus = packet_;
+  if (freed) {
+    stats.bogus[BOGUS_UNEXPECTED]++;
+  } else if (quarantined) {
+    stats.late++;
+  } else if (packet_.bogus != BOGUS_NONE) {
+    count_copy(env, credit);
   } else if (maybe) {
     stats.maybe++;
   } else if (packet_.late) {
@@ -570,35 +631,25 @@ void Completer::observe(Env& env) {
   if (active_flow_ != nullptr && !active_flow_->burst) active_flow_ = nullptr;
 }
 
-// Count a discarded copy. The tag check comes before the others, so a copy whose tag a function
-// reset or a stream abort has quarantined counts as late, and its payload comes off the tag's
-// count, which can then run out ahead of the read's own completions.
-void Completer::count_copy(Env& env) {
+// Count a discarded copy for a tag that is not known to be quarantined. A copy for a read that a
+// reset or an abort may already have ended counts as its kind or as late, and if it is well
+// formed it may take bytes off the tag's count, which can then run out ahead of the read's own
+// completions.
+void Completer::count_copy(Env& env, uint32_t credit) {
   const unsigned kind = packet_.bogus;
   Flow* flow = active_flow_;
   if (kind == BOGUS_UNEXPECTED || flow == nullptr) {
     stats.bogus[kind]++;
     return;
   }
-
-  // Find the read the copy belongs to
-  gfr_ref::DescEntry* desc = env.ref.find(flow->read_addr);
-  auto it = desc == nullptr ? decltype(desc->reads.end())() : desc->reads.find(flow->read_addr);
-  const bool stale = desc == nullptr || it == desc->reads.end() || it->second.issues != flow->issue;
-
-  // Sort it by what the tag can be at the engine
-  const bool sure_late =
-      !stale && desc->doom == gfr_ref::DOOM_SURE && start_cycle_ > env.reset_grace_end_[desc->desc.func];
-  const bool may_late =
-      stale || desc->doom != gfr_ref::DOOM_NONE || env.ref.abort_allowed(desc->desc.stream);
-  if (sure_late) {
-    stats.late++;
-  } else if (may_late) {
-    stats.bogus_maybe[kind]++;
-  } else {
+  const gfr_ref::DescEntry* desc = env.ref.find(flow->read_addr);
+  const bool racing = desc != nullptr && (desc->doom != gfr_ref::DOOM_NONE || env.ref.abort_allowed(desc->desc.stream));
+  if (!racing) {
     stats.bogus[kind]++;
+    return;
   }
-  if ((sure_late || may_late) && late_bytes(packet_) > 0) flow->may_free = true;
+  stats.bogus_maybe[kind]++;
+  if (credit > 0) flow->may_free = true;
 }
 
 //

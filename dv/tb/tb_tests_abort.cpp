@@ -729,9 +729,9 @@ bool test_abort_late_reissue(Env& env) {
 }
 
 
-// A copy of a completion for a read that an abort has quarantined is discarded as late, and its
-// payload comes off the tag's count. The copy and the read's first completion use up its 128
-// bytes, so the tag is free when the second completion comes, which is unexpected.
+// A copy of a completion for a read that an abort has quarantined is discarded as late. Its lower
+// address does not fit the read, so it leaves the tag's count of 128 bytes alone, and the read's
+// two completions are late too and free the tag.
 bool test_abort_late_copy(Env& env) {
   env.completer.cfg.rcb = 64;
   env.completer.cfg.delay_min = 40;
@@ -747,7 +747,7 @@ bool test_abort_late_copy(Env& env) {
 
   // Hold both completions of the read, behind a copy of the first at a wrong lower address
   const Descriptor read = env.make_desc(stream, 128, 0);
-  Packet last;
+  unsigned tag = 0;
   bool issued = false;
   env.completer.policy = [&](const Request& request, const gfr_ref::RequestView&) {
     FaultPlan plan;
@@ -756,14 +756,7 @@ bool test_abort_late_copy(Env& env) {
     plan.delay = HOLD_DELAY;
     plan.bogus = BOGUS_LOWER_ADDR;
     plan.bogus_piece = 0;
-    last.tag = request.tag;
-    last.req_id = request.req_id;
-    last.addr = request.addr + 64;
-    last.bytes = 64;
-    last.byte_count = 64;
-    last.lower_addr = static_cast<unsigned>(last.addr & 0x7F);
-    last.length_dw = 16;
-    last.final_piece = true;
+    tag = request.tag;
     issued = true;
     return plan;
   };
@@ -778,7 +771,7 @@ bool test_abort_late_copy(Env& env) {
     return false;
   }
   env.note("read 0x%llx on tag %u ended by the abort, sending its copy and completions", static_cast<unsigned long long>(read.addr),
-           last.tag);
+           tag);
 
   // Send the copy and both completions
   const uint32_t late_before = env.counter(func, GFR_EVT_CPL_LATE);
@@ -790,23 +783,45 @@ bool test_abort_late_copy(Env& env) {
   }
   if (!env.run_until([&env] { return env.completer.idle(); }, 20000, "held completions sent")) return false;
   env.run(100);
-  env.expect_counter(func, GFR_EVT_CPL_LATE, late_before + 2, "cpl_late of the copy and the first completion");
-  env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_CPL_UNEXPECTED, unexpected_before + 1,
-                     "cpl_unexpected of the second completion");
+  env.expect_counter(func, GFR_EVT_CPL_LATE, late_before + 3, "cpl_late of the copy and both completions");
+  env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_CPL_UNEXPECTED, unexpected_before, "cpl_unexpected");
   env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_CPL_MISSIZED, missized_before, "cpl_missized");
 
-  // The capture holds the second completion, because a late copy is not captured
+  // Nothing is captured, because late completions never are
   const uint32_t info = env.reg_read(GFR_CPL_CAP_INFO);
-  if (!(info & GFR_CAP_VALID) || GFR_CAP_CAUSE(info) != 1) {
-    env.error("CPL_CAP_INFO 0x%08x, expected valid with cause 1", info);
+  if (info & GFR_CAP_VALID) env.error("CPL_CAP_INFO 0x%08x after late completions only, expected no capture", info);
+
+  // Probe the tag long before its quarantine deadline, so only the count can have freed it
+  env.note("probing tag %u with one more completion", tag);
+  env.completer.inject_unexpected(env, tag, env.cycle + 10);
+  if (!env.run_until([&env] { return env.completer.idle(); }, 20000, "probe sent")) return false;
+  env.run(100);
+  env.expect_counter(func, GFR_EVT_CPL_LATE, late_before + 3, "cpl_late after the probe");
+  env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_CPL_UNEXPECTED, unexpected_before + 1, "cpl_unexpected of the probe");
+  const uint32_t probe_info = env.reg_read(GFR_CPL_CAP_INFO);
+  if (!(probe_info & GFR_CAP_VALID) || GFR_CAP_CAUSE(probe_info) != 1) {
+    env.error("CPL_CAP_INFO 0x%08x after the probe, expected valid with cause 1", probe_info);
   }
-  const uint64_t header = completion_header(last);
+  const uint64_t header = completion_header(env.completer.last_bogus);
   for (unsigned i = 0; i < 2; ++i) {
     const uint32_t want = static_cast<uint32_t>(header >> (32 * i));
     const uint32_t value = env.reg_read(GFR_CPL_CAP_DATA(i));
     if (value != want) env.error("CPL_CAP_DATA(%u) 0x%08x, expected 0x%08x", i, value, want);
   }
+
+  // Run a read of the same function on another stream to the end
+  unsigned other = stream == 0 ? 1 : 0;
+  for (unsigned s = 0; s < CFG.streams; ++s) {
+    if (s != stream && env.ref.stream_func(s) == func) {
+      other = s;
+      break;
+    }
+  }
+  env.note("sending a new read on stream %u", other);
+  const uint32_t done_before = env.counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_DESC_DONE);
+  env.queue_desc(env.make_desc(other, 128, 0));
   if (!env.drain(100000)) return false;
+  env.expect_counter(GFR_CNT_GLOBAL_BANK, GFR_EVT_DESC_DONE, done_before + 1, "desc_done of the new read");
   return env.check_counters(false);
 }
 
