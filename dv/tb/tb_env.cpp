@@ -687,9 +687,12 @@ bool Env::check_counters(bool exact_reads) {
   const CompleterStats& st = completer.stats;
   const unsigned bank = GFR_CNT_GLOBAL_BANK;
   const uint64_t reads = st.requests - st.reissues;
-  std::printf("[%s] checking counters: %llu descriptors, %llu reads, %llu reissues\n", name.c_str(),
-              static_cast<unsigned long long>(expect.desc_accepted), static_cast<unsigned long long>(reads),
-              static_cast<unsigned long long>(st.reissues));
+  uint64_t copies_maybe = 0;
+  for (unsigned kind = 0; kind < BOGUS_KINDS; ++kind) copies_maybe += st.bogus_maybe[kind];
+  std::printf("[%s] checking counters: %llu descriptors, %llu reads, %llu reissues, %llu discarded copies that raced "
+              "a reset or an abort\n",
+              name.c_str(), static_cast<unsigned long long>(expect.desc_accepted), static_cast<unsigned long long>(reads),
+              static_cast<unsigned long long>(st.reissues), static_cast<unsigned long long>(copies_maybe));
 
   // A descriptor in a reset write's window counts as accepted or malformed, never both
   const uint64_t unsure = expect.desc_unsure;
@@ -721,8 +724,6 @@ bool Env::check_counters(bool exact_reads) {
     missized += st.bogus[kind];
     missized_maybe += st.bogus_maybe[kind];
   }
-  uint64_t copies_maybe = 0;
-  for (unsigned kind = 0; kind < BOGUS_KINDS; ++kind) copies_maybe += st.bogus_maybe[kind];
   if (copies_maybe + st.maybe_free + st.orphans > 0) {
     note("%llu discarded copies may count as late, %llu completions behind them may count as unexpected, %llu "
          "dropped after their tag was given to a new read",
