@@ -394,8 +394,8 @@ The faults below were found by failing tests rather than by a review.
      - A late completion is still discarded and counted late, but its payload comes off the count
        only when it is well formed for its read: status SC, the function's requester ID, a byte
        count no larger than the read's length, the lower address that byte count implies, and a
-       payload neither empty nor larger than the byte count. None of these depends on the count, so late completions in any order still end the
-       quarantine. A malformed completion can only leave the tag waiting for its deadline. An exact
+       payload neither empty nor larger than the byte count. None of these depends on the count,
+       so late completions in any order still end the quarantine. A malformed completion can only leave the tag waiting for its deadline. An exact
        duplicate of a well-formed completion is still counted twice, as the interface
        specification states.
      - ``unit_check_cases`` and ``unit_check_cases_small`` (malformed copies with a wrong lower
@@ -403,6 +403,5 @@ The faults below were found by failing tests rather than by a review.
        one DW too long and a wrong requester ID, then the read's own completions, and a read's
        late completions in reverse order), ``unit_check`` and ``unit_check_small`` (random
        malformed copies against the reference model), and ``a_malformed_late_keeps_count``. The
-       top-level ``tb_abort_late_copy_small`` still expects the old outcome and fails: it reads 3
-       late completions, none unexpected and no capture, where it expects 2, 1 and a cause-1
-       capture
+       top-level ``abort_late_copy`` on both builds (the copy and the two real completions count
+       late, nothing is captured, and a further completion finds the tag freed by its count)
