@@ -683,8 +683,9 @@ its descriptor and cleared by the last one, as the token enters the mask stage, 
 grant is taken.
 The bit follows the token rather than the output, so it is already exact when the function's grants
 have finished, even while beats wait in the output queue behind a low ``m_axis_tready``. The egress
-also counts the grants of each function from their take to the token that ends them, null beats
-aside, and shows the count as ``eg_func_busy``.
+also counts the grants of each function from their take to the token that ends them, and the
+beats of each function from their token until they leave the port, null beats aside in both.
+Either count above zero sets the function's ``eg_func_busy``.
 
 Timer wheel
 ~~~~~~~~~~~

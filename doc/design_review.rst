@@ -406,3 +406,14 @@ The faults below were found by failing tests rather than by a review.
        top-level ``tb_abort_late_copy_small`` still expects the old outcome and fails: it reads 3
        late completions, none unexpected and no capture, where it expects 2, 1 and a cause-1
        capture
+   * - DR-38
+     - A function is reset while the output is stalled under a data beat of its stream 13, and the
+       function's last grant has already been turned into beats that wait in the output queue. The
+       egress busy count of the function drops with the token that ends the grant, not with its
+       last beat, so the egress drain passes and ``RESET_DONE`` is raised 55 cycles after the
+       write with the beat still held at the port (``tb_reset_corners_small``, seed 103).
+     - major
+     - The egress also counts each function's beats from their token until they leave the port,
+       null beats aside, and the function stays busy until that count is zero.
+     - ``tb_reset_corners_small`` (seed 103 and the CI seed), ``unit_egress_small`` and the
+       egress assertion that a data beat at the port keeps its function busy

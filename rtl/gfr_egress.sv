@@ -464,6 +464,9 @@ module gfr_egress
   end
 
   // Mask, mix, rotate and send
+  logic [FUNC_W-1:0] beat_func;
+  logic              beat_close;
+
   gfr_egress_pack #(
       .CFG      (CFG),
       .eg_user_t(eg_user_t)
@@ -505,6 +508,8 @@ module gfr_egress
       .m_axis_tdest       (m_axis_tdest),
       .m_axis_tuser       (m_axis_tuser),
       .beat_sent          (beat_sent),
+      .beat_func          (beat_func),
+      .beat_close         (beat_close),
       .desc_irq_valid     (desc_irq_valid),
       .desc_irq_func      (desc_irq_func),
       .evt                (evt),
@@ -556,9 +561,30 @@ module gfr_egress
     end
   end
 
+  // Count beats of each function between the sequencer and the port
+  // A job ends in the sequencer while its last beats can still wait behind a low m_axis_tready,
+  // so the function stays busy until they leave. Null beats are left out, because the reset
+  // that they close does not wait for them.
+  logic [FUNCS-1:0][PEND_W-1:0] beats_left;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_left <= '0;
+    end else begin
+      for (int unsigned f = 0; f < FUNCS; f++) begin
+        logic add;
+        logic sub;
+        add = (token_take || take_alt) && token.emit && !token.close &&
+            (token.func == FUNC_W'(f));
+        sub = beat_sent && !beat_close && (beat_func == FUNC_W'(f));
+        beats_left[f] <= beats_left[f] + PEND_W'(add) - PEND_W'(sub);
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned f = 0; f < FUNCS; f++) begin
-      func_busy[f] = busy_count[f] != '0;
+      func_busy[f] = (busy_count[f] != '0) || (beats_left[f] != '0);
     end
   end
 
@@ -642,6 +668,11 @@ module gfr_egress
   // Function grant counters never wrap
   for (genvar f = 0; f < FUNCS; f++) begin : g_busy_checks
     assert property (@(posedge clk) disable iff (!rst_n) busy_count[f] != '1);
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(beats_left[f]) <= OUT_DEPTH + 1);
+
+    // A data beat at the port keeps its function busy
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axis_tvalid && (m_axis_tkeep != '0) && (beat_func == FUNC_W'(f)) |-> func_busy[f]);
   end
 `endif
 

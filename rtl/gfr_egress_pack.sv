@@ -59,6 +59,8 @@ module gfr_egress_pack
     output logic     [   TDEST_W-1:0] m_axis_tdest,
     output eg_user_t                  m_axis_tuser,
     output logic                      beat_sent,
+    output logic     [    FUNC_W-1:0] beat_func,
+    output logic                      beat_close,
 
     // Descriptors that left
     output logic                           desc_irq_valid,
@@ -485,6 +487,8 @@ module gfr_egress_pack
 
   assign o_pop = o_valid && m_axis_tready;
   assign beat_sent = o_pop;
+  assign beat_func = o_func;
+  assign beat_close = o_close;
   assign out_pop = !out_empty && (!o_valid || m_axis_tready);
   assign o_load = out_pop || bypass;
 
