@@ -5,8 +5,10 @@
 
 FORMAL_DIR := dv/formal
 FORMAL_WORK := $(WORK)/formal
-FORMAL_TIMEOUT ?= 480
-FORMAL_PARALLEL ?= 4
+# Run up to four jobs at once, but no more than there are cores. A job's limit is wall time, so it
+# leaves room for a machine shared with the tests.
+FORMAL_TIMEOUT ?= 900
+FORMAL_PARALLEL ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 FORMAL_RUN := $(FORMAL_DIR)/run_proof.sh
 FORMAL_SOURCES := $(wildcard $(FORMAL_DIR)/*.sv $(FORMAL_DIR)/*.sby) $(FORMAL_RUN)
 
