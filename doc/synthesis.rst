@@ -436,36 +436,41 @@ worst endpoints that remain, by source and endpoint net, are these:
 Layout
 ~~~~~~
 
-The runs below were made under the port budgets with the target in each row, on the RTL of this
-document, with three cores each and two runs at a time on a machine loaded by other jobs. Cells
+The runs below were made under the port budgets with the target in each row, with three cores
+each and two runs at a time on a machine loaded by other jobs. The small build's run was made on
+RTL before the issue broadcast copies, the unit splits, the checker's late-completion rule and the
+egress's count of beats at the port, and every unit's run on the RTL of this document. Cells
 include the macros and leave out fill, tap and decap cells, area is in square microns, slack is in
 picoseconds, and the last two columns give the run times of the layout and the proof in seconds.
 Each run laid out a netlist synthesized under the same budgets. The ports of the small build are
 all ports of ``gfr_top``, so its budget is the same as before the port budgets.
 
-===================  =================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
-Top                  Target                             Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
-===================  =================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
-``gfr_top`` (small)  ``make pnr BUILD=1``               259,467  21      52,046  93        62       425       13       0         0    proved       1,006   248
-``gfr_irq``          ``make pnr UNIT=gfr_irq``          1,418    0       168     327       24       434       22       0         0    proved       426     8
-``gfr_timeout``      ``make pnr UNIT=gfr_timeout``      7,948    8       3,296   182       17       329       14       0         0    proved       713     36
-``gfr_desc_intake``  ``make pnr UNIT=gfr_desc_intake``  8,872    4       2,290   192       50       245       9.0      0         0    proved       734     30
-``gfr_reconfig``     ``make pnr UNIT=gfr_reconfig``     13,618   0       1,656   14        24       67        15       0         0    proved       526     16
-``gfr_regs``         ``make pnr UNIT=gfr_regs``         23,871   0       3,031   105       34       278       22       0         0    proved       303     21
-``gfr_stats``        ``make pnr UNIT=gfr_stats``        31,128   0       5,737   351       18       444       15       0         0    proved       405     36
-``gfr_tag_mgr``      ``make pnr UNIT=gfr_tag_mgr``      47,005   8       8,798   98        28       279       21       0         0    proved       524     63
-``gfr_buf_alloc``    ``make pnr UNIT=gfr_buf_alloc``    32,579   0       4,507   254       32       395       24       0         0    proved       323     55
-``gfr_buf_writer``   ``make pnr UNIT=gfr_buf_writer``   32,516   12      7,816   54        31       137       18       0         0    proved       363     25
-``gfr_cpl_check``    ``make pnr UNIT=gfr_cpl_check``    103,728  12      16,637  49        26       193       19       0         0    proved       766     484
-``gfr_buffer``       ``make pnr UNIT=gfr_buffer``       102,020  16      58,933  -374      28       -300      13       0         0    proved       784     80
-===================  =================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+Top                   Target                              Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
+====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+``gfr_top`` (small)   ``make pnr BUILD=1``                259,467  21      52,046  93        62       425       13       0         0    proved       1,006   248
+``gfr_irq``           ``make pnr UNIT=gfr_irq``           1,418    0       168     327       24       434       22       0         0    proved       426     8
+``gfr_timeout``       ``make pnr UNIT=gfr_timeout``       7,948    8       3,296   182       17       329       14       0         0    proved       713     36
+``gfr_desc_intake``   ``make pnr UNIT=gfr_desc_intake``   8,872    4       2,290   192       50       245       9.0      0         0    proved       734     30
+``gfr_reconfig``      ``make pnr UNIT=gfr_reconfig``      13,618   0       1,656   14        24       67        15       0         0    proved       526     16
+``gfr_regs``          ``make pnr UNIT=gfr_regs``          23,871   0       3,031   105       34       278       22       0         0    proved       303     21
+``gfr_stats``         ``make pnr UNIT=gfr_stats``         31,128   0       5,737   351       18       444       15       0         0    proved       405     36
+``gfr_tag_mgr``       ``make pnr UNIT=gfr_tag_mgr``       47,005   8       8,798   98        28       279       21       0         0    proved       524     63
+``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     32,579   0       4,507   254       32       395       24       0         0    proved       323     55
+``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    32,516   12      7,816   54        31       137       18       0         0    proved       363     25
+``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     102,363  12      16,471  13        15       166       13       0         0    proved       381     110
+``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        102,020  16      58,933  -374      28       -300      13       0         0    proved       784     80
+``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    23,255   8       5,388   298       18       443       17       0         0    proved       181     36
+``gfr_egress``        ``make pnr UNIT=gfr_egress``        67,070   37      18,358  13        30       198       29       0         0    proved       361     22
+``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   101,181  4       15,245  63        18       257       13       0         0    proved       583     125
+``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  140,610  12      23,006  -519      3.5      -349      8.8      0         0    proved       661     131
+====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 ``gfr_buffer`` misses setup at both corners, on the ports of the loop described above. Its worst
 ends at WC are ``bwr_done`` and ``brd_gnt`` (from ``brd_valid``, -374 ps), ``brd_busy``
-(-196 ps) and the bank's read stage behind ``brd_addr`` (-79 ps). ``gfr_req_splitter`` was not
-laid out under the port budgets, because its synthesis misses on the paths listed above.
-``gfr_scoreboard``, ``gfr_egress`` and ``gfr_release_seq`` were not laid out under them either.
-Their last layouts are in the table below.
+(-196 ps) and the bank's read stage behind ``brd_addr`` (-79 ps). ``gfr_req_splitter`` misses
+setup at both corners on the paths that its synthesis lists above, from the quiesce and halt
+flags into its take valids.
 
 The runs below were made before the port budgets, when every unit port had 30 % of the period
 outside the unit, on the RTL of this document. They show how the units laid out under the earlier
