@@ -725,29 +725,27 @@ from flops inside the wrapper. Each 1R1W array is written and read at most once 
 read of the word being written returns the old word, which is why the checker, the scoreboard and
 the egress forward.
 
-=============================  ==============  ==========================  ==========  =====================
-Array                          Large           Large as built              Small       Small as
-built
-=============================  ==============  ==========================  ==========  =====================
-Buffer lane (single port)      256 x 256       1 ``fakeram7_256x256``      256 x 256   1
-``fakeram7_256x256`` Descriptor queue               256 x 94        4 ``fakeregfile_128x64``    64 x
-94     2 ``fakeregfile_64x64`` Descriptor store               256 x 94        4
-``fakeregfile_128x64``    64 x 94     2 ``fakeregfile_64x64`` Request record                 512 x
-103       8 ``fakeregfile_128x64``    128 x 103   2 ``fakeregfile_128x64`` Issue map, reissue map
-512 x 9         4 ``fakeregfile_128x64``    128 x 7     flops Completion context             512 x
-33        4 ``fakeregfile_128x64``    128 x 29    flops Event context                  512 x 20
-4 ``fakeregfile_128x64``    128 x 14    flops Cancel function                512 x 4         flops
-128 x 2     flops Checker progress               512 x 13        4 ``fakeregfile_128x64``    128 x
-13    flops Writer block map               512 x 145       12 ``fakeregfile_128x64``   128 x 115   2
-``fakeregfile_128x64`` Scoreboard length              512 x 13        4 ``fakeregfile_128x64``
-128 x 13    flops Scoreboard progress            512 x 14        4 ``fakeregfile_128x64``    128 x
-14    flops Link                           512 x 22        4 ``fakeregfile_128x64``    128 x 18
-flops Egress slot info               512 x 196       16 ``fakeregfile_128x64``   128 x 162   3
-``fakeregfile_128x64`` Egress read outcome            512 x 17        4 ``fakeregfile_128x64``
-128 x 17    flops Egress residue                 64 x 1,027      17 ``fakeregfile_64x64``    16 x
-259    6 ``fakeregfile_32x46`` Active, quarantine deadline    512 x 17        4
-``fakeregfile_128x64``    128 x 17    flops
-=============================  ==============  ==========================  ==========  =====================
+===========================  ==========  =========================  =========  ========================
+Array                        Large       Large as built             Small      Small as built
+===========================  ==========  =========================  =========  ========================
+Buffer lane (single port)    256 x 256   1 ``fakeram7_256x256``     256 x 256  1 ``fakeram7_256x256``
+Descriptor queue             256 x 94    4 ``fakeregfile_128x64``   64 x 94    2 ``fakeregfile_64x64``
+Descriptor store             256 x 94    4 ``fakeregfile_128x64``   64 x 94    2 ``fakeregfile_64x64``
+Request record               512 x 103   8 ``fakeregfile_128x64``   128 x 103  2 ``fakeregfile_128x64``
+Issue map, reissue map       512 x 9     4 ``fakeregfile_128x64``   128 x 7    flops
+Completion context           512 x 33    4 ``fakeregfile_128x64``   128 x 29   flops
+Event context                512 x 20    4 ``fakeregfile_128x64``   128 x 14   flops
+Cancel function              512 x 4     flops                      128 x 2    flops
+Checker progress             512 x 13    4 ``fakeregfile_128x64``   128 x 13   flops
+Writer block map             512 x 145   12 ``fakeregfile_128x64``  128 x 115  2 ``fakeregfile_128x64``
+Scoreboard length            512 x 13    4 ``fakeregfile_128x64``   128 x 13   flops
+Scoreboard progress          512 x 14    4 ``fakeregfile_128x64``   128 x 14   flops
+Link                         512 x 22    4 ``fakeregfile_128x64``   128 x 18   flops
+Egress slot info             512 x 196   16 ``fakeregfile_128x64``  128 x 162  3 ``fakeregfile_128x64``
+Egress read outcome          512 x 17    4 ``fakeregfile_128x64``   128 x 17   flops
+Egress residue               64 x 1,027  17 ``fakeregfile_64x64``   16 x 259   6 ``fakeregfile_32x46``
+Active, quarantine deadline  512 x 17    4 ``fakeregfile_128x64``   128 x 17   flops
+===========================  ==========  =========================  =========  ========================
 
 Sizes are depth x width in bits. There is one buffer lane array per 32-byte lane and bank (4 x 4
 in the large build, 1 x 4 in the small). The descriptor store has four entries per stream. The
