@@ -587,6 +587,9 @@ bool test_abort_storm(Env& env) {
       plan.drop = true;
       if (armed[stream] == 2) drop_again.insert(request.addr);
       armed[stream] = 0;
+
+      // Time the expected abort from the drop, since a stream can wait long for its next read
+      since[stream] = env.cycle;
       storm.drops++;
       return plan;
     }
@@ -735,6 +738,8 @@ bool test_abort_storm(Env& env) {
       const bool halted = (env.reg_read(GFR_ST_STATUS(s)) & GFR_ST_STATUS_HALTED) != 0;
       if (halt[s] == HALT_ARMED && !halted && env.cycle - since[s] > 4 * TIMEOUT_CYCLES) {
         // The armed drop never came because the stream had no more reads
+        env.note("stream %u: no expiry %llu cycles after its arm or drop, abort no longer expected", s,
+                 static_cast<unsigned long long>(env.cycle - since[s]));
         env.allow_abort(s, false);
         halt[s] = HALT_NONE;
         continue;
