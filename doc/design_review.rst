@@ -416,3 +416,15 @@ The faults below were found by failing tests rather than by a review.
        null beats aside, and the function stays busy until that count is zero.
      - ``tb_reset_corners_small`` (seed 103 and the CI seed), ``unit_egress_small`` and the
        egress assertion that a data beat at the port keeps its function busy
+   * - DR-39
+     - In the large build's abort storm (seed 105), streams 3 and 63 are armed for a dropped read
+       and its dropped reissue while idle (stream 63 has no read from cycle 142,935 to 194,420).
+       Their next reads are dropped near cycle 194,440, reissued near 200,840 and expire a second
+       time near 207,506, within the two-tick bound. The test had already stopped expecting an
+       abort on these streams, because it timed the four-timeout wait of its final close from the
+       arm and not from the drop, so the abort-marked beats were checked as normal data and
+       reported as leaving before the reissue's data.
+     - none (testbench)
+     - No design change, since the engine kept the deadline rule. The test now times the wait
+       from the drop and notes each stream it stops expecting an abort on.
+     - ``tb_abort_storm_large`` (seed 105 and the CI seed) and ``tb_abort_storm_small``
