@@ -427,4 +427,4 @@ The faults below were found by failing tests rather than by a review.
      - none (testbench)
      - No design change, since the engine kept the deadline rule. The test now times the wait
        from the drop and notes each stream it stops expecting an abort on.
-     - ``tb_abort_storm_large`` (seed 105 and the CI seed) and ``tb_abort_storm_small``
+     - ``tb_abort_storm_large`` (seed 105) and ``tb_abort_storm_small``
