@@ -34,7 +34,8 @@ tenant functions.
   crosses 4 KiB. Reserves slot, tag, buffer blocks and NP credit before issue, under per-function
   tag and block quotas and per-stream block limits.
 - Completion checks for unexpected, wrong-requester, mis-sized and out-of-order completions, UR
-  and CA with error offsets, and poison, with counters, captures and interrupts.
+  and CA with error offsets, and poison, with counters, captures and interrupts. A malformed late
+  completion never shortens the quarantine of its tag.
 - Rotation of completion data by lower address, carry merge of bus beats and lane-masked writes
   into a banked buffer of ASAP7 SRAM macros, with a write queue per bank. Each read is placed at a
   start beat inside its blocks, so reads of one bus beat spread over every bank. An output read
@@ -63,22 +64,18 @@ the versions, are listed in `tools/README.rst`.
 
 ## Release 1.0
 
-Release 1.0 is not yet marked. Its RTL has passed the release checks, with the exceptions named
-under Known issues:
+Release 1.0 is not marked. Every feature listed above runs in top-level tests on both builds, but
+the release is held by these:
 
-- layout of the small build whole and of each of the 15 units of the large build at 575 MHz, at
-  the slow and fast corners, with every net routed and no router DRC violation (`make pnr`), under
-  the earlier budget of 30 % of the period outside every unit port. Under the port budgets between
-  units, which now hold, `gfr_buffer` and `gfr_req_splitter` miss (see Known issues);
-- equivalence of every routed netlist with its RTL (`make equiv`, a step of `make pnr`);
-- simulation of the small build's synthesized netlist, and every control output known after a
-  reset from X (`make gls`).
-
-Every feature listed above runs in top-level tests on both builds, and no data corruption or hang
-is known. The targets that the design misses, the large build's clock under ideal clocks, the
-output rate with MRRS 128, the buffer return after a quota shrink and the time of `make ci`, are
-named with their best figures under Known issues, as are the formal proofs that are bounded or not
-proved. The measured results below come from the last run of each make target.
+- A function reset can leave its active tags accepting completions for up to about 230 cycles
+  after the reset write, while the reset waits for the splitter to drain before it sends the
+  reset event through the checker (see Known issues). The writes land in the function's own
+  blocks before they are freed, so no other tenant's data is touched, but the counters and the
+  reset's timing disagree with the interface specification.
+- Under the port budgets between units, `gfr_buffer` and `gfr_req_splitter` miss the clock (see
+  Known issues).
+- The small build's layout and netlist simulation were last run on RTL before this round's
+  changes to the splitter, scoreboard, release sequencer, egress and checker.
 
 ## Running the tests
 
@@ -91,17 +88,27 @@ synthesis (no latch, loop, undriven or multiply driven net), the unit and top-le
 coverage judgement of the counts that the tests left, the formal proofs and the mutants. `.ci/run`
 installs what is missing and runs the same command. Other targets: `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal`, `make mutants`, `make model` (the Murphi models,
-outside CI), and outside CI `make synth`, `make synth-unit UNIT=name`, `make gls` (the small
-build's netlist in simulation), `make pnr` and `make equiv` (layout and equivalence).
+outside CI), and outside CI `make regress` (the random and stress tests over ten further seeds),
+`make formal-full` (the proofs too deep for CI), `make coverage-large-only`, `make synth`,
+`make synth-unit UNIT=name`, `make gls` (the small build's netlist in simulation), `make pnr` and
+`make equiv` (layout and equivalence).
+
+Each top-level testbench is built once per build and shared by its tests, and its generated C++
+is compiled as separate files on every core. The small, formal and unit builds count lines and
+branches. The large build counts cover points only, and `make coverage-large-only` lists the lines
+and branches that only the large build's tests reach (none, on its last run). The tests start
+longest first.
 
 The top-level tests run on the large and small builds, except the two throughput tests (large
-only) and the report-queue test (small only). The function reset and stream abort storms mix
-resets, aborts, `HALT_CLEAR` writes, expiries, reissues and withheld credits at random moments
-under random traffic, judged byte for byte by the reference model. A probe bound into the
-top-level builds prints where output cycles go when a test is run with `+perf=N` (see the
-verification plan). The smoke test also runs on the formal
-configuration (8 tags, 2 streams), and smoke, random and random_live (small) also run in the
-second simulator with the formal property modules bound in.
+only) and the report-queue test (small only). Every top-level test fails a read that expires
+although its completions were all sent well before its deadline. The function reset and stream
+abort storms mix resets, aborts, `HALT_CLEAR` writes, expiries, reissues and withheld credits at
+random moments under random traffic, judged byte for byte by the reference model, and compare the
+model's view of a reset still in progress at a status read. A probe bound into the top-level
+builds prints where output cycles go when a test is run with `+perf=N` (see the verification
+plan). The smoke test also runs on the formal configuration (8 tags, 2 streams), and smoke, random
+and random_live (small) also run in the second simulator with the formal property modules bound
+in.
 
 ## Measured results
 
@@ -129,14 +136,15 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9947 leaving; small 0.9908 and 0.9908 | `make tb_split_rate_func_large tb_split_rate_func_small` |
 | Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 57 ps to spare, 612,291 cells, 121 macros | `make synth` |
 | Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -342 ps, on the checker's cancel pick and the splitter's pick: missed | `make synth` |
-| Layout, each large-build unit and the small build whole, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | under the port budgets between units: the small build whole and 10 of the 11 units laid out pass, `gfr_buffer` misses setup by 374 ps at WC, and the splitter, scoreboard, release sequencer and egress are not yet laid out under them; under the earlier budget every run passed (`gfr_req_splitter` with a setup repair margin of 20 ps); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
-| Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist (15 units and the small build) | `make equiv`, a step of `make pnr` |
-| Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) | `make gls` |
-| Line and branch coverage over `rtl/`, macro models excluded | at least 90 % each | lines 99.7 %, branches 99.1 % | `make coverage` |
+| Layout of each large-build unit and the small build whole under the port budgets between units, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | under the port budgets every run passes except `gfr_buffer` (setup -374 ps at the slow corner, -300 ps at the fast) and `gfr_req_splitter` (-519 ps and -349 ps), both missed and listed; the small build's run was made on RTL before this round's changes; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
+| Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
+| Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on RTL before this round's changes; not run since | `make gls` |
+| Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 %, branches 99.1 % | `make coverage` |
 | Cover points of the verification plan | every point hit | 34 of 35 hit; the report-queue hold is not reached (known issues) | `make coverage` |
 | Mutants | every mutant killed, at most two waived | 29 of 30 killed, M07 waived | `make mutants` |
-| Formal proofs on the formal build | every property proved | 35 checks pass (full proofs and bounded runs, see known issues), 3 of byte order and byte-once not proved; in the last run, on a loaded machine, the tag proof ran past its time limit | `make formal` |
-| `make ci` time | within 30 minutes on 8 cores, well within 120 on 2 | 48 minutes on 8 cores, the first 20 of them shared with two layout runs: missed; 72 minutes on 2 cores (two jobs) on an earlier commit with fewer tests | `.ci/run` |
+| Formal proofs on the formal build | every property proved | FORMAL_ROW | `make formal` |
+| Random and stress tests over ten seeds other than CI's (random, random_init, random_live, func_reset_storm, abort_storm, reset_corners, both builds) | every run passes | 116 of 120 runs passed on the commit of 2026-12-21 before the abort storm's timing fix; every failure is listed under Known issues: missed | `make regress` |
+| `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | CI_ROW | `.ci/run` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
 synthesis and timing document gives the port budgets between units, the synthesis and layout
@@ -144,21 +152,23 @@ figures of each unit and build, and the netlist simulation.
 
 ## Known issues
 
-- The large build is laid out unit by unit, as planned, and not whole. Under ideal clocks its
-  synthesis shows -342 ps, from the checker's cancel pick into its cancel function RAM (-342 ps),
-  from the function and stream settings registers into the splitter's pick stage (-232 ps) and
-  from the checker's event tag into its context RAM (-199 ps). The synthesis estimate of the
-  layout, which buffers these nets, meets the clock with 57 ps to spare. The issue broadcast,
-  which set the earlier figure of -860 ps, now has one register copy for each unit that takes it,
-  and the scoreboard decodes its slot a cycle later from a register of its own. The egress still
-  decodes the slot of its copy into its per-slot done bits in the issue cycle.
-- The layouts, equivalence proofs and netlist simulation of `gfr_req_splitter`, `gfr_scoreboard`
-  and the small build whole were run before the issue broadcast was copied per unit and the
-  splitter's pick and read counts were moved into units of their own, and have not been run again.
-- `gfr_req_splitter` meets setup at the slow corner in layout only with a setup repair margin of
-  20 ps in `pnr/config.mk`. Without it the path from its `func_cfg` port through the P1 pick
-  missed by 5.7 ps, under the input delay of 30 % of the period that every unit port had before
-  the port budgets. In the whole design `func_cfg` comes from registers.
+- A function reset waits for the splitter to drain before it sends its reset event through the
+  checker, and until that event the function's active tags accept completions as usual. On seed
+  108 of `func_reset_storm` (small build, before the egress fix of DR-38 changed its course) the
+  wait took about 230 cycles, a flush read of the function was issued during it, and 8
+  completions that arrived 157 cycles after the reset write were accepted where the specification
+  counts them late. The writes land before the free step, in the function's own blocks. The same
+  fault makes `tb_abort_storm_large` fail its counter checks of function 12 after a reset
+  (CPL_ACCEPTED above and CPL_LATE below the testbench's range), and seeds 106 and 109 of
+  `func_reset_storm` (small) fail with CPL_LATE one short. `tb_abort_storm_large` passed before
+  its checks were made exact in this round, and is listed in `dv/known_failures.txt`. A fix that
+  treats the function's active tags as doomed from the reset write made the CI seed of
+  `func_reset_storm` hang, and was not kept.
+- `make regress` (120 runs, seeds 101 to 110, both builds) passed 116. Besides the two seeds
+  above, seed 103 of `func_reset_storm` (small) fails because it does not reach every reset moment
+  it aims at (none with a reissue waiting), and seed 105 of `abort_storm` (large) failed on a
+  testbench fault, fixed since (design review DR-39), and now passes. The sweep has not been run
+  again on the final commit.
 - Under the port budgets between units, the bank handshake is a loop through three units in one
   cycle: the writer's bank write sets the bank's busy flag, the egress turns the busy flags into
   its read request, and the bank's write done follows that request back into the writer's report
@@ -167,13 +177,31 @@ figures of each unit and build, and the netlist simulation.
   A register on the write done would cost a cycle of the idle latency, which has none to spare.
   `gfr_req_splitter` misses by 212 ps in synthesis on its tag, slot and block take valids, which
   follow the quiesce and halt flags in the same cycle (`make synth-unit UNIT=gfr_req_splitter`).
-- The fast-corner hold slack of the small build's layout is 3.5 ps, the thinnest of every run,
-  and the macro placer does not keep the 2 um halo between macros (two `gfr_cpl_check` macros
-  stand 0.28 um apart). Every run still routes with no violation.
-- The equivalence proofs take X values in the reference as don't-care. Two of them report one
-  such value each, an index in `gfr_buf_writer` and a constant in the small build's top, and both
-  proofs pass. The proof of the top also runs with the control rule off, so glitches on its clears
-  are not checked.
+  Two budget splits were tried.
+- The large build is laid out unit by unit, as planned, and not whole. Under ideal clocks its
+  synthesis shows -342 ps, from the checker's cancel pick into its cancel function RAM, from the
+  function and stream settings registers into the splitter's pick stage (-232 ps) and from the
+  checker's event tag into its context RAM (-199 ps). The synthesis estimate of the layout, which
+  buffers these nets, meets the clock with 57 ps to spare. The issue broadcast, which set the
+  earlier figure of -860 ps, now has one register copy for each unit that takes it, and the
+  scoreboard decodes its slot a cycle later from a register of its own. The egress still decodes
+  the slot of its copy into its per-slot done bits in the issue cycle. This is the third attempt
+  at the figure. The whole-design run predates the checker's late-completion rule, which took the
+  checker's verdict-stage quarantine end from 125 ps to 7 ps of slack under ideal clocks
+  (`make synth-unit UNIT=gfr_cpl_check`).
+- The interface specification lets an exact duplicate of a well-formed completion for a
+  quarantined tag count twice against the tag's expected bytes, so such a duplicate can end a
+  quarantine early. The engine relies on the completer never sending a completion twice.
+- The small build's layout, equivalence proof and netlist simulation were run on RTL before the
+  issue broadcast copies, the unit splits, the checker's late-completion rule and the egress fix of
+  function resets.
+- The fast-corner hold slack of the small build's layout was 13 ps in its last run, and the macro
+  placer does not keep the 2 um halo between macros. Every run still routes with no violation.
+- The equivalence proofs take X values in the reference as don't-care. The proof of the top also
+  runs with the control rule off, so glitches on its clears are not checked. The split of the
+  release sequencer and the egress into smaller units was checked by synthesizing the old and new
+  RTL to the same netlist and by the unit and top-level tests. An RTL-to-RTL equivalence run ran
+  out of its budget, and the routed netlists of both units are proved equal to the new RTL.
 - With every stream busy on one-beat reads the top level requests 1.0000 reads a cycle and sends
   0.9947 output beats a cycle on the large build, and 0.9908 on the small one. The test passes
   above 0.99, but the output is under one a cycle. The rest is lost when a bank already holds two
@@ -190,34 +218,34 @@ figures of each unit and build, and the netlist simulation.
 - Formal proofs are partial (`make formal`, Formal proofs document). Full proofs by k-induction:
   ownership and queue bound of the free pools, the bank write-queue bound, the tag lifecycle on
   the tag manager and the checker's tag table (no tag issued again while a completion for it can
-  be accepted), and, of reserved space, only that an accepted completion writes inside its read
-  in the checker's verdict stage, and that the completion ready stays high once initialization
-  ends. The tag proof rests on nine link rules between the two units,
-  which are checked to depth 40 at the top and in the second simulator's tests. The grant bound
-  (a done head with credit is granted within 14 cycles) holds to a bounded depth of 20 on the
-  release sequencer, and its concurrent form asserts the same 14 cycles on the large build, where
-  a longer wait is legitimate with more streams contending. The splitter's cuts (each
-  descriptor's bytes once and in order, no read across an MRRS or 4 KiB boundary) and its block
-  reservation hold to a bounded depth of 19, where the first descriptor of two reads ends at step
-  18, and a reissue's request is checked to depth 26 outside CI. Not proved: byte order and byte-once at the top (vacuous at depth 40 in `make formal`; the
-  byte first leaves at step 52, which only `make formal-full` reaches), the release sequencer's
-  ordering and beat count (PDR undecided in 240 s) and the writer's placement of bytes. The three
-  P1 checks are listed in `dv/known_failures.txt`.
+  be accepted), that an accepted completion writes inside its read in the checker's verdict
+  stage, and that the completion ready stays high once initialization ends. The tag proof rests
+  on nine link rules between the two units, which are checked to depth 40 at the top and in the
+  second simulator's tests. The grant bound (a done head with credit is granted within 14 cycles)
+  holds to a bounded depth of 20 on the release sequencer. The splitter's cuts (each descriptor's
+  bytes once and in order, no read across an MRRS or 4 KiB boundary) and its block reservation
+  hold to a bounded depth of 19, where the first descriptor of two reads ends at step 18; PDR on
+  the splitter was stopped undecided after 35 minutes. Outside CI, `make formal-full` checks a
+  reissue's request to depth 26 and the symbolic byte at the top to depth 53 (it first leaves at
+  step 52); the splitter's full 64-bit request address holds only to depth 18, one short of the
+  first cut, so it checks nothing. Not proved: byte order and byte-once by parts (the writer's
+  placement of bytes, the release sequencer's ordering and beat count, where PDR is undecided in
+  240 s, and the egress), and byte-once at the top in CI (vacuous at depth 40). The three P1
+  checks are listed in `dv/known_failures.txt`. Their composition is written out in the Formal
+  proofs document.
 - Mutant M07 survives every test, including the share test, and is waived (see
   `dv/known_failures.txt`). The other 29 rows are killed by their tests.
 - The cover point of the writer's report-queue hold is not reached by any test, since event items
   take only report slots that no completion needs (largest queue seen 40 entries, against a hold
   level of 47). It is listed as `cover_c_report_hold`.
-- No test reaches the hang that the function reset fixes of this release remove (design review
-  DR-35: a function in reset holding the blocks that another function's read waits for), and no
-  cover point shows a queued read of a reset function dropped after the free step.
-- The reset and abort storms pass on one seed per build. Their resets mostly end before the
-  test's first status read, so they bound the buffer return but do not check the busy window.
-  In the reference model a stream that owes its null beat is enabled again once the output stage
-  takes the beat, a few cycles before it leaves the port, so the storms feed no such stream and
-  the specification's cause-6 rule for it is not checked. The abort check lets a read that had
-  all its data be marked abort from any offset, and is exact only for descriptors accepted after
-  the halt was read.
+- No test reaches the hang that DR-35 removes (a function in reset holding the blocks that another
+  function's read waits for), and no cover point shows a queued read of a reset function dropped
+  after the free step. `func_reset_storm` does not reach every reset moment it aims at on every
+  seed (on some seeds none with a reissue waiting).
+- The interface specification does not say at which port event the output stage has taken a null
+  beat (so the storms do not feed a stream between that and the beat leaving the port), nor at
+  which cycle a read's received offset is taken for the abort code (the abort check allows any
+  offset received within 64 cycles before the stream's earliest possible abort).
 - The checker's unit test reaches its same-tag race (an expiry in the cycle of its tag's last late
   completion) only one to four times a run, so another seed could miss it.
 - While an abort or reset sweep runs under continuous completions, a sweep item is forced into a
@@ -232,8 +260,3 @@ figures of each unit and build, and the netlist simulation.
   not finish in 40 minutes.
 - The specification gives no minimum length for the hardware reset; the netlist reset check holds
   it for 16 cycles.
-- `make ci` took 48 minutes on 8 cores (`.ci/run`), against an aim of 30. Its first 20 minutes
-  shared the machine with two layout runs, and the large build's testbench took 37 minutes to
-  build before its tests could start. On 2 cores with two jobs it took 72 minutes, measured once on
-  an earlier commit before the reset and abort storms, the reset corners and the stalled reset test
-  were added. This was the second attempt at the figure.
