@@ -142,7 +142,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 %, branches 99.1 % | `make coverage` |
 | Cover points of the verification plan | every point hit | 34 of 35 hit; the report-queue hold is not reached (known issues) | `make coverage` |
 | Mutants | every mutant killed, at most two waived | 29 of 30 killed, M07 waived | `make mutants` |
-| Formal proofs on the formal build | every property proved | FORMAL_ROW | `make formal` |
+| Formal proofs on the formal build | every property proved | 35 checks pass, of them full proofs by k-induction and bounded runs at stated depths (see Known issues); the 3 checks of byte order and byte-once are not proved | `make formal` |
 | Random and stress tests over ten seeds other than CI's (random, random_init, random_live, func_reset_storm, abort_storm, reset_corners, both builds) | every run passes | 116 of 120 runs passed on the commit of 2026-12-21 before the abort storm's timing fix; every failure is listed under Known issues: missed | `make regress` |
 | `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | CI_ROW | `.ci/run` |
 
