@@ -144,7 +144,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Mutants | every mutant killed, at most two waived | 29 of 30 killed, M07 waived | `make mutants` |
 | Formal proofs on the formal build | every property proved | 35 checks pass, of them full proofs by k-induction and bounded runs at stated depths (see Known issues); the 3 checks of byte order and byte-once are not proved | `make formal` |
 | Random and stress tests over ten seeds other than CI's (random, random_init, random_live, func_reset_storm, abort_storm, reset_corners, both builds) | every run passes | 116 of 120 runs passed on the commit of 2026-12-21 before the abort storm's timing fix; every failure is listed under Known issues: missed | `make regress` |
-| `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | CI_ROW | `.ci/run` |
+| `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | 15.8 minutes on 8 idle cores (commit 3398c8a of 2026-12-21: test 661 s, formal 242 s, mutants 20 s); 41 minutes on 2 cores under `taskset -c 0,1` (commit 28743aa of 2026-12-21, a few commits earlier with the same tests: test 2,071 s, formal 322 s, mutants 45 s) | `.ci/run` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
 synthesis and timing document gives the port budgets between units, the synthesis and layout
