@@ -185,6 +185,25 @@ module gfr_req_splitter
     end
   end
 
+  // Register the quiesce and halt flags
+  // The takes of tags, slots and blocks are gated with these copies, because the live flags
+  // arrive from the reconfiguration controller too late to pass on to the pools in the same
+  // cycle. A take in the first cycle of a quiesce or halt is one that could have been made a
+  // cycle earlier. The live flags still gate every presentation on rd_req, so such a read is
+  // broadcast as a flush, and its function stays busy from the next cycle on.
+  logic [  FUNCS-1:0] func_quiesce_q;
+  logic [STREAMS-1:0] stream_halted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_quiesce_q  <= '0;
+      stream_halted_q <= '0;
+    end else begin
+      func_quiesce_q  <= func_quiesce;
+      stream_halted_q <= stream_halted;
+    end
+  end
+
   gfr_split_room #(
       .CFG      (CFG),
       .CUT_DEPTH(CUT_DEPTH)
@@ -194,6 +213,7 @@ module gfr_req_splitter
       .func_cfg        (func_cfg),
       .stream_cfg      (stream_cfg),
       .func_quiesce    (func_quiesce),
+      .func_quiesce_q  (func_quiesce_q),
       .func_hold       (func_hold),
       .func_tags_used  (func_tags_used),
       .func_blks_used  (func_blks_used),
@@ -544,7 +564,9 @@ module gfr_req_splitter
       .rst_n           (rst_n),
       .func_cfg        (func_cfg),
       .func_quiesce    (func_quiesce),
+      .func_quiesce_q  (func_quiesce_q),
       .stream_halted   (stream_halted),
+      .stream_halted_q (stream_halted_q),
       .func_free_valid (func_free_valid),
       .func_free_func  (func_free_func),
       .push_valid      (push_valid),
@@ -615,6 +637,32 @@ module gfr_req_splitter
   assert property (@(posedge clk) disable iff (!rst_n)
       step_valid |-> !(p1_valid && |(p1_gnt & step_gnt)))
   else $error("gfr_req_splitter: stream %0d picked while its step is unfinished", p1_stream);
+
+  // A take of a function in reset comes only in the first cycle of the reset, and the
+  // function is busy from the next cycle on, when the reconfiguration controller first looks
+  for (genvar f = 0; f < FUNCS; f++) begin : g_func_check
+    logic take_here;
+
+    assign take_here = (alloc_valid && (alloc_func == MAX_FUNC_W'(f))) ||
+        (realloc_valid && (realloc_func == MAX_FUNC_W'(f)));
+
+    a_quiesce_take_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take_here && func_quiesce[f] |-> !func_quiesce_q[f])
+    else $error("gfr_req_splitter: take of function %0d after the first cycle of its reset", f);
+
+    a_quiesce_take_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take_here && func_quiesce[f] |=> func_issue_busy[f] && func_busy[f])
+    else $error("gfr_req_splitter: function %0d not busy after a take in its reset", f);
+  end
+
+  // A reissue of a halted stream takes a tag only in the first cycle of the halt
+  a_halt_take_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      realloc_valid && stream_halted[u_issue.ri_stream[STREAM_W-1:0]] |->
+      !stream_halted_q[u_issue.ri_stream[STREAM_W-1:0]])
+  else $error("gfr_req_splitter: reissue of a halted stream took a tag");
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream_check
     a_spots :

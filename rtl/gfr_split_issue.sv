@@ -19,7 +19,9 @@ module gfr_split_issue
     // Live settings
     input gfr_func_cfg_t [  FUNCS-1:0] func_cfg,
     input logic          [  FUNCS-1:0] func_quiesce,
+    input logic          [  FUNCS-1:0] func_quiesce_q,
     input logic          [STREAMS-1:0] stream_halted,
+    input logic          [STREAMS-1:0] stream_halted_q,
 
     // Function free
     input logic                  func_free_valid,
@@ -169,7 +171,7 @@ module gfr_split_issue
 
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
-      func_drop[f] = func_quiesce[f] || (drop_left[f] != '0);
+      func_drop[f] = func_quiesce_q[f] || (drop_left[f] != '0);
     end
   end
 
@@ -345,8 +347,8 @@ module gfr_split_issue
   ) u_reissue (
       .clk             (clk),
       .rst_n           (rst_n),
-      .func_quiesce    (func_quiesce),
-      .stream_halted   (stream_halted),
+      .func_quiesce_q  (func_quiesce_q),
+      .stream_halted_q (stream_halted_q),
       .reissue_valid   (reissue_valid),
       .reissue         (reissue),
       .record_we       (start_valid),
@@ -634,6 +636,14 @@ module gfr_split_issue
     $error(
         "gfr_split_issue: tagless flush read of stream %0d holds more than a slot", own_issue.stream
     );
+
+  // A request is presented for the first time only if its function was not in reset in the
+  // cycle before, and, unless it is a reissue, its stream was not halted
+  a_present_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && !$past(rd_req_valid && !rd_req_ready) |->
+      !func_quiesce_q[out_func] && (out_reissue || !stream_halted_q[out_stream]))
+  else $error("gfr_split_issue: read of a function in reset or a halted stream presented");
 
   a_flush_no_request :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_flush |-> !rd_req_valid)

@@ -13,9 +13,9 @@ module gfr_split_reissue
     input logic clk,
     input logic rst_n,
 
-    // Function and stream state
-    input logic [  FUNCS-1:0] func_quiesce,
-    input logic [STREAMS-1:0] stream_halted,
+    // Function and stream state, registered by the splitter
+    input logic [  FUNCS-1:0] func_quiesce_q,
+    input logic [STREAMS-1:0] stream_halted_q,
 
     // Requests from the checker
     // The stream of a reissue is taken from the slot's record.
@@ -146,9 +146,9 @@ module gfr_split_reissue
   // Drop a reissue at its tag step when its function is reset or its stream halted
   // A halted stream's reissue is handed back to the checker, which ends the read with the
   // abort code. A reset frees the slot itself, so nothing is sent for it.
-  assign reset_drop = (reissue_state == RI_TAG) && func_quiesce[reissue_func];
-  assign halt_drop = (reissue_state == RI_TAG) && !func_quiesce[reissue_func] &&
-      stream_halted[reissue_stream];
+  assign reset_drop = (reissue_state == RI_TAG) && func_quiesce_q[reissue_func];
+  assign halt_drop = (reissue_state == RI_TAG) && !func_quiesce_q[reissue_func] &&
+      stream_halted_q[reissue_stream];
   assign drop_valid = reset_drop || halt_drop;
   assign drop_stream = reissue_stream;
   assign realloc_valid = (reissue_state == RI_TAG) && !drop_valid && realloc_avail;

@@ -18,6 +18,7 @@ module gfr_split_room
     input gfr_func_cfg_t   [  FUNCS-1:0]              func_cfg,
     input gfr_stream_cfg_t [STREAMS-1:0]              stream_cfg,
     input logic            [  FUNCS-1:0]              func_quiesce,
+    input logic            [  FUNCS-1:0]              func_quiesce_q,
     input logic            [  FUNCS-1:0]              func_hold,
     input logic            [  FUNCS-1:0][QUOTA_W-1:0] func_tags_used,
     input logic            [  FUNCS-1:0][QUOTA_W-1:0] func_blks_used,
@@ -327,7 +328,7 @@ module gfr_split_room
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
       func_busy[f] = (p1_read && (p1_func == FUNC_W'(f))) || (held[f] != '0) ||
-          (reissue_busy[f] && func_quiesce[f]);
+          (reissue_busy[f] && func_quiesce_q[f]);
     end
   end
 
@@ -337,7 +338,7 @@ module gfr_split_room
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
       func_issue_busy[f] = (p1_read && (p1_func == FUNC_W'(f))) ||
-          (held[f] != BUSY_W'(func_queued[f])) || (reissue_busy[f] && func_quiesce[f]);
+          (held[f] != BUSY_W'(func_queued[f])) || (reissue_busy[f] && func_quiesce_q[f]);
     end
   end
 
