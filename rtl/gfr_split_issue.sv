@@ -640,9 +640,9 @@ module gfr_split_issue
   // A request is presented for the first time only if its function was not in reset in the
   // cycle before, and, unless it is a reissue, its stream was not halted
   a_present_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid && !$past(rd_req_valid && !rd_req_ready) |->
-      !func_quiesce_q[out_func] && (out_reissue || !stream_halted_q[out_stream]))
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid && !$past(
+      rd_req_valid && !rd_req_ready
+  ) |-> !func_quiesce_q[out_func] && (out_reissue || !stream_halted_q[out_stream]))
   else $error("gfr_split_issue: read of a function in reset or a halted stream presented");
 
   a_flush_no_request :
