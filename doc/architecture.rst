@@ -287,6 +287,16 @@ too and handed back to the checker on ``ri_cancel``, which ends the read with th
 reissue that has taken its tag before its stream halts is still sent, and the checker dooms it at
 issue.
 
+The drop at the queue head and the drop at the reissue tag step read copies of ``func_quiesce`` and
+``stream_halted`` registered at the splitter's input. The live flags come from the reconfiguration
+controller late in the cycle and could not reach the valids to the pools in the same cycle. A read
+or reissue can therefore take its slot, tag and blocks in the first cycle of a reset or a halt, as
+it could have done one cycle earlier. The live flags still decide the flush at the ready head and
+in the output register, so a read or reissue of a function in reset is broadcast as a flush and
+never presented on ``rd_req``, and its function is busy from the next cycle on, when the
+reconfiguration controller first reads ``issue_func_busy``. A reissue that takes its tag in the
+first cycle of its stream's halt is sent, like one that took it a cycle before. The queued-reissue term of the busy flags also reads the registered quiesce.
+
 The per-stream counts below are kept in ``gfr_split_count``, from the splitter's own copy of the
 broadcast. ``split_stream_busy`` is raised for a stream while it has a read picked and not yet broadcast with a
 tag or cancelled, or a reissue queued and not yet broadcast or dropped. A cancel is counted one

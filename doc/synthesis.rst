@@ -322,7 +322,7 @@ Unit                  Target                                     Cells    Regist
 ``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     86,989   14,017     15,275  6      -38           ``u_events.ev_tag`` to ``tmo_ready``
 ``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        50,764   10,392     16,942  20     -133          ``brd_busy`` to ``brd_addr``
 ``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   87,831   14,429     14,186  5      -133          ``u_list.append_link`` to ``stream_reads_left``
-``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  108,247  18,235     19,985  -413   -441          ``func_quiesce`` to ``realloc_valid``
+``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  113,423  19,663     20,629  -316   -455          ``rd_req_ready`` to ``issue_valid``
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 
 Two units miss. For these, synthesis gives the miss in the Slack column by a timing of the netlist
@@ -351,17 +351,22 @@ rest of these two runs says little.
        with no slack. The loop has to be cut where no cycle is added, in the bank's choice
        between a read and a queued write or in the egress's use of the same cycle's busy flags.
    * - ``gfr_req_splitter``
-     - ``func_quiesce``, ``stream_halted``
-     - ``alloc_valid``, ``realloc_valid``, ``charge_valid``, ``ri_cancel_valid``
-     - -212
-     - The takes of tags, slots and blocks are gated in the cycle by the quiesce and halt flags of
-       the reconfiguration controller, so these ports pass straight through the splitter into the
-       tag manager and the block pool. Gating the takes with registered flags removes the path.
+     - ``rd_req_ready``
+     - ``issue_valid``
+     - -71
+     - Each copy of the issue broadcast fires with the controller's ready in the same cycle, so a
+       port of the top passes through one gate into the units that take the broadcast.
    * - ``gfr_req_splitter``
-     - ``stream_cfg``, ``p1_stream``
-     - ``st_next``
-     - -10
-     - The pre-cut read of every stream, under the relaxed clock of the same run
+     - ``slot_avail``, ``tag_avail``, ``blk_avail``, ``realloc_avail``
+     - ``alloc_valid``, ``charge_valid``, ``blk_take``, ``realloc_valid``
+     - Met
+     - The splitter takes a slot, tag or block in the cycle in which the pool reports one queued,
+       so each flag passes through a few gates into the take that the pool acts on. Under the
+       default split an input between units arrives 0.4 of the period after the edge and an output
+       between units is due 0.3 after it, so these paths are short before any logic. The estimate
+       passes them, but the layout misses them (see `Layout`_). The cut needs a change on both
+       sides, in which each pool also reports whether a second entry is queued and the splitter
+       takes from registered flags, less its own takes of the cycle before.
 
 Whole design
 ~~~~~~~~~~~~
@@ -463,14 +468,16 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    23,255   8       5,388   298       18       443       17       0         0    proved       181     36
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        67,070   37      18,358  13        30       198       29       0         0    proved       361     22
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   101,181  4       15,245  63        18       257       13       0         0    proved       583     125
-``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  140,610  12      23,006  -519      3.5      -349      8.8      0         0    proved       661     131
+``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  142,041  12      23,129  -393      11.8     -291      10.9     0         0    proved       2,381   848
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 ``gfr_buffer`` misses setup at both corners, on the ports of the loop described above. Its worst
 ends at WC are ``bwr_done`` and ``brd_gnt`` (from ``brd_valid``, -374 ps), ``brd_busy``
-(-196 ps) and the bank's read stage behind ``brd_addr`` (-79 ps). ``gfr_req_splitter`` misses
-setup at both corners on the paths that its synthesis lists above, from the quiesce and halt
-flags into its take valids.
+(-196 ps) and the bank's read stage behind ``brd_addr`` (-79 ps). ``gfr_req_splitter`` takes
+its tags, slots and blocks under registered quiesce and halt flags, so no path from those flags is
+left among its misses. It misses setup at both corners on the pool flags into its take valids
+(-393 ps at WC, from ``slot_avail`` to ``charge_valid``), on ``rd_req_ready`` into
+``issue_valid`` (-154 ps), and by up to 36 ps on its pick into the P1 registers.
 
 The runs below were made before the port budgets, when every unit port had 30 % of the period
 outside the unit, on the RTL of this document. They show how the units laid out under the earlier
