@@ -61,6 +61,7 @@ module gfr_check_events
     output logic [STREAM_W-1:0] iss_stream,
     output logic                iss_received,
     output logic                iss_doom,
+    output logic                iss_reset_doom,
     output logic                free_valid,
     output logic [  FUNC_W-1:0] free_func,
 
@@ -102,7 +103,8 @@ module gfr_check_events
     EVENT_QUAR_END = 3'd1,
     EVENT_RESET    = 3'd2,
     EVENT_SWEEP    = 3'd3,
-    EVENT_CANCEL   = 3'd4
+    EVENT_CANCEL   = 3'd4,
+    EVENT_FENCE    = 3'd5
   } event_kind_e;
 
   // Issue-time fields read by timer events and the sweep
@@ -118,6 +120,10 @@ module gfr_check_events
   logic        [  FUNCS-1:0] reset_pick;
   logic        [ FUNC_W-1:0] reset_pick_func;
   logic                      reset_waiting;
+  logic        [  FUNCS-1:0] fence_pending;
+  logic        [  FUNCS-1:0] fence_pick;
+  logic        [ FUNC_W-1:0] fence_pick_func;
+  logic                      fence_waiting;
   logic                      item_free;
   logic                      item_share;
   logic                      item_slot;
@@ -125,7 +131,8 @@ module gfr_check_events
   logic                      item_ok;
   logic                      item_ahead;
   logic                      cancel_take;
-  logic                      reset_take;
+  logic                      doom_take;
+  logic                      fence_take;
   logic                      sweep_take;
   logic                      sweep_reset_take;
   logic                      sweep_abort_take;
@@ -140,7 +147,7 @@ module gfr_check_events
   logic        [ SLOT_W-1:0] cancel_slot;
   logic        [ FUNC_W-1:0] cancel_func;
 
-  // Functions whose reset event has been taken and which are not yet freed
+  // Functions whose reset doom has been taken and which are not yet freed
   logic        [  FUNCS-1:0] reset_taken;
 
   // Sweep of doomed tags
@@ -158,6 +165,7 @@ module gfr_check_events
   event_kind_e               ev_kind;
   event_ctx_t                ev_ctx;
   logic        [ SLOT_W-1:0] ev_cancel_slot;
+  logic        [ FUNC_W-1:0] fence_func;
   logic                      seen_received;
   logic                      stream_abort;
 
@@ -199,15 +207,26 @@ module gfr_check_events
   // Input stage
   // ---------------------------------------------------------------------------------------------
 
-  // Pick the lowest function reset waiting
+  // Pick the lowest function reset waiting for its doom, and for its fence
+  // A function reset is split in two events. The doom makes no writer item, so it is taken at
+  // once and the function's tags stop accepting completions a few cycles after the register
+  // write. The fence follows in an item slot, behind every writer item of a completion accepted
+  // before the doom.
   always_comb begin
     reset_pick      = '0;
     reset_pick_func = '0;
+    fence_pick      = '0;
+    fence_pick_func = '0;
     for (int unsigned f = FUNCS; f > 0; f--) begin
       if (reset_pending[f-1]) begin
         reset_pick      = '0;
         reset_pick[f-1] = 1'b1;
         reset_pick_func = FUNC_W'(f - 1);
+      end
+      if (fence_pending[f-1]) begin
+        fence_pick      = '0;
+        fence_pick[f-1] = 1'b1;
+        fence_pick_func = FUNC_W'(f - 1);
       end
     end
   end
@@ -215,9 +234,12 @@ module gfr_check_events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_pending <= '0;
+      fence_pending <= '0;
     end else begin
-      reset_pending <= (reset_pending & ~(reset_take ? reset_pick : '0)) |
+      reset_pending <= (reset_pending & ~(doom_take ? reset_pick : '0)) |
                        (reset_evt_valid ? FUNCS'(1) << reset_evt_func[FUNC_W-1:0] : '0);
+      fence_pending <= (fence_pending & ~(fence_take ? fence_pick : '0)) |
+                       (doom_take ? reset_pick : '0);
     end
   end
 
@@ -263,7 +285,7 @@ module gfr_check_events
       reset_taken <= '0;
     end else begin
       reset_taken <= (reset_taken & ~(func_free_valid ? FUNCS'(1) << func_free_func[FUNC_W-1:0] :
-                                      '0)) | (reset_take ? reset_pick : '0);
+                                      '0)) | (doom_take ? reset_pick : '0);
     end
   end
 
@@ -316,20 +338,24 @@ module gfr_check_events
     end
   end
 
-  // Take one event a cycle: a cancel, a function reset, a reset-doomed tag, an abort-doomed tag,
-  // then a timer event. While the writer's report queue is near full, or no item slot is given,
-  // only the events that make no writer item are taken (reset-doomed tags and quarantine ends),
-  // so a function reset still sweeps its tags while another function's abort waits.
-  assign item_ok = ready && !rpt_hold && item_slot;
+  // Take one event a cycle: a reset doom, a cancel, a reset fence, a reset-doomed tag, an
+  // abort-doomed tag, then a timer event. While the writer's report queue is near full, or no
+  // item slot is given, only the events that make no writer item are taken (reset dooms,
+  // reset-doomed tags and quarantine ends), so a function reset still sweeps its tags while
+  // another function's abort waits. Cancels go ahead of the fence, so none of the function is
+  // left waiting at its free step.
   assign reset_waiting = (reset_pending != '0);
-  assign item_ahead = item_ok && (cancel_valid || reset_waiting);
+  assign fence_waiting = (fence_pending != '0);
+  assign doom_take = ready && reset_waiting;
+  assign item_ok = ready && !rpt_hold && item_slot && !doom_take;
+  assign item_ahead = item_ok && (cancel_valid || fence_waiting);
   assign cancel_take = item_ok && cancel_valid;
-  assign reset_take = item_ok && !cancel_valid && reset_waiting;
-  assign sweep_reset_take = ready && !item_ahead && sweep_reset_valid;
+  assign fence_take = item_ok && !cancel_valid && fence_waiting;
+  assign sweep_reset_take = ready && !doom_take && !item_ahead && sweep_reset_valid;
   assign sweep_abort_take = item_ok && !item_ahead && !sweep_reset_valid && sweep_abort_valid;
   assign sweep_take = sweep_reset_take || sweep_abort_take;
   assign sweep_tag = sweep_reset_take ? sweep_reset_tag : sweep_abort_tag;
-  assign tmo_ready        = ready && !item_ahead && !sweep_reset_valid &&
+  assign tmo_ready        = ready && !doom_take && !item_ahead && !sweep_reset_valid &&
       (item_ok ? !sweep_abort_valid : (tmo.kind == TMO_QUAR_END));
   assign tmo_fire = tmo_valid && tmo_ready;
   assign issue_take = issue_valid && issue.has_tag;
@@ -361,6 +387,7 @@ module gfr_check_events
       ev_tag         <= '0;
       ev_cancel_slot <= '0;
       doom_func      <= '0;
+      fence_func     <= '0;
       iss_valid      <= 1'b0;
       iss_tag        <= '0;
       iss_func       <= '0;
@@ -371,16 +398,19 @@ module gfr_check_events
       free_valid     <= 1'b0;
       free_func      <= '0;
     end else begin
-      ev_valid   <= cancel_take || reset_take || sweep_take || tmo_fire;
+      ev_valid   <= doom_take || cancel_take || fence_take || sweep_take || tmo_fire;
       iss_valid  <= issue_take;
       rel_valid  <= tag_release_valid;
       free_valid <= func_free_valid;
-      if (cancel_take) begin
-        ev_kind        <= EVENT_CANCEL;
-        ev_cancel_slot <= cancel_slot;
-      end else if (reset_take) begin
+      if (doom_take) begin
         ev_kind   <= EVENT_RESET;
         doom_func <= reset_pick_func;
+      end else if (cancel_take) begin
+        ev_kind        <= EVENT_CANCEL;
+        ev_cancel_slot <= cancel_slot;
+      end else if (fence_take) begin
+        ev_kind    <= EVENT_FENCE;
+        fence_func <= fence_pick_func;
       end else if (sweep_take) begin
         ev_kind <= EVENT_SWEEP;
         ev_tag  <= sweep_tag;
@@ -472,10 +502,12 @@ module gfr_check_events
             send_quar_end = 1'b1;
           end
         end
+        EVENT_FENCE: begin
+          send_fence = 1'b1;
+          send_func  = fence_func;
+        end
         default: begin
           doom_valid = 1'b1;
-          send_fence = 1'b1;
-          send_func  = doom_func;
         end
       endcase
     end
@@ -502,6 +534,12 @@ module gfr_check_events
 
   assign iss_doom = !iss_received && (halted[iss_stream] || halt_set[iss_stream]);
 
+  // Doom a read issued after its function's reset doom
+  // The splitter may still send a request that was presented before the reset once the
+  // controller accepts it. Its completions are counted late like those of every other read of
+  // the function, and the sweep quarantines its tag before the free step.
+  assign iss_reset_doom = !iss_received && reset_taken[iss_func];
+
 `ifndef SYNTHESIS
   // The wheel may withdraw a waiting event that went stale, but never replace it
   a_tmo_stable :
@@ -522,8 +560,26 @@ module gfr_check_events
 
   a_reset_not_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reset_evt_valid |-> !reset_pending[reset_evt_func[FUNC_W-1:0]])
+      reset_evt_valid |-> !reset_pending[reset_evt_func[FUNC_W-1:0]] &&
+      !fence_pending[reset_evt_func[FUNC_W-1:0]] && !reset_taken[reset_evt_func[FUNC_W-1:0]])
   else $error("gfr_check_events: second reset of function %0d before the first", reset_evt_func);
+
+  // A reset doom is taken in the cycle after the event arrives, and never waits for an item slot
+  a_doom_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_evt_valid && ready |=> doom_take)
+  else $error("gfr_check_events: reset doom of function %0d waited", $past(reset_evt_func));
+
+  // A function's fence follows its doom
+  a_fence_after_doom :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_take |-> reset_taken[fence_pick_func] && !reset_pending[fence_pick_func])
+  else $error("gfr_check_events: fence of function %0d ahead of its doom", fence_pick_func);
+
+  // A read issued after its function's doom expects no bytes or is doomed at issue
+  a_issue_after_doom :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid && reset_taken[iss_func] |-> iss_received || iss_reset_doom)
+  else $error("gfr_check_events: read of function %0d issued live after its reset doom", iss_func);
 
   a_cancel_not_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -538,7 +594,7 @@ module gfr_check_events
 
   a_hold_takes_no_item :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rpt_hold |-> !(cancel_take || reset_take || sweep_abort_take ||
+      rpt_hold |-> !(cancel_take || fence_take || sweep_abort_take ||
                      (tmo_fire && (tmo.kind != TMO_QUAR_END))))
   else $error("gfr_check_events: event with a writer item taken while the report queue is held");
 
@@ -548,7 +604,7 @@ module gfr_check_events
     if (!rst_n) begin
       held_take <= 1'b0;
     end else begin
-      held_take <= !item_ok && (sweep_take || tmo_fire);
+      held_take <= !item_ok && (doom_take || sweep_take || tmo_fire);
     end
   end
 
@@ -562,7 +618,7 @@ module gfr_check_events
   logic accept_q;
   logic share_q;
 
-  assign item_take = cancel_take || reset_take || sweep_abort_take ||
+  assign item_take = cancel_take || fence_take || sweep_abort_take ||
       (tmo_fire && (tmo.kind != TMO_QUAR_END));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -588,7 +644,7 @@ module gfr_check_events
   logic item_wanted;
   logic [$clog2(SHARE_CYCLES + 2)-1:0] item_wait;
 
-  assign item_wanted = cancel_valid || reset_waiting ||
+  assign item_wanted = cancel_valid || fence_waiting ||
       (!sweep_reset_valid && (sweep_abort_valid || (tmo_valid && (tmo.kind != TMO_QUAR_END))));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -596,7 +652,7 @@ module gfr_check_events
       item_wait <= '0;
     end else if (!item_wanted || item_take) begin
       item_wait <= '0;
-    end else if (ready && !rpt_hold) begin
+    end else if (ready && !rpt_hold && !doom_take) begin
       item_wait <= item_wait + 1'b1;
     end
   end

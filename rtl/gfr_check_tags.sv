@@ -56,6 +56,7 @@ module gfr_check_tags
     input logic [STREAM_W-1:0] iss_stream,
     input logic                iss_received,
     input logic                iss_doom,
+    input logic                iss_reset_doom,
 
     // Doomed tags still to sweep, by doom kind
     output logic [ TAGS-1:0] sweep_reset_req,
@@ -187,8 +188,8 @@ module gfr_check_tags
     active_next = active_next | iss_hit;
     fresh_next = fresh_next | iss_hit;
     received_next = (received_next & ~iss_hit) | (iss_received ? iss_hit : '0);
-    doomed_next = (doomed_next & ~iss_hit) | (iss_doom ? iss_hit : '0);
-    abort_next = abort_next | iss_hit;
+    doomed_next = (doomed_next & ~iss_hit) | ((iss_doom || iss_reset_doom) ? iss_hit : '0);
+    abort_next = (abort_next & ~iss_hit) | (iss_reset_doom ? '0 : iss_hit);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -284,7 +285,8 @@ module gfr_check_tags
   else $error("gfr_check_tags: doomed tag that is not active");
 
   a_flush_issue_not_doomed :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_valid |-> !(iss_received && iss_doom))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid |-> !(iss_received && (iss_doom || iss_reset_doom)))
   else $error("gfr_check_tags: flush read of tag %0d doomed at issue", iss_tag);
 
   a_one_doom :

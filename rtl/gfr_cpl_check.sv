@@ -174,6 +174,7 @@ module gfr_cpl_check
   logic     [  STREAM_W-1:0] iss_stream;
   logic                      iss_received;
   logic                      iss_doom;
+  logic                      iss_reset_doom;
   logic                      free_valid;
   logic     [    FUNC_W-1:0] free_func;
   logic     [      TAGS-1:0] sweep_reset_req;
@@ -360,6 +361,7 @@ module gfr_cpl_check
       .iss_stream     (iss_stream),
       .iss_received   (iss_received),
       .iss_doom       (iss_doom),
+      .iss_reset_doom (iss_reset_doom),
       .free_valid     (free_valid),
       .free_func      (free_func),
       .sweep_reset_req(sweep_reset_req),
@@ -459,6 +461,7 @@ module gfr_cpl_check
       .iss_stream       (iss_stream),
       .iss_received     (iss_received),
       .iss_doom         (iss_doom),
+      .iss_reset_doom   (iss_reset_doom),
       .free_valid       (free_valid),
       .free_func        (free_func),
       .cpl_accept       (cpl_fire),

@@ -170,15 +170,14 @@ module gfr_reconfig
 
   // Function reset sequence
   typedef enum logic [3:0] {
-    RESET_IDLE    = 4'd0,
-    RESET_QUIESCE = 4'd1,
-    RESET_SPLIT   = 4'd2,
-    RESET_EVENT   = 4'd3,
-    RESET_FENCE   = 4'd4,
-    RESET_EGRESS  = 4'd5,
-    RESET_DRAIN   = 4'd6,
-    RESET_FREE    = 4'd7,
-    RESET_REPORT  = 4'd8
+    RESET_IDLE   = 4'd0,
+    RESET_EVENT  = 4'd1,
+    RESET_FENCE  = 4'd2,
+    RESET_SPLIT  = 4'd3,
+    RESET_EGRESS = 4'd4,
+    RESET_DRAIN  = 4'd5,
+    RESET_FREE   = 4'd6,
+    RESET_REPORT = 4'd7
   } reset_state_e;
 
   reset_state_e                  reset_state_q [FUNCS];
@@ -222,6 +221,9 @@ module gfr_reconfig
   end
 
   // Advance each function
+  // The reset event goes out at once and does not wait for the splitter. A read of the function
+  // that the splitter issues after the event reaches the checker doomed, or as a flush that
+  // expects no bytes, so only the free has to wait until the splitter holds none of its reads.
   // The drain covers the path from the egress's last eg_done of the function to the tag
   // manager's slot return, which the egress busy count does not see. The sweep of doomed tags
   // must also be over, so that the free never meets a tag still on its way to quarantine.
@@ -236,13 +238,6 @@ module gfr_reconfig
         case (reset_state_q[f])
           RESET_IDLE: begin
             if (reset_req[f]) begin
-              reset_state_q[f] <= RESET_QUIESCE;
-            end
-          end
-          // Give the splitter one cycle to see the quiesce before trusting its busy flag
-          RESET_QUIESCE: reset_state_q[f] <= RESET_SPLIT;
-          RESET_SPLIT: begin
-            if (!issue_func_busy[f]) begin
               reset_state_q[f] <= RESET_EVENT;
             end
           end
@@ -253,6 +248,11 @@ module gfr_reconfig
           end
           RESET_FENCE: begin
             if (fence_done_valid && fence_done_func == MAX_FUNC_W'(f)) begin
+              reset_state_q[f] <= RESET_SPLIT;
+            end
+          end
+          RESET_SPLIT: begin
+            if (!issue_func_busy[f]) begin
               reset_state_q[f] <= RESET_EGRESS;
             end
           end
@@ -397,11 +397,16 @@ module gfr_reconfig
         state_view[f] == $past(state_view[f]) + 4'd1 ||
         (state_view[f] == RESET_IDLE && $past(state_view[f]) == RESET_REPORT));
     assert property (@(posedge clk) disable iff (!rst_n)
-        state_view[f] == RESET_EVENT && $past(state_view[f]) == RESET_SPLIT |->
+        state_view[f] == RESET_EGRESS && $past(state_view[f]) == RESET_SPLIT |->
         $past(!issue_func_busy[f]));
     assert property (@(posedge clk) disable iff (!rst_n)
-        state_view[f] == RESET_EGRESS && $past(state_view[f]) == RESET_FENCE |->
+        state_view[f] == RESET_SPLIT && $past(state_view[f]) == RESET_FENCE |->
         $past(fence_done_valid && fence_done_func == MAX_FUNC_W'(f)));
+
+    // The reset event leaves within one cycle per function ahead of it, whatever the splitter
+    // holds, so the checker dooms the function's tags a few cycles after the register write
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reset_req[f] && !reset_busy[f] |-> ##[1:FUNCS] event_grant[f]);
   end
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream_check

@@ -49,6 +49,7 @@ module gfr_tags_fv
     input logic [STREAM_W-1:0] iss_stream,
     input logic                iss_received,
     input logic                iss_doom,
+    input logic                iss_reset_doom,
 
     // Manager side of the links, checked against the table by the property module
     input logic             quar_valid,
@@ -160,6 +161,7 @@ module gfr_tags_fv
       .iss_stream     (iss_stream),
       .iss_received   (iss_received),
       .iss_doom       (iss_doom),
+      .iss_reset_doom (iss_reset_doom),
       .sweep_reset_req(sweep_reset_req),
       .sweep_abort_req(sweep_abort_req),
       .sweep_busy     (sweep_busy)
@@ -249,7 +251,7 @@ module gfr_tags_fv
       assume (!(cpl_touch && cpl_free && ev_free));
       assume (!(cpl_touch && cpl_received) || (u_tags.tag_active[chk_tag] && !doomed_now[chk_tag]));
       assume (!(doom_valid && abort_valid));
-      assume (!iss_valid || !(iss_received && iss_doom));
+      assume (!iss_valid || !(iss_received && (iss_doom || iss_reset_doom)));
       assume (!free_valid || !sweep_busy[free_func]);
 
       // Manager

@@ -1266,9 +1266,12 @@ module tb_check;
         free_read(reads[slot]);
       end
     end
-    if (u_cpl_check.u_events.reset_take) begin
+    if (u_cpl_check.u_events.doom_take) begin
       reset_takes++;
       model.func_reset(int'(u_cpl_check.u_events.reset_pick_func), cycle);
+    end
+    if (u_cpl_check.u_events.fence_take) begin
+      model.func_fence(int'(u_cpl_check.u_events.fence_pick_func), cycle);
     end
     if (u_cpl_check.u_events.sweep_take) begin
       model.sweep(int'(u_cpl_check.u_events.sweep_tag), cycle);

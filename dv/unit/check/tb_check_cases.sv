@@ -174,6 +174,7 @@ module tb_check_cases;
   tag_rec_t              reissues        [    $];
   tag_rec_t              qends           [    $];
   int                    late_count;
+  int                    accepted_count;
   int                    tmo_taken_cycle;
   int                    busy_fall       [FUNCS];
   logic      [FUNCS-1:0] busy_prev;
@@ -211,6 +212,9 @@ module tb_check_cases;
       end
       if (evt.cpl_late) begin
         late_count <= late_count + 1;
+      end
+      if (evt.cpl_accepted) begin
+        accepted_count <= accepted_count + 1;
       end
       if (tmo_valid && tmo_ready) begin
         tmo_valid       <= 1'b0;
@@ -734,8 +738,9 @@ module tb_check_cases;
     clear_halt(stream);
   endtask
 
-  // An abort in the event stage followed in the next cycle by a reset of the same function. The
-  // reset doom wins over the abort doom, so the stream's other reads make no end item.
+  // An abort in the event stage followed in the next cycle by a reset doom of the same function,
+  // and by its fence in the cycle after. The reset doom wins over the abort doom, so the
+  // stream's other reads make no end item.
   task automatic case_reset_after_abort(input int first_tag);
     int stream;
     int start;
@@ -769,8 +774,8 @@ module tb_check_cases;
     end
     $display("[%0d] case: abort by tag %0d taken in cycle %0d, reset fence in cycle %0d", cycle,
              first_tag, first_taken, fence_cycle);
-    check(fence_cycle == first_taken + 3, $sformatf(
-          "fence in cycle %0d, not one cycle after the abort's item", fence_cycle));
+    check(fence_cycle == first_taken + 4, $sformatf(
+          "fence in cycle %0d, not two cycles after the abort's item", fence_cycle));
     check(end_count(first_tag, start) == 1, "expired read not ended once");
     for (int i = 0; i < 3; i++) begin
       check(quar_count(first_tag + i, start) == 1, $sformatf(
@@ -897,6 +902,117 @@ module tb_check_cases;
     clear_halt(stream);
   endtask
 
+  // A function reset while no item slot is given. The doom needs no slot, so a completion of the
+  // function's read a few cycles after the reset event is already late, and the fence waits for
+  // the hold. A read of the function issued after the doom, as the splitter does with a request
+  // that the controller accepts late, is doomed at issue and swept before the free. A flush read
+  // issued then expects no bytes and is neither doomed nor quarantined.
+  task automatic case_reset_doom_without_slot(input int first_tag);
+    int stream;
+    int start;
+    int reset_cycle;
+    int hold_end;
+    int late_before;
+    int accepted_before;
+    int fence_cycle;
+    int fences;
+    int tag_old;
+    int tag_new;
+    int tag_flush;
+    stream = stream_of(FUNC_RESET, 1);
+    tag_old = first_tag;
+    tag_new = first_tag + 1;
+    tag_flush = first_tag + 2;
+    start = cycle;
+    $display("[%0d] case: reset doom without an item slot, tags %0d to %0d", cycle, tag_old,
+             tag_flush);
+    issue_read(tag_old, FUNC_RESET, stream);
+    run(4);
+
+    // Hold the report queue, then send the reset event
+    rpt_hold = 1'b1;
+    run(2);
+    reset_cycle = cycle;
+    reset_evt_valid = 1'b1;
+    reset_evt_func  = MAX_FUNC_W'(FUNC_RESET);
+    step();
+    run(4);
+
+    // The old read's completion is late
+    late_before = late_count;
+    accepted_before = accepted_count;
+    send_completion(read_header(tag_old, FUNC_RESET, 0, READ_BYTES, 0, READ_BYTES));
+    run(4);
+    check(late_count == late_before + 1, $sformatf(
+          "completion of tag %0d, %0d cycles after the reset event, counted late %0d times",
+          tag_old, cycle - reset_cycle, late_count - late_before));
+    check(accepted_count == accepted_before, $sformatf(
+          "completion of tag %0d accepted after the reset doom", tag_old));
+
+    // Issue a live read and a flush read of the function after the doom
+    issue_read(tag_new, FUNC_RESET, stream);
+    issue_valid      = 1'b1;
+    issue            = '0;
+    issue.has_tag    = 1'b1;
+    issue.flush      = 1'b1;
+    issue.tag        = MAX_TAG_IDX_W'(tag_flush);
+    issue.slot       = MAX_SLOT_W'(tag_flush);
+    issue.func       = MAX_FUNC_W'(FUNC_RESET);
+    issue.stream     = MAX_STREAM_W'(stream);
+    issue.length     = READ_LEN_W'(READ_BYTES);
+    issue.timeout_us = TIMEOUT_W'(1000);
+    step();
+    run(4);
+    late_before = late_count;
+    accepted_before = accepted_count;
+    send_completion(read_header(tag_new, FUNC_RESET, 0, READ_BYTES, 0, READ_BYTES));
+    run(4);
+    check(late_count == late_before + 1, $sformatf(
+          "completion of tag %0d, issued after the reset doom, counted late %0d times", tag_new,
+          late_count - late_before));
+    check(accepted_count == accepted_before, $sformatf(
+          "completion of tag %0d, issued after the reset doom, accepted", tag_new));
+    run(HOLD_CYCLES);
+
+    // No fence under the hold, then exactly one
+    fences = 0;
+    foreach (event_items[i]) begin
+      if (event_items[i].cycle >= start && event_items[i].item.kind == CW_FENCE) begin
+        fences++;
+      end
+    end
+    check(fences == 0, $sformatf("%0d fences under the hold", fences));
+    rpt_hold = 1'b0;
+    hold_end = cycle;
+    run(SETTLE_CYCLES);
+    fences = 0;
+    fence_cycle = -1;
+    foreach (event_items[i]) begin
+      if (event_items[i].cycle >= start && event_items[i].item.kind == CW_FENCE &&
+          int'(event_items[i].item.func) == FUNC_RESET) begin
+        fences++;
+        fence_cycle = event_items[i].cycle;
+      end
+    end
+    check(fences == 1 && fence_cycle > hold_end, $sformatf(
+          "%0d fences, the last in cycle %0d, the hold ended in cycle %0d", fences, fence_cycle,
+          hold_end));
+
+    // Both live tags are quarantined once with no end item, the flush tag is left alone
+    check(quar_count(tag_old, start) == 1, $sformatf(
+          "tag %0d quarantined %0d times", tag_old, quar_count(tag_old, start)));
+    check(quar_count(tag_new, start) == 1, $sformatf(
+          "tag %0d, issued after the doom, quarantined %0d times", tag_new, quar_count(
+          tag_new, start)));
+    check(quar_count(tag_flush, start) == 0, $sformatf(
+          "flush tag %0d quarantined", tag_flush));
+    check(end_count(tag_old, start) == 0 && end_count(tag_new, start) == 0,
+          "reset-doomed read made an end item");
+    $display("[%0d] reset event in cycle %0d, fence in cycle %0d, hold ended in cycle %0d", cycle,
+             reset_cycle, fence_cycle, hold_end);
+    free_func(FUNC_RESET);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------------------------
@@ -910,6 +1026,7 @@ module tb_check_cases;
     errors = 0;
     checks = 0;
     late_count = 0;
+    accepted_count = 0;
     tmo_taken_cycle = -1;
     busy_prev = '0;
     foreach (busy_fall[f]) begin
@@ -960,6 +1077,8 @@ module tb_check_cases;
       next_tag++;
     end
     case_late_reverse(next_tag);
+    next_tag++;
+    case_reset_doom_without_slot(next_tag);
 
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
     if (errors != 0) begin

@@ -575,9 +575,8 @@ package tb_check_pkg;
       return 1;
     endfunction
 
-    // Function reset applied behind the completions of this cycle
+    // Function reset doom applied behind the completions of this cycle
     function void func_reset(int func, int cycle);
-      outcome_c d;
       reset_taken[func] = 1'b1;
       for (int i = 0; i < tags; i++) begin
         if (tag_tab[i].state == M_ACTIVE && !tag_tab[i].received && tag_tab[i].func == func) begin
@@ -586,6 +585,11 @@ package tb_check_pkg;
           slot_tab[tag_tab[i].slot].open = 1'b0;
         end
       end
+    endfunction
+
+    // Function reset fence, taken after the doom in an item slot
+    function void func_fence(int func, int cycle);
+      outcome_c d;
       fences++;
       d = new();
       d.kind = D_FENCE;
@@ -616,8 +620,8 @@ package tb_check_pkg;
       t.length = length;
       t.reissued = reissue;
       t.received = flush;
-      t.doomed = !flush && halted[stream];
-      t.abort_doom = 1'b1;
+      t.doomed = !flush && (halted[stream] || reset_taken.exists(func));
+      t.abort_doom = !reset_taken.exists(func);
       doomed_at_issue += t.doomed;
       flush_tags += flush;
       if (!reissue) begin
@@ -626,6 +630,9 @@ package tb_check_pkg;
         slot_tab[slot].accepted = 0;
         slot_tab[slot].poisoned = 1'b0;
         slot_tab[slot].func = func;
+      end
+      if (t.doomed && !t.abort_doom) begin
+        slot_tab[slot].open = 1'b0;
       end
     endfunction
 

@@ -15,6 +15,11 @@ module tb_regs;
   localparam int unsigned EVENTS = 16;
   localparam int unsigned SOURCES = 5;
 
+  // Cycles from a function reset write's response to its reset event with no other reset
+  // running. The checker dooms the tags two cycles later, far inside the 64 cycles after the
+  // response in which a completion may still be accepted.
+  localparam int unsigned RESET_EVENT_CYCLES = 4;
+
   // Register map as software sees it
   localparam int unsigned REG_ID = 'h0000;
   localparam int unsigned REG_VERSION = 'h0004;
@@ -868,13 +873,13 @@ module tb_regs;
       if (reset_evt_valid) begin
         reset_evt_seen[reset_evt_func]++;
         reset_evt_cycle[reset_evt_func] = cycle;
-        check(!split_func_busy[reset_evt_func], "reset event while the splitter is busy");
         check(func_quiesce[reset_evt_func], "reset event without quiesce");
       end
       if (func_free_valid) begin
         func_free_seen[func_free_func]++;
         func_free_cycle[func_free_func] = cycle;
         check(!eg_func_busy[func_free_func], "function freed while the egress is busy");
+        check(!split_func_busy[func_free_func], "function freed while the splitter holds its reads");
         check(!sweep_busy[func_free_func], "function freed while its sweep is busy");
         check(fence_seen[func_free_func], "function freed before its fence");
         for (int s = 0; s < STREAMS; s++) begin
@@ -1812,6 +1817,7 @@ module tb_regs;
     int unsigned other_stream = 0;
     stimulus_t one;
     longint unsigned start;
+    longint unsigned answer_cycle;
     $display("tb_regs: function reset sequence");
     for (int s = 0; s < STREAMS; s++) begin
       write_reg(st_reg(s, ST_CTRL), 0);
@@ -1845,6 +1851,7 @@ module tb_regs;
     fork
       begin
         @(posedge s_axil_bvalid);
+        answer_cycle = cycle;
         #1;
         check(!func_cfg[f].enable, "function enabled when its reset write is answered");
         for (int s = 0; s < STREAMS; s++) begin
@@ -1864,7 +1871,11 @@ module tb_regs;
     for (int s = 0; s < STREAMS; s++) begin
       read_check(st_reg(s, ST_CTRL));
     end
-    check(reset_evt_seen[f] == 0, "reset event while the splitter is busy");
+
+    // The reset event does not wait for the splitter
+    check(reset_evt_seen[f] == 1 && reset_evt_seen[other] == 0, "one reset event");
+    check(reset_evt_cycle[f] <= answer_cycle + RESET_EVENT_CYCLES, $sformatf(
+          "reset event %0d cycles after the write's response", reset_evt_cycle[f] - answer_cycle));
 
     // Enables and stream moves are refused during the reset
     write_reg(fn_reg(f, FN_CTRL), 1);
@@ -1878,10 +1889,7 @@ module tb_regs;
     read_check(st_reg(other_stream, ST_FUNC));
     write_reg(st_reg(other_stream, ST_CTRL), 1);
 
-    // Splitter drains, a fence of another function does not count
-    busy_forced[f] = 1'b0;
-    idle(6);
-    check(reset_evt_seen[f] == 1 && reset_evt_seen[other] == 0, "one reset event");
+    // A fence of another function does not count
     one = empty_stimulus();
     one.fence = 1;
     one.fence_func = 4'(other);
@@ -1889,11 +1897,15 @@ module tb_regs;
     idle(10);
     check(func_free_seen[f] == 0, "free after the fence of another function");
 
-    // The egress holds a grant past the fence, and the sweep outlasts the egress
+    // The splitter holds reads of the function past the fence, the egress holds a grant past
+    // the splitter, and the sweep outlasts the egress
     eg_func_busy[f] = 1'b1;
     sweep_busy[f] = 1'b1;
     one.fence_func  = 4'(f);
     directed.push_back(one);
+    idle(20);
+    check(func_free_seen[f] == 0, "free while the splitter holds reads of the function");
+    busy_forced[f] = 1'b0;
     idle(20);
     check(func_free_seen[f] == 0, "free while the egress holds a grant");
     check_outputs();
