@@ -247,6 +247,7 @@ module tb_check;
   read_c      reads                  [int];
   int         tag_slot               [int];
   bit         func_quiet             [int];
+  bit         free_due               [int];
 
   // Completer
   cpl_c       pending                [int] [$];
@@ -1177,6 +1178,20 @@ module tb_check;
     reset_evt_func  = MAX_FUNC_W'(reset_func);
     func_free_valid = 1'b0;
     func_free_func  = '0;
+    begin
+      int ready_func;
+      ready_func = -1;
+      foreach (free_due[f]) begin
+        if (ready_func < 0 && !sweep_busy[f] && !func_has_reads(f)) begin
+          ready_func = f;
+        end
+      end
+      if (ready_func >= 0 && free_func_pending < 0) begin
+        free_func_pending = ready_func;
+        free_due.delete(ready_func);
+        func_quiet.delete(ready_func);
+      end
+    end
     if (free_func_pending >= 0) begin
       func_free_valid = 1'b1;
       func_free_func = MAX_FUNC_W'(free_func_pending);
@@ -1396,18 +1411,39 @@ module tb_check;
     reset_slot_hist.delete(cycle - int'(MEET_WINDOW));
   endfunction
 
-  // Reads cut off by a function reset are freed once its fence has reached the scoreboard
+  // Reads cut off by a function reset are freed once its fence has reached the scoreboard, and
+  // its queued reissues are dropped as the splitter drops them. The function is freed once its
+  // other reads have been released, and only then takes new reads, because the checker dooms
+  // every read of a function issued between its reset doom and its free.
   function automatic void free_reset_slots(int func);
-    read_c cut[$];
+    read_c    cut[$];
+    pending_c kept[$];
     foreach (reads[s]) begin
       if (reads[s].func == func && reads[s].state == R_ABANDONED) begin
         cut.push_back(reads[s]);
       end
     end
+    foreach (reissue_q[i]) begin
+      if (reads.exists(reissue_q[i].slot) && reads[reissue_q[i].slot].func == func) begin
+        cut.push_back(reads[reissue_q[i].slot]);
+      end else begin
+        kept.push_back(reissue_q[i]);
+      end
+    end
+    reissue_q = kept;
     foreach (cut[i]) begin
       free_read(cut[i]);
     end
-    func_quiet.delete(func);
+    free_due[func] = 1'b1;
+  endfunction
+
+  function automatic bit func_has_reads(int func);
+    foreach (reads[s]) begin
+      if (reads[s].func == func) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -1698,6 +1734,15 @@ module tb_check;
     int expire_tag;
     int saved_send;
     int waiting[int];
+
+    // Wait for the free of an earlier reset, since a function is reset again only after it
+    start = cycle;
+    while (free_due.size() > 0 && cycle - start < DRAIN_LIMIT) begin
+      step();
+    end
+    if (free_due.size() > 0) begin
+      fail($sformatf("%0d reset functions not freed in %0d cycles", free_due.size(), DRAIN_LIMIT));
+    end
     func = 0;
     foreach (reads[s]) begin
       if (!reads[s].flush && model.tag_tab[reads[s].tag].state == M_ACTIVE &&
