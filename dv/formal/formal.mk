@@ -57,7 +57,7 @@ FORMAL_INNER := p3_cpl_ready_held p3_bank_writer_rate p3_space_progress_held p4_
   p5_release_zero_first \
   p2_tags_release_linked p2_tags_free_linked p2_tags_quar_linked p2_tags_quar_end_linked \
   p2_tags_quar_waiting p2_tags_issue_taken p2_tags_slot_free_done p2_tags_slot_free_owner \
-  p2_tags_reset_drained
+  p2_tags_reset_drained p2_tags_reset_doom_soon p2_tags_reset_issue_doomed p2_reset_tags_doomed
 FORMAL_OUTER := p1_byte_once
 
 $(eval $(call formal_job,top,bounded,$(FORMAL_TOP_DEPTH),$(FORMAL_INNER) $(FORMAL_OUTER)))

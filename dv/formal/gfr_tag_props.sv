@@ -4,7 +4,12 @@ module gfr_tag_props #(
     parameter  int unsigned TAGS   = 8,
     parameter  int unsigned FUNCS  = 2,
     localparam int unsigned TAG_W  = $clog2(TAGS),
-    localparam int unsigned FUNC_W = (FUNCS > 1) ? $clog2(FUNCS) : 1
+    localparam int unsigned FUNC_W = (FUNCS > 1) ? $clog2(FUNCS) : 1,
+    // Cycles from a function reset's start to its doom in the tag table: one to enter the reset
+    // sequence, one for each function ahead of it at the event port, one to the checker, one to
+    // take the doom and one to the event stage
+    localparam int unsigned DOOM_BOUND = FUNCS + 3,
+    localparam int unsigned AGE_W = $clog2(DOOM_BOUND + 2)
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,14 +42,22 @@ module gfr_tag_props #(
     input logic                          func_free_valid,
     input logic [FUNC_W-1:0]             func_free_func,
 
+    // Function reset start and its doom
+    input logic [ FUNCS-1:0] reset_start,
+    input logic              doom_valid,
+    input logic [FUNC_W-1:0] doom_func,
+
     // Checker tag table
     input logic [  TAGS-1:0] check_active,
     input logic [  TAGS-1:0] check_quarantined,
     input logic [  TAGS-1:0] check_received,
+    input logic [  TAGS-1:0] check_doomed,
     input logic [FUNC_W-1:0] check_func       [TAGS],
     input logic              iss_valid,
     input logic [ TAG_W-1:0] iss_tag,
     input logic [FUNC_W-1:0] iss_func,
+    input logic              iss_received,
+    input logic              iss_doomed,
     input logic              rel_valid,
     input logic [ TAG_W-1:0] rel_tag,
     input logic              free_valid,
@@ -129,6 +142,34 @@ module gfr_tag_props #(
     end
   end
 
+  // Follow each function from its reset start to its doom, and from its doom to its free
+  logic [FUNCS-1:0]            doom_waiting;
+  logic [FUNCS-1:0][AGE_W-1:0] doom_age;
+  logic [FUNCS-1:0]            doom_passed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      doom_waiting <= '0;
+      doom_age     <= '0;
+      doom_passed  <= '0;
+    end else begin
+      for (int unsigned f = 0; f < FUNCS; f++) begin
+        if (doom_valid && (doom_func == FUNC_W'(f))) begin
+          doom_waiting[f] <= 1'b0;
+          doom_passed[f]  <= 1'b1;
+        end else if (reset_start[f]) begin
+          doom_waiting[f] <= 1'b1;
+          doom_age[f]     <= '0;
+        end else if (doom_waiting[f] && (doom_age[f] <= AGE_W'(DOOM_BOUND))) begin
+          doom_age[f] <= doom_age[f] + AGE_W'(1);
+        end
+        if (free_valid && (free_func == FUNC_W'(f))) begin
+          doom_passed[f] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Links between the tag manager and the checker
   logic release_linked;
   logic free_linked;
@@ -139,6 +180,8 @@ module gfr_tag_props #(
   logic slot_free_done;
   logic slot_free_owner;
   logic reset_drained;
+  logic reset_doom_soon;
+  logic reset_issue_doomed;
 
   always_comb begin
     logic [TAG_W-1:0] freed;
@@ -178,6 +221,32 @@ module gfr_tag_props #(
     if (free_valid && iss_valid && (iss_func == free_func)) begin
       reset_drained = 1'b0;
     end
+
+    // Doom a function's tags within DOOM_BOUND cycles of its reset start, whatever the splitter
+    // still holds, and issue a read of the function from its doom to its free only doomed or
+    // expecting no bytes. Together they stop the function's tags taking completions soon after
+    // the register write.
+    reset_doom_soon = 1'b1;
+    for (int unsigned f = 0; f < FUNCS; f++) begin
+      if (doom_waiting[f] && (doom_age[f] >= AGE_W'(DOOM_BOUND))) begin
+        reset_doom_soon = 1'b0;
+      end
+    end
+    reset_issue_doomed = !iss_valid || iss_received || iss_doomed ||
+        !(doom_passed[iss_func] || (doom_valid && (doom_func == iss_func)));
+  end
+
+  // Every tag of a function past its doom that still expects bytes is doomed
+  logic reset_tags_doomed;
+
+  always_comb begin
+    reset_tags_doomed = 1'b1;
+    for (int unsigned t = 0; t < TAGS; t++) begin
+      if (check_active[t] && !check_received[t] && doom_passed[check_func[t]] &&
+          !check_doomed[t]) begin
+        reset_tags_doomed = 1'b0;
+      end
+    end
   end
 
   // Keep a tag live in the checker in use in the pool, and issue only free tags
@@ -191,7 +260,8 @@ module gfr_tag_props #(
 `ifdef FORMAL
 `ifdef GFR_TAGS_UNIT
   // The tags harness assumes the slot free's owner itself. Assumed here as well, the same rule
-  // slowed its induction more than threefold.
+  // slowed its induction more than threefold. The function reset rules are checked at the top
+  // only, because with them the tags job's induction did not finish within 2,700 s.
   always_comb begin
     if (rst_n) begin
       tags_release_linked : assume (release_linked);
@@ -216,6 +286,9 @@ module gfr_tag_props #(
       p2_tags_slot_free_done : assert (slot_free_done);
       p2_tags_slot_free_owner : assert (slot_free_owner);
       p2_tags_reset_drained : assert (reset_drained);
+      p2_tags_reset_doom_soon : assert (reset_doom_soon);
+      p2_tags_reset_issue_doomed : assert (reset_issue_doomed);
+      p2_reset_tags_doomed : assert (reset_tags_doomed);
     end
   end
 `endif
@@ -265,6 +338,18 @@ module gfr_tag_props #(
   p2_tags_reset_drained :
   assert property (@(posedge clk) disable iff (!rst_n) reset_drained)
   else $error("function %0d freed with a read still waiting for bytes", func_free_func);
+
+  p2_tags_reset_doom_soon :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_doom_soon)
+  else $error("function reset doom more than %0d cycles after its start", DOOM_BOUND);
+
+  p2_tags_reset_issue_doomed :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_issue_doomed)
+  else $error("read of function %0d issued live after its reset doom", iss_func);
+
+  p2_reset_tags_doomed :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_tags_doomed)
+  else $error("tag of a function past its reset doom still takes completions");
 
   p2_live_tag_owned :
   assert property (@(posedge clk) disable iff (!rst_n) live_owned)
