@@ -372,8 +372,9 @@ Fresh           No completion accepted since issue
 Received        All bytes accepted, set at issue for a flush broadcast with a tag
 Doomed          Still waiting for bytes when a reset or an abort came. Its
                 completions are discarded as late until the sweep quarantines it
-Abort           Set at issue and cleared by a reset doom. A doomed tag with this
-                bit set ends its read with the abort code
+Abort           Set at issue, except for a read doomed at issue by a reset, and
+                cleared by a reset doom. A doomed tag with this bit set ends its
+                read with the abort code
 ==============  ====================================================================
 
 A reset doom marks every active tag of the function that has not received all its bytes. An abort
@@ -382,7 +383,11 @@ abort doom and clears the abort bit, because the reset frees the read's slot and
 reach the slot after that. The doom request of the event stage is registered and applied in the
 next cycle from the tag state registers, so the compare of every tag's function or stream never
 waits for the completion verdict or the event context read. A tag issued in the cycle of the
-request is left out, because in event order its issue follows the doom. In the cycle in which the
+request is left out, because in event order its issue follows the doom, and it is doomed at issue
+instead. Every read of the function issued from the doom's cycle to its free step is doomed at
+issue unless it is a flush broadcast, which expects no bytes. Such a read is a request that was
+already offered to the controller and is accepted late, so the doom never waits for the splitter
+to drain. In the cycle in which the
 doom is applied, both read ports already see the tags it hits as doomed, with the abort bit as the
 doom leaves it, so a completion or an event in that cycle is handled as if the doom had been
 applied with its event:
@@ -399,13 +404,17 @@ event. The sweep sees the new doomed tags one cycle after the doom is applied, a
 counts a reset doom still to be applied as work left.
 
 Events enter their own input stage in ``gfr_check_events``. One is taken a cycle, in this order:
-a reissue cancel, a function reset, a swept tag, a timer event. A swept tag or a timer event reads
+a reset doom, a reissue cancel, a reset fence, a swept tag, a timer event. A function reset is
+taken as two events. The doom makes no writer item, so it is taken in the cycle after the reset
+event arrives, and the fence follows in a later item slot, behind every item of a completion
+accepted before the doom. A swept tag or a timer event reads
 the event context (slot, function, stream, reissued) when it is taken, and a cancel reads the
-function of its slot from the cancel function RAM. Cancels wait as one pending bit per slot and
-resets as one pending bit per function. The sweep picks the doomed tags that are still active,
+function of its slot from the cancel function RAM. Cancels wait as one pending bit per slot, and
+dooms and fences as one pending bit per function each. Cancels go ahead of the fence, so that none
+of a function in reset is left waiting at its free step. The sweep picks the doomed tags that are still active,
 leaving out the tag in the event stage, with two two-level trees: reset-doomed tags go ahead of
 abort-doomed ones, so a function reset is never slowed by another function's abort. A cancel of a
-function whose reset event has been taken makes no item, because the free step will reuse its
+function whose reset doom has been taken makes no item, because the free step will reuse its
 slot; the mark is cleared at the function's free. ``tmo_ready`` is high only when
 nothing ahead of the timer is waiting. With at most one cancel per slot and one doom per tag, a
 timer event waits at most 2 x tags + functions cycles in which events can be taken, which
@@ -423,7 +432,8 @@ Sweep           For an active doomed tag without all its bytes: quarantine, and 
                 with the abort code for an abort doom
 Cancel          A ``CW_END`` item with the abort code for the cancelled reissue's slot
 Quarantine end  Free the tag if it is still quarantined
-Reset           Reset doom of the function's tags and a ``CW_FENCE`` item
+Reset doom      Doom of the function's tags, with no item
+Reset fence     A ``CW_FENCE`` item for the function
 ==============  =================================================================================
 
 Events are decided alongside the check stage and see a completion of that cycle for the same tag
@@ -431,8 +441,8 @@ first. Their outcomes leave one cycle after the event stage, beside that cycle's
 items: the writer item of an event goes on its own port, ``cwe``, and in one cycle the ``cw`` item
 is older than the ``cwe`` item, so an event never waits for a free completion cycle and still
 follows the data of earlier completions. While the writer raises ``rpt_hold``, no event that
-makes a writer item is taken (a cancel, the reset event with its fence, an abort-doomed tag or a
-timer expiry). Reset-doomed tags and quarantine ends make no item and still pass. Completions are
+makes a writer item is taken (a cancel, a reset fence, an abort-doomed tag or a timer expiry).
+Reset dooms, reset-doomed tags and quarantine ends make no item and still pass. Completions are
 never held.
 
 An event that makes a writer item is also taken only in an item slot. A cycle is a slot when no
@@ -969,21 +979,19 @@ cannot starve any of them.
    * - Step
      - Leaves when
      - Work
-   * - Quiesce
-     - After one cycle
-     - ``func_quiesce`` rises. The cycle lets the splitter see it before its busy flag is trusted
+   * - Reset event
+     - The event is granted
+     - ``func_quiesce`` rises. ``reset_evt`` goes to the checker, which takes the doom of the
+       function's tags in the next cycle and sends a fence later
+   * - Fence
+     - The writer reports ``fence_done`` for the function
+     - Every report older than the fence has reached the scoreboard
    * - Splitter drain
      - No read of the function is in the splitter outside its cut queue
        (``issue_func_busy`` low)
      - Reads of the function past the cut queue leave as flush broadcasts, and a request already
-       offered waits until it is accepted. A read that is collecting blocks stops collecting.
-       Reads in the cut queue are cancelled at its head and are not waited for
-   * - Reset event
-     - The event is granted
-     - ``reset_evt`` goes to the checker, which dooms the function's tags and sends a fence
-   * - Fence
-     - The writer reports ``fence_done`` for the function
-     - Every report older than the fence has reached the scoreboard
+       offered waits until it is accepted and is doomed at issue. A read that is collecting blocks
+       stops collecting. Reads in the cut queue are cancelled at its head and are not waited for
    * - Egress drain
      - ``eg_func_busy`` of the function is low, and the release sequencer's two-entry grant queue
        holds no grant of it (``grant_func_queued``)
@@ -1017,9 +1025,14 @@ another function's read that waits for blocks. These reads hold no tag, slot or 
 counts each function's reads in the queue, and at the free step it keeps that count as reads to
 drop, so they are cancelled at the head even after the reset has ended and the function is enabled
 again. Reads of the function queued later are behind them. A queued reissue is dropped at its tag
-step. The release sequencer grants none of the function's streams. In the checker the reset event
-dooms every active tag of the function that has not received all its bytes, so their completions are
-discarded and counted late, and the sweep quarantines them one a cycle without an end item. These
+step. The release sequencer grants none of the function's streams. In the checker the reset doom marks
+every active tag of the function that has not received all its bytes, and every read of the
+function issued later, so their completions are discarded and counted late, and the sweep
+quarantines them one a cycle without an end item. The doom reaches the tag table four cycles after
+the reset starts when no other function's reset event is granted ahead of it. The splitter can
+hold a read of the function for hundreds of cycles, because a read in its ready queue reaches the
+output register only after the read ahead of it has been sent, and that one can wait for NP credit,
+so the doom must not wait for the splitter. These
 reads raise no timeout and leave no data.
 
 At the free step each unit clears what it keeps for the function:

@@ -428,3 +428,22 @@ The faults below were found by failing tests rather than by a review.
      - No design change, since the engine kept the deadline rule. The test now times the wait
        from the drop and notes each stream it stops expecting an abort on.
      - ``tb_abort_storm_large`` (seed 105) and ``tb_abort_storm_small``
+   * - DR-40
+     - A function is reset while the controller withholds NP credit. A read of another function
+       waits in the splitter's output register for credit, and a read of the function in reset
+       waits in the ready queue behind it. The reset event waited until the splitter held no read
+       of the function, so the doom reached the checker only after credit came back, about 230
+       cycles after the write, and the function's tags accepted completions until then (157
+       cycles after the write in one run of ``tb_func_reset_storm_small``, seed 108), where the
+       specification allows 64. The read behind was broadcast as a flush once it reached the
+       output register and was never offered to the controller.
+     - critical
+     - The reset event goes to the checker at once, and the checker takes the doom two cycles
+       later without waiting for an item slot. The fence follows in an item slot. A read of the
+       function issued after the doom is doomed at issue unless it is a flush, so the reset waits
+       for the splitter only before its free step.
+     - ``tb_func_reset_storm_small`` (seeds 106 and 109 and the CI seed),
+       ``tb_abort_storm_large``, ``unit_check_cases`` and ``unit_check_cases_small`` (a doom
+       under a held report queue, then a read and a flush issued after it), ``unit_regs_small``
+       (the reset event while the splitter is busy, the free after it), and the top-level checks
+       ``p2_tags_reset_doom_soon``, ``p2_tags_reset_issue_doomed`` and ``p2_reset_tags_doomed``

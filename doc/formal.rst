@@ -48,10 +48,11 @@ fails the test.
        ``p5_release_reset_quiesced``
    * - ``gfr_tag_props``
      - ``gfr_top`` (tag manager and the checker's tag table)
-     - ``p2_live_tag_owned``, ``p2_issue_free_tag``, and the links between the two units
-       ``p2_tags_release_linked``, ``p2_tags_free_linked``, ``p2_tags_quar_linked``,
-       ``p2_tags_quar_end_linked``, ``p2_tags_quar_waiting``, ``p2_tags_issue_taken``,
-       ``p2_tags_slot_free_done``, ``p2_tags_slot_free_owner``, ``p2_tags_reset_drained``
+     - ``p2_live_tag_owned``, ``p2_issue_free_tag``, ``p2_reset_tags_doomed``, and the links
+       between the two units ``p2_tags_release_linked``, ``p2_tags_free_linked``,
+       ``p2_tags_quar_linked``, ``p2_tags_quar_end_linked``, ``p2_tags_quar_waiting``,
+       ``p2_tags_issue_taken``, ``p2_tags_slot_free_done``, ``p2_tags_slot_free_owner``,
+       ``p2_tags_reset_drained``, ``p2_tags_reset_doom_soon``, ``p2_tags_reset_issue_doomed``
    * - ``gfr_space_props``
      - ``gfr_check_verdict``
      - ``p3_write_in_read``, ``p3_progress_falls``, and the rule ``p3_space_progress_held``
@@ -186,7 +187,17 @@ The tag proof joins the tag manager, with its tag and slot pools, to the checker
 proves that a tag that is active or quarantined in the table is in use in the tag pool
 (``p2_live_tag_owned``) and that the table is given a new read only on a tag that is neither
 (``p2_issue_free_tag``). Together they state P2, because the checker accepts a completion only for a
-tag that is active, and a quarantined tag takes its late completions until the quarantine ends. The
+tag that is active, and a quarantined tag takes its late completions until the quarantine ends.
+
+Three rules on a function reset are checked in the ``top`` job only, because with them the ``tags``
+job's induction did not finish within 2,700 s. A function's reset doom reaches the tag table within
+functions + 3 cycles of the start of its reset (``p2_tags_reset_doom_soon``). From the doom to the
+function's free, every read of the function reaches the table doomed or with all its bytes
+(``p2_tags_reset_issue_doomed``). After the doom, every active tag of the function that still
+expects bytes is doomed, so it takes no completion (``p2_reset_tags_doomed``). Together they show
+that a function in reset takes completions only in the first few cycles after its reset starts,
+well inside the 64 cycles that the interface specification allows, whatever the splitter still
+holds. The
 harness leaves every input of both units free. The pipeline registers between them, in the
 checker's event stage and its output stage, are not in the harness. Instead their behaviour is
 assumed as the link rules below, and the same rules are asserted at the top, where those registers
@@ -491,6 +502,14 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - 40
      - 178 s
      - Hold to depth 40
+   * - ``p2_tags_reset_doom_soon``, ``p2_tags_reset_issue_doomed``, ``p2_reset_tags_doomed``
+     - A function's reset doom reaches the tag table within functions + 3 cycles of the reset's
+       start, a read of the function issued between the doom and the free is doomed or has all
+       its bytes, and after the doom every tag of the function that expects bytes is doomed
+     - bounded
+     - 40
+     - 1,149 s, in one ``make formal-top`` run with the other top-level checks on a shared machine
+     - Hold to depth 40. No reach check shows that a function reset lies within that depth
    * - ``p5_release_zero_first``
      - A read of no output beats is a first read and never follows another one on its stream
      - bounded

@@ -548,9 +548,9 @@ streams are not paused. The reset runs these steps, as seen at the ports.
    yet presented, including a reissue that waits for NP credit, is cancelled.
 #. Completions for the function's reads that still expect bytes are discarded and counted late
    (``CPL_LATE``), and their tags are quarantined. These reads raise no timeout and leave no data.
-   A completion whose header beat arrives within 64 cycles of the write's response, or of the
-   acceptance of a request of the function that was already presented, can still be accepted and
-   counted as accepted; its data is dropped with its read.
+   This includes the read of a request that was already presented and is accepted after the write.
+   Only a completion whose header beat arrives within 64 cycles of the write's response can still
+   be accepted and counted as accepted; its data is dropped with its read.
 #. Output beats already granted to the function's streams still leave. Then the function's
    buffer blocks, its request slots and the tags of its done reads are freed in one cycle, and the
    done reads are dropped without leaving. Its queued descriptors are discarded with one
