@@ -508,7 +508,7 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
        its bytes, and after the doom every tag of the function that expects bytes is doomed
      - bounded
      - 40
-     - 1,149 s, in one ``make formal-top`` run with the other top-level checks on a shared machine
+     - 824 s, in one ``make formal-top`` run with the other top-level checks on a shared machine
      - Hold to depth 40. No reach check shows that a function reset lies within that depth
    * - ``p5_release_zero_first``
      - A read of no output beats is a first read and never follows another one on its stream

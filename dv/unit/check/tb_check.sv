@@ -320,6 +320,7 @@ module tb_check;
   int         meet_after;
   int         max_sweep;
   int         reset_takes;
+  int         fence_takes;
   int         count_slot_hist        [int] [int];
   int         reset_slot_hist        [int] [int];
 
@@ -1286,6 +1287,7 @@ module tb_check;
       model.func_reset(int'(u_cpl_check.u_events.reset_pick_func), cycle);
     end
     if (u_cpl_check.u_events.fence_take) begin
+      fence_takes++;
       model.func_fence(int'(u_cpl_check.u_events.fence_pick_func), cycle);
     end
     if (u_cpl_check.u_events.sweep_take) begin
@@ -1731,6 +1733,7 @@ module tb_check;
     int doomed;
     int start;
     int takes;
+    int takes_fence;
     int expire_tag;
     int saved_send;
     int waiting[int];
@@ -1776,8 +1779,9 @@ module tb_check;
     func_quiet[func] = 1'b1;
     reset_func_pending = func;
 
-    // Wait for the checker to take the reset
+    // Wait for the checker to take the reset doom
     takes = reset_takes;
+    takes_fence = fence_takes;
     start = cycle;
     while (reset_takes == takes && cycle - start < RESET_TAKE_LIMIT) begin
       step();
@@ -1786,9 +1790,13 @@ module tb_check;
       fail($sformatf("reset of function %0d not taken in %0d cycles", func, cycle - start));
     end
 
-    // Offer the expiry in the next cycle, an item slot because no completion is sent, while the
-    // sweep has not yet picked up the doomed tags
+    // Offer the expiry once the fence has taken its item slot, in the next slot, because no
+    // completion is sent, while the sweep has not yet picked up the doomed tags
     if (expire_tag >= 0) begin
+      start = cycle;
+      while (fence_takes == takes_fence && cycle - start < RESET_TAKE_LIMIT) begin
+        step();
+      end
       forced_tmo_tag  = expire_tag;
       forced_tmo_kind = TMO_EXPIRE;
     end
@@ -2156,9 +2164,12 @@ module tb_check;
 
     send_percent = 100;
     busy_window  = 1'b1;
-    run_cycles(BUSY_CYCLES / 2);
+    // Reset two functions, so that a fence meets a completion report on the event lane
+    run_cycles(BUSY_CYCLES / 3);
     reset_busiest_func();
-    run_cycles(BUSY_CYCLES / 2);
+    run_cycles(BUSY_CYCLES / 3);
+    reset_busiest_func();
+    run_cycles(BUSY_CYCLES / 3);
     busy_window = 1'b0;
     $display(
         "[%0d] busy window: %0d beats in %0d cycles, %0d timer events, %0d reissues, %0d quarantine ends, %0d fences",
