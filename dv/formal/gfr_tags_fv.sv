@@ -26,6 +26,7 @@ module gfr_tags_fv
     input logic              slot_free_tag,
     input logic              func_free_valid,
     input logic [FUNC_W-1:0] func_free_func,
+    input logic [ FUNCS-1:0] reset_start,
 
     // Completion and event side of the tag table
     input logic [   TAG_W-1:0] chk_tag,
@@ -49,6 +50,7 @@ module gfr_tags_fv
     input logic [STREAM_W-1:0] iss_stream,
     input logic                iss_received,
     input logic                iss_doom,
+    input logic                iss_reset_doom,
 
     // Manager side of the links, checked against the table by the property module
     input logic             quar_valid,
@@ -160,6 +162,7 @@ module gfr_tags_fv
       .iss_stream     (iss_stream),
       .iss_received   (iss_received),
       .iss_doom       (iss_doom),
+      .iss_reset_doom (iss_reset_doom),
       .sweep_reset_req(sweep_reset_req),
       .sweep_abort_req(sweep_abort_req),
       .sweep_busy     (sweep_busy)
@@ -203,13 +206,19 @@ module gfr_tags_fv
       .quar_end_tag     (quar_end_tag),
       .func_free_valid  (func_free_valid),
       .func_free_func   (func_free_func),
+      .reset_start      (reset_start),
+      .doom_valid       (doom_valid),
+      .doom_func        (doom_func),
       .check_active     (u_tags.tag_active),
       .check_quarantined(u_tags.tag_quarantined),
       .check_received   (u_tags.tag_received),
+      .check_doomed     (u_tags.doomed_now),
       .check_func       (u_tags.tag_func),
       .iss_valid        (iss_valid),
       .iss_tag          (iss_tag),
       .iss_func         (iss_func),
+      .iss_received     (iss_received),
+      .iss_doomed       (iss_doom || iss_reset_doom),
       .rel_valid        (rel_valid),
       .rel_tag          (rel_tag),
       .free_valid       (free_valid),
@@ -249,7 +258,7 @@ module gfr_tags_fv
       assume (!(cpl_touch && cpl_free && ev_free));
       assume (!(cpl_touch && cpl_received) || (u_tags.tag_active[chk_tag] && !doomed_now[chk_tag]));
       assume (!(doom_valid && abort_valid));
-      assume (!iss_valid || !(iss_received && iss_doom));
+      assume (!iss_valid || !(iss_received && (iss_doom || iss_reset_doom)));
       assume (!free_valid || !sweep_busy[free_func]);
 
       // Manager

@@ -247,6 +247,7 @@ module tb_check;
   read_c      reads                  [int];
   int         tag_slot               [int];
   bit         func_quiet             [int];
+  bit         free_due               [int];
 
   // Completer
   cpl_c       pending                [int] [$];
@@ -319,6 +320,7 @@ module tb_check;
   int         meet_after;
   int         max_sweep;
   int         reset_takes;
+  int         fence_takes;
   int         count_slot_hist        [int] [int];
   int         reset_slot_hist        [int] [int];
 
@@ -1177,6 +1179,20 @@ module tb_check;
     reset_evt_func  = MAX_FUNC_W'(reset_func);
     func_free_valid = 1'b0;
     func_free_func  = '0;
+    begin
+      int ready_func;
+      ready_func = -1;
+      foreach (free_due[f]) begin
+        if (ready_func < 0 && !sweep_busy[f] && !func_has_reads(f)) begin
+          ready_func = f;
+        end
+      end
+      if (ready_func >= 0 && free_func_pending < 0) begin
+        free_func_pending = ready_func;
+        free_due.delete(ready_func);
+        func_quiet.delete(ready_func);
+      end
+    end
     if (free_func_pending >= 0) begin
       func_free_valid = 1'b1;
       func_free_func = MAX_FUNC_W'(free_func_pending);
@@ -1266,9 +1282,13 @@ module tb_check;
         free_read(reads[slot]);
       end
     end
-    if (u_cpl_check.u_events.reset_take) begin
+    if (u_cpl_check.u_events.doom_take) begin
       reset_takes++;
       model.func_reset(int'(u_cpl_check.u_events.reset_pick_func), cycle);
+    end
+    if (u_cpl_check.u_events.fence_take) begin
+      fence_takes++;
+      model.func_fence(int'(u_cpl_check.u_events.fence_pick_func), cycle);
     end
     if (u_cpl_check.u_events.sweep_take) begin
       model.sweep(int'(u_cpl_check.u_events.sweep_tag), cycle);
@@ -1393,18 +1413,39 @@ module tb_check;
     reset_slot_hist.delete(cycle - int'(MEET_WINDOW));
   endfunction
 
-  // Reads cut off by a function reset are freed once its fence has reached the scoreboard
+  // Reads cut off by a function reset are freed once its fence has reached the scoreboard, and
+  // its queued reissues are dropped as the splitter drops them. The function is freed once its
+  // other reads have been released, and only then takes new reads, because the checker dooms
+  // every read of a function issued between its reset doom and its free.
   function automatic void free_reset_slots(int func);
-    read_c cut[$];
+    read_c    cut[$];
+    pending_c kept[$];
     foreach (reads[s]) begin
       if (reads[s].func == func && reads[s].state == R_ABANDONED) begin
         cut.push_back(reads[s]);
       end
     end
+    foreach (reissue_q[i]) begin
+      if (reads.exists(reissue_q[i].slot) && reads[reissue_q[i].slot].func == func) begin
+        cut.push_back(reads[reissue_q[i].slot]);
+      end else begin
+        kept.push_back(reissue_q[i]);
+      end
+    end
+    reissue_q = kept;
     foreach (cut[i]) begin
       free_read(cut[i]);
     end
-    func_quiet.delete(func);
+    free_due[func] = 1'b1;
+  endfunction
+
+  function automatic bit func_has_reads(int func);
+    foreach (reads[s]) begin
+      if (reads[s].func == func) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -1692,9 +1733,19 @@ module tb_check;
     int doomed;
     int start;
     int takes;
+    int takes_fence;
     int expire_tag;
     int saved_send;
     int waiting[int];
+
+    // Wait for the free of an earlier reset, since a function is reset again only after it
+    start = cycle;
+    while (free_due.size() > 0 && cycle - start < DRAIN_LIMIT) begin
+      step();
+    end
+    if (free_due.size() > 0) begin
+      fail($sformatf("%0d reset functions not freed in %0d cycles", free_due.size(), DRAIN_LIMIT));
+    end
     func = 0;
     foreach (reads[s]) begin
       if (!reads[s].flush && model.tag_tab[reads[s].tag].state == M_ACTIVE &&
@@ -1728,8 +1779,9 @@ module tb_check;
     func_quiet[func] = 1'b1;
     reset_func_pending = func;
 
-    // Wait for the checker to take the reset
+    // Wait for the checker to take the reset doom
     takes = reset_takes;
+    takes_fence = fence_takes;
     start = cycle;
     while (reset_takes == takes && cycle - start < RESET_TAKE_LIMIT) begin
       step();
@@ -1738,9 +1790,13 @@ module tb_check;
       fail($sformatf("reset of function %0d not taken in %0d cycles", func, cycle - start));
     end
 
-    // Offer the expiry in the next cycle, an item slot because no completion is sent, while the
-    // sweep has not yet picked up the doomed tags
+    // Offer the expiry once the fence has taken its item slot, in the next slot, because no
+    // completion is sent, while the sweep has not yet picked up the doomed tags
     if (expire_tag >= 0) begin
+      start = cycle;
+      while (fence_takes == takes_fence && cycle - start < RESET_TAKE_LIMIT) begin
+        step();
+      end
       forced_tmo_tag  = expire_tag;
       forced_tmo_kind = TMO_EXPIRE;
     end
@@ -2108,9 +2164,12 @@ module tb_check;
 
     send_percent = 100;
     busy_window  = 1'b1;
-    run_cycles(BUSY_CYCLES / 2);
+    // Reset two functions, so that a fence meets a completion report on the event lane
+    run_cycles(BUSY_CYCLES / 3);
     reset_busiest_func();
-    run_cycles(BUSY_CYCLES / 2);
+    run_cycles(BUSY_CYCLES / 3);
+    reset_busiest_func();
+    run_cycles(BUSY_CYCLES / 3);
     busy_window = 1'b0;
     $display(
         "[%0d] busy window: %0d beats in %0d cycles, %0d timer events, %0d reissues, %0d quarantine ends, %0d fences",
