@@ -154,6 +154,7 @@ void Env::tick() {
     producer.observe(*this);
     observe_output();
     regs.observe(*this);
+    if (on_observe) on_observe();
   }
 
   top->clk = 1;
@@ -518,8 +519,8 @@ void Env::reset_write(unsigned func, uint32_t extra) {
   auto op = regs.start(true, GFR_FN_CTRL(func), GFR_FN_CTRL_RESET | extra);
   run_until([&op] { return op->done; }, REG_TIMEOUT, "function reset write");
   reset_write_cycle_[func] = op->accept_cycle;
-  reset_answer_cycle_[func] = cycle;
-  reset_grace_end_[func] = cycle + RESET_DROP_CYCLES;
+  reset_answer_cycle_[func] = op->done_cycle;
+  reset_grace_end_[func] = op->done_cycle + RESET_DROP_CYCLES;
   if (op->resp != 0) error("FN_CTRL(%u) reset write answered %u", func, op->resp);
   if (port_log_ != nullptr) {
     std::fprintf(port_log_, "%llu reset of function %u taken at %llu\n", static_cast<unsigned long long>(cycle), func,
@@ -868,6 +869,7 @@ bool Env::error_limit() const { return errors_ >= MAX_ERRORS_SHOWN; }
 int Env::finish() {
   // The test's hooks may point into its own frame, which is gone
   on_tick = nullptr;
+  on_observe = nullptr;
   completer.policy = nullptr;
   expiry.finish(*this);
   if (errors_ == 0) {

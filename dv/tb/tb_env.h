@@ -134,6 +134,10 @@ struct Flow {
 
   // The quarantined tag's count has reached zero, so the engine may give the tag to a new read
   bool freed = false;
+
+  // Retimed by the test to an exact cycle, so it goes ahead of every other flow, and judged
+  // when it is sent rather than held as late
+  bool prompt = false;
 };
 
 struct CompleterStats {
@@ -175,6 +179,9 @@ class Controller {
   // Keep the NP credit limit where it is; credits due meanwhile are given when released
   bool hold_limit = false;
 
+  // Hold ready low while a request of this function is presented (-1 for none)
+  int refuse_func = -1;
+
   void reset();
   void drive(Env& env);
   void observe(Env& env);
@@ -209,7 +216,7 @@ class Completer {
   void reset();
   void accept(Env& env, const Request& request);
   void inject_unexpected(Env& env, unsigned tag, uint64_t when);
-  bool retime(uint64_t read_addr, unsigned issue, uint64_t ready);
+  bool retime(uint64_t read_addr, unsigned issue, uint64_t ready, bool prompt = false);
   void drive(Env& env);
   void observe(Env& env);
   size_t pending() const;
@@ -308,6 +315,7 @@ class RegDriver {
     bool addr_done = false;
     bool data_done = false;
     uint64_t accept_cycle = 0;
+    uint64_t done_cycle = 0;
   };
   double ready_prob = 0.7;
 
@@ -395,6 +403,7 @@ class Env {
   bool wait_reset_done(unsigned func, uint64_t limit = 20000);
   uint64_t reset_write_cycle(unsigned func) const { return reset_write_cycle_[func]; }
   uint64_t reset_done_cycle(unsigned func) const { return reset_done_cycle_[func]; }
+  uint64_t reset_answer_cycle(unsigned func) const { return reset_answer_cycle_[func]; }
 
   // Stream abort. From allow_abort() on, the stream's output is checked by the prefix rule
   // of the reference model and completions of its reads may be counted late. Call it with
@@ -439,6 +448,9 @@ class Env {
   bool check_init_ports = false;
   bool no_status_faults = false;
   std::function<void()> on_tick;
+
+  // Called in every cycle out of reset once the models have seen the ports
+  std::function<void()> on_observe;
 
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
   uint64_t range(uint64_t low, uint64_t high) {

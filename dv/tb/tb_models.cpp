@@ -65,8 +65,16 @@ void Controller::drive(Env& env) {
     }
   }
   ready_ = !env.in_reset() && env.uniform() < ready_prob;
-  env.top->rd_req_ready = ready_;
   env.top->np_credit_limit = limit_;
+
+  // Settle the request port on the new limit before looking at whose request it holds
+  if (refuse_func >= 0) {
+    env.top->eval();
+    if (env.top->rd_req_valid && get_bits(env.top->rd_req, REQ_FUNC_LSB, 4) == static_cast<uint64_t>(refuse_func)) {
+      ready_ = false;
+    }
+  }
+  env.top->rd_req_ready = ready_;
 }
 
 void Controller::observe(Env& env) {
@@ -427,10 +435,16 @@ bool Completer::take_quarantined(uint32_t credit) {
   return false;
 }
 
-bool Completer::retime(uint64_t read_addr, unsigned issue, uint64_t ready) {
+bool Completer::retime(uint64_t read_addr, unsigned issue, uint64_t ready, bool prompt) {
   for (auto& flow : flows_) {
     if (flow->read_addr == read_addr && flow->issue == issue && !flow->packets.empty()) {
       flow->ready = ready;
+      flow->prompt = prompt;
+
+      // A prompt flow is judged as it is sent, like any other, not as a held late one
+      if (prompt) {
+        for (auto& packet : flow->packets) packet.late = false;
+      }
       return true;
     }
   }
@@ -474,8 +488,22 @@ int64_t Completer::expected_bytes(const Flow& flow) const {
 }
 
 void Completer::start_packet(Env& env) {
+  // Find the prompt flows, which start in their own cycle ahead of every other flow
+  Flow* prompt_flow = nullptr;
+  uint64_t next_prompt = UINT64_MAX;
+  for (auto& flow : flows_) {
+    if (!flow->prompt || flow->packets.empty()) continue;
+    if (flow->ready > env.cycle) {
+      next_prompt = std::min(next_prompt, flow->ready);
+    } else if (prompt_flow == nullptr || flow->ready < prompt_flow->ready) {
+      prompt_flow = flow.get();
+    }
+  }
+
   Flow* chosen = nullptr;
-  if (active_flow_ != nullptr && active_flow_->burst && !active_flow_->packets.empty()) {
+  if (prompt_flow != nullptr) {
+    chosen = prompt_flow;
+  } else if (active_flow_ != nullptr && active_flow_->burst && !active_flow_->packets.empty()) {
     chosen = active_flow_;
   } else {
     std::vector<Flow*> eligible;
@@ -490,6 +518,11 @@ void Completer::start_packet(Env& env) {
       chosen = eligible[env.range(0, eligible.size() - 1)];
     }
   }
+
+  // Start no packet that would still be on the port when a prompt flow is due
+  const Packet& next = chosen->packets.front();
+  const unsigned next_beats = std::max<unsigned>(1, (next.length_dw * 4 + CFG.data_bytes - 1) / CFG.data_bytes);
+  if (chosen != prompt_flow && next_prompt != UINT64_MAX && env.cycle + next_beats > next_prompt) return;
   packet_ = chosen->packets.front();
   chosen->packets.pop_front();
   active_flow_ = chosen;
@@ -858,6 +891,7 @@ void RegDriver::observe(Env& env) {
     } else {
       op->resp = top.s_axil_bresp;
       op->done = true;
+      op->done_cycle = env.cycle;
     }
   }
   if (top.s_axil_rvalid && rready_) {
