@@ -957,6 +957,7 @@ bool test_poison_abort(Env& env);
 bool test_func_reset_storm(Env& env);
 bool test_abort_storm(Env& env);
 bool test_reset_corners(Env& env);
+bool test_reset_window(Env& env);
 
 namespace {
 
@@ -1007,6 +1008,7 @@ const Entry TESTS[] = {
     {"func_reset_storm", test_func_reset_storm},
     {"abort_storm", test_abort_storm},
     {"reset_corners", test_reset_corners},
+    {"reset_window", test_reset_window},
 };
 
 }  // namespace

@@ -110,7 +110,8 @@ TB_TESTS_BOTH := \
 	poison_abort \
 	func_reset_storm \
 	abort_storm \
-	reset_corners
+	reset_corners \
+	reset_window
 
 TB_TESTS_LARGE := throughput throughput_mrrs128
 
