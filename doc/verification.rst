@@ -170,6 +170,33 @@ Each test runs on the large and small builds unless the table says otherwise, as
    * - ``func_reset_stalled``
      - A function reset while other functions' 4 KiB reads fill the buffer, every read waits for
        blocks and the function's consumer returns no credit
+   * - ``reset_window``
+     - Which completions a function reset may still accept, in three resets of function 1 with
+       its completions held and then sent at chosen cycles. In the first, seven reads are
+       outstanding. Completions 0, 30 and 63 cycles after the reset write's response may be
+       accepted, and those 66, 100, 200 and 400 cycles after it must be late, including the second
+       completion of a read whose first was accepted before the write. In the second, five
+       completions from 66 to 400 cycles after the response must all be late. In the third, the
+       controller holds a request of the function on the port from before the write until 500
+       cycles after its response. Completions 100 to 300 cycles after the response must be late, one
+       10 cycles after the held request is accepted may be taken, and the held request's own
+       completion, 200 cycles after it, must be late. The function's ``CPL_ACCEPTED`` and
+       ``CPL_LATE`` are read between groups of completions. No request of the function may be
+       presented after the response except the held one, no beat of its streams may leave, and the
+       other functions' traffic runs throughout
+
+Where the specification leaves the reset window open, ``reset_window`` reads it as follows.
+
+* The write's response is the cycle of the BVALID and BREADY handshake, and "within 64 cycles"
+  includes the 64th cycle after it. A completion counts from the cycle of its header beat.
+* A request that is presented in the cycle of the response counts as already presented.
+* The window of a held request's acceptance is taken to reach 64 cycles to either side of it. The
+  test sends no completion in the 64 cycles before the acceptance, so a window that opens only at
+  the acceptance gives the same verdicts.
+* The held request's own completions are expected late, as the table of requests that meet says.
+  The test sends them 200 cycles after the acceptance, where step 3 of the reset agrees.
+* A completion is expected in its counter within 100 cycles of its header beat. Counters are read
+  only where no completion of the function came in the 100 cycles before.
 
 ``smoke`` and ``random`` also run in the second simulator as ``tb_sim2_<test>_<build>``, and
 ``random_live`` on the small build, with the property modules of the formal proofs bound in.

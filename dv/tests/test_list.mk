@@ -30,7 +30,10 @@
 # on each side of the write; func_reset_first_cycle writes a register and sends
 # a descriptor in the first cycle after a reset ends; func_reset_stalled resets
 # a function, whose consumer returns no credit, while the 4 KiB reads of the
-# other functions fill the buffer and every read waits for blocks.
+# other functions fill the buffer and every read waits for blocks. reset_window
+# runs three resets of one function with its completions sent at chosen cycles
+# from the write's response, one of them with a request of the function held on
+# the port for 500 cycles after it, under other traffic, about 20,000 cycles.
 #
 # Stream abort: abort_policy and abort_second halt a stream by policy and by a
 # second expiry; halt_clear writes HALT_CLEAR before and after the old reads
