@@ -187,6 +187,7 @@ class Controller {
   void observe(Env& env);
   void give_back(uint64_t when) { returns_.push_back(when); }
   unsigned limit() const { return limit_; }
+  unsigned window() const { return static_cast<uint8_t>(limit_ - consumed_); }
   unsigned outstanding() const { return outstanding_; }
 
  private:

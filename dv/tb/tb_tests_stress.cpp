@@ -215,7 +215,13 @@ class Storm {
       return result;
     }
     const double pick = env_.uniform();
-    if (pick < drop_rate) {
+    if (force_drop_ == static_cast<int>(request.func)) {
+      result.drop = true;
+      drops++;
+      forced_drops++;
+      force_drop_ = -1;
+      forced_ = Drop{env_.cycle + TIMEOUT_CYCLES + 2 * TICK, request.addr};
+    } else if (pick < drop_rate) {
       result.drop = true;
       drops++;
       drops_due[request.func].push_back(Drop{env_.cycle + TIMEOUT_CYCLES + 2 * TICK, request.addr});
@@ -252,24 +258,8 @@ class Storm {
       func_late_mark_ = tally.now(func).late;
       if (!run_until_quiet(late_arriving, 20000)) mode = 0;
     } else if (mode == 3) {
-      // Stop NP credits well before a dropped read expires, so its reissue waits for credit
-      std::deque<Drop>& due = drops_due[func];
-      while (!due.empty() && due.front().due < env_.cycle) due.pop_front();
-      if (due.empty() || due.front().due > env_.cycle + 20000) {
-        mode = 0;
-      } else {
-        const Drop drop = due.front();
-        due.pop_front();
-        const uint64_t hold_from = drop.due - 2 * TICK - 1500;
-        if (hold_from > env_.cycle) env_.run(hold_from - env_.cycle);
-        env_.controller.hold_limit = true;
-        held = true;
-        if (drop.due > env_.cycle) env_.run(drop.due - env_.cycle + 100);
-
-        // Count the moment only if the read is still live and its reissue has not left
-        const gfr_ref::DescEntry* desc = env_.ref.find(drop.addr);
-        if (reissued_.count(drop.addr) != 0 || desc == nullptr || desc->doom != gfr_ref::DOOM_NONE) mode = 0;
-      }
+      held = steer_to_waiting_reissue(func);
+      if (!held) mode = 0;
     }
     for (unsigned s : streams) {
       feed[s] = false;
@@ -384,6 +374,7 @@ class Storm {
               resets, mode_count[0], mode_count[1], mode_count[2], mode_count[3], mode_count[4],
               static_cast<unsigned long long>(worst_return), static_cast<unsigned long long>(RESET_RETURN_BOUND));
     const CompleterStats& st = env_.completer.stats;
+    env_.note("%u reads dropped to reach a waiting reissue, %u attempts repeated", forced_drops, steer_retries);
     env_.note("%llu reads dropped, %llu delayed past expiry, %llu reissues, %llu completions late, %llu either way, %u "
               "counter checks, %llu null beats",
               static_cast<unsigned long long>(drops), static_cast<unsigned long long>(slows),
@@ -407,8 +398,84 @@ class Storm {
   unsigned busy_descs = 0;
   unsigned probes_sent = 0;
   unsigned probes_done = 0;
+  unsigned forced_drops = 0;
+  unsigned steer_retries = 0;
 
  private:
+  // Cycles before a dropped read can expire from which NP credit is withheld, so the engine has
+  // spent what it had when the read expires
+  static constexpr uint64_t HOLD_LEAD = 3000;
+  static constexpr unsigned STEER_TRIES = 4;
+
+  // Bring the function to a dropped read that has expired, with its reissue waiting for NP
+  // credit, and return with the credit held. A dropped read due in time is used, else the
+  // function's next read is dropped. An attempt whose reissue still found credit is repeated.
+  bool steer_to_waiting_reissue(unsigned func) {
+    for (unsigned attempt = 0; attempt < STEER_TRIES && !env_.error_limit(); ++attempt) {
+      Drop drop;
+      std::deque<Drop>& due = drops_due[func];
+      while (!due.empty() && (due.front().due < env_.cycle + 2 * TICK + HOLD_LEAD || !live_first_issue(due.front().addr))) {
+        due.pop_front();
+      }
+      if (!due.empty() && due.front().due < env_.cycle + 20000) {
+        drop = due.front();
+        due.pop_front();
+      } else {
+        force_drop_ = static_cast<int>(func);
+        if (!run_until_quiet([this] { return force_drop_ < 0; }, 3000)) feed_function(func);
+        if (!run_until_quiet([this] { return force_drop_ < 0; }, 20000)) {
+          force_drop_ = -1;
+          env_.note("no read of function %u to drop for a waiting reissue", func);
+          return false;
+        }
+        drop = forced_;
+      }
+
+      // Withhold NP credit from well before the earliest expiry
+      const uint64_t earliest = drop.due - 2 * TICK;
+      if (earliest > env_.cycle + HOLD_LEAD) env_.run(earliest - HOLD_LEAD - env_.cycle);
+      env_.controller.hold_limit = true;
+
+      // Wait until the read has expired with no credit left, or its reissue has left
+      const uint32_t timeouts = env_.counter(func, GFR_EVT_READ_TIMEOUT);
+      uint32_t seen = timeouts;
+      bool waiting = false;
+      while (env_.cycle < drop.due + 500 && reissued_.count(drop.addr) == 0 && !env_.error_limit()) {
+        seen = env_.counter(func, GFR_EVT_READ_TIMEOUT);
+        if (env_.controller.window() == 0 && seen != timeouts) {
+          waiting = true;
+          break;
+        }
+        env_.run(20);
+      }
+      if (waiting && live_first_issue(drop.addr)) return true;
+      env_.controller.hold_limit = false;
+      steer_retries++;
+      env_.note("function %u: read 0x%llx due by cycle %llu %s (%u NP credits left, %u timeouts counted), trying again",
+                func, static_cast<unsigned long long>(drop.addr), static_cast<unsigned long long>(drop.due),
+                reissued_.count(drop.addr) != 0 ? "was reissued" : "has no reissue waiting", env_.controller.window(),
+                seen - timeouts);
+    }
+    return false;
+  }
+
+  // Whether a dropped read is still wanted and has not been reissued, since a reset in between
+  // cancels it
+  bool live_first_issue(uint64_t addr) {
+    const gfr_ref::DescEntry* desc = env_.ref.find(addr);
+    return desc != nullptr && desc->doom == gfr_ref::DOOM_NONE && reissued_.count(addr) == 0;
+  }
+
+  // Queue a descriptor on a stream of the function that takes one
+  void feed_function(unsigned func) {
+    for (unsigned s : streams_of(env_, func)) {
+      if (!env_.ref.stream_enabled(s) || env_.ref.null_owed(s) || env_.producer.slots(s) == 0) continue;
+      if (!env_.producer.pending[s].empty()) return;
+      env_.queue_desc(env_.make_desc(s, 4096, static_cast<unsigned>(env_.range(0, 4095))));
+      return;
+    }
+  }
+
   // Compare a reset seen busy with the model: the model holds the function in reset, the
   // enables read zero, and a descriptor sent to one of its streams now is dropped
   void check_busy(unsigned func, const std::vector<unsigned>& streams) {
@@ -454,6 +521,8 @@ class Storm {
   }
 
   Env& env_;
+  int force_drop_ = -1;
+  Drop forced_;
   uint64_t func_late_mark_ = 0;
   std::set<uint64_t> reissued_;
   std::set<unsigned> credit_held_;
