@@ -157,7 +157,11 @@ Each test runs on the large and small builds unless the table says otherwise, as
        late completion counters and its buffer return checked after every reset. While a reset
        reads busy, its enables must read zero and a descriptor sent to one of its streams must be
        dropped, and a stream that owes its null beat with no credit for it must drop a descriptor
-       with cause 6. Both storms fail unless at least one reset is caught busy
+       with cause 6. Both storms fail unless at least one reset is caught busy, and
+       ``func_reset_storm`` fails unless every moment was reached. For a waiting reissue it drops
+       one of the function's reads, holds back NP credit from 3,000 cycles before the read can
+       expire, and writes the reset once the function's ``READ_TIMEOUT`` has counted the expiry
+       with no credit left, trying again with another read if the reissue still found credit
    * - ``abort_storm``
      - Random traffic with stream aborts under both policies, ``HALT_CLEAR`` written at random
        moments and to streams that are not halted, consumer credits withheld and function resets.
