@@ -33,7 +33,8 @@
 # other functions fill the buffer and every read waits for blocks. reset_window
 # runs three resets of one function with its completions sent at chosen cycles
 # from the write's response, one of them with a request of the function held on
-# the port for 500 cycles after it, under other traffic, about 20,000 cycles.
+# the port for 500 cycles after it, under other traffic, 23,000 cycles (small)
+# and 32,000 (large).
 #
 # Stream abort: abort_policy and abort_second halt a stream by policy and by a
 # second expiry; halt_clear writes HALT_CLEAR before and after the old reads
