@@ -360,6 +360,22 @@ class Storm {
 
   bool probing(unsigned stream) const { return probing_.count(stream) != 0; }
 
+  // Give credit back to a probed stream once its descriptor's slot has returned
+  void finish_probes() {
+    for (auto it = probing_.begin(); it != probing_.end();) {
+      const unsigned s = *it;
+      if (env_.producer.pending[s].empty() && !env_.producer.holding(s) &&
+          env_.producer.slots(s) == CFG.desc_depth) {
+        if (!env_.ref.null_owed(s)) env_.error("stream %u sent its null beat with its credit held back", s);
+        env_.consumer.hold[s] = false;
+        probes_done++;
+        it = probing_.erase(it);
+      } else {
+        ++it;
+      }
+    }
+  }
+
   // Check every function's completion counters
   void check_all(const char* when) {
     for (unsigned f = 0; f < CFG.funcs; ++f) tally.check(env_, f, when);
@@ -494,22 +510,6 @@ class Storm {
     }
   }
 
-  // Give credit back to a probed stream once its descriptor's slot has returned
-  void finish_probes() {
-    for (auto it = probing_.begin(); it != probing_.end();) {
-      const unsigned s = *it;
-      if (env_.producer.pending[s].empty() && !env_.producer.holding(s) &&
-          env_.producer.slots(s) == CFG.desc_depth) {
-        if (!env_.ref.null_owed(s)) env_.error("stream %u sent its null beat with its credit held back", s);
-        env_.consumer.hold[s] = false;
-        probes_done++;
-        it = probing_.erase(it);
-      } else {
-        ++it;
-      }
-    }
-  }
-
   // Wait for a condition without reporting an error when it never comes
   bool run_until_quiet(const std::function<bool()>& done, uint64_t limit) {
     for (uint64_t i = 0; i < limit; ++i) {
@@ -593,7 +593,10 @@ bool test_func_reset_storm(Env& env) {
     }
   }
   storm.budget = 0;
-  env.on_tick = [&env, &storm] { storm.tally.sample(env); };
+  env.on_tick = [&env, &storm] {
+    storm.tally.sample(env);
+    storm.finish_probes();
+  };
   storm.summary();
   if (env.error_limit()) return false;
   if (storm.mode_count[1] == 0 || storm.mode_count[2] == 0 || storm.mode_count[3] == 0 || storm.mode_count[4] == 0) {
@@ -829,7 +832,10 @@ bool test_abort_storm(Env& env) {
     }
     if (!open) break;
   }
-  env.on_tick = [&env, &storm] { storm.tally.sample(env); };
+  env.on_tick = [&env, &storm] {
+    storm.tally.sample(env);
+    storm.finish_probes();
+  };
   storm.summary();
   env.note("%u aborts seen, %u HALT_CLEAR writes while old reads remained, %u repeated, %u to streams not halted, %u "
            "credit holds, %llu marked reads checked against their received offsets",
