@@ -182,9 +182,9 @@ Each test runs on the large and small builds unless the table says otherwise, as
        completion of a read whose first was accepted before the write. In the second, five
        completions from 66 to 400 cycles after the response must all be late. In the third, the
        controller holds a request of the function on the port from before the write until 500
-       cycles after its response. Completions 100 to 300 cycles after the response must be late, one
-       10 cycles after the held request is accepted may be taken, and the held request's own
-       completion, 200 cycles after it, must be late. The function's ``CPL_ACCEPTED`` and
+       cycles after its response. Completions 100 to 300 cycles after the response must be late,
+       and so must one 10 cycles after the held request is accepted and the held request's own
+       completion, 200 cycles after it. The function's ``CPL_ACCEPTED`` and
        ``CPL_LATE`` are read between groups of completions. No request of the function may be
        presented after the response except the held one, no beat of its streams may leave, and the
        other functions' traffic runs throughout
@@ -194,11 +194,6 @@ Where the specification leaves the reset window open, ``reset_window`` reads it 
 * The write's response is the cycle of the BVALID and BREADY handshake, and "within 64 cycles"
   includes the 64th cycle after it. A completion counts from the cycle of its header beat.
 * A request that is presented in the cycle of the response counts as already presented.
-* The window of a held request's acceptance is taken to reach 64 cycles to either side of it. The
-  test sends no completion in the 64 cycles before the acceptance, so a window that opens only at
-  the acceptance gives the same verdicts.
-* The held request's own completions are expected late, as the table of requests that meet says.
-  The test sends them 200 cycles after the acceptance, where step 3 of the reset agrees.
 * A completion is expected in its counter within 100 cycles of its header beat. Counters are read
   only where no completion of the function came in the 100 cycles before.
 

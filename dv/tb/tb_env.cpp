@@ -425,7 +425,6 @@ void Env::on_request(const Request& request) {
             static_cast<unsigned long long>(reset_write_cycle_[func]), static_cast<unsigned long long>(reset_answer_cycle_[func]));
     }
     if (fence_[func] == FENCE_CLOSED) offered_tag_[func] = -1;
-    reset_grace_end_[func] = std::max<uint64_t>(reset_grace_end_[func], cycle + RESET_DROP_CYCLES);
     expect.reads_unsure++;
   }
   completer.accept(*this, request);

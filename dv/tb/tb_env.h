@@ -31,8 +31,8 @@ constexpr unsigned STATUS_UR = 1;
 constexpr unsigned STATUS_CRS = 2;
 constexpr unsigned STATUS_CA = 4;
 
-// Cycles after a function reset write is answered, or after a request of the function that was
-// already offered is accepted, within which its completions may still be accepted
+// Cycles after a function reset write is answered within which its completions may still be
+// accepted
 constexpr uint64_t RESET_DROP_CYCLES = 64;
 
 // Kinds of discarded completions the completer can add

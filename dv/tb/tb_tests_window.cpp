@@ -166,8 +166,8 @@ class WindowTest {
   }
 
   // A request of the function is held on the request port from before the write until 500
-  // cycles after its response. Completions between 64 cycles after the response and 64
-  // cycles before that request is accepted must be late.
+  // cycles after its response. Its acceptance opens no window, so every completion from 64
+  // cycles after the response on must be late, its own included.
   bool phase_presented() {
     begin_phase("a request held on the port across the write");
     const unsigned before_held = 5;
@@ -393,7 +393,6 @@ class WindowTest {
   Verdict verdict(uint64_t cycle) const {
     if (write_start_ == NONE || cycle < write_start_) return TAKEN;
     if (response_ == NONE || cycle <= response_ + RESET_DROP_CYCLES) return EITHER;
-    if (accept_ != NONE && cycle + RESET_DROP_CYCLES >= accept_ && cycle <= accept_ + RESET_DROP_CYCLES) return EITHER;
     return LATE;
   }
 
