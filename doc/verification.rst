@@ -157,7 +157,11 @@ Each test runs on the large and small builds unless the table says otherwise, as
        late completion counters and its buffer return checked after every reset. While a reset
        reads busy, its enables must read zero and a descriptor sent to one of its streams must be
        dropped, and a stream that owes its null beat with no credit for it must drop a descriptor
-       with cause 6. Both storms fail unless at least one reset is caught busy
+       with cause 6. Both storms fail unless at least one reset is caught busy, and
+       ``func_reset_storm`` fails unless every moment was reached. For a waiting reissue it drops
+       one of the function's reads, holds back NP credit from 3,000 cycles before the read can
+       expire, and writes the reset once the function's ``READ_TIMEOUT`` has counted the expiry
+       with no credit left, trying again with another read if the reissue still found credit
    * - ``abort_storm``
      - Random traffic with stream aborts under both policies, ``HALT_CLEAR`` written at random
        moments and to streams that are not halted, consumer credits withheld and function resets.
@@ -170,6 +174,28 @@ Each test runs on the large and small builds unless the table says otherwise, as
    * - ``func_reset_stalled``
      - A function reset while other functions' 4 KiB reads fill the buffer, every read waits for
        blocks and the function's consumer returns no credit
+   * - ``reset_window``
+     - Which completions a function reset may still accept, in three resets of function 1 with
+       its completions held and then sent at chosen cycles. In the first, seven reads are
+       outstanding. Completions 0, 30 and 63 cycles after the reset write's response may be
+       accepted, and those 66, 100, 200 and 400 cycles after it must be late, including the second
+       completion of a read whose first was accepted before the write. In the second, five
+       completions from 66 to 400 cycles after the response must all be late. In the third, the
+       controller holds a request of the function on the port from before the write until 500
+       cycles after its response. Completions 100 to 300 cycles after the response must be late,
+       and so must one 10 cycles after the held request is accepted and the held request's own
+       completion, 200 cycles after it. The function's ``CPL_ACCEPTED`` and
+       ``CPL_LATE`` are read between groups of completions. No request of the function may be
+       presented after the response except the held one, no beat of its streams may leave, and the
+       other functions' traffic runs throughout
+
+Where the specification leaves the reset window open, ``reset_window`` reads it as follows.
+
+* The write's response is the cycle of the BVALID and BREADY handshake, and "within 64 cycles"
+  includes the 64th cycle after it. A completion counts from the cycle of its header beat.
+* A request that is presented in the cycle of the response counts as already presented.
+* A completion is expected in its counter within 100 cycles of its header beat. Counters are read
+  only where no completion of the function came in the 100 cycles before.
 
 ``smoke`` and ``random`` also run in the second simulator as ``tb_sim2_<test>_<build>``, and
 ``random_live`` on the small build, with the property modules of the formal proofs bound in.
