@@ -60,6 +60,7 @@ module tb_buffer;
   read_c                                         in_flight       [BANKS] [        $];
   int                                            due_cycle       [BANKS] [        $];
   int                                            pushed_last     [BANKS];
+  bit                                            wrote_last      [BANKS];
 
   string                                         test_name;
   int                                            cycle;
@@ -77,6 +78,7 @@ module tb_buffer;
   int                                            n_checked_lanes;
   int                                            n_fill_wins;
   int                                            n_aged_wins;
+  int                                            n_bypass;
   int                                            n_resets;
   int                                            max_queue;
 
@@ -128,13 +130,25 @@ module tb_buffer;
     end
   endfunction
 
+  function automatic void apply_write(input int b, input write_c w);
+    for (int l = 0; l < LANES; l++) begin
+      if (w.lanes[l]) begin
+        mem_data[b][w.row][l*LANE_BITS+:LANE_BITS] = w.data[l*LANE_BITS+:LANE_BITS];
+        mem_known[b][w.row][l] = 1'b1;
+        mem_poison[b][w.row][l] = w.poison[l];
+      end
+    end
+  endfunction
+
   // Arbitration, queue bound and performed writes
   function automatic void check_banks();
+    bit bypass[BANKS];
     for (int b = 0; b < BANKS; b++) begin
       int queued;
       int arrivals;
       bit fill;
       bit urgent;
+      bit busy;
       bit write_wins;
       queued = pending[b].size();
       if (queued > max_queue) begin
@@ -154,7 +168,7 @@ module tb_buffer;
           arrivals++;
         end
       end
-      fill   = queued + arrivals >= int'(DEPTH);
+      fill   = queued >= int'(DEPTH) - 1;
       urgent = 1'b0;
       for (int i = 0; i < queued; i++) begin
         if (pending[b][i].age > int'(WAIT_LIMIT)) begin
@@ -164,18 +178,16 @@ module tb_buffer;
           urgent = 1'b1;
         end
       end
-      write_wins = queued > 0 && (!brd_valid[b] || fill || urgent);
-      if (brd_busy[b] != (queued > 0 && (fill || urgent))) begin
+
+      // Busy from the queue alone, a lone push written at once, done a cycle after the write
+      busy = queued > 0 && (fill || urgent);
+      write_wins = busy || (!brd_valid[b] && (queued > 0 || arrivals == 1));
+      bypass[b] = write_wins && queued == 0;
+      if (brd_busy[b] != busy) begin
         fail($sformatf(
-             "bank %0d busy %0d with %0d queued, %0d arriving, urgent %0d",
-             b,
-             brd_busy[b],
-             queued,
-             arrivals,
-             urgent
-             ));
+             "bank %0d busy %0d with %0d queued, urgent %0d", b, brd_busy[b], queued, urgent));
       end
-      if (bwr_done[b] != write_wins || (brd_valid[b] && brd_gnt[b] == write_wins)) begin
+      if (bwr_done[b] != wrote_last[b] || (brd_valid[b] && brd_gnt[b] == write_wins)) begin
         fail($sformatf(
              "bank %0d with %0d queued, %0d arriving, urgent %0d, read %0d: gnt %0d done %0d",
              b,
@@ -187,23 +199,19 @@ module tb_buffer;
              bwr_done[b]
              ));
       end
-      if (brd_valid[b] && queued > 0 && fill) begin
+      wrote_last[b] = write_wins;
+      if (brd_valid[b] && fill) begin
         n_fill_wins++;
       end else if (brd_valid[b] && write_wins) begin
         n_aged_wins++;
       end
+      if (bypass[b]) begin
+        n_bypass++;
+      end
 
       // Apply the performed write lane by lane
-      if (bwr_done[b] && queued > 0) begin
-        write_c w;
-        w = pending[b].pop_front();
-        for (int l = 0; l < LANES; l++) begin
-          if (w.lanes[l]) begin
-            mem_data[b][w.row][l*LANE_BITS+:LANE_BITS] = w.data[l*LANE_BITS+:LANE_BITS];
-            mem_known[b][w.row][l] = 1'b1;
-            mem_poison[b][w.row][l] = w.poison[l];
-          end
-        end
+      if (write_wins && queued > 0) begin
+        apply_write(b, pending[b].pop_front());
       end
 
       // Age the writes left behind
@@ -212,7 +220,7 @@ module tb_buffer;
       end
     end
 
-    // Queue this cycle's writes, port 0 first
+    // Queue this cycle's writes, port 0 first, less a push written at once
     for (int i = 0; i < 2; i++) begin
       if (bwr_valid[i]) begin
         write_c w;
@@ -224,7 +232,12 @@ module tb_buffer;
         w.lanes = bwr[i].lanes[LANES-1:0];
         w.poison = bwr[i].poison[LANES-1:0];
         w.data = bwr_data[i];
-        pending[address%BANKS].push_back(w);
+        if (bypass[address%BANKS]) begin
+          apply_write(address % BANKS, w);
+          bypass[address%BANKS] = 1'b0;
+        end else begin
+          pending[address%BANKS].push_back(w);
+        end
       end
     end
   endfunction
@@ -386,6 +399,7 @@ module tb_buffer;
         in_flight[b].delete();
         due_cycle[b].delete();
         pushed_last[b] = 0;
+        wrote_last[b]  = 1'b0;
       end
 
       // Data written before the reset is not checked again
@@ -416,6 +430,7 @@ module tb_buffer;
     reset_at = total_cycles / 2 + 7;
     for (int b = 0; b < BANKS; b++) begin
       pushed_last[b] = 0;
+      wrote_last[b]  = 1'b0;
     end
     forget_memory();
 
@@ -429,10 +444,11 @@ module tb_buffer;
 
     $display("writes %0d, shared-bank pairs %0d, reads %0d, lanes checked %0d", n_writes,
              n_doubles, n_reads, n_checked_lanes);
-    $display("writes won on a filling queue %0d, on age %0d, largest queue %0d, resets %0d",
-             n_fill_wins, n_aged_wins, max_queue, n_resets);
-    if (n_doubles < 100 || n_fill_wins < 100 || n_aged_wins < 20 || n_checked_lanes < 1000
-        || max_queue != int'(DEPTH) || n_resets < 1) begin
+    $display(
+        "writes won at the mark %0d, on age %0d, written at once %0d, largest queue %0d, resets %0d",
+        n_fill_wins, n_aged_wins, n_bypass, max_queue, n_resets);
+    if (n_doubles < 100 || n_fill_wins < 100 || n_aged_wins < 20 || n_bypass < 100
+        || n_checked_lanes < 1000 || max_queue != int'(DEPTH) || n_resets < 1) begin
       fail("run did not reach every case");
     end
     if (errors == 0) begin

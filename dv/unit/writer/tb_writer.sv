@@ -132,6 +132,9 @@ module tb_writer;
   int                                             pend_addr           [BANKS] [$];
   int                                             pend_lanes          [BANKS] [$];
   int                                             pend_age            [BANKS] [$];
+  int                                             held_addr           [BANKS] [$];
+  int                                             held_lanes          [BANKS] [$];
+  bit                                             wrote_last          [BANKS];
   check_c                                         check_q             [BANKS] [$];
   check_c                                         req_chk             [BANKS];
   int                                             due_cycle           [BANKS] [$];
@@ -783,6 +786,17 @@ module tb_writer;
             end
           end
         end
+        for (int i = 0; i < held_addr[b].size(); i++) begin
+          foreach (keys[k]) begin
+            if (keys[k] / LANES == held_addr[b][i] && held_lanes[b][i][keys[k]%LANES]) begin
+              fail($sformatf(
+                   "slot %0d reported before the done of its write to beat %0h",
+                   e.slot,
+                   held_addr[b][i]
+                   ));
+            end
+          end
+        end
       end
       host_beats = (e.cpl.host_off + e.cpl.bytes - 1) / DB - e.cpl.host_off / DB + 1;
       if (e.cpl.writes != host_beats || host_beats > e.cpl.beats + 1) begin
@@ -799,8 +813,14 @@ module tb_writer;
 
   // Bank arbitration, queue bound and write ownership
   function automatic void check_banks();
+    bit bypass[BANKS];
     for (int b = 0; b < BANKS; b++) begin
       int queued;
+      int arrivals;
+      bit fill;
+      bit urgent;
+      bit busy;
+      bit write_wins;
       queued = pend_addr[b].size();
       if (queued > max_queue) begin
         max_queue = queued;
@@ -811,59 +831,61 @@ module tb_writer;
       if (brd_gnt[b] && !brd_valid[b]) begin
         fail($sformatf("bank %0d granted without a read", b));
       end
-      if (bwr_done[b] && queued == 0) begin
-        fail($sformatf("bank %0d performed a write it never got", b));
-      end
-      if (brd_valid[b]) begin
-        int arrivals;
-        bit fill;
-        bit urgent;
-        bit write_wins;
 
-        // Count this cycle's pushes and find a write that would miss its age limit
-        arrivals = 0;
-        for (int i = 0; i < 2; i++) begin
-          if (bwr_valid[i] && (int'(bwr[i].addr) % BANKS == b)) begin
-            arrivals++;
-          end
-        end
-        fill   = queued > 0 && queued + arrivals >= int'(DEPTH);
-        urgent = 1'b0;
-        for (int i = 0; i < queued; i++) begin
-          if (pend_age[b][i] + i >= int'(WAIT_LIMIT)) begin
-            urgent = 1'b1;
-          end
-        end
-        write_wins = fill || urgent;
-        if (brd_gnt[b] == write_wins || bwr_done[b] != write_wins) begin
-          fail($sformatf(
-               "bank %0d with %0d queued, %0d arriving, urgent %0d: gnt %0d done %0d",
-               b,
-               queued,
-               arrivals,
-               urgent,
-               brd_gnt[b],
-               bwr_done[b]
-               ));
-        end
-        if (fill) begin
-          n_fill_wins++;
-        end else if (write_wins) begin
-          n_aged_wins++;
-        end
-      end else if (bwr_done[b] != (queued > 0)) begin
-        fail($sformatf("bank %0d idle with %0d queued, done %0d", b, queued, bwr_done[b]));
+      // Release the write performed last cycle on its done
+      if (bwr_done[b] != wrote_last[b]) begin
+        fail($sformatf("bank %0d done %0d, wrote last cycle %0d", b, bwr_done[b], wrote_last[b]));
       end
+      if (bwr_done[b] && held_addr[b].size() != 0) begin
+        void'(held_addr[b].pop_front());
+        void'(held_lanes[b].pop_front());
+      end
+
+      // Count this cycle's pushes and find a write that would miss its age limit
+      arrivals = 0;
+      for (int i = 0; i < 2; i++) begin
+        if (bwr_valid[i] && (int'(bwr[i].addr) % BANKS == b)) begin
+          arrivals++;
+        end
+      end
+      fill   = queued >= int'(DEPTH) - 1;
+      urgent = 1'b0;
       for (int i = 0; i < queued; i++) begin
+        if (pend_age[b][i] + i >= int'(WAIT_LIMIT)) begin
+          urgent = 1'b1;
+        end
         if (pend_age[b][i] > int'(WAIT_LIMIT)) begin
           fail($sformatf("bank %0d write %0d waited %0d cycles", b, i, pend_age[b][i]));
         end
       end
-      if (bwr_done[b] && queued > 0) begin
-        void'(pend_addr[b].pop_front());
-        void'(pend_lanes[b].pop_front());
+
+      // Busy from the queue alone, a lone push written at once when the bank is not read
+      busy = queued > 0 && (fill || urgent);
+      write_wins = busy || (!brd_valid[b] && (queued > 0 || arrivals == 1));
+      if (brd_valid[b]) begin
+        if (brd_gnt[b] == write_wins) begin
+          fail($sformatf(
+               "bank %0d with %0d queued, %0d arriving, urgent %0d: gnt %0d",
+               b,
+               queued,
+               arrivals,
+               urgent,
+               brd_gnt[b]
+               ));
+        end
+        if (busy && fill) begin
+          n_fill_wins++;
+        end else if (busy) begin
+          n_aged_wins++;
+        end
+      end
+      bypass[b] = write_wins && queued == 0;
+      if (write_wins && queued > 0) begin
+        held_addr[b].push_back(pend_addr[b].pop_front());
+        held_lanes[b].push_back(pend_lanes[b].pop_front());
         void'(pend_age[b].pop_front());
       end
+      wrote_last[b] = write_wins;
       foreach (pend_age[b][i]) begin
         pend_age[b][i]++;
       end
@@ -916,9 +938,15 @@ module tb_writer;
             end
           end
         end
-        pend_addr[address%BANKS].push_back(address);
-        pend_lanes[address%BANKS].push_back(lanes);
-        pend_age[address%BANKS].push_back(0);
+        if (bypass[address%BANKS]) begin
+          held_addr[address%BANKS].push_back(address);
+          held_lanes[address%BANKS].push_back(lanes);
+          bypass[address%BANKS] = 1'b0;
+        end else begin
+          pend_addr[address%BANKS].push_back(address);
+          pend_lanes[address%BANKS].push_back(lanes);
+          pend_age[address%BANKS].push_back(0);
+        end
       end
     end
   endfunction
@@ -993,6 +1021,9 @@ module tb_writer;
       pend_addr[b].delete();
       pend_lanes[b].delete();
       pend_age[b].delete();
+      held_addr[b].delete();
+      held_lanes[b].delete();
+      wrote_last[b] = 1'b0;
       check_q[b].delete();
       due_cycle[b].delete();
       due_chk[b].delete();
