@@ -352,9 +352,11 @@ module gfr_egress
   // and leaving the grant out keeps it off the enables of the job queue.
   assign take_alt = alt_request;
 
-  // Take a token when its banks grant
-  assign x_ok = !x_need || (x_request && brd_gnt[x_bank]);
-  assign y_ok = !y_need || (y_request && brd_gnt[y_bank]);
+  // Take a token when its banks are not busy. A bank grants every read while it is not busy, so
+  // the busy flags, which leave the banks' registers, stand in for the grants that follow the
+  // request. The grants are only checked against them.
+  assign x_ok = !x_need || (x_request && !brd_busy[x_bank]);
+  assign y_ok = !y_need || (y_request && !brd_busy[y_bank]);
   assign take_pair = !job_empty && pair_try && x_ok && y_ok && space_ok;
   assign take_single = !job_empty && host_left && !take_pair && x_ok && (lag_beat || space_ok);
   assign take_flush = !job_empty && !host_left && job.flush && space_ok;
