@@ -800,32 +800,40 @@ Parameter                Value
 Write queue depth        3 entries (``DEPTH``)
 Age limit                8 cycles (``WAIT_LIMIT``)
 Read latency             data and poison 2 cycles after the grant
-Write completion         ``bwr_done`` in the cycle the write is performed
+Write completion         ``bwr_done`` the cycle after the write is performed
 =======================  ====================================================
 
-An egress read wins the bank whenever the queue can wait. The head write is performed instead in
-three cases:
+An egress read wins the bank whenever the queue can wait. The bank is busy, and the head write is
+performed whatever the egress asks, in two cases:
 
-- The queue count plus this cycle's pushes reaches the depth.
+- The queue holds at least two writes (the mark, ``DEPTH - 1``).
 - A queued write would otherwise pass the age limit. Each entry counts its age from its push, and
   entry i, which needs i + 1 writes to leave, is urgent once its age plus i reaches 8.
-- The egress does not ask for the bank.
+
+Both are decided one cycle ahead from the queue's next count and ages, so ``brd_busy`` leaves a
+register and no push of the current cycle reaches the egress read request. When the bank is not
+busy and the egress does not ask for it, the head write is performed, or, with the queue empty, a
+lone push of the same cycle is written straight to the macros. Two pushes into one bank in one
+cycle are both queued. ``bwr_done`` is registered, one cycle after the write. For a push that is
+written at once, the cycle it would have spent in the queue pays for that register, so an idle
+bank reports the write in the cycle after the push, as a bank with a combinational done would.
+A write that waits in the queue behind a read is reported one cycle after it is performed.
 
 Every write is therefore performed within 8 cycles of entering the queue, which keeps the writer's
-report queue bounded. The first two cases do not depend on the read, and the bank shows them on
-``brd_busy``, so the egress knows in the same cycle which banks will refuse a read. A queue of two
-writes keeps the bank for reads until a third write arrives, because a write is taken only for the
-push that would fill the queue.
+report queue bounded. The egress takes its tokens on ``brd_busy``, because a bank grants every read
+while it is not busy, and ``brd_gnt`` is only checked against it. The path from the bank
+registers through the egress read request to the macros then lies in two units only, and the
+writer sees no combinational path from the egress.
 
 The queue bound follows from the writer. Its two writes of one cycle are the beat and the spill
 of one completion, at positions p and p + 1 of one read. The low bank bit is the low bit of the
 beat in the block, which is the low bit of the position even when p + 1 starts the next block,
 because a block holds an even number of beats. The two writes therefore differ in the low bank bit,
-and a bank receives at most one write a cycle. A queue of two that receives a write performs one
-in the same cycle, so the count never rises above two. The third entry is needed by the weaker rule
-that the bank proof assumes, at most one write more than there are cycles over any run. Under it the
-count reaches three only after a cycle with two writes to the bank, and falls back after the next
-cycle without one. ``a_no_overflow`` and ``a_bound`` in ``gfr_bank`` check the bound of three,
+and a bank receives at most one write a cycle. A queue at the mark performs its head write, so
+the count never rises above two. The third entry is needed by the weaker rule that the bank proof
+assumes, at most one write more than there are cycles over any run. Under it the count can reach
+three only from a queue of one that took two writes in a cycle, and it falls again in the next cycle
+that brings no write. ``a_no_overflow`` and ``a_bound`` in ``gfr_bank`` check the bound of three,
 ``a_write_age`` checks the age limit, ``a_writes_split`` and ``a_pair_positions``
 in ``gfr_buf_writer`` check the bank rule, and ``a_beat_position`` and ``a_spill_position`` check
 each write address against its position. The same argument puts host beats 0 and 1 of an egress
