@@ -464,14 +464,15 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     102,363  12      16,471  13        15       166       13       0         0    proved       381     110
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        119,807  16      60,449  38        14       147       12       0         0    proved       2,182   123
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    23,255   8       5,388   298       18       443       17       0         0    proved       181     36
-``gfr_egress``        ``make pnr UNIT=gfr_egress``        67,070   37      18,358  13        30       198       29       0         0    proved       361     22
+``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,630   37      18,324  71        31       255       27       0         0    proved       891     83
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   101,181  4       15,245  63        18       257       13       0         0    proved       583     125
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  140,610  12      23,006  -519      3.5      -349      8.8      0         0    proved       661     131
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 The run of ``gfr_buffer`` was made with ``brd_busy`` at 15 % of the period for the launching unit,
 which leaves the buffer less than the present row, and its worst path at both corners ends at
-``brd_busy``. It took longer than the others because the machine was more heavily loaded.
+``brd_busy``. The runs of ``gfr_buffer`` and ``gfr_egress`` took longer than the others because
+the machine was more heavily loaded.
 ``gfr_req_splitter`` misses
 setup at both corners on the paths that its synthesis lists above, from the quiesce and halt
 flags into its take valids.
