@@ -462,17 +462,16 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     32,579   0       4,507   254       32       395       24       0         0    proved       323     55
 ``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    32,516   12      7,816   54        31       137       18       0         0    proved       363     25
 ``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     102,363  12      16,471  13        15       166       13       0         0    proved       381     110
-``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        119,807  16      60,449  38        14       147       12       0         0    proved       2,182   123
+``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    23,255   8       5,388   298       18       443       17       0         0    proved       181     36
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,630   37      18,324  71        31       255       27       0         0    proved       891     83
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   101,181  4       15,245  63        18       257       13       0         0    proved       583     125
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  140,610  12      23,006  -519      3.5      -349      8.8      0         0    proved       661     131
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
-The run of ``gfr_buffer`` was made with ``brd_busy`` at 15 % of the period for the launching unit,
-which leaves the buffer less than the present row, and its worst path at both corners ends at
-``brd_busy``. The runs of ``gfr_buffer`` and ``gfr_egress`` took longer than the others because
-the machine was more heavily loaded.
+The worst setup path of ``gfr_buffer`` ends at ``brd_busy`` at WC and at ``bwr_done`` at BC, both
+from the bank's own registers. The runs of ``gfr_buffer`` and ``gfr_egress`` took longer than the
+others because the machine was more heavily loaded.
 ``gfr_req_splitter`` misses
 setup at both corners on the paths that its synthesis lists above, from the quiesce and halt
 flags into its take valids.
