@@ -447,3 +447,13 @@ The faults below were found by failing tests rather than by a review.
        under a held report queue, then a read and a flush issued after it), ``unit_regs_small``
        (the reset event while the splitter is busy, the free after it), and the top-level checks
        ``p2_tags_reset_doom_soon``, ``p2_tags_reset_issue_doomed`` and ``p2_reset_tags_doomed``
+   * - DR-41
+     - Consumer credit returns arrive while the engine initializes after the hardware reset. The
+       release sequencer registered and counted every return from the release of its synchronized
+       reset, so a stream could start with credits that the specification says are ignored.
+     - major
+     - The top passes a credit return to the release sequencer only once its end of
+       initialization is set, in the same cycle as ``cpl_ready`` and the other readies.
+     - ``init_credits_ignored`` in ``make formal`` (a return in any cycle before the end of
+       initialization is not counted) and the credit returns during initialization of
+       ``tb_reset_corners_large`` and ``tb_reset_corners_small``

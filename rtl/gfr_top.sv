@@ -109,6 +109,11 @@ module gfr_top
     end
   end
 
+  // Ignore credit returns until initialization ends
+  logic credit_take;
+
+  assign credit_take = credit_valid && init_done;
+
   // Live and shadow settings
   gfr_func_cfg_t   [        FUNCS-1:0]                  func_cfg;
   gfr_stream_cfg_t [      STREAMS-1:0]                  stream_cfg;
@@ -571,7 +576,7 @@ module gfr_top
       .early            (early),
       .done_valid       (done_valid),
       .done             (done),
-      .credit_valid     (credit_valid),
+      .credit_valid     (credit_take),
       .credit_stream    (credit_stream),
       .credit_count     (credit_count),
       .stream_credits   (stream_credits),

@@ -12,7 +12,7 @@ set unit_top_ports(gfr_egress) {m_axis_tvalid m_axis_tready m_axis_tdata m_axis_
 set unit_top_ports(gfr_irq) {irq_func irq_global}
 set unit_top_ports(gfr_reconfig) {}
 set unit_top_ports(gfr_regs) {s_axil_awvalid s_axil_awready s_axil_awaddr s_axil_wvalid s_axil_wready s_axil_wdata s_axil_wstrb s_axil_bvalid s_axil_bready s_axil_bresp s_axil_arvalid s_axil_arready s_axil_araddr s_axil_rvalid s_axil_rready s_axil_rdata s_axil_rresp}
-set unit_top_ports(gfr_release_seq) {credit_valid credit_stream credit_count}
+set unit_top_ports(gfr_release_seq) {credit_stream credit_count}
 set unit_top_ports(gfr_req_splitter) {np_credit_limit rd_req_valid rd_req_ready rd_req}
 set unit_top_ports(gfr_rst_sync) {rst_n}
 set unit_top_ports(gfr_scoreboard) {}
