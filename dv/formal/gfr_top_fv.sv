@@ -65,13 +65,82 @@ module gfr_top_fv
   logic                  s_axil_awready;
   logic                  s_axil_wready;
   logic                  s_axil_arready;
+  logic                  s_axil_bvalid;
+
+  // Inputs as the design sees them
+  // With GFR_ENABLE_START the harness itself enables both functions and both streams after
+  // initialization, with every other input idle, and lets the free inputs through only then.
+  logic        inputs_open;
+  logic        design_desc_valid;
+  logic        design_cpl_valid;
+  logic        design_credit_valid;
+  logic        design_awvalid;
+  logic [15:0] design_awaddr;
+  logic        design_wvalid;
+  logic [31:0] design_wdata;
+  logic [ 3:0] design_wstrb;
+  logic        design_bready;
+  logic        design_arvalid;
+
+`ifdef GFR_ENABLE_START
+  localparam int unsigned ENABLE_WRITES = 4;
+  localparam logic [ENABLE_WRITES-1:0][15:0] ENABLE_ADDR = {
+    16'h4020, 16'h4000, 16'h1080, 16'h1000
+  };
+
+  logic [2:0] enable_count;
+  logic       enable_taken;
+
+  // Write the enables back to back, one after each response
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_count <= '0;
+      enable_taken <= 1'b0;
+    end else if (!inputs_open) begin
+      if (!enable_taken && s_axil_awready && s_axil_wready) begin
+        enable_taken <= 1'b1;
+      end
+      if (enable_taken && s_axil_bvalid) begin
+        enable_taken <= 1'b0;
+        enable_count <= enable_count + 3'd1;
+      end
+    end
+  end
+
+  assign inputs_open = enable_count == 3'(ENABLE_WRITES);
+`else
+  assign inputs_open = 1'b1;
+`endif
+
+  always_comb begin
+    design_desc_valid   = inputs_open && s_desc_tvalid;
+    design_cpl_valid    = inputs_open && cpl_valid;
+    design_credit_valid = inputs_open && credit_valid;
+    design_arvalid      = inputs_open && s_axil_arvalid;
+    design_awvalid      = s_axil_awvalid;
+    design_awaddr       = s_axil_awaddr;
+    design_wvalid       = s_axil_wvalid;
+    design_wdata        = s_axil_wdata;
+    design_wstrb        = s_axil_wstrb;
+    design_bready       = s_axil_bready;
+`ifdef GFR_ENABLE_START
+    if (!inputs_open) begin
+      design_awvalid = !enable_taken;
+      design_awaddr  = ENABLE_ADDR[enable_count[1:0]];
+      design_wvalid  = !enable_taken;
+      design_wdata   = 32'd1;
+      design_wstrb   = 4'hf;
+      design_bready  = 1'b1;
+    end
+`endif
+  end
 
   gfr_top #(
       .BUILD(BUILD_FORMAL)
   ) u_top (
       .clk            (clk),
       .rst_n          (rst_n),
-      .s_desc_tvalid  (s_desc_tvalid),
+      .s_desc_tvalid  (design_desc_valid),
       .s_desc_tready  (s_desc_tready),
       .s_desc_tdata   (s_desc_tdata),
       .desc_ret_valid (),
@@ -80,7 +149,7 @@ module gfr_top_fv
       .rd_req_ready   (rd_req_ready),
       .rd_req         (rd_req),
       .np_credit_limit(np_credit_limit),
-      .cpl_valid      (cpl_valid),
+      .cpl_valid      (design_cpl_valid),
       .cpl_ready      (cpl_ready),
       .cpl_hdr        (cpl_hdr),
       .cpl_data       (cpl_data),
@@ -92,20 +161,20 @@ module gfr_top_fv
       .m_axis_tlast   (m_axis_tlast),
       .m_axis_tdest   (m_axis_tdest),
       .m_axis_tuser   (m_axis_tuser),
-      .credit_valid   (credit_valid),
+      .credit_valid   (design_credit_valid),
       .credit_stream  (credit_stream),
       .credit_count   (credit_count),
-      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awvalid (design_awvalid),
       .s_axil_awready (s_axil_awready),
-      .s_axil_awaddr  (s_axil_awaddr),
-      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_awaddr  (design_awaddr),
+      .s_axil_wvalid  (design_wvalid),
       .s_axil_wready  (s_axil_wready),
-      .s_axil_wdata   (s_axil_wdata),
-      .s_axil_wstrb   (s_axil_wstrb),
-      .s_axil_bvalid  (),
-      .s_axil_bready  (s_axil_bready),
+      .s_axil_wdata   (design_wdata),
+      .s_axil_wstrb   (design_wstrb),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (design_bready),
       .s_axil_bresp   (),
-      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arvalid (design_arvalid),
       .s_axil_arready (s_axil_arready),
       .s_axil_araddr  (s_axil_araddr),
       .s_axil_rvalid  (),
@@ -134,16 +203,16 @@ module gfr_top_fv
 
   always_ff @(posedge clk) begin
     past_valid     <= 1'b1;
-    past_desc_wait <= s_desc_tvalid && !s_desc_tready;
+    past_desc_wait <= design_desc_valid && !s_desc_tready;
     past_desc      <= s_desc_tdata;
-    past_aw_wait   <= s_axil_awvalid && !s_axil_awready;
-    past_awaddr    <= s_axil_awaddr;
-    past_w_wait    <= s_axil_wvalid && !s_axil_wready;
-    past_wdata     <= s_axil_wdata;
-    past_wstrb     <= s_axil_wstrb;
-    past_ar_wait   <= s_axil_arvalid && !s_axil_arready;
+    past_aw_wait   <= design_awvalid && !s_axil_awready;
+    past_awaddr    <= design_awaddr;
+    past_w_wait    <= design_wvalid && !s_axil_wready;
+    past_wdata     <= design_wdata;
+    past_wstrb     <= design_wstrb;
+    past_ar_wait   <= design_arvalid && !s_axil_arready;
     past_araddr    <= s_axil_araddr;
-    past_cpl_wait  <= cpl_valid && !cpl_ready;
+    past_cpl_wait  <= design_cpl_valid && !cpl_ready;
     past_hdr       <= cpl_hdr;
     past_last      <= cpl_last;
     past_limit     <= np_credit_limit;
@@ -171,7 +240,7 @@ module gfr_top_fv
     if (!rst_n) begin
       in_packet  <= 1'b0;
       beats_left <= '0;
-    end else if (cpl_valid && cpl_ready) begin
+    end else if (design_cpl_valid && cpl_ready) begin
       if (!in_packet) begin
         in_packet  <= !cpl_last;
         beats_left <= first_beats - 8'd1;
@@ -186,31 +255,31 @@ module gfr_top_fv
   always_comb begin
     if (past_valid && rst_n) begin
       if (past_desc_wait) begin
-        desc_held : assume (s_desc_tvalid && (s_desc_tdata == past_desc));
+        desc_held : assume (design_desc_valid && (s_desc_tdata == past_desc));
       end
       if (past_aw_wait) begin
-        aw_held : assume (s_axil_awvalid && (s_axil_awaddr == past_awaddr));
+        aw_held : assume (design_awvalid && (design_awaddr == past_awaddr));
       end
       if (past_w_wait) begin
-        w_held : assume (s_axil_wvalid && (s_axil_wdata == past_wdata) && (s_axil_wstrb == past_wstrb));
+        w_held : assume (design_wvalid && (design_wdata == past_wdata) && (design_wstrb == past_wstrb));
       end
       if (past_ar_wait) begin
-        ar_held : assume (s_axil_arvalid && (s_axil_araddr == past_araddr));
+        ar_held : assume (design_arvalid && (s_axil_araddr == past_araddr));
       end
       if (past_cpl_wait) begin
-        cpl_held : assume (cpl_valid && (cpl_hdr == past_hdr) && (cpl_last == past_last));
+        cpl_held : assume (design_cpl_valid && (cpl_hdr == past_hdr) && (cpl_last == past_last));
       end
     end
   end
 
   // Legal completion headers and framing
   always_comb begin
-    if (cpl_valid && !in_packet) begin
+    if (design_cpl_valid && !in_packet) begin
       byte_count_range : assume ((cpl_hdr.byte_count >= 13'd1) && (cpl_hdr.byte_count <= 13'd4096));
       length_range : assume (cpl_hdr.length_dw <= 11'd1024);
       first_framing : assume (cpl_last == (first_beats == 8'd1));
     end
-    if (cpl_valid && in_packet) begin
+    if (design_cpl_valid && in_packet) begin
       next_framing : assume (cpl_last == (beats_left == 8'd1));
     end
   end
@@ -226,7 +295,7 @@ module gfr_top_fv
 
   // Credit returns of 1 to 255 beats
   always_comb begin
-    if (credit_valid) begin
+    if (design_credit_valid) begin
       credit_range : assume (credit_count != '0);
     end
   end
@@ -250,14 +319,14 @@ module gfr_top_fv
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       desc_offered <= 1'b0;
-    end else if (s_desc_tvalid && (s_desc_tdata.stream == 8'(track_stream))) begin
+    end else if (design_desc_valid && (s_desc_tdata.stream == 8'(track_stream))) begin
       desc_offered <= 1'b1;
     end
   end
 
   always_comb begin
-    if (desc_offered || (s_desc_tvalid && (s_desc_tdata.stream == 8'(track_stream)))) begin
-      writes_stopped : assume (!s_axil_awvalid && !s_axil_wvalid);
+    if (desc_offered || (design_desc_valid && (s_desc_tdata.stream == 8'(track_stream)))) begin
+      writes_stopped : assume (!design_awvalid && !design_wvalid);
     end
   end
 
@@ -315,7 +384,7 @@ module gfr_top_fv
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_index <= '0;
-    end else if (cpl_valid && cpl_ready) begin
+    end else if (design_cpl_valid && cpl_ready) begin
       beat_index <= cpl_last ? 8'd0 : beat_index + 8'd1;
       if (!in_packet) begin
         cpl_base_q    <= cpl_base;
@@ -328,7 +397,7 @@ module gfr_top_fv
   assign byte_pos = track_addr - (in_packet ? cpl_base_q : cpl_base) + ADDR_W'(first_shift);
 
   always_comb begin
-    if (cpl_valid && track_queued && (byte_pos[ADDR_W-1:5] == ADDR_W'(beat_index)) &&
+    if (design_cpl_valid && track_queued && (byte_pos[ADDR_W-1:5] == ADDR_W'(beat_index)) &&
         (byte_pos < ADDR_W'(4096 + 4))) begin
       memory_value : assume (cpl_data[8*byte_pos[4:0]+:8] == track_value);
     end
@@ -377,16 +446,26 @@ module gfr_top_fv
     end
   end
 
-`ifndef GFR_REACH_REQUEST
-`ifndef GFR_REACH_OUTPUT
-`ifndef GFR_READY
-  always_comb begin
-    if (rst_n) begin
-      p1_byte_once : assert (byte_ok && frame_ok);
+  // Check the byte
+  // A fault is also kept in a register, so a run that checks only its last step still sees a
+  // fault of any earlier step. Every harness assumption can be met in every later step, so no
+  // fault can hide behind a run that could not be continued.
+`ifdef GFR_BYTE
+  logic byte_fault;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      byte_fault <= 1'b0;
+    end else if (!(byte_ok && frame_ok)) begin
+      byte_fault <= 1'b1;
     end
   end
-`endif
-`endif
+
+  always_comb begin
+    if (rst_n) begin
+      p1_byte_once : assert (byte_ok && frame_ok && !byte_fault);
+    end
+  end
 `endif
 
   // Show how deep a stage lies, as a failure of its negation
@@ -402,6 +481,46 @@ module gfr_top_fv
   always_comb begin
     if (rst_n) begin
       reach_output : assert (!(out_here && (out_beat == (track_offset >> 5))));
+    end
+  end
+
+  // Steer the reach run to one short read that completes cleanly. These rules narrow only the
+  // search for the output beat, never the byte check, whose inputs stay free.
+  always_comb begin
+    reach_quiet : assume (!design_arvalid && design_bready && (design_wstrb == 4'hf) &&
+                          rd_req_ready && m_axis_tready);
+    if (design_desc_valid) begin
+      reach_short : assume ((s_desc_tdata.stream == 8'(track_stream)) &&
+                            (s_desc_tdata.length <= 32'(DATA_BYTES)));
+    end
+    if (design_cpl_valid) begin
+      reach_clean : assume ((cpl_hdr.status == CPL_SC) && !cpl_hdr.poisoned && cpl_last);
+    end
+`ifdef GFR_ENABLE_START
+    if (inputs_open) begin
+      reach_no_writes : assume (!design_awvalid && !design_wvalid);
+    end
+`endif
+  end
+`endif
+
+  // Keep every port closed until initialization has ended
+`ifdef GFR_INIT
+  always_comb begin
+    if (!u_top.init_done) begin
+      init_ports_closed : assert (!s_desc_tready && !cpl_ready && !s_axil_awready &&
+                                  !s_axil_wready && !s_axil_arready && !rd_req_valid &&
+                                  !m_axis_tvalid);
+    end
+  end
+`endif
+
+  // Ignore credit returns until initialization has ended
+`ifdef GFR_INIT_CREDITS
+  always_comb begin
+    if (!u_top.init_done) begin
+      init_credits_ignored : assert (!u_top.u_release_seq.u_credits.return_valid &&
+                                     (u_top.u_release_seq.u_credits.credits == '0));
     end
   end
 `endif
