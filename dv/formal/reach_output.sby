@@ -1,14 +1,19 @@
 [options]
 mode bmc
-depth 56
+depth 36
+skip 28
 vcd_sim on
 
 [engines]
-abc bmc3
+btor btormc
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DGFR_REACH_OUTPUT --top gfr_top_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_top_fv.sv
+read_slang -DFORMAL -DSYNTHESIS -DGFR_ENABLE_START -DGFR_REACH_OUTPUT --top gfr_top_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_top_fv.sv
 prep -top gfr_top_fv
+flatten
+chformal -lower
+async2sync
+sim -clock clk -n 31 -w -q
 
 [files]
 rtl ../../rtl
