@@ -1,7 +1,7 @@
 [options]
 mode bmc
-depth 34
-skip 33
+depth 40
+skip 39
 vcd_sim on
 
 [engines]

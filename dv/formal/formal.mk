@@ -50,18 +50,26 @@ $(eval $(call formal_job,release_wait,bounded,$(shell sed -n 's/^depth //p' $(FO
   p5_head_grant_bound))
 
 # Bounded checks of the whole top, and how deep their stages lie. The checks on tag links, space
-# and ownership count only if a read request is reached. The byte check on the output would need
-# an output beat, which lies deeper than the run can go, so it is failed as vacuous.
+# and ownership count only if a read request is reached.
 FORMAL_TOP_DEPTH := $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/top.sby)
 FORMAL_INNER := p3_cpl_ready_held p3_bank_writer_rate p3_space_progress_held p4_pool_release_owned \
   p5_release_zero_first \
   p2_tags_release_linked p2_tags_free_linked p2_tags_quar_linked p2_tags_quar_end_linked \
   p2_tags_quar_waiting p2_tags_issue_taken p2_tags_slot_free_done p2_tags_slot_free_owner \
   p2_tags_reset_drained
-FORMAL_OUTER := p1_byte_once
 
-$(eval $(call formal_job,top,bounded,$(FORMAL_TOP_DEPTH),$(FORMAL_INNER) $(FORMAL_OUTER)))
+$(eval $(call formal_job,top,bounded,$(FORMAL_TOP_DEPTH),$(FORMAL_INNER)))
 $(eval $(call formal_job,reach_request,reach,$(FORMAL_TOP_DEPTH),reach_request))
+
+# The byte check follows the symbolic byte to the output, which takes far longer than make formal
+# is given, so it runs in make formal-full only. Its start state after initialization and the
+# enables is proved here, with the ports closed during initialization. Credit returns during
+# initialization are checked from reset in a job of their own, because that check fails today and
+# would leave the state check undecided.
+$(eval $(call formal_job,init,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/init.sby), \
+  init_state_planted init_ports_closed))
+$(eval $(call formal_job,init_credits,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/init_credits.sby), \
+  init_credits_ignored))
 
 # Bounded checks of the splitter's cuts and reservations. The first descriptor of two reads ends
 # at step 18, and the checks count only if the reach job finds it within the depth.
@@ -72,26 +80,28 @@ $(eval $(call formal_job,reach_cut,reach,$(shell sed -n 's/^depth //p' $(FORMAL_
 
 .PHONY: formal
 formal:
-	@rm -f $(addprefix $(RESULTS)/,$(FORMAL_CHECKS) formal_reach_output)
+	@rm -f $(addprefix $(RESULTS)/,$(FORMAL_CHECKS))
 	@mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(FORMAL_JOBS) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_request $(FORMAL_INNER) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_SPLIT) || true
-	@$(FORMAL_RUN) --needs $(RESULTS) reach_output $(FORMAL_OUTER) || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
 
 # Checks outside CI, which take far longer than make formal is given. The splitter's full request
-# address is checked as deep as its other properties, its first reissue is sent at step 25, and the
-# symbolic byte first leaves the top at step 52.
+# address is checked as deep as its other properties, and its first reissue is sent at step 25. The
+# byte check runs from the start after the enables, which rests on the init job, and again from
+# reset, where the byte first leaves at step 52.
 FORMAL_FULL_TIMEOUT ?= 5400
+FORMAL_OUTER := p1_byte_once
 FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address formal_reach_reissue \
-  formal_p3_reissue_same formal_reach_output formal_p1_byte_once
+  formal_p3_reissue_same formal_init_state_planted formal_reach_output formal_p1_byte_once \
+  formal_reach_deep formal_byte_deep
 
 .PHONY: formal-full
 formal-full:
 	@rm -f $(addprefix $(RESULTS)/,$(FORMAL_FULL_CHECKS))
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory formal-reach_cut || true
+	@$(MAKE) --no-print-directory formal-reach_cut formal-init || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/split_address.sby $(FORMAL_WORK)/split_address $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split_address.sby) \
 	  p1_cut_address || true
@@ -103,11 +113,23 @@ formal-full:
 	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split_reissue.sby) \
 	  p3_reissue_same || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_reissue p3_reissue_same || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_deep.sby $(FORMAL_WORK)/reach_deep $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_deep.sby) \
+	  reach_output || true
+	@sed 's/formal_reach_output/formal_reach_deep/' $(RESULTS)/formal_reach_output \
+	  > $(RESULTS)/formal_reach_deep 2>/dev/null || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/byte_deep.sby $(FORMAL_WORK)/byte_deep $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/byte_deep.sby) \
+	  $(FORMAL_OUTER) || true
+	@sed 's/formal_p1_byte_once/formal_byte_deep/' $(RESULTS)/formal_p1_byte_once \
+	  > $(RESULTS)/formal_byte_deep 2>/dev/null || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_deep byte_deep || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_output.sby $(FORMAL_WORK)/reach_output $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_output.sby) \
 	  reach_output || true
-	@$(FORMAL_RUN) $(FORMAL_DIR)/byte_deep.sby $(FORMAL_WORK)/byte_deep $(RESULTS) \
-	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/byte_deep.sby) \
-	  p1_byte_once || true
-	@$(FORMAL_RUN) --needs $(RESULTS) reach_output p1_byte_once || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/byte.sby $(FORMAL_WORK)/byte $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/byte.sby) \
+	  $(FORMAL_OUTER) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) init_state_planted $(FORMAL_OUTER) reach_output || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_output $(FORMAL_OUTER) || true
 	@$(SUMMARIZE) formal-full $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_FULL_CHECKS)

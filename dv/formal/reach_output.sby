@@ -1,7 +1,7 @@
 [options]
 mode bmc
-depth 36
-skip 28
+depth 40
+skip 34
 vcd_sim on
 
 [engines]
