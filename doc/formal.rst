@@ -65,14 +65,19 @@ fails the test.
        ``p3_reissue_same``
    * - ``gfr_top_fv`` (proof harness only)
      - none
-     - ``p1_byte_once``, ``p3_cpl_ready_kept`` and its helper ``ready_units_done``
+     - ``p1_byte_once``, ``p3_cpl_ready_kept`` and its helper ``ready_units_done``, and the
+       initialization checks ``init_ports_closed`` and ``init_credits_ignored``
+   * - ``gfr_init_fv`` (proof harness only)
+     - none
+     - ``init_state_planted``
 
 ``p1_byte_once`` follows a symbolic byte through a symbolic memory, which a simulation has no use
 for, so it exists only in the proof harness. In simulation the bytes, their order and their error
 marks are checked by the testbench's scoreboard against the reference model, and
 ``p1_beat_framed`` checks on every stream that only the last beat of a descriptor is partial and
-that its bytes start at lane 0. The proof checks ``p1_beat_framed`` in the ``top`` job as well,
-under the verdict of ``p1_byte_once``.
+that its bytes start at lane 0. The ``top`` job asserts ``p1_beat_framed`` through the binds, but
+no beat leaves within its depth, and ``p1_byte_once`` checks the framing of the followed
+descriptor's beats itself.
 
 Proofs and checks
 -----------------
@@ -116,9 +121,18 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - ABC ``bmc3``
      - bounded, depth 20
    * - ``top``
-     - ``gfr_top_fv``, the whole ``gfr_top``
+     - ``gfr_top_fv``, the whole ``gfr_top``, without ``p1_byte_once``
      - ABC ``bmc3``
      - bounded, depth 40
+   * - ``init``
+     - ``gfr_init_fv``, two copies of ``gfr_top_fv`` with ``GFR_ENABLE_START``, compared at the
+       start of the byte check
+     - Boolector's ``btormc``
+     - bounded, depth 32
+   * - ``init_credits``
+     - ``gfr_top_fv`` with ``init_credits_ignored`` only
+     - Boolector's ``btormc``
+     - bounded, depth 12
    * - ``reach_request``
      - ``gfr_top_fv`` with an assertion that no read request is sent
      - ABC ``bmc3``
@@ -150,22 +164,29 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - ABC ``bmc3``
      - bounded, depth 19
    * - ``reach_output`` (``make formal-full``)
-     - ``gfr_top_fv`` with an assertion that the symbolic byte never leaves
+     - ``gfr_top_fv`` from step 31, with an assertion that the symbolic byte never leaves
+     - Boolector's ``btormc``
+     - bounded, steps 34 to 39
+   * - ``byte`` (``make formal-full``)
+     - ``gfr_top_fv`` from step 31, with ``p1_byte_once`` only
+     - Boolector's ``btormc``
+     - bounded, depth 40 (71 from reset), last step only
+   * - ``reach_deep`` (``make formal-full``)
+     - ``gfr_top_fv`` from reset, with an assertion that the symbolic byte never leaves
      - ABC ``bmc3``
      - bounded, depth 56
    * - ``byte_deep`` (``make formal-full``)
-     - ``gfr_top_fv`` with ``p1_byte_once`` only
+     - ``gfr_top_fv`` from reset, with ``p1_byte_once`` only
      - ABC ``bmc3``
      - bounded, depth 53
 
 A bounded check that never reaches the stage it is about has checked nothing. The reach job
 therefore asserts that no read request is sent, and passes only when the bounded run finds one.
-The top-level checks on tag links, space and ownership count only when ``reach_request`` passes. The
-byte check on the output needs a reach job for an output beat, which lies deeper than ``make
-formal`` can go (see `Limits`_), so there ``p1_byte_once`` is always reported as failed, with the
-reason, even though its assertion holds to depth 40. ``make formal-full`` runs that reach job and
-the deeper check. The grant bound and the grant order are checked on the
-release sequencer alone instead.
+The top-level checks on tag links, space and ownership count only when ``reach_request`` passes.
+The byte check runs in ``make formal-full`` only (see `Start of the byte check`_). There it counts
+only when its reach job finds the symbolic byte on the output within the same depth, and, for the
+run from step 31, only when ``init_state_planted`` passes. The grant bound and the grant order are
+checked on the release sequencer alone instead.
 
 The release proof follows a symbolic stream and two symbolic slots, which are chosen freely at the
 start and held. When the first slot is appended on the stream, its output beats are recorded, and
@@ -393,6 +414,74 @@ with UR, CA, abort or reset. Every beat of that descriptor must have full TKEEP 
 which must carry TLAST and the descriptor's remaining bytes, and no beat may leave on the stream
 before a descriptor is queued.
 
+The reach job ``reach_output`` narrows its own search for the output beat with further
+assumptions: no register reads, writes with every byte strobe and their responses taken at once,
+the controller and the consumer always ready, descriptors only on the followed stream and of at
+most one bus beat, completions of one beat with successful status and no poison, and, from the
+start after the enables, no register writes. These hold in the reach job only. The byte check keeps every input free under the protocol rules above, so its
+verdict covers any register writes, descriptors and completions within its depth.
+
+Start of the byte check
+-----------------------
+
+From reset the bounded run spends its first 11 steps in reset and initialization: two in the
+harness's reset, two in the reset synchronizer, six while the tag, slot and block pools fill their
+queues of four entries one find a cycle, and one to register the top's end of initialization. The
+byte then needs two AXI4-Lite writes (function and stream enable, five cycles each in the register
+block), its descriptor, the splitter's pick, cut and reservation, the read request, one completion,
+the buffer write, the scoreboard's done, a grant and the egress. It first leaves at step 52. The
+register writes and initialization take 20 of these steps, and every step from the descriptor on is
+costly to check, so the byte check does not fit the time of ``make formal`` at any depth that
+reaches the output. ``make formal-full`` runs it twice.
+
+* ``byte_deep`` and ``reach_deep`` start from reset with every input free, and check the byte to
+  depth 53, one step past its first output.
+* ``byte`` and ``reach_output`` start at step 31. With ``GFR_ENABLE_START`` the harness holds
+  every input idle until then, apart from four register writes that it drives itself, back to back
+  and five cycles apart, as fast as the register block takes them: the enables of function 0,
+  function 1, stream 0 and stream 1. From step 31 on every input is free again, so further
+  register writes, a disable and a new setting included, are allowed until the followed descriptor
+  is offered. This run covers fewer paths than the one from reset: no credit is returned and no
+  descriptor is offered before the enables, and a setting that is written only while its function
+  or stream is disabled (the requester ID and the stream's function) must be written after a
+  disable within the depth.
+
+The start state at step 31 is made by the proof script itself. After the harness is read and
+flattened, the script converts the asynchronous resets into synchronous ones, as the proof engines
+see them, lets Yosys simulate 31 cycles from reset with every input unknown, and writes the final
+state back as the initial state. Without the conversion the simulation releases each reset one
+cycle early, and the state it wrote back was not the one reached from reset. A bit that the
+simulation fixes has that value at step 31 for any inputs. A bit that it leaves unknown, a data
+register or a RAM word that no reset reaches, is free in the first step of the check, which only
+adds start states.
+
+The ``init`` job proves that this is the state reached from reset. Its harness ``gfr_init_fv``
+exposes every register of two copies of ``gfr_top_fv``: one runs from reset and one is frozen at
+the planted values. A miter compares them and ignores the bits that the planted state leaves free.
+``init_state_planted`` asserts that the two agree at step 31 for any inputs, and
+``init_ports_closed`` that no port takes a transfer and no request or output beat is sent before
+initialization ends. With the comparison moved to step 30 the job fails at that step, so it does
+compare. A change in the length of initialization or of the register writes fails
+``init_state_planted``, and the 31 must then be changed in ``init.sby``, ``byte.sby`` and
+``reach_output.sby`` together, with the depth of ``init``.
+
+The byte check keeps a fault in a register, so the ``byte`` job checks only its last step
+(``skip`` in ``byte.sby``) and still sees a fault of any earlier step. This is sound because every
+harness assumption can be met in every later step: a held valid can be held, a completion or a
+credit return can be left out, and the NP credit limit can be kept. The reach job checks steps 34
+to 39 only, because it needs the output beat only once, and under its assumptions no step from 28
+to 33 reaches it.
+
+A credit return during initialization is counted, although the interface specification (Reset and
+initialization) says that credit returns are ignored until it ends. ``init_credits_ignored``
+checks from reset that the stream's credit registers stay clear until then. It fails at step 5,
+so it is listed as a known failure and runs in a job of its own, where it cannot leave the state
+check undecided.
+
+The ``init``, ``init_credits``, ``byte`` and ``reach_output`` jobs use Boolector's ``btormc``,
+which keeps the RAMs as arrays. ABC's ``bmc3`` needs the bit-level model, whose conversion alone
+took about 100 s of CPU for the whole top.
+
 Results
 -------
 
@@ -509,12 +598,39 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - 40
      - 178 s
      - Holds to depth 40
-   * - ``p1_byte_once``
-     - The symbolic byte leaves once, in its place, with its value or its error marking
+   * - ``init_state_planted``
+     - At step 31 every register holds the planted start value that the simulation fixed
      - bounded
-     - 40
-     - 178 s
-     - Holds to depth 40, reported as failed (vacuous)
+     - 32
+     - 173 s (77 s of CPU)
+     - Holds for any inputs
+   * - ``init_ports_closed``
+     - No port takes a transfer, and no request or output beat is sent, before initialization
+       ends
+     - bounded
+     - 32
+     - 173 s (77 s of CPU)
+     - Holds to depth 32, past the end of initialization at step 11
+   * - ``init_credits_ignored``
+     - A credit return before the end of initialization is not counted
+     - bounded
+     - 12
+     - 98 s (23 s of CPU)
+     - Fails at step 5, listed as a known failure
+   * - ``reach_output`` (``make formal-full``)
+     - The symbolic byte leaves on its stream, from step 31
+     - reach
+     - 36, steps 28 to 35
+     - Stopped after 35 minutes of wall time (13 minutes of CPU) in step 34
+     - Not reached at steps 28 to 33, later steps undecided
+   * - ``p1_byte_once`` (``make formal-full``)
+     - The symbolic byte leaves once, in its place, with its value or its error marking, from
+       step 31
+     - bounded
+     - 40, last step only
+     - Not run
+     - Not checked. A run to depth 34 was stopped after 6.5 minutes of CPU without a verdict, and
+       from the end of initialization a run to depth 42 was stopped after 7 minutes
    * - ``p1_read_beats_once``
      - A read's grants add up to its output beats, none goes past them, and none comes after its
        last
@@ -579,16 +695,16 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - Stopped in step 18 after 54 minutes
      - Holds to depth 18, short of the cut at step 18, so it has checked nothing
    * - ``reach_output`` (``make formal-full``)
-     - The symbolic byte leaves on its stream
+     - The symbolic byte leaves on its stream, from reset
      - reach
      - 56
-     - 1,195 s (444 s of CPU)
+     - 745 s (403 s of CPU), before the reach assumptions were added
      - Reached at step 52
    * - ``p1_byte_once`` (``make formal-full``)
-     - As above, checked past the step at which the byte first leaves
+     - As above, checked from reset past the step at which the byte first leaves
      - bounded
      - 53
-     - 2,968 s (429 s of CPU)
+     - 2,968 s (429 s of CPU), before the fault register was added
      - Holds to depth 53, past the byte's first output at step 52
 
 Faults planted in copies of the RTL were caught by the splitter checks at depth 20. A cut stage
@@ -656,13 +772,8 @@ Limits
 The top-level bounded run spends 11 cycles in initialization and needs AXI4-Lite writes to enable
 a function and a stream before the first descriptor is taken, so the first read request is sent at
 step 36. A run of the same harness that asserted that no buffer write occurs found none within 40
-steps. The top-level checks therefore see the first requests and the completions that arrive for
-them, but no completion that is written, no finished read and no freed tag or block. The reach
-job ``reach_output`` first finds the symbolic byte on the output at step 52, after about 20
-minutes, so an output beat cannot be reached within the time that ``make formal`` is given.
-``p1_byte_once`` is therefore not proved, and in ``make formal`` it is listed as a known failure.
-``make formal-full`` checks it to depth 53, one step past the first output of the byte, and
-simulation checks every byte with the testbench's scoreboard against the reference model.
+steps. The ``top`` job therefore sees the first requests and the completions that arrive for
+them, but no completion that is written, no finished read and no freed tag or block.
 
 The release sequencer proofs were run by ABC's PDR for 600 s each on the loaded machine, where the
 order proof reached frame 7 and the grant bound frame 10 without a verdict. ``make formal`` gives
@@ -741,8 +852,13 @@ the build's largest MRRS, not the function's live one, because the code that a r
 not seen at the splitter's ports. The MRRS rule for a live code is the RTL's own concern, checked
 in the splitter's unit test.
 
-The symbolic byte first leaves the top at step 52, which ``reach_output`` found in about 20
-minutes, and ``p1_byte_once`` holds to depth 53, which took 50 minutes. These runs are in ``make
-formal-full``, outside CI. In ``make formal`` the byte check still runs to depth 40 and is reported
-as vacuous. Depth 53 covers the first output beats of the followed descriptor only, with the
-completions, writes and grants that the first 52 cycles allow, so it is no proof of byte order.
+``make formal`` has no check that follows a byte to the output. ``p1_byte_once`` runs in
+``make formal-full`` only, and its line in the known failures gives the reason. From reset, the
+byte first leaves at step 52, and ``byte_deep`` held to depth 53 in 50 minutes of wall time (429 s
+of CPU) before its fault register was added. It has not been run since. From step 31 the reach
+job ruled out steps 28 to 33 in 11 minutes of CPU, and the byte check was not run to a depth that
+reaches the output. The settings in ``reach_output.sby`` (steps 34 to 39) and ``byte.sby`` (depth
+40) follow from that run and have not been run themselves. Where the byte check passes, it covers the first output beats of the followed
+descriptor only, with the completions, writes and grants that the depth allows, so it is no proof
+of byte order, and simulation checks every byte with the testbench's scoreboard against the
+reference model.
