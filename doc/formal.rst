@@ -621,7 +621,7 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - The symbolic byte leaves on its stream, from step 31
      - reach
      - 36, steps 28 to 35
-     - Stopped after 35 minutes of wall time (13 minutes of CPU) in step 34
+     - Stopped after 57 minutes of wall time (29 minutes of CPU), 19 of them in step 34
      - Not reached at steps 28 to 33, later steps undecided
    * - ``p1_byte_once`` (``make formal-full``)
      - The symbolic byte leaves once, in its place, with its value or its error marking, from
@@ -855,10 +855,11 @@ in the splitter's unit test.
 ``make formal`` has no check that follows a byte to the output. ``p1_byte_once`` runs in
 ``make formal-full`` only, and its line in the known failures gives the reason. From reset, the
 byte first leaves at step 52, and ``byte_deep`` held to depth 53 in 50 minutes of wall time (429 s
-of CPU) before its fault register was added. It has not been run since. From step 31 the reach
-job ruled out steps 28 to 33 in 11 minutes of CPU, and the byte check was not run to a depth that
-reaches the output. The settings in ``reach_output.sby`` (steps 34 to 39) and ``byte.sby`` (depth
-40) follow from that run and have not been run themselves. Where the byte check passes, it covers the first output beats of the followed
+of CPU) before its fault register was added. It has not been run since. From step 31 the reach job
+ruled out steps 28 to 33 in 10.5 minutes of CPU and did not decide step 34 in another 19, and the
+byte check was not run to a depth that reaches the output. The settings in ``reach_output.sby``
+(steps 34 to 39) and ``byte.sby`` (depth 40) follow from that run and have not been run
+themselves. Where the byte check passes, it covers the first output beats of the followed
 descriptor only, with the completions, writes and grants that the depth allows, so it is no proof
 of byte order, and simulation checks every byte with the testbench's scoreboard against the
 reference model.
