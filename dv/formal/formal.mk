@@ -41,11 +41,14 @@ $(eval $(call formal_job,space,k-induction,$(shell sed -n 's/^depth //p' $(FORMA
 $(eval $(call formal_job,ready,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/ready.sby), \
   p3_cpl_ready_kept ready_units_done))
 
-# The release order is proved by PDR, which has not converged within 600 s, so make formal gives
-# it a shorter limit. The grant bound is checked to a fixed depth instead.
-FORMAL_RELEASE_TIMEOUT ?= 240
-$(eval $(call formal_job,release_order,pdr,unbounded, \
-  p1_read_beats_once p1_read_order,$(FORMAL_RELEASE_TIMEOUT)))
+# The release order is proved by induction over a shadow of the stream lists, whose ties to the
+# list registers, the link RAM and the fetch pipeline are proved in the same job. The grant bound
+# is checked to a fixed depth instead.
+FORMAL_RELEASE_ORDER := p1_read_beats_once p1_read_order release_list_counted release_list_window \
+  release_list_fetch release_list_links release_list_tail release_list_apart release_list_append \
+  release_list_pop release_turn_onehot release_track_first release_track_second release_track_order
+$(eval $(call formal_job,release_order,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/release_order.sby), \
+  $(FORMAL_RELEASE_ORDER)))
 $(eval $(call formal_job,release_wait,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/release_wait.sby), \
   p5_head_grant_bound))
 

@@ -186,4 +186,264 @@ module gfr_release_fv
       .stream_closing   ()
   );
 
+`ifdef GFR_RELEASE_ORDER
+  // Shadow of every stream list in append order, moved by the list's own registered grant
+  localparam int unsigned WINDOW = 4;
+  localparam int unsigned INDEX_W = 2;
+  localparam int unsigned SLOTS = CFG.tags;
+  localparam int unsigned COUNT_W = SLOT_W + 1;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]      slot;
+    logic [OUT_BEATS_W-1:0] beats;
+    logic [FUNC_W-1:0]      func;
+    logic                   flush;
+  } link_t;
+
+  logic [STREAMS-1:0][SLOTS-1:0][SLOT_W-1:0]      shadow_slot;
+  logic [STREAMS-1:0][SLOTS-1:0][OUT_BEATS_W-1:0] shadow_beats;
+  logic [STREAMS-1:0][COUNT_W-1:0]                shadow_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_slot  <= '0;
+      shadow_beats <= '0;
+      shadow_count <= '0;
+    end else begin
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        logic [SLOTS-1:0][SLOT_W-1:0]      slots;
+        logic [SLOTS-1:0][OUT_BEATS_W-1:0] beats;
+        logic [COUNT_W-1:0]                count;
+        slots = shadow_slot[s];
+        beats = shadow_beats[s];
+        count = shadow_count[s];
+
+        // Take granted beats and drop a read that left
+        if (u_seq.u_list.pop_q_hit[s]) begin
+          beats[0] = u_seq.u_list.pop_q_left;
+        end
+        if (u_seq.u_list.pop_q_leave[s]) begin
+          for (int unsigned j = 0; j + 1 < SLOTS; j++) begin
+            slots[j] = slots[j+1];
+            beats[j] = beats[j+1];
+          end
+          count = count - COUNT_W'(1);
+        end
+
+        // Append behind the tail
+        if (u_seq.u_list.append && (u_seq.u_list.append_stream == STREAM_W'(s))) begin
+          for (int unsigned j = 0; j < SLOTS; j++) begin
+            if (count == COUNT_W'(j)) begin
+              slots[j] = u_seq.u_list.append_slot;
+              beats[j] = u_seq.u_list.append_link.beats;
+            end
+          end
+          count = count + COUNT_W'(1);
+        end
+
+        // Drop the list of a function under reset
+        if (u_seq.kill[s]) begin
+          count = '0;
+        end
+        shadow_slot[s]  <= slots;
+        shadow_beats[s] <= beats;
+        shadow_count[s] <= count;
+      end
+    end
+  end
+
+  // Find a tracked read in the lists, as appended or pending its append
+  typedef struct packed {
+    logic                   open;
+    logic [COUNT_W-1:0]     place;
+    logic [OUT_BEATS_W-1:0] beats;
+  } found_t;
+
+  function automatic found_t find_read(input logic [SLOT_W-1:0] slot,
+                                       input logic [STREAM_W-1:0] stream);
+    found_t found;
+    found = '0;
+    for (int unsigned j = 0; j < SLOTS; j++) begin
+      if ((COUNT_W'(j) < shadow_count[stream]) && (shadow_slot[stream][j] == slot)) begin
+        found.open  = !((j == 0) && u_seq.u_list.pop_q_leave[stream]);
+        found.place = COUNT_W'(j);
+        found.beats = ((j == 0) && u_seq.u_list.pop_q_hit[stream]) ? u_seq.u_list.pop_q_left :
+            shadow_beats[stream][j];
+      end
+    end
+    if (u_seq.u_list.append && (u_seq.u_list.append_stream == stream) &&
+        (u_seq.u_list.append_slot == slot)) begin
+      found.open  = 1'b1;
+      found.place = shadow_count[stream];
+      found.beats = u_seq.u_list.append_link.beats;
+    end
+    return found;
+  endfunction
+
+  // Tie the list registers, the link RAM and the fetch pipeline to the shadow
+  logic [STREAMS-1:0] list_counted;
+  logic [STREAMS-1:0] list_window;
+  logic [STREAMS-1:0] list_fetch;
+  logic [STREAMS-1:0] list_links;
+  logic [STREAMS-1:0] list_tail;
+  logic [STREAMS-1:0] list_apart;
+  logic               list_append;
+  logic               list_pop;
+  logic               turn_onehot;
+  found_t             first_found;
+  found_t             second_found;
+  logic               track_first_kept;
+  logic               track_second_kept;
+  logic               track_order_kept;
+
+  always_comb begin
+    list_append = !u_seq.u_list.append ||
+        ((u_seq.u_list.append_link.slot == u_seq.u_list.append_slot) &&
+         u_seq.u_release_props.live[u_seq.u_list.append_slot] &&
+         (u_seq.u_release_props.slot_stream[u_seq.u_list.append_slot] ==
+          u_seq.u_list.append_stream) &&
+         !u_seq.u_release_props.last_granted[u_seq.u_list.append_slot]);
+    list_pop = (u_seq.u_list.pop_q_hit == (u_seq.u_list.pop_q_valid ?
+        (STREAMS'(1) << u_seq.u_list.pop_q_stream) : '0)) &&
+        (u_seq.u_list.pop_q_leave == (u_seq.u_list.pop_q_last ? u_seq.u_list.pop_q_hit : '0));
+    turn_onehot = (!u_seq.cur_valid ||
+        (u_seq.cur_onehot == (STREAMS'(1) << u_seq.cur_stream))) &&
+        (!u_seq.cand_valid || (u_seq.cand_onehot == (STREAMS'(1) << u_seq.cand_stream)));
+
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      logic [COUNT_W-1:0] count;
+      logic [INDEX_W-1:0] head;
+      logic [2:0]         held;
+      logic [COUNT_W-1:0] behind;
+      logic               wait_here;
+      logic               ret_here;
+      logic [INDEX_W-1:0] ret_place;
+      count = shadow_count[s];
+      head = u_seq.u_list.head_index[s];
+      held = u_seq.u_list.held[s];
+      behind = u_seq.u_list.behind[s];
+      wait_here = u_seq.u_list.fetch_wait_valid &&
+          (u_seq.u_list.fetch_wait_stream == STREAM_W'(s));
+      ret_here = u_seq.u_list.fetch_ret_valid && (u_seq.u_list.fetch_ret_stream == STREAM_W'(s));
+      ret_place = u_seq.u_list.fetch_ret_index - head;
+
+      // Count the window and the reads behind it
+      list_counted[s] = (32'(held) + 32'(behind) == 32'(count)) && (32'(held) <= WINDOW) &&
+          ((behind == '0) || (32'(held) == WINDOW)) && (32'(count) <= SLOTS) &&
+          (!u_seq.u_list.pop_q_hit[s] || (count != '0));
+
+      // Hold the first reads in the window, apart from those on their way from the RAM
+      list_window[s] = 1'b1;
+      for (int unsigned j = 0; j < WINDOW; j++) begin
+        logic [INDEX_W-1:0] index;
+        logic               fetching;
+        index = head + INDEX_W'(j);
+        fetching = (wait_here && (u_seq.u_list.fetch_wait_index == index)) ||
+            (ret_here && (u_seq.u_list.fetch_ret_index == index));
+        if (j < 32'(held)) begin
+          if (u_seq.u_list.filled[s][index] == fetching) begin
+            list_window[s] = 1'b0;
+          end
+          if (u_seq.u_list.filled[s][index] &&
+              ((u_seq.u_list.ring[s][index].slot != shadow_slot[s][j]) ||
+               (u_seq.u_list.ring[s][index].beats != shadow_beats[s][j]))) begin
+            list_window[s] = 1'b0;
+          end
+        end else if (u_seq.u_list.filled[s][index]) begin
+          list_window[s] = 1'b0;
+        end
+      end
+
+      // Fetch a read into the last window place, and land it before it reaches the head
+      list_fetch[s] = 1'b1;
+      if (wait_here) begin
+        list_fetch[s] = (u_seq.u_list.fetch_wait_index == head + INDEX_W'(3)) &&
+            (32'(held) == WINDOW) &&
+            (link_t'(u_seq.u_list.link_rdata).slot == shadow_slot[s][3]) &&
+            (link_t'(u_seq.u_list.link_rdata).beats == shadow_beats[s][3]);
+      end
+      if (ret_here) begin
+        list_fetch[s] = list_fetch[s] && ((ret_place == INDEX_W'(2)) ||
+            (ret_place == INDEX_W'(3))) && (3'(ret_place) < held) &&
+            (u_seq.u_list.fetch_ret.slot == shadow_slot[s][ret_place]) &&
+            (u_seq.u_list.fetch_ret.beats == shadow_beats[s][ret_place]) &&
+            !(wait_here && (ret_place == INDEX_W'(3)));
+      end
+
+      // Link every read behind the window from the read two places ahead of it
+      list_links[s] = 1'b1;
+      for (int unsigned j = WINDOW; j < SLOTS; j++) begin
+        link_t word;
+        word = link_t'(u_seq.u_list.u_link_ram.g_flops.words[shadow_slot[s][j-2]]);
+        if ((COUNT_W'(j) < count) &&
+            ((word.slot != shadow_slot[s][j]) || (word.beats != shadow_beats[s][j]))) begin
+          list_links[s] = 1'b0;
+        end
+      end
+
+      // Keep the tail and the read before it
+      list_tail[s] = 1'b1;
+      for (int unsigned j = 0; j < SLOTS; j++) begin
+        if ((count == COUNT_W'(j + 1)) && (u_seq.u_list.tail[s] != shadow_slot[s][j])) begin
+          list_tail[s] = 1'b0;
+        end
+        if ((count == COUNT_W'(j + 2)) && (u_seq.u_list.tail_before[s] != shadow_slot[s][j])) begin
+          list_tail[s] = 1'b0;
+        end
+      end
+
+      // List every read once, on its own stream, and not yet granted to its end
+      list_apart[s] = 1'b1;
+      for (int unsigned j = 0; j < SLOTS; j++) begin
+        logic [SLOT_W-1:0] slot;
+        slot = shadow_slot[s][j];
+        if (COUNT_W'(j) < count) begin
+          if (!u_seq.u_release_props.live[slot] ||
+              (u_seq.u_release_props.slot_stream[slot] != STREAM_W'(s)) ||
+              (u_seq.u_release_props.last_granted[slot] &&
+               !((j == 0) && u_seq.u_list.pop_q_leave[s]))) begin
+            list_apart[s] = 1'b0;
+          end
+          if (u_seq.u_list.append && (u_seq.u_list.append_slot == slot)) begin
+            list_apart[s] = 1'b0;
+          end
+          for (int unsigned other = 0; other < j; other++) begin
+            if (shadow_slot[s][other] == slot) begin
+              list_apart[s] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    // Place the tracked reads in their stream's list
+    first_found = find_read(u_seq.u_release_props.track_first, u_seq.u_release_props.track_stream);
+    second_found = find_read(u_seq.u_release_props.track_second,
+                             u_seq.u_release_props.track_stream);
+    track_first_kept = (u_seq.u_release_props.first_open == first_found.open) &&
+        (!first_found.open || (u_seq.u_release_props.first_left == first_found.beats));
+    track_second_kept = !u_seq.u_release_props.second_open ||
+        (second_found.open && (u_seq.u_release_props.second_left == second_found.beats));
+    track_order_kept = !(u_seq.u_release_props.first_open && u_seq.u_release_props.second_open) ||
+        (first_found.place < second_found.place);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      release_list_counted : assert (list_counted == '1);
+      release_list_window : assert (list_window == '1);
+      release_list_fetch : assert (list_fetch == '1);
+      release_list_links : assert (list_links == '1);
+      release_list_tail : assert (list_tail == '1);
+      release_list_apart : assert (list_apart == '1);
+      release_list_append : assert (list_append);
+      release_list_pop : assert (list_pop);
+      release_turn_onehot : assert (turn_onehot);
+      release_track_first : assert (track_first_kept);
+      release_track_second : assert (track_second_kept);
+      release_track_order : assert (track_order_kept);
+    end
+  end
+`endif
+
 endmodule

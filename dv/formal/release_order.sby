@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 1
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -DGFR_RELEASE_UNIT -DGFR_RELEASE_ORDER --top gfr_release_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_pool_props.sv gfr_bank_props.sv gfr_release_props.sv gfr_top_props.sv gfr_tag_props.sv gfr_space_props.sv gfr_split_props.sv gfr_binds.sv gfr_release_fv.sv
