@@ -49,6 +49,13 @@ FORMAL_RELEASE_ORDER := p1_read_beats_once p1_read_order release_list_counted re
   release_list_pop release_turn_onehot release_track_first release_track_second release_track_order
 $(eval $(call formal_job,release_order,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/release_order.sby), \
   $(FORMAL_RELEASE_ORDER)))
+# The egress is proved by induction over its grant intake, job queue, token stages and output
+# queue, against the beats that every stream is owed
+FORMAL_EGRESS := p1_eg_beat_granted p1_eg_grant_framed eg_info_kept_a eg_reads_kept_a \
+  eg_ends_kept_a eg_jobs_kept_a eg_lookup_kept_a eg_next_kept_a eg_out_counted_a \
+  eg_owed_counted_a eg_follow_placed_a
+$(eval $(call formal_job,egress,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/egress.sby), \
+  $(FORMAL_EGRESS)))
 $(eval $(call formal_job,release_wait,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/release_wait.sby), \
   p5_head_grant_bound))
 

@@ -173,3 +173,33 @@ bind gfr_req_splitter gfr_split_props #(
     .slot_free_slot (slot_free.slot)
 );
 `endif
+
+// Only the egress proof reads the egress properties, which keeps them out of the other proofs
+`ifdef FORMAL
+`ifdef GFR_EGRESS_UNIT
+`define GFR_BIND_EGRESS
+`endif
+`else
+`define GFR_BIND_EGRESS
+`endif
+
+`ifdef GFR_BIND_EGRESS
+bind gfr_egress gfr_egress_props #(
+    .STREAMS   (CFG.streams),
+    .SLOTS     (CFG.tags),
+    .DATA_BYTES(CFG.data_bytes)
+) u_egress_props (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .issue_valid  (issue_valid),
+    .issue        (issue),
+    .grant_valid  (grant_valid),
+    .grant_ready  (grant_ready),
+    .grant        (grant),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tkeep (m_axis_tkeep),
+    .m_axis_tdest (m_axis_tdest)
+);
+`endif
