@@ -74,9 +74,11 @@ module gfr_release_fv
     if (!first) begin
       stream_func_stable : assume (stream_func == stream_func_held);
     end
+`ifndef GFR_RELEASE_ORDER
     for (int unsigned f = 0; f < FUNCS; f++) begin
       assume (32'(func_weight[f]) <= WEIGHT_MAX);
     end
+`endif
   end
 
   // Keep reads short and the consumer buffer small, which bounds every count of the proof
@@ -97,6 +99,8 @@ module gfr_release_fv
     end
   end
 
+  // The order proof takes reads, weights and credit counts of any size
+`ifndef GFR_RELEASE_ORDER
   always_comb begin
     if (issue_valid) begin
       assume (32'(issue_beats) <= BEATS_MAX);
@@ -107,6 +111,7 @@ module gfr_release_fv
            32'(credit_pending_count) : 0) <= CREDIT_MAX);
     end
   end
+`endif
 
   // Build the port structures
   gfr_func_cfg_t   [  FUNCS-1:0] func_cfg;
