@@ -300,6 +300,7 @@ module gfr_release_fv
   logic               track_first_kept;
   logic               track_second_kept;
   logic               track_order_kept;
+  logic               queue_placed;
 
   always_comb begin
     list_append = !u_seq.u_list.append ||
@@ -425,6 +426,14 @@ module gfr_release_fv
     first_found = find_read(u_seq.u_release_props.track_first, u_seq.u_release_props.track_stream);
     second_found = find_read(u_seq.u_release_props.track_second,
                              u_seq.u_release_props.track_stream);
+    queue_placed = (32'(u_seq.u_release_props.queued) ==
+        32'(u_seq.grant_valid) + 32'(u_seq.spare_valid)) &&
+        (!u_seq.spare_valid || u_seq.grant_valid) &&
+        (!u_seq.u_release_props.queue_following ||
+         ((u_seq.u_release_props.queue_ahead == 2'd0) ? (u_seq.grant_valid &&
+          (u_seq.grant == u_seq.u_release_props.queue_grant)) :
+          ((u_seq.u_release_props.queue_ahead == 2'd1) && u_seq.spare_valid &&
+           (u_seq.spare == u_seq.u_release_props.queue_grant))));
     track_first_kept = (u_seq.u_release_props.first_open == first_found.open) &&
         (!first_found.open || (u_seq.u_release_props.first_left == first_found.beats));
     track_second_kept = !u_seq.u_release_props.second_open ||
@@ -447,6 +456,7 @@ module gfr_release_fv
       release_track_first : assert (track_first_kept);
       release_track_second : assert (track_second_kept);
       release_track_order : assert (track_order_kept);
+      release_queue_placed : assert (queue_placed);
     end
   end
 `endif

@@ -239,6 +239,48 @@ module gfr_release_props
     read_order = !(pushed_second && second_open && first_open);
   end
 
+  // Follow one grant through the two-entry output queue, with the grants queued ahead of it. The
+  // proof picks freely, and simulation follows every grant in turn.
+  logic       queue_pick;
+  logic [1:0] queued;
+  logic       queue_pop;
+  logic       queue_following;
+  logic [1:0] queue_ahead;
+  gfr_grant_t queue_grant;
+  logic       queue_kept;
+
+`ifndef FORMAL
+  assign queue_pick = 1'b1;
+`endif
+
+  assign queue_pop = grant_valid && grant_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued          <= '0;
+      queue_following <= 1'b0;
+      queue_ahead     <= '0;
+      queue_grant     <= '0;
+    end else begin
+      queued <= queued + 2'(grant_fire) - 2'(queue_pop);
+      if (queue_following && queue_pop) begin
+        if (queue_ahead == '0) begin
+          queue_following <= 1'b0;
+        end else begin
+          queue_ahead <= queue_ahead - 2'd1;
+        end
+      end
+      if (!queue_following && grant_fire && queue_pick) begin
+        queue_following <= 1'b1;
+        queue_ahead     <= queued - 2'(queue_pop);
+        queue_grant     <= grant_new;
+      end
+    end
+  end
+
+  assign queue_kept = !(queue_following && queue_pop && (queue_ahead == '0)) ||
+      (grant == queue_grant);
+
   // Count the cycles that a done head with credit, on a live function, waits at an egress that
   // takes grants
   logic [STREAMS-1:0][5:0] waited;
@@ -305,6 +347,7 @@ module gfr_release_props
 `ifndef GFR_RELEASE_WAIT
       p1_read_beats_once : assert (beats_once);
       p1_read_order : assert (read_order);
+      p1_grant_queue_order : assert (queue_kept);
 `endif
 `ifndef GFR_RELEASE_ORDER
       p5_head_grant_bound : assert (grant_in_time);
@@ -350,6 +393,10 @@ module gfr_release_props
   p1_read_order :
   assert property (@(posedge clk) disable iff (!rst_n) read_order)
   else $error("read of stream %0d granted before the read ahead of it", track_stream);
+
+  p1_grant_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_kept)
+  else $error("grant left the output queue out of push order or changed");
 
   p5_head_grant_bound :
   assert property (@(posedge clk) disable iff (!rst_n) grant_in_time)
