@@ -79,12 +79,23 @@ module gfr_egress_props
   assign grant_take = grant_valid && grant_ready;
   assign beat_out   = m_axis_tvalid && m_axis_tready;
 
-  // Pick a grant to follow. The proof picks freely, and simulation follows every grant of
-  // the stream in turn.
-  logic track_pick;
+  // Framing that a grant's last beat must carry
+  logic              grant_ends;
+  logic [KEEP_W-1:0] grant_bytes;
 
-`ifndef FORMAL
-  assign track_pick = 1'b1;
+  assign grant_ends = grant.close || (grant.read_last && slot_desc_last[grant.slot[SLOT_W-1:0]]);
+  assign grant_bytes = grant.close ? '0 :
+      grant_ends ? slot_final[grant.slot[SLOT_W-1:0]] : KEEP_W'(DATA_BYTES);
+
+  // Pick a grant to follow. The proof picks freely, and simulation follows every grant.
+`ifdef FORMAL
+  logic track_pick;
+`else
+  typedef struct {
+    logic [OWED_W-1:0] left;
+    logic              last;
+    logic [KEEP_W-1:0] bytes;
+  } due_t;
 `endif
 
   logic [TRACKS-1:0] granted_ok;
@@ -95,6 +106,7 @@ module gfr_egress_props
     logic [  OWED_W-1:0] owed;
     logic                taking;
     logic                sending;
+`ifdef FORMAL
     logic                following;
     logic [  OWED_W-1:0] ahead;
     logic [  OWED_W-1:0] span;
@@ -102,6 +114,7 @@ module gfr_egress_props
     logic                want_last;
     logic [  KEEP_W-1:0] want_bytes;
     logic [  OWED_W-1:0] place;
+`endif
 
 `ifdef FORMAL
     // Symbolic stream, chosen freely and held
@@ -124,6 +137,7 @@ module gfr_egress_props
       end
     end
 
+`ifdef FORMAL
     // Follow one grant from its take to its last beat, with the beats owed ahead of it
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -145,15 +159,8 @@ module gfr_egress_props
           ahead     <= owed - OWED_W'(sending);
           span      <= OWED_W'(grant.beats);
           sent      <= '0;
-          want_last <= grant.close ||
-              (grant.read_last && slot_desc_last[grant.slot[SLOT_W-1:0]]);
-          if (grant.close) begin
-            want_bytes <= '0;
-          end else if (grant.read_last && slot_desc_last[grant.slot[SLOT_W-1:0]]) begin
-            want_bytes <= slot_final[grant.slot[SLOT_W-1:0]];
-          end else begin
-            want_bytes <= KEEP_W'(DATA_BYTES);
-          end
+          want_last  <= grant_ends;
+          want_bytes <= grant_bytes;
         end
       end
     end
@@ -173,6 +180,40 @@ module gfr_egress_props
         end
       end
     end
+`else
+    // Queue every grant's beats and framing, and check each beat against the oldest
+    due_t due[$];
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        due.delete();
+      end else begin
+        if (sending && (due.size() != 0)) begin
+          if (due[0].left == OWED_W'(1)) begin
+            void'(due.pop_front());
+          end else begin
+            due[0].left = due[0].left - OWED_W'(1);
+          end
+        end
+        if (taking && (grant.beats != '0)) begin
+          due.push_back('{left: OWED_W'(grant.beats), last: grant_ends, bytes: grant_bytes});
+        end
+      end
+    end
+
+    always_comb begin
+      granted_ok[t] = !sending || ((owed != '0) && (due.size() != 0));
+      framed_ok[t]  = 1'b1;
+      if (sending && (due.size() != 0)) begin
+        if (due[0].left == OWED_W'(1)) begin
+          framed_ok[t] = (m_axis_tlast == due[0].last) &&
+              (m_axis_tkeep == keep_mask(due[0].bytes));
+        end else begin
+          framed_ok[t] = !m_axis_tlast && (m_axis_tkeep == '1);
+        end
+      end
+    end
+`endif
   end
 
 `ifdef FORMAL
