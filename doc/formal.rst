@@ -42,7 +42,8 @@ fails the test.
      - ``p3_bank_no_overflow``, ``p3_bank_bound``, ``p3_bank_writer_rate``
    * - ``gfr_release_props``
      - ``gfr_release_seq``
-     - ``p1_read_beats_once``, ``p1_read_order``, ``p5_head_grant_bound``, and the neighbour
+     - ``p1_read_beats_once``, ``p1_read_order``, ``p1_grant_queue_order``,
+       ``p5_head_grant_bound``, and the neighbour
        protocol ``p5_release_issue_free``, ``p5_release_zero_first``, ``p5_release_done_live``,
        ``p5_release_early_live``, ``p5_release_eg_done_last``, ``p5_release_credit_room``,
        ``p5_release_reset_quiesced``
@@ -58,6 +59,9 @@ fails the test.
    * - ``gfr_top_props``
      - ``gfr_top``
      - ``p3_cpl_ready_held``, ``p1_beat_framed``
+   * - ``gfr_egress_props``
+     - ``gfr_egress``, in simulation and in the ``egress`` job only
+     - ``p1_eg_beat_granted``, ``p1_eg_grant_framed``
    * - ``gfr_split_props``
      - ``gfr_req_splitter``
      - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_address``, ``p1_cut_framed``,
@@ -108,9 +112,14 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - smtbmc with Yices
      - k-induction, depth 4
    * - ``release_order``
-     - ``gfr_release_fv``, one ``gfr_release_seq`` of the formal build with its list store
-     - ABC ``pdr``
-     - unbounded, stopped after 240 s
+     - ``gfr_release_fv``, one ``gfr_release_seq`` of the formal build with its list store, and
+       a shadow of every stream list
+     - smtbmc with Bitwuzla
+     - k-induction, depth 1
+   * - ``egress``
+     - ``gfr_egress_fv``, one ``gfr_egress`` of the formal build
+     - smtbmc with Bitwuzla
+     - k-induction, depth 1
    * - ``release_wait``
      - ``gfr_release_fv``
      - ABC ``bmc3``
@@ -174,6 +183,78 @@ pushed to the output queue for either read must lie within the beats that the re
 must carry ``read_last`` exactly when it takes the last of them. A grant for the first slot is
 allowed only while the read is open, so no read is granted after its last beat, and no grant for
 the second read may come while the first is open. A function reset of the stream ends both reads.
+A third check follows one grant, chosen freely as it is pushed, through the two-entry output
+queue. It must leave the port unchanged after exactly the grants queued ahead of it
+(``p1_grant_queue_order``).
+
+The order proof closes by induction in one step with the help of a shadow list. For every stream
+the harness keeps the slots and remaining beats of its reads in append order, moved by the list's
+own registered append, its registered grant and its function reset. The following invariants,
+proved in the same job, tie the sequencer's state to the shadow:
+
+* The window count plus the reads held in the link RAM equals the shadow's length, the window holds
+  at most four reads, and reads sit in the RAM only behind a full window
+  (``release_list_counted``).
+* The window places from the head hold the shadow's first reads, slot and beats, except a place
+  whose read is on its way from the RAM, and no place past the count is filled
+  (``release_list_window``).
+* A read in the fetch pipeline is the shadow's read at the place that it will land in, which is the
+  fourth place while the RAM is read and the third or the fourth when it returns
+  (``release_list_fetch``).
+* The link RAM word of every read two places ahead of a read behind the window holds that read's
+  slot and beats (``release_list_links``), and the tail registers hold the shadow's last two
+  slots (``release_list_tail``).
+* Every listed read is on one stream, once, is live in the property module's view and has not had
+  its last grant, and the registered append names a live slot that is in no list
+  (``release_list_apart``, ``release_list_append``).
+* The registered grant names one stream, the current stream and the candidate are one-hot
+  (``release_list_pop``, ``release_turn_onehot``).
+* The first followed read is open exactly when it is listed on the followed stream or about to be
+  appended there, with the beats that the property module counts. The second one is listed while
+  open, with its beats, and behind the first while both are open (``release_track_first``,
+  ``release_track_second``, ``release_track_order``).
+* The property module's queue count matches the output register and the spare, and the followed
+  grant sits in the one that its place gives (``release_queue_placed``).
+
+The order proof leaves the function weights, the beats of a read and the credit counts free. Only
+the grant bound limits them.
+
+The egress proof takes one ``gfr_egress`` with every input free under the rules in `Assumptions`_.
+The property module counts, for every stream, the beats granted and not yet sent. A beat may
+leave on a stream only while that count is not zero (``p1_eg_beat_granted``). It also follows one
+grant on a symbolic stream, chosen freely when it is taken. At the take it records the beats owed
+ahead of the grant, the grant's beats, and the framing that its read gives: the last beat of the
+last grant of a descriptor's last read carries TLAST and the descriptor's remaining bytes
+(counted from lane 0 of the output, from the read's place in the descriptor), a null beat carries
+TLAST and no bytes, and every other beat is full with no TLAST. The grant's beats must then be the
+next beats on its stream after those owed ahead of it, and each must be framed as recorded
+(``p1_eg_grant_framed``). A beat that leaves early or late, a beat too many or too few in any
+earlier grant of the stream, or a framing error moves a TLAST or a partial TKEEP off its place,
+and the check fails. The bytes in a beat are not followed. In simulation the property module
+keeps the beats and framing of every grant of every stream in a queue and checks each beat
+against the oldest.
+
+The egress proof closes by induction in one step with the following invariants, proved in the
+same job:
+
+* The stored facts of every live read have the shape that the splitter gives them, and agree with
+  the release sequencer's output beats and the property module's record (``eg_info_kept_a``).
+* An open read in the harness is live and granted and has beats left (``eg_reads_kept_a``).
+* Every read ends once, after its last grant, and no job of it follows its end in the grant
+  lookup, the job queue, the token register, the release stage or ``eg_done``
+  (``eg_ends_kept_a``).
+* Every job in the queue matches the stored facts of its read, with its first and end host beats
+  inside the read, and the head's sequencer position inside its job (``eg_jobs_kept_a``).
+* The grant lookup holds a taken grant of a live read whose stored facts were read, with the beats
+  that the harness left it, and each stream's next host beat is where the beats granted so far
+  leave it (``eg_lookup_kept_a``, ``eg_next_kept_a``).
+* The beats between the sequencer and the port match ``pending_out``, stay within the output queue
+  and register, and the data and sideband queues move together (``eg_out_counted_a``).
+* The followed stream's beats in the output register, the output queue, the mixed-beat and mix
+  registers, the token register, the job queue (counted from each job's position) and the grant
+  lookup add up to the count that the property module keeps (``eg_owed_counted_a``), and the
+  followed grant sits after exactly the beats owed ahead of it, framed as recorded, wherever its
+  beats are (``eg_follow_placed_a``).
 
 The grant bound counts, for every stream, the cycles in which its head read is done, its credit
 count is not zero, its function is not quiesced and ``grant_ready`` is asserted, and resets the
@@ -252,12 +333,14 @@ is split into five links, each checked on the unit that owns it.
      - Proved for the banks. The writer's mapping is not proved
    * - The reads of a stream are granted in issue order, and each beat once
      - Release sequencer
-     - ``p1_read_order``, ``p1_read_beats_once``
-     - Undecided
+     - ``p1_read_order``, ``p1_read_beats_once``, ``p1_grant_queue_order``
+     - Proved
    * - Bytes leave in grant order, each once, with TKEEP and TLAST framing them
      - Egress
-     - ``p1_beat_framed``
-     - Bounded at the top only
+     - ``p1_eg_beat_granted``, ``p1_eg_grant_framed``, ``p1_beat_framed``
+     - Proved for the beats of each grant, their place on the stream and their framing
+       (``p1_eg_*``). The bytes in a beat are not proved, and ``p1_beat_framed`` is bounded at the
+       top
 
 The links compose as follows. Take byte k of descriptor d on stream s. The splitter's properties
 place it in exactly one read r of d, at offset k minus the bytes of the earlier reads of d, and
@@ -265,11 +348,13 @@ issue r after every read of earlier descriptors of s and before every read of la
 reissue of r asks for the same bytes. The completer returns the byte in a completion for r's tag,
 the checker accepts it only inside r, and the reservation properties give it a place in a block
 that r owns. If the writer puts it there exactly once and no write is lost, the byte sits at r's
-offset when r is done. If the release sequencer grants r's beats once each, in issue order, and the
-egress sends the granted beats in grant order, the byte leaves once, at its place in the stream.
-Every link is needed, so the invariant holds only when all five are proved. Today the chain is
-broken at the writer's mapping, the release sequencer and the egress, and only the bounded
-top-level check ``p1_byte_once`` follows a byte through all of them.
+offset when r is done. The release sequencer grants r's beats once each, in issue order, and the
+egress sends exactly the granted beats of each grant, after those of earlier grants on the
+stream and framed by r's place in d. If the egress also puts the byte into its beat and lane, the
+byte leaves once, at its place in the stream. Every link is needed, so the invariant holds only
+when all five are proved. Today the chain is broken at the writer's mapping and at the egress's
+placement of bytes within its beats. Only the bounded top-level check ``p1_byte_once`` follows a byte
+through all of them.
 
 The splitter harness ``gfr_split_fv`` leaves every input of one ``gfr_req_splitter`` free, apart
 from the rules below. The reach job ``reach_cut`` shows that a descriptor of two reads is cut and
@@ -338,10 +423,36 @@ the neighbour is present: in the top-level check and in simulation.
        only while quiesced.
      - ``p5_release_*`` in the second simulator's top-level builds and in the ``top`` job
    * - ``release_order``, ``release_wait``
-     - The stream to function map is held and a read carries its stream's function, every function
-       weight is 0 or 1, a read has at most 3 output beats, and the consumer holds at most 7
-       credits per stream
+     - The stream to function map is held and a read carries its stream's function
+     - Not asserted
+   * - ``release_wait``
+     - Every function weight is 0 or 1, a read has at most 3 output beats, and the consumer holds
+       at most 7 credits per stream
      - Not asserted. These bound the state of the proof and are limits of it.
+   * - ``egress``
+     - A read is issued on a slot only when the egress has finished with the slot's last read
+       (``eg_done``). Its stored facts have the splitter's shape: 1 to 512 bytes, a first host
+       lane equal to the descriptor offset for a descriptor's first read and 0 for the others, an
+       end on a whole bus beat unless it is the descriptor's last read, host beats as its bytes
+       span them, and output beats as the list counts them. A done names a live slot once, after
+       its issue
+     - The host beats by ``p3_reserve_beats`` in the ``split`` job, bounded. The output beats by
+       the release list's own assertion in simulation. The first lane and the whole-beat end
+       follow from the MRRS-aligned cuts and are not asserted. The done by
+       ``p5_release_done_live``
+   * - ``egress``
+     - A grant is held until taken. A grant of a read names a live, done slot of its stream. The
+       first grant of a read carries ``read_first`` and comes only when the stream has no read
+       open. Later grants name the open read. Each grant is at most the beats the read has left,
+       not zero unless the read has no output beats, and carries ``read_last`` exactly when it
+       takes the last of them. A null beat is a grant of one beat with neither flag, and drops
+       the stream's open read
+     - ``p1_read_beats_once``, ``p1_read_order`` and ``p1_grant_queue_order`` in the
+       ``release_order`` job. The handshake, done reads and one-beat null beats by the
+       sequencer's and the intake's own assertions in simulation
+   * - ``egress``
+     - A bank grants a read exactly when it is asked and not busy
+     - The banks' and the egress's own assertions in simulation
    * - ``tags``
      - The table's release and function free are the manager's, one cycle later, and the manager's
        quarantine and quarantine end are the table's, one cycle later. A tag is quarantined only
@@ -407,7 +518,7 @@ time and 591 s of CPU and ended with 33 checks passed and 5 failed: the three kn
 of 480 s under that load. Run alone, ``tags`` took 228 s (140 s of CPU) and passed. Four jobs at
 once should finish within the 6 minutes that CI gives on 8 cores and the 12 minutes on 2 cores,
 since the CPU times add up to about 600 s, but no run on an idle machine was made. The pool,
-bank, tag, space and ready proofs are full proofs. "Holds to depth N" means that no counterexample
+bank, tag, space, ready, release order and egress proofs are full proofs. "Holds to depth N" means that no counterexample
 exists within N cycles of reset under the assumptions above, and nothing beyond.
 
 .. list-table::
@@ -518,16 +629,50 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
    * - ``p1_read_beats_once``
      - A read's grants add up to its output beats, none goes past them, and none comes after its
        last
-     - PDR, and bounded as a separate run
-     - 9 (bounded run)
-     - 240 s (PDR), 133 s (bounded run to depth 9)
-     - Undecided by PDR, reported as failed. Holds to depth 9
+     - k-induction
+     - 1
+     - 50 s alone (30 s of CPU), 217 s in ``make formal``
+     - Proved
    * - ``p1_read_order``
      - Reads of one stream are granted in the order they were appended
-     - PDR, and bounded as a separate run
-     - 9 (bounded run)
-     - 240 s (PDR), 133 s (bounded run to depth 9)
-     - Undecided by PDR, reported as failed. Holds to depth 9
+     - k-induction
+     - 1
+     - 50 s alone (30 s of CPU), 217 s in ``make formal``
+     - Proved
+   * - ``p1_grant_queue_order``
+     - A grant leaves the output queue unchanged, after exactly the grants pushed before it
+     - k-induction
+     - 1
+     - 50 s alone (30 s of CPU), 217 s in ``make formal``
+     - Proved
+   * - ``release_list_*``, ``release_turn_onehot``, ``release_track_*``,
+       ``release_queue_placed`` (13 helpers)
+     - The release sequencer's lists, link RAM, fetch pipeline, turn and output queue against the
+       shadow list (see `Proofs and checks`_)
+     - k-induction
+     - 1
+     - 50 s alone (30 s of CPU), 217 s in ``make formal``
+     - Proved
+   * - ``p1_eg_beat_granted``
+     - A beat leaves on a stream only while the stream has granted beats not yet sent
+     - k-induction
+     - 1
+     - 897 s (148 s of CPU) alone at a load average of 30
+     - Proved
+   * - ``p1_eg_grant_framed``
+     - A grant's beats are the next on its stream after those granted before it, with TLAST and
+       TKEEP as its read's place in the descriptor gives
+     - k-induction
+     - 1
+     - 897 s (148 s of CPU) alone at a load average of 30
+     - Proved
+   * - ``eg_*_a`` (9 helpers)
+     - The egress's stored read facts, intake, job queue, token stages and output queue against the
+       beats owed (see `Proofs and checks`_)
+     - k-induction
+     - 1
+     - 897 s (148 s of CPU) alone at a load average of 30
+     - Proved
    * - ``p5_head_grant_bound``
      - A done head read with credit, on a live function, at an egress that takes grants, is
        granted within 14 cycles
@@ -610,6 +755,21 @@ Two more faults planted in copies of the RTL were caught by the release harness,
 ready candidate fails ``p5_head_grant_bound`` at step 16 (16 s). The second figure was measured
 with the earlier bound of 12 cycles and without the zero-beat rule, and was not measured again.
 
+The release order proof was checked against three more faults in copies of the RTL, by bounded
+runs of smtbmc with Bitwuzla to depth 12 or 14. With the helper invariants left out, the list
+fault above fails ``p1_read_beats_once`` at step 7 (44 s), and an output register that takes each
+new grant even while the spare holds an older one fails ``p1_grant_queue_order`` at step 8 (96 s).
+With the helpers in, the list fault fails ``release_list_window`` at step 7 (66 s), and a fetch
+that follows the link of the read one place ahead of the new window place, instead of two, fails
+``release_list_fetch`` at step 8 (101 s).
+
+Three faults in copies of the egress were caught by bounded runs of the egress harness without its
+helper invariants, with ABC's ``bmc3`` to depth 16. A grant intake that adds the lead-in host beat
+of a descriptor to every grant of its first read, not only the first grant, fails
+``p1_eg_beat_granted`` at step 11 (173 s). An egress that lets the second job go ahead of a job of
+its own stream fails ``p1_eg_grant_framed`` at step 10 (77 s). A mask stage that leaves the final
+bytes out of the TKEEP of a descriptor's last beat fails ``p1_eg_grant_framed`` at step 9 (68 s).
+
 Three faults planted in copies of the RTL were caught by the unit proofs. A pool that keeps a
 released entry in its in-use set fails ``p4_pool_owned_once``, and a bank that performs a queued
 write only above its mark, instead of at it, fails ``p3_bank_no_overflow`` at step 3. A tag
@@ -633,6 +793,15 @@ changes. With ``gfr_split_props`` bound into the splitter, ``tb_sim2_smoke_small
 ``tb_sim2_random_small`` (1,722 s of wall time on the loaded machine, 372 s of CPU),
 ``tb_sim2_random_live_small`` (207 s, 133 s of CPU) and ``tb_sim2_smoke_large`` passed. The
 ``random`` and ``random_live`` tests of the large build were not run with it.
+
+With ``gfr_egress_props`` bound into the egress and its grant tracker, ``tb_sim2_smoke_small``,
+``tb_sim2_random_live_small`` (181 s, 135 s of CPU) and ``tb_sim2_random_small`` (795 s, 361 s
+of CPU) passed. The simulation form was then changed to check every grant against a queue, and
+``p1_grant_queue_order`` was added. With both, ``tb_sim2_smoke_small`` passed, and
+SIM_LIVE_RESULT. ``tb_sim2_random_small`` was not run again, and the large build was not run
+with either module. A copy of ``gfr_egress_props`` that expects one byte less in a descriptor's
+full last beat made ``tb_sim2_smoke_small`` fail on ``p1_eg_grant_framed`` at the descriptor's
+end.
 
 .. list-table::
    :header-rows: 1
@@ -664,14 +833,20 @@ minutes, so an output beat cannot be reached within the time that ``make formal`
 ``make formal-full`` checks it to depth 53, one step past the first output of the byte, and
 simulation checks every byte with the testbench's scoreboard against the reference model.
 
-The release sequencer proofs were run by ABC's PDR for 600 s each on the loaded machine, where the
-order proof reached frame 7 and the grant bound frame 10 without a verdict. ``make formal`` gives
-the order proof 240 s, so it is reported as undecided and listed as a known failure. The order
-properties were also run by ABC's ``bmc3`` from reset. They hold to depth 9, which took 133 s, and
-the run was stopped after another 140 s in step 10. Before the release harness limited the beat and
-credit counts, the same run did not finish step 9 within 440 s. A depth of 9 covers a read that is
-appended, done and granted in part and in whole, and a second read behind it, but not a full
-window of four reads with a fetch from the link store, so these runs are far from a proof.
+The order proof follows two reads of one stream and one grant through the output queue. The
+symbolic choice makes this cover every pair of reads and every grant, but each run of the proof
+checks only the pair that it follows, so the order of three reads is shown by the pairs it
+contains. ABC's PDR had not decided the same properties in 600 s, and ``bmc3`` reached depth 9 in
+133 s. Induction with the shadow list proves them for every reachable state.
+
+The egress proof follows the beats of every grant and the framing of each beat, but not the bytes in
+a beat. The rotation, the residue, zero-filling and error marking are checked only by the
+testbench's scoreboard against the reference model. Its harness never reissues the slot of a read
+that a null beat dropped, because the release sequencer's free of such a slot waits for the
+function reset, which the harness does not model. Bank read data, poison and the done outcome are
+free, so they take any value, and the harness leaves the completion of every read to the release
+sequencer's rules above, which the ``release_order`` job proves for the release sequencer alone.
+No property checks that a granted beat leaves at all, which would be a progress bound.
 
 The grant bound holds to depth 20 only, which is the depth of ``release_wait``, and is not proved. A
 wait of 14 cycles can first be seen at about step 18, so the run covers little more than the first
@@ -698,8 +873,8 @@ appends at step 36 and later are seen there. The zero-beat rule was added later 
 simulation only in the tests of the table above. A rule that a read carries its stream's function
 failed in the ``top`` job at step 36, so it was dropped from the protocol and the release harness
 builds that field itself. The trace of that failure could not be written, and its cause was not
-found. The limits of the release harness on weights, beats and credits are not asserted anywhere and
-restrict what the proofs cover.
+found. The limits of the release harness on weights, beats and credits apply to the grant bound
+only, are not asserted anywhere and restrict what that check covers.
 
 The ``tags`` proof covers expiry, reissue, quarantine and its end, stream abort and function reset
 as far as the tag table and the tag manager see them, because every input of both is free. It

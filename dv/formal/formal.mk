@@ -55,8 +55,10 @@ $(eval $(call formal_job,release_order,k-induction,$(shell sed -n 's/^depth //p'
 FORMAL_EGRESS := p1_eg_beat_granted p1_eg_grant_framed eg_info_kept_a eg_reads_kept_a \
   eg_ends_kept_a eg_jobs_kept_a eg_lookup_kept_a eg_next_kept_a eg_out_counted_a \
   eg_owed_counted_a eg_follow_placed_a
+# It needs about 150 s of CPU, which a loaded machine stretches well past the common limit.
+FORMAL_EGRESS_TIMEOUT ?= 1800
 $(eval $(call formal_job,egress,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/egress.sby), \
-  $(FORMAL_EGRESS)))
+  $(FORMAL_EGRESS),$(FORMAL_EGRESS_TIMEOUT)))
 $(eval $(call formal_job,release_wait,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/release_wait.sby), \
   p5_head_grant_bound))
 

@@ -339,25 +339,24 @@ module gfr_egress_fv
   end
 
   // Check a beat that sits at a place of the followed stream
+  function automatic logic [DB-1:0] keep_mask(input logic [KEEP_W-1:0] bytes);
+    logic [DB-1:0] mask;
+    for (int unsigned j = 0; j < DB; j++) begin
+      mask[j] = 32'(bytes) > j;
+    end
+    return mask;
+  endfunction
+
   function automatic logic beat_framed(input logic [OWED_W-1:0] place, input logic last,
-                                       input logic [KEEP_W-1:0] keep);
+                                       input logic [DB-1:0] keep);
     if (!following || (place < ahead_left) || (place > final_place)) begin
       return 1'b1;
     end
     if (place == final_place) begin
       return (last == u_eg.u_egress_props.g_track[0].want_last) &&
-          (keep == u_eg.u_egress_props.g_track[0].want_bytes);
+          (keep == keep_mask(u_eg.u_egress_props.g_track[0].want_bytes));
     end
-    return !last && (keep == KEEP_W'(DB));
-  endfunction
-
-  function automatic logic [KEEP_W-1:0] keep_count(input logic [DB-1:0] mask);
-    logic [KEEP_W-1:0] count;
-    count = '0;
-    for (int unsigned j = 0; j < DB; j++) begin
-      count = count + KEEP_W'(mask[j]);
-    end
-    return count;
+    return !last && (keep == '1);
   endfunction
 
   always_comb begin
@@ -545,8 +544,7 @@ module gfr_egress_fv
          (final_place < u_eg.u_egress_props.g_track[0].owed));
     if (u_eg.u_pack.o_valid && (u_eg.u_pack.o_dest == stream)) begin
       eg_follow_placed = eg_follow_placed &&
-          beat_framed(place, u_eg.u_pack.o_last, keep_count(u_eg.u_pack.o_keep)) &&
-          ((u_eg.u_pack.o_keep & (u_eg.u_pack.o_keep + DB'(1))) == '0);
+          beat_framed(place, u_eg.u_pack.o_last, u_eg.u_pack.o_keep);
       place = place + OWED_W'(1);
     end
     for (int unsigned k = 0; k < OUT_DEPTH; k++) begin
@@ -557,24 +555,24 @@ module gfr_egress_fv
         eg_follow_placed = eg_follow_placed && beat_framed(
             place,
             u_eg.u_pack.u_out_side_fifo.entries[index].last,
-            u_eg.u_pack.u_out_side_fifo.entries[index].keep
+            keep_mask(u_eg.u_pack.u_out_side_fifo.entries[index].keep)
         );
         place = place + OWED_W'(1);
       end
     end
     if (u_eg.u_pack.mb_valid && (u_eg.u_pack.mb_side.dest == stream)) begin
       eg_follow_placed = eg_follow_placed &&
-          beat_framed(place, u_eg.u_pack.mb_side.last, u_eg.u_pack.mb_side.keep);
+          beat_framed(place, u_eg.u_pack.mb_side.last, keep_mask(u_eg.u_pack.mb_side.keep));
       place = place + OWED_W'(1);
     end
     if (u_eg.u_pack.mx_valid && u_eg.u_pack.mx.emit && (u_eg.u_pack.mx.stream == stream)) begin
       eg_follow_placed = eg_follow_placed &&
-          beat_framed(place, u_eg.u_pack.mx.last, u_eg.u_pack.mx.keep);
+          beat_framed(place, u_eg.u_pack.mx.last, keep_mask(u_eg.u_pack.mx.keep));
       place = place + OWED_W'(1);
     end
     if (u_eg.tk_valid && u_eg.tk.emit && (u_eg.tk.stream == stream)) begin
       eg_follow_placed = eg_follow_placed &&
-          beat_framed(place, u_eg.u_pack.mix_next.last, u_eg.u_pack.mix_next.keep);
+          beat_framed(place, u_eg.u_pack.mix_next.last, keep_mask(u_eg.u_pack.mix_next.keep));
       place = place + OWED_W'(1);
     end
     for (int unsigned j = 0; j < JOB_DEPTH; j++) begin
