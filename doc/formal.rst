@@ -184,7 +184,7 @@ must carry ``read_last`` exactly when it takes the last of them. A grant for the
 allowed only while the read is open, so no read is granted after its last beat, and no grant for
 the second read may come while the first is open. A function reset of the stream ends both reads.
 A third check follows one grant, chosen freely as it is pushed, through the two-entry output
-queue. It must leave the port unchanged after exactly the grants queued ahead of it
+queue. It must leave the port unchanged, after the grants queued ahead of it and no others
 (``p1_grant_queue_order``).
 
 The order proof closes by induction in one step with the help of a shadow list. For every stream
@@ -209,7 +209,7 @@ proved in the same job, tie the sequencer's state to the shadow:
   (``release_list_apart``, ``release_list_append``).
 * The registered grant names one stream, the current stream and the candidate are one-hot
   (``release_list_pop``, ``release_turn_onehot``).
-* The first followed read is open exactly when it is listed on the followed stream or about to be
+* The first followed read is open when, and only when, it is listed on the followed stream or about to be
   appended there, with the beats that the property module counts. The second one is listed while
   open, with its beats, and behind the first while both are open (``release_track_first``,
   ``release_track_second``, ``release_track_order``).
@@ -253,7 +253,7 @@ same job:
 * The followed stream's beats in the output register, the output queue, the mixed-beat and mix
   registers, the token register, the job queue (counted from each job's position) and the grant
   lookup add up to the count that the property module keeps (``eg_owed_counted_a``), and the
-  followed grant sits after exactly the beats owed ahead of it, framed as recorded, wherever its
+  followed grant sits just after the beats owed ahead of it, framed as recorded, wherever its
   beats are (``eg_follow_placed_a``).
 
 The grant bound counts, for every stream, the cycles in which its head read is done, its credit
@@ -349,8 +349,8 @@ reissue of r asks for the same bytes. The completer returns the byte in a comple
 the checker accepts it only inside r, and the reservation properties give it a place in a block
 that r owns. If the writer puts it there exactly once and no write is lost, the byte sits at r's
 offset when r is done. The release sequencer grants r's beats once each, in issue order, and the
-egress sends exactly the granted beats of each grant, after those of earlier grants on the
-stream and framed by r's place in d. If the egress also puts the byte into its beat and lane, the
+egress sends the granted beats of each grant, no more and no fewer, after those of earlier
+grants on the stream and framed by r's place in d. If the egress also puts the byte into its beat and lane, the
 byte leaves once, at its place in the stream. Every link is needed, so the invariant holds only
 when all five are proved. Today the chain is broken at the writer's mapping and at the egress's
 placement of bytes within its beats. Only the bounded top-level check ``p1_byte_once`` follows a byte
@@ -451,7 +451,7 @@ the neighbour is present: in the top-level check and in simulation.
        ``release_order`` job. The handshake, done reads and one-beat null beats by the
        sequencer's and the intake's own assertions in simulation
    * - ``egress``
-     - A bank grants a read exactly when it is asked and not busy
+     - A bank grants a read when it is asked and not busy, and only then
      - The banks' and the egress's own assertions in simulation
    * - ``tags``
      - The table's release and function free are the manager's, one cycle later, and the manager's

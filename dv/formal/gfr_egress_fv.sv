@@ -49,11 +49,11 @@ module gfr_egress_fv
     end
   end
 
-  logic                                 grant_ready;
-  logic             [      BANKS-1:0]   brd_valid;
-  logic             [      BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
-  logic                                 eg_done_valid;
-  gfr_eg_done_t                         eg_done;
+  logic                                      grant_ready;
+  logic         [BANKS-1:0]                  brd_valid;
+  logic         [BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
+  logic                                      eg_done_valid;
+  gfr_eg_done_t                              eg_done;
 
   gfr_egress #(
       .CFG(CFG)
@@ -95,11 +95,10 @@ module gfr_egress_fv
   );
 
   // Output beats of a read, from its place in the descriptor, as the splitter counts them
-  function automatic logic [OUT_BEATS_W-1:0] out_beats_of(input logic desc_first,
-                                                          input logic desc_last,
-                                                          input logic [DB_W-1:0] desc_off,
-                                                          input logic [READ_LEN_W-1:0] length);
-    logic [DB_W-1:0]   out_start;
+  function automatic logic [OUT_BEATS_W-1:0] out_beats_of(
+      input logic desc_first, input logic desc_last, input logic [DB_W-1:0] desc_off,
+      input logic [READ_LEN_W-1:0] length);
+    logic [  DB_W-1:0] out_start;
     logic [SPAN_W-1:0] span;
     out_start = desc_first ? '0 : DB_W'(-desc_off);
     span = SPAN_W'(out_start) + SPAN_W'(length);
@@ -107,25 +106,25 @@ module gfr_egress_fv
   endfunction
 
   // Follow every slot and stream as the release sequencer sees them
-  logic [  SLOTS-1:0]                  slot_live;
-  logic [  SLOTS-1:0]                  slot_done;
-  logic [  SLOTS-1:0]                  slot_granted;
-  logic [  SLOTS-1:0][   STREAM_W-1:0] slot_stream;
-  logic [  SLOTS-1:0][OUT_BEATS_W-1:0] slot_out;
-  logic [STREAMS-1:0]                  stream_busy;
-  logic [STREAMS-1:0][     SLOT_W-1:0] stream_read;
-  logic [STREAMS-1:0][OUT_BEATS_W-1:0] stream_left;
+  logic [      SLOTS-1:0]                  slot_live;
+  logic [      SLOTS-1:0]                  slot_done;
+  logic [      SLOTS-1:0]                  slot_granted;
+  logic [      SLOTS-1:0][   STREAM_W-1:0] slot_stream;
+  logic [      SLOTS-1:0][OUT_BEATS_W-1:0] slot_out;
+  logic [    STREAMS-1:0]                  stream_busy;
+  logic [    STREAMS-1:0][     SLOT_W-1:0] stream_read;
+  logic [    STREAMS-1:0][OUT_BEATS_W-1:0] stream_left;
 
-  logic                                issue_new;
-  logic              [     SLOT_W-1:0] issue_slot;
-  logic              [   STREAM_W-1:0] issue_stream;
-  logic              [       DB_W-1:0] issue_start;
-  logic              [       DB_W-1:0] issue_off;
-  logic              [     SPAN_W-1:0] issue_span;
-  logic                                grant_take;
-  logic              [     SLOT_W-1:0] grant_slot;
-  logic              [   STREAM_W-1:0] grant_stream;
-  logic              [OUT_BEATS_W-1:0] grant_left;
+  logic                                    issue_new;
+  logic [     SLOT_W-1:0]                  issue_slot;
+  logic [   STREAM_W-1:0]                  issue_stream;
+  logic [       DB_W-1:0]                  issue_start;
+  logic [       DB_W-1:0]                  issue_off;
+  logic [     SPAN_W-1:0]                  issue_span;
+  logic                                    grant_take;
+  logic [     SLOT_W-1:0]                  grant_slot;
+  logic [   STREAM_W-1:0]                  grant_stream;
+  logic [OUT_BEATS_W-1:0]                  grant_left;
 
   assign issue_new = issue_valid && !issue.reissue;
   assign issue_slot = issue.slot[SLOT_W-1:0];
@@ -136,8 +135,7 @@ module gfr_egress_fv
   assign grant_take = grant_valid && grant_ready;
   assign grant_slot = grant.slot[SLOT_W-1:0];
   assign grant_stream = grant.stream[STREAM_W-1:0];
-  assign grant_left = stream_busy[grant_stream] ? stream_left[grant_stream] :
-      slot_out[grant_slot];
+  assign grant_left = stream_busy[grant_stream] ? stream_left[grant_stream] : slot_out[grant_slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,10 +155,10 @@ module gfr_egress_fv
         slot_done[done.slot[SLOT_W-1:0]] <= 1'b1;
       end
       if (issue_new) begin
-        slot_live[issue_slot]    <= 1'b1;
-        slot_done[issue_slot]    <= 1'b0;
+        slot_live[issue_slot] <= 1'b1;
+        slot_done[issue_slot] <= 1'b0;
         slot_granted[issue_slot] <= 1'b0;
-        slot_stream[issue_slot]  <= issue_stream;
+        slot_stream[issue_slot] <= issue_stream;
         slot_out[issue_slot] <= out_beats_of(
             issue.desc_first, issue.desc_last, issue_off, issue.length
         );
@@ -199,9 +197,11 @@ module gfr_egress_fv
         eg_grant_held : assume (grant_valid && (grant == grant_before));
       end
       if (issue_new) begin
-        eg_issue_free : assume (!slot_live[issue_slot] &&
+        eg_issue_free :
+        assume (!slot_live[issue_slot] &&
             (32'(issue.slot) < SLOTS) && (32'(issue.stream) < STREAMS));
-        eg_issue_shape : assume ((issue.length != '0) && (32'(issue.length) <= CFG.max_mrrs) &&
+        eg_issue_shape :
+        assume ((issue.length != '0) && (32'(issue.length) <= CFG.max_mrrs) &&
             (32'(issue.desc_off) < DB) &&
             (issue_start == (issue.desc_first ? issue_off : '0)) &&
             (issue.desc_last || (issue_span[DB_W-1:0] == '0)) &&
@@ -211,15 +211,18 @@ module gfr_egress_fv
         )));
       end
       if (done_valid) begin
-        eg_done_live : assume ((32'(done.slot) < SLOTS) && slot_live[done.slot[SLOT_W-1:0]] &&
+        eg_done_live :
+        assume ((32'(done.slot) < SLOTS) && slot_live[done.slot[SLOT_W-1:0]] &&
             !slot_done[done.slot[SLOT_W-1:0]] && !(issue_new && (issue_slot == done.slot[SLOT_W-1:0])));
       end
       if (grant_valid && grant.close) begin
-        eg_grant_close : assume ((grant.beats == OUT_BEATS_W'(1)) && !grant.read_first &&
+        eg_grant_close :
+        assume ((grant.beats == OUT_BEATS_W'(1)) && !grant.read_first &&
             !grant.read_last && (32'(grant.stream) < STREAMS));
       end
       if (grant_valid && !grant.close) begin
-        eg_grant_read : assume ((32'(grant.slot) < SLOTS) && (32'(grant.stream) < STREAMS) &&
+        eg_grant_read :
+        assume ((32'(grant.slot) < SLOTS) && (32'(grant.stream) < STREAMS) &&
             slot_live[grant_slot] && slot_done[grant_slot] &&
             (slot_stream[grant_slot] == grant_stream) &&
             (grant.read_first == !stream_busy[grant_stream]) &&
@@ -360,21 +363,25 @@ module gfr_egress_fv
   endfunction
 
   always_comb begin
-    logic [OWED_W-1:0] place;
-    logic [OWED_W-1:0] beats;
-    logic [31:0]       pending;
-    logic              lookup_here;
-    info_t             lookup_info;
+    logic  [OWED_W-1:0] place;
+    logic  [OWED_W-1:0] beats;
+    logic  [      31:0] pending;
+    logic               lookup_here;
+    info_t              lookup_info;
 
     // Keep the stored facts of every listed read in shape
     eg_info_kept = 1'b1;
     for (int unsigned x = 0; x < SLOTS; x++) begin
       info_t info;
       info = info_of(SLOT_W'(x));
-      if (slot_live[x] && !(shaped(info) &&
-          (out_beats_of(info.desc_first, info.desc_last, info.desc_off, info.length) == slot_out[x]) &&
-          (u_eg.u_egress_props.slot_desc_last[x] == info.desc_last) &&
-          (u_eg.u_egress_props.slot_final[x] == final_bytes_of(info)))) begin
+      if (slot_live[x] && !(shaped(
+              info
+          ) && (out_beats_of(
+              info.desc_first, info.desc_last, info.desc_off, info.length
+          ) == slot_out[x]) && (u_eg.u_egress_props.slot_desc_last[x] == info.desc_last) &&
+              (u_eg.u_egress_props.slot_final[x] == final_bytes_of(
+              info
+          )))) begin
         eg_info_kept = 1'b0;
       end
     end
@@ -455,14 +462,19 @@ module gfr_egress_fv
             (u_eg.job_queue[j].desc_last == info.desc_last) &&
             (u_eg.job_queue[j].final_beat == info.host_beats - HB_W'(1)) &&
             (u_eg.job_queue[j].lag == (info.desc_first && (info.desc_off != '0))) &&
-            (u_eg.job_queue[j].final_end == final_end_of(info)) &&
-            (u_eg.job_queue[j].read_flush == flush_of(info)) &&
-            (u_eg.job_queue[j].flush == (u_eg.job_queue[j].read_last && flush_of(info))) &&
-            (u_eg.job_queue[j].first_beat <= u_eg.job_queue[j].end_beat) &&
-            (!(u_eg.job_queue[j].lag && (u_eg.job_queue[j].first_beat == '0)) ||
-             (u_eg.job_queue[j].end_beat != '0)) &&
-            (u_eg.job_queue[j].read_last ? (u_eg.job_queue[j].end_beat == info.host_beats) :
-             (32'(u_eg.job_queue[j].end_beat) + 32'(!flush_of(info)) <= 32'(info.host_beats))))) begin
+            (u_eg.job_queue[j].final_end == final_end_of(
+                info
+            )) && (u_eg.job_queue[j].read_flush == flush_of(
+                info
+            )) && (u_eg.job_queue[j].flush == (u_eg.job_queue[j].read_last && flush_of(
+                info
+            ))) && (u_eg.job_queue[j].first_beat <= u_eg.job_queue[j].end_beat) &&
+                (!(u_eg.job_queue[j].lag && (u_eg.job_queue[j].first_beat == '0)) ||
+                 (u_eg.job_queue[j].end_beat != '0)) &&
+                (u_eg.job_queue[j].read_last ? (u_eg.job_queue[j].end_beat == info.host_beats) :
+                 (32'(u_eg.job_queue[j].end_beat) + 32'(!flush_of(
+                info
+            )) <= 32'(info.host_beats))))) begin
           eg_jobs_kept = 1'b0;
         end
       end
@@ -476,10 +488,10 @@ module gfr_egress_fv
     eg_lookup_kept = 1'b1;
     eg_next_kept = 1'b1;
     if (u_eg.u_intake.lookup_valid && !u_eg.u_intake.lookup.close) begin
-      logic [SLOT_W-1:0]   read;
+      logic [  SLOT_W-1:0] read;
       logic [STREAM_W-1:0] owner;
-      logic [OWED_W-1:0]   left_after;
-      logic [OWED_W-1:0]   done_before;
+      logic [  OWED_W-1:0] left_after;
+      logic [  OWED_W-1:0] done_before;
       read = u_eg.u_intake.lookup.slot[SLOT_W-1:0];
       owner = u_eg.u_intake.lookup.stream[STREAM_W-1:0];
       left_after = stream_busy[owner] ? OWED_W'(stream_left[owner]) : '0;
@@ -553,9 +565,10 @@ module gfr_egress_fv
       if ((32'(u_eg.u_pack.u_out_side_fifo.count) > k) &&
           (u_eg.u_pack.u_out_side_fifo.entries[index].dest == stream)) begin
         eg_follow_placed = eg_follow_placed && beat_framed(
-            place,
-            u_eg.u_pack.u_out_side_fifo.entries[index].last,
-            keep_mask(u_eg.u_pack.u_out_side_fifo.entries[index].keep)
+          place,
+          u_eg.u_pack.u_out_side_fifo.entries[index].last,
+          keep_mask(
+            u_eg.u_pack.u_out_side_fifo.entries[index].keep)
         );
         place = place + OWED_W'(1);
       end
@@ -579,8 +592,13 @@ module gfr_egress_fv
       logic [HB_W-1:0] from;
       from = ((j == 0) && u_eg.seq_active) ? u_eg.seq_beat : u_eg.job_queue[j].first_beat;
       if ((32'(u_eg.job_count) > j) && (u_eg.job_queue[j].stream == stream)) begin
-        beats = job_beats(u_eg.job_queue[j].close, u_eg.job_queue[j].lag,
-                          u_eg.job_queue[j].flush, from, u_eg.job_queue[j].end_beat);
+        beats = job_beats(
+          u_eg.job_queue[j].close,
+          u_eg.job_queue[j].lag,
+          u_eg.job_queue[j].flush,
+          from,
+          u_eg.job_queue[j].end_beat
+        );
         if (following && (beats != '0) && (place + beats > ahead_left) &&
             (place + beats <= final_place)) begin
           eg_follow_placed = 1'b0;

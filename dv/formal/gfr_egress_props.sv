@@ -3,14 +3,14 @@
 module gfr_egress_props
   import gfr_pkg::*;
 #(
-    parameter int unsigned STREAMS    = 2,
-    parameter int unsigned SLOTS      = 8,
-    parameter int unsigned DATA_BYTES = 32,
-    localparam int unsigned STREAM_W  = clog2_min1(STREAMS),
-    localparam int unsigned SLOT_W    = clog2_min1(SLOTS),
-    localparam int unsigned DB_W      = $clog2(DATA_BYTES),
-    localparam int unsigned KEEP_W    = DB_W + 1,
-    localparam int unsigned OWED_W    = 12
+    parameter  int unsigned STREAMS    = 2,
+    parameter  int unsigned SLOTS      = 8,
+    parameter  int unsigned DATA_BYTES = 32,
+    localparam int unsigned STREAM_W   = clog2_min1(STREAMS),
+    localparam int unsigned SLOT_W     = clog2_min1(SLOTS),
+    localparam int unsigned DB_W       = $clog2(DATA_BYTES),
+    localparam int unsigned KEEP_W     = DB_W + 1,
+    localparam int unsigned OWED_W     = 12
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,13 +39,12 @@ module gfr_egress_props
 
   // Bytes of a descriptor's last output beat, from the read that ends it. A read after the
   // first starts at the MRRS-aligned address, which is lane -desc_off of the output.
-  function automatic logic [KEEP_W-1:0] final_bytes(input logic desc_first,
-                                                    input logic [DB_W-1:0] desc_off,
-                                                    input logic [READ_LEN_W-1:0] length);
+  function automatic logic [KEEP_W-1:0] final_bytes(
+      input logic desc_first, input logic [DB_W-1:0] desc_off, input logic [READ_LEN_W-1:0] length);
     logic [DB_W-1:0] out_start;
     logic [DB_W-1:0] out_end;
     out_start = desc_first ? '0 : DB_W'(-desc_off);
-    out_end = out_start + DB_W'(length);
+    out_end   = out_start + DB_W'(length);
     return (out_end == '0) ? KEEP_W'(DATA_BYTES) : KEEP_W'(out_end);
   endfunction
 
@@ -107,13 +106,13 @@ module gfr_egress_props
     logic                taking;
     logic                sending;
 `ifdef FORMAL
-    logic                following;
-    logic [  OWED_W-1:0] ahead;
-    logic [  OWED_W-1:0] span;
-    logic [  OWED_W-1:0] sent;
-    logic                want_last;
-    logic [  KEEP_W-1:0] want_bytes;
-    logic [  OWED_W-1:0] place;
+    logic              following;
+    logic [OWED_W-1:0] ahead;
+    logic [OWED_W-1:0] span;
+    logic [OWED_W-1:0] sent;
+    logic              want_last;
+    logic [KEEP_W-1:0] want_bytes;
+    logic [OWED_W-1:0] place;
 `endif
 
 `ifdef FORMAL
@@ -155,10 +154,10 @@ module gfr_egress_props
           end
         end
         if (!following && taking && (grant.beats != '0) && track_pick) begin
-          following <= 1'b1;
-          ahead     <= owed - OWED_W'(sending);
-          span      <= OWED_W'(grant.beats);
-          sent      <= '0;
+          following  <= 1'b1;
+          ahead      <= owed - OWED_W'(sending);
+          span       <= OWED_W'(grant.beats);
+          sent       <= '0;
           want_last  <= grant_ends;
           want_bytes <= grant_bytes;
         end
@@ -206,8 +205,7 @@ module gfr_egress_props
       framed_ok[t]  = 1'b1;
       if (sending && (due.size() != 0)) begin
         if (due[0].left == OWED_W'(1)) begin
-          framed_ok[t] = (m_axis_tlast == due[0].last) &&
-              (m_axis_tkeep == keep_mask(due[0].bytes));
+          framed_ok[t] = (m_axis_tlast == due[0].last) && (m_axis_tkeep == keep_mask(due[0].bytes));
         end else begin
           framed_ok[t] = !m_axis_tlast && (m_axis_tkeep == '1);
         end
@@ -230,7 +228,8 @@ module gfr_egress_props
 
   p1_eg_grant_framed :
   assert property (@(posedge clk) disable iff (!rst_n) framed_ok == '1)
-  else $error("beat of a grant left out of place, or with TLAST or TKEEP other than its read gives");
+  else
+    $error("beat of a grant left out of place, or with TLAST or TKEEP other than its read gives");
 `endif
 
 endmodule
