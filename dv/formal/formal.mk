@@ -44,12 +44,13 @@ $(eval $(call formal_job,ready,k-induction,$(shell sed -n 's/^depth //p' $(FORMA
 # The release order is proved by induction over a shadow of the stream lists, whose ties to the
 # list registers, the link RAM and the fetch pipeline are proved in the same job. The grant bound
 # is checked to a fixed depth instead.
-FORMAL_RELEASE_ORDER := p1_read_beats_once p1_read_order p1_grant_queue_order release_list_counted release_list_window \
-  release_list_fetch release_list_links release_list_tail release_list_apart release_list_append \
-  release_list_pop release_turn_onehot release_track_first release_track_second release_track_order \
-  release_queue_placed
+FORMAL_RELEASE_ORDER := p1_read_beats_once p1_read_order p1_grant_queue_order \
+  release_list_counted release_list_window release_list_fetch release_list_links release_list_tail \
+  release_list_apart release_list_append release_list_pop release_turn_onehot release_track_first \
+  release_track_second release_track_order release_queue_placed
 $(eval $(call formal_job,release_order,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/release_order.sby), \
   $(FORMAL_RELEASE_ORDER)))
+
 # The egress is proved by induction over its grant intake, job queue, token stages and output
 # queue, against the beats that every stream is owed
 FORMAL_EGRESS := p1_eg_beat_granted p1_eg_grant_framed eg_info_kept_a eg_reads_kept_a \
@@ -59,6 +60,7 @@ FORMAL_EGRESS := p1_eg_beat_granted p1_eg_grant_framed eg_info_kept_a eg_reads_k
 FORMAL_EGRESS_TIMEOUT ?= 1800
 $(eval $(call formal_job,egress,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/egress.sby), \
   $(FORMAL_EGRESS),$(FORMAL_EGRESS_TIMEOUT)))
+
 $(eval $(call formal_job,release_wait,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/release_wait.sby), \
   p5_head_grant_bound))
 
