@@ -631,19 +631,19 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
        last
      - k-induction
      - 1
-     - 50 s alone (30 s of CPU), 217 s in ``make formal``
+     - 50 s alone (30 s of CPU), 200 s in ``make formal``
      - Proved
    * - ``p1_read_order``
      - Reads of one stream are granted in the order they were appended
      - k-induction
      - 1
-     - 50 s alone (30 s of CPU), 217 s in ``make formal``
+     - 50 s alone (30 s of CPU), 200 s in ``make formal``
      - Proved
    * - ``p1_grant_queue_order``
      - A grant leaves the output queue unchanged, after exactly the grants pushed before it
      - k-induction
      - 1
-     - 50 s alone (30 s of CPU), 217 s in ``make formal``
+     - 50 s alone (30 s of CPU), 200 s in ``make formal``
      - Proved
    * - ``release_list_*``, ``release_turn_onehot``, ``release_track_*``,
        ``release_queue_placed`` (13 helpers)
@@ -651,27 +651,27 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
        shadow list (see `Proofs and checks`_)
      - k-induction
      - 1
-     - 50 s alone (30 s of CPU), 217 s in ``make formal``
+     - 50 s alone (30 s of CPU), 200 s in ``make formal``
      - Proved
    * - ``p1_eg_beat_granted``
      - A beat leaves on a stream only while the stream has granted beats not yet sent
      - k-induction
      - 1
-     - 897 s (148 s of CPU) alone at a load average of 30
+     - 736 s in ``make formal``, 897 s alone (148 s of CPU), at a load average of about 30
      - Proved
    * - ``p1_eg_grant_framed``
      - A grant's beats are the next on its stream after those granted before it, with TLAST and
        TKEEP as its read's place in the descriptor gives
      - k-induction
      - 1
-     - 897 s (148 s of CPU) alone at a load average of 30
+     - 736 s in ``make formal``, 897 s alone (148 s of CPU), at a load average of about 30
      - Proved
    * - ``eg_*_a`` (9 helpers)
      - The egress's stored read facts, intake, job queue, token stages and output queue against the
        beats owed (see `Proofs and checks`_)
      - k-induction
      - 1
-     - 897 s (148 s of CPU) alone at a load average of 30
+     - 736 s in ``make formal``, 897 s alone (148 s of CPU), at a load average of about 30
      - Proved
    * - ``p5_head_grant_bound``
      - A done head read with credit, on a live function, at an egress that takes grants, is
@@ -798,7 +798,9 @@ With ``gfr_egress_props`` bound into the egress and its grant tracker, ``tb_sim2
 ``tb_sim2_random_live_small`` (181 s, 135 s of CPU) and ``tb_sim2_random_small`` (795 s, 361 s
 of CPU) passed. The simulation form was then changed to check every grant against a queue, and
 ``p1_grant_queue_order`` was added. With both, ``tb_sim2_smoke_small`` passed, and
-SIM_LIVE_RESULT. ``tb_sim2_random_small`` was not run again, and the large build was not run
+``tb_sim2_random_live_small`` passed in 998 s (224 s of CPU) with its limit raised to 2,700 s. Its
+first run under the usual limit of 900 s timed out at cycle 176,000, with 148 s of CPU, on a
+machine with a load average of about 30. ``tb_sim2_random_small`` was not run again, and the large build was not run
 with either module. A copy of ``gfr_egress_props`` that expects one byte less in a descriptor's
 full last beat made ``tb_sim2_smoke_small`` fail on ``p1_eg_grant_framed`` at the descriptor's
 end.
