@@ -846,9 +846,9 @@ a beat. The rotation, the residue, zero-filling and error marking are checked on
 testbench's scoreboard against the reference model. Its harness never reissues the slot of a read
 that a null beat dropped, because the release sequencer's free of such a slot waits for the
 function reset, which the harness does not model. Bank read data, poison and the done outcome are
-free, so they take any value, and the harness leaves the completion of every read to the release
-sequencer's rules above, which the ``release_order`` job proves for the release sequencer alone.
-No property checks that a granted beat leaves at all, which would be a progress bound.
+free, so they take any value. The grants follow the rules in `Assumptions`_, which the
+``release_order`` job proves on the release sequencer alone, so the two proofs meet at the grant
+port. No property checks that a granted beat leaves at all, which would be a progress bound.
 
 The grant bound holds to depth 20 only, which is the depth of ``release_wait``, and is not proved. A
 wait of 14 cycles can first be seen at about step 18, so the run covers little more than the first
