@@ -801,8 +801,8 @@ of CPU) passed. The simulation form was then changed to check every grant agains
 ``tb_sim2_random_live_small`` passed in 998 s (224 s of CPU) with its limit raised to 2,700 s. Its
 first run under the usual limit of 900 s timed out at cycle 176,000, with 148 s of CPU, on a
 machine with a load average of about 30. ``tb_sim2_random_small`` passed again in 326 s (322 s of
-CPU). The large build was not run with either module. A copy of ``gfr_egress_props`` that expects one byte less in a descriptor's
-full last beat made ``tb_sim2_smoke_small`` fail on ``p1_eg_grant_framed`` at the descriptor's
+CPU). The large build was not run with either module. A copy of ``gfr_egress_props`` that
+expects one byte less in a descriptor's full last beat made ``tb_sim2_smoke_small`` fail on ``p1_eg_grant_framed`` at the descriptor's
 end.
 
 .. list-table::
