@@ -173,3 +173,29 @@ bind gfr_req_splitter gfr_split_props #(
     .slot_free_slot (slot_free.slot)
 );
 `endif
+
+// The writer's byte properties read the banks' memory ports, and are proved on their own harness
+`ifndef FORMAL
+bind gfr_top gfr_writer_props #(
+    .CFG(CFG)
+) u_writer_props (
+    .clk           (clk),
+    .rst_n         (rst_sync_n),
+    .pick          (1'b1),
+    .pick_seed     ('0),
+    .issue_valid   (issue_valid[gfr_pkg::ISSUE_TO_WRITER]),
+    .issue         (issue[gfr_pkg::ISSUE_TO_WRITER]),
+    .cw_valid      (cw_valid),
+    .cw            (cw),
+    .cw_data       (cw_data),
+    .cwe_valid     (cwe_valid),
+    .cwe           (cwe),
+    .bwr_valid     (bwr_valid),
+    .bwr           (bwr),
+    .bwr_data      (bwr_data),
+    .end_valid     (eg_done_valid),
+    .end_slot      (eg_done.slot[gfr_pkg::clog2_min1(CFG.tags)-1:0]),
+    .func_end_valid(func_free_valid),
+    .func_end_func (func_free_func[gfr_pkg::clog2_min1(CFG.funcs)-1:0])
+);
+`endif

@@ -38,6 +38,7 @@ TB_SVA_SOURCES := \
 	dv/formal/gfr_tag_props.sv \
 	dv/formal/gfr_space_props.sv \
 	dv/formal/gfr_split_props.sv \
+	dv/formal/gfr_writer_props.sv \
 	dv/formal/gfr_binds.sv
 TB_RTL_DEPS = $(RTL_LIST) $(MODEL_LIST) $(call tool_list_files,$(RTL_LIST)) $(call tool_list_files,$(MODEL_LIST))
 
