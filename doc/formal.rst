@@ -63,6 +63,12 @@ fails the test.
      - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_address``, ``p1_cut_framed``,
        ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p3_reserve_beats``, ``p3_reserve_covers``,
        ``p3_reissue_same``
+   * - ``gfr_writer_props``
+     - ``gfr_top`` (the writer's ports and the banks' memory ports), and in the proof the harness
+       ``gfr_writer_fv``
+     - ``p3_writer_byte_place``, ``p3_writer_byte_once``, ``p3_writer_byte_lands``, and the rules
+       of its inputs ``p3_writer_in_frame``, ``p3_writer_in_live``, ``p3_writer_in_fits``,
+       ``p3_writer_in_lane_once``, ``p3_writer_issue_owned``, ``p3_writer_end_idle``
    * - ``gfr_top_fv`` (proof harness only)
      - none
      - ``p1_byte_once``, ``p3_cpl_ready_kept`` and its helper ``ready_units_done``
@@ -157,6 +163,18 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - ``gfr_top_fv`` with ``p1_byte_once`` only
      - ABC ``bmc3``
      - bounded, depth 53
+   * - ``writer``
+     - ``gfr_writer_fv``, one ``gfr_buf_writer`` and one ``gfr_buffer`` of the formal build
+     - ABC ``bmc3``
+     - bounded, depth 6
+   * - ``reach_write``
+     - ``gfr_writer_fv`` with an assertion that the followed byte never reaches its bank
+     - ABC ``bmc3``
+     - bounded, depth 8
+   * - ``writer_prove`` (``make formal-full``)
+     - ``gfr_writer_fv`` with its helper invariants
+     - smtbmc with Yices
+     - k-induction, depth 14
 
 A bounded check that never reaches the stage it is about has checked nothing. The reach job
 therefore asserts that no read request is sent, and passes only when the bounded run finds one.
@@ -248,8 +266,10 @@ is split into five links, each checked on the unit that owns it.
    * - An accepted byte is written once, to its read's address for its offset, and no write is
        lost
      - Writer and banks
-     - ``p3_bank_no_overflow``, ``p3_bank_bound``
-     - Proved for the banks. The writer's mapping is not proved
+     - ``p3_writer_byte_place``, ``p3_writer_byte_once``, ``p3_writer_byte_lands``,
+       ``p3_bank_no_overflow``, ``p3_bank_bound``
+     - Proved for the banks' queues. The writer's mapping is bounded, depth 6 in CI, and its
+       k-induction is WRITER_PROVE_STATUS
    * - The reads of a stream are granted in issue order, and each beat once
      - Release sequencer
      - ``p1_read_order``, ``p1_read_beats_once``
@@ -264,11 +284,13 @@ place it in exactly one read r of d, at offset k minus the bytes of the earlier 
 issue r after every read of earlier descriptors of s and before every read of later ones. A
 reissue of r asks for the same bytes. The completer returns the byte in a completion for r's tag,
 the checker accepts it only inside r, and the reservation properties give it a place in a block
-that r owns. If the writer puts it there exactly once and no write is lost, the byte sits at r's
-offset when r is done. If the release sequencer grants r's beats once each, in issue order, and the
+that r owns. The writer sends the byte to the bank address that r's block row and start beat give
+for its offset, once, and no other write reaches that byte of the buffer while r holds the block.
+The bank performs the write within 10 cycles, with the byte's value, so the byte sits at r's offset
+when r is done. If the release sequencer grants r's beats once each, in issue order, and the
 egress sends the granted beats in grant order, the byte leaves once, at its place in the stream.
 Every link is needed, so the invariant holds only when all five are proved. Today the chain is
-broken at the writer's mapping, the release sequencer and the egress, and only the bounded
+broken at the writer's mapping, which is WRITER_CHAIN_STATUS, the release sequencer and the egress, and only the bounded
 top-level check ``p1_byte_once`` follows a byte through all of them.
 
 The splitter harness ``gfr_split_fv`` leaves every input of one ``gfr_req_splitter`` free, apart
@@ -308,6 +330,49 @@ a register loaded with the AND of every unit's own initialization flag, each of 
 until reset. The helper invariant ``ready_units_done`` states that every unit's flag is set while
 the top's is, and with it the induction closes in two steps. The ready does not depend on the
 banks, so it holds with their write queues at any level, and ``p3_bank_bound`` bounds those levels.
+
+The writer harness ``gfr_writer_fv`` joins one ``gfr_buf_writer`` to the ``gfr_buffer`` of the
+formal build. The issue broadcast, the checker's writer items, the event port, the egress reads and
+the block frees are free apart from the rules under `Assumptions`_. ``gfr_writer_props`` keeps the
+block row, start beat and block count of the last read issued on every slot, and whether that read
+still holds its blocks. At the issue of a new read, while no read is followed, the proof may choose
+to follow it, with a byte offset inside the read. A simulation follows the next read issued after the
+last one has freed its blocks, and steps the offset from one read to the next. The followed item is
+the one item of the read whose lanes hold the byte. Its value is taken from the item's payload, whose
+first DW is that of ``host_off``, so in the proof it is a symbolic byte. Its address is position
+p = v + s of the read's block row, where v is the byte's host beat and s the start beat, that is beat
+p mod 8 of row entry p div 8, and the byte keeps its place in the beat. While the read holds its
+blocks, until they are freed or a reissue resets the read, three properties are checked.
+
+* ``p3_writer_byte_place``: two cycles after the item's beat for the byte's host beat reaches the
+  writer, the writer sends the write that carries the byte (that beat's write, or the spill of the
+  item's last beat) to the followed address, with the byte's lane and value.
+* ``p3_writer_byte_once``: no other write from the writer covers that lane of that address, and the
+  banks perform exactly one memory write there, after the send.
+* ``p3_writer_byte_lands``: the bank performs the followed write within 10 cycles of the send, with
+  the byte's value.
+
+The harness reads the banks at their memory wrappers, so a bank that loses, delays or changes the
+write fails the same properties. The bank properties are bound into both banks of the harness, and
+there ``p3_bank_writer_rate`` is asserted against the real writer rather than assumed. The
+k-induction of ``writer_prove`` adds seven helper invariants, each proved with the properties:
+
+* The writer's block map holds the row and start beat of every read that holds blocks
+  (``writer_map_kept``).
+* Every such read has 1 or 2 blocks, none twice, and no two such reads share a block
+  (``writer_blocks_owned``).
+* Between the beats of an item, the writer's held row, next host beat and next position are those of
+  the item's read and next beat (``writer_open_kept``).
+* The followed item is open at the writer's input from its first beat until its byte's write is
+  due, and before that first beat no item of the read that covers the byte's lane is open
+  (``writer_follow_kept``).
+* A byte that waits for the next beat of its item is held in the writer's carry
+  (``writer_carry_kept``).
+* The writer's rotate stage addresses the followed place only with the byte's due write, and that
+  write carries the byte (``writer_stage_kept``).
+* A bank queue holds a write to the followed place only between its send and its landing, once, at
+  the age of the send and with the byte, and every queued entry i has an age of at most 8 - i
+  (``writer_queue_kept``).
 
 Assumptions
 -----------
@@ -366,6 +431,28 @@ the neighbour is present: in the top-level check and in simulation.
      - ``p3_space_progress_held`` in the second simulator's top-level builds and in the ``top``
        job. The tag states are exclusive by ``tags_state_exclusive`` in the ``tags`` job. The read
        length is not asserted.
+   * - ``writer``, ``reach_write``, ``writer_prove``
+     - Writer items come as packets. A data item opens on its first beat, its later beats repeat its
+       slot, offset, byte count and poison mark, and its last beat is beat
+       ceil((``host_off`` mod 4 + ``bytes``) / 32) of the packet. An end item is one beat outside a
+       packet, and the event port carries no data. A data item names a read that holds its
+       blocks and was issued in an earlier cycle, and its last host beat plus the read's start
+       beat lies inside the read's blocks. A new read takes a slot that holds no blocks, 1 or 2
+       blocks that no live read holds, none twice, and room for its host beats from its start
+       beat. Blocks are freed only when no item of their read is open or arriving. At most one
+       item of the followed read covers the followed lane until the read is reset, which follows
+       from the checker's rule that a completion which does not end its read ends on a 64-byte
+       boundary (Guardafui-ROB interface specification, Errors).
+     - ``p3_writer_in_frame``, ``p3_writer_in_live``, ``p3_writer_in_fits``,
+       ``p3_writer_issue_owned``, ``p3_writer_end_idle`` and ``p3_writer_in_lane_once`` in the
+       second simulator's top-level builds, the last for the followed read only. They restate for
+       the writer what ``p3_write_in_read``, ``p3_reserve_covers``, ``p4_pool_owned_once`` and
+       ``p4_pool_take_unowned`` check at their own units.
+   * - ``writer``, ``reach_write``, ``writer_prove``
+     - When the followed read is issued, no write to its blocks waits in the writer's rotate stage,
+       its output register or a bank queue.
+     - Not asserted as such. A late write of a block's earlier owner fails
+       ``p3_writer_byte_once`` in simulation.
 
 The top-level harness starts in reset for two cycles and then leaves reset high. Every input is
 free apart from the protocol rules below.
@@ -590,6 +677,34 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - 53
      - 2,968 s (429 s of CPU)
      - Holds to depth 53, past the byte's first output at step 52
+   * - ``reach_write``
+     - The followed byte, with its value, is written by its bank
+     - reach
+     - 8
+     - 21 s
+     - Reached at step 5
+   * - ``p3_writer_byte_place``, ``p3_writer_byte_once``, ``p3_writer_byte_lands``
+     - The writer sends the followed byte once, at its beat, to its read's address for its offset,
+       nothing else writes that place while the read holds its block, and the bank performs the
+       write within 10 cycles with the byte's value
+     - bounded
+     - 6
+     - 148 s (about 90 s of CPU)
+     - Hold to depth 6
+   * - ``p3_writer_byte_place``, ``p3_writer_byte_once``, ``p3_writer_byte_lands`` and the seven
+       ``writer_*_kept`` helpers (``make formal-full``)
+     - As above, for every reachable state
+     - k-induction
+     - 4
+     - WRITER_PROVE_TIME
+     - WRITER_PROVE_RESULT
+
+Two faults planted in copies of the writer were caught by the ``writer`` check at depth 6. A
+writer that keeps the position of a packet's first beat for its next beat, instead of the next
+position, fails ``p3_writer_byte_once`` at step 5, and one that leaves out the start beat of the
+read fails ``p3_writer_byte_place`` at step 4. ABC found both within 25 s, but its trace could not
+be converted, so the check reports them as failed without naming the property. The names were
+taken from the same runs with smtbmc and Yices.
 
 Faults planted in copies of the RTL were caught by the splitter checks at depth 20. A cut stage
 that marks every read but a descriptor's first as its first fails ``p1_cut_framed`` at step 16

@@ -254,7 +254,17 @@ module gfr_writer_fv
   assign held_beat = u_buf_writer.s1_data ? u_buf_writer.spill_beat : u_buf_writer.next_beat;
   assign held_pos = u_buf_writer.s1_data ? u_buf_writer.spill_pos : u_buf_writer.next_pos;
   assign held_row = u_buf_writer.s1_data ? u_buf_writer.cur_row : u_buf_writer.row_held;
+  wide_t open_beats;
+  wide_t open_last_beat;
+
+  assign open_beats = ((wide_t'(u_writer_props.in_off[1:0]) + wide_t'(u_writer_props.in_bytes)
+      - wide_t'(1)) >> BEAT_BYTE_W) + wide_t'(1);
+  assign open_last_beat = (wide_t'(u_writer_props.in_off) + wide_t'(u_writer_props.in_bytes)
+      - wide_t'(1)) >> BEAT_BYTE_W;
   assign open_kept = !u_writer_props.in_open || (u_writer_props.live[u_writer_props.in_slot]
+      && (u_writer_props.in_bytes != '0) && (wide_t'(u_writer_props.in_idx) < open_beats)
+      && ((32'(open_last_beat) + 32'(u_writer_props.places[u_writer_props.in_slot]))
+          < (32'(u_writer_props.counts[u_writer_props.in_slot]) << BLOCK_BEAT_W))
       && (held_beat == open_beat)
       && (held_pos == open_beat + HOST_BEAT_W'(u_writer_props.places[u_writer_props.in_slot]))
       && (held_row == u_writer_props.rows[u_writer_props.in_slot]));
@@ -288,6 +298,11 @@ module gfr_writer_fv
           && (open_next <= (HOST_BEAT_W + 1)'(u_writer_props.follow_beat)))) begin
         follow_kept = 1'b0;
       end
+      if (u_writer_props.emitted && u_writer_props.in_open
+          && (u_writer_props.in_slot == u_writer_props.track_slot) && open_covers
+          && (open_next <= (HOST_BEAT_W + 1)'(u_writer_props.follow_beat))) begin
+        follow_kept = 1'b0;
+      end
     end
     if ((u_writer_props.emitted && !u_writer_props.covered)
         || (u_writer_props.sent && !u_writer_props.emitted)
@@ -301,11 +316,80 @@ module gfr_writer_fv
 
   assign carry_bits = u_buf_writer.carry_dws;
   assign carry_kept = !(u_writer_props.track && u_writer_props.carry_wait)
-      || (carry_bits[{u_writer_props.follow_byte, 3'b000}+:8] == u_writer_props.value);
+      || ((carry_bits[{u_writer_props.follow_byte, 3'b000}+:8] == u_writer_props.value)
+          && (u_writer_props.due_1 || (!u_writer_props.emitted && u_writer_props.in_open
+              && (u_writer_props.in_slot == u_writer_props.track_slot))));
+
+  // The writer's stage that computes the writes hits the followed place only with the byte's due
+  // write, which carries the byte
+  localparam int unsigned WAIT_LIMIT = 8;
+
+  logic                 stage_kept;
+  logic [DATA_BITS-1:0] merged_bits;
+  logic [DATA_BITS-1:0] rotated_bits;
+  logic                 cur_hit;
+  logic                 spill_hit;
+
+  assign merged_bits = u_buf_writer.merged_dws;
+  assign rotated_bits = u_buf_writer.rot_dws;
+  assign cur_hit = u_buf_writer.cur_write && (u_buf_writer.cur_addr == u_writer_props.follow_addr)
+      && u_buf_writer.cur_lanes[u_writer_props.follow_bus_lane];
+  assign spill_hit = u_buf_writer.spill_write
+      && (u_buf_writer.spill_addr == u_writer_props.follow_addr)
+      && u_buf_writer.spill_lanes[u_writer_props.follow_bus_lane];
+  assign stage_kept = !u_writer_props.track
+      || ((!cur_hit || (u_writer_props.due_1 && !u_writer_props.due_port_1 && !u_writer_props.sent))
+          && (!spill_hit || (u_writer_props.due_1 && u_writer_props.due_port_1
+                             && !u_writer_props.sent))
+          && (!(u_writer_props.due_1 && u_writer_props.has_value) || (u_writer_props.due_port_1 ?
+              (rotated_bits[{u_writer_props.follow_byte, 3'b000}+:8] == u_writer_props.value) :
+              (merged_bits[{u_writer_props.follow_byte, 3'b000}+:8] == u_writer_props.value))));
+
+  // A bank queue holds the followed write only between its send and its landing, at the age of
+  // the send, and every entry is performed by the age limit
+  logic [BANKS-1:0] queue_kept;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_queue_kept
+    always_comb begin
+      int unsigned hits;
+      hits = 0;
+      queue_kept[b] = 1'b1;
+      for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+        logic [DATA_BITS-1:0] entry_bits;
+        entry_bits = u_buffer.g_bank[b].u_bank.queue_data[e];
+        if (e < 32'(u_buffer.g_bank[b].u_bank.queue_count)) begin
+          if ((32'(u_buffer.g_bank[b].u_bank.age[e]) + e) > WAIT_LIMIT) begin
+            queue_kept[b] = 1'b0;
+          end
+          if (u_writer_props.track && (BANK_W'(b) == u_writer_props.follow_bank)
+              && (u_buffer.g_bank[b].u_bank.queue_ctl[e].row == u_writer_props.follow_row)
+              && u_buffer.g_bank[b].u_bank.queue_ctl[e].lanes[u_writer_props.follow_bus_lane]) begin
+            hits++;
+            if (!(u_writer_props.sent && !u_writer_props.landed)
+                || (32'(u_buffer.g_bank[b].u_bank.age[e]) != 32'(u_writer_props.sent_age))
+                || (u_writer_props.has_value
+                    && (entry_bits[{u_writer_props.follow_byte, 3'b000}+:8]
+                        != u_writer_props.value))) begin
+              queue_kept[b] = 1'b0;
+            end
+          end
+        end
+      end
+      if (hits > 1) begin
+        queue_kept[b] = 1'b0;
+      end
+      if (u_writer_props.track && u_writer_props.sent && !u_writer_props.landed
+          && (BANK_W'(b) == u_writer_props.follow_bank) && (hits != 1)) begin
+        queue_kept[b] = 1'b0;
+      end
+    end
+  end
 
 `ifdef GFR_WRITER_INVARIANTS
   always_comb begin
     if (rst_n) begin
+      writer_stage_kept : assert (stage_kept);
+      writer_queue_kept : assert (queue_kept == '1);
       writer_map_kept : assert (map_kept);
       writer_blocks_owned : assert (blocks_owned);
       writer_open_kept : assert (open_kept);

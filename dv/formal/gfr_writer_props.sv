@@ -348,7 +348,7 @@ module gfr_writer_props
   logic [7:0] ram_byte;
 
   for (genvar k = 0; k < 2; k++) begin : g_out
-    assign out_hit[k] = bwr_valid[k] && (bwr[k].addr == MAX_BEAT_ADDR_W'(follow_addr))
+    assign out_hit[k] = bwr_valid[k] && (bwr[k].addr[BEAT_ADDR_W-1:0] == follow_addr)
         && bwr[k].lanes[follow_bus_lane];
   end
 
@@ -394,7 +394,8 @@ module gfr_writer_props
         sent_age <= sent_age + AGE_W'(1);
       end
       if (track && due_2) begin
-        sent <= 1'b1;
+        sent     <= 1'b1;
+        sent_age <= '0;
       end
       if (track && sent && ram_hit) begin
         landed <= 1'b1;

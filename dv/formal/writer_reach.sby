@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 8
+vcd_sim on
 
 [engines]
 abc bmc3
