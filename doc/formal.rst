@@ -164,17 +164,14 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - ABC ``bmc3``
      - bounded, depth 53
    * - ``writer``
-     - ``gfr_writer_fv``, one ``gfr_buf_writer`` and one ``gfr_buffer`` of the formal build
-     - ABC ``bmc3``
-     - bounded, depth 6
+     - ``gfr_writer_fv``, one ``gfr_buf_writer`` and one ``gfr_buffer`` of the formal build, with
+       its helper invariants
+     - smtbmc with Bitwuzla
+     - k-induction, depth 4
    * - ``reach_write``
      - ``gfr_writer_fv`` with an assertion that the followed byte never reaches its bank
      - ABC ``bmc3``
      - bounded, depth 8
-   * - ``writer_prove`` (``make formal-full``)
-     - ``gfr_writer_fv`` with its helper invariants
-     - smtbmc with Yices
-     - k-induction, depth 14
 
 A bounded check that never reaches the stage it is about has checked nothing. The reach job
 therefore asserts that no read request is sent, and passes only when the bounded run finds one.
@@ -268,8 +265,7 @@ is split into five links, each checked on the unit that owns it.
      - Writer and banks
      - ``p3_writer_byte_place``, ``p3_writer_byte_once``, ``p3_writer_byte_lands``,
        ``p3_bank_no_overflow``, ``p3_bank_bound``
-     - Proved for the banks' queues. The writer's mapping is bounded, depth 6 in CI, and its
-       k-induction is WRITER_PROVE_STATUS
+     - Proved, under assumptions of which one is checked only in simulation (see `Assumptions`_)
    * - The reads of a stream are granted in issue order, and each beat once
      - Release sequencer
      - ``p1_read_order``, ``p1_read_beats_once``
@@ -290,7 +286,7 @@ The bank performs the write within 10 cycles, with the byte's value, so the byte
 when r is done. If the release sequencer grants r's beats once each, in issue order, and the
 egress sends the granted beats in grant order, the byte leaves once, at its place in the stream.
 Every link is needed, so the invariant holds only when all five are proved. Today the chain is
-broken at the writer's mapping, which is WRITER_CHAIN_STATUS, the release sequencer and the egress, and only the bounded
+broken at the release sequencer and the egress, and only the bounded
 top-level check ``p1_byte_once`` follows a byte through all of them.
 
 The splitter harness ``gfr_split_fv`` leaves every input of one ``gfr_req_splitter`` free, apart
@@ -355,7 +351,7 @@ blocks, until they are freed or a reissue resets the read, three properties are 
 The harness reads the banks at their memory wrappers, so a bank that loses, delays or changes the
 write fails the same properties. The bank properties are bound into both banks of the harness, and
 there ``p3_bank_writer_rate`` is asserted against the real writer rather than assumed. The
-k-induction of ``writer_prove`` adds seven helper invariants, each proved with the properties:
+k-induction adds seven helper invariants, each proved with the properties:
 
 * The writer's block map holds the row and start beat of every read that holds blocks
   (``writer_map_kept``).
@@ -431,7 +427,7 @@ the neighbour is present: in the top-level check and in simulation.
      - ``p3_space_progress_held`` in the second simulator's top-level builds and in the ``top``
        job. The tag states are exclusive by ``tags_state_exclusive`` in the ``tags`` job. The read
        length is not asserted.
-   * - ``writer``, ``reach_write``, ``writer_prove``
+   * - ``writer``, ``reach_write``
      - Writer items come as packets. A data item opens on its first beat, its later beats repeat its
        slot, offset, byte count and poison mark, and its last beat is beat
        ceil((``host_off`` mod 4 + ``bytes``) / 32) of the packet. An end item is one beat outside a
@@ -448,7 +444,7 @@ the neighbour is present: in the top-level check and in simulation.
        second simulator's top-level builds, the last for the followed read only. They restate for
        the writer what ``p3_write_in_read``, ``p3_reserve_covers``, ``p4_pool_owned_once`` and
        ``p4_pool_take_unowned`` check at their own units.
-   * - ``writer``, ``reach_write``, ``writer_prove``
+   * - ``writer``, ``reach_write``
      - When the followed read is issued, no write to its blocks waits in the writer's rotate stage,
        its output register or a bank queue.
      - Not asserted as such. A late write of a block's earlier owner fails
@@ -683,21 +679,15 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - 8
      - 21 s
      - Reached at step 5
-   * - ``p3_writer_byte_place``, ``p3_writer_byte_once``, ``p3_writer_byte_lands``
+   * - ``p3_writer_byte_place``, ``p3_writer_byte_once``, ``p3_writer_byte_lands`` and the seven
+       ``writer_*_kept`` helpers
      - The writer sends the followed byte once, at its beat, to its read's address for its offset,
        nothing else writes that place while the read holds its block, and the bank performs the
        write within 10 cycles with the byte's value
-     - bounded
-     - 6
-     - 148 s (about 90 s of CPU)
-     - Hold to depth 6
-   * - ``p3_writer_byte_place``, ``p3_writer_byte_once``, ``p3_writer_byte_lands`` and the seven
-       ``writer_*_kept`` helpers (``make formal-full``)
-     - As above, for every reachable state
      - k-induction
      - 4
-     - WRITER_PROVE_TIME
-     - WRITER_PROVE_RESULT
+     - 143 s (94 s of CPU)
+     - Proved
 
 Two faults planted in copies of the writer were caught by the ``writer`` check at depth 6. A
 writer that keeps the position of a packet's first beat for its next beat, instead of the next

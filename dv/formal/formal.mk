@@ -36,10 +36,12 @@ $(eval $(call formal_job,tags,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL
 $(eval $(call formal_job,space,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/space.sby), \
   p3_write_in_read p3_progress_falls))
 
-# The writer and banks follow one byte to a fixed depth, and count only if the reach job sees the
-# byte land within it. Their k-induction takes longer than make formal gives and runs in formal-full.
-FORMAL_WRITER := p3_writer_byte_place p3_writer_byte_once p3_writer_byte_lands
-$(eval $(call formal_job,writer,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/writer.sby),$(FORMAL_WRITER)))
+# The writer and banks follow one byte, with helper invariants that close the induction. The
+# proof counts only if the reach job shows that the byte can land at all under its assumptions.
+FORMAL_WRITER := p3_writer_byte_place p3_writer_byte_once p3_writer_byte_lands \
+  writer_stage_kept writer_queue_kept writer_map_kept writer_blocks_owned writer_open_kept \
+  writer_follow_kept writer_carry_kept
+$(eval $(call formal_job,writer,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/writer.sby),$(FORMAL_WRITER)))
 $(eval $(call formal_job,reach_write,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/writer_reach.sby),reach_write))
 
 # The completion ready is proved on the whole top, whose induction needs only the units'
@@ -91,11 +93,8 @@ formal:
 # address is checked as deep as its other properties, its first reissue is sent at step 25, and the
 # symbolic byte first leaves the top at step 52.
 FORMAL_FULL_TIMEOUT ?= 5400
-FORMAL_WRITER_KEPT := writer_stage_kept writer_queue_kept writer_map_kept writer_blocks_owned \
-  writer_open_kept writer_follow_kept writer_carry_kept
 FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address formal_reach_reissue \
-  formal_p3_reissue_same formal_reach_output formal_p1_byte_once \
-  $(addprefix formal_,$(FORMAL_WRITER) $(FORMAL_WRITER_KEPT))
+  formal_p3_reissue_same formal_reach_output formal_p1_byte_once
 
 .PHONY: formal-full
 formal-full:
@@ -120,7 +119,4 @@ formal-full:
 	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/byte_deep.sby) \
 	  p1_byte_once || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_output p1_byte_once || true
-	@$(FORMAL_RUN) $(FORMAL_DIR)/writer_prove.sby $(FORMAL_WORK)/writer_prove $(RESULTS) \
-	  $(FORMAL_FULL_TIMEOUT) k-induction $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/writer_prove.sby) \
-	  $(FORMAL_WRITER) $(FORMAL_WRITER_KEPT) || true
 	@$(SUMMARIZE) formal-full $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_FULL_CHECKS)

@@ -202,6 +202,11 @@ module gfr_writer_fv
   logic open_kept;
   logic follow_kept;
   logic carry_kept;
+  logic [DATA_BITS-1:0] merged_bits;
+  logic [DATA_BITS-1:0] rotated_bits;
+
+  assign merged_bits = u_buf_writer.merged_dws;
+  assign rotated_bits = u_buf_writer.rot_dws;
 
   // The writer's block map holds the row and start beat of every read that holds blocks
   always_comb begin
@@ -262,7 +267,8 @@ module gfr_writer_fv
   assign open_last_beat = (wide_t'(u_writer_props.in_off) + wide_t'(u_writer_props.in_bytes)
       - wide_t'(1)) >> BEAT_BYTE_W;
   assign open_kept = !u_writer_props.in_open || (u_writer_props.live[u_writer_props.in_slot]
-      && (u_writer_props.in_bytes != '0) && (wide_t'(u_writer_props.in_idx) < open_beats)
+      && (u_writer_props.in_bytes != '0) && (u_writer_props.in_idx != '0)
+      && (wide_t'(u_writer_props.in_idx) < open_beats)
       && ((32'(open_last_beat) + 32'(u_writer_props.places[u_writer_props.in_slot]))
           < (32'(u_writer_props.counts[u_writer_props.in_slot]) << BLOCK_BEAT_W))
       && (held_beat == open_beat)
@@ -283,10 +289,24 @@ module gfr_writer_fv
   assign open_next = (HOST_BEAT_W + 1)'(u_writer_props.in_off[HOST_POS_W-1:BEAT_BYTE_W])
       + u_writer_props.in_idx;
 
+  // Packet beat that holds the followed byte, counted from the DW of the packet's offset
+  logic [HOST_POS_W-1:0] open_skip;
+  logic [HOST_BEAT_W:0]  open_value_beat;
+  logic                  open_holds;
+
+  assign open_skip = u_writer_props.track_pos - {u_writer_props.in_off[HOST_POS_W-1:2], 2'b00};
+  assign open_value_beat = (HOST_BEAT_W + 1)'(open_skip[HOST_POS_W-1:BEAT_BYTE_W]);
+  assign open_holds = (wide_t'(u_writer_props.in_off) <= wide_t'(u_writer_props.track_pos))
+      && (wide_t'(u_writer_props.track_pos)
+          < wide_t'(u_writer_props.in_off) + wide_t'(u_writer_props.in_bytes));
+
   always_comb begin
     follow_kept = 1'b1;
     if (u_writer_props.track) begin
-      if (!u_writer_props.live[u_writer_props.track_slot]) begin
+      if (!u_writer_props.live[u_writer_props.track_slot]
+          || ((32'(u_writer_props.follow_beat)
+               + 32'(u_writer_props.places[u_writer_props.track_slot]))
+              >= (32'(u_writer_props.counts[u_writer_props.track_slot]) << BLOCK_BEAT_W))) begin
         follow_kept = 1'b0;
       end
       if (!u_writer_props.covered && u_writer_props.in_open
@@ -298,13 +318,31 @@ module gfr_writer_fv
           && (open_next <= (HOST_BEAT_W + 1)'(u_writer_props.follow_beat)))) begin
         follow_kept = 1'b0;
       end
+      if (u_writer_props.has_value && u_writer_props.in_open
+          && (u_writer_props.in_slot == u_writer_props.track_slot) && open_covers
+          && !((wide_t'(u_writer_props.in_off) <= wide_t'(u_writer_props.track_pos))
+               && (wide_t'(u_writer_props.track_pos)
+                   < wide_t'(u_writer_props.in_off) + wide_t'(u_writer_props.in_bytes)))) begin
+        follow_kept = 1'b0;
+      end
+      if (u_writer_props.covered && u_writer_props.in_open
+          && (u_writer_props.in_slot == u_writer_props.track_slot) && open_covers && open_holds
+          && (u_writer_props.has_value != (u_writer_props.in_idx > open_value_beat))) begin
+        follow_kept = 1'b0;
+      end
+      if (u_writer_props.has_value && !u_writer_props.emitted && u_writer_props.in_open
+          && (u_writer_props.in_slot == u_writer_props.track_slot) && open_covers
+          && !u_writer_props.carry_1 && !u_writer_props.carry_wait) begin
+        follow_kept = 1'b0;
+      end
       if (u_writer_props.emitted && u_writer_props.in_open
           && (u_writer_props.in_slot == u_writer_props.track_slot) && open_covers
           && (open_next <= (HOST_BEAT_W + 1)'(u_writer_props.follow_beat))) begin
         follow_kept = 1'b0;
       end
     end
-    if ((u_writer_props.emitted && !u_writer_props.covered)
+    if ((u_writer_props.has_value && !u_writer_props.covered)
+        || (u_writer_props.emitted && !u_writer_props.covered)
         || (u_writer_props.sent && !u_writer_props.emitted)
         || (u_writer_props.landed && !u_writer_props.sent)) begin
       follow_kept = 1'b0;
@@ -315,23 +353,27 @@ module gfr_writer_fv
   logic [DATA_BITS-1:0] carry_bits;
 
   assign carry_bits = u_buf_writer.carry_dws;
-  assign carry_kept = !(u_writer_props.track && u_writer_props.carry_wait)
+  assign carry_kept = (!(u_writer_props.track && u_writer_props.carry_wait)
       || ((carry_bits[{u_writer_props.follow_byte, 3'b000}+:8] == u_writer_props.value)
+          && u_writer_props.covered && u_writer_props.has_value
           && (u_writer_props.due_1 || (!u_writer_props.emitted && u_writer_props.in_open
-              && (u_writer_props.in_slot == u_writer_props.track_slot))));
+              && (u_writer_props.in_slot == u_writer_props.track_slot) && open_covers
+              && (open_next == (HOST_BEAT_W + 1)'(u_writer_props.follow_beat))))))
+      && (!(u_writer_props.track && u_writer_props.carry_1)
+          || (u_buf_writer.s1_data && u_writer_props.has_value && !u_writer_props.emitted
+              && u_writer_props.in_open && (u_writer_props.in_slot == u_writer_props.track_slot)
+              && open_covers && (u_writer_props.in_idx == open_value_beat + 1'b1)
+              && (open_next == (HOST_BEAT_W + 1)'(u_writer_props.follow_beat))
+              && (rotated_bits[{u_writer_props.follow_byte, 3'b000}+:8] == u_writer_props.value)));
 
   // The writer's stage that computes the writes hits the followed place only with the byte's due
   // write, which carries the byte
   localparam int unsigned WAIT_LIMIT = 8;
 
   logic                 stage_kept;
-  logic [DATA_BITS-1:0] merged_bits;
-  logic [DATA_BITS-1:0] rotated_bits;
   logic                 cur_hit;
   logic                 spill_hit;
 
-  assign merged_bits = u_buf_writer.merged_dws;
-  assign rotated_bits = u_buf_writer.rot_dws;
   assign cur_hit = u_buf_writer.cur_write && (u_buf_writer.cur_addr == u_writer_props.follow_addr)
       && u_buf_writer.cur_lanes[u_writer_props.follow_bus_lane];
   assign spill_hit = u_buf_writer.spill_write

@@ -316,7 +316,8 @@ module gfr_writer_props
   assign value_byte = item_skip[BEAT_BYTE_W-1:0];
   assign beat_index = cw.first ? '0 : in_idx[HOST_BEAT_W-1:0];
   assign beat_host = cw.host_off[HOST_POS_W-1:BEAT_BYTE_W] + beat_index;
-  assign emit_spill = cw.last && (beat_host + HOST_BEAT_W'(1) == follow_beat);
+  assign emit_spill = cw.last
+      && ((HOST_BEAT_W + 1)'(beat_host) + (HOST_BEAT_W + 1)'(1) == (HOST_BEAT_W + 1)'(follow_beat));
   assign emit_now = (beat_host == follow_beat) || emit_spill;
   assign follow_beat_in = track && in_data && (cw_slot == track_slot) && item_covers;
 

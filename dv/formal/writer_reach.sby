@@ -7,7 +7,7 @@ vcd_sim on
 abc bmc3
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DGFR_WRITER_UNIT -DGFR_WRITER_REACH --top gfr_writer_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_writer_props.sv gfr_writer_fv.sv
+read_slang -DFORMAL -DSYNTHESIS -DGFR_WRITER_REACH --top gfr_writer_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_writer_props.sv gfr_writer_fv.sv
 prep -top gfr_writer_fv
 
 [files]
