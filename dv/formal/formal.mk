@@ -42,7 +42,7 @@ FORMAL_WRITER := p3_writer_byte_place p3_writer_byte_once p3_writer_byte_lands \
   writer_stage_kept writer_queue_kept writer_map_kept writer_blocks_owned writer_open_kept \
   writer_follow_kept writer_carry_kept
 $(eval $(call formal_job,writer,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/writer.sby),$(FORMAL_WRITER)))
-$(eval $(call formal_job,reach_write,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/writer_reach.sby),reach_write))
+$(eval $(call formal_job,reach_write,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_write.sby),reach_write))
 
 # The completion ready is proved on the whole top, whose induction needs only the units'
 # initialization flags
