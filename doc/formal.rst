@@ -360,8 +360,9 @@ k-induction adds seven helper invariants, each proved with the properties:
 * Between the beats of an item, the writer's held row, next host beat and next position are those of
   the item's read and next beat (``writer_open_kept``).
 * The followed item is open at the writer's input from its first beat until its byte's write is
-  due, and before that first beat no item of the read that covers the byte's lane is open
-  (``writer_follow_kept``).
+  due, the byte's value is held exactly once the item's beat that carries it has passed, the
+  followed place lies inside the read's blocks, and before the item's first beat no item of the
+  read that covers the byte's lane is open (``writer_follow_kept``).
 * A byte that waits for the next beat of its item is held in the writer's carry
   (``writer_carry_kept``).
 * The writer's rotate stage addresses the followed place only with the byte's due write, and that
@@ -686,15 +687,16 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
        write within 10 cycles with the byte's value
      - k-induction
      - 4
-     - 143 s (94 s of CPU)
+     - 143 s (94 s of CPU) alone, 219 s (97 s of CPU) in ``make formal``
      - Proved
 
-Two faults planted in copies of the writer were caught by the ``writer`` check at depth 6. A
-writer that keeps the position of a packet's first beat for its next beat, instead of the next
-position, fails ``p3_writer_byte_once`` at step 5, and one that leaves out the start beat of the
-read fails ``p3_writer_byte_place`` at step 4. ABC found both within 25 s, but its trace could not
-be converted, so the check reports them as failed without naming the property. The names were
-taken from the same runs with smtbmc and Yices.
+Two faults were planted in copies of the writer. A writer that keeps the position of a packet's
+first beat for its next beat, instead of the next position, failed ``p3_writer_byte_once`` at step
+5 of a bounded run to depth 6, and one that leaves out the start beat of the read failed
+``p3_writer_byte_place`` at step 4 of the same run. That run was an earlier form of the ``writer``
+job, without the helper invariants. In the ``writer`` job the second fault fails the base case on
+``writer_open_kept`` at step 3. The first passes the base case, which reaches only step 3, and
+fails the induction step on ``writer_open_kept``, so the job reports no proof.
 
 Faults planted in copies of the RTL were caught by the splitter checks at depth 20. A cut stage
 that marks every read but a descriptor's first as its first fails ``p1_cut_framed`` at step 16
@@ -737,7 +739,11 @@ the slot free owner rule, and passed. The ``random`` tests were not run again si
 changes. With ``gfr_split_props`` bound into the splitter, ``tb_sim2_smoke_small``,
 ``tb_sim2_random_small`` (1,722 s of wall time on the loaded machine, 372 s of CPU),
 ``tb_sim2_random_live_small`` (207 s, 133 s of CPU) and ``tb_sim2_smoke_large`` passed. The
-``random`` and ``random_live`` tests of the large build were not run with it.
+``random`` and ``random_live`` tests of the large build were not run with it. With
+``gfr_writer_props`` bound into the top as well, ``tb_sim2_smoke_small``,
+``tb_sim2_random_small`` (856 s of wall time, 441 s of CPU) and ``tb_sim2_random_live_small``
+(414 s, 200 s of CPU) passed, and followed 1, 234 and 135 bytes to their banks. The large build
+was not run with it.
 
 .. list-table::
    :header-rows: 1
@@ -845,6 +851,15 @@ stream's descriptors in a function reset is checked only in simulation. ``p1_cut
 the build's largest MRRS, not the function's live one, because the code that a read was cut with is
 not seen at the splitter's ports. The MRRS rule for a live code is the RTL's own concern, checked
 in the splitter's unit test.
+
+The writer proof covers the formal build, whose beat holds one 32-byte lane, so the lane masks of
+the larger builds' four lanes are checked only in simulation. It follows one read at a time, from
+its issue until its blocks are freed or a reissue resets it, and a write still in flight at that
+point is not followed into the bank. The assumption that no write to the followed read's blocks is
+left over from their earlier owner is not asserted as such. It holds because the writer reports a
+completion only after its writes are performed and a read's blocks are freed only after its egress
+has ended it, and no proof covers that chain. The rule that at most one item covers the followed
+lane is checked in simulation for the followed reads only.
 
 The symbolic byte first leaves the top at step 52, which ``reach_output`` found in about 20
 minutes, and ``p1_byte_once`` holds to depth 53, which took 50 minutes. These runs are in ``make
