@@ -36,6 +36,14 @@ $(eval $(call formal_job,tags,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL
 $(eval $(call formal_job,space,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/space.sby), \
   p3_write_in_read p3_progress_falls))
 
+# The writer and banks follow one byte, with helper invariants that close the induction. The
+# proof counts only if the reach job shows that the byte can land at all under its assumptions.
+FORMAL_WRITER := p3_writer_byte_place p3_writer_byte_once p3_writer_byte_lands \
+  writer_stage_kept writer_queue_kept writer_map_kept writer_blocks_owned writer_open_kept \
+  writer_follow_kept writer_carry_kept
+$(eval $(call formal_job,writer,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/writer.sby),$(FORMAL_WRITER)))
+$(eval $(call formal_job,reach_write,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_write.sby),reach_write))
+
 # The completion ready is proved on the whole top, whose induction needs only the units'
 # initialization flags
 $(eval $(call formal_job,ready,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/ready.sby), \
@@ -100,6 +108,7 @@ formal:
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(FORMAL_JOBS) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_request $(FORMAL_INNER) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_SPLIT) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_write $(FORMAL_WRITER) || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
 
 # Checks outside CI, which take far longer than make formal is given. The splitter's full request
