@@ -137,6 +137,7 @@ void Env::tick() {
     if (reset_cycles_++ > 0) check_quiet_in_reset();
   } else {
     if (top->cpl_ready) {
+      if (!init_seen) init_cycle = cycle;
       init_seen = true;
       cpl_ready_seen_ = true;
     } else if (cpl_ready_seen_) {

@@ -262,6 +262,10 @@ class Consumer {
   // Streams whose credits are held back; give() still returns credits on them
   std::vector<bool> hold;
 
+  // Called in every cycle in reset or before initialization has ended; a return it makes is
+  // driven on the port and counted only if cpl_ready is already high in that cycle
+  std::function<bool(unsigned& stream, unsigned& count)> early;
+
   void reset();
   void give(unsigned stream, unsigned count) { gifts_.push_back(std::make_pair(stream, count)); }
   void drive(Env& env);
@@ -428,6 +432,9 @@ class Env {
   uint64_t watchdog = 20000;
   bool in_reset() const { return !rst_n_; }
   bool init_seen = false;
+
+  // Cycle in which cpl_ready was first seen high after the last reset
+  uint64_t init_cycle = 0;
 
   gfr_ref::RefModel ref;
   Controller controller;

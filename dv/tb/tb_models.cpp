@@ -705,7 +705,21 @@ void Consumer::drive(Env& env) {
   ready_ = !env.in_reset() && env.uniform() < ready_prob;
   top.m_axis_tready = ready_;
   top.credit_valid = 0;
-  if (env.in_reset() || !env.init_seen) return;
+  if (env.in_reset() || !env.init_seen) {
+    unsigned stream = 0;
+    unsigned count = 0;
+    if (!early || !early(stream, count)) return;
+    top.credit_valid = 1;
+    top.credit_stream = stream;
+    top.credit_count = count;
+
+    // Initialization has ended in the cycle in which cpl_ready rises, so that return counts
+    if (!env.in_reset() && top.cpl_ready) {
+      owed_[stream] -= std::min<uint64_t>(owed_[stream], count);
+      granted_[stream] += count;
+    }
+    return;
+  }
 
   // Credits given by the test go first, whatever the hold
   if (!gifts_.empty()) {

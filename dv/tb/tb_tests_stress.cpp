@@ -555,6 +555,158 @@ bool finish_storm(Env& env, Storm& storm, uint64_t aborts_low, uint64_t aborts_h
   return env.check_pools_idle();
 }
 
+// Streams that take credit returns before initialization has ended
+struct EarlyCredits {
+  unsigned reset_only = 0;
+  unsigned init_only = 0;
+  unsigned edge = 0;
+  std::vector<unsigned> reset_streams;
+  std::vector<unsigned> init_streams;
+};
+
+// Credits returned in the cycle in which the readies rise, which count
+constexpr unsigned EDGE_CREDITS = 5;
+
+// Cycles the probe streams are watched once their reads have all their data
+constexpr uint64_t EARLY_IDLE_WAIT = 3000;
+
+EarlyCredits pick_early_streams(const Env& env) {
+  const std::vector<unsigned> first = streams_of(env, 0);
+  const std::vector<unsigned> second = streams_of(env, 1 % CFG.funcs);
+  const std::vector<unsigned> third = streams_of(env, 2 % CFG.funcs);
+  EarlyCredits early;
+  early.reset_only = first[0];
+  early.init_only = first[1];
+  early.edge = first[2];
+  early.reset_streams = {first[0], first[3], second.front()};
+  early.init_streams = {first[1], first[3], third.front()};
+  return early;
+}
+
+// Apply the hardware reset with a credit return in every cycle of the reset and of
+// initialization, one more in the cycle in which cpl_ready rises, and check ST_CREDITS
+bool reset_with_early_credits(Env& env, const EarlyCredits& early) {
+  for (unsigned s : {early.reset_only, early.init_only, early.edge}) env.consumer.window[s] = 0;
+  unsigned turn = 0;
+  uint64_t in_reset = 0;
+  uint64_t in_init = 0;
+  uint64_t edge_cycle = 0;
+  bool edge_sent = false;
+  unsigned edge_readies = 0;
+  env.consumer.early = [&](unsigned& stream, unsigned& count) {
+    if (!env.in_reset() && env.top->cpl_ready) {
+      stream = early.edge;
+      count = EDGE_CREDITS;
+      edge_cycle = env.cycle;
+      edge_sent = true;
+      edge_readies = env.top->s_desc_tready + env.top->s_axil_awready + env.top->s_axil_wready + env.top->s_axil_arready;
+      return true;
+    }
+    const std::vector<unsigned>& streams = env.in_reset() ? early.reset_streams : early.init_streams;
+    stream = streams[turn++ % streams.size()];
+    count = static_cast<unsigned>(env.range(1, 32));
+    (env.in_reset() ? in_reset : in_init)++;
+    return true;
+  };
+  const bool ready = env.reset_and_init();
+  env.consumer.early = nullptr;
+  if (!ready) return false;
+
+  // Hold the probe streams' own returns until the probe ends
+  for (unsigned s : {early.reset_only, early.init_only, early.edge}) env.consumer.hold[s] = true;
+  env.note("%llu credit returns in reset, %llu during initialization, %u credits on stream %u at cycle %llu as "
+           "cpl_ready rose (%u of the other four readies high)",
+           static_cast<unsigned long long>(in_reset), static_cast<unsigned long long>(in_init), EDGE_CREDITS, early.edge,
+           static_cast<unsigned long long>(edge_cycle), edge_readies);
+  if (in_reset == 0 || in_init == 0) env.error("no credit return was driven in reset or during initialization");
+  if (!edge_sent) {
+    env.error("no credit return was driven in the cycle in which cpl_ready rose");
+  } else if (edge_cycle != env.init_cycle) {
+    env.error("credit return meant for the cycle cpl_ready rose came at cycle %llu, cpl_ready rose at %llu",
+              static_cast<unsigned long long>(edge_cycle), static_cast<unsigned long long>(env.init_cycle));
+  }
+
+  // Let the consumer return every other window, then compare each stream's count
+  env.run(2 * CFG.streams + 16);
+  for (unsigned s = 0; s < CFG.streams; ++s) {
+    const int64_t held = env.reg_read(GFR_ST_CREDITS(s)) & 0xFFFF;
+    if (held != env.consumer.available(s)) {
+      env.error("ST_CREDITS(%u) reads %lld after initialization, the consumer returned %lld since it ended", s,
+                static_cast<long long>(held), static_cast<long long>(env.consumer.available(s)));
+    }
+  }
+  return env.ok();
+}
+
+// Send reads on the probe streams and check that only the credits of the edge cycle are spent,
+// then return credit and let every descriptor leave
+bool probe_early_credits(Env& env, const EarlyCredits& early) {
+  const std::vector<unsigned> probes = {early.reset_only, early.init_only, early.edge};
+  std::vector<uint64_t> addrs;
+  std::vector<uint64_t> beats_before;
+  for (unsigned s : probes) {
+    beats_before.push_back(env.stream_beats[s]);
+    for (unsigned i = 0; i < 2; ++i) {
+      const gfr_ref::Descriptor desc =
+          env.make_desc(s, static_cast<uint32_t>(env.range(1200, 2000)), static_cast<unsigned>(env.range(0, 4095)));
+      addrs.push_back(desc.addr);
+      env.queue_desc(desc);
+    }
+  }
+
+  // Wait until every read has all its data; a descriptor no longer in the model has left
+  auto reads_done = [&env, &addrs] {
+    if (!env.producer.idle() || !env.completer.idle()) return false;
+    for (uint64_t addr : addrs) {
+      const gfr_ref::DescEntry* entry = env.ref.find(addr);
+      if (entry == nullptr) continue;
+      if (!entry->cut_done) return false;
+      for (const auto& item : entry->reads) {
+        if (item.second.delivered != item.second.length) return false;
+      }
+    }
+    return true;
+  };
+  if (!env.run_until(reads_done, 100000, "every read of the probe streams complete")) return false;
+  env.note("reads of streams %u, %u and %u complete at cycle %llu", early.reset_only, early.init_only, early.edge,
+           static_cast<unsigned long long>(env.cycle));
+  env.run(EARLY_IDLE_WAIT);
+
+  // Only the edge cycle's credits may have been spent
+  for (unsigned i = 0; i < probes.size(); ++i) {
+    const unsigned s = probes[i];
+    const uint64_t sent = env.stream_beats[s] - beats_before[i];
+    const uint64_t allowed = s == early.edge ? EDGE_CREDITS : 0;
+    if (sent != allowed) {
+      env.error("stream %u sent %llu beats on the credits returned before initialization ended, expected %llu", s,
+                static_cast<unsigned long long>(sent), static_cast<unsigned long long>(allowed));
+    }
+    const uint32_t held = env.reg_read(GFR_ST_CREDITS(s)) & 0xFFFF;
+    if (held != 0) env.error("ST_CREDITS(%u) reads %u with no credit left to it", s, held);
+  }
+  env.note("%llu cycles after the reads completed: %llu, %llu and %llu beats out on streams %u, %u and %u",
+           static_cast<unsigned long long>(EARLY_IDLE_WAIT),
+           static_cast<unsigned long long>(env.stream_beats[early.reset_only] - beats_before[0]),
+           static_cast<unsigned long long>(env.stream_beats[early.init_only] - beats_before[1]),
+           static_cast<unsigned long long>(env.stream_beats[early.edge] - beats_before[2]), early.reset_only,
+           early.init_only, early.edge);
+
+  // Return a window of 64 beats and let the descriptors leave
+  for (unsigned s : probes) {
+    env.consumer.hold[s] = false;
+    env.consumer.give(s, s == early.edge ? 64 - EDGE_CREDITS : 64);
+  }
+  auto left = [&env, &probes] {
+    for (unsigned s : probes) {
+      if (env.ref.head(s) != nullptr) return false;
+    }
+    return true;
+  };
+  if (!env.run_until(left, 100000, "every descriptor of the probe streams out")) return false;
+  env.note("probe descriptors out at cycle %llu", static_cast<unsigned long long>(env.cycle));
+  return env.ok();
+}
+
 }  // namespace
 
 bool test_func_reset_storm(Env& env) {
@@ -848,9 +1000,10 @@ bool test_abort_storm(Env& env) {
   return finish_storm(env, storm, aborts, planned);
 }
 
-// Register corners of a function reset under traffic: RESET and ENABLE in one write, a
-// second RESET, enable, ST_FUNC and requester ID writes while the reset runs, and a new
-// requester ID while the old tags still take late completions
+// Credit returns ignored in the hardware reset and initialization, then register corners of a
+// function reset under traffic: RESET and ENABLE in one write, a second RESET, enable, ST_FUNC
+// and requester ID writes while the reset runs, and a new requester ID while the old tags still
+// take late completions
 bool test_reset_corners(Env& env) {
   const unsigned func = 1;
   const unsigned other = 2 % CFG.funcs;
@@ -858,9 +1011,11 @@ bool test_reset_corners(Env& env) {
   env.completer.cfg.delay_min = 200;
   env.completer.cfg.delay_max = 600;
   env.consumer.window.assign(TDEST_STREAMS, 64);
-  if (!env.reset_and_init()) return false;
+  const EarlyCredits early = pick_early_streams(env);
+  if (!reset_with_early_credits(env, early)) return false;
   if (!env.configure(true)) return false;
   env.regs.ready_prob = 1.0;
+  if (!probe_early_credits(env, early)) return false;
   if (!env.set_mrrs(func, GFR_MRRS_4096)) return false;
   const std::vector<unsigned> own = streams_of(env, func);
   const std::vector<unsigned> foreign = streams_of(env, other);
