@@ -170,7 +170,12 @@ Each test runs on the large and small builds unless the table says otherwise, as
      - RESET and ENABLE in one write, a second RESET, and enable, ``ST_FUNC`` and requester ID
        writes while a reset runs, then a new requester ID while the old tags still take late
        completions, which must be counted late and not as from a wrong requester. The reset is
-       held open by a granted beat of the function that waits at the output with TREADY low
+       held open by a granted beat of the function that waits at the output with TREADY low.
+       Before that, credits are returned on several streams in every cycle of the hardware reset
+       and of initialization, and 5 on one more stream in the cycle in which ``cpl_ready`` rises.
+       ``ST_CREDITS`` must count only the returns from that cycle on, and reads on the streams
+       given no later credit must send no beat, or exactly 5 on that stream, for 3,000 cycles
+       after their data has arrived
    * - ``func_reset_stalled``
      - A function reset while other functions' 4 KiB reads fill the buffer, every read waits for
        blocks and the function's consumer returns no credit

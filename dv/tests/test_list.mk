@@ -70,6 +70,8 @@
 # about 12,000 cycles of traffic around one function reset, then a drain. It
 # holds the reset open by stalling the output under a beat of the function, and
 # checks that the beat stays at the port while the writes under the reset land.
+# Before that it returns credits in every cycle of its hardware reset and of
+# initialization, and watches the probe streams for 3,000 cycles.
 
 TB_TESTS_BOTH := \
 	smoke \
