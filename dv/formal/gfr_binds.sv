@@ -170,6 +170,13 @@ bind gfr_req_splitter gfr_split_props #(
     .rd_req_addr    (rd_req.addr),
     .rd_req_length  (rd_req.length),
     .slot_free_valid(slot_free_valid),
-    .slot_free_slot (slot_free.slot)
+    .slot_free_slot (slot_free.slot),
+    .collect_valid  (u_issue.collect_valid),
+    .collect_leave  (u_issue.collect_leave),
+    .collect_dead   (u_issue.collect_dead),
+    .collect_flush  (u_issue.collect_read.flush),
+    .collect_taken  (u_issue.collect_taken),
+    .collect_nblocks(u_issue.collect_read.nblocks),
+    .blk_take       (blk_take)
 );
 `endif

@@ -33,7 +33,16 @@ module gfr_split_props
 
     // Slot frees
     input logic                  slot_free_valid,
-    input logic [MAX_SLOT_W-1:0] slot_free_slot
+    input logic [MAX_SLOT_W-1:0] slot_free_slot,
+
+    // Block collection of the read being reserved
+    input logic                     collect_valid,
+    input logic                     collect_leave,
+    input logic                     collect_dead,
+    input logic                     collect_flush,
+    input logic [READ_BLOCKS_W-1:0] collect_taken,
+    input logic [READ_BLOCKS_W-1:0] collect_nblocks,
+    input logic                     blk_take
 );
 
   localparam int unsigned STREAM_W = clog2_min1(STREAMS);
@@ -166,6 +175,7 @@ module gfr_split_props
   logic reserve_beats;
   logic reserve_covers;
   logic reissue_same;
+  logic reserve_kept;
 
   assign reserve_beats = !issue_valid || issue.reissue || issue.flush ||
       (32'(issue.host_beats) ==
@@ -173,6 +183,11 @@ module gfr_split_props
   assign reserve_covers = !issue_valid || issue.reissue || issue.flush ||
       ((issue.nblocks != '0) &&
        ((32'(issue.place) + 32'(issue.host_beats)) <= (32'(issue.nblocks) << BPB_W)));
+  // A read takes no block past its charge and leaves only with every block it was charged
+  assign reserve_kept = (!blk_take ||
+      (collect_valid && !collect_flush && (collect_taken < collect_nblocks))) &&
+      (!collect_leave || collect_flush || collect_dead ||
+       ((collect_taken + READ_BLOCKS_W'(blk_take)) == collect_nblocks));
   assign reissue_same = !issue_valid || !issue.reissue || issue.flush ||
       (slot_live[cut_slot] && (rd_req_addr == slot_addr[cut_slot]) &&
        (rd_req_length == slot_length[cut_slot]) && (issue.length == slot_length[cut_slot]));
@@ -181,19 +196,24 @@ module gfr_split_props
   // Proof form
   always_comb begin
     if (rst_n) begin
-`ifndef GFR_SPLIT_REISSUE_ONLY
+`ifdef GFR_SPLIT_PROVE_SLOTS
+      p3_reissue_same : assert (reissue_same);
+`elsif GFR_SPLIT_PROVE_QUEUES
+      p3_reserve_beats : assert (reserve_beats);
+      p3_reserve_covers : assert (reserve_covers);
+      p3_reserve_kept : assert (reserve_kept);
+`elsif GFR_SPLIT_PROVE_BOUNDS
+      p1_cut_bounds : assert (cut_bounds);
+`elsif GFR_SPLIT_INDUCT
+`else
       p1_cut_owned : assert (cut_owned);
       p1_cut_in_order : assert (cut_in_order);
 `ifndef GFR_SPLIT_PAGE_ONLY
       p1_cut_address : assert (cut_address);
 `endif
       p1_cut_framed : assert (cut_framed);
-      p1_cut_bounds : assert (cut_bounds);
       p1_cut_queue_fit : assert (cut_queue_fit);
-      p3_reserve_beats : assert (reserve_beats);
-      p3_reserve_covers : assert (reserve_covers);
 `endif
-      p3_reissue_same : assert (reissue_same);
     end
   end
 `else
@@ -234,6 +254,11 @@ module gfr_split_props
   assert property (@(posedge clk) disable iff (!rst_n) reserve_covers)
   else $error("start beat %0d and %0d host beats run past %0d blocks", issue.place,
               issue.host_beats, issue.nblocks);
+
+  p3_reserve_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_kept)
+  else $error("read of %0d blocks left collection or took a block with %0d taken",
+              collect_nblocks, collect_taken);
 
   p3_reissue_same :
   assert property (@(posedge clk) disable iff (!rst_n) reissue_same)
