@@ -63,10 +63,21 @@ FORMAL_OUTER := p1_byte_once
 $(eval $(call formal_job,top,bounded,$(FORMAL_TOP_DEPTH),$(FORMAL_INNER) $(FORMAL_OUTER)))
 $(eval $(call formal_job,reach_request,reach,$(FORMAL_TOP_DEPTH),reach_request))
 
-# Bounded checks of the splitter's cuts and reservations. The first descriptor of two reads ends
-# at step 18, and the checks count only if the reach job finds it within the depth.
-FORMAL_SPLIT := p1_cut_owned p1_cut_in_order p1_cut_framed p1_cut_bounds p1_cut_queue_fit \
-  p3_reserve_beats p3_reserve_covers
+# The splitter's reservations, reissues and cut bounds are proved by k-induction over invariants
+# of its state. Each group of invariants is proved in one job and assumed in the jobs that need
+# it, so the six jobs count only together.
+FORMAL_SPLIT_INDUCT := split_inv_order split_inv_front split_inv_cut p3_reserve_beats \
+  p3_reserve_covers p3_reserve_kept p3_reissue_same p1_cut_bounds
+$(eval $(call formal_job,split_order,k-induction,1,split_inv_order))
+$(eval $(call formal_job,split_front,k-induction,1,split_inv_front))
+$(eval $(call formal_job,split_cut,k-induction,1,split_inv_cut))
+$(eval $(call formal_job,split_reserve,k-induction,1,p3_reserve_beats p3_reserve_covers p3_reserve_kept))
+$(eval $(call formal_job,split_reissue,k-induction,1,p3_reissue_same))
+$(eval $(call formal_job,split_bounds,k-induction,1,p1_cut_bounds))
+
+# Bounded checks of the splitter's cut order. The first descriptor of two reads ends at step 18,
+# and the checks count only if the reach job finds it within the depth.
+FORMAL_SPLIT := p1_cut_owned p1_cut_in_order p1_cut_framed p1_cut_queue_fit
 $(eval $(call formal_job,split,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split.sby),$(FORMAL_SPLIT)))
 $(eval $(call formal_job,reach_cut,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_cut.sby),reach_cut))
 
@@ -77,6 +88,13 @@ formal:
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(FORMAL_JOBS) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_request $(FORMAL_INNER) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_SPLIT) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) split_inv_order $(filter-out split_inv_order,$(FORMAL_SPLIT_INDUCT)) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) split_inv_front $(filter-out split_inv_order split_inv_front \
+	  p3_reissue_same,$(FORMAL_SPLIT_INDUCT)) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) split_inv_cut p3_reserve_beats p3_reserve_covers p3_reserve_kept \
+	  p1_cut_bounds || true
+	@$(FORMAL_RUN) --needs $(RESULTS) p3_reserve_beats p1_cut_bounds || true
+	@$(FORMAL_RUN) --needs $(RESULTS) p3_reissue_same p1_cut_bounds || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_output $(FORMAL_OUTER) || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
 
@@ -85,7 +103,7 @@ formal:
 # symbolic byte first leaves the top at step 52.
 FORMAL_FULL_TIMEOUT ?= 5400
 FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address formal_reach_reissue \
-  formal_p3_reissue_same formal_reach_output formal_p1_byte_once
+  formal_reach_output formal_p1_byte_once
 
 .PHONY: formal-full
 formal-full:
@@ -99,10 +117,6 @@ formal-full:
 	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_reissue.sby $(FORMAL_WORK)/reach_reissue $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_reissue.sby) \
 	  reach_reissue || true
-	@$(FORMAL_RUN) $(FORMAL_DIR)/split_reissue.sby $(FORMAL_WORK)/split_reissue $(RESULTS) \
-	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split_reissue.sby) \
-	  p3_reissue_same || true
-	@$(FORMAL_RUN) --needs $(RESULTS) reach_reissue p3_reissue_same || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_output.sby $(FORMAL_WORK)/reach_output $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_output.sby) \
 	  reach_output || true

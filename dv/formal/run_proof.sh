@@ -11,7 +11,8 @@
 # reached, and its label passes only when the bounded run finds the stage.
 #
 # With --needs, every PROPERTY that passed is failed again unless the reach check REACH passed,
-# because a bounded check whose stage is never reached has checked nothing.
+# because a bounded check whose stage is never reached has checked nothing. REACH may also name a
+# proof whose invariants PROPERTY assumes.
 set -u
 
 if [ "${1:-}" = "--needs" ]; then
@@ -23,7 +24,9 @@ if [ "${1:-}" = "--needs" ]; then
     for label in "$@"; do
       name=formal_$label
       if grep -q "^PASS" "$results/$name" 2>/dev/null; then
-        if [ -f "$results/$reach" ]; then
+        if [ "${reach#formal_reach_}" = "$reach" ]; then
+          verdict="FAIL $name (rests on $reach, which did not pass)"
+        elif [ -f "$results/$reach" ]; then
           verdict="FAIL $name (vacuous, $reach did not pass)"
         else
           verdict="FAIL $name (vacuous, no check $reach reaches the stage within the depth)"

@@ -1,13 +1,15 @@
 [options]
-mode bmc
-depth 26
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DGFR_SPLIT_REISSUE_ONLY --top gfr_split_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_pool_props.sv gfr_bank_props.sv gfr_release_props.sv gfr_top_props.sv gfr_tag_props.sv gfr_space_props.sv gfr_split_props.sv gfr_binds.sv gfr_split_fv.sv
+read_slang -DFORMAL -DSYNTHESIS -DGFR_SPLIT_INDUCT -DGFR_SPLIT_PROVE_SLOTS --top gfr_split_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_pool_props.sv gfr_bank_props.sv gfr_release_props.sv gfr_top_props.sv gfr_tag_props.sv gfr_space_props.sv gfr_split_props.sv gfr_binds.sv gfr_split_fv.sv
 prep -top gfr_split_fv
+memory_map
+opt -fast
 
 [files]
 rtl ../../rtl
