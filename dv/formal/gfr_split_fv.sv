@@ -47,8 +47,9 @@ module gfr_split_fv
     input logic                  slot_free_valid,
     input logic [MAX_SLOT_W-1:0] slot_free_slot,
 
-    // Stream whose descriptors the induction follows
-    input logic [STREAM_W-1:0] inv_stream
+    // Stream and descriptor store entry that the induction follows
+    input logic [STREAM_W-1:0] inv_stream,
+    input logic [         1:0] inv_entry
 );
 
   // Start in reset
@@ -333,23 +334,25 @@ module gfr_split_fv
     return desc.addr[PAGE_BITS-1:0] + PAGE_BITS'(desc.length - rest);
   endfunction
 
-  // Follow one stream, chosen freely and held, where the front is proved, and every stream where
-  // it is assumed
+  // Follow one descriptor store entry of one stream, chosen freely and held, where the front is
+  // proved, and every entry where it is assumed
   logic [STREAM_W-1:0] inv_stream_q;
+  logic [         1:0] inv_entry_q;
 
   always_ff @(posedge clk) begin
     inv_stream_q <= inv_stream;
+    inv_entry_q  <= inv_entry;
   end
 
   always_comb begin
     if (!first) begin
-      assume (inv_stream == inv_stream_q);
+      assume ((inv_stream == inv_stream_q) && (inv_entry == inv_entry_q));
     end
   end
 
-  function automatic logic followed(input logic [STREAM_W-1:0] stream);
+  function automatic logic followed(input logic [STREAM_W-1:0] stream, input logic [1:0] entry);
 `ifdef GFR_SPLIT_PROVE_FRONT
-    return stream == inv_stream;
+    return (stream == inv_stream) && (entry == inv_entry);
 `else
     return 1'b1;
 `endif
@@ -438,18 +441,21 @@ module gfr_split_fv
                                 u_splitter.st_next[s][i].last, after);
           spot_ok &= len < DESC_LEN_W'(1 << READ_LEN_W);
           spot_ok &= read_blocks(start, READ_LEN_W'(len), u_splitter.st_next[s][i].nblocks);
-          inv_spots &= spot_ok || !followed(STREAM_W'(s));
+          inv_spots &= spot_ok || !followed(STREAM_W'(s), u_splitter.st_next[s][i].entry);
         end
       end
     end
 
     // Descriptor on its way into the store, and its first cut
-    if (u_splitter.u_cut.load_valid && followed(u_splitter.u_cut.load_stream)) begin
+    if (u_splitter.u_cut.load_valid &&
+        followed(u_splitter.u_cut.load_stream,
+                 u_splitter.u_cut.load_entry[u_splitter.u_cut.load_stream])) begin
       inv_loads &= (u_splitter.u_cut.load_desc.length != '0) &&
           (32'(u_splitter.u_cut.load_desc.length) <= DESC_LEN_MAX);
       inv_loads &= 32'(u_splitter.u_cut.load_mrrs) <= MRRS_CODE_TOP;
     end
-    if (u_splitter.u_cut.fin_valid && followed(u_splitter.u_cut.fin_stream)) begin
+    if (u_splitter.u_cut.fin_valid &&
+        followed(u_splitter.u_cut.fin_stream, u_splitter.u_cut.fin_entry)) begin
       gfr_qdesc_t desc;
       page_t      start;
       desc = stored(u_splitter.u_cut.fin_stream, u_splitter.u_cut.fin_entry);
@@ -549,7 +555,7 @@ module gfr_split_fv
         inv_order &= u_splitter.u_cut.fin_entry == entry;
         recut_ok &= u_splitter.u_cut.fin_rem == rest;
       end
-      inv_recut &= recut_ok || !followed(STREAM_W'(s));
+      inv_recut &= recut_ok || !followed(STREAM_W'(s), entry);
     end
 
     // Reads queued, collecting, ready and broadcast
@@ -755,7 +761,9 @@ module gfr_split_fv
 `ifdef GFR_SPLIT_PROVE_ORDER
       split_inv_order : assert (inv_out && inv_steps && inv_pick && inv_order);
 `else
+`ifndef GFR_SPLIT_PROVE_FRONT
       assume (inv_out);
+`endif
 `ifndef GFR_SPLIT_PROVE_SLOTS
       assume (inv_steps && inv_pick && inv_order);
 `endif

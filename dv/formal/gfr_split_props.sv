@@ -212,7 +212,11 @@ module gfr_split_props
       p1_cut_address : assert (cut_address);
 `endif
       p1_cut_framed : assert (cut_framed);
+      p1_cut_bounds : assert (cut_bounds);
       p1_cut_queue_fit : assert (cut_queue_fit);
+      p3_reserve_beats : assert (reserve_beats);
+      p3_reserve_covers : assert (reserve_covers);
+      p3_reserve_kept : assert (reserve_kept);
 `endif
     end
   end
