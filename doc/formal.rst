@@ -62,7 +62,7 @@ fails the test.
      - ``gfr_req_splitter``
      - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_address``, ``p1_cut_framed``,
        ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p3_reserve_beats``, ``p3_reserve_covers``,
-       ``p3_reissue_same``
+       ``p3_reserve_kept``, ``p3_reissue_same``
    * - ``gfr_top_fv`` (proof harness only)
      - none
      - ``p1_byte_once``, ``p3_cpl_ready_kept`` and its helper ``ready_units_done``
@@ -129,7 +129,7 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - k-induction, depth 2
    * - ``split``
      - ``gfr_split_fv``, one ``gfr_req_splitter`` of the formal build, without
-       ``p1_cut_address``
+       ``p1_cut_address`` and ``p3_reissue_same``
      - ABC ``bmc3``
      - bounded, depth 19
    * - ``reach_cut``
@@ -137,10 +137,12 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
        issue port
      - ABC ``bmc3``
      - bounded, depth 19
-   * - ``split_reissue`` (``make formal-full``)
-     - ``gfr_split_fv`` with ``p3_reissue_same`` only
-     - ABC ``bmc3``
-     - bounded, depth 26
+   * - ``split_order``, ``split_front``, ``split_cut``, ``split_reserve``, ``split_reissue``,
+       ``split_bounds`` (``make formal-full``)
+     - ``gfr_split_fv`` with the invariants of the splitter's state (see `Byte order by parts`_),
+       one group of them proved in each job
+     - smtbmc with Yices
+     - k-induction, depth 1
    * - ``reach_reissue`` (``make formal-full``)
      - ``gfr_split_fv`` with an assertion that no reissue is sent
      - ABC ``bmc3``
@@ -239,12 +241,14 @@ is split into five links, each checked on the unit that owns it.
      - Splitter
      - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_address``, ``p1_cut_framed``,
        ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p3_reissue_same``
-     - Bounded, depth 19 in CI, and the reissue to depth 26 outside it
+     - Bounded, depth 19 in CI, and ``p1_cut_address`` to depth 18 outside it.
+       ``p1_cut_bounds`` and ``p3_reissue_same`` by k-induction outside CI (see `Limits`_)
    * - The blocks of a read cover its host beats from its start beat, and an accepted completion
        writes only bytes of its read
      - Splitter, checker
-     - ``p3_reserve_beats``, ``p3_reserve_covers``, ``p3_write_in_read``
-     - Bounded at the splitter (depth 19), proved at the checker
+     - ``p3_reserve_beats``, ``p3_reserve_covers``, ``p3_reserve_kept``, ``p3_write_in_read``
+     - Bounded at the splitter (depth 19) in CI and by k-induction outside it (see `Limits`_).
+       Proved at the checker
    * - An accepted byte is written once, to its read's address for its offset, and no write is
        lost
      - Writer and banks
@@ -268,12 +272,24 @@ that r owns. If the writer puts it there exactly once and no write is lost, the 
 offset when r is done. If the release sequencer grants r's beats once each, in issue order, and the
 egress sends the granted beats in grant order, the byte leaves once, at its place in the stream.
 Every link is needed, so the invariant holds only when all five are proved. Today the chain is
-broken at the writer's mapping, the release sequencer and the egress, and only the bounded
-top-level check ``p1_byte_once`` follows a byte through all of them.
+broken at the splitter's cut order, which is checked only to depth 19, at the writer's mapping,
+the release sequencer and the egress, and only the bounded top-level check ``p1_byte_once``
+follows a byte through all of them. In ``make formal-full`` the splitter's reissue rule
+``p3_reissue_same`` is proved, and its reservation and bound properties rest on one group of
+invariants that was not decided (see `Limits`_).
+
+The third invariant (reserved space always covers what a read can still receive) rests on the second
+link and on the block pool. At the splitter, every read is charged and given the blocks that its
+host beats need from its start beat, and a reissue asks for the same bytes, so its completions land
+in the same blocks. This is checked to depth 19 in ``make formal``, and its induction closes except
+for the front group of invariants, which was not decided (see `Limits`_). The checker accepts only
+bytes inside the read, so no accepted byte needs a block that the read does not own. The read keeps
+those blocks to its end because the block pool frees a block only when its read ends or its function
+is freed, which is the assumption listed for the ``split_reserve`` job below.
 
 The splitter harness ``gfr_split_fv`` leaves every input of one ``gfr_req_splitter`` free, apart
 from the rules below. The reach job ``reach_cut`` shows that a descriptor of two reads is cut and
-issued at step 18, within the depth of the check.
+issued at step 18, within the depth of the bounded check.
 
 * A pop is answered two cycles later on the same stream, as the intake does, with a descriptor of
   1 byte to 1 MiB whose end does not pass 2^64.
@@ -288,10 +304,12 @@ issued at step 18, within the depth of the check.
 * No function is quiesced or freed.
 
 Settings, quotas, limits, halts, pool levels, NP credits and the controller's ready are free in
-every cycle, so the reservation checks cover a quota or limit change at any time. A read's blocks
-are fixed when it is issued, and the splitter never takes them back. The block pool frees them
-only when the read ends or its function is freed, which ``p4_pool_release_owned`` checks at the top
-to depth 40 and simulation checks in full, so no proof shows that a live read keeps its blocks.
+every cycle, so the proofs cover a quota or limit change at any time. Quotas and limits are read
+only when a stream is picked, and a change can only hold back reads that are not yet charged. A
+read that is charged takes exactly the blocks it was charged for, one a cycle, and leaves for
+issue only with all of them (``p3_reserve_kept``), and the splitter has no path that returns them.
+That a live read keeps its blocks after issue rests on the block pool's release rule (see
+`Assumptions`_).
 
 ``gfr_split_props`` keeps, for every stream, the descriptors popped whose last read has not been
 issued (16 at most, which ``p1_cut_queue_fit`` checks) and the bytes issued of the oldest. Each
@@ -299,9 +317,66 @@ issued read that is not a reissue must start at the next byte of that descriptor
 offset in the broadcast (``p1_cut_in_order``) and by its full address in the request
 (``p1_cut_address``), be 1 byte or longer, fit in what is left, and carry ``desc_first`` and
 ``desc_last`` exactly on the first and the last read. A function reset drops what its streams
-hold, and reads already cut may still be issued, so a stream is followed again from its next pop. For every read with a tag, the broadcast's host beats must equal the beats
-that its bytes span from their lane, and its start beat plus those beats must fit in its blocks. A
-reissue must request the address and length that its slot's read requested.
+hold, and reads already cut may still be issued, so a stream is followed again from its next pop.
+For every read with a tag, the broadcast's host beats must equal the beats that its bytes span from
+their lane, and its start beat plus those beats must fit in its blocks. A reissue must request the
+address and length that its slot's read requested.
+
+The reservation, reissue and bound properties are also checked by k-induction, in ``make
+formal-full``, on the same harness with the same rules and the same property module. The proof
+adds invariants of the splitter's state, which the harness asserts when ``GFR_SPLIT_INDUCT`` is
+defined, so what is proved is not weakened. The invariants fall into groups. Each group is proved
+in one job and assumed in the jobs that rest on it, and no group rests on itself through another,
+so the six jobs together make one induction proof. A property is reported as passed only when
+every group it rests on has passed. The front group is proved for one descriptor store entry of
+one stream, both chosen freely at the start and held, which covers every entry of every stream,
+and the jobs that rest on it assume it for all of them. Its job also leaves the outputs of the
+issue stages, the headroom logic and the held-read counts free in every cycle, which only widens
+what the front can see.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group (job)
+     - Invariants
+     - Rests on
+   * - Order (``split_order``)
+     - The output register and the checker's copy of the broadcast agree. The cut queue and the
+       ready queue keep their pointers and counts. A step of the current descriptor, finished one
+       cycle after its pick, is on a stream with a descriptor and not picked again meanwhile. Each
+       stream holds and loads at most three descriptors, its loads are counted from the pop to the
+       first cut, and its descriptors sit in consecutive entries of the descriptor store. One cut
+       again is in flight at a time, on a stream that waits for it
+     - Nothing
+   * - Front (``split_front``)
+     - For every descriptor a stream holds, the next read, as its store entry and its bytes left
+       place it, lies in one window of the MRRS it was cut with, ends on the window's edge unless it
+       is the last read, is 1 byte or longer, has the block count of its bytes from its start lane,
+       and leaves no more bytes than the descriptor has. A descriptor loaded and its first cut obey
+       the same, and every stage of a cut again carries the start and bytes left of its stream's
+       next read
+     - Order
+   * - Cut (``split_cut``)
+     - A read in the three cut stages lies in one window of 512 bytes, is 1 byte or longer and has
+       the block count of its bytes from its start lane
+     - Order, front
+   * - Queues (``split_reserve``)
+     - Every read in the cut queue, in collection and in the ready queue has the host beats and
+       block count of its bytes from its lane (none for a flush read), collection has taken no more
+       blocks than the read was charged, and the broadcast's start beat and host beats fit in its
+       blocks
+     - Order, front, cut
+   * - Slots (``split_reissue``)
+     - The harness's slot records agree with each other and with the property module. The request
+       record of every live slot holds the address and length that its read was issued with. Every
+       read between its slot take and its broadcast holds a slot of its own that is held and not
+       yet sent, with its request recorded. A reissue pending, being read, holding its new tag or
+       in the output register is on a live slot and carries that slot's request
+     - Order
+   * - Bounds (``split_bounds``)
+     - The request of every live slot and of every read not yet broadcast lies in one window of 512
+       bytes
+     - All the others
 
 ``p3_cpl_ready_kept`` is proved on the whole top. ``cpl_ready`` is the top's end of initialization,
 a register loaded with the AND of every unit's own initialization flag, each of which stays set
@@ -360,6 +435,21 @@ the neighbour is present: in the top-level check and in simulation.
        reissue names a live slot of its own function, a slot free names a slot in use, and no tag
        of a function is on its way back when the function is freed.
      - The assertions of ``gfr_check_tags``, ``gfr_cpl_check`` and ``gfr_tag_mgr`` in simulation
+   * - ``split``, ``reach_cut`` and the ``split_*`` induction jobs
+     - The rules of the splitter harness (see `Byte order by parts`_): a pop is answered two
+       cycles later with a legal descriptor, every MRRS code is at most 512 bytes, the stream to
+       function map is held, the slot pool hands out only free slots, a reissue names a live slot
+       not yet reissued, a slot is freed only after its read and any reissue were sent, and no
+       function is quiesced or freed
+     - The slot pool's takes by ``p4_pool_take_unowned``. The reissue and slot free rules by the
+       tag manager's own assertions in simulation. The others are not asserted, and the last is a
+       limit of the proofs
+   * - ``split_reserve`` (the argument that a live read keeps its blocks)
+     - The block pool frees a block only when the read that holds it ends or its function is
+       freed
+     - ``p4_pool_release_owned`` at the top and in simulation, which checks that no block is freed
+       unless it is in use. That the release comes at the read's end is checked only by the
+       simulated tests
    * - ``space``
      - The stored byte count of an active tag that is not fresh is at most its read length. A read
        is 1 to 512 bytes long, and the tag state is one of free, active and quarantined.
@@ -554,24 +644,55 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - 216 s (34 s of CPU) alone, 102 s in ``make formal``
      - Reached at step 18
    * - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_framed``, ``p1_cut_bounds``,
-       ``p1_cut_queue_fit``, ``p3_reserve_beats``, ``p3_reserve_covers``
+       ``p1_cut_queue_fit``, ``p3_reserve_beats``, ``p3_reserve_covers``, ``p3_reserve_kept``
      - The splitter's cuts and reservations (see `Byte order by parts`_)
      - bounded
      - 19
-     - 380 s (70 s of CPU) alone, 229 s in ``make formal``
+     - 492 s in ``make formal``
      - Hold to depth 19
+   * - ``split_inv_order`` (``make formal-full``)
+     - The order group of the splitter's invariants
+     - k-induction
+     - 1
+     - 58 s alone
+     - Proved
+   * - ``split_inv_cut`` (``make formal-full``)
+     - The cut group of the splitter's invariants
+     - k-induction
+     - 1
+     - 145 s alone
+     - The induction step holds, but it rests on the front group, so it is reported as failed
+   * - ``split_inv_front`` (``make formal-full``)
+     - The front group of the splitter's invariants
+     - k-induction
+     - 1
+     - Stopped after 25 minutes
+     - Undecided, reported as failed
+   * - ``p3_reserve_beats``, ``p3_reserve_covers``, ``p3_reserve_kept`` (``make formal-full``)
+     - A read's host beats are those of its bytes from its lane, its start beat and host beats fit
+       in its blocks, and it collects exactly the blocks it was charged
+     - k-induction
+     - 1
+     - 242 s alone
+     - The induction step holds, but it rests on the front group, so it is reported as failed
+   * - ``p3_reissue_same`` (``make formal-full``)
+     - A reissue requests the address and length of its slot's read
+     - k-induction
+     - 1
+     - 1,466 s alone
+     - Proved
+   * - ``p1_cut_bounds`` (``make formal-full``)
+     - No read or reissue crosses a window of the largest MRRS or a 4 KiB page
+     - k-induction
+     - 1
+     - 86 s alone
+     - The induction step holds, but it rests on the front group, so it is reported as failed
    * - ``reach_reissue`` (``make formal-full``)
      - A reissue is sent
      - reach
      - 26
      - 136 s (57 s of CPU)
      - Reached at step 25
-   * - ``p3_reissue_same`` (``make formal-full``)
-     - A reissue requests the address and length of its slot's read
-     - bounded
-     - 26
-     - 1,290 s (765 s of CPU)
-     - Holds to depth 26
    * - ``p1_cut_address`` (``make formal-full``)
      - Every read requests the full address of the next byte of its descriptor
      - bounded
@@ -596,7 +717,10 @@ that marks every read but a descriptor's first as its first fails ``p1_cut_frame
 (34 s of solving). A cut stage that rounds a read's host beats down instead of up fails
 ``p3_reserve_beats`` at step 16 (47 s). A stream step that leaves one byte too few after each read
 of a full MRRS fails ``p1_cut_in_order`` and ``p1_cut_bounds`` at step 18 (130 s). An issue stage
-that requests one byte less for a reissue fails ``p3_reissue_same`` at step 25 (5 s, depth 26). With the
+that requests one byte less for a reissue fails ``p3_reissue_same`` at step 25 of a bounded run to
+depth 26 (5 s), which the induction job has since replaced. The cut stage that rounds host beats
+down also fails the induction of ``split_reserve``, on its invariant of the cut queue
+(``split_inv_queues``). With the
 followed queue cut to 4 descriptors a stream, ``p1_cut_queue_fit`` failed at step 13, so the
 queue of 16 is not a bound that the check takes on trust. The first fault also made
 ``tb_sim2_smoke_small`` fail on ``p1_cut_framed`` at the first read. The other two passed that
@@ -632,7 +756,10 @@ the slot free owner rule, and passed. The ``random`` tests were not run again si
 changes. With ``gfr_split_props`` bound into the splitter, ``tb_sim2_smoke_small``,
 ``tb_sim2_random_small`` (1,722 s of wall time on the loaded machine, 372 s of CPU),
 ``tb_sim2_random_live_small`` (207 s, 133 s of CPU) and ``tb_sim2_smoke_large`` passed. The
-``random`` and ``random_live`` tests of the large build were not run with it.
+``random`` and ``random_live`` tests of the large build were not run with it. With
+``p3_reserve_kept`` added, ``tb_sim2_smoke_small`` and ``tb_sim2_random_live_small`` (1,043 s of
+wall time, 235 s of CPU, run with a time limit of 3,600 s because the limit of 900 s was passed on
+the loaded machine) passed.
 
 .. list-table::
    :header-rows: 1
@@ -720,26 +847,35 @@ The space proof covers the verdict stage only. The rule that the stored byte cou
 the read length rests on the checker's progress store and its forwarding returning the last count
 written for the same tag. That is checked in simulation and in the top-level run, whose 40 steps
 end a few cycles after the first request, and is not proved. The splitter's reservation (enough
-blocks for the read's start beat and host beats) is checked by ``p3_reserve_covers`` to a bounded
-depth and in simulation, and the writer's mapping of ``host_off`` to a beat of the block row only by
-the simulated tests. Neither is proved. ``p3_cpl_ready_kept`` is proved, and the ``bank`` proof
+blocks for the read's start beat and host beats) is proved by ``p3_reserve_covers``, but the
+writer's mapping of ``host_off`` to a beat of the block row is checked only by the simulated
+tests. ``p3_cpl_ready_kept`` is proved, and the ``bank`` proof
 shows that a bank's write queue never overflows.
 
-The splitter checks are bounded, not proved. The comparison of the full request address makes
-every step several times slower, so ``p1_cut_address`` is left out of ``make formal`` and runs in
-``make formal-full`` only. A reissue is first sent at step 25, past the depth of the ``split`` job,
-so ``p3_reissue_same`` is checked in ``make formal-full`` and in simulation, where
-``tb_sim2_random_small`` sent 186 reissues, and not in ``make formal``. An induction would need invariants that tie every
-stream's progress registers, the cut stages, the descriptor store and the cut queue to the
-descriptors that ``gfr_split_props`` follows, and these have not been written. ABC's PDR on the
-same harness, without ``p1_cut_address``, was stopped undecided after 35 minutes, with every
-output timing out from frame 13 to frame 25. The bounded run
-reaches the end of a descriptor of two reads at step 18 and covers little more than the first
-descriptors of each stream. The harness never quiesces or frees a function, so the drop of a
-stream's descriptors in a function reset is checked only in simulation. ``p1_cut_bounds`` checks
-the build's largest MRRS, not the function's live one, because the code that a read was cut with is
-not seen at the splitter's ports. The MRRS rule for a live code is the RTL's own concern, checked
-in the splitter's unit test.
+The splitter's cut order is bounded, not proved. The comparison of the full request address
+makes every step several times slower, so ``p1_cut_address`` is left out of ``make formal`` and
+runs in ``make formal-full`` only. An induction would need invariants that tie every read between
+the pick and the issue port (up to 15 of them) to its place in the queue of descriptors that
+``gfr_split_props`` follows, and these have not been written. ABC's PDR on the same harness,
+without ``p1_cut_address``, was stopped undecided after 35 minutes, with every output timing out
+from frame 13 to frame 25. The bounded run reaches the end of a descriptor of two reads at step 18
+and covers little more than the first descriptors of each stream.
+
+The reservation, reissue and bound properties do not depend on that queue. The induction step holds
+in five of the six jobs, which took 58 s (order), 145 s (cut), 242 s (reserve), 86 s (bounds) and
+1,466 s (reissue) of wall time, each run alone on the loaded machine. The front job, which ties the
+next read of every held descriptor to the descriptor store, was not decided. Yices ran for 25
+minutes on it, and Boolector and ABC's PDR ran beside it for 25 minutes each, without a verdict, at
+a load average of about 27 on 8 cores. Earlier forms of the job, which followed every stream or one
+whole stream, were stopped undecided after 10 to 20 minutes. The proof therefore runs in ``make
+formal-full``, where every property that rests on the front group is reported as failed until that
+group passes, and ``make formal`` keeps the bounded check of depth 19. ``p3_reissue_same`` rests
+only on the order group, so it is proved.
+
+The harness never quiesces or frees a function, so the drop of a stream's descriptors in a function
+reset is checked only in simulation. ``p1_cut_bounds`` checks the build's largest MRRS, not the
+function's live one, because the code that a read was cut with is not seen at the splitter's ports.
+The MRRS rule for a live code is the RTL's own concern, checked in the splitter's unit test.
 
 The symbolic byte first leaves the top at step 52, which ``reach_output`` found in about 20
 minutes, and ``p1_byte_once`` holds to depth 53, which took 50 minutes. These runs are in ``make
