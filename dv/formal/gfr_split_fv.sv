@@ -324,9 +324,14 @@ module gfr_split_fv
   endfunction
 
   // Descriptor store word of a stream's entry
+  // Where the front is proved, only the followed entry is checked, so its word is read once.
   function automatic gfr_qdesc_t stored(input logic [STREAM_W-1:0] stream,
                                         input logic [1:0] entry);
+`ifdef GFR_SPLIT_PROVE_FRONT
+    return gfr_qdesc_t'(u_splitter.u_cut.u_desc_ram.g_flops.words[{inv_stream, inv_entry}]);
+`else
     return gfr_qdesc_t'(u_splitter.u_cut.u_desc_ram.g_flops.words[{stream, entry}]);
+`endif
   endfunction
 
   // Start of the read that an entry's fields describe, from the bytes left after it
