@@ -759,7 +759,8 @@ changes. With ``gfr_split_props`` bound into the splitter, ``tb_sim2_smoke_small
 ``random`` and ``random_live`` tests of the large build were not run with it. With
 ``p3_reserve_kept`` added, ``tb_sim2_smoke_small`` and ``tb_sim2_random_live_small`` (1,043 s of
 wall time, 235 s of CPU, run with a time limit of 3,600 s because the limit of 900 s was passed on
-the loaded machine) and ``tb_sim2_random_small`` (1,855 s, 436 s of CPU, 186 reissues) passed.
+the loaded machine), ``tb_sim2_random_small`` (1,855 s, 436 s of CPU, 186 reissues) and
+``tb_sim2_smoke_large`` passed.
 
 .. list-table::
    :header-rows: 1
