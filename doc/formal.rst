@@ -866,12 +866,12 @@ The reservation, reissue and bound properties do not depend on that queue. The i
 in five of the six jobs, which took 58 s (order), 145 s (cut), 242 s (reserve), 86 s (bounds) and
 1,466 s (reissue) of wall time, each run alone on the loaded machine. The front job, which ties the
 next read of every held descriptor to the descriptor store, was not decided. Yices ran for 25
-minutes on it, and Boolector and ABC's PDR ran beside it for 25 minutes each, without a verdict, at
-a load average of about 27 on 8 cores. Earlier forms of the job, which followed every stream or one
-whole stream, were stopped undecided after 10 to 20 minutes. The proof therefore runs in ``make
-formal-full``, where every property that rests on the front group is reported as failed until that
-group passes, and ``make formal`` keeps the bounded check of depth 19. ``p3_reissue_same`` rests
-only on the order group, so it is proved.
+minutes on the job as it stands without a verdict, at a load average of about 27 on 8 cores. A form
+that read the store once for every held descriptor was stopped undecided after 25 minutes with
+Yices, Boolector and ABC's PDR each, and forms that followed every stream or one whole stream after
+10 to 20 minutes. The proof therefore runs in ``make formal-full``, where every property that rests
+on the front group is reported as failed until that group passes, and ``make formal`` keeps the
+bounded check of depth 19. ``p3_reissue_same`` rests only on the order group, so it is proved.
 
 The harness never quiesces or frees a function, so the drop of a stream's descriptors in a function
 reset is checked only in simulation. ``p1_cut_bounds`` checks the build's largest MRRS, not the
