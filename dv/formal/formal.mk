@@ -97,7 +97,7 @@ $(eval $(call formal_job,init_credits,bounded,$(shell sed -n 's/^depth //p' $(FO
 # Bounded checks of the splitter's cuts and reservations. The first descriptor of two reads ends
 # at step 18, and the checks count only if the reach job finds it within the depth.
 FORMAL_SPLIT := p1_cut_owned p1_cut_in_order p1_cut_framed p1_cut_bounds p1_cut_queue_fit \
-  p3_reserve_beats p3_reserve_covers
+  p3_reserve_beats p3_reserve_covers p3_reserve_kept
 $(eval $(call formal_job,split,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split.sby),$(FORMAL_SPLIT)))
 $(eval $(call formal_job,reach_cut,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_cut.sby),reach_cut))
 
@@ -115,11 +115,21 @@ formal:
 # address is checked as deep as its other properties, and its first reissue is sent at step 25. The
 # byte check runs from the start after the enables, which rests on the init job, and again from
 # reset, where the byte first leaves at step 52.
+# The splitter's reservations, reissues and cut bounds are proved by k-induction over invariants
+# of its state. Each group of invariants is proved in one job and assumed in the jobs that need
+# it, so the six jobs count only together. The front job does not finish within the time of
+# make formal, so the proof runs here and make formal keeps the bounded check.
+FORMAL_SPLIT_INDUCT := split_inv_order split_inv_front split_inv_cut p3_reserve_beats \
+  p3_reserve_covers p3_reserve_kept p3_reissue_same p1_cut_bounds
+FORMAL_SPLIT_JOBS := split_order:split_inv_order split_front:split_inv_front split_cut:split_inv_cut \
+  split_reserve:p3_reserve_beats,p3_reserve_covers,p3_reserve_kept split_reissue:p3_reissue_same \
+  split_bounds:p1_cut_bounds
+
 FORMAL_FULL_TIMEOUT ?= 5400
 FORMAL_OUTER := p1_byte_once
 FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address formal_reach_reissue \
-  formal_p3_reissue_same formal_init_state_planted formal_reach_output formal_p1_byte_once \
-  formal_reach_deep formal_byte_deep
+  formal_init_state_planted formal_reach_output formal_p1_byte_once formal_reach_deep formal_byte_deep \
+  $(addprefix formal_,$(FORMAL_SPLIT_INDUCT))
 
 .PHONY: formal-full
 formal-full:
@@ -130,13 +140,20 @@ formal-full:
 	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split_address.sby) \
 	  p1_cut_address || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut p1_cut_address || true
+	@for job in $(FORMAL_SPLIT_JOBS); do \
+	  $(FORMAL_RUN) $(FORMAL_DIR)/$${job%%:*}.sby $(FORMAL_WORK)/$${job%%:*} $(RESULTS) \
+	    $(FORMAL_FULL_TIMEOUT) k-induction 1 $$(echo $${job#*:} | tr , ' ') || true; \
+	done
+	@$(FORMAL_RUN) --needs $(RESULTS) split_inv_order $(filter-out split_inv_order,$(FORMAL_SPLIT_INDUCT)) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) split_inv_front $(filter-out split_inv_order split_inv_front \
+	  p3_reissue_same,$(FORMAL_SPLIT_INDUCT)) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) split_inv_cut p3_reserve_beats p3_reserve_covers p3_reserve_kept \
+	  p1_cut_bounds || true
+	@$(FORMAL_RUN) --needs $(RESULTS) p3_reserve_beats p1_cut_bounds || true
+	@$(FORMAL_RUN) --needs $(RESULTS) p3_reissue_same p1_cut_bounds || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_reissue.sby $(FORMAL_WORK)/reach_reissue $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_reissue.sby) \
 	  reach_reissue || true
-	@$(FORMAL_RUN) $(FORMAL_DIR)/split_reissue.sby $(FORMAL_WORK)/split_reissue $(RESULTS) \
-	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split_reissue.sby) \
-	  p3_reissue_same || true
-	@$(FORMAL_RUN) --needs $(RESULTS) reach_reissue p3_reissue_same || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_deep.sby $(FORMAL_WORK)/reach_deep $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_deep.sby) \
 	  reach_output || true
