@@ -388,7 +388,7 @@ module gfr_writer_fv
               (merged_bits[{u_writer_props.follow_byte, 3'b000}+:8] == u_writer_props.value))));
 
   // A bank queue holds the followed write only between its send and its landing, at the age of
-  // the send, and every entry is performed by the age limit
+  // the send, every entry is performed by the age limit, and the busy flag is the queue's
   logic [BANKS-1:0] queue_kept;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_queue_kept
@@ -418,6 +418,10 @@ module gfr_writer_fv
         end
       end
       if (hits > 1) begin
+        queue_kept[b] = 1'b0;
+      end
+      if (u_buffer.g_bank[b].u_bank.busy_q
+          != (u_buffer.g_bank[b].u_bank.must_write || u_buffer.g_bank[b].u_bank.urgent)) begin
         queue_kept[b] = 1'b0;
       end
       if (u_writer_props.track && u_writer_props.sent && !u_writer_props.landed

@@ -366,6 +366,14 @@ module gfr_writer_props
   assign ram_hit  = bank_hit[follow_bank][follow_bus_lane];
   assign ram_byte = bank_byte[follow_bank][follow_bus_lane];
 
+  // The followed write is in flight from its send until the bank performs it, which a lone push
+  // into an empty, unread bank does in the cycle of the send
+  logic due_now;
+  logic pending;
+
+  assign due_now = track && due_2;
+  assign pending = track && ((due_now && !sent) || (sent && !landed));
+
   // Follow the byte from the writer's input to the bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,7 +406,7 @@ module gfr_writer_props
         sent     <= 1'b1;
         sent_age <= '0;
       end
-      if (track && sent && ram_hit) begin
+      if (pending && ram_hit) begin
         landed <= 1'b1;
       end
       if (follow_beat_in) begin
@@ -434,20 +442,18 @@ module gfr_writer_props
 
   // The byte is sent once, at its beat, to its place; nothing else writes that place while the
   // read holds it, and the bank performs the write with the byte
-  logic due_now;
   logic place_ok;
   logic once_ok;
   logic lands_ok;
 
-  assign due_now = track && due_2;
   assign place_ok = !due_now || (out_hit[due_port_2]
       && (!has_value || (bwr_data[due_port_2][{follow_byte, 3'b000}+:8] == value)));
   assign once_ok = !track
       || ((!out_hit[0] || (due_now && !due_port_2 && !sent))
           && (!out_hit[1] || (due_now && due_port_2 && !sent))
-          && (!ram_hit || (sent && !landed)));
-  assign lands_ok = !(track && sent && !landed)
-      || (ram_hit ? (!has_value || (ram_byte == value)) : (sent_age < AGE_W'(LAND_LIMIT)));
+          && (!ram_hit || pending));
+  assign lands_ok = !pending || (ram_hit ? (!has_value || (ram_byte == value))
+      : (!sent || (sent_age < AGE_W'(LAND_LIMIT))));
 
 `ifdef FORMAL
   // Proof form, the checker's, splitter's and pools' guarantees are assumptions
@@ -485,7 +491,7 @@ module gfr_writer_props
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       landed_count <= 0;
-    end else if (track && sent && !landed && ram_hit) begin
+    end else if (pending && ram_hit) begin
       landed_count <= landed_count + 1;
     end
   end
