@@ -461,9 +461,14 @@ blocks, until they are freed or a reissue resets the read, three properties are 
   writer, the writer sends the write that carries the byte (that beat's write, or the spill of the
   item's last beat) to the followed address, with the byte's lane and value.
 * ``p3_writer_byte_once``: no other write from the writer covers that lane of that address, and the
-  banks perform exactly one memory write there, after the send.
+  banks perform exactly one memory write there, in the cycle of the send or later.
 * ``p3_writer_byte_lands``: the bank performs the followed write within 10 cycles of the send, with
   the byte's value.
+
+A bank writes a lone push in the cycle of its send when its queue is empty and no read is
+requested, and queues every other push. The properties therefore take a memory write in the cycle
+of the send as the followed write's landing, and otherwise expect the write to wait in the queue.
+The bank's done follows a cycle after its write and is not checked here.
 
 The harness reads the banks at their memory wrappers, so a bank that loses, delays or changes the
 write fails the same properties. The bank properties are bound into both banks of the harness, and
@@ -485,7 +490,8 @@ k-induction adds seven helper invariants, each proved with the properties:
 * The writer's rotate stage addresses the followed place only with the byte's due write, and that
   write carries the byte (``writer_stage_kept``).
 * A bank queue holds a write to the followed place only between its send and its landing, once, at
-  the age of the send and with the byte, and every queued entry i has an age of at most 8 - i
+  the age of the send and with the byte, every queued entry i has an age of at most 8 - i, and the
+  bank's busy register is set exactly when its queue has reached the mark or holds an urgent entry
   (``writer_queue_kept``).
 
 Assumptions
@@ -957,10 +963,10 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - 2,968 s (429 s of CPU), before the fault register was added
      - Holds to depth 53, past the byte's first output at step 52
    * - ``reach_write``
-     - The followed byte, with its value, is written by its bank
+     - The followed byte, with its value, is written by its bank from the queue
      - reach
      - 8
-     - 21 s
+     - 6 s (5 s of CPU), ``make formal-reach_write`` alone
      - Reached at step 5
    * - ``p3_writer_byte_place``, ``p3_writer_byte_once``, ``p3_writer_byte_lands`` and the seven
        ``writer_*_kept`` helpers
@@ -969,7 +975,8 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
        write within 10 cycles with the byte's value
      - k-induction
      - 4
-     - 143 s (94 s of CPU) alone, 219 s (97 s of CPU) in ``make formal``
+     - 85 s (82 s of CPU), ``make formal-writer`` alone. Not timed again in ``make formal`` since
+       the bank's busy and done became registers
      - Proved
 
 Two faults were planted in copies of the writer. A writer that keeps the position of a packet's
@@ -978,7 +985,16 @@ first beat for its next beat, instead of the next position, failed ``p3_writer_b
 ``p3_writer_byte_place`` at step 4 of the same run. That run was an earlier form of the ``writer``
 job, without the helper invariants. In the ``writer`` job the second fault fails the base case on
 ``writer_open_kept`` at step 3. The first passes the base case, which reaches only step 3, and
-fails the induction step on ``writer_open_kept``, so the job reports no proof.
+fails the induction step on ``writer_open_kept``, so the job reports no proof. Both results were
+the same after the bank's busy and done became registers.
+
+Two faults were planted in copies of the bank. A bank that queues a lone push as well as writing
+it in the cycle of its send fails ``p3_writer_byte_once`` at step 5 of a bounded run of the byte
+properties alone to depth 10, and one that writes the other port's data for a lone push fails
+``p3_writer_byte_lands`` at step 5 of the same run. In the ``writer`` job both pass the base case
+and fail the induction step, the first on ``p3_writer_byte_once`` and ``writer_queue_kept``, the
+second on ``p3_writer_byte_lands``.
+A copy of the reach check that looks for a landing in the cycle of the send finds one at step 4.
 
 Faults planted in copies of the RTL were caught by the splitter checks at depth 20. A cut stage
 that marks every read but a descriptor's first as its first fails ``p1_cut_framed`` at step 16
@@ -1040,7 +1056,9 @@ changes. With ``gfr_split_props`` bound into the splitter, ``tb_sim2_smoke_small
 ``gfr_writer_props`` bound into the top as well, ``tb_sim2_smoke_small``,
 ``tb_sim2_random_small`` (856 s of wall time, 441 s of CPU) and ``tb_sim2_random_live_small``
 (414 s, 200 s of CPU) passed, and followed 1, 234 and 135 bytes to their banks. The large build
-was not run with it.
+was not run with it. After the bank's busy and done became registers, ``tb_sim2_smoke_small``
+(``COVERAGE=0``) passed again and followed 1 byte to its bank. The ``random`` tests were not run
+again with the changed bank.
 
 With ``gfr_egress_props`` bound into the egress and its grant tracker, ``tb_sim2_smoke_small``,
 ``tb_sim2_random_live_small`` (181 s, 135 s of CPU) and ``tb_sim2_random_small`` (795 s, 361 s
