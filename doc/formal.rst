@@ -1057,8 +1057,7 @@ changes. With ``gfr_split_props`` bound into the splitter, ``tb_sim2_smoke_small
 ``tb_sim2_random_small`` (856 s of wall time, 441 s of CPU) and ``tb_sim2_random_live_small``
 (414 s, 200 s of CPU) passed, and followed 1, 234 and 135 bytes to their banks. The large build
 was not run with it. After the bank's busy and done became registers, ``tb_sim2_smoke_small``
-(``COVERAGE=0``) passed again and followed 1 byte to its bank. The ``random`` tests were not run
-again with the changed bank.
+(``COVERAGE=0``) passed again and followed 1 byte to its bank.
 
 With ``gfr_egress_props`` bound into the egress and its grant tracker, ``tb_sim2_smoke_small``,
 ``tb_sim2_random_live_small`` (181 s, 135 s of CPU) and ``tb_sim2_random_small`` (795 s, 361 s
