@@ -318,7 +318,9 @@ Each unit of the large build was synthesized alone under the port budgets, on th
 document, with the target named in its row. Area is in square microns and includes the macros.
 Slack is in picoseconds by the layout estimate, and the ideal-clock column gives the worst slack of
 the netlist under ideal clocks, which is pessimistic (see `Running synthesis`_). The last column
-names the tightest path by the layout estimate.
+names the tightest path by the layout estimate, except for ``gfr_reconfig`` and
+``gfr_cpl_check``, whose rows come from the synthesis step of their last ``make pnr`` run and name
+the worst path under ideal clocks.
 
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 Unit                  Target                                     Cells    Registers  Area    Slack  Ideal clocks  Tightest path
@@ -326,7 +328,7 @@ Unit                  Target                                     Cells    Regist
 ``gfr_irq``           ``make synth-unit UNIT=gfr_irq``           774      149        121     266    278           ``abort_stream`` to ``func_status_q``
 ``gfr_timeout``       ``make synth-unit UNIT=gfr_timeout``       6,307    1,187      3,140   1      22            ``tmo_ready`` to ``out_event``
 ``gfr_desc_intake``   ``make synth-unit UNIT=gfr_desc_intake``   7,111    1,220      2,136   8      -12           ``decide_high_ones`` to ``evt``
-``gfr_reconfig``      ``make synth-unit UNIT=gfr_reconfig``      8,769    1,722      1,284   1      55            ``sh_stream_cfg`` to ``stream_cfg``
+``gfr_reconfig``      ``make synth-unit UNIT=gfr_reconfig``      8,661    1,706      1,275   1      11            ``reset_state_q`` to ``func_quiesce``
 ``gfr_regs``          ``make synth-unit UNIT=gfr_regs``          15,876   3,049      2,433   31     119           ``reset_busy`` to ``st_func_q``
 ``gfr_stats``         ``make synth-unit UNIT=gfr_stats``         28,471   8,170      5,497   322    383           ``cnt_rd_data`` to ``cnt_rd_data``
 ``gfr_buf_alloc``     ``make synth-unit UNIT=gfr_buf_alloc``     29,031   4,514      4,207   49     165           ``free_nblocks`` to ``u_pool.free_map``
@@ -334,7 +336,7 @@ Unit                  Target                                     Cells    Regist
 ``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       40,899   7,352      8,295   4      -92           ``u_tag_pool.queued`` to ``realloc_tag_head``
 ``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    19,973   3,465      5,094   5      -87           ``u_flush_pick.u_group_arb.pointer`` to ``u_flush_pick.u_group_arb.pointer``
 ``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        90,273   20,776     57,295  2      6.2           ``g_bank[2].u_bank.busy_q`` to ``brd_busy``
-``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     86,989   14,017     15,275  6      -38           ``u_events.ev_tag`` to ``tmo_ready``
+``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     87,824   14,037     15,347  17     -35           ``u_events.ev_tag`` to ``u_events.ev_tag``
 ``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        51,032   10,440     16,971  32     34            ``brd_busy`` to ``brd_addr``
 ``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   87,831   14,429     14,186  5      -133          ``u_list.append_link`` to ``stream_reads_left``
 ``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  113,423  19,663     20,629  -316   -455          ``rd_req_ready`` to ``issue_valid``
@@ -460,13 +462,13 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_irq``           ``make pnr UNIT=gfr_irq``           1,418    0       168     327       24       434       22       0         0    proved       426     8
 ``gfr_timeout``       ``make pnr UNIT=gfr_timeout``       7,948    8       3,296   182       17       329       14       0         0    proved       713     36
 ``gfr_desc_intake``   ``make pnr UNIT=gfr_desc_intake``   8,872    4       2,290   192       50       245       9.0      0         0    proved       734     30
-``gfr_reconfig``      ``make pnr UNIT=gfr_reconfig``      13,618   0       1,656   14        24       67        15       0         0    proved       526     16
+``gfr_reconfig``      ``make pnr UNIT=gfr_reconfig``      13,508   0       1,648   14        22        67        14       0         0    proved       427     14
 ``gfr_regs``          ``make pnr UNIT=gfr_regs``          23,871   0       3,031   105       34       278       22       0         0    proved       303     21
 ``gfr_stats``         ``make pnr UNIT=gfr_stats``         31,128   0       5,737   351       18       444       15       0         0    proved       405     36
 ``gfr_tag_mgr``       ``make pnr UNIT=gfr_tag_mgr``       47,005   8       8,798   98        28       279       21       0         0    proved       524     63
 ``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     32,579   0       4,507   254       32       395       24       0         0    proved       323     55
 ``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    32,516   12      7,816   54        31       137       18       0         0    proved       363     25
-``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     102,363  12      16,471  13        15       166       13       0         0    proved       381     110
+``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     101,598  12      16,504  43        16        191       13       0         0    proved       1,432   358
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    23,255   8       5,388   298       18       443       17       0         0    proved       181     36
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,630   37      18,324  71        31       255       27       0         0    proved       891     83
