@@ -31,7 +31,7 @@ pnr:
 	  $(LAYOUT_NAME) || status=1; \
 	exit $$status
 
-pnr-layout: pnr-check $(LAYOUT_NETLIST)
+pnr-layout: pnr-check $(LAYOUT_NETLIST) pnr-fresh
 	@$(call layout_run,$(PNR_DIR)/$(LAYOUT_NAME),$(LAYOUT_TOP),$(LAYOUT_BUILD),$(LAYOUT_NETLIST),$(LAYOUT_CORES))
 
 # Refuse the large top before its synthesis starts
@@ -47,6 +47,22 @@ $(SYN_DIR)/%.v: $(call tool_list_files,$(RTL_LIST)) $(SYN_SDC) $(SYN_PORT_TABLE)
 	-@$(MAKE) --no-print-directory $(if $(UNIT),synth-unit UNIT=$(UNIT),synth) \
 	  BUILD=$(LAYOUT_BUILD) SYN_THREADS=$(LAYOUT_CORES)
 	@test -s $@ || { echo "FAIL pnr: synthesis wrote no netlist $@"; exit 1; }
+
+# Synthesize again when the netlist is older than the RTL or the constraints. The netlist target of
+# the netlist simulation takes an existing netlist as it is, and it shadows the pattern rule above
+# for the small build, so the layout checks the age itself.
+LAYOUT_INPUTS = $(call tool_list_files,$(RTL_LIST)) $(SYN_SDC) $(SYN_PORT_TABLE)
+
+.PHONY: pnr-fresh
+pnr-fresh: pnr-check
+	@if [ -n "$$(find $(LAYOUT_INPUTS) -newer $(LAYOUT_NETLIST) -print -quit)" ]; then \
+	  echo "pnr: $(LAYOUT_NETLIST) is older than the RTL or constraints, synthesizing again"; \
+	  $(SYN_PORT_CHECK) || exit 1; \
+	  $(MAKE) --no-print-directory $(if $(UNIT),synth-unit UNIT=$(UNIT),synth) \
+	    BUILD=$(LAYOUT_BUILD) SYN_THREADS=$(LAYOUT_CORES); \
+	fi; \
+	if [ -n "$$(find $(LAYOUT_INPUTS) -newer $(LAYOUT_NETLIST) -print -quit)" ]; then \
+	  echo "FAIL pnr: $(LAYOUT_NETLIST) is still older than the RTL or constraints"; exit 1; fi
 
 # Equivalence of the routed netlist with the RTL
 equiv:

@@ -49,10 +49,11 @@ $(GLS_TB): $(GLS_NETLIST) $(TB_SOURCES) $(TB_HEADERS) $(MODEL_LIST) $(call tool_
 	@echo "Building the testbench around the netlist of build $(GLS_BUILD)"
 	@mkdir -p $(@D)
 	@if [ -z "$(SIM_VERILATE)" ]; then echo "SIM_VERILATE is not defined"; exit 1; fi
-	@$(SIM_VERILATE) $(TB_VFLAGS) --timing --timescale 1ns/1ps --Mdir $(@D) \
+	@$(SIM_VERILATE) $(TB_VFLAGS) --build -j $(TB_SIM2_JOBS) --timing --timescale 1ns/1ps --Mdir $(@D) \
 		-CFLAGS "-O2 $(TB_CFLAGS) -DTB_BUILD_SEL=$(GLS_BUILD)" \
 		$(GLS_CELLS) -F $(MODEL_LIST) $(GLS_NETLIST) $(abspath $(TB_SOURCES)) -o Vgfr_top > $(@D)/build.log 2>&1 \
 		|| { tail -n 40 $(@D)/build.log; exit 1; }
+	@test -x $@ || { echo "FAIL gls: the build wrote no $@"; tail -n 40 $(@D)/build.log; exit 1; }
 
 # Top-level tests on the netlist, with the seeds and arguments of their RTL runs
 # $(call gls_test_rule,TEST)
