@@ -377,10 +377,10 @@ Whole design
 ~~~~~~~~~~~~
 
 The ports of ``gfr_top`` keep the same budget under the port budgets, so both runs hold for the
-present constraints. The run of the large build was made before the halt-clear decode of
-``gfr_regs`` was registered and before the late-completion rule of the checker, and that of the
-small build before the broadcast copies, the unit splits and the late-completion rule. Area is in
-square microns and includes the macros, and slack is in picoseconds.
+present constraints. The run of the large build was made on the RTL of this document. The small
+build's row is the synthesis step of its last ``make pnr BUILD=1``, which was made on earlier RTL
+(see `Layout`_ for its run on the present RTL). Area is in square microns and includes the macros,
+and slack is in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -396,13 +396,13 @@ square microns and includes the macros, and slack is in picoseconds.
      - Run time
    * - Large
      - ``make synth``
-     - 612,291
-     - 115,493
+     - 619,514
+     - 115,690
      - 121
-     - 163,508
-     - 57
-     - -342
-     - 1,741 s
+     - 164,469
+     - 47
+     - -159
+     - 377 s
    * - Small
      - ``make pnr BUILD=1``, its synthesis step
      - 229,501
@@ -415,11 +415,9 @@ square microns and includes the macros, and slack is in picoseconds.
 
 The macros of the large build are 16 ``fakeram7_256x256`` for the buffer, 88
 ``fakeregfile_128x64`` and 17 ``fakeregfile_64x64``. The large run was made on a machine shared
-with other heavy jobs. By the layout estimate its worst path runs from ``u_release_seq.cur_onehot``
-to ``u_release_seq.take_result``. Under ideal clocks no scoreboard per-slot bit and no copy of the
-issue broadcast is among the 200 worst endpoints. Each unit that takes the broadcast has a register
-copy of its own, and the scoreboard decodes the slot a cycle later from its own register. The
-worst endpoints that remain, by source and endpoint net, are these:
+with other heavy jobs. Under ideal clocks no copy of the issue broadcast is among the worst
+endpoints, and the scoreboard's per-slot bits, which it decodes from its own slot register a cycle
+after the issue, reach -35 ps. The worst endpoints, by source and endpoint net, are these:
 
 .. list-table::
    :header-rows: 1
@@ -429,19 +427,19 @@ worst endpoints that remain, by source and endpoint net, are these:
      - Worst slack under ideal clocks (ps)
    * - ``u_cpl_check.u_events.u_cancel_pick`` member pointers
      - ``u_cpl_check.u_events.u_cancel_func_ram.rdata``
-     - -342
-   * - ``u_reconfig.blk_quota_q``, ``u_req_splitter.u_room.st_func_q``
+     - -159
+   * - ``u_release_seq.u_list.pop_q_leave``
+     - ``u_release_seq.grant``, ``spare``, ``u_list.pop_q_valid``, ``u_credits.take_result``
+     - -113
+   * - ``u_req_splitter.u_room.st_func_q``
      - ``u_req_splitter.u_pick.p1_*`` (the P1 pick registers)
-     - -232
-   * - ``u_cpl_check.u_events.ev_tag``
-     - ``ev_tag`` and the address pins of ``u_event_ctx_ram``
-     - -199
-   * - ``u_regs.st_func_q``
-     - ``u_req_splitter.u_room.mrrs_ok_q``, ``u_req_splitter.st_next``
-     - -149
+     - -111
    * - ``u_scoreboard.u_flush_pick.u_group_arb.pointer``
      - the same pointer
-     - -38
+     - -74
+   * - ``u_cpl_check.u_tags.skip_tag_q``
+     - ``u_cpl_check.u_tags.tag_doomed``, ``tag_quarantined``
+     - -63
 
 Layout
 ~~~~~~
@@ -472,7 +470,7 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    23,255   8       5,388   298       18       443       17       0         0    proved       181     36
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,630   37      18,324  71        31       255       27       0         0    proved       891     83
-``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   101,181  4       15,245  63        18       257       13       0         0    proved       583     125
+``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,826  4       15,225  47        25        249       17       0         0    proved       622     111
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  142,041  12      23,129  -393      11.8     -291      10.9     0         0    proved       2,381   848
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
@@ -544,11 +542,9 @@ The control outputs are ``s_desc_tready``, ``desc_ret_valid``, ``rd_req_valid``,
 ``s_desc_tready``, the three AXI4-Lite readies, ``rd_req_valid`` and ``m_axis_tvalid`` low. You can
 pick other top-level tests with ``GLS_TESTS``, such as ``make gls GLS_TESTS=smoke``.
 
-The figures below come from ``make gls BUILD_DIR=build/fresh SYN_THREADS=3 TB_BUILD_JOBS=2``, run
-from an empty build folder on earlier RTL, so the target first synthesized the small build
-(222,507 cells, 52,681 of them registers, the clock met with 18 ps to spare). The whole run took
-6 min 12 s. Initialization ended 9 cycles after the release of reset, on the netlist and on the RTL
-alike.
+The figures below come from ``make gls`` on the RTL of this document, after ``make synth BUILD=1
+SYN_THREADS=6`` had written the netlist (236,282 cells, 54,813 of them registers, the clock met with
+7 ps to spare by the layout estimate). The run times were taken on a machine loaded by other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -557,19 +553,19 @@ alike.
      - Result
      - Run time
    * - ``gls_smoke``
-     - Pass, 1 descriptor of 4 KiB, 8 reads
-     - 3 s
+     - Pass, 1 descriptor, 8 reads
+     - 2 s
    * - ``gls_random``
-     - Pass, 400 descriptors, 18,290 reads, 183 reissues, over 500,000 cycles
-     - 2 min 3 s
+     - Pass, 18,459 reads, 169 reissues
+     - 6 min 22 s
    * - ``gls_reset_x``
      - Pass
-     - 8 s
+     - 4 s
    * - ``gls_reset_x_rtl``
      - Pass
-     - 2 s
+     - 1 s
    * - ``gls_reset_x_broken``
      - Pass, the bench failed and named ``s_axil_bvalid``
-     - 18 s
+     - 4 s
 
 The large build and the routed netlists are not simulated, and no delays are back-annotated.
