@@ -980,6 +980,11 @@ sequencer takes them as fast, so most conflicts find nothing to take instead. In
 the reads in flight keep the tag pool near its issue limit of 128 tags, so the read requests
 follow the output rate.
 
+The table and the account of lost cycles above were taken before the bank's busy flag and write
+done were registered, and the probe was not run again since. With the registered flags the same
+tests give 1.0000 read requests and 0.9945 output beats a cycle on the large build, and 0.9911 and
+0.9910 on the small one.
+
 Function reset
 --------------
 

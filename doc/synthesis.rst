@@ -377,10 +377,8 @@ Whole design
 ~~~~~~~~~~~~
 
 The ports of ``gfr_top`` keep the same budget under the port budgets, so both runs hold for the
-present constraints. The run of the large build was made on the RTL of this document. The small
-build's row is the synthesis step of its last ``make pnr BUILD=1``, which was made on earlier RTL
-(see `Layout`_ for its run on the present RTL). Area is in square microns and includes the macros,
-and slack is in picoseconds.
+present constraints. Both runs were made on the RTL of this document. Area is in square microns
+and includes the macros, and slack is in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -404,14 +402,14 @@ and slack is in picoseconds.
      - -159
      - 377 s
    * - Small
-     - ``make pnr BUILD=1``, its synthesis step
-     - 229,501
-     - 53,375
+     - ``make synth BUILD=1``
+     - 236,282
+     - 54,813
      - 21
-     - 49,044
-     - 24
-     - -221
-     - 201 s
+     - 49,822
+     - 7
+     - -118
+     - 136 s
 
 The macros of the large build are 16 ``fakeram7_256x256`` for the buffer, 88
 ``fakeregfile_128x64`` and 17 ``fakeregfile_64x64``. The large run was made on a machine shared
@@ -445,9 +443,12 @@ Layout
 ~~~~~~
 
 The runs below were made under the port budgets with the target in each row, with three cores
-each and two runs at a time on a machine loaded by other jobs. The small build's run was made on
-RTL before the issue broadcast copies, the unit splits, the checker's late-completion rule and the
-egress's count of beats at the port, and every unit's run on the RTL of this document. Cells
+each (six for the small build) and two runs at a time on a machine loaded by other jobs. Every run
+was made on the RTL of this document. The runs of ``gfr_irq``, ``gfr_timeout``,
+``gfr_desc_intake``, ``gfr_regs``, ``gfr_stats``, ``gfr_tag_mgr``, ``gfr_buf_alloc``,
+``gfr_buf_writer`` and ``gfr_scoreboard`` were made before the last changes to other units, which
+left their RTL as it was. The budget of ``bwr_done`` into ``gfr_buf_writer`` was loosened after
+its run, and its layout was not run again. Cells
 include the macros and leave out fill, tap and decap cells, area is in square microns, slack is in
 picoseconds, and the last two columns give the run times of the layout and the proof in seconds.
 Each run laid out a netlist synthesized under the same budgets. The ports of the small build are
@@ -456,7 +457,7 @@ all ports of ``gfr_top``, so its budget is the same as before the port budgets.
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 Top                   Target                              Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
-``gfr_top`` (small)   ``make pnr BUILD=1``                259,467  21      52,046  93        62       425       13       0         0    proved       1,006   248
+``gfr_top`` (small)   ``make pnr BUILD=1``                264,947  21      52,529  173       52        476       9.2      0         0    proved       1,046   173
 ``gfr_irq``           ``make pnr UNIT=gfr_irq``           1,418    0       168     327       24       434       22       0         0    proved       426     8
 ``gfr_timeout``       ``make pnr UNIT=gfr_timeout``       7,948    8       3,296   182       17       329       14       0         0    proved       713     36
 ``gfr_desc_intake``   ``make pnr UNIT=gfr_desc_intake``   8,872    4       2,290   192       50       245       9.0      0         0    proved       734     30
