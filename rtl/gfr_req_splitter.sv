@@ -157,6 +157,7 @@ module gfr_req_splitter
   logic                                                    fire_valid;
   logic       [             FUNC_W-1:0]                    fire_func;
   logic       [              FUNCS-1:0]                    reissue_busy;
+  logic       [              FUNCS-1:0][         QUOTA_W-1:0] reissue_untagged;
   logic       [              FUNCS-1:0][  CUT_COUNT_W-1:0] func_queued;
   logic                                                    ri_drop_valid;
   logic       [           STREAM_W-1:0]                    ri_drop_stream;
@@ -234,6 +235,7 @@ module gfr_req_splitter
       .fire_valid      (fire_valid),
       .fire_func       (fire_func),
       .reissue_busy    (reissue_busy),
+      .reissue_untagged(reissue_untagged),
       .func_queued     (func_queued),
       .func_ok         (func_ok),
       .st_func_q       (st_func_q),
@@ -616,6 +618,7 @@ module gfr_req_splitter
       .fire_valid      (fire_valid),
       .fire_func       (fire_func),
       .reissue_busy    (reissue_busy),
+      .reissue_untagged(reissue_untagged),
       .ri_drop_valid   (ri_drop_valid),
       .ri_drop_stream  (ri_drop_stream),
       .func_queued     (func_queued),

@@ -87,6 +87,7 @@ module gfr_split_issue
     output logic                     fire_valid,
     output logic [       FUNC_W-1:0] fire_func,
     output logic [        FUNCS-1:0] reissue_busy,
+    output logic [FUNCS-1:0][QUOTA_W-1:0] reissue_untagged,
     output logic                     ri_drop_valid,
     output logic [     STREAM_W-1:0] ri_drop_stream,
 
@@ -378,7 +379,8 @@ module gfr_split_issue
       .drop_stream     (ri_drop_stream),
       .ri_cancel_valid (ri_cancel_valid),
       .ri_cancel       (ri_cancel),
-      .reissue_busy    (reissue_busy)
+      .reissue_busy    (reissue_busy),
+      .reissue_untagged(reissue_untagged)
   );
 
   // Non-posted credit

@@ -61,7 +61,8 @@ module gfr_split_reissue
     output logic                        ri_cancel_valid,
     output gfr_reissue_t                ri_cancel,
 
-    output logic [FUNCS-1:0] reissue_busy
+    output logic [FUNCS-1:0] reissue_busy,
+    output logic [FUNCS-1:0][QUOTA_W-1:0] reissue_untagged
 );
 
   localparam int unsigned TAGS = CFG.tags;
@@ -242,6 +243,31 @@ module gfr_split_reissue
     end
   end
 
+  // Count reissues still waiting for their new tag
+  // The checker uncharges a reissued read's old tag as it quarantines it, so the read holds no
+  // tag until its reissue takes one. The quota headroom adds these reads back, to keep new reads
+  // of the function from taking the tag that the reissue will hold.
+  logic [FUNCS-1:0][PENDING_W-1:0] untagged_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      untagged_count <= '0;
+    end else begin
+      for (int f = 0; f < FUNCS; f++) begin
+        untagged_count[f] <= untagged_count[f] +
+            PENDING_W'(reissue_valid && (reissue.func[FUNC_W-1:0] == FUNC_W'(f))) -
+            PENDING_W'(drop_valid && (reissue_func == FUNC_W'(f))) -
+            PENDING_W'(realloc_valid && (reissue_func == FUNC_W'(f)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      reissue_untagged[f] = QUOTA_W'(untagged_count[f]);
+    end
+  end
+
 `ifndef SYNTHESIS
   a_realloc_avail :
   assert property (@(posedge clk) disable iff (!rst_n) realloc_valid |-> realloc_avail)
@@ -268,6 +294,10 @@ module gfr_split_reissue
     a_count_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) int'(reissue_count[f]) <= TAGS)
     else $error("gfr_split_reissue: reissue count of function %0d out of range", f);
+
+    a_untagged_within_held :
+    assert property (@(posedge clk) disable iff (!rst_n) untagged_count[f] <= reissue_count[f])
+    else $error("gfr_split_reissue: function %0d has more untagged reissues than held", f);
   end
 `endif
 

@@ -45,6 +45,7 @@ module gfr_split_room
     input logic                     fire_valid,
     input logic [       FUNC_W-1:0] fire_func,
     input logic [        FUNCS-1:0] reissue_busy,
+    input logic [FUNCS-1:0][QUOTA_W-1:0] reissue_untagged,
 
     // Reads of each function in the cut queue
     input logic [FUNCS-1:0][CUT_COUNT_W-1:0] func_queued,
@@ -114,7 +115,8 @@ module gfr_split_room
         plain_fit[f][k]   = !room[ROOM_W-1] && (room > ROOM_W'(k));
         charged_fit[f][k] = !room_charged[ROOM_W-1] && (room_charged > ROOM_W'(k));
       end
-      tags_held = ROOM_W'(func_tags_used[f]) + ROOM_W'(tag_infl_base[f]);
+      tags_held = ROOM_W'(func_tags_used[f]) + ROOM_W'(tag_infl_base[f]) +
+          ROOM_W'(reissue_untagged[f]);
       for (int n = 0; n < 3; n++) begin
         base_tag_ok[f][n] = (tags_held + ROOM_W'(n)) < ROOM_W'(func_cfg[f].tag_quota);
       end
@@ -394,7 +396,8 @@ module gfr_split_room
       for (int k = 0; k < FIT_W; k++) begin
         fit_expect[f][k] <= !room[ROOM_W-1] && (room > ROOM_W'(k));
       end
-      tags_held = ROOM_W'(func_tags_used[f]) + ROOM_W'(tag_infl_base[f]) + ROOM_W'(add_here);
+      tags_held = ROOM_W'(func_tags_used[f]) + ROOM_W'(tag_infl_base[f]) +
+          ROOM_W'(reissue_untagged[f]) + ROOM_W'(add_here);
       tag_ok_expect[f] <= tags_held < ROOM_W'(func_cfg[f].tag_quota);
       tag_ok_more_expect[f] <= (tags_held + ROOM_W'(1)) < ROOM_W'(func_cfg[f].tag_quota);
     end
