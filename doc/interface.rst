@@ -463,7 +463,10 @@ When a read's deadline expires and bytes are still expected, the stream's policy
 
 - Reissue (policy 0). A read that has not been reissued gets a new tag, taken from a reserve of
   max(2, tags / 64) tags that new reads never use, and is sent again ahead of new reads. It keeps
-  its slot and buffer blocks. The old tag is quarantined.
+  its slot and buffer blocks. The old tag is quarantined. From the expiry until its new tag is
+  taken, the read still counts against its function's tag quota, so no new read of a function at
+  its quota is issued in that gap, although ``FN_TAGS_USED`` counts the new tag only once it is
+  taken.
 - Abort (policy 1), or a second expiry. The stream halts, the function's ``HALTED`` interrupt is
   raised and ``STREAM_ABORT`` counts. The expired read and every other read of the stream that
   still expects bytes end with the abort code from their received offset (the bytes that the
