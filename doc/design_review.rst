@@ -457,3 +457,15 @@ The faults below were found by failing tests rather than by a review.
      - ``init_credits_ignored`` in ``make formal`` (a return in any cycle before the end of
        initialization is not counted) and the credit returns during initialization of
        ``tb_reset_corners_large`` and ``tb_reset_corners_small``
+   * - DR-42
+     - A function holds six tags against a tag quota of 6, one of them a read whose completion
+       was dropped. The read expires and its old tag is quarantined and uncharged. Before its
+       reissue takes a new tag, a new read of the function is picked against five charged tags,
+       and once the reissue takes its tag the function holds seven (``tb_reserve_live_small``,
+       seed 41).
+     - major
+     - The splitter counts, per function, the reissues that hold no tag yet, from their arrival
+       to their tag take or drop, and adds them to the tags held in the quota headroom. The
+       interface specification states that such a read still counts against its quota.
+     - ``tb_reserve_live_large``, ``tb_reserve_live_small``, ``tb_reserve_reissue_large`` and
+       ``tb_reserve_reissue_small``
