@@ -345,7 +345,10 @@ Normal operation
 The engine picks among streams whose next read can be issued in round-robin order. A read is
 issued only when everything it needs has been reserved: a request slot, a tag, one NP credit, and
 buffer blocks for every host beat it touches. A read is eligible only while its function is under
-its tag quota and block quota and its stream under its block limit. Reissues are sent ahead of new
+its tag quota and block quota and its stream under its block limit, with room for all its blocks.
+A read that needs more blocks than its function's block quota or its stream's limit is eligible
+once the function or the stream holds no blocks, so such a function or stream has one read at a
+time and ``FN_BLKS_USED`` can then pass the quota by that read. Reissues are sent ahead of new
 reads. The engine issues up to one read a cycle across streams and at least one every two cycles
 from a single stream.
 
@@ -778,7 +781,7 @@ Stream ``s`` has a bank at 0x4000 + 0x20 x ``s``.
      - ``ST_SH_LIMIT``
      - RW
      - blocks
-     - Shadow block limit
+     - Shadow block limit, 1 to blocks
    * - 0x0C
      - ``ST_SH_POLICY``
      - RW

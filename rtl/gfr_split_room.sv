@@ -92,6 +92,8 @@ module gfr_split_room
   logic [  FUNCS-1:0][    QUOTA_W-1:0] tag_quota_q;
   logic [  FUNCS-1:0][    QUOTA_W-1:0] blk_quota_q;
   logic [STREAMS-1:0][     ROOM_W-1:0] stream_room_q;
+  logic [  FUNCS-1:0]                  func_empty_q;
+  logic [STREAMS-1:0]                  stream_empty_q;
   logic [STREAMS-1:0][    QUOTA_W-1:0] limit_q;
 
   // Work out headroom with and without the read in the second stage
@@ -129,6 +131,8 @@ module gfr_split_room
       tag_ok_q      <= '0;
       tag_ok_more_q <= '0;
       func_fit_q    <= '0;
+      func_empty_q  <= '0;
+      stream_empty_q <= '0;
       tag_quota_q   <= '0;
       blk_quota_q   <= '0;
       stream_room_q <= '0;
@@ -150,6 +154,8 @@ module gfr_split_room
           tag_ok_q[f]      <= base_tag_ok[f][0];
           tag_ok_more_q[f] <= base_tag_ok[f][1];
         end
+        func_empty_q[f] <= !func_charged[f] && (func_blks_used[f] == '0) &&
+            (func_blk_infl_base[f] == '0);
         tag_quota_q[f] <= func_cfg[f].tag_quota;
         blk_quota_q[f] <= func_cfg[f].blk_quota;
         mrrs_q[f] <= func_cfg[f].mrrs;
@@ -161,6 +167,7 @@ module gfr_split_room
         f = stream_cfg[s].func[FUNC_W-1:0];
         stream_room_q[s] <= ROOM_W'(stream_cfg[s].blk_limit) - ROOM_W'(stream_blks_used[s]) -
             ROOM_W'(stream_blk_infl_next[s]);
+        stream_empty_q[s] <= (stream_blks_used[s] == '0) && (stream_blk_infl_next[s] == '0);
         limit_q[s] <= stream_cfg[s].blk_limit;
         st_func_q[s] <= f;
         st_enable_q[s] <= stream_cfg[s].enable;
@@ -177,6 +184,9 @@ module gfr_split_room
   end
 
   // Check each stream's pending read
+  // A read larger than its function's block quota or its stream's limit would never fit, so a
+  // function or stream that holds no blocks takes its next read whatever its size. The P1 read
+  // is never taken this way, because it charges its function, and its stream is not picked.
   // Block headroom is a thermometer (bit k set while more than k blocks are free). The read
   // in the second stage charges its function, which moves the bit to look up by its block
   // count. Both bits are read from registers and the stream's function match selects one
@@ -199,11 +209,12 @@ module gfr_split_room
       index = FIT_IDX_W'(last_block);
       index_charged = (FIT_IDX_W + 1)'(index) + (FIT_IDX_W + 1)'(p1_nblocks);
       charged = p1_charge && (p1_func == f);
-      fit_plain = func_fit_q[f][index] && tag_ok_q[f];
+      fit_plain = (func_fit_q[f][index] || func_empty_q[f]) && tag_ok_q[f];
       fit_charged = !index_charged[FIT_IDX_W] && func_fit_q[f][index_charged[FIT_IDX_W-1:0]] &&
           tag_ok_more_q[f];
       fits = (st_nblocks[s] != '0) &&
-          !stream_room_q[s][ROOM_W-1] && (stream_room_q[s] >= ROOM_W'(st_nblocks[s])) &&
+          ((!stream_room_q[s][ROOM_W-1] && (stream_room_q[s] >= ROOM_W'(st_nblocks[s]))) ||
+           stream_empty_q[s]) &&
           (stream_cfg[s].blk_limit == limit_q[s]);
       read_fits[s] = fits && (charged ? fit_charged : fit_plain);
     end
