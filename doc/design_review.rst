@@ -469,3 +469,13 @@ The faults below were found by failing tests rather than by a review.
        interface specification states that such a read still counts against its quota.
      - ``tb_reserve_live_large``, ``tb_reserve_live_small``, ``tb_reserve_reissue_large`` and
        ``tb_reserve_reissue_small``
+   * - DR-43
+     - A function is given a block quota of 1, or one of its streams a block limit of 1, with an
+       MRRS of 4,096 bytes. Every read needs 16 or 17 blocks and never fits, so no read of the
+       function or stream is ever issued and its descriptors wait forever, although both settings
+       are in their ranges.
+     - major
+     - A function or stream that holds no blocks and has none reserved takes its next read
+       whatever its size, so it runs one read at a time above its quota or limit. The interface
+       specification states the rule.
+     - ``tb_quota_below_read_large`` and ``tb_quota_below_read_small``
