@@ -192,6 +192,19 @@ module gfr_split_props
       (slot_live[cut_slot] && (rd_req_addr == slot_addr[cut_slot]) &&
        (rd_req_length == slot_length[cut_slot]) && (issue.length == slot_length[cut_slot]));
 
+  // Reads start at the descriptor's lane or at lane zero, and end on a whole beat unless last
+  logic cut_start_lane;
+  logic cut_end_beat;
+  logic cut_desc_off;
+
+  assign cut_start_lane = !issue_valid || issue.reissue ||
+      ((32'(issue.desc_off) < DATA_BYTES) &&
+       (issue.addr_lo[DB_W-1:0] == (issue.desc_first ? issue.desc_off[DB_W-1:0] : DB_W'(0))));
+  assign cut_end_beat = !issue_valid || issue.reissue || issue.desc_last ||
+      (DB_W'(issue.addr_lo[DB_W-1:0] + DB_W'(issue.length)) == '0);
+  assign cut_desc_off = !cut_issue || (count[cut_stream] == '0) ||
+      (issue.desc_off[DB_W-1:0] == desc_addr[cut_stream][head[cut_stream]][DB_W-1:0]);
+
 `ifdef FORMAL
   // Proof form
   always_comb begin
@@ -217,6 +230,9 @@ module gfr_split_props
       p3_reserve_beats : assert (reserve_beats);
       p3_reserve_covers : assert (reserve_covers);
       p3_reserve_kept : assert (reserve_kept);
+      p1_cut_start_lane : assert (cut_start_lane);
+      p1_cut_end_beat : assert (cut_end_beat);
+      p1_cut_desc_off : assert (cut_desc_off);
 `endif
     end
   end
@@ -267,6 +283,21 @@ module gfr_split_props
   p3_reissue_same :
   assert property (@(posedge clk) disable iff (!rst_n) reissue_same)
   else $error("reissue of slot %0d asks for other bytes than its read", cut_slot);
+
+  p1_cut_start_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_start_lane)
+  else $error("read at lane %0d on stream %0d, first %0b, descriptor lane %0d",
+              issue.addr_lo[DB_W-1:0], cut_stream, issue.desc_first, issue.desc_off);
+
+  p1_cut_end_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_end_beat)
+  else $error("read of %0d bytes at lane %0d on stream %0d ends inside a beat and is not last",
+              issue.length, issue.addr_lo[DB_W-1:0], cut_stream);
+
+  p1_cut_desc_off :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_desc_off)
+  else $error("read on stream %0d carries descriptor lane %0d, expected %0d", cut_stream,
+              issue.desc_off, desc_addr[cut_stream][head[cut_stream]][DB_W-1:0]);
 `endif
 
 endmodule
