@@ -758,6 +758,9 @@ module gfr_split_fv
     end
   end
 
+  // Shadow of the followed entry's next read, which the front group is proved from
+`include "gfr_split_front_fv.svh"
+
   // Each group of invariants is proved in one run and assumed in the runs that depend on it. The
   // front of the splitter depends on nothing behind it, and the slots on nothing but the output
   // register, so the dependencies have no cycle.
@@ -774,25 +777,35 @@ module gfr_split_fv
 `endif
 `endif
 `ifdef GFR_SPLIT_PROVE_FRONT
+`ifdef GFR_SPLIT_PROVE_TRACK
+      split_inv_track : assert (inv_track);
+`else
+      assume (inv_track);
       split_inv_front : assert (inv_spots && inv_loads && inv_recut);
+      split_inv_front_lanes : assert (inv_front_lanes);
+`endif
 `elsif GFR_SPLIT_PROVE_ORDER
 `elsif GFR_SPLIT_PROVE_SLOTS
 `else
       assume (inv_spots && inv_loads && inv_recut);
+      assume (inv_front_lanes);
 `endif
 `ifdef GFR_SPLIT_PROVE_CUT
       split_inv_cut : assert (inv_cut);
+      split_inv_cut_lanes : assert (inv_cut_lanes);
 `elsif GFR_SPLIT_PROVE_FRONT
 `elsif GFR_SPLIT_PROVE_ORDER
 `elsif GFR_SPLIT_PROVE_SLOTS
 `else
       assume (inv_cut);
+      assume (inv_cut_lanes);
 `endif
 `ifdef GFR_SPLIT_PROVE_QUEUES
       split_inv_queues : assert (inv_queues);
       split_inv_collect : assert (inv_collect);
       split_inv_ready : assert (inv_ready);
       split_inv_copy : assert (inv_copy);
+      split_inv_queue_lanes : assert (inv_queue_lanes);
 `elsif GFR_SPLIT_PROVE_BOUNDS
       assume (inv_queues && inv_collect && inv_ready && inv_copy);
 `endif

@@ -22,3 +22,4 @@ gfr_space_props.sv
 gfr_split_props.sv
 gfr_binds.sv
 gfr_split_fv.sv
+gfr_split_front_fv.svh
