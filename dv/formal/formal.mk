@@ -98,7 +98,7 @@ $(eval $(call formal_job,init_credits,bounded,$(shell sed -n 's/^depth //p' $(FO
 # at step 18, and the checks count only if the reach job finds it within the depth.
 FORMAL_SPLIT := p1_cut_owned p1_cut_in_order p1_cut_framed p1_cut_bounds p1_cut_queue_fit \
   p3_reserve_beats p3_reserve_covers p3_reserve_kept p1_cut_start_lane p1_cut_end_beat \
-  p1_cut_desc_off
+  p1_cut_desc_off p3_reserve_issued
 $(eval $(call formal_job,split,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split.sby),$(FORMAL_SPLIT)))
 $(eval $(call formal_job,reach_cut,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_cut.sby),reach_cut))
 

@@ -183,6 +183,7 @@ bind gfr_req_splitter gfr_split_props #(
     .collect_flush  (u_issue.collect_read.flush),
     .collect_taken  (u_issue.collect_taken),
     .collect_nblocks(u_issue.collect_read.nblocks),
+    .collect_slot   (u_issue.collect_slot),
     .blk_take       (blk_take)
 );
 `endif

@@ -247,3 +247,25 @@
                                   u_splitter.u_issue.copy_issue[ISSUE_TO_CHECK].desc_last);
     end
   end
+
+  // Block counts past collection against the blocks that collection took for the slot
+  logic inv_issued;
+
+  always_comb begin
+    inv_issued = !u_splitter.u_issue.collect_dead;
+    for (int i = 0; i < READY_SLOTS; i++) begin
+      logic place;
+      place = 1'(i) - u_splitter.u_issue.u_ready_fifo.read_ptr;
+      if ((32'(place) < 32'(u_splitter.u_issue.u_ready_fifo.count)) &&
+          !u_splitter.u_issue.u_ready_fifo.entries[i].read.flush) begin
+        inv_issued &= u_splitter.u_split_props.slot_blocks[
+            u_splitter.u_issue.u_ready_fifo.entries[i].slot[SLOT_W-1:0]] ==
+            u_splitter.u_issue.u_ready_fifo.entries[i].read.nblocks;
+      end
+    end
+    if (u_splitter.u_issue.out_valid && !u_splitter.u_issue.out_issue.reissue &&
+        !u_splitter.u_issue.out_issue.flush) begin
+      inv_issued &= u_splitter.u_split_props.slot_blocks[
+          u_splitter.u_issue.out_issue.slot[SLOT_W-1:0]] == u_splitter.u_issue.out_issue.nblocks;
+    end
+  end

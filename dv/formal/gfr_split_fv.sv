@@ -806,6 +806,8 @@ module gfr_split_fv
       split_inv_ready : assert (inv_ready);
       split_inv_copy : assert (inv_copy);
       split_inv_queue_lanes : assert (inv_queue_lanes);
+      split_inv_issued : assert (inv_issued);
+      assume (inv_slots && inv_flight && inv_reissue);
 `elsif GFR_SPLIT_PROVE_BOUNDS
       assume (inv_queues && inv_collect && inv_ready && inv_copy);
 `endif

@@ -42,6 +42,7 @@ module gfr_split_props
     input logic                     collect_flush,
     input logic [READ_BLOCKS_W-1:0] collect_taken,
     input logic [READ_BLOCKS_W-1:0] collect_nblocks,
+    input logic [   MAX_SLOT_W-1:0] collect_slot,
     input logic                     blk_take
 );
 
@@ -192,6 +193,19 @@ module gfr_split_props
       (slot_live[cut_slot] && (rd_req_addr == slot_addr[cut_slot]) &&
        (rd_req_length == slot_length[cut_slot]) && (issue.length == slot_length[cut_slot]));
 
+  // Blocks that each slot's read took before it left collection
+  logic [SLOTS-1:0][READ_BLOCKS_W-1:0] slot_blocks;
+  logic                                reserve_issued;
+
+  always_ff @(posedge clk) begin
+    if (collect_leave) begin
+      slot_blocks[collect_slot[SLOT_W-1:0]] <= collect_taken + READ_BLOCKS_W'(blk_take);
+    end
+  end
+
+  assign reserve_issued = !issue_valid || issue.reissue || issue.flush ||
+      (issue.nblocks == slot_blocks[cut_slot]);
+
   // Reads start at the descriptor's lane or at lane zero, and end on a whole beat unless last
   logic cut_start_lane;
   logic cut_end_beat;
@@ -215,6 +229,9 @@ module gfr_split_props
       p3_reserve_beats : assert (reserve_beats);
       p3_reserve_covers : assert (reserve_covers);
       p3_reserve_kept : assert (reserve_kept);
+      p1_cut_start_lane : assert (cut_start_lane);
+      p1_cut_end_beat : assert (cut_end_beat);
+      p3_reserve_issued : assert (reserve_issued);
 `elsif GFR_SPLIT_PROVE_BOUNDS
       p1_cut_bounds : assert (cut_bounds);
 `elsif GFR_SPLIT_INDUCT
@@ -233,6 +250,7 @@ module gfr_split_props
       p1_cut_start_lane : assert (cut_start_lane);
       p1_cut_end_beat : assert (cut_end_beat);
       p1_cut_desc_off : assert (cut_desc_off);
+      p3_reserve_issued : assert (reserve_issued);
 `endif
     end
   end
@@ -283,6 +301,11 @@ module gfr_split_props
   p3_reissue_same :
   assert property (@(posedge clk) disable iff (!rst_n) reissue_same)
   else $error("reissue of slot %0d asks for other bytes than its read", cut_slot);
+
+  p3_reserve_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_issued)
+  else $error("read of slot %0d broadcast with %0d blocks, %0d taken", cut_slot, issue.nblocks,
+              slot_blocks[cut_slot]);
 
   p1_cut_start_lane :
   assert property (@(posedge clk) disable iff (!rst_n) cut_start_lane)
