@@ -94,13 +94,33 @@ $(eval $(call formal_job,init,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR
 $(eval $(call formal_job,init_credits,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/init_credits.sby), \
   init_credits_ignored))
 
-# Bounded checks of the splitter's cuts and reservations. The first descriptor of two reads ends
-# at step 18, and the checks count only if the reach job finds it within the depth.
-FORMAL_SPLIT := p1_cut_owned p1_cut_in_order p1_cut_framed p1_cut_bounds p1_cut_queue_fit \
-  p3_reserve_beats p3_reserve_covers p3_reserve_kept p1_cut_start_lane p1_cut_end_beat \
-  p1_cut_desc_off p3_reserve_issued
+# Bounded checks of the splitter's cut order. The first descriptor of two reads ends at step 18,
+# and the checks count only if the reach job finds it within the depth.
+FORMAL_SPLIT := p1_cut_owned p1_cut_in_order p1_cut_framed p1_cut_queue_fit p1_cut_desc_off
 $(eval $(call formal_job,split,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split.sby),$(FORMAL_SPLIT)))
 $(eval $(call formal_job,reach_cut,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_cut.sby),reach_cut))
+
+# The splitter's reservations, read lanes, reissues and cut bounds are proved by k-induction over
+# invariants of its state. Each group of invariants is proved in one job and assumed in the jobs
+# that rest on it, so a check passes only when every group under it has passed.
+FORMAL_SPLIT_ORDER := split_inv_order
+FORMAL_SPLIT_TRACK := split_inv_track
+FORMAL_SPLIT_FRONT := split_inv_front split_inv_front_lanes
+FORMAL_SPLIT_CUT := split_inv_cut split_inv_cut_lanes
+FORMAL_SPLIT_QUEUES := p3_reserve_beats p3_reserve_covers p3_reserve_kept p3_reserve_issued \
+  p1_cut_start_lane p1_cut_end_beat split_inv_queue_lanes split_inv_issued
+FORMAL_SPLIT_SLOTS := p3_reissue_same
+FORMAL_SPLIT_BOUNDS := p1_cut_bounds
+$(eval $(call formal_job,split_order,k-induction,1,$(FORMAL_SPLIT_ORDER)))
+$(eval $(call formal_job,split_track,k-induction,1,$(FORMAL_SPLIT_TRACK)))
+$(eval $(call formal_job,split_front,k-induction,1,$(FORMAL_SPLIT_FRONT)))
+$(eval $(call formal_job,split_cut,k-induction,1,$(FORMAL_SPLIT_CUT)))
+$(eval $(call formal_job,split_reserve,k-induction,1,$(FORMAL_SPLIT_QUEUES)))
+$(eval $(call formal_job,split_reissue,k-induction,1,$(FORMAL_SPLIT_SLOTS)))
+$(eval $(call formal_job,split_bounds,k-induction,1,$(FORMAL_SPLIT_BOUNDS)))
+
+# The first reissue is sent at step 25, and the reissue rule counts only if it is reached
+$(eval $(call formal_job,reach_reissue,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_reissue.sby),reach_reissue))
 
 .PHONY: formal
 formal:
@@ -109,28 +129,28 @@ formal:
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(FORMAL_JOBS) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_request $(FORMAL_INNER) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_SPLIT) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) split_inv_order $(FORMAL_SPLIT_TRACK) $(FORMAL_SPLIT_FRONT) \
+	  $(FORMAL_SPLIT_CUT) $(FORMAL_SPLIT_QUEUES) $(FORMAL_SPLIT_SLOTS) $(FORMAL_SPLIT_BOUNDS) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) split_inv_track $(FORMAL_SPLIT_FRONT) $(FORMAL_SPLIT_CUT) \
+	  $(FORMAL_SPLIT_QUEUES) $(FORMAL_SPLIT_BOUNDS) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) split_inv_front $(FORMAL_SPLIT_CUT) $(FORMAL_SPLIT_QUEUES) \
+	  $(FORMAL_SPLIT_BOUNDS) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) split_inv_cut $(FORMAL_SPLIT_QUEUES) $(FORMAL_SPLIT_BOUNDS) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) p3_reissue_same $(FORMAL_SPLIT_QUEUES) $(FORMAL_SPLIT_BOUNDS) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) p3_reserve_beats $(FORMAL_SPLIT_BOUNDS) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_SPLIT_ORDER) $(FORMAL_SPLIT_TRACK) \
+	  $(FORMAL_SPLIT_FRONT) $(FORMAL_SPLIT_CUT) $(FORMAL_SPLIT_QUEUES) $(FORMAL_SPLIT_BOUNDS) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_reissue $(FORMAL_SPLIT_SLOTS) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_write $(FORMAL_WRITER) || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
 
 # Checks outside CI, which take far longer than make formal is given. The splitter's full request
-# address is checked as deep as its other properties, and its first reissue is sent at step 25. The
-# byte check runs from the start after the enables, which rests on the init job, and again from
-# reset, where the byte first leaves at step 52.
-# The splitter's reservations, reissues and cut bounds are proved by k-induction over invariants
-# of its state. Each group of invariants is proved in one job and assumed in the jobs that need
-# it, so the six jobs count only together. The front job does not finish within the time of
-# make formal, so the proof runs here and make formal keeps the bounded check.
-FORMAL_SPLIT_INDUCT := split_inv_order split_inv_front split_inv_cut p3_reserve_beats \
-  p3_reserve_covers p3_reserve_kept p3_reissue_same p1_cut_bounds
-FORMAL_SPLIT_JOBS := split_order:split_inv_order split_front:split_inv_front split_cut:split_inv_cut \
-  split_reserve:p3_reserve_beats,p3_reserve_covers,p3_reserve_kept split_reissue:p3_reissue_same \
-  split_bounds:p1_cut_bounds
-
+# address is checked as deep as its other properties. The byte check runs from the start after the
+# enables, which rests on the init job, and again from reset, where the byte first leaves at step 52.
 FORMAL_FULL_TIMEOUT ?= 5400
 FORMAL_OUTER := p1_byte_once
-FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address formal_reach_reissue \
-  formal_init_state_planted formal_reach_output formal_p1_byte_once formal_reach_deep formal_byte_deep \
-  $(addprefix formal_,$(FORMAL_SPLIT_INDUCT))
+FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address \
+  formal_init_state_planted formal_reach_output formal_p1_byte_once formal_reach_deep formal_byte_deep
 
 .PHONY: formal-full
 formal-full:
@@ -141,20 +161,6 @@ formal-full:
 	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split_address.sby) \
 	  p1_cut_address || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut p1_cut_address || true
-	@for job in $(FORMAL_SPLIT_JOBS); do \
-	  $(FORMAL_RUN) $(FORMAL_DIR)/$${job%%:*}.sby $(FORMAL_WORK)/$${job%%:*} $(RESULTS) \
-	    $(FORMAL_FULL_TIMEOUT) k-induction 1 $$(echo $${job#*:} | tr , ' ') || true; \
-	done
-	@$(FORMAL_RUN) --needs $(RESULTS) split_inv_order $(filter-out split_inv_order,$(FORMAL_SPLIT_INDUCT)) || true
-	@$(FORMAL_RUN) --needs $(RESULTS) split_inv_front $(filter-out split_inv_order split_inv_front \
-	  p3_reissue_same,$(FORMAL_SPLIT_INDUCT)) || true
-	@$(FORMAL_RUN) --needs $(RESULTS) split_inv_cut p3_reserve_beats p3_reserve_covers p3_reserve_kept \
-	  p1_cut_bounds || true
-	@$(FORMAL_RUN) --needs $(RESULTS) p3_reserve_beats p1_cut_bounds || true
-	@$(FORMAL_RUN) --needs $(RESULTS) p3_reissue_same p1_cut_bounds || true
-	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_reissue.sby $(FORMAL_WORK)/reach_reissue $(RESULTS) \
-	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_reissue.sby) \
-	  reach_reissue || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_deep.sby $(FORMAL_WORK)/reach_deep $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_deep.sby) \
 	  reach_output || true
