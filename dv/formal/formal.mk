@@ -108,9 +108,10 @@ FORMAL_SPLIT_TRACK := split_inv_track
 FORMAL_SPLIT_FRONT := split_inv_front split_inv_front_lanes
 FORMAL_SPLIT_CUT := split_inv_cut split_inv_cut_lanes
 FORMAL_SPLIT_QUEUES := p3_reserve_beats p3_reserve_covers p3_reserve_kept p3_reserve_issued \
-  p1_cut_start_lane p1_cut_end_beat split_inv_queue_lanes split_inv_issued
-FORMAL_SPLIT_SLOTS := p3_reissue_same
-FORMAL_SPLIT_BOUNDS := p1_cut_bounds
+  p1_cut_start_lane p1_cut_end_beat split_inv_queues split_inv_collect split_inv_ready split_inv_copy \
+  split_inv_queue_lanes split_inv_issued
+FORMAL_SPLIT_SLOTS := p3_reissue_same split_inv_slots split_inv_flight split_inv_reissue
+FORMAL_SPLIT_BOUNDS := p1_cut_bounds split_inv_bounds
 $(eval $(call formal_job,split_order,k-induction,1,$(FORMAL_SPLIT_ORDER)))
 $(eval $(call formal_job,split_track,k-induction,1,$(FORMAL_SPLIT_TRACK)))
 $(eval $(call formal_job,split_front,k-induction,1,$(FORMAL_SPLIT_FRONT)))

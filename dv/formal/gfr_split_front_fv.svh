@@ -52,7 +52,7 @@
     // Find the entry among the stream's held descriptors
     at_spot = 1'b0;
     place = '0;
-    for (int i = 3 - 1; i >= 0; i--) begin
+    for (int i = 2; i >= 0; i--) begin
       if ((i < 32'(u_splitter.st_count[inv_stream])) &&
           (u_splitter.st_next[inv_stream][i].entry == inv_entry)) begin
         at_spot = 1'b1;
