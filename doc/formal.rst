@@ -66,7 +66,8 @@ fails the test.
    * - ``gfr_split_props``
      - ``gfr_req_splitter``
      - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_address``, ``p1_cut_framed``,
-       ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p3_reserve_beats``, ``p3_reserve_covers``,
+       ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p1_cut_start_lane``, ``p1_cut_end_beat``,
+       ``p1_cut_desc_off``, ``p3_reserve_beats``, ``p3_reserve_covers``, ``p3_reserve_issued``,
        ``p3_reserve_kept``, ``p3_reissue_same``
    * - ``gfr_writer_props``
      - ``gfr_top`` (the writer's ports and the banks' memory ports), and in the proof the harness
@@ -159,7 +160,8 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - k-induction, depth 2
    * - ``split``
      - ``gfr_split_fv``, one ``gfr_req_splitter`` of the formal build, without
-       ``p1_cut_address`` and ``p3_reissue_same``
+       ``p1_cut_address`` and ``p3_reissue_same``. It reports the cut order properties only,
+       because the jobs below prove the others
      - ABC ``bmc3``
      - bounded, depth 19
    * - ``reach_cut``
@@ -167,13 +169,14 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
        issue port
      - ABC ``bmc3``
      - bounded, depth 19
-   * - ``split_order``, ``split_front``, ``split_cut``, ``split_reserve``, ``split_reissue``,
-       ``split_bounds`` (``make formal-full``)
+   * - ``split_order``, ``split_track``, ``split_front``, ``split_cut``, ``split_reserve``,
+       ``split_reissue``, ``split_bounds``
      - ``gfr_split_fv`` with the invariants of the splitter's state (see `Byte order by parts`_),
        one group of them proved in each job
-     - smtbmc with Yices
+     - smtbmc with Bitwuzla for ``split_track``, ``split_front`` and ``split_reissue``, with Yices
+       for the others
      - k-induction, depth 1
-   * - ``reach_reissue`` (``make formal-full``)
+   * - ``reach_reissue``
      - ``gfr_split_fv`` with an assertion that no reissue is sent
      - ABC ``bmc3``
      - bounded, depth 26
@@ -364,19 +367,21 @@ is split into five links, each checked on the unit that owns it.
      - Unit
      - Properties
      - Status
-   * - The cuts of each descriptor tile its bytes in order, and no cut crosses the MRRS or a
-       4 KiB boundary
+   * - The cuts of each descriptor tile its bytes in order, no cut crosses the MRRS or a 4 KiB
+       boundary, and each read has the lanes that the egress frames it by
      - Splitter
      - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_address``, ``p1_cut_framed``,
-       ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p3_reissue_same``
-     - Bounded, depth 19 in CI, and ``p1_cut_address`` to depth 18 outside it.
-       ``p1_cut_bounds`` and ``p3_reissue_same`` by k-induction outside CI (see `Limits`_)
+       ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p1_cut_start_lane``, ``p1_cut_end_beat``,
+       ``p1_cut_desc_off``, ``p3_reissue_same``
+     - ``p1_cut_bounds``, ``p1_cut_start_lane``, ``p1_cut_end_beat`` and ``p3_reissue_same``
+       proved. The others bounded, depth 19, and ``p1_cut_address`` to depth 18 outside CI (see
+       `Limits`_)
    * - The blocks of a read cover its host beats from its start beat, and an accepted completion
        writes only bytes of its read
      - Splitter, checker
-     - ``p3_reserve_beats``, ``p3_reserve_covers``, ``p3_reserve_kept``, ``p3_write_in_read``
-     - Bounded at the splitter (depth 19) in CI and by k-induction outside it (see `Limits`_).
-       Proved at the checker
+     - ``p3_reserve_beats``, ``p3_reserve_covers``, ``p3_reserve_issued``, ``p3_reserve_kept``,
+       ``p3_write_in_read``
+     - Proved
    * - An accepted byte is written once, to its read's address for its offset, and no write is
        lost
      - Writer and banks
@@ -408,15 +413,13 @@ stream and framed by r's place in d. If the egress also puts the byte into its b
 byte leaves once, at its place in the stream. Every link is needed, so the invariant holds only
 when all five are proved. Today the chain is broken at the splitter's cut order, which is checked
 only to depth 19, and at the egress's placement of bytes within its beats, which simulation checks
-byte for byte. No check in ``make formal`` follows a byte through all of them. In ``make
-formal-full`` the splitter's reissue rule ``p3_reissue_same`` is proved, and its reservation and
-bound properties rest on one group of invariants that was not decided (see `Limits`_).
+byte for byte. No check in ``make formal`` follows a byte through all of them. The splitter's
+reissue rule, cut bounds, read lanes and reservation are proved.
 
 The third invariant (reserved space always covers what a read can still receive) rests on the second
 link and on the block pool. At the splitter, every read is charged and given the blocks that its
 host beats need from its start beat, and a reissue asks for the same bytes, so its completions land
-in the same blocks. This is checked to depth 19 in ``make formal``, and its induction closes except
-for the front group of invariants, which was not decided (see `Limits`_). The checker accepts only
+in the same blocks. This is proved by k-induction in ``make formal``. The checker accepts only
 bytes inside the read, so no accepted byte needs a block that the read does not own. The read keeps
 those blocks to its end because the block pool frees a block only when its read ends or its function
 is freed, which is the assumption listed for the ``split_reserve`` job below.
@@ -437,13 +440,21 @@ issued at step 18, within the depth of the bounded check.
   that has ended is dropped.
 * No function is quiesced or freed.
 
-Settings, quotas, limits, halts, pool levels, NP credits and the controller's ready are free in
-every cycle, so the proofs cover a quota or limit change at any time. Quotas and limits are read
-only when a stream is picked, and a change can only hold back reads that are not yet charged. A
-read that is charged takes exactly the blocks it was charged for, one a cycle, and leaves for
-issue only with all of them (``p3_reserve_kept``), and the splitter has no path that returns them.
-That a live read keeps its blocks after issue rests on the block pool's release rule (see
-`Assumptions`_).
+The splitter must reserve, at issue, blocks that cover every byte that the read can receive from its
+start beat, a reissue included, and no quota or limit change may leave a live read short of its
+blocks. The proved properties state this in five parts. For every read broadcast with a tag, its
+host beats are the beats that its bytes span from their lane (``p3_reserve_beats``), its block count
+is the number of blocks that its collection took (``p3_reserve_issued``), and its start beat plus
+its host beats fit in those blocks (``p3_reserve_covers``). A read takes no block past its charge
+and leaves collection only with every block it was charged (``p3_reserve_kept``). A reissue requests
+exactly the address and length of its slot's read while that read is live (``p3_reissue_same``), so
+its completions fall in the same host beats and the same blocks. Settings, quotas, limits, halts,
+pool levels, NP credits and the controller's ready are free in every cycle, so all five hold across
+a quota or limit change at any time. Quotas and limits are read only when a stream is picked, so a
+change can only hold back reads that are not yet charged, and the splitter has no path that returns
+a block. That a live read keeps its blocks after issue rests on the block pool's release rule (see
+`Assumptions`_). A read whose collection stops for a function reset leaves short and is broadcast as
+a flush, and that path is not covered, because the harness never quiesces a function.
 
 ``gfr_split_props`` keeps, for every stream, the descriptors popped whose last read has not been
 issued (16 at most, which ``p1_cut_queue_fit`` checks) and the bytes issued of the oldest. Each
@@ -456,17 +467,33 @@ For every read with a tag, the broadcast's host beats must equal the beats that 
 their lane, and its start beat plus those beats must fit in its blocks. A reissue must request the
 address and length that its slot's read requested.
 
-The reservation, reissue and bound properties are also checked by k-induction, in ``make
-formal-full``, on the same harness with the same rules and the same property module. The proof
-adds invariants of the splitter's state, which the harness asserts when ``GFR_SPLIT_INDUCT`` is
-defined, so what is proved is not weakened. The invariants fall into groups. Each group is proved
-in one job and assumed in the jobs that rest on it, and no group rests on itself through another,
-so the six jobs together make one induction proof. A property is reported as passed only when
-every group it rests on has passed. The front group is proved for one descriptor store entry of
-one stream, both chosen freely at the start and held, which covers every entry of every stream,
-and the jobs that rest on it assume it for all of them. Its job also leaves the outputs of the
-issue stages, the headroom logic and the held-read counts free in every cycle, which only widens
-what the front can see.
+The egress frames its output from the shape of each read, so the splitter asserts that shape for
+every read that is not a reissue, flush reads included. A descriptor's first read starts at the
+lane of the descriptor's address within the bus beat (``desc_off``, which must lie inside the
+beat), and every other read starts at lane 0 (``p1_cut_start_lane``). A read ends on a whole bus
+beat unless it is its descriptor's last read (``p1_cut_end_beat``). The ``desc_off`` that every
+read of a followed descriptor carries is the lane of that descriptor's address
+(``p1_cut_desc_off``).
+
+The reservation, read lane, reissue and bound properties are proved by k-induction in ``make
+formal``, on the same harness with the same rules and the same property module. The proof adds
+invariants of the splitter's state, which the harness asserts when ``GFR_SPLIT_INDUCT`` is defined,
+so what is proved is not weakened. The invariants fall into groups. Each group is proved in one job
+and assumed in the jobs that rest on it, and no group rests on itself through another, so the seven
+jobs together make one induction proof. A property is reported as passed only when every group it
+rests on has passed, and only when ``reach_cut`` (for the reissue rule, ``reach_reissue``) shows that
+its stage is reached.
+
+The track and front groups are proved for one descriptor store entry of one stream, both chosen
+freely at the start and held, which covers every entry of every stream, and the jobs that rest on
+the front assume it for all of them. Their jobs also leave the outputs of the issue stages, the
+headroom logic and the held-read counts free in every cycle, which only widens what the front can
+see. The harness keeps a shadow of the followed entry's next read: its page offset and the bytes
+that the descriptor has left from it. The shadow is loaded with the descriptor and stepped by the
+read's length in the cycle that the splitter picks the read, so the track invariants compare the
+splitter's registers with two shadow registers and tie the shadow to the descriptor store once.
+The front invariants, which compare the same registers with the store directly, follow from the
+track invariants in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -482,24 +509,40 @@ what the front can see.
        first cut, and its descriptors sit in consecutive entries of the descriptor store. One cut
        again is in flight at a time, on a stream that waits for it
      - Nothing
+   * - Track (``split_track``)
+     - The shadow start equals the descriptor's address plus the bytes before the shadow's bytes
+       left, which are no more than the descriptor's length. Wherever the entry's next read is (a
+       held place with its step, the first cut or a cut again, and every stage of a cut again), its
+       bytes left are the shadow's, and it lies in one window of the MRRS it was cut with from the
+       shadow start, ends on the window's edge unless it is the last read, is 1 byte or longer and
+       has the block count of its bytes from the shadow's lane. A first read has all the
+       descriptor's bytes left and every other read starts at lane 0. A descriptor loaded has a
+       legal length and MRRS code
+     - Order
    * - Front (``split_front``)
      - For every descriptor a stream holds, the next read, as its store entry and its bytes left
        place it, lies in one window of the MRRS it was cut with, ends on the window's edge unless it
        is the last read, is 1 byte or longer, has the block count of its bytes from its start lane,
        and leaves no more bytes than the descriptor has. A descriptor loaded and its first cut obey
        the same, and every stage of a cut again carries the start and bytes left of its stream's
-       next read
-     - Order
+       next read. The current read of every stream has all the descriptor's bytes left if it is the
+       first, and starts at lane 0 otherwise (``split_inv_front_lanes``)
+     - Order, track
    * - Cut (``split_cut``)
      - A read in the three cut stages lies in one window of 512 bytes, is 1 byte or longer and has
-       the block count of its bytes from its start lane
+       the block count of its bytes from its start lane. It starts at its descriptor's lane if it is
+       the first read and at lane 0 otherwise, and ends on a whole beat unless it is the last read
+       (``split_inv_cut_lanes``)
      - Order, front
    * - Queues (``split_reserve``)
      - Every read in the cut queue, in collection and in the ready queue has the host beats and
        block count of its bytes from its lane (none for a flush read), collection has taken no more
        blocks than the read was charged, and the broadcast's start beat and host beats fit in its
-       blocks
-     - Order, front, cut
+       blocks. Every read from the cut queue to the broadcast has the lanes above
+       (``split_inv_queue_lanes``). Every read in the ready queue and the output register that is
+       not a flush carries the block count that the property module recorded for its slot when it
+       left collection, and collection never stops for a function reset (``split_inv_issued``)
+     - Order, front, cut, slots
    * - Slots (``split_reissue``)
      - The harness's slot records agree with each other and with the property module. The request
        record of every live slot holds the address and length that its read was issued with. Every
@@ -610,9 +653,13 @@ the neighbour is present: in the top-level check and in simulation.
        end on a whole bus beat unless it is the descriptor's last read, host beats as its bytes
        span them, and output beats as the list counts them. A done names a live slot once, after
        its issue
-     - The host beats by ``p3_reserve_beats`` in the ``split`` job, bounded. The output beats by
-       the release list's own assertion in simulation. The first lane and the whole-beat end
-       follow from the MRRS-aligned cuts and are not asserted. The done by
+     - The host beats by ``p3_reserve_beats``, the first lane by ``p1_cut_start_lane`` and the
+       whole-beat end by ``p1_cut_end_beat``, proved by k-induction at the splitter
+       (``split_reserve``). The length of 1 to 512 bytes by ``p1_cut_bounds`` and the queue group's
+       ``split_inv_copy``, proved. That ``desc_off`` is the lane of the read's own
+       descriptor by ``p1_cut_desc_off``, bounded. These are checked on the checker's copy of the
+       broadcast, which the splitter's own assertion keeps equal to the egress's copy in
+       simulation. The output beats by the release list's own assertion in simulation. The done by
        ``p5_release_done_live``
    * - ``egress``
      - A grant is held until taken. A grant of a read names a live, done slot of its stream. The
@@ -797,7 +844,10 @@ time and 591 s of CPU and ended with 33 checks passed and 5 failed: the three kn
 ``p2_live_tag_owned`` and ``p2_issue_free_tag``, whose ``tags`` job, unchanged, ran past its limit
 of 480 s under that load. Run alone, ``tags`` took 228 s (140 s of CPU) and passed. Four jobs at
 once should finish within the 6 minutes that CI gives on 8 cores and the 12 minutes on 2 cores,
-since the CPU times add up to about 600 s, but no run on an idle machine was made. The pool,
+since the CPU times add up to about 600 s, but no run on an idle machine was made. The splitter's
+seven induction jobs and ``reach_reissue`` were moved into ``make formal`` after that run and were
+timed one by one, with ``make formal-<job>`` (see `Limits`_). No whole run of ``make formal`` was
+made with them. The pool,
 bank, tag, space, ready, release order and egress proofs are full proofs. "Holds to depth N" means that no counterexample
 exists within N cycles of reset under the assumptions above, and nothing beyond.
 
@@ -1012,57 +1062,80 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - A descriptor of two or more reads ends at the splitter's issue port
      - reach
      - 19
-     - 216 s (34 s of CPU) alone, 102 s in ``make formal``
+     - 127 s (37 s of CPU) alone, 102 s in ``make formal``
      - Reached at step 18
-   * - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_framed``, ``p1_cut_bounds``,
-       ``p1_cut_queue_fit``, ``p3_reserve_beats``, ``p3_reserve_covers``, ``p3_reserve_kept``
-     - The splitter's cuts and reservations (see `Byte order by parts`_)
+   * - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_framed``, ``p1_cut_queue_fit``,
+       ``p1_cut_desc_off``
+     - The splitter's cuts follow their descriptors in order, and each read carries its
+       descriptor's lane (see `Byte order by parts`_)
      - bounded
      - 19
-     - 492 s in ``make formal``
+     - 334 s (89 s of CPU) alone, with the proved properties also in the model
      - Hold to depth 19
-   * - ``split_inv_order`` (``make formal-full``)
+   * - ``split_inv_order``
      - The order group of the splitter's invariants
      - k-induction
      - 1
-     - 58 s alone
+     - 42 s (10 s of CPU) alone
      - Proved
-   * - ``split_inv_cut`` (``make formal-full``)
-     - The cut group of the splitter's invariants
+   * - ``split_inv_track``
+     - The track group of the splitter's invariants, for the followed entry's shadow
      - k-induction
      - 1
-     - 145 s alone
-     - The induction step holds, but it rests on the front group, so it is reported as failed
-   * - ``split_inv_front`` (``make formal-full``)
+     - 133 s (33 s of CPU) alone
+     - Proved
+   * - ``split_inv_front``, ``split_inv_front_lanes``
      - The front group of the splitter's invariants
      - k-induction
      - 1
-     - Stopped after 25 minutes
-     - Undecided, reported as failed
-   * - ``p3_reserve_beats``, ``p3_reserve_covers``, ``p3_reserve_kept`` (``make formal-full``)
-     - A read's host beats are those of its bytes from its lane, its start beat and host beats fit
-       in its blocks, and it collects exactly the blocks it was charged
+     - 86 s (21 s of CPU) alone
+     - Proved
+   * - ``split_inv_cut``, ``split_inv_cut_lanes``
+     - The cut group of the splitter's invariants
      - k-induction
      - 1
-     - 242 s alone
-     - The induction step holds, but it rests on the front group, so it is reported as failed
-   * - ``p3_reissue_same`` (``make formal-full``)
+     - 64 s (15 s of CPU) alone
+     - Proved
+   * - ``p3_reserve_beats``, ``p3_reserve_covers``, ``p3_reserve_issued``, ``p3_reserve_kept``
+     - A read's host beats are those of its bytes from its lane, it is broadcast with the blocks
+       that its collection took, its start beat and host beats fit in them, and it collects exactly
+       the blocks it was charged
+     - k-induction
+     - 1
+     - 113 s (29 s of CPU) alone, with the queue group
+     - Proved
+   * - ``p1_cut_start_lane``, ``p1_cut_end_beat``
+     - A descriptor's first read starts at the descriptor's lane and every other read at lane 0,
+       and a read that is not the descriptor's last ends on a whole beat
+     - k-induction
+     - 1
+     - 113 s (29 s of CPU) alone, with the queue group
+     - Proved
+   * - ``split_inv_queues``, ``split_inv_collect``, ``split_inv_ready``, ``split_inv_copy``,
+       ``split_inv_queue_lanes``, ``split_inv_issued``
+     - The queue group of the splitter's invariants
+     - k-induction
+     - 1
+     - 113 s (29 s of CPU) alone
+     - Proved
+   * - ``p3_reissue_same``, and the slot group ``split_inv_slots``, ``split_inv_flight``,
+       ``split_inv_reissue``
      - A reissue requests the address and length of its slot's read
      - k-induction
      - 1
-     - 1,466 s alone
+     - 78 s (21 s of CPU) alone
      - Proved
-   * - ``p1_cut_bounds`` (``make formal-full``)
+   * - ``p1_cut_bounds``, and its helper ``split_inv_bounds``
      - No read or reissue crosses a window of the largest MRRS or a 4 KiB page
      - k-induction
      - 1
-     - 86 s alone
-     - The induction step holds, but it rests on the front group, so it is reported as failed
-   * - ``reach_reissue`` (``make formal-full``)
+     - 55 s (14 s of CPU) alone
+     - Proved
+   * - ``reach_reissue``
      - A reissue is sent
      - reach
      - 26
-     - 136 s (57 s of CPU)
+     - 133 s (39 s of CPU), ``make formal-reach_reissue`` alone
      - Reached at step 25
    * - ``p1_cut_address`` (``make formal-full``)
      - Every read requests the full address of the next byte of its descriptor
@@ -1131,6 +1204,14 @@ queue of 16 is not a bound that the check takes on trust. The first fault also m
 test, whose reads do not reach them, and were not run in the longer tests. A checker whose ready
 drops on the last beat of a completion fails the induction step of the ``ready`` job on
 ``p3_cpl_ready_kept``.
+
+Four more faults were planted after the shadow of the front and the read lanes were added. A cut
+stage that adds one to the descriptor lane of every first read fails the induction step of
+``split_cut`` on ``split_inv_cut_lanes``. A first cut that stops 16 bytes short of its MRRS edge,
+and a stream step that leaves one byte too few after each read of a full MRRS, fail the induction
+step of ``split_track`` on ``split_inv_track``. An issue stage that broadcasts a read of one block
+with three fails ``p3_reserve_issued`` at step 16 of the bounded ``split`` job. ``p3_reserve_covers``
+alone lets that fault through, because more blocks only widen the room.
 
 Two more faults planted in copies of the RTL were caught by the release harness, with ABC's
 ``bmc3`` to depth 20. A list that keeps a read's beat count when part of it is granted fails
@@ -1299,16 +1380,20 @@ without ``p1_cut_address``, was stopped undecided after 35 minutes, with every o
 from frame 13 to frame 25. The bounded run reaches the end of a descriptor of two reads at step 18
 and covers little more than the first descriptors of each stream.
 
-The reservation, reissue and bound properties do not depend on that queue. The induction step holds
-in five of the six jobs, which took 58 s (order), 145 s (cut), 242 s (reserve), 86 s (bounds) and
-1,466 s (reissue) of wall time, each run alone on the loaded machine. The front job, which ties the
-next read of every held descriptor to the descriptor store, was not decided. Yices ran for 25
-minutes on the job as it stands without a verdict, at a load average of about 27 on 8 cores. A form
-that read the store once for every held descriptor was stopped undecided after 25 minutes with
-Yices, Boolector and ABC's PDR each, and forms that followed every stream or one whole stream after
-10 to 20 minutes. The proof therefore runs in ``make formal-full``, where every property that rests
-on the front group is reported as failed until that group passes, and ``make formal`` keeps the
-bounded check of depth 19. ``p3_reissue_same`` rests only on the order group, so it is proved.
+The reservation, read lane, reissue and bound properties do not depend on that queue, and the seven
+induction jobs prove them. Run one by one on the loaded machine, the jobs took 143 s of CPU in all
+(571 s of wall time), and ``reach_reissue``, which gates the reissue rule, took 39 s, so they run in
+``make formal`` and add about 180 s of CPU to it. The front group was not decided in earlier forms
+that compared every held descriptor's next read with the descriptor store directly. Yices ran for 25
+minutes on one such form, and Yices, Boolector and ABC's PDR for 25 minutes each on a form that read
+the store once for every held descriptor. The shadow of the followed entry's next read removes that
+arithmetic from the induction step, so the track group closes in one step (53 s of CPU with Yices,
+33 s with Bitwuzla, which the job uses), and the front group follows from it in the same cycle. With
+the track assumed, Yices still had not decided the front job after 16 minutes of wall time, and
+Bitwuzla proved it in 21 s of CPU. The reissue job is run with Bitwuzla as well, because Yices took
+1,466 s of wall time on it before and had not finished after 432 s in this run. ``p1_cut_desc_off``
+rests on the descriptor queue that ``gfr_split_props`` follows and is bounded, as the other cut order
+properties are.
 
 The harness never quiesces or frees a function, so the drop of a stream's descriptors in a function
 reset is checked only in simulation. ``p1_cut_bounds`` checks the build's largest MRRS, not the
