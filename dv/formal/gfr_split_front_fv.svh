@@ -40,9 +40,12 @@
     logic [           1:0] place;
     logic [DESC_LEN_W-1:0] len;
     logic [DESC_LEN_W-1:0] after;
-    logic                  shape_ok;
 
     word = gfr_qdesc_t'(u_splitter.u_cut.u_desc_ram.g_flops.words[{inv_stream, inv_entry}]);
+    stepping = 1'b0;
+    first = 1'b0;
+    len = '0;
+    after = '0;
     track_spot_ok  = 1'b1;
     track_fin_ok   = 1'b1;
     track_recut_ok = 1'b1;
