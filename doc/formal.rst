@@ -1282,7 +1282,8 @@ the loaded machine), ``tb_sim2_random_small`` (1,855 s, 436 s of CPU, 186 reissu
 With ``p1_cut_start_lane``, ``p1_cut_end_beat``, ``p1_cut_desc_off`` and ``p3_reserve_issued``
 added, ``tb_sim2_smoke_small``, ``tb_sim2_random_small`` (1,612 s of wall time, 490 s of CPU, 169
 reissues) and ``tb_sim2_random_live_small`` (1,264 s, 296 s of CPU) passed, run with
-``COVERAGE=0`` and a time limit of 3,600 s. The large build was not run with them.
+``COVERAGE=0`` and a time limit of 3,600 s. ``tb_sim2_smoke_large`` passed as well, and the
+``random`` and ``random_live`` tests of the large build were not run with them.
 
 .. list-table::
    :header-rows: 1
