@@ -193,6 +193,24 @@ Each test runs on the large and small builds unless the table says otherwise, as
        ``CPL_LATE`` are read between groups of completions. No request of the function may be
        presented after the response except the held one, no beat of its streams may leave, and the
        other functions' traffic runs throughout
+   * - ``reserve_live``
+     - Random traffic on every stream, with reads dropped or delayed past their expiry under both
+       policies, while two functions (three on the large build) commit lowered and raised tag
+       quotas, block quotas, stream limits and MRRS about every 5,000 cycles, one or two functions
+       at a time. Some commits put the quotas under the use read just before the write, and some
+       commit the smallest values (one tag, one block, a stream limit of 1 and MRRS 128). The
+       function and stream use registers are read whenever the control port is free. Once a read
+       has shown a use at or under its committed value, a tag count may never pass its quota, and
+       a block count may pass its quota or limit by at most one read's blocks less one. Each new
+       read must be cut at the live MRRS (or the old one while the commit is pending), each reissue
+       must come within 9,475 cycles of its first issue, also while its function is over its
+       quota, and no completion may be discarded other than the late ones
+   * - ``bank_bound``
+     - Short reads of 1 to 320 bytes at any alignment on every stream, with a completion beat
+       offered in every cycle and consumer credit returned at once, so the bank write queues meet
+       the egress reads at the full rate of both ports. ``cpl_ready`` must stay high throughout,
+       completions must come at 0.95 beats a cycle or more for the run to count, and every byte is
+       checked. The run is given ``+perf=10000``, so its log holds each bank's write queue depths
 
 Where the specification leaves the reset window open, ``reset_window`` reads it as follows.
 
@@ -201,6 +219,19 @@ Where the specification leaves the reset window open, ``reset_window`` reads it 
 * A request that is presented in the cycle of the response counts as already presented.
 * A completion is expected in its counter within 100 cycles of its header beat. Counters are read
   only where no completion of the function came in the 100 cycles before.
+
+Where the specification leaves the quota rule open, ``reserve_live`` reads it as follows.
+
+* A function is under its block quota while its use is below the quota, so the last read it
+  issues can take the use past the quota by up to that read's blocks less one. A read of MRRS m
+  holds at most max(1, m / 256) blocks. The same reading applies to a stream's limit.
+* The specification gives no range for the stream limit, so the test takes 1 as its smallest
+  value and judges each stream against the limit that ``ST_LIVE_LIMIT`` reads after the commit.
+* A quota or limit below the blocks of one read at the function's MRRS is never committed,
+  because the specification does not say whether such a read is issued.
+
+The interface specification does not give the buffer place of a read, so ``bank_bound`` cannot
+aim completions at one bank. It drives the heaviest load it can build at the ports instead.
 
 ``smoke`` and ``random`` also run in the second simulator as ``tb_sim2_<test>_<build>``, and
 ``random_live`` on the small build, with the property modules of the formal proofs bound in.

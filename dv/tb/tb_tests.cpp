@@ -958,6 +958,8 @@ bool test_func_reset_storm(Env& env);
 bool test_abort_storm(Env& env);
 bool test_reset_corners(Env& env);
 bool test_reset_window(Env& env);
+bool test_reserve_live(Env& env);
+bool test_bank_bound(Env& env);
 
 namespace {
 
@@ -1009,6 +1011,8 @@ const Entry TESTS[] = {
     {"abort_storm", test_abort_storm},
     {"reset_corners", test_reset_corners},
     {"reset_window", test_reset_window},
+    {"reserve_live", test_reserve_live},
+    {"bank_bound", test_bank_bound},
 };
 
 }  // namespace

@@ -72,6 +72,13 @@
 # checks that the beat stays at the port while the writes under the reset land.
 # Before that it returns credits in every cycle of its hardware reset and of
 # initialization, and watches the probe streams for 3,000 cycles.
+#
+# Reserved space: reserve_live runs 90,000 cycles (large) or 150,000 (small) of
+# random traffic with expiries under both policies while two or three functions
+# commit new quotas, limits and MRRS about every 5,000 cycles, then drains.
+# bank_bound runs 40,000 cycles (large) or 100,000 (small) of short reads with
+# completions offered in every cycle, after 3,000 of warm-up, and prints each
+# bank's write queue depths (+perf).
 
 TB_TESTS_BOTH := \
 	smoke \
@@ -117,7 +124,9 @@ TB_TESTS_BOTH := \
 	func_reset_storm \
 	abort_storm \
 	reset_corners \
-	reset_window
+	reset_window \
+	reserve_live \
+	bank_bound
 
 TB_TESTS_LARGE := throughput throughput_mrrs128
 
@@ -133,9 +142,11 @@ TB_SEED_random_init := 23
 TB_SEED_reset := 5
 TB_SEED_dr1_race := 7
 TB_SEED_random_live := 31
+TB_SEED_reserve_live := 41
 
 # Extra run-time arguments
 TB_ARGS_random_init := +verilator+rand+reset+2 +verilator+seed+23
+TB_ARGS_bank_bound := +perf=10000
 
 # Subset also run under the second simulator
 TB_SIM2_TESTS := smoke random

@@ -1,0 +1,796 @@
+// Reserved space and bank bound tests
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "gfr_regs.h"
+#include "tb_env.h"
+
+namespace tb {
+
+namespace {
+
+using gfr_ref::u128;
+
+// Timing as in the other random tests: one microsecond is 575 cycles
+constexpr unsigned TICK = 575;
+constexpr unsigned TIMEOUT_US = 10;
+constexpr unsigned QUARANTINE_US = 20;
+constexpr uint64_t TIMEOUT_CYCLES = static_cast<uint64_t>(TIMEOUT_US) * TICK;
+
+// A function's use must fall under a lowered quota within this many cycles of the commit. A read
+// delayed past its expiry holds its blocks through the timeout, the reissue and its round trip.
+constexpr uint64_t FALL_LIMIT = 8 * TIMEOUT_CYCLES;
+
+// A reissue must follow its dropped or delayed first issue within the timeout, the two ticks an
+// expiry may be late, one more tick and the wait for NP credit and the port. Reissues are not held
+// by the quotas, so the bound holds while the function is over them.
+constexpr uint64_t REISSUE_BOUND = TIMEOUT_CYCLES + 3 * TICK + 2000;
+
+std::vector<unsigned> streams_of(const Env& env, unsigned func) {
+  std::vector<unsigned> streams;
+  for (unsigned s = 0; s < CFG.streams; ++s) {
+    if (env.ref.stream_func(s) == func) streams.push_back(s);
+  }
+  return streams;
+}
+
+// Most blocks one read can hold at an MRRS. A read never crosses a multiple of the MRRS, so it
+// touches at most MRRS bytes of host beats.
+unsigned read_blocks(unsigned mrrs) { return std::max(1u, mrrs / CFG.block_bytes); }
+
+// Random length with a long tail, at any alignment
+uint32_t reserve_length(Env& env) {
+  const double pick = env.uniform();
+  if (pick < 0.6) return static_cast<uint32_t>(env.range(1, 600));
+  if (pick < 0.95) return static_cast<uint32_t>(env.range(600, 8192));
+  return static_cast<uint32_t>(env.range(8192, 32768));
+}
+
+// Settings committed for one function and its streams
+struct Settings {
+  unsigned tag_quota = 0;
+  unsigned blk_quota = 0;
+  unsigned mrrs_code = 0;
+  std::vector<unsigned> limits;
+};
+
+// One register that shows the use of a function or stream, with the quota or limit it is held to.
+// The specification lets a function issue a read only while it is under its quota, and a
+// lowered quota blocks new reads until the use falls below it. Once a sample has shown the use
+// at or under the quota, a tag count can never pass it, and a block count can pass it by no more
+// than one read's blocks less one, because the last read was issued with the use under the quota.
+enum GaugeKind : unsigned { GAUGE_TAGS, GAUGE_BLOCKS, GAUGE_STREAM };
+
+struct Gauge {
+  const char* what = "";
+  unsigned kind = GAUGE_TAGS;
+  unsigned index = 0;
+  unsigned func = 0;
+  uint32_t addr = 0;
+  bool stream = false;
+  unsigned limit = 0;
+  unsigned slack = 0;
+  bool known = false;
+  uint64_t epoch = 0;
+  uint64_t since = 0;
+  bool under = false;
+  bool stuck_reported = false;
+  bool reached = false;
+};
+
+class UseWatch {
+ public:
+  explicit UseWatch(Env& env) : env_(env) {}
+
+  void add(unsigned kind, unsigned index, unsigned func) {
+    Gauge gauge;
+    gauge.kind = kind;
+    gauge.what = kind == GAUGE_TAGS ? "tags" : "blocks";
+    gauge.index = index;
+    gauge.func = func;
+    gauge.stream = kind == GAUGE_STREAM;
+    gauge.addr = kind == GAUGE_TAGS ? GFR_FN_TAGS_USED(func) : kind == GAUGE_BLOCKS ? GFR_FN_BLKS_USED(func) : GFR_ST_STATUS(index);
+    gauges_.push_back(gauge);
+  }
+
+  // Stop judging a function's gauges while its commit runs
+  void suspend(unsigned func) {
+    for (Gauge& gauge : gauges_) {
+      if (gauge.func != func) continue;
+      gauge.known = false;
+      gauge.epoch++;
+    }
+  }
+
+  // Judge the gauge from here on against the committed value
+  void arm(unsigned kind, unsigned index, unsigned limit, unsigned slack) {
+    for (Gauge& gauge : gauges_) {
+      if (gauge.kind != kind || gauge.index != index) continue;
+      gauge.limit = limit;
+      gauge.slack = slack;
+      gauge.known = true;
+      gauge.epoch++;
+      gauge.since = env_.cycle;
+      gauge.under = false;
+      gauge.stuck_reported = false;
+      gauge.reached = false;
+    }
+  }
+
+  // Whether no sample has yet shown the function's tags at or under the committed quota
+  bool tags_over(unsigned func) const {
+    for (const Gauge& gauge : gauges_) {
+      if (gauge.kind == GAUGE_TAGS && gauge.func == func) return gauge.known && !gauge.under;
+    }
+    return false;
+  }
+
+  // Called in every cycle: take the answer of the last sample and start the next one
+  void tick() {
+    if (op_ && op_->done) {
+      judge(gauges_[op_gauge_], op_->data);
+      op_.reset();
+    }
+    if (op_ || gauges_.empty()) return;
+    for (size_t i = 0; i < gauges_.size(); ++i) {
+      next_ = (next_ + 1) % gauges_.size();
+      if (!gauges_[next_].known) continue;
+      op_gauge_ = next_;
+      op_epoch_ = gauges_[next_].epoch;
+      op_ = env_.regs.start(false, gauges_[next_].addr, 0);
+      return;
+    }
+  }
+
+  // Report any gauge whose use has not fallen under its quota in time
+  void check_stuck() {
+    for (Gauge& gauge : gauges_) {
+      if (!gauge.known || gauge.under || gauge.stuck_reported || env_.cycle - gauge.since <= FALL_LIMIT) continue;
+      env_.error("%s of %s %u still over its committed value %u %llu cycles after the commit", gauge.what,
+                 gauge.stream ? "stream" : "function", gauge.index, gauge.limit,
+                 static_cast<unsigned long long>(env_.cycle - gauge.since));
+      gauge.stuck_reported = true;
+    }
+  }
+
+  const std::vector<Gauge>& gauges() const { return gauges_; }
+
+  uint64_t samples = 0;
+  uint64_t judged = 0;
+  uint64_t falls = 0;
+  uint64_t worst_fall = 0;
+  uint64_t over_samples = 0;
+  unsigned over_most = 0;
+
+  // Commits after which the use came back up to the committed value, per gauge kind
+  unsigned reached[3] = {};
+
+ private:
+  void judge(Gauge& gauge, uint32_t data) {
+    if (gauge.epoch != op_epoch_ || !gauge.known) return;
+    samples++;
+    const unsigned use = gauge.stream ? GFR_ST_STATUS_BLKS_USED(data) : data;
+    if (!gauge.under) {
+      if (use > gauge.limit) return;
+      gauge.under = true;
+      falls++;
+      worst_fall = std::max(worst_fall, env_.cycle - gauge.since);
+      return;
+    }
+    judged++;
+    if (use >= gauge.limit && !gauge.reached) {
+      gauge.reached = true;
+      reached[gauge.kind]++;
+    }
+    if (use > gauge.limit + gauge.slack) {
+      env_.error("%s of %s %u reads %u after falling under its committed value %u (at most %u more allowed)", gauge.what,
+                 gauge.stream ? "stream" : "function", gauge.index, use, gauge.limit, gauge.slack);
+    }
+    if (use > gauge.limit) {
+      over_samples++;
+      over_most = std::max(over_most, use - gauge.limit);
+    }
+  }
+
+  Env& env_;
+  std::vector<Gauge> gauges_;
+  std::shared_ptr<RegDriver::Op> op_;
+  size_t op_gauge_ = 0;
+  uint64_t op_epoch_ = 0;
+  size_t next_ = 0;
+};
+
+// Kinds of live change
+enum ChangeKind : unsigned { CHANGE_SHRINK, CHANGE_SMALLEST, CHANGE_RAISE, CHANGE_RANDOM, CHANGE_KINDS };
+
+const char* const CHANGE_NAMES[CHANGE_KINDS] = {"shrink below use", "smallest values", "raise", "random"};
+
+class ReserveTest {
+ public:
+  explicit ReserveTest(Env& env)
+      : env_(env),
+        watch_(env),
+        policy_(CFG.streams, GFR_POLICY_REISSUE),
+        feed_(CFG.streams, true),
+        armed_(CFG.streams, 0),
+        halt_(CFG.streams, HALT_NONE),
+        halted_at_(CFG.streams, 0),
+        dropped_at_(CFG.streams, 0),
+        mrrs_(CFG.funcs, 512),
+        mrrs_old_(CFG.funcs, 0) {}
+
+  bool run() {
+    const uint64_t traffic_cycles = CFG.build == 0 ? 90000 : 150000;
+    if (!bring_up()) return false;
+    env_.completer.policy = [this](const Request& request, const gfr_ref::RequestView& view) {
+      return plan(request, view);
+    };
+    env_.on_tick = [this] {
+      watch_.tick();
+      feed_tick();
+    };
+    env_.note("traffic for %llu cycles on %u streams, functions %u to %u change their quotas, limits and MRRS",
+              static_cast<unsigned long long>(traffic_cycles), CFG.streams, watched_.front(), watched_.back());
+
+    // Traffic with live changes and expiries
+    const uint64_t end = env_.cycle + traffic_cycles;
+    uint64_t next_change = env_.cycle + env_.range(2000, 4000);
+    uint64_t next_report = env_.cycle + 20000;
+    while (env_.cycle < end && !env_.error_limit()) {
+      env_.run(env_.range(800, 2000));
+      follow_halts();
+      watch_.check_stuck();
+      if (env_.cycle >= next_change) {
+        if (!change()) break;
+        next_change = env_.cycle + env_.range(3000, 7000);
+      }
+      if (env_.uniform() < 0.35) arm_expiry();
+      if (env_.cycle >= next_report) {
+        next_report += 20000;
+        env_.note("cycle %llu: %u commits, %llu use samples judged, %llu reissues, %u aborts, %llu descriptors done",
+                  static_cast<unsigned long long>(env_.cycle), commits_, static_cast<unsigned long long>(watch_.judged),
+                  static_cast<unsigned long long>(env_.completer.stats.reissues), aborts_,
+                  static_cast<unsigned long long>(env_.ref.descs_done()));
+      }
+    }
+    if (env_.error_limit()) return false;
+
+    // Raise every watched function back to full use, then close the halts and drain
+    for (unsigned func : watched_) {
+      Settings full = settings_for(func, CHANGE_RAISE);
+      full.tag_quota = CFG.tags;
+      full.blk_quota = CFG.blocks();
+      for (unsigned& limit : full.limits) limit = CFG.blocks();
+      if (!commit(func, full, "full use for the drain")) return false;
+    }
+    feeding_ = false;
+    for (unsigned s = 0; s < CFG.streams; ++s) {
+      if (armed_[s] == 0) continue;
+      armed_[s] = 0;
+      if (halt_[s] == HALT_ARMED) {
+        env_.allow_abort(s, false);
+        halt_[s] = HALT_NONE;
+      }
+    }
+    const uint64_t close_start = env_.cycle;
+    while (halts_open() && env_.cycle - close_start < 1000000 && !env_.error_limit()) {
+      env_.run(1000);
+      follow_halts();
+      watch_.check_stuck();
+    }
+    if (halts_open()) env_.error("stream halts still open %llu cycles after the traffic stopped",
+                                 static_cast<unsigned long long>(env_.cycle - close_start));
+    if (!env_.drain(3000000)) return false;
+    env_.run(500);
+    env_.on_tick = nullptr;
+    summary();
+    return finish();
+  }
+
+ private:
+  enum HaltState : unsigned { HALT_NONE, HALT_ARMED, HALT_DRAINING, HALT_CLEARING };
+
+  bool bring_up() {
+    env_.consumer.ready_prob = 0.85;
+    env_.consumer.return_prob = 0.7;
+    env_.consumer.max_chunk = 32;
+    env_.consumer.window.assign(TDEST_STREAMS, 0);
+    for (unsigned s = 0; s < TDEST_STREAMS; ++s) env_.consumer.window[s] = static_cast<unsigned>(env_.range(8, 128));
+    env_.controller.ready_prob = 0.8;
+    env_.controller.initial_limit = 64;
+    env_.producer.valid_prob = 0.8;
+    env_.completer.cfg.rcb = env_.uniform() < 0.5 ? 64 : 128;
+    env_.completer.cfg.max_payload = 256;
+    env_.completer.cfg.gap_prob = 0.02;
+    env_.completer.cfg.delay_min = 200;
+    env_.completer.cfg.delay_max = 900;
+    env_.watchdog = 60000;
+    env_.ref.set_mrrs_tolerant(true);
+    if (!env_.reset_and_init()) return false;
+    if (!env_.configure(true)) return false;
+
+    // Every third stream aborts on expiry, the others reissue
+    env_.reg_write(GFR_TICK_CYCLES, TICK);
+    env_.reg_write(GFR_QUAR_TIME_US, QUARANTINE_US);
+    for (unsigned s = 0; s < CFG.streams; s += 3) {
+      policy_[s] = GFR_POLICY_ABORT;
+      env_.reg_write(GFR_ST_SH_POLICY(s), GFR_POLICY_ABORT);
+    }
+    for (unsigned f = 0; f < CFG.funcs; ++f) {
+      env_.reg_write(GFR_FN_SH_TIMEOUT_US(f), TIMEOUT_US);
+      env_.reg_write(GFR_FN_SH_MRRS(f), static_cast<uint32_t>(env_.range(GFR_MRRS_128, GFR_MRRS_4096)));
+      if (!env_.commit_func(f)) return false;
+      mrrs_[f] = 128u << env_.reg_read(GFR_FN_LIVE_MRRS(f));
+    }
+    for (unsigned s = 0; s < CFG.streams; ++s) {
+      if (env_.reg_read(GFR_ST_LIVE_POLICY(s)) != policy_[s]) env_.error("ST_LIVE_POLICY(%u) does not read %u", s, policy_[s]);
+    }
+
+    // Watch the use of the functions that change
+    const unsigned count = CFG.build == 0 ? 3 : 2;
+    for (unsigned f = 1; f <= count; ++f) {
+      watched_.push_back(f);
+      watch_.add(GAUGE_TAGS, f, f);
+      watch_.add(GAUGE_BLOCKS, f, f);
+      for (unsigned s : streams_of(env_, f)) watch_.add(GAUGE_STREAM, s, f);
+    }
+    return env_.ok();
+  }
+
+  // Keep about two descriptors waiting on each fed stream
+  void feed_tick() {
+    if (!feeding_ || env_.producer.queued() >= 2 * CFG.streams) return;
+    const unsigned stream = static_cast<unsigned>(env_.range(0, CFG.streams - 1));
+    if (!feed_[stream] || env_.producer.pending[stream].size() >= 2) return;
+    env_.queue_desc(env_.make_desc(stream, reserve_length(env_), static_cast<unsigned>(env_.range(0, 4095))));
+  }
+
+  // A new read must be cut at the function's live MRRS, or at the old one while its commit runs
+  bool cut_at(const Request& request, const gfr_ref::RequestView& view, unsigned mrrs) const {
+    const u128 aligned = (static_cast<u128>(request.addr) / mrrs + 1) * mrrs;
+    const u128 expected = std::min(aligned, view.desc->end());
+    return static_cast<u128>(request.addr) + request.length == expected;
+  }
+
+  // Drop or delay a few first issues past their expiry, and drop the planned ones
+  FaultPlan plan(const Request& request, const gfr_ref::RequestView& view) {
+    FaultPlan result;
+    const unsigned stream = view.desc->desc.stream;
+    const unsigned func = request.func;
+    if (!view.reissue && func < CFG.funcs) {
+      const bool live = cut_at(request, view, mrrs_[func]);
+      const bool old = mrrs_old_[func] != 0 && cut_at(request, view, mrrs_old_[func]);
+      if (!live && !old) {
+        env_.error("read 0x%llx of %u bytes of function %u not cut at its MRRS of %u%s",
+                   static_cast<unsigned long long>(request.addr), request.length, func, mrrs_[func],
+                   mrrs_old_[func] != 0 ? " or the one before the commit" : "");
+      }
+      cuts_checked_++;
+    }
+    if (view.reissue) {
+      auto first = first_issue_.find(request.addr);
+      if (first == first_issue_.end()) {
+        env_.error("reissue of read 0x%llx, which was neither dropped nor delayed", static_cast<unsigned long long>(request.addr));
+      } else {
+        const uint64_t lag = env_.cycle - first->second;
+        worst_reissue_ = std::max(worst_reissue_, lag);
+        if (lag > REISSUE_BOUND) {
+          env_.error("reissue of read 0x%llx of function %u sent %llu cycles after its first issue, bound %llu",
+                     static_cast<unsigned long long>(request.addr), func, static_cast<unsigned long long>(lag),
+                     static_cast<unsigned long long>(REISSUE_BOUND));
+        }
+        first_issue_.erase(first);
+      }
+      if (watch_.tags_over(func)) reissues_over_++;
+      if (drop_again_.erase(request.addr) > 0) result.drop = true;
+      return result;
+    }
+    if (func_drop_ == static_cast<int>(func) && policy_[stream] == GFR_POLICY_REISSUE && halt_[stream] == HALT_NONE &&
+        armed_[stream] == 0) {
+      result.drop = true;
+      func_drop_ = -1;
+      first_issue_[request.addr] = env_.cycle;
+      planned_drops_++;
+      return result;
+    }
+    if (armed_[stream] > 0) {
+      result.drop = true;
+      if (armed_[stream] == 2) drop_again_.insert(request.addr);
+      armed_[stream] = 0;
+      dropped_at_[stream] = env_.cycle;
+      if (policy_[stream] == GFR_POLICY_REISSUE) first_issue_[request.addr] = env_.cycle;
+      planned_drops_++;
+      return result;
+    }
+    if (policy_[stream] != GFR_POLICY_REISSUE || halt_[stream] != HALT_NONE) return result;
+    const double pick = env_.uniform();
+    if (pick < 0.003) {
+      result.drop = true;
+      first_issue_[request.addr] = env_.cycle;
+      drops_++;
+    } else if (pick < 0.006) {
+      result.delay = static_cast<int>(TIMEOUT_CYCLES + 3 * TICK + env_.range(200, 2000));
+      first_issue_[request.addr] = env_.cycle;
+      slows_++;
+    }
+    return result;
+  }
+
+  // Plan an expiry: one drop aborts an abort stream, a dropped reissue aborts a reissue stream
+  void arm_expiry() {
+    const unsigned stream = static_cast<unsigned>(env_.range(0, CFG.streams - 1));
+    if (halt_[stream] != HALT_NONE || armed_[stream] != 0 || !feeding_) return;
+    const bool twice = policy_[stream] == GFR_POLICY_REISSUE && env_.uniform() < 0.3;
+    armed_[stream] = twice ? 2 : 1;
+    if (policy_[stream] == GFR_POLICY_ABORT || twice) {
+      env_.allow_abort(stream, true);
+      halt_[stream] = HALT_ARMED;
+    }
+  }
+
+  bool halts_open() const {
+    return std::any_of(halt_.begin(), halt_.end(), [](unsigned state) { return state != HALT_NONE; });
+  }
+
+  // Drain each halted stream, then clear its halt, because where a descriptor cut part way at the
+  // abort resumes after an early clear is not specified
+  void follow_halts() {
+    for (unsigned s = 0; s < CFG.streams; ++s) {
+      const bool halted = (env_.reg_read(GFR_ST_STATUS(s)) & GFR_ST_STATUS_HALTED) != 0;
+      if (halted && halt_[s] == HALT_NONE) {
+        env_.error("stream %u halted with no planned expiry", s);
+      } else if (halted && halt_[s] == HALT_ARMED) {
+        halt_[s] = HALT_DRAINING;
+        halted_at_[s] = env_.cycle;
+        feed_[s] = false;
+        aborts_++;
+      } else if (halt_[s] == HALT_DRAINING && env_.ref.head(s) == nullptr && env_.producer.pending[s].empty()) {
+        env_.reg_write(GFR_ST_CTRL(s), (env_.ref.stream_enabled(s) ? GFR_ST_CTRL_ENABLE : 0) | GFR_ST_CTRL_HALT_CLEAR);
+        halt_[s] = HALT_CLEARING;
+      } else if (!halted && halt_[s] == HALT_CLEARING) {
+        env_.allow_abort(s, false);
+        halt_[s] = HALT_NONE;
+        feed_[s] = true;
+      } else if (halt_[s] == HALT_ARMED && armed_[s] == 0 && env_.cycle - dropped_at_[s] > 6 * TIMEOUT_CYCLES) {
+        env_.error("stream %u not halted %llu cycles after its planned drop", s,
+                   static_cast<unsigned long long>(env_.cycle - dropped_at_[s]));
+        env_.allow_abort(s, false);
+        halt_[s] = HALT_NONE;
+      } else if (halted && halt_[s] != HALT_ARMED && env_.cycle - halted_at_[s] > 500000) {
+        env_.error("stream %u still halted %llu cycles after its abort", s,
+                   static_cast<unsigned long long>(env_.cycle - halted_at_[s]));
+        halted_at_[s] = env_.cycle;
+      }
+    }
+  }
+
+  // Pick new settings of the given kind
+  Settings settings_for(unsigned func, unsigned kind) {
+    Settings next;
+    const std::vector<unsigned> streams = streams_of(env_, func);
+    next.mrrs_code = static_cast<unsigned>(env_.range(GFR_MRRS_128, GFR_MRRS_4096));
+    if (kind != CHANGE_RANDOM && env_.uniform() < 0.5) {
+      unsigned code = 0;
+      while ((128u << code) < mrrs_[func]) code++;
+      next.mrrs_code = code;
+    }
+    const unsigned most = read_blocks(128u << next.mrrs_code);
+    switch (kind) {
+      case CHANGE_SHRINK: {
+        // Quotas under the use just read, but never under one read's blocks
+        const uint32_t tags = env_.reg_read(GFR_FN_TAGS_USED(func));
+        const uint32_t blocks = env_.reg_read(GFR_FN_BLKS_USED(func));
+        next.tag_quota = tags > 1 ? static_cast<unsigned>(env_.range(1, tags - 1)) : 1;
+        next.blk_quota = blocks > most ? static_cast<unsigned>(env_.range(most, blocks - 1)) : most;
+        for (unsigned s : streams) {
+          const uint32_t used = GFR_ST_STATUS_BLKS_USED(env_.reg_read(GFR_ST_STATUS(s)));
+          next.limits.push_back(used > most ? static_cast<unsigned>(env_.range(most, used - 1)) : most);
+        }
+        break;
+      }
+      case CHANGE_SMALLEST:
+        // One tag, one block and MRRS 128, so every read fits the quota
+        next.mrrs_code = GFR_MRRS_128;
+        next.tag_quota = 1;
+        next.blk_quota = 1;
+        next.limits.assign(streams.size(), 1);
+        break;
+      case CHANGE_RAISE:
+        next.tag_quota = static_cast<unsigned>(env_.range(CFG.tags / 2, CFG.tags));
+        next.blk_quota = static_cast<unsigned>(env_.range(CFG.blocks() / 2, CFG.blocks()));
+        for (size_t i = 0; i < streams.size(); ++i) {
+          next.limits.push_back(static_cast<unsigned>(env_.range(CFG.blocks() / 4, CFG.blocks())));
+        }
+        break;
+      default:
+        next.tag_quota = static_cast<unsigned>(env_.range(1, CFG.tags / 4));
+        next.blk_quota = static_cast<unsigned>(env_.range(most, CFG.blocks() / 2));
+        for (size_t i = 0; i < streams.size(); ++i) {
+          next.limits.push_back(static_cast<unsigned>(env_.range(most, CFG.blocks() / 4)));
+        }
+        break;
+    }
+    return next;
+  }
+
+  // Commit live changes on one or two watched functions. The first four changes take each kind
+  // in turn, the rest are drawn.
+  bool change() {
+    static const unsigned order[CHANGE_KINDS] = {CHANGE_SHRINK, CHANGE_SMALLEST, CHANGE_RAISE, CHANGE_RANDOM};
+    const unsigned first = watched_[env_.range(0, watched_.size() - 1)];
+    std::vector<unsigned> funcs(1, first);
+    if (env_.uniform() < 0.4) {
+      const unsigned second = watched_[env_.range(0, watched_.size() - 1)];
+      if (second != first) funcs.push_back(second);
+    }
+    for (unsigned func : funcs) {
+      unsigned kind = changes_ < CHANGE_KINDS ? order[changes_] : static_cast<unsigned>(env_.range(0, CHANGE_KINDS - 1));
+      if (changes_ >= CHANGE_KINDS && kind == CHANGE_SMALLEST && env_.uniform() < 0.5) kind = CHANGE_SHRINK;
+      changes_++;
+      kind_count_[kind]++;
+
+      // Drop a read of the function first, so its reissue comes while the use is over the new quota
+      if (kind != CHANGE_RAISE) {
+        func_drop_ = static_cast<int>(func);
+        for (unsigned i = 0; i < 3000 && func_drop_ >= 0 && !env_.error_limit(); ++i) env_.tick();
+        if (func_drop_ >= 0) {
+          env_.note("no read of function %u came to drop before the commit", func);
+        } else {
+          // Let the stream issue reads behind the dropped one, which it cannot release before the reissue
+          env_.run(300);
+        }
+        func_drop_ = -1;
+      }
+      if (!commit(func, settings_for(func, kind), CHANGE_NAMES[kind])) return false;
+    }
+    return true;
+  }
+
+  // Write the shadow settings, commit them and judge the use against the live values
+  bool commit(unsigned func, const Settings& next, const char* kind) {
+    const std::vector<unsigned> streams = streams_of(env_, func);
+    env_.reg_write(GFR_FN_SH_TAG_QUOTA(func), next.tag_quota);
+    env_.reg_write(GFR_FN_SH_BLK_QUOTA(func), next.blk_quota);
+    env_.reg_write(GFR_FN_SH_MRRS(func), next.mrrs_code);
+    for (size_t i = 0; i < streams.size(); ++i) env_.reg_write(GFR_ST_SH_LIMIT(streams[i]), next.limits[i]);
+
+    // Take the use just before the commit, then let both MRRS pass while it runs
+    const uint32_t tags_before = env_.reg_read(GFR_FN_TAGS_USED(func));
+    const uint32_t blocks_before = env_.reg_read(GFR_FN_BLKS_USED(func));
+    watch_.suspend(func);
+    const unsigned mrrs = 128u << next.mrrs_code;
+    const unsigned old_mrrs = mrrs_[func];
+    mrrs_old_[func] = old_mrrs;
+    mrrs_[func] = mrrs;
+    const uint64_t written = env_.cycle;
+    env_.reg_write(GFR_FN_CTRL(func), (env_.ref.func_enabled(func) ? GFR_FN_CTRL_ENABLE : 0) | GFR_FN_CTRL_COMMIT);
+    if (!env_.run_until([&] { return !(env_.reg_read(GFR_FN_STATUS(func)) & GFR_FN_STATUS_COMMIT_PENDING); }, 20000,
+                        "end of a commit")) {
+      return false;
+    }
+    mrrs_old_[func] = 0;
+    const uint64_t took = env_.cycle - written;
+    commits_++;
+
+    // Live values must read as committed, in the ranges of the specification
+    const uint32_t tag_quota = env_.reg_read(GFR_FN_LIVE_TAG_QUOTA(func));
+    const uint32_t blk_quota = env_.reg_read(GFR_FN_LIVE_BLK_QUOTA(func));
+    const uint32_t code = env_.reg_read(GFR_FN_LIVE_MRRS(func));
+    if (tag_quota != next.tag_quota || blk_quota != next.blk_quota || code != next.mrrs_code) {
+      env_.error("function %u live tag quota %u, block quota %u, MRRS code %u after committing %u, %u and %u", func,
+                 tag_quota, blk_quota, code, next.tag_quota, next.blk_quota, next.mrrs_code);
+    }
+    const unsigned slack = read_blocks(mrrs) - 1;
+    watch_.arm(GAUGE_TAGS, func, tag_quota, 0);
+    watch_.arm(GAUGE_BLOCKS, func, blk_quota, slack);
+    unsigned smallest_limit = CFG.blocks();
+    for (size_t i = 0; i < streams.size(); ++i) {
+      const uint32_t limit = env_.reg_read(GFR_ST_LIVE_LIMIT(streams[i]));
+      if (limit != next.limits[i] && !limit_note_) {
+        env_.note("ST_LIVE_LIMIT(%u) reads %u after committing %u; the specification gives no range for the limit",
+                  streams[i], limit, next.limits[i]);
+        limit_note_ = true;
+      }
+      watch_.arm(GAUGE_STREAM, streams[i], limit, slack);
+      smallest_limit = std::min<unsigned>(smallest_limit, limit);
+    }
+    if (tags_before > tag_quota) tags_below_use_++;
+    if (blocks_before > blk_quota) blocks_below_use_++;
+    if (tag_quota == 1 && blk_quota == 1 && smallest_limit == 1) smallest_done_++;
+    if ((128u << code) != old_mrrs) mrrs_changes_++;
+    env_.note("commit %u on function %u (%s): tag quota %u with %u in use, block quota %u with %u in use, MRRS %u, "
+              "smallest stream limit %u, pending for %llu cycles",
+              commits_, func, kind, tag_quota, tags_before, blk_quota, blocks_before, mrrs, smallest_limit,
+              static_cast<unsigned long long>(took));
+    return !env_.error_limit();
+  }
+
+  void summary() {
+    const CompleterStats& st = env_.completer.stats;
+    env_.note("%u commits (%u shrinks below use, %u to the smallest values, %u raises, %u random), %u with the tag quota "
+              "under the use at the write, %u with the block quota under it, %u to one tag, one block and limit 1, %u "
+              "MRRS changes",
+              commits_, kind_count_[CHANGE_SHRINK], kind_count_[CHANGE_SMALLEST], kind_count_[CHANGE_RAISE],
+              kind_count_[CHANGE_RANDOM], tags_below_use_, blocks_below_use_, smallest_done_, mrrs_changes_);
+    env_.note("%llu use samples, %llu judged after the use fell under its quota or limit, %llu falls, the slowest %llu "
+              "cycles after its commit",
+              static_cast<unsigned long long>(watch_.samples), static_cast<unsigned long long>(watch_.judged),
+              static_cast<unsigned long long>(watch_.falls), static_cast<unsigned long long>(watch_.worst_fall));
+    std::printf("[%s] figure: %llu judged block samples above the committed value, at most %u blocks above it (the "
+                "specification allows one read's blocks less one)\n",
+                env_.name.c_str(), static_cast<unsigned long long>(watch_.over_samples), watch_.over_most);
+    env_.note("the use came back up to the committed value after %u tag quotas, %u block quotas and %u stream limits",
+              watch_.reached[GAUGE_TAGS], watch_.reached[GAUGE_BLOCKS], watch_.reached[GAUGE_STREAM]);
+    std::printf("[%s] figure: %llu reissues, %u of them sent while their function was over its tag quota, the latest %llu "
+                "cycles after its first issue (bound %llu)\n",
+                env_.name.c_str(), static_cast<unsigned long long>(env_.completer.stats.reissues), reissues_over_,
+                static_cast<unsigned long long>(worst_reissue_), static_cast<unsigned long long>(REISSUE_BOUND));
+    env_.note("%llu cuts checked against the MRRS, %llu reads dropped and %llu delayed past expiry at random, %llu "
+              "planned drops, %llu reissues, %llu late completions, %u aborts",
+              static_cast<unsigned long long>(cuts_checked_), static_cast<unsigned long long>(drops_),
+              static_cast<unsigned long long>(slows_), static_cast<unsigned long long>(planned_drops_),
+              static_cast<unsigned long long>(st.reissues), static_cast<unsigned long long>(st.late), aborts_);
+  }
+
+  bool finish() {
+    if (tags_below_use_ == 0 || blocks_below_use_ == 0) {
+      env_.error("no commit put the tag quota (%u) or the block quota (%u) under the function's use", tags_below_use_,
+                 blocks_below_use_);
+    }
+    if (smallest_done_ == 0 || kind_count_[CHANGE_RAISE] == 0 || mrrs_changes_ == 0) {
+      env_.error("the run made %u commits to the smallest values, %u raises and %u MRRS changes", smallest_done_,
+                 kind_count_[CHANGE_RAISE], mrrs_changes_);
+    }
+    if (watch_.judged == 0 || watch_.reached[GAUGE_TAGS] == 0 || watch_.reached[GAUGE_BLOCKS] == 0) {
+      env_.error("%llu use samples judged, and the use came back up to %u tag quotas and %u block quotas",
+                 static_cast<unsigned long long>(watch_.judged), watch_.reached[GAUGE_TAGS], watch_.reached[GAUGE_BLOCKS]);
+    }
+    if (reissues_over_ == 0) env_.error("no reissue was sent while its function was over its tag quota");
+    if (aborts_ == 0 || env_.completer.stats.reissues == 0 || slows_ == 0) {
+      env_.error("the run saw %u aborts, %llu reissues and %llu reads delayed past expiry", aborts_,
+                 static_cast<unsigned long long>(env_.completer.stats.reissues), static_cast<unsigned long long>(slows_));
+    }
+
+    // No completion was planted to be discarded, so none may be
+    const unsigned bank = GFR_CNT_GLOBAL_BANK;
+    env_.expect_counter(bank, GFR_EVT_CPL_UNEXPECTED, 0, "cpl_unexpected");
+    env_.expect_counter(bank, GFR_EVT_CPL_WRONG_REQ, 0, "cpl_wrong_req");
+    env_.expect_counter(bank, GFR_EVT_CPL_MISSIZED, 0, "cpl_missized");
+    env_.check_counters(true);
+    return env_.check_pools_idle();
+  }
+
+  Env& env_;
+  UseWatch watch_;
+  std::vector<unsigned> watched_;
+  std::vector<unsigned> policy_;
+  std::vector<bool> feed_;
+  std::vector<unsigned> armed_;
+  std::vector<unsigned> halt_;
+  std::vector<uint64_t> halted_at_;
+  std::vector<uint64_t> dropped_at_;
+  std::vector<unsigned> mrrs_;
+  std::vector<unsigned> mrrs_old_;
+  std::set<uint64_t> drop_again_;
+  std::map<uint64_t, uint64_t> first_issue_;
+  int func_drop_ = -1;
+  unsigned reissues_over_ = 0;
+  uint64_t worst_reissue_ = 0;
+  bool feeding_ = true;
+  bool limit_note_ = false;
+  unsigned changes_ = 0;
+  unsigned commits_ = 0;
+  unsigned kind_count_[CHANGE_KINDS] = {};
+  unsigned tags_below_use_ = 0;
+  unsigned blocks_below_use_ = 0;
+  unsigned smallest_done_ = 0;
+  unsigned mrrs_changes_ = 0;
+  unsigned aborts_ = 0;
+  uint64_t cuts_checked_ = 0;
+  uint64_t drops_ = 0;
+  uint64_t slows_ = 0;
+  uint64_t planned_drops_ = 0;
+};
+
+// Short reads at any alignment, so a completion beat lands across two host beats and an output
+// beat reads two
+uint32_t short_length(Env& env) { return static_cast<uint32_t>(env.range(1, 320)); }
+
+}  // namespace
+
+bool test_reserve_live(Env& env) {
+  ReserveTest test(env);
+  return test.run();
+}
+
+bool test_bank_bound(Env& env) {
+  const uint64_t warm_cycles = 3000;
+  const uint64_t measure_cycles = CFG.build == 0 ? 40000 : 100000;
+  env.controller.initial_limit = 128;
+  env.controller.credit_at_forward = true;
+  env.controller.ready_prob = 1.0;
+  env.completer.cfg.rcb = 64;
+  env.completer.cfg.max_payload = 512;
+  env.completer.cfg.delay_min = 100;
+  env.completer.cfg.delay_max = 400;
+  env.completer.cfg.gap_prob = 0.0;
+  env.completer.cfg.rate = 1.0;
+  env.consumer.window.assign(TDEST_STREAMS, 1024);
+  env.consumer.max_chunk = 255;
+  env.consumer.ready_prob = 1.0;
+  env.consumer.return_prob = 1.0;
+  env.producer.valid_prob = 1.0;
+  env.watchdog = 20000;
+
+  // Count the ports over the measured window
+  bool feeding = false;
+  bool measuring = false;
+  uint64_t cycles = 0;
+  uint64_t beats_in = 0;
+  uint64_t ready_low = 0;
+  uint64_t beats_out = 0;
+  uint64_t idle_in = 0;
+  env.on_tick = [&env, &feeding] {
+    if (!feeding) return;
+    for (unsigned s = 0; s < CFG.streams; ++s) {
+      if (env.producer.pending[s].size() < 2) {
+        env.queue_desc(env.make_desc(s, short_length(env), static_cast<unsigned>(env.range(0, 4095))));
+      }
+    }
+  };
+  env.on_observe = [&] {
+    if (!env.init_seen) return;
+    if (!env.top->cpl_ready) ready_low++;
+    if (!measuring) return;
+    cycles++;
+    if (env.top->cpl_valid && env.top->cpl_ready) beats_in++;
+    if (!env.top->cpl_valid) idle_in++;
+    if (env.top->m_axis_tvalid && env.top->m_axis_tready) beats_out++;
+  };
+  if (!env.reset_and_init()) return false;
+  if (!env.configure(true)) return false;
+  feeding = true;
+  env.note("short reads of 1 to 320 bytes at any alignment on %u streams, completions offered back to back, credit "
+           "returned at once",
+           CFG.streams);
+  env.note("run with +perf=N to have each bank's write queue depths printed every N cycles");
+
+  env.run(warm_cycles);
+  measuring = true;
+  for (uint64_t done = 0; done < measure_cycles && !env.error_limit(); done += 10000) {
+    env.run(std::min<uint64_t>(10000, measure_cycles - done));
+    env.note("cycle %llu: %llu completion beats in over %llu cycles, %llu output beats, completion ready low %llu cycles",
+             static_cast<unsigned long long>(env.cycle), static_cast<unsigned long long>(beats_in),
+             static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(beats_out),
+             static_cast<unsigned long long>(ready_low));
+  }
+  measuring = false;
+  feeding = false;
+  const double in_rate = cycles > 0 ? static_cast<double>(beats_in) / static_cast<double>(cycles) : 0.0;
+  const double out_rate = cycles > 0 ? static_cast<double>(beats_out) / static_cast<double>(cycles) : 0.0;
+  std::printf("[%s] figure: completion beats %.4f a cycle, output beats %.4f a cycle over %llu cycles, completion ready "
+              "low in %llu cycles after initialization\n",
+              env.name.c_str(), in_rate, out_rate, static_cast<unsigned long long>(cycles),
+              static_cast<unsigned long long>(ready_low));
+
+  // The bound means something only if the completions came in every cycle
+  if (in_rate < 0.95) {
+    env.error("completions came at %.4f beats a cycle (%llu cycles without one), under the 0.95 the test needs", in_rate,
+              static_cast<unsigned long long>(idle_in));
+  }
+  if (ready_low != 0) env.error("completion ready low in %llu cycles after initialization", static_cast<unsigned long long>(ready_low));
+  if (!env.drain(1000000)) return false;
+  env.on_tick = nullptr;
+  env.on_observe = nullptr;
+  env.check_counters(true);
+  return env.check_pools_idle();
+}
+
+}  // namespace tb
