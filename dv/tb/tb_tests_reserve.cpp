@@ -224,7 +224,12 @@ class ReserveTest {
         halted_at_(CFG.streams, 0),
         dropped_at_(CFG.streams, 0),
         mrrs_(CFG.funcs, 512),
-        mrrs_old_(CFG.funcs, 0) {}
+        mrrs_old_(CFG.funcs, 0),
+        held_(CFG.funcs),
+        tag_live_(CFG.funcs, CFG.tags),
+        blk_live_(CFG.funcs, CFG.blocks()),
+        limit_live_(CFG.streams, CFG.blocks()),
+        settled_(CFG.funcs, 0) {}
 
   bool run() {
     const uint64_t traffic_cycles = CFG.build == 0 ? 90000 : 150000;
@@ -297,6 +302,17 @@ class ReserveTest {
  private:
   enum HaltState : unsigned { HALT_NONE, HALT_ARMED, HALT_DRAINING, HALT_CLEARING };
 
+  // A new read of the function, kept until its last completion has come
+  struct Held {
+    uint64_t addr = 0;
+    unsigned stream = 0;
+    unsigned blocks = 0;
+    bool excluded = false;
+  };
+
+  // Cycles a request issued before a commit's copy can still wait for the port's ready
+  static constexpr uint64_t PORT_WAIT = 64;
+
   bool bring_up() {
     env_.consumer.ready_prob = 0.85;
     env_.consumer.return_prob = 0.7;
@@ -359,8 +375,75 @@ class ReserveTest {
     return static_cast<u128>(request.addr) + request.length == expected;
   }
 
-  // Drop or delay a few first issues past their expiry, and drop the planned ones
+  // Judge every new read against the reads of its function still waiting for completions, then
+  // keep it among them
   FaultPlan plan(const Request& request, const gfr_ref::RequestView& view) {
+    const FaultPlan result = faults(request, view);
+    if (view.reissue || request.func >= CFG.funcs) return result;
+    const unsigned func = request.func;
+    const unsigned stream = view.desc->desc.stream;
+    judge_issue(func, stream, request);
+    Held read;
+    read.addr = request.addr;
+    read.stream = stream;
+    read.blocks = least_blocks(request.addr, request.length);
+    read.excluded = result.drop || result.delay >= 0 || env_.ref.abort_allowed(stream);
+    held_[func].push_back(read);
+    return result;
+  }
+
+  // Fewest blocks that hold the host beats a read touches
+  static unsigned least_blocks(uint64_t addr, uint32_t length) {
+    const uint64_t beats = (addr + length - 1) / CFG.data_bytes - addr / CFG.data_bytes + 1;
+    const uint64_t per_block = CFG.block_bytes / CFG.data_bytes;
+    return static_cast<unsigned>((beats + per_block - 1) / per_block);
+  }
+
+  // A read whose last completion has not come cannot be done, so it still holds its tag and
+  // blocks. Reads issued before this one in that state are therefore part of the use the engine
+  // judged this one against, and the function must have been under its quota and the stream
+  // under its limit with them alone. Reads that may expire or abort are left out, because their
+  // tags can be quarantined before they are done, and reads at the port during a commit are
+  // left out, because they may have been issued under either settings.
+  void judge_issue(unsigned func, unsigned stream, const Request& request) {
+    std::vector<Held>& held = held_[func];
+    held.erase(std::remove_if(held.begin(), held.end(),
+                              [this](const Held& read) {
+                                return env_.completer.finished_at.count(read.addr) != 0 || env_.ref.find(read.addr) == nullptr;
+                              }),
+               held.end());
+    if (env_.cycle < settled_[func]) return;
+    unsigned tags = 0;
+    unsigned blocks = 0;
+    unsigned stream_blocks = 0;
+    for (const Held& read : held) {
+      if (read.excluded) continue;
+      tags++;
+      blocks += read.blocks;
+      if (read.stream == stream) stream_blocks += read.blocks;
+    }
+    issues_judged_++;
+    if (tags >= tag_live_[func]) {
+      env_.error("read 0x%llx of function %u issued with %u reads of it still waiting for completions, tag quota %u",
+                 static_cast<unsigned long long>(request.addr), func, tags, tag_live_[func]);
+    }
+    if (blocks >= blk_live_[func]) {
+      env_.error("read 0x%llx of function %u issued with its reads waiting for completions holding at least %u blocks, "
+                 "block quota %u",
+                 static_cast<unsigned long long>(request.addr), func, blocks, blk_live_[func]);
+    }
+    if (stream_blocks >= limit_live_[stream]) {
+      env_.error("read 0x%llx of stream %u issued with its reads waiting for completions holding at least %u blocks, "
+                 "limit %u",
+                 static_cast<unsigned long long>(request.addr), stream, stream_blocks, limit_live_[stream]);
+    }
+    const unsigned own = least_blocks(request.addr, request.length);
+    if (blocks + own > blk_live_[func] || stream_blocks + own > limit_live_[stream]) issues_past_++;
+    if (tags + 1 == tag_live_[func]) issues_at_quota_++;
+  }
+
+  // Drop or delay a few first issues past their expiry, and drop the planned ones
+  FaultPlan faults(const Request& request, const gfr_ref::RequestView& view) {
     FaultPlan result;
     const unsigned stream = view.desc->desc.stream;
     const unsigned func = request.func;
@@ -432,6 +515,9 @@ class ReserveTest {
     if (policy_[stream] == GFR_POLICY_ABORT || twice) {
       env_.allow_abort(stream, true);
       halt_[stream] = HALT_ARMED;
+      for (Held& read : held_[env_.ref.stream_func(stream)]) {
+        if (read.stream == stream) read.excluded = true;
+      }
     }
   }
 
@@ -570,6 +656,7 @@ class ReserveTest {
     mrrs_old_[func] = old_mrrs;
     mrrs_[func] = mrrs;
     const uint64_t written = env_.cycle;
+    settled_[func] = UINT64_MAX;
     env_.reg_write(GFR_FN_CTRL(func), (env_.ref.func_enabled(func) ? GFR_FN_CTRL_ENABLE : 0) | GFR_FN_CTRL_COMMIT);
     if (!env_.run_until([&] { return !(env_.reg_read(GFR_FN_STATUS(func)) & GFR_FN_STATUS_COMMIT_PENDING); }, 20000,
                         "end of a commit")) {
@@ -587,6 +674,9 @@ class ReserveTest {
       env_.error("function %u live tag quota %u, block quota %u, MRRS code %u after committing %u, %u and %u", func,
                  tag_quota, blk_quota, code, next.tag_quota, next.blk_quota, next.mrrs_code);
     }
+    tag_live_[func] = tag_quota;
+    blk_live_[func] = blk_quota;
+    settled_[func] = env_.cycle + PORT_WAIT;
     const unsigned slack = read_blocks(mrrs) - 1;
     watch_.arm(GAUGE_TAGS, func, tag_quota, 0);
     watch_.arm(GAUGE_BLOCKS, func, blk_quota, slack);
@@ -599,6 +689,7 @@ class ReserveTest {
         limit_note_ = true;
       }
       watch_.arm(GAUGE_STREAM, streams[i], limit, slack);
+      limit_live_[streams[i]] = limit;
       smallest_limit = std::min<unsigned>(smallest_limit, limit);
     }
     if (tags_before > tag_quota) tags_below_use_++;
@@ -632,6 +723,10 @@ class ReserveTest {
                 "cycles after its first issue (bound %llu)\n",
                 env_.name.c_str(), static_cast<unsigned long long>(env_.completer.stats.reissues), reissues_over_,
                 static_cast<unsigned long long>(worst_reissue_), static_cast<unsigned long long>(REISSUE_BOUND));
+    env_.note("%llu new reads judged at the port against the reads of their function still waiting for completions, "
+              "%llu with one tag left under the quota, %llu whose own least blocks would pass the block quota or limit",
+              static_cast<unsigned long long>(issues_judged_), static_cast<unsigned long long>(issues_at_quota_),
+              static_cast<unsigned long long>(issues_past_));
     env_.note("%llu cuts checked against the MRRS, %llu reads dropped and %llu delayed past expiry at random, %llu "
               "planned drops, %llu reissues, %llu late completions, %u aborts",
               static_cast<unsigned long long>(cuts_checked_), static_cast<unsigned long long>(drops_),
@@ -652,6 +747,7 @@ class ReserveTest {
       env_.error("%llu use samples judged, and the use came back up to %u tag quotas and %u block quotas",
                  static_cast<unsigned long long>(watch_.judged), watch_.reached[GAUGE_TAGS], watch_.reached[GAUGE_BLOCKS]);
     }
+    if (issues_at_quota_ == 0) env_.error("no new read was judged with its function one tag under its quota");
     if (reissues_over_ == 0) env_.error("no reissue was sent while its function was over its tag quota");
     if (aborts_ == 0 || env_.completer.stats.reissues == 0 || slows_ == 0) {
       env_.error("the run saw %u aborts, %llu reissues and %llu reads delayed past expiry", aborts_,
@@ -680,6 +776,14 @@ class ReserveTest {
   std::vector<unsigned> mrrs_old_;
   std::set<uint64_t> drop_again_;
   std::map<uint64_t, uint64_t> first_issue_;
+  std::vector<std::vector<Held>> held_;
+  std::vector<unsigned> tag_live_;
+  std::vector<unsigned> blk_live_;
+  std::vector<unsigned> limit_live_;
+  std::vector<uint64_t> settled_;
+  uint64_t issues_judged_ = 0;
+  uint64_t issues_at_quota_ = 0;
+  uint64_t issues_past_ = 0;
   int func_drop_ = -1;
   unsigned reissues_over_ = 0;
   uint64_t worst_reissue_ = 0;
