@@ -6,7 +6,6 @@
 #include <map>
 #include <memory>
 #include <set>
-#include <string>
 #include <vector>
 
 #include "gfr_regs.h"
@@ -193,7 +192,7 @@ class UseWatch {
       env_.error("%s of %s %u reads %u after falling under its committed value %u (at most %u more allowed)", gauge.what,
                  gauge.stream ? "stream" : "function", gauge.index, use, gauge.limit, gauge.slack);
     }
-    if (use > gauge.limit) {
+    if (use > gauge.limit && gauge.kind != GAUGE_TAGS) {
       over_samples++;
       over_most = std::max(over_most, use - gauge.limit);
     }
@@ -379,9 +378,18 @@ class ReserveTest {
   // keep it among them
   FaultPlan plan(const Request& request, const gfr_ref::RequestView& view) {
     const FaultPlan result = faults(request, view);
-    if (view.reissue || request.func >= CFG.funcs) return result;
+    if (request.func >= CFG.funcs) return result;
     const unsigned func = request.func;
     const unsigned stream = view.desc->desc.stream;
+
+    // A reissue served in full holds its new tag and its blocks until its last completion
+    if (view.reissue) {
+      if (result.drop || env_.ref.abort_allowed(stream)) return result;
+      for (Held& read : held_[func]) {
+        if (read.addr == request.addr) read.excluded = false;
+      }
+      return result;
+    }
     judge_issue(func, stream, request);
     Held read;
     read.addr = request.addr;
@@ -399,42 +407,49 @@ class ReserveTest {
     return static_cast<unsigned>((beats + per_block - 1) / per_block);
   }
 
-  // A read whose last completion has not come cannot be done, so it still holds its tag and
-  // blocks. Reads issued before this one in that state are therefore part of the use the engine
-  // judged this one against, and the function must have been under its quota and the stream
-  // under its limit with them alone. Reads that may expire or abort are left out, because their
-  // tags can be quarantined before they are done, and reads at the port during a commit are
-  // left out, because they may have been issued under either settings.
+  // A read whose last completion has not come cannot be done, and a stream releases its reads in
+  // order, so from the first such read of a stream on every read of the stream still holds its
+  // tag and blocks. Those issued before this read are part of the use the engine judged it
+  // against, so the function must have been under its quota and the stream under its limit with
+  // them alone. A read that may expire or abort is not counted from its first issue to its
+  // reissue, because its tag can be quarantined before it is done, but it still holds back the
+  // reads behind it. Reads at the port during a commit are not judged, because they may have
+  // been issued under either settings.
   void judge_issue(unsigned func, unsigned stream, const Request& request) {
     std::vector<Held>& held = held_[func];
-    held.erase(std::remove_if(held.begin(), held.end(),
-                              [this](const Held& read) {
-                                return env_.completer.finished_at.count(read.addr) != 0 || env_.ref.find(read.addr) == nullptr;
-                              }),
+    held.erase(std::remove_if(held.begin(), held.end(), [this](const Held& read) { return env_.ref.find(read.addr) == nullptr; }),
                held.end());
     if (env_.cycle < settled_[func]) return;
+    std::set<unsigned> blocked;
     unsigned tags = 0;
     unsigned blocks = 0;
     unsigned stream_blocks = 0;
+    unsigned waiting = 0;
     for (const Held& read : held) {
-      if (read.excluded) continue;
+      const bool finished = env_.completer.finished_at.count(read.addr) != 0;
+      if (!finished) {
+        blocked.insert(read.stream);
+        waiting++;
+      }
+      if (read.excluded || blocked.count(read.stream) == 0) continue;
       tags++;
       blocks += read.blocks;
       if (read.stream == stream) stream_blocks += read.blocks;
     }
     issues_judged_++;
     if (tags >= tag_live_[func]) {
-      env_.error("read 0x%llx of function %u issued with %u reads of it still waiting for completions, tag quota %u",
-                 static_cast<unsigned long long>(request.addr), func, tags, tag_live_[func]);
+      env_.error("read 0x%llx of function %u issued while %u of its reads (%u of them waiting for completions) could not "
+                 "have been released, tag quota %u",
+                 static_cast<unsigned long long>(request.addr), func, tags, waiting, tag_live_[func]);
     }
     if (blocks >= blk_live_[func]) {
-      env_.error("read 0x%llx of function %u issued with its reads waiting for completions holding at least %u blocks, "
-                 "block quota %u",
+      env_.error("read 0x%llx of function %u issued while reads of it that could not have been released held at least %u "
+                 "blocks, block quota %u",
                  static_cast<unsigned long long>(request.addr), func, blocks, blk_live_[func]);
     }
     if (stream_blocks >= limit_live_[stream]) {
-      env_.error("read 0x%llx of stream %u issued with its reads waiting for completions holding at least %u blocks, "
-                 "limit %u",
+      env_.error("read 0x%llx of stream %u issued while reads of it that could not have been released held at least %u "
+                 "blocks, limit %u",
                  static_cast<unsigned long long>(request.addr), stream, stream_blocks, limit_live_[stream]);
     }
     const unsigned own = least_blocks(request.addr, request.length);
@@ -473,6 +488,13 @@ class ReserveTest {
       }
       if (watch_.tags_over(func)) reissues_over_++;
       if (drop_again_.erase(request.addr) > 0) result.drop = true;
+
+      // Hold the reissue of a delayed read now and then, so the old tag's late completions come
+      // while it is in flight
+      if (slow_reads_.erase(request.addr) > 0 && env_.uniform() < 0.5) {
+        result.delay = static_cast<int>(env_.range(2500, 4000));
+        slow_reissues_++;
+      }
       return result;
     }
     if (func_drop_ == static_cast<int>(func) && policy_[stream] == GFR_POLICY_REISSUE && halt_[stream] == HALT_NONE &&
@@ -501,6 +523,7 @@ class ReserveTest {
     } else if (pick < 0.006) {
       result.delay = static_cast<int>(TIMEOUT_CYCLES + 3 * TICK + env_.range(200, 2000));
       first_issue_[request.addr] = env_.cycle;
+      slow_reads_.insert(request.addr);
       slows_++;
     }
     return result;
@@ -727,10 +750,11 @@ class ReserveTest {
               "%llu with one tag left under the quota, %llu whose own least blocks would pass the block quota or limit",
               static_cast<unsigned long long>(issues_judged_), static_cast<unsigned long long>(issues_at_quota_),
               static_cast<unsigned long long>(issues_past_));
-    env_.note("%llu cuts checked against the MRRS, %llu reads dropped and %llu delayed past expiry at random, %llu "
-              "planned drops, %llu reissues, %llu late completions, %u aborts",
+    env_.note("%llu cuts checked against the MRRS, %llu reads dropped and %llu delayed past expiry at random (%llu "
+              "reissues of them held), %llu planned drops, %llu reissues, %llu late completions, %u aborts",
               static_cast<unsigned long long>(cuts_checked_), static_cast<unsigned long long>(drops_),
-              static_cast<unsigned long long>(slows_), static_cast<unsigned long long>(planned_drops_),
+              static_cast<unsigned long long>(slows_), static_cast<unsigned long long>(slow_reissues_),
+              static_cast<unsigned long long>(planned_drops_),
               static_cast<unsigned long long>(st.reissues), static_cast<unsigned long long>(st.late), aborts_);
   }
 
@@ -775,6 +799,8 @@ class ReserveTest {
   std::vector<unsigned> mrrs_;
   std::vector<unsigned> mrrs_old_;
   std::set<uint64_t> drop_again_;
+  std::set<uint64_t> slow_reads_;
+  uint64_t slow_reissues_ = 0;
   std::map<uint64_t, uint64_t> first_issue_;
   std::vector<std::vector<Held>> held_;
   std::vector<unsigned> tag_live_;
