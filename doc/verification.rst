@@ -198,13 +198,19 @@ Each test runs on the large and small builds unless the table says otherwise, as
        policies, while two functions (three on the large build) commit lowered and raised tag
        quotas, block quotas, stream limits and MRRS about every 5,000 cycles, one or two functions
        at a time. Some commits put the quotas under the use read just before the write, and some
-       commit the smallest values (one tag, one block, a stream limit of 1 and MRRS 128). The
-       function and stream use registers are read whenever the control port is free. Once a read
-       has shown a use at or under its committed value, a tag count may never pass its quota, and
-       a block count may pass its quota or limit by at most one read's blocks less one. Each new
-       read must be cut at the live MRRS (or the old one while the commit is pending), each reissue
-       must come within 9,475 cycles of its first issue, also while its function is over its
-       quota, and no completion may be discarded other than the late ones
+       commit the smallest values (one tag, one block, a stream limit of 1 and MRRS 128). Some
+       reissues are held, so the old tag's late completions come while the reissue is in flight.
+       The function and stream use registers are read whenever the control port is free. Once a
+       register read has shown a use at or under its committed value, a tag count may never pass
+       its quota, and a block count may pass its quota or limit by at most one read's blocks less
+       one. Each new read is also judged at the request port. The function's earlier reads that
+       cannot have been released must leave it under its tag quota and block quota and its
+       stream under its limit. These are the reads whose last completion has not come, and every
+       later read of the same stream, because a stream releases its reads in order. A read that
+       may expire counts only from its reissue. Each new read must be cut at the live MRRS (or the
+       old one while the commit is pending), each reissue must come within 9,475 cycles of its
+       first issue, also while its function is over its quota, and no completion may be
+       discarded other than the late ones
    * - ``bank_bound``
      - Short reads of 1 to 320 bytes at any alignment on every stream, with a completion beat
        offered in every cycle and consumer credit returned at once, so the bank write queues meet
