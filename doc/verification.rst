@@ -211,6 +211,13 @@ Each test runs on the large and small builds unless the table says otherwise, as
        old one while the commit is pending), each reissue must come within 9,475 cycles of its
        first issue, also while its function is over its quota, and no completion may be
        discarded other than the late ones
+   * - ``reserve_reissue``
+     - Function 1 with a tag quota of 2 and MRRS 128. The first read of a descriptor is dropped
+       and its reissue held for 3,000 cycles, with the second read done and waiting behind it, so
+       the function holds its quota through the reissue. A read of another stream, sent after the
+       reissue, and the third read of the same descriptor, waiting at the quota since before the
+       expiry, must not be requested before the reissue has finished, and ``FN_TAGS_USED`` must
+       not read more than 2
    * - ``bank_bound``
      - Short reads of 1 to 320 bytes at any alignment on every stream, with a completion beat
        offered in every cycle and consumer credit returned at once, so the bank write queues meet
@@ -226,7 +233,8 @@ Where the specification leaves the reset window open, ``reset_window`` reads it 
 * A completion is expected in its counter within 100 cycles of its header beat. Counters are read
   only where no completion of the function came in the 100 cycles before.
 
-Where the specification leaves the quota rule open, ``reserve_live`` reads it as follows.
+Where the specification leaves the quota rule open, ``reserve_live`` and ``reserve_reissue`` read it as
+follows.
 
 * A function is under its block quota while its use is below the quota, so the last read it
   issues can take the use past the quota by up to that read's blocks less one. A read of MRRS m
@@ -235,6 +243,11 @@ Where the specification leaves the quota rule open, ``reserve_live`` reads it as
   value and judges each stream against the limit that ``ST_LIVE_LIMIT`` reads after the commit.
 * A quota or limit below the blocks of one read at the function's MRRS is never committed,
   because the specification does not say whether such a read is issued.
+* A reissue's tag counts against the quota from the reissue on, and the expired read is taken to
+  stay charged until then, so the tag use never passes the quota around an expiry. The
+  specification does not say whether the use may drop between the expiry and the reissue, and
+  ``reserve_reissue`` and ``reserve_live`` (small build) fail on it, as listed in
+  ``dv/known_failures.txt``.
 
 The interface specification does not give the buffer place of a read, so ``bank_bound`` cannot
 aim completions at one bank. It drives the heaviest load it can build at the ports instead.

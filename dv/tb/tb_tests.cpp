@@ -959,6 +959,7 @@ bool test_abort_storm(Env& env);
 bool test_reset_corners(Env& env);
 bool test_reset_window(Env& env);
 bool test_reserve_live(Env& env);
+bool test_reserve_reissue(Env& env);
 bool test_bank_bound(Env& env);
 
 namespace {
@@ -1012,6 +1013,7 @@ const Entry TESTS[] = {
     {"reset_corners", test_reset_corners},
     {"reset_window", test_reset_window},
     {"reserve_live", test_reserve_live},
+    {"reserve_reissue", test_reserve_reissue},
     {"bank_bound", test_bank_bound},
 };
 

@@ -840,6 +840,87 @@ bool test_reserve_live(Env& env) {
   return test.run();
 }
 
+// Tag quota of a function with a reissue in flight. One read of the function is dropped and its
+// reissue held, with a done read of the same stream waiting behind it, so the function holds its
+// quota of two tags through the reissue. A read of another stream, sent after the reissue, and the
+// third read of the same descriptor, waiting at the quota since before the expiry, must both wait
+// until the reissue has finished.
+bool test_reserve_reissue(Env& env) {
+  const unsigned func = 1;
+  const unsigned first_stream = func;
+  const unsigned second_stream = func + CFG.funcs;
+  const unsigned quota = 2;
+  const uint64_t reissue_hold = 3000;
+  env.completer.cfg.delay_min = 200;
+  env.completer.cfg.delay_max = 400;
+  env.consumer.window.assign(TDEST_STREAMS, 64);
+  if (!env.reset_and_init()) return false;
+  if (!env.configure(true)) return false;
+  env.reg_write(GFR_TICK_CYCLES, TICK);
+  env.reg_write(GFR_QUAR_TIME_US, QUARANTINE_US);
+  env.reg_write(GFR_FN_SH_TIMEOUT_US(func), TIMEOUT_US);
+  env.reg_write(GFR_FN_SH_TAG_QUOTA(func), quota);
+  if (!env.set_mrrs(func, GFR_MRRS_128)) return false;
+  if (env.reg_read(GFR_FN_LIVE_TAG_QUOTA(func)) != quota) env.error("FN_LIVE_TAG_QUOTA(%u) does not read %u", func, quota);
+
+  // Drop the first read of each case and hold its reissue
+  uint64_t dropped = 0;
+  uint64_t reissued_at = 0;
+  uint64_t waiting = 0;
+  uint64_t waiting_at = 0;
+  env.completer.policy = [&](const Request& request, const gfr_ref::RequestView& view) {
+    FaultPlan plan;
+    if (request.addr == dropped && !view.reissue) plan.drop = true;
+    if (request.addr == dropped && view.reissue) {
+      plan.delay = static_cast<int>(reissue_hold);
+      reissued_at = env.cycle;
+    }
+    if (request.addr == waiting) waiting_at = env.cycle;
+    return plan;
+  };
+
+  const char* const names[] = {"read of another stream sent after the reissue",
+                               "third read of the descriptor, waiting since before the expiry"};
+  for (unsigned round = 0; round < 2 && !env.error_limit(); ++round) {
+    const bool same = round == 1;
+    const gfr_ref::Descriptor held = env.make_desc(first_stream, same ? 384 : 256, 0);
+    const gfr_ref::Descriptor other = env.make_desc(second_stream, 128, 0);
+    dropped = held.addr;
+    waiting = same ? held.addr + 256 : other.addr;
+    reissued_at = 0;
+    waiting_at = 0;
+    env.queue_desc(held);
+    env.note("%s: the first read of stream %u is dropped and its reissue held for %llu cycles", names[round], first_stream,
+             static_cast<unsigned long long>(reissue_hold));
+    if (!env.run_until([&] { return reissued_at != 0; }, 4 * TIMEOUT_CYCLES, "reissue of the dropped read")) return false;
+    if (!same) {
+      env.run(200);
+      env.queue_desc(other);
+    }
+
+    // Follow the tags until the reissue has finished
+    unsigned most = 0;
+    while (env.completer.finished_at.count(held.addr) == 0 && env.cycle < reissued_at + 2 * reissue_hold &&
+           !env.error_limit()) {
+      most = std::max<unsigned>(most, env.reg_read(GFR_FN_TAGS_USED(func)));
+    }
+    const uint64_t finished = env.completer.finished_at.count(held.addr) != 0 ? env.completer.finished_at[held.addr] : 0;
+    env.note("%s: reissue requested at cycle %llu and finished at %llu, waiting read requested at %llu, FN_TAGS_USED read "
+             "up to %u meanwhile",
+             names[round], static_cast<unsigned long long>(reissued_at), static_cast<unsigned long long>(finished),
+             static_cast<unsigned long long>(waiting_at), most);
+    if (finished == 0) env.error("%s: the reissue never finished", names[round]);
+    if (waiting_at != 0 && waiting_at < finished) {
+      env.error("%s: requested at cycle %llu while function %u held its quota of %u tags with a reissue in flight",
+                names[round], static_cast<unsigned long long>(waiting_at), func, quota);
+    }
+    if (most > quota) env.error("%s: FN_TAGS_USED(%u) read %u against a tag quota of %u", names[round], func, most, quota);
+    if (!env.drain(200000)) return false;
+  }
+  env.check_counters(true);
+  return env.check_pools_idle();
+}
+
 bool test_bank_bound(Env& env) {
   const uint64_t warm_cycles = 3000;
   const uint64_t measure_cycles = CFG.build == 0 ? 40000 : 100000;

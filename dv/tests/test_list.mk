@@ -76,6 +76,8 @@
 # Reserved space: reserve_live runs 90,000 cycles (large) or 150,000 (small) of
 # random traffic with expiries under both policies while two or three functions
 # commit new quotas, limits and MRRS about every 5,000 cycles, then drains.
+# reserve_reissue runs two reissues of a function at its tag quota, about
+# 20,000 cycles.
 # bank_bound runs 40,000 cycles (large) or 100,000 (small) of short reads with
 # completions offered in every cycle, after 3,000 of warm-up, and prints each
 # bank's write queue depths (+perf).
@@ -126,6 +128,7 @@ TB_TESTS_BOTH := \
 	reset_corners \
 	reset_window \
 	reserve_live \
+	reserve_reissue \
 	bank_bound
 
 TB_TESTS_LARGE := throughput throughput_mrrs128
