@@ -233,8 +233,8 @@ Where the specification leaves the reset window open, ``reset_window`` reads it 
 * A completion is expected in its counter within 100 cycles of its header beat. Counters are read
   only where no completion of the function came in the 100 cycles before.
 
-Where the specification leaves the quota rule open, ``reserve_live`` and ``reserve_reissue`` read it as
-follows.
+Where the specification leaves the quota rule open, ``reserve_live`` and ``reserve_reissue``
+read it as follows.
 
 * A function is under its block quota while its use is below the quota, so the last read it
   issues can take the use past the quota by up to that read's blocks less one. A read of MRRS m
