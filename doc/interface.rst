@@ -345,7 +345,10 @@ Normal operation
 The engine picks among streams whose next read can be issued in round-robin order. A read is
 issued only when everything it needs has been reserved: a request slot, a tag, one NP credit, and
 buffer blocks for every host beat it touches. A read is eligible only while its function is under
-its tag quota and block quota and its stream under its block limit. Reissues are sent ahead of new
+its tag quota and block quota and its stream under its block limit, with room for all its blocks.
+A read that needs more blocks than its function's block quota or its stream's limit is eligible
+once the function or the stream holds no blocks, so such a function or stream has one read at a
+time and ``FN_BLKS_USED`` can then pass the quota by that read. Reissues are sent ahead of new
 reads. The engine issues up to one read a cycle across streams and at least one every two cycles
 from a single stream.
 
@@ -463,7 +466,10 @@ When a read's deadline expires and bytes are still expected, the stream's policy
 
 - Reissue (policy 0). A read that has not been reissued gets a new tag, taken from a reserve of
   max(2, tags / 64) tags that new reads never use, and is sent again ahead of new reads. It keeps
-  its slot and buffer blocks. The old tag is quarantined.
+  its slot and buffer blocks. The old tag is quarantined. From the expiry until its new tag is
+  taken, the read still counts against its function's tag quota, so no new read of a function at
+  its quota is issued in that gap, although ``FN_TAGS_USED`` counts the new tag only once it is
+  taken.
 - Abort (policy 1), or a second expiry. The stream halts, the function's ``HALTED`` interrupt is
   raised and ``STREAM_ABORT`` counts. The expired read and every other read of the stream that
   still expects bytes end with the abort code from their received offset (the bytes that the
@@ -775,7 +781,7 @@ Stream ``s`` has a bank at 0x4000 + 0x20 x ``s``.
      - ``ST_SH_LIMIT``
      - RW
      - blocks
-     - Shadow block limit
+     - Shadow block limit, 1 to blocks
    * - 0x0C
      - ``ST_SH_POLICY``
      - RW
