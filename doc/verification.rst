@@ -203,14 +203,16 @@ Each test runs on the large and small builds unless the table says otherwise, as
        The function and stream use registers are read whenever the control port is free. Once a
        register read has shown a use at or under its committed value, a tag count may never pass
        its quota, and a block count may pass its quota or limit by at most one read's blocks less
-       one. Each new read is also judged at the request port. The function's earlier reads that
-       cannot have been released must leave it under its tag quota and block quota and its
-       stream under its limit. These are the reads whose last completion has not come, and every
-       later read of the same stream, because a stream releases its reads in order. A read that
-       may expire counts only from its reissue. Each new read must be cut at the live MRRS (or the
-       old one while the commit is pending), each reissue must come within 9,475 cycles of its
-       first issue, also while its function is over its quota, and no completion may be
-       discarded other than the late ones
+       one. A tag count is taken as under its quota only with the function's reads that wait for
+       their reissue added, because ``FN_TAGS_USED`` does not count them. Each new read is also
+       judged at the request port. The function's earlier reads that cannot have been released
+       must leave it under its tag quota and block quota and its stream under its limit. These
+       are the reads whose last completion has not come, and every later read of the same stream,
+       because a stream releases its reads in order. A read that expires counts throughout, and
+       one on a stream that may abort counts only from its reissue. Each new read must be cut at
+       the live MRRS (or the old one while the commit is pending), each reissue must come within
+       9,475 cycles of its first issue, also while its function is over its quota, and no
+       completion may be discarded other than the late ones
    * - ``reserve_reissue``
      - Function 1 with a tag quota of 2 and MRRS 128. The first read of a descriptor is dropped
        and its reissue held for 3,000 cycles, with the second read done and waiting behind it, so
@@ -233,21 +235,20 @@ Where the specification leaves the reset window open, ``reset_window`` reads it 
 * A completion is expected in its counter within 100 cycles of its header beat. Counters are read
   only where no completion of the function came in the 100 cycles before.
 
-Where the specification leaves the quota rule open, ``reserve_live`` and ``reserve_reissue``
-read it as follows.
+``reserve_live`` and ``reserve_reissue`` read the quota rule as follows.
 
 * A function is under its block quota while its use is below the quota, so the last read it
   issues can take the use past the quota by up to that read's blocks less one. A read of MRRS m
   holds at most max(1, m / 256) blocks. The same reading applies to a stream's limit.
-* The specification gives no range for the stream limit, so the test takes 1 as its smallest
-  value and judges each stream against the limit that ``ST_LIVE_LIMIT`` reads after the commit.
-* A quota or limit below the blocks of one read at the function's MRRS is never committed,
-  because the specification does not say whether such a read is issued.
-* A reissue's tag counts against the quota from the reissue on, and the expired read is taken to
-  stay charged until then, so the tag use never passes the quota around an expiry. The
-  specification does not say whether the use may drop between the expiry and the reissue, and
-  ``reserve_reissue`` and ``reserve_live`` (small build) fail on it, as listed in
-  ``dv/known_failures.txt``.
+* Each stream is judged against the limit that ``ST_LIVE_LIMIT`` reads after the commit, and the
+  smallest limit committed is 1.
+* ``reserve_live`` commits no quota or limit below the blocks of one read at the function's MRRS.
+  The interface specification (Normal operation) lets such a read out only once the function or
+  stream holds no blocks.
+* The interface specification (Timeout, reissue and abort) charges an expired read to its
+  function's tag quota until its reissue takes a new tag, so no new read of a function at its
+  quota may be requested in that gap, and the tag use never passes the quota around an expiry.
+  ``FN_TAGS_USED`` counts only the tags taken, so it can read one less for each read in the gap.
 
 The interface specification does not give the buffer place of a read, so ``bank_bound`` cannot
 aim completions at one bank. It drives the heaviest load it can build at the ports instead.

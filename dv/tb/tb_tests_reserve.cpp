@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -65,6 +66,8 @@ struct Settings {
 // lowered quota blocks new reads until the use falls below it. Once a sample has shown the use
 // at or under the quota, a tag count can never pass it, and a block count can pass it by no more
 // than one read's blocks less one, because the last read was issued with the use under the quota.
+// A read between its expiry and its reissue's tag take still counts against the tag quota but not
+// in FN_TAGS_USED, so a tag sample shows the fall only with such reads added.
 enum GaugeKind : unsigned { GAUGE_TAGS, GAUGE_BLOCKS, GAUGE_STREAM };
 
 struct Gauge {
@@ -161,6 +164,9 @@ class UseWatch {
 
   const std::vector<Gauge>& gauges() const { return gauges_; }
 
+  // Reads of a function that may have expired and wait for their reissue
+  std::function<unsigned(unsigned)> awaiting;
+
   uint64_t samples = 0;
   uint64_t judged = 0;
   uint64_t falls = 0;
@@ -177,7 +183,8 @@ class UseWatch {
     samples++;
     const unsigned use = gauge.stream ? GFR_ST_STATUS_BLKS_USED(data) : data;
     if (!gauge.under) {
-      if (use > gauge.limit) return;
+      const unsigned hidden = gauge.kind == GAUGE_TAGS && awaiting ? awaiting(gauge.func) : 0;
+      if (use + hidden > gauge.limit) return;
       gauge.under = true;
       falls++;
       worst_fall = std::max(worst_fall, env_.cycle - gauge.since);
@@ -228,7 +235,9 @@ class ReserveTest {
         tag_live_(CFG.funcs, CFG.tags),
         blk_live_(CFG.funcs, CFG.blocks()),
         limit_live_(CFG.streams, CFG.blocks()),
-        settled_(CFG.funcs, 0) {}
+        settled_(CFG.funcs, 0) {
+    watch_.awaiting = [this](unsigned func) { return awaiting_reissue(func); };
+  }
 
   bool run() {
     const uint64_t traffic_cycles = CFG.build == 0 ? 90000 : 150000;
@@ -395,7 +404,7 @@ class ReserveTest {
     read.addr = request.addr;
     read.stream = stream;
     read.blocks = least_blocks(request.addr, request.length);
-    read.excluded = result.drop || result.delay >= 0 || env_.ref.abort_allowed(stream);
+    read.excluded = env_.ref.abort_allowed(stream);
     held_[func].push_back(read);
     return result;
   }
@@ -411,10 +420,11 @@ class ReserveTest {
   // order, so from the first such read of a stream on every read of the stream still holds its
   // tag and blocks. Those issued before this read are part of the use the engine judged it
   // against, so the function must have been under its quota and the stream under its limit with
-  // them alone. A read that may expire or abort is not counted from its first issue to its
-  // reissue, because its tag can be quarantined before it is done, but it still holds back the
-  // reads behind it. Reads at the port during a commit are not judged, because they may have
-  // been issued under either settings.
+  // them alone. A read that expires keeps its blocks and counts against the tag quota until its
+  // reissue takes a tag, so it is counted throughout. A read that may abort is not counted from
+  // its first issue to its reissue, because an abort quarantines its tag before it is done, but it
+  // still holds back the reads behind it. Reads at the port during a commit are not judged,
+  // because they may have been issued under either settings.
   void judge_issue(unsigned func, unsigned stream, const Request& request) {
     std::vector<Held>& held = held_[func];
     held.erase(std::remove_if(held.begin(), held.end(), [this](const Held& read) { return env_.ref.find(read.addr) == nullptr; }),
@@ -542,6 +552,16 @@ class ReserveTest {
         if (read.stream == stream) read.excluded = true;
       }
     }
+  }
+
+  // Dropped or delayed first issues of a function whose reissue has not been requested
+  unsigned awaiting_reissue(unsigned func) {
+    unsigned count = 0;
+    for (const auto& first : first_issue_) {
+      const gfr_ref::DescEntry* desc = env_.ref.find(first.first);
+      if (desc != nullptr && desc->desc.func == func) count++;
+    }
+    return count;
   }
 
   bool halts_open() const {
@@ -706,10 +726,8 @@ class ReserveTest {
     unsigned smallest_limit = CFG.blocks();
     for (size_t i = 0; i < streams.size(); ++i) {
       const uint32_t limit = env_.reg_read(GFR_ST_LIVE_LIMIT(streams[i]));
-      if (limit != next.limits[i] && !limit_note_) {
-        env_.note("ST_LIVE_LIMIT(%u) reads %u after committing %u; the specification gives no range for the limit",
-                  streams[i], limit, next.limits[i]);
-        limit_note_ = true;
+      if (limit != next.limits[i]) {
+        env_.error("ST_LIVE_LIMIT(%u) reads %u after committing %u", streams[i], limit, next.limits[i]);
       }
       watch_.arm(GAUGE_STREAM, streams[i], limit, slack);
       limit_live_[streams[i]] = limit;
@@ -814,7 +832,6 @@ class ReserveTest {
   unsigned reissues_over_ = 0;
   uint64_t worst_reissue_ = 0;
   bool feeding_ = true;
-  bool limit_note_ = false;
   unsigned changes_ = 0;
   unsigned commits_ = 0;
   unsigned kind_count_[CHANGE_KINDS] = {};
