@@ -226,6 +226,20 @@ Each test runs on the large and small builds unless the table says otherwise, as
        the egress reads at the full rate of both ports. ``cpl_ready`` must stay high throughout,
        completions must come at 0.95 beats a cycle or more for the run to count, and every byte is
        checked. The run is given ``+perf=10000``, so its log holds each bank's write queue depths
+   * - ``quota_below_read``
+     - Function 1 with a block quota of 1 and MRRS 4096 on one stream, then stream 2 with a block
+       limit of 1 and MRRS 4096 under its function's full quota, each with six 16 KiB descriptors
+       at unaligned starts, while the four streams of function 3 carry traffic throughout. Most
+       reads of the function or stream need more blocks than it may hold, and no two reads fit in
+       one block, so no read of it may be requested while an earlier one still waits for its last
+       completion. ``FN_BLKS_USED``
+       (``ST_STATUS`` for the stream), read whenever the control port is free, must read more than
+       1 in some sample and never more than the 16 blocks of one read. Each descriptor must leave
+       within 20,000 cycles of the one before it, and function 3 must send a beat in every 2,000
+       cycles. One read of each is poisoned and one ends with UR or CA. After three descriptors
+       the quota or limit is raised to every block under traffic, and at least three reads of the
+       function or stream must then be open at once. The other stream of the limited stream's
+       function, at its full limit, must also have three reads open at once
 
 Where the specification leaves the reset window open, ``reset_window`` reads it as follows.
 
@@ -244,7 +258,7 @@ Where the specification leaves the reset window open, ``reset_window`` reads it 
   smallest limit committed is 1.
 * ``reserve_live`` commits no quota or limit below the blocks of one read at the function's MRRS.
   The interface specification (Normal operation) lets such a read out only once the function or
-  stream holds no blocks.
+  stream holds no blocks, and ``quota_below_read`` checks that case.
 * The interface specification (Timeout, reissue and abort) charges an expired read to its
   function's tag quota until its reissue takes a new tag, so no new read of a function at its
   quota may be requested in that gap, and the tag use never passes the quota around an expiry.

@@ -961,6 +961,7 @@ bool test_reset_window(Env& env);
 bool test_reserve_live(Env& env);
 bool test_reserve_reissue(Env& env);
 bool test_bank_bound(Env& env);
+bool test_quota_below_read(Env& env);
 
 namespace {
 
@@ -1015,6 +1016,7 @@ const Entry TESTS[] = {
     {"reserve_live", test_reserve_live},
     {"reserve_reissue", test_reserve_reissue},
     {"bank_bound", test_bank_bound},
+    {"quota_below_read", test_quota_below_read},
 };
 
 }  // namespace

@@ -850,7 +850,276 @@ class ReserveTest {
 // beat reads two
 uint32_t short_length(Env& env) { return static_cast<uint32_t>(env.range(1, 320)); }
 
+// Function and stream of a read larger than the block quota or limit
+struct BelowRead {
+  const char* what = "";
+  unsigned func = 0;
+  unsigned stream = 0;
+  bool by_stream = false;
+
+  // Reads requested while the quota or limit is below one read
+  bool judging = false;
+  std::vector<uint64_t> open;
+  uint64_t reads_judged = 0;
+
+  // Use samples while judging
+  unsigned most_blocks = 0;
+  uint64_t samples = 0;
+  uint64_t samples_over = 0;
+
+  // Most reads open at once after the raise
+  unsigned most_open_raised = 0;
+
+  unsigned id() const { return by_stream ? stream : func; }
+};
+
+// Reads of a function or stream that have not had their last completion, as seen at the
+// request port
+unsigned count_open(const Env& env, std::vector<uint64_t>& open) {
+  open.erase(std::remove_if(open.begin(), open.end(),
+                            [&env](uint64_t addr) { return env.completer.finished_at.count(addr) != 0; }),
+             open.end());
+  return static_cast<unsigned>(open.size());
+}
+
 }  // namespace
+
+// A block quota of 1, then a stream limit of 1, with MRRS 4096, so most reads of the function or
+// stream need more blocks than it may hold. Each read must be issued once the function or stream
+// holds no blocks, one at a time, while another function's traffic goes on. Raising the quota or
+// limit under traffic must let several reads out at once again.
+bool test_quota_below_read(Env& env) {
+  const unsigned quota_func = 1;
+  const unsigned limit_func = 2;
+  const unsigned other_func = 3;
+  const unsigned limit_stream = limit_func;
+  const unsigned sibling_stream = limit_func + CFG.funcs;
+  const unsigned descs = 6;
+  const unsigned raise_after = 3;
+  const uint32_t length = 16384;
+  const unsigned offsets[descs] = {0x0C3, 0x801, 0xFFF, 0x000, 0x5A5, 0x010};
+  const uint64_t desc_watchdog = 20000;
+  const uint64_t window = 2000;
+  const unsigned most_blocks = read_blocks(4096);
+
+  env.completer.cfg.rcb = 128;
+  env.completer.cfg.max_payload = 512;
+  env.completer.cfg.delay_min = 150;
+  env.completer.cfg.delay_max = 400;
+  env.controller.initial_limit = 64;
+  env.consumer.window.assign(TDEST_STREAMS, 256);
+  env.consumer.return_prob = 1.0;
+  env.watchdog = 20000;
+  if (!env.reset_and_init()) return false;
+  if (!env.configure(true)) return false;
+  const std::vector<unsigned> other_streams = streams_of(env, other_func);
+
+  BelowRead targets[2];
+  targets[0].what = "function";
+  targets[0].func = quota_func;
+  targets[0].stream = quota_func;
+  targets[1].what = "stream";
+  targets[1].func = limit_func;
+  targets[1].stream = limit_stream;
+  targets[1].by_stream = true;
+  BelowRead* active = nullptr;
+  std::vector<uint64_t> sibling_open;
+  unsigned sibling_most = 0;
+
+  // Judge each new read of the limited function or stream at the request port, and put a
+  // poisoned completion and an error status on some of them
+  std::vector<unsigned> reads_cut(CFG.streams, 0);
+  env.completer.policy = [&](const Request& request, const gfr_ref::RequestView& view) {
+    FaultPlan plan;
+    if (view.reissue || view.desc == nullptr) return plan;
+    const unsigned stream = view.desc->desc.stream;
+    const unsigned index = reads_cut[stream]++;
+    if (stream == sibling_stream) {
+      sibling_most = std::max(sibling_most, count_open(env, sibling_open) + 1);
+      sibling_open.push_back(request.addr);
+    }
+    for (BelowRead& target : targets) {
+      if (stream != target.stream) continue;
+      if (index == 7) plan.poison_piece = 2;
+      if (index == 13) {
+        plan.err_piece = 3;
+        plan.err_status = target.by_stream ? STATUS_CA : STATUS_UR;
+      }
+      const unsigned before = count_open(env, target.open);
+      if (target.judging) {
+        target.reads_judged++;
+        if (before != 0) {
+          env.error("read 0x%llx of %s %u requested while %u of its reads wait for completions, with its %s at 1 block "
+                    "and MRRS 4096",
+                    static_cast<unsigned long long>(request.addr), target.what, target.id(),
+                    before, target.by_stream ? "limit" : "block quota");
+        }
+      } else {
+        target.most_open_raised = std::max(target.most_open_raised, before + 1);
+      }
+      target.open.push_back(request.addr);
+    }
+    return plan;
+  };
+
+  // Sample the use of the limited function or stream whenever the control port is free
+  std::shared_ptr<RegDriver::Op> sample;
+  BelowRead* sampled = nullptr;
+  env.on_tick = [&] {
+    if (sample && sample->done) {
+      if (sampled == active && sampled != nullptr && sampled->judging) {
+        const unsigned use = sampled->by_stream ? GFR_ST_STATUS_BLKS_USED(sample->data) : sample->data;
+        sampled->samples++;
+        sampled->most_blocks = std::max(sampled->most_blocks, use);
+        if (use > 1) sampled->samples_over++;
+        if (use > most_blocks) {
+          env.error("%s %u holds %u blocks against its %s of 1, more than the %u blocks of one read at MRRS 4096",
+                    sampled->what, sampled->id(), use,
+                    sampled->by_stream ? "limit" : "block quota", most_blocks);
+        }
+      }
+      sample.reset();
+    }
+    if (!sample && active != nullptr && active->judging) {
+      sampled = active;
+      sample = env.regs.start(false, active->by_stream ? GFR_ST_STATUS(active->stream) : GFR_FN_BLKS_USED(active->func), 0);
+    }
+    for (unsigned s : other_streams) {
+      if (env.producer.pending[s].size() < 2) {
+        env.queue_desc(env.make_desc(s, static_cast<uint32_t>(env.range(256, 6144)), static_cast<unsigned>(env.range(0, 4095))));
+      }
+    }
+  };
+
+  // Count the last beats of every stream and the other function's beats
+  std::vector<std::vector<uint64_t>> last_beats(CFG.streams);
+  uint64_t other_out = 0;
+  env.on_observe = [&] {
+    if (!env.top->m_axis_tvalid || !env.top->m_axis_tready) return;
+    const unsigned stream = env.top->m_axis_tdest;
+    if (stream >= CFG.streams) return;
+    if (env.top->m_axis_tlast) last_beats[stream].push_back(env.cycle);
+    if (env.ref.stream_func(stream) == other_func) other_out++;
+  };
+  env.note("traffic on the %zu streams of function %u throughout", other_streams.size(), other_func);
+
+  for (BelowRead& target : targets) {
+    // Commit the quota or limit of 1 block with MRRS 4096 under the other function's traffic
+    if (target.by_stream) {
+      env.reg_write(GFR_ST_SH_LIMIT(target.stream), 1);
+    } else {
+      env.reg_write(GFR_FN_SH_BLK_QUOTA(target.func), 1);
+    }
+    if (!env.set_mrrs(target.func, GFR_MRRS_4096)) return false;
+    const uint32_t quota = env.reg_read(GFR_FN_LIVE_BLK_QUOTA(target.func));
+    const uint32_t limit = env.reg_read(GFR_ST_LIVE_LIMIT(target.stream));
+    const uint32_t expect_quota = target.by_stream ? CFG.blocks() : 1;
+    const uint32_t expect_limit = target.by_stream ? 1 : CFG.blocks();
+    if (quota != expect_quota || limit != expect_limit) {
+      env.error("function %u block quota %u and stream %u limit %u after the commit, expected %u and %u", target.func,
+                quota, target.stream, limit, expect_quota, expect_limit);
+    }
+    env.note("%s %u: %s of 1 block with MRRS 4096, %u descriptors of %u bytes", target.what,
+             target.id(), target.by_stream ? "stream limit" : "block quota", descs,
+             length);
+
+    // Queue the descriptors, and on the stream's sibling as many at the full limit
+    std::vector<uint64_t> queued;
+    const size_t done_before = last_beats[target.stream].size();
+    const size_t sibling_before = last_beats[sibling_stream].size();
+    for (unsigned i = 0; i < descs; ++i) env.queue_desc(env.make_desc(target.stream, length, offsets[i]));
+    if (target.by_stream) {
+      for (unsigned i = 0; i < descs; ++i) env.queue_desc(env.make_desc(sibling_stream, length, offsets[descs - 1 - i]));
+    }
+    active = &target;
+    target.judging = true;
+
+    // Run until every descriptor has left, raising the quota or limit under traffic part way
+    const uint64_t start = env.cycle;
+    uint64_t last_done = start;
+    uint64_t worst = 0;
+    uint64_t next_window = start + window;
+    uint64_t other_mark = other_out;
+    bool raised = false;
+    while (last_beats[target.stream].size() - done_before < descs && !env.error_limit()) {
+      env.tick();
+      const size_t done = last_beats[target.stream].size() - done_before;
+      if (done > 0 && last_beats[target.stream].back() > last_done) {
+        worst = std::max(worst, last_beats[target.stream].back() - last_done);
+        last_done = last_beats[target.stream].back();
+      }
+      if (env.cycle - last_done > desc_watchdog) {
+        env.error("%s %u: descriptor %zu not done %llu cycles after the one before it", target.what,
+                  target.id(), done, static_cast<unsigned long long>(desc_watchdog));
+        return false;
+      }
+      if (env.cycle >= next_window) {
+        if (other_out == other_mark) {
+          env.error("no beat of function %u left in the %llu cycles to cycle %llu", other_func,
+                    static_cast<unsigned long long>(window), static_cast<unsigned long long>(env.cycle));
+        }
+        other_mark = other_out;
+        next_window += window;
+      }
+      if (!raised && done >= raise_after) {
+        raised = true;
+        target.judging = false;
+        env.note("%s %u: %llu reads judged one at a time, up to %u blocks held (%llu of %llu samples above 1); raising the "
+                 "%s to %u blocks at cycle %llu",
+                 target.what, target.id(),
+                 static_cast<unsigned long long>(target.reads_judged), target.most_blocks,
+                 static_cast<unsigned long long>(target.samples_over), static_cast<unsigned long long>(target.samples),
+                 target.by_stream ? "limit" : "block quota", CFG.blocks(), static_cast<unsigned long long>(env.cycle));
+        if (target.by_stream) {
+          env.reg_write(GFR_ST_SH_LIMIT(target.stream), CFG.blocks());
+        } else {
+          env.reg_write(GFR_FN_SH_BLK_QUOTA(target.func), CFG.blocks());
+        }
+        if (!env.commit_func(target.func)) return false;
+      }
+    }
+    if (env.error_limit()) return false;
+    active = nullptr;
+    env.note("%s %u: %u descriptors done in %llu cycles, at most %llu cycles apart, up to %u reads open at once after "
+             "the raise",
+             target.what, target.id(), descs,
+             static_cast<unsigned long long>(env.cycle - start), static_cast<unsigned long long>(worst),
+             target.most_open_raised);
+
+    // One at a time must have been judged on reads that passed the quota, and the raise must open it up
+    if (target.reads_judged < 2 * raise_after) {
+      env.error("%s %u: only %llu reads requested under the limit of 1 block", target.what, target.id(),
+                static_cast<unsigned long long>(target.reads_judged));
+    }
+    if (target.samples_over == 0) {
+      env.error("%s %u: no use sample showed more than 1 block in %llu samples", target.what, target.id(),
+                static_cast<unsigned long long>(target.samples));
+    }
+    if (target.most_open_raised < 3) {
+      env.error("%s %u: at most %u reads open at once after the %s was raised, expected several", target.what,
+                target.id(), target.most_open_raised, target.by_stream ? "limit" : "block quota");
+    }
+    if (target.by_stream) {
+      if (!env.run_until([&] { return last_beats[sibling_stream].size() - sibling_before >= descs; }, 100000,
+                         "last descriptor of the sibling stream")) {
+        return false;
+      }
+      env.note("stream %u of the same function: up to %u reads open at once", sibling_stream, sibling_most);
+      if (sibling_most < 3) {
+        env.error("stream %u, at the full limit beside stream %u, had at most %u reads open at once", sibling_stream,
+                  target.stream, sibling_most);
+      }
+    }
+  }
+
+  // Stop the other function's traffic and drain
+  env.on_tick = nullptr;
+  if (!env.drain(200000)) return false;
+  env.on_observe = nullptr;
+  env.note("%llu beats of function %u left during the run", static_cast<unsigned long long>(other_out), other_func);
+  env.check_counters(true);
+  return env.check_pools_idle();
+}
 
 bool test_reserve_live(Env& env) {
   ReserveTest test(env);

@@ -81,6 +81,9 @@
 # bank_bound runs 40,000 cycles (large) or 100,000 (small) of short reads with
 # completions offered in every cycle, after 3,000 of warm-up, and prints each
 # bank's write queue depths (+perf).
+# quota_below_read runs two groups of six 16 KiB descriptors, one at a block
+# quota of 1 and one at a stream limit of 1, beside another function's traffic,
+# about 25,000 cycles in all (large) or 60,000 (small).
 
 TB_TESTS_BOTH := \
 	smoke \
@@ -129,7 +132,8 @@ TB_TESTS_BOTH := \
 	reset_window \
 	reserve_live \
 	reserve_reissue \
-	bank_bound
+	bank_bound \
+	quota_below_read
 
 TB_TESTS_LARGE := throughput throughput_mrrs128
 
