@@ -193,6 +193,53 @@ Each test runs on the large and small builds unless the table says otherwise, as
        ``CPL_LATE`` are read between groups of completions. No request of the function may be
        presented after the response except the held one, no beat of its streams may leave, and the
        other functions' traffic runs throughout
+   * - ``reserve_live``
+     - Random traffic on every stream, with reads dropped or delayed past their expiry under both
+       policies, while two functions (three on the large build) commit lowered and raised tag
+       quotas, block quotas, stream limits and MRRS about every 5,000 cycles, one or two functions
+       at a time. Some commits put the quotas under the use read just before the write, and some
+       commit the smallest values (one tag, one block, a stream limit of 1 and MRRS 128). Some
+       reissues are held, so the old tag's late completions come while the reissue is in flight.
+       The function and stream use registers are read whenever the control port is free. Once a
+       register read has shown a use at or under its committed value, a tag count may never pass
+       its quota, and a block count may pass its quota or limit by at most one read's blocks less
+       one. A tag count is taken as under its quota only with the function's reads that wait for
+       their reissue added, because ``FN_TAGS_USED`` does not count them. Each new read is also
+       judged at the request port. The function's earlier reads that cannot have been released
+       must leave it under its tag quota and block quota and its stream under its limit. These
+       are the reads whose last completion has not come, and every later read of the same stream,
+       because a stream releases its reads in order. A read that expires counts throughout, and
+       one on a stream that may abort counts only from its reissue. Each new read must be cut at
+       the live MRRS (or the old one while the commit is pending), each reissue must come within
+       9,475 cycles of its first issue, also while its function is over its quota, and no
+       completion may be discarded other than the late ones
+   * - ``reserve_reissue``
+     - Function 1 with a tag quota of 2 and MRRS 128. The first read of a descriptor is dropped
+       and its reissue held for 3,000 cycles, with the second read done and waiting behind it, so
+       the function holds its quota through the reissue. A read of another stream, sent after the
+       reissue, and the third read of the same descriptor, waiting at the quota since before the
+       expiry, must not be requested before the reissue has finished, and ``FN_TAGS_USED`` must
+       not read more than 2
+   * - ``bank_bound``
+     - Short reads of 1 to 320 bytes at any alignment on every stream, with a completion beat
+       offered in every cycle and consumer credit returned at once, so the bank write queues meet
+       the egress reads at the full rate of both ports. ``cpl_ready`` must stay high throughout,
+       completions must come at 0.95 beats a cycle or more for the run to count, and every byte is
+       checked. The run is given ``+perf=10000``, so its log holds each bank's write queue depths
+   * - ``quota_below_read``
+     - Function 1 with a block quota of 1 and MRRS 4096 on one stream, then stream 2 with a block
+       limit of 1 and MRRS 4096 under its function's full quota, each with six 16 KiB descriptors
+       at unaligned starts, while the four streams of function 3 carry traffic throughout. Most
+       reads of the function or stream need more blocks than it may hold, and no two reads fit in
+       one block, so no read of it may be requested while an earlier one still waits for its last
+       completion. ``FN_BLKS_USED``
+       (``ST_STATUS`` for the stream), read whenever the control port is free, must read more than
+       1 in some sample and never more than the 16 blocks of one read. Each descriptor must leave
+       within 20,000 cycles of the one before it, and function 3 must send a beat in every 2,000
+       cycles. One read of each is poisoned and one ends with UR or CA. After three descriptors
+       the quota or limit is raised to every block under traffic, and at least three reads of the
+       function or stream must then be open at once. The other stream of the limited stream's
+       function, at its full limit, must also have three reads open at once
 
 Where the specification leaves the reset window open, ``reset_window`` reads it as follows.
 
@@ -201,6 +248,24 @@ Where the specification leaves the reset window open, ``reset_window`` reads it 
 * A request that is presented in the cycle of the response counts as already presented.
 * A completion is expected in its counter within 100 cycles of its header beat. Counters are read
   only where no completion of the function came in the 100 cycles before.
+
+``reserve_live`` and ``reserve_reissue`` read the quota rule as follows.
+
+* A function is under its block quota while its use is below the quota, so the last read it
+  issues can take the use past the quota by up to that read's blocks less one. A read of MRRS m
+  holds at most max(1, m / 256) blocks. The same reading applies to a stream's limit.
+* Each stream is judged against the limit that ``ST_LIVE_LIMIT`` reads after the commit, and the
+  smallest limit committed is 1.
+* ``reserve_live`` commits no quota or limit below the blocks of one read at the function's MRRS.
+  The interface specification (Normal operation) lets such a read out only once the function or
+  stream holds no blocks, and ``quota_below_read`` checks that case.
+* The interface specification (Timeout, reissue and abort) charges an expired read to its
+  function's tag quota until its reissue takes a new tag, so no new read of a function at its
+  quota may be requested in that gap, and the tag use never passes the quota around an expiry.
+  ``FN_TAGS_USED`` counts only the tags taken, so it can read one less for each read in the gap.
+
+The interface specification does not give the buffer place of a read, so ``bank_bound`` cannot
+aim completions at one bank. It drives the heaviest load it can build at the ports instead.
 
 ``smoke`` and ``random`` also run in the second simulator as ``tb_sim2_<test>_<build>``, and
 ``random_live`` on the small build, with the property modules of the formal proofs bound in.

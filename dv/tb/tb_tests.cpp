@@ -958,6 +958,10 @@ bool test_func_reset_storm(Env& env);
 bool test_abort_storm(Env& env);
 bool test_reset_corners(Env& env);
 bool test_reset_window(Env& env);
+bool test_reserve_live(Env& env);
+bool test_reserve_reissue(Env& env);
+bool test_bank_bound(Env& env);
+bool test_quota_below_read(Env& env);
 
 namespace {
 
@@ -1009,6 +1013,10 @@ const Entry TESTS[] = {
     {"abort_storm", test_abort_storm},
     {"reset_corners", test_reset_corners},
     {"reset_window", test_reset_window},
+    {"reserve_live", test_reserve_live},
+    {"reserve_reissue", test_reserve_reissue},
+    {"bank_bound", test_bank_bound},
+    {"quota_below_read", test_quota_below_read},
 };
 
 }  // namespace
