@@ -344,12 +344,16 @@ Normal operation
 
 The engine picks among streams whose next read can be issued in round-robin order. A read is
 issued only when everything it needs has been reserved: a request slot, a tag, one NP credit, and
-buffer blocks for every host beat it touches. A read is eligible only while its function is under
-its tag quota and block quota and its stream under its block limit, with room for all its blocks.
-A read that needs more blocks than its function's block quota or its stream's limit is eligible
-once the function or the stream holds no blocks, so such a function or stream has one read at a
-time and ``FN_BLKS_USED`` can then pass the quota by that read. Reissues are sent ahead of new
-reads. The engine issues up to one read a cycle across streams and at least one every two cycles
+buffer blocks for every host beat it touches. The engine places a read at a start beat below
+the beats of one block, so a read of b host beats takes ceil((s + b) / k) blocks of k beats from
+start beat s, and a read of MRRS bytes takes at most MRRS / 256 + 1 blocks. A read is eligible
+only while its function holds fewer tags than its tag quota, the blocks that its function holds
+and has reserved plus its own are at most the block quota, and the same holds for its stream and
+the stream's block limit. A read that needs more blocks than its function's block quota is
+eligible once the function holds and has reserved no blocks, and a read that needs more than its
+stream's limit once the stream holds and has reserved none. Such a function or stream then has
+one read at a time, and ``FN_BLKS_USED`` can pass the quota by that read. Reissues are sent ahead
+of new reads. The engine issues up to one read a cycle across streams and at least one every two cycles
 from a single stream.
 
 A stream is ready to release when the read at the head of its list is done and the stream has
