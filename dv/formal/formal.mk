@@ -37,12 +37,17 @@ $(eval $(call formal_job,space,k-induction,$(shell sed -n 's/^depth //p' $(FORMA
   p3_write_in_read p3_progress_falls))
 
 # The writer and banks follow one byte, with helper invariants that close the induction. The
-# proof counts only if the reach job shows that the byte can land at all under its assumptions.
+# proof counts only if the reach jobs show that the byte can land at all under its assumptions,
+# both from a bank's queue and through its bypass. It takes from the writer_free job that no
+# write is left for a freed block, so it counts only if that job passes.
 FORMAL_WRITER := p3_writer_byte_place p3_writer_byte_once p3_writer_byte_lands \
   writer_stage_kept writer_queue_kept writer_map_kept writer_blocks_owned writer_open_kept \
   writer_follow_kept writer_carry_kept
+FORMAL_WRITER_FREE := p3_writer_free_clean writer_report_kept writer_track_kept
 $(eval $(call formal_job,writer,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/writer.sby),$(FORMAL_WRITER)))
+$(eval $(call formal_job,writer_free,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/writer_free.sby),$(FORMAL_WRITER_FREE)))
 $(eval $(call formal_job,reach_write,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_write.sby),reach_write))
+$(eval $(call formal_job,reach_write_bypass,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_write_bypass.sby),reach_write_bypass))
 
 # The completion ready is proved on the whole top, whose induction needs only the units'
 # initialization flags
@@ -76,7 +81,7 @@ $(eval $(call formal_job,release_wait,bounded,$(shell sed -n 's/^depth //p' $(FO
 # and ownership count only if a read request is reached.
 FORMAL_TOP_DEPTH := $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/top.sby)
 FORMAL_INNER := p3_cpl_ready_held p3_bank_writer_rate p3_space_progress_held p4_pool_release_owned \
-  p5_release_zero_first \
+  p4_pool_release_read p3_writer_end_idle p3_writer_free_reported p5_release_zero_first \
   p2_tags_release_linked p2_tags_free_linked p2_tags_quar_linked p2_tags_quar_end_linked \
   p2_tags_quar_waiting p2_tags_issue_taken p2_tags_slot_free_done p2_tags_slot_free_owner \
   p2_tags_reset_drained p2_tags_reset_doom_soon p2_tags_reset_issue_doomed p2_reset_tags_doomed
@@ -109,6 +114,9 @@ formal:
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_request $(FORMAL_INNER) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_SPLIT) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_write $(FORMAL_WRITER) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_write_bypass $(FORMAL_WRITER) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_write $(FORMAL_WRITER_FREE) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) p3_writer_free_clean $(FORMAL_WRITER) || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
 
 # Checks outside CI, which take far longer than make formal is given. The splitter's full request

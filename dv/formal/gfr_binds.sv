@@ -32,16 +32,26 @@ bind gfr_bank gfr_bank_props #(
 );
 
 bind gfr_top gfr_top_props #(
-    .DATA_BYTES(DATA_BYTES)
+    .CFG(CFG)
 ) u_top_props (
-    .clk          (clk),
-    .rst_n        (rst_sync_n),
-    .init_done    (init_done),
-    .cpl_ready    (cpl_ready),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tlast (m_axis_tlast),
-    .m_axis_tkeep (m_axis_tkeep)
+    .clk            (clk),
+    .rst_n          (rst_sync_n),
+    .init_done      (init_done),
+    .cpl_ready      (cpl_ready),
+    .m_axis_tvalid  (m_axis_tvalid),
+    .m_axis_tready  (m_axis_tready),
+    .m_axis_tlast   (m_axis_tlast),
+    .m_axis_tkeep   (m_axis_tkeep),
+    .blk_take       (blk_take),
+    .blk_head       (blk_head),
+    .blk_take_func  (blk_take_func),
+    .issue_valid    (issue_valid[gfr_pkg::ISSUE_TO_EGRESS]),
+    .issue          (issue[gfr_pkg::ISSUE_TO_EGRESS]),
+    .eg_done_valid  (eg_done_valid),
+    .eg_done        (eg_done),
+    .func_free_valid(func_free_valid),
+    .func_free_func (func_free_func),
+    .pool_release   (u_buf_alloc.release_mask)
 );
 
 bind gfr_release_seq gfr_release_props #(
@@ -217,8 +227,17 @@ bind gfr_egress gfr_egress_props #(
 );
 `endif
 
-// The writer's byte properties read the banks' memory ports, and are proved on their own harness
-`ifndef FORMAL
+// The writer's byte properties read the banks' memory ports, and are proved on their own harness.
+// The top-level proof binds them only for the writer's free rules.
+`ifdef FORMAL
+`ifdef GFR_WRITER_TOP
+`define GFR_BIND_WRITER
+`endif
+`else
+`define GFR_BIND_WRITER
+`endif
+
+`ifdef GFR_BIND_WRITER
 bind gfr_top gfr_writer_props #(
     .CFG(CFG)
 ) u_writer_props (

@@ -1,7 +1,11 @@
 // Top-level ingress and output properties
 
-module gfr_top_props #(
-    parameter int unsigned DATA_BYTES = 32
+module gfr_top_props
+  import gfr_pkg::*;
+#(
+    parameter  gfr_cfg_t    CFG        = GFR_CFG_FORMAL,
+    localparam int unsigned DATA_BYTES = CFG.data_bytes,
+    localparam int unsigned BLOCKS     = cfg_blocks(CFG)
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,8 +16,26 @@ module gfr_top_props #(
     input logic                  m_axis_tvalid,
     input logic                  m_axis_tready,
     input logic                  m_axis_tlast,
-    input logic [DATA_BYTES-1:0] m_axis_tkeep
+    input logic [DATA_BYTES-1:0] m_axis_tkeep,
+
+    // Block takes, reads issued, their ends, function frees and the block pool's releases
+    input logic                   blk_take,
+    input logic [MAX_BLOCK_W-1:0] blk_head,
+    input logic [ MAX_FUNC_W-1:0] blk_take_func,
+    input logic                   issue_valid,
+    input gfr_issue_t             issue,
+    input logic                   eg_done_valid,
+    input gfr_eg_done_t           eg_done,
+    input logic                   func_free_valid,
+    input logic [ MAX_FUNC_W-1:0] func_free_func,
+    input logic [     BLOCKS-1:0] pool_release
 );
+
+  localparam int unsigned SLOTS = CFG.tags;
+  localparam int unsigned SLOT_W = clog2_min1(SLOTS);
+  localparam int unsigned FUNC_W = clog2_min1(CFG.funcs);
+  localparam int unsigned BLOCK_W = clog2_min1(BLOCKS);
+  localparam int unsigned READ_BLOCKS = cfg_read_blocks(CFG);
 
   // Remember that initialization ended
   logic init_seen;
@@ -37,12 +59,96 @@ module gfr_top_props #(
       (m_axis_tlast ? ((m_axis_tkeep & (m_axis_tkeep + DATA_BYTES'(1))) == '0) :
                       (m_axis_tkeep == '1));
 
+  // Shadow of the blocks: the function that took each one, and the read that holds it from its
+  // issue, with that read's function
+  logic [SLOTS-1:0]              live;
+  logic [SLOTS-1:0][FUNC_W-1:0]  slot_func;
+  logic [BLOCKS-1:0]             held;
+  logic [BLOCKS-1:0][SLOT_W-1:0] holder;
+  logic [BLOCKS-1:0][FUNC_W-1:0] taken_func;
+  logic                          new_read;
+  logic [SLOT_W-1:0]             new_slot;
+  logic [SLOT_W-1:0]             done_slot;
+
+  assign new_read  = issue_valid && !issue.reissue && !issue.flush;
+  assign new_slot  = issue.slot[SLOT_W-1:0];
+  assign done_slot = eg_done.slot[SLOT_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live <= '0;
+      held <= '0;
+    end else begin
+      for (int unsigned t = 0; t < SLOTS; t++) begin
+        if ((eg_done_valid && (done_slot == SLOT_W'(t)))
+            || (func_free_valid && (slot_func[t] == func_free_func[FUNC_W-1:0]))) begin
+          live[t] <= 1'b0;
+        end
+      end
+      for (int unsigned b = 0; b < BLOCKS; b++) begin
+        if (pool_release[b]) begin
+          held[b] <= 1'b0;
+        end
+      end
+      if (new_read) begin
+        live[new_slot] <= 1'b1;
+        for (int unsigned i = 0; i < READ_BLOCKS; i++) begin
+          if (READ_BLOCKS_W'(i) < issue.nblocks) begin
+            held[issue.row[i][BLOCK_W-1:0]] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (blk_take) begin
+      taken_func[blk_head[BLOCK_W-1:0]] <= blk_take_func[FUNC_W-1:0];
+    end
+    if (new_read) begin
+      slot_func[new_slot] <= issue.func[FUNC_W-1:0];
+      for (int unsigned i = 0; i < READ_BLOCKS; i++) begin
+        if (READ_BLOCKS_W'(i) < issue.nblocks) begin
+          holder[issue.row[i][BLOCK_W-1:0]] <= new_slot;
+        end
+      end
+    end
+  end
+
+  // A block may be released one cycle after the end of the live read that holds it, or after the
+  // free of its function: the function of its read, or for a block not yet in a read, the
+  // function that took it. The pool registers both frees, so each is compared a cycle later.
+  logic [BLOCKS-1:0] release_due;
+  logic [BLOCKS-1:0] release_allowed;
+  logic              release_read;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BLOCKS; b++) begin
+      logic read_held;
+      read_held = held[b] && live[holder[b]];
+      release_due[b] = (eg_done_valid && read_held && (holder[b] == done_slot))
+          || (func_free_valid && (read_held ? (slot_func[holder[b]] == func_free_func[FUNC_W-1:0])
+                                            : (taken_func[b] == func_free_func[FUNC_W-1:0])));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_allowed <= '0;
+    end else begin
+      release_allowed <= release_due;
+    end
+  end
+
+  assign release_read = (pool_release & ~release_allowed) == '0;
+
 `ifdef FORMAL
   // Proof form
   always_comb begin
     if (rst_n) begin
       p3_cpl_ready_held : assert (ready_held);
       p1_beat_framed : assert (beat_framed);
+      p4_pool_release_read : assert (release_read);
     end
   end
 `else
@@ -54,6 +160,11 @@ module gfr_top_props #(
   p1_beat_framed :
   assert property (@(posedge clk) disable iff (!rst_n) beat_framed)
   else $error("output beat with TKEEP other than full, or on a last beat from lane 0 up");
+
+  p4_pool_release_read :
+  assert property (@(posedge clk) disable iff (!rst_n) release_read)
+  else $error("block freed neither at the end of its read nor at its function's free, mask %h",
+              pool_release & ~release_allowed);
 `endif
 
 endmodule

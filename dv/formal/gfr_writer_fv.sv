@@ -46,6 +46,10 @@ module gfr_writer_fv
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned BEAT_ADDR_W = BLOCK_W + BLOCK_BEAT_W;
   localparam int unsigned QUEUE_DEPTH = 3;
+  localparam int unsigned REPORT_DEPTH = 64;
+  localparam int unsigned REPORT_IDX_W = $clog2(REPORT_DEPTH);
+  localparam int unsigned TRACK_DEPTH = 4;
+  localparam int unsigned TRACK_IDX_W = $clog2(TRACK_DEPTH);
   localparam int unsigned WIDE_W = READ_LEN_W + 2;
 
   typedef logic [WIDE_W-1:0] wide_t;
@@ -141,60 +145,14 @@ module gfr_writer_fv
     return addr[BEAT_ADDR_W-1:BLOCK_BEAT_W];
   endfunction
 
-  // The followed read starts with no write to its blocks left over from their last owner, as the
-  // blocks are freed only after the read that held them is done
-  logic [BLOCK_W-1:0] pick_block[READ_BLOCKS];
-  logic               pick_clean;
-
+  // The writer's report queue never overflows, which its own assertion checks in simulation
+`ifndef GFR_WRITER_INVARIANTS
   always_comb begin
-    pick_clean = 1'b1;
-    for (int unsigned i = 0; i < READ_BLOCKS; i++) begin
-      pick_block[i] = issue.row[i][BLOCK_W-1:0];
-      if (READ_BLOCKS_W'(i) < issue.nblocks) begin
-        if (u_buf_writer.cur_write && (block_of(u_buf_writer.cur_addr) == pick_block[i])) begin
-          pick_clean = 1'b0;
-        end
-        if (u_buf_writer.spill_write && (block_of(u_buf_writer.spill_addr) == pick_block[i])) begin
-          pick_clean = 1'b0;
-        end
-        for (int unsigned k = 0; k < 2; k++) begin
-          if (bwr_valid[k] && (block_of(bwr[k].addr[BEAT_ADDR_W-1:0]) == pick_block[i])) begin
-            pick_clean = 1'b0;
-          end
-        end
-      end
+    if (rst_n) begin
+      writer_report_room : assume (u_buf_writer.report_count_next <= 7'(REPORT_DEPTH));
     end
   end
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_queue_clean
-    logic clean;
-
-    always_comb begin
-      clean = 1'b1;
-      for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-        for (int unsigned i = 0; i < READ_BLOCKS; i++) begin
-          if ((e < 32'(u_buffer.g_bank[b].u_bank.queue_count))
-              && (READ_BLOCKS_W'(i) < issue.nblocks)
-              && (block_of({u_buffer.g_bank[b].u_bank.queue_ctl[e].row, BANK_W'(b)})
-                  == pick_block[i])) begin
-            clean = 1'b0;
-          end
-        end
-      end
-    end
-
-    always_comb begin
-      if (rst_n && u_writer_props.pick_now) begin
-        writer_pick_queue_clean : assume (clean);
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_n && u_writer_props.pick_now) begin
-      writer_pick_clean : assume (pick_clean);
-    end
-  end
+`endif
 
   // Helper invariants, each proved with the properties
   logic map_kept;
@@ -431,7 +389,164 @@ module gfr_writer_fv
     end
   end
 
-`ifdef GFR_WRITER_INVARIANTS
+  // Report entries by their place in the writer's report queue, oldest first
+  function automatic logic [REPORT_IDX_W:0] report_age(input logic [REPORT_IDX_W-1:0] id);
+    return (REPORT_IDX_W + 1)'(REPORT_IDX_W'(id - u_buf_writer.report_head));
+  endfunction
+
+  function automatic logic report_waits(input logic [REPORT_IDX_W-1:0] id);
+    return report_age(id) < u_buf_writer.report_count;
+  endfunction
+
+  // A block of slot t's read, as the shadow holds it
+  function automatic logic slot_holds(input logic [SLOT_W-1:0] t, input logic [BLOCK_W-1:0] block);
+    slot_holds = 1'b0;
+    for (int unsigned j = 0; j < READ_BLOCKS; j++) begin
+      if ((READ_BLOCKS_W'(j) < u_writer_props.counts[t]) && (u_writer_props.rows[t][j] == block)) begin
+        slot_holds = u_writer_props.live[t];
+      end
+    end
+  endfunction
+
+  // A completion entry of a live read, still waiting in the report queue, whose read holds the
+  // block
+  function automatic logic entry_covers(input logic [REPORT_IDX_W-1:0] id,
+                                        input logic [BLOCK_W-1:0] block);
+    logic [SLOT_W-1:0] t;
+    t = u_buf_writer.report_entry[id].slot[SLOT_W-1:0];
+    return report_waits(id) && (u_buf_writer.report_entry[id].kind == RPT_BYTES)
+        && slot_holds(t, block);
+  endfunction
+
+  // The rotate stage writes only blocks of its item's read, and a beat after the first belongs to
+  // the open report entry, which is not closed while beats of its completion are still to come
+  logic report_kept;
+  logic s1_data;
+  logic [SLOT_W-1:0] s1_slot;
+  logic open_entry;
+
+  assign s1_data = u_buf_writer.s1_data;
+  assign s1_slot = u_buf_writer.s1_item.slot[SLOT_W-1:0];
+  assign open_entry = report_waits(u_buf_writer.open_id)
+      && !u_buf_writer.report_closed[u_buf_writer.open_id]
+      && (u_buf_writer.report_entry[u_buf_writer.open_id].kind == RPT_BYTES);
+
+  always_comb begin
+    report_kept = 1'b1;
+    if (s1_data) begin
+      if (!u_writer_props.live[s1_slot]) begin
+        report_kept = 1'b0;
+      end
+      if (u_buf_writer.cur_write && !slot_holds(s1_slot, block_of(u_buf_writer.cur_addr))) begin
+        report_kept = 1'b0;
+      end
+      if (u_buf_writer.spill_write && !slot_holds(s1_slot, block_of(u_buf_writer.spill_addr))) begin
+        report_kept = 1'b0;
+      end
+      if (!u_buf_writer.s1_item.first && !(open_entry
+          && (u_buf_writer.report_entry[u_buf_writer.open_id].slot[SLOT_W-1:0] == s1_slot))) begin
+        report_kept = 1'b0;
+      end
+    end
+    if (u_writer_props.in_open
+        && !(s1_data && u_buf_writer.s1_item.first && (s1_slot == u_writer_props.in_slot))
+        && !(open_entry && (u_buf_writer.report_entry[u_buf_writer.open_id].slot[SLOT_W-1:0]
+                            == u_writer_props.in_slot))) begin
+      report_kept = 1'b0;
+    end
+    if (u_writer_props.in_open && s1_data && ((s1_slot != u_writer_props.in_slot)
+        || u_buf_writer.s1_item.last || (u_buf_writer.s1_item.host_off != u_writer_props.in_off)
+        || (u_buf_writer.s1_item.bytes != u_writer_props.in_bytes)
+        || (u_buf_writer.s1_item.first != (u_writer_props.in_idx == (HOST_BEAT_W + 1)'(1))))) begin
+      report_kept = 1'b0;
+    end
+    if ((u_buf_writer.report_count > (REPORT_IDX_W + 1)'(REPORT_DEPTH))
+        || (u_buf_writer.report_tail
+            != u_buf_writer.report_head + REPORT_IDX_W'(u_buf_writer.report_count))) begin
+      report_kept = 1'b0;
+    end
+  end
+
+  // Each bank's write tracking lists, in order, the write whose done is due, the bank's queue and
+  // the write on its way from the writer, each with the report entry of its completion. Entries
+  // are waiting completions, in queue order and no younger than the open entry.
+  logic [BANKS-1:0] track_kept;
+
+  logic bwr_apart;
+
+  assign bwr_apart = !(bwr_valid[0] && bwr_valid[1]
+      && (bwr[0].addr[BANK_W-1:0] == bwr[1].addr[BANK_W-1:0]));
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_track_kept
+    logic                   push;
+    logic [BEAT_ADDR_W-1:0] push_addr;
+    logic [TRACK_IDX_W-1:0] base;
+    logic [  TRACK_IDX_W:0] expect_count;
+
+    assign push = (bwr_valid[0] && (bwr[0].addr[BANK_W-1:0] == BANK_W'(b)))
+        || (bwr_valid[1] && (bwr[1].addr[BANK_W-1:0] == BANK_W'(b)));
+    assign push_addr = (bwr_valid[0] && (bwr[0].addr[BANK_W-1:0] == BANK_W'(b))) ?
+        bwr[0].addr[BEAT_ADDR_W-1:0] : bwr[1].addr[BEAT_ADDR_W-1:0];
+    assign base = u_buf_writer.g_track[b].read_ptr
+        + TRACK_IDX_W'(u_buffer.g_bank[b].u_bank.done_q);
+    assign expect_count = (TRACK_IDX_W + 1)'(push)
+        + (TRACK_IDX_W + 1)'(u_buffer.g_bank[b].u_bank.queue_count)
+        + (TRACK_IDX_W + 1)'(u_buffer.g_bank[b].u_bank.done_q);
+
+    always_comb begin
+      logic [REPORT_IDX_W-1:0] id;
+      logic [REPORT_IDX_W-1:0] next_id;
+      logic [BEAT_ADDR_W-1:0]  queued_addr;
+      track_kept[b] = bwr_apart && (u_buf_writer.g_track[b].count == expect_count)
+          && (u_buffer.g_bank[b].u_bank.queue_count <= 2'd2)
+          && (u_buffer.g_bank[b].u_bank.busy_q
+              == (u_buffer.g_bank[b].u_bank.must_write || u_buffer.g_bank[b].u_bank.urgent))
+          && (u_buf_writer.g_track[b].write_ptr
+              == u_buf_writer.g_track[b].read_ptr + TRACK_IDX_W'(u_buf_writer.g_track[b].count));
+      for (int unsigned p = 0; p < TRACK_DEPTH; p++) begin
+        id = u_buf_writer.g_track[b].ids[u_buf_writer.g_track[b].read_ptr + TRACK_IDX_W'(p)];
+        next_id = u_buf_writer.g_track[b].ids[u_buf_writer.g_track[b].read_ptr
+            + TRACK_IDX_W'(p + 1)];
+        if (p < 32'(u_buf_writer.g_track[b].count)) begin
+          if (!report_waits(id) || (u_buf_writer.report_entry[id].kind != RPT_BYTES)
+              || (report_age(id) > report_age(u_buf_writer.open_id))
+              || !report_waits(u_buf_writer.open_id)) begin
+            track_kept[b] = 1'b0;
+          end
+          if (((p + 1) < 32'(u_buf_writer.g_track[b].count))
+              && (report_age(id) > report_age(next_id))) begin
+            track_kept[b] = 1'b0;
+          end
+        end
+      end
+      for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
+        id = u_buf_writer.g_track[b].ids[base + TRACK_IDX_W'(e)];
+        queued_addr = {u_buffer.g_bank[b].u_bank.queue_ctl[e].row, BANK_W'(b)};
+        if ((e < 32'(u_buffer.g_bank[b].u_bank.queue_count))
+            && !entry_covers(id, block_of(queued_addr))) begin
+          track_kept[b] = 1'b0;
+        end
+      end
+      id = u_buf_writer.g_track[b].ids[base
+          + TRACK_IDX_W'(u_buffer.g_bank[b].u_bank.queue_count)];
+      if (push && !entry_covers(id, block_of(push_addr))) begin
+        track_kept[b] = 1'b0;
+      end
+    end
+  end
+
+`ifdef GFR_WRITER_FREE
+  // The free rule's proof needs the map and the open item, but nothing of the followed byte
+  always_comb begin
+    if (rst_n) begin
+      writer_report_kept : assert (report_kept);
+      writer_track_kept : assert (track_kept == '1);
+      writer_map_kept : assert (map_kept);
+      writer_blocks_owned : assert (blocks_owned);
+      writer_open_kept : assert (open_kept);
+    end
+  end
+`elsif GFR_WRITER_INVARIANTS
   always_comb begin
     if (rst_n) begin
       writer_stage_kept : assert (stage_kept);

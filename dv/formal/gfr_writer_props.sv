@@ -216,6 +216,27 @@ module gfr_writer_props
   // A read's blocks are freed only once its items have passed
   assign end_ok = !(in_open && end_hit[in_slot]) && !(in_data && end_hit[cw_slot]);
 
+  // A read's blocks are freed only once the writer has reported every completion of the read,
+  // so none is left in its rotate stage or its report queue. Both are read inside the writer,
+  // whose report queue holds REPORT_DEPTH entries.
+  localparam int unsigned REPORT_DEPTH = 64;
+  localparam int unsigned REPORT_IDX_W = $clog2(REPORT_DEPTH);
+
+  logic free_ok;
+
+  always_comb begin
+    free_ok = !(u_buf_writer.s1_valid && (u_buf_writer.s1_item.kind == CW_DATA)
+        && end_hit[u_buf_writer.s1_item.slot[SLOT_W-1:0]]);
+    for (int unsigned e = 0; e < REPORT_DEPTH; e++) begin
+      if (((REPORT_IDX_W + 1)'(REPORT_IDX_W'(REPORT_IDX_W'(e) - u_buf_writer.report_head))
+           < u_buf_writer.report_count)
+          && (u_buf_writer.report_entry[e].kind == RPT_BYTES)
+          && end_hit[u_buf_writer.report_entry[e].slot[SLOT_W-1:0]]) begin
+        free_ok = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_open   <= 1'b0;
@@ -455,7 +476,70 @@ module gfr_writer_props
   assign lands_ok = !pending || (ram_hit ? (!has_value || (ram_byte == value))
       : (!sent || (sent_age < AGE_W'(LAND_LIMIT))));
 
+  // No write waits in the writer or a bank for a block that no live read holds
+  localparam int unsigned BANK_DEPTH = 3;
+
+  logic [BLOCKS-1:0] held;
+  logic [ BANKS-1:0] bank_clean;
+  logic              clean_ok;
+
+  always_comb begin
 `ifdef FORMAL
+    held = '0;
+    for (int unsigned b = 0; b < BLOCKS; b++) begin
+      for (int unsigned t = 0; t < SLOTS; t++) begin
+        for (int unsigned j = 0; j < READ_BLOCKS; j++) begin
+          if (live[t] && (READ_BLOCKS_W'(j) < counts[t]) && (rows[t][j] == BLOCK_W'(b))) begin
+            held[b] = 1'b1;
+          end
+        end
+      end
+    end
+`else
+    held = owned;
+`endif
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_clean
+    always_comb begin
+      bank_clean[b] = 1'b1;
+      for (int unsigned e = 0; e < BANK_DEPTH; e++) begin
+        logic [BEAT_ADDR_W-1:0] queued_addr;
+        queued_addr = {u_buffer.g_bank[b].u_bank.queue_ctl[e].row, BANK_W'(b)};
+        if ((e < 32'(u_buffer.g_bank[b].u_bank.queue_count))
+            && !held[queued_addr[BEAT_ADDR_W-1:BLOCK_BEAT_W]]) begin
+          bank_clean[b] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    clean_ok = (bank_clean == '1);
+    if (u_buf_writer.cur_write && !held[u_buf_writer.cur_addr[BEAT_ADDR_W-1:BLOCK_BEAT_W]]) begin
+      clean_ok = 1'b0;
+    end
+    if (u_buf_writer.spill_write
+        && !held[u_buf_writer.spill_addr[BEAT_ADDR_W-1:BLOCK_BEAT_W]]) begin
+      clean_ok = 1'b0;
+    end
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (bwr_valid[k] && !held[bwr[k].addr[BEAT_ADDR_W-1:BLOCK_BEAT_W]]) begin
+        clean_ok = 1'b0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+`ifdef GFR_WRITER_TOP
+  // Top-level form, the free rules checked against the real checker, scoreboard and egress
+  always_comb begin
+    if (rst_n) begin
+      p3_writer_end_idle : assert (end_ok);
+      p3_writer_free_reported : assert (free_ok);
+    end
+  end
+`else
   // Proof form, the checker's, splitter's and pools' guarantees are assumptions
   always_comb begin
     if (rst_n) begin
@@ -468,35 +552,66 @@ module gfr_writer_props
     end
   end
 
-`ifdef GFR_WRITER_REACH
-  // Reach check, the followed byte lands in its bank
+`ifndef GFR_WRITER_INVARIANTS
+  // The byte proof takes the free rule's outcome as given, so only the other jobs need the rule
   always_comb begin
     if (rst_n) begin
+      writer_free_reported : assume (free_ok);
+    end
+  end
+`endif
+
+`ifdef GFR_WRITER_REACH
+  // Reach checks, the followed byte lands in its bank from the queue, or in the cycle of its
+  // send through the bypass
+  always_comb begin
+    if (rst_n) begin
+`ifdef GFR_WRITER_BYPASS
+      reach_write_bypass : assert (!(due_now && !sent && ram_hit && has_value));
+`else
       reach_write : assert (!(track && sent && !landed && ram_hit && has_value));
+`endif
+    end
+  end
+`elsif GFR_WRITER_FREE
+  always_comb begin
+    if (rst_n) begin
+      p3_writer_free_clean : assert (clean_ok);
     end
   end
 `else
+  // The byte properties take the free rule's outcome from the writer_free job, which proves it
   always_comb begin
     if (rst_n) begin
+      writer_free_clean : assume (clean_ok);
       p3_writer_byte_place : assert (place_ok);
       p3_writer_byte_once : assert (once_ok);
       p3_writer_byte_lands : assert (lands_ok);
     end
   end
 `endif
+`endif
 `else
-  // Count the followed bytes that reached their bank, to show that the checks ran
+  // Count the followed bytes that reached their bank, and those written in the cycle of their
+  // send, to show that the checks ran on both paths
   int unsigned landed_count;
+  int unsigned bypass_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       landed_count <= 0;
+      bypass_count <= 0;
     end else if (pending && ram_hit) begin
       landed_count <= landed_count + 1;
+      if (!sent) begin
+        bypass_count <= bypass_count + 1;
+      end
     end
   end
 
-  final $display("writer byte checks: %0d followed bytes written to their bank", landed_count);
+  final
+    $display("writer byte checks: %0d followed bytes written to their bank, %0d through the bypass",
+             landed_count, bypass_count);
 
   // Simulation form, with the guarantees checked against the real neighbours
   p3_writer_in_frame :
@@ -522,6 +637,14 @@ module gfr_writer_props
   p3_writer_end_idle :
   assert property (@(posedge clk) disable iff (!rst_n) end_ok)
   else $error("blocks freed while an item of their read is open");
+
+  p3_writer_free_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) free_ok)
+  else $error("blocks freed while a completion of their read is not yet reported");
+
+  p3_writer_free_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) clean_ok)
+  else $error("write waiting for a block that no live read holds");
 
   p3_writer_byte_place :
   assert property (@(posedge clk) disable iff (!rst_n) place_ok)
