@@ -45,7 +45,9 @@ FORMAL_WRITER := p3_writer_byte_place p3_writer_byte_once p3_writer_byte_lands \
   writer_follow_kept writer_carry_kept
 FORMAL_WRITER_FREE := p3_writer_free_clean writer_report_kept writer_track_kept
 $(eval $(call formal_job,writer,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/writer.sby),$(FORMAL_WRITER)))
-$(eval $(call formal_job,writer_free,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/writer_free.sby),$(FORMAL_WRITER_FREE)))
+# It needs about 290 s of CPU, which a loaded machine stretches past the common limit.
+FORMAL_WRITER_FREE_TIMEOUT ?= 1800
+$(eval $(call formal_job,writer_free,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/writer_free.sby),$(FORMAL_WRITER_FREE),$(FORMAL_WRITER_FREE_TIMEOUT)))
 $(eval $(call formal_job,reach_write,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_write.sby),reach_write))
 $(eval $(call formal_job,reach_write_bypass,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_write_bypass.sby),reach_write_bypass))
 

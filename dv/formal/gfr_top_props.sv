@@ -60,9 +60,12 @@ module gfr_top_props
                       (m_axis_tkeep == '1));
 
   // Shadow of the blocks: the function that took each one, and the read that holds it from its
-  // issue, with that read's function
+  // issue, with that read's function. A read broadcast as a flush holds its blocks as well, but
+  // one killed by its function's reset before it collected them names blocks in its row that it
+  // never took, so a read takes only blocks that are taken and held by no other read.
   logic [SLOTS-1:0]              live;
   logic [SLOTS-1:0][FUNC_W-1:0]  slot_func;
+  logic [BLOCKS-1:0]             taken;
   logic [BLOCKS-1:0]             held;
   logic [BLOCKS-1:0][SLOT_W-1:0] holder;
   logic [BLOCKS-1:0][FUNC_W-1:0] taken_func;
@@ -70,15 +73,28 @@ module gfr_top_props
   logic [SLOT_W-1:0]             new_slot;
   logic [SLOT_W-1:0]             done_slot;
 
-  assign new_read  = issue_valid && !issue.reissue && !issue.flush;
+  assign new_read  = issue_valid && !issue.reissue;
   assign new_slot  = issue.slot[SLOT_W-1:0];
   assign done_slot = eg_done.slot[SLOT_W-1:0];
 
+  logic [READ_BLOCKS-1:0] row_free;
+
+  always_comb begin
+    for (int unsigned i = 0; i < READ_BLOCKS; i++) begin
+      row_free[i] = (READ_BLOCKS_W'(i) < issue.nblocks) && taken[issue.row[i][BLOCK_W-1:0]]
+          && !held[issue.row[i][BLOCK_W-1:0]];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live <= '0;
-      held <= '0;
+      live  <= '0;
+      taken <= '0;
+      held  <= '0;
     end else begin
+      if (blk_take) begin
+        taken[blk_head[BLOCK_W-1:0]] <= 1'b1;
+      end
       for (int unsigned t = 0; t < SLOTS; t++) begin
         if ((eg_done_valid && (done_slot == SLOT_W'(t)))
             || (func_free_valid && (slot_func[t] == func_free_func[FUNC_W-1:0]))) begin
@@ -87,13 +103,14 @@ module gfr_top_props
       end
       for (int unsigned b = 0; b < BLOCKS; b++) begin
         if (pool_release[b]) begin
-          held[b] <= 1'b0;
+          taken[b] <= 1'b0;
+          held[b]  <= 1'b0;
         end
       end
       if (new_read) begin
         live[new_slot] <= 1'b1;
         for (int unsigned i = 0; i < READ_BLOCKS; i++) begin
-          if (READ_BLOCKS_W'(i) < issue.nblocks) begin
+          if (row_free[i]) begin
             held[issue.row[i][BLOCK_W-1:0]] <= 1'b1;
           end
         end
@@ -108,7 +125,7 @@ module gfr_top_props
     if (new_read) begin
       slot_func[new_slot] <= issue.func[FUNC_W-1:0];
       for (int unsigned i = 0; i < READ_BLOCKS; i++) begin
-        if (READ_BLOCKS_W'(i) < issue.nblocks) begin
+        if (row_free[i]) begin
           holder[issue.row[i][BLOCK_W-1:0]] <= new_slot;
         end
       end
@@ -142,6 +159,31 @@ module gfr_top_props
 
   assign release_read = (pool_release & ~release_allowed) == '0;
 
+`ifndef FORMAL
+  // Describe the first block released out of turn, with the frees of the cycle before
+  logic                 done_q_valid;
+  logic [SLOT_W-1:0]    done_q_slot;
+  logic                 func_q_valid;
+  logic [FUNC_W-1:0]    func_q_func;
+  logic [BLOCK_W-1:0]   stray_block;
+
+  always_ff @(posedge clk) begin
+    done_q_valid <= eg_done_valid;
+    done_q_slot  <= done_slot;
+    func_q_valid <= func_free_valid;
+    func_q_func  <= func_free_func[FUNC_W-1:0];
+  end
+
+  always_comb begin
+    stray_block = '0;
+    for (int b = BLOCKS - 1; b >= 0; b--) begin
+      if (pool_release[b] && !release_allowed[b]) begin
+        stray_block = BLOCK_W'(b);
+      end
+    end
+  end
+`endif
+
 `ifdef FORMAL
   // Proof form
   always_comb begin
@@ -163,8 +205,14 @@ module gfr_top_props
 
   p4_pool_release_read :
   assert property (@(posedge clk) disable iff (!rst_n) release_read)
-  else $error("block freed neither at the end of its read nor at its function's free, mask %h",
-              pool_release & ~release_allowed);
+  else
+    $error(
+        "block %0d freed neither at the end of its read nor at its function's free (%s %0d, %s %0d; read on slot %0d of function %0d, %s; taken by function %0d)",
+        stray_block, done_q_valid ? "end of slot" : "no end, slot", done_q_slot,
+        func_q_valid ? "free of function" : "no free, function", func_q_func,
+        holder[stray_block], slot_func[holder[stray_block]],
+        !held[stray_block] ? "not held" : (live[holder[stray_block]] ? "live" : "ended"),
+        taken_func[stray_block]);
 `endif
 
 endmodule
