@@ -59,7 +59,7 @@ fails the test.
      - ``p3_write_in_read``, ``p3_progress_falls``, and the rule ``p3_space_progress_held``
    * - ``gfr_top_props``
      - ``gfr_top``
-     - ``p3_cpl_ready_held``, ``p1_beat_framed``
+     - ``p3_cpl_ready_held``, ``p1_beat_framed``, ``p4_pool_release_read``
    * - ``gfr_egress_props``
      - ``gfr_egress``, in simulation and in the ``egress`` job only
      - ``p1_eg_beat_granted``, ``p1_eg_grant_framed``
@@ -69,11 +69,13 @@ fails the test.
        ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p3_reserve_beats``, ``p3_reserve_covers``,
        ``p3_reserve_kept``, ``p3_reissue_same``
    * - ``gfr_writer_props``
-     - ``gfr_top`` (the writer's ports and the banks' memory ports), and in the proof the harness
-       ``gfr_writer_fv``
-     - ``p3_writer_byte_place``, ``p3_writer_byte_once``, ``p3_writer_byte_lands``, and the rules
-       of its inputs ``p3_writer_in_frame``, ``p3_writer_in_live``, ``p3_writer_in_fits``,
-       ``p3_writer_in_lane_once``, ``p3_writer_issue_owned``, ``p3_writer_end_idle``
+     - ``gfr_top`` (the writer's ports, its rotate stage and report queue, and the banks' queues
+       and memory ports), in the proof the harness ``gfr_writer_fv``, and in the ``top`` job for
+       its free rules only
+     - ``p3_writer_byte_place``, ``p3_writer_byte_once``, ``p3_writer_byte_lands``,
+       ``p3_writer_free_clean``, and the rules of its inputs ``p3_writer_in_frame``,
+       ``p3_writer_in_live``, ``p3_writer_in_fits``, ``p3_writer_in_lane_once``,
+       ``p3_writer_issue_owned``, ``p3_writer_end_idle``, ``p3_writer_free_reported``
    * - ``gfr_top_fv`` (proof harness only)
      - none
      - ``p1_byte_once``, ``p3_cpl_ready_kept`` and its helper ``ready_units_done``, and the
@@ -137,7 +139,8 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - ABC ``bmc3``
      - bounded, depth 20
    * - ``top``
-     - ``gfr_top_fv``, the whole ``gfr_top``, without ``p1_byte_once``
+     - ``gfr_top_fv``, the whole ``gfr_top``, without ``p1_byte_once``, with the writer's free
+       rules
      - ABC ``bmc3``
      - bounded, depth 40
    * - ``init``
@@ -199,11 +202,22 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - bounded, depth 53
    * - ``writer``
      - ``gfr_writer_fv``, one ``gfr_buf_writer`` and one ``gfr_buffer`` of the formal build, with
-       its helper invariants
+       its helper invariants, taking ``p3_writer_free_clean`` from ``writer_free``
      - smtbmc with Bitwuzla
      - k-induction, depth 4
+   * - ``writer_free``
+     - ``gfr_writer_fv`` with ``p3_writer_free_clean`` and the helper invariants of the writer's
+       report queue and write tracking
+     - smtbmc with Bitwuzla
+     - k-induction, depth 1
    * - ``reach_write``
-     - ``gfr_writer_fv`` with an assertion that the followed byte never reaches its bank
+     - ``gfr_writer_fv`` with an assertion that the followed byte never lands from its bank's
+       queue
+     - ABC ``bmc3``
+     - bounded, depth 8
+   * - ``reach_write_bypass``
+     - ``gfr_writer_fv`` with an assertion that the followed byte never lands in the cycle of its
+       send
      - ABC ``bmc3``
      - bounded, depth 8
 
@@ -381,8 +395,9 @@ is split into five links, each checked on the unit that owns it.
        lost
      - Writer and banks
      - ``p3_writer_byte_place``, ``p3_writer_byte_once``, ``p3_writer_byte_lands``,
-       ``p3_bank_no_overflow``, ``p3_bank_bound``
-     - Proved, under assumptions of which one is checked only in simulation (see `Assumptions`_)
+       ``p3_writer_free_clean``, ``p3_bank_no_overflow``, ``p3_bank_bound``
+     - Proved, under assumptions that simulation checks, and the free rule also in the ``top`` job
+       to depth 40 (see `Assumptions`_)
    * - The reads of a stream are granted in issue order, and each beat once
      - Release sequencer
      - ``p1_read_order``, ``p1_read_beats_once``, ``p1_grant_queue_order``
@@ -542,7 +557,10 @@ blocks, until they are freed or a reissue resets the read, three properties are 
 A bank writes a lone push in the cycle of its send when its queue is empty and no read is
 requested, and queues every other push. The properties therefore take a memory write in the cycle
 of the send as the followed write's landing, and otherwise expect the write to wait in the queue.
-The bank's done follows a cycle after its write and is not checked here.
+Both paths are reached within 8 steps: ``reach_write_bypass`` finds the followed byte written in the
+cycle of its send, and ``reach_write`` finds it written later from the queue, so neither branch of
+``p3_writer_byte_lands`` holds vacuously. The bank's done follows a cycle after its write and is not
+checked here.
 
 The harness reads the banks at their memory wrappers, so a bank that loses, delays or changes the
 write fails the same properties. The bank properties are bound into both banks of the harness, and
@@ -567,6 +585,31 @@ k-induction adds seven helper invariants, each proved with the properties:
   the age of the send and with the byte, every queued entry i has an age of at most 8 - i, and the
   bank's busy register is set exactly when its queue has reached the mark or holds an urgent entry
   (``writer_queue_kept``).
+
+A followed read must find no write of an earlier owner of its blocks still on its way. The harness
+frees a read's blocks only when no item of the read is open or arriving and the writer has reported
+every completion of the read, so none waits in the writer's rotate stage or its report queue. The
+``writer_free`` job proves from this rule that no write waits in the rotate stage, the writer's
+output register or a bank queue for a block that no live read holds (``p3_writer_free_clean``).
+The ``writer`` job takes that fact as given instead of the rule, and the fact covers the blocks of
+every read it may follow. The writer sends a completion's report only when none of its writes is
+tracked in any bank, and the induction of ``writer_free`` ties that tracking to the writes
+themselves with two helper invariants, proved with ``writer_map_kept``, ``writer_blocks_owned``
+and ``writer_open_kept``:
+
+* The rotate stage writes only blocks of its item's read, which is live. Its beats after the first
+  belong to the open report entry, which is not closed while beats of its completion are still to
+  come, and the report queue's tail is its head plus its count (``writer_report_kept``).
+* Each bank's write tracking lists, in order, the write whose done is due, the writes in the bank's
+  queue and the write on its way from the writer, and nothing else. Each entry names a completion
+  that still waits in the report queue, in queue order and no younger than the open entry, and a
+  queued or arriving write goes to a block of that completion's read. A bank queue holds at most
+  two of the writer's writes, and its busy register follows its level and ages
+  (``writer_track_kept``).
+
+``writer_free`` also assumes that the writer's report queue never overflows (see
+`Assumptions`_). Its properties count only if ``reach_write`` passes under the same rules, and the
+``writer`` job's properties count only if ``p3_writer_free_clean`` is proved.
 
 Assumptions
 -----------
@@ -657,16 +700,22 @@ the neighbour is present: in the top-level check and in simulation.
    * - ``split_reserve`` (the argument that a live read keeps its blocks)
      - The block pool frees a block only when the read that holds it ends or its function is
        freed
-     - ``p4_pool_release_owned`` at the top and in simulation, which checks that no block is freed
-       unless it is in use. That the release comes at the read's end is checked only by the
-       simulated tests
+     - ``p4_pool_release_read`` in the ``top`` job, to depth 40, and in the second simulator's
+       top-level builds. Every block that the pool releases must, one cycle earlier, belong to the
+       live read whose end the egress reports (the free that the release sequencer passes on to
+       the tag manager), or to the function being freed: the function of the read that holds it,
+       or for a block not yet in a read, the function that took it. A read holds the blocks of its
+       row that were taken and that no other read holds, from its broadcast on, and a read
+       broadcast as a flush holds them too. ``p4_pool_release_owned`` checks that the block was in
+       use. No read ends and no function is freed within the depth of the ``top`` job, so only
+       simulation checks the rule on real frees
    * - ``space``
      - The stored byte count of an active tag that is not fresh is at most its read length. A read
        is 1 to 512 bytes long, and the tag state is one of free, active and quarantined.
      - ``p3_space_progress_held`` in the second simulator's top-level builds and in the ``top``
        job. The tag states are exclusive by ``tags_state_exclusive`` in the ``tags`` job. The read
        length is not asserted.
-   * - ``writer``, ``reach_write``
+   * - ``writer``, ``writer_free``, ``reach_write``, ``reach_write_bypass``
      - Writer items come as packets. A data item opens on its first beat, its later beats repeat its
        slot, offset, byte count and poison mark, and its last beat is beat
        ceil((``host_off`` mod 4 + ``bytes``) / 32) of the packet. An end item is one beat outside a
@@ -674,20 +723,26 @@ the neighbour is present: in the top-level check and in simulation.
        blocks and was issued in an earlier cycle, and its last host beat plus the read's start
        beat lies inside the read's blocks. A new read takes a slot that holds no blocks, 1 or 2
        blocks that no live read holds, none twice, and room for its host beats from its start
-       beat. Blocks are freed only when no item of their read is open or arriving. At most one
+       beat. Blocks are freed only when no item of their read is open or arriving and, except in
+       the ``writer`` job, when the writer has reported every completion of the read. At most one
        item of the followed read covers the followed lane until the read is reset, which follows
        from the checker's rule that a completion which does not end its read ends on a 64-byte
        boundary (Guardafui-ROB interface specification, Errors).
      - ``p3_writer_in_frame``, ``p3_writer_in_live``, ``p3_writer_in_fits``,
        ``p3_writer_issue_owned``, ``p3_writer_end_idle`` and ``p3_writer_in_lane_once`` in the
-       second simulator's top-level builds, the last for the followed read only. They restate for
-       the writer what ``p3_write_in_read``, ``p3_reserve_covers``, ``p4_pool_owned_once`` and
+       second simulator's top-level builds, the last for the followed read only, and
+       ``p3_writer_free_reported`` there too. ``p3_writer_end_idle`` and
+       ``p3_writer_free_reported`` also in the ``top`` job, to depth 40. They restate for the
+       writer what ``p3_write_in_read``, ``p3_reserve_covers``, ``p4_pool_owned_once`` and
        ``p4_pool_take_unowned`` check at their own units.
-   * - ``writer``, ``reach_write``
-     - When the followed read is issued, no write to its blocks waits in the writer's rotate stage,
-       its output register or a bank queue.
-     - Not asserted as such. A late write of a block's earlier owner fails
-       ``p3_writer_byte_once`` in simulation.
+   * - ``writer``
+     - No write waits in the writer or a bank for a block that no live read holds
+     - ``p3_writer_free_clean``, proved by ``writer_free`` and asserted in the second simulator's
+       top-level builds
+   * - ``writer_free``, ``reach_write``, ``reach_write_bypass``
+     - The writer's report queue never overflows
+     - The writer's own assertion in simulation. The checker holds its events while the writer
+       asks it to, but no proof shows that this keeps the queue within its 64 entries
 
 The top-level harness starts in reset for two cycles and then leaves reset high. Every input is
 free apart from the protocol rules below.
@@ -797,8 +852,12 @@ time and 591 s of CPU and ended with 33 checks passed and 5 failed: the three kn
 ``p2_live_tag_owned`` and ``p2_issue_free_tag``, whose ``tags`` job, unchanged, ran past its limit
 of 480 s under that load. Run alone, ``tags`` took 228 s (140 s of CPU) and passed. Four jobs at
 once should finish within the 6 minutes that CI gives on 8 cores and the 12 minutes on 2 cores,
-since the CPU times add up to about 600 s, but no run on an idle machine was made. The pool,
-bank, tag, space, ready, release order and egress proofs are full proofs. "Holds to depth N" means that no counterexample
+since the CPU times add up to about 600 s, but no run on an idle machine was made. The
+``writer_free`` job, added since, takes about 290 s of CPU alone, the ``writer`` job 94 s, and
+with the writer's free rules and the pool's release rule the ``top`` job took 195 s of CPU alone
+(680 s of wall time). ``make formal`` has not been run as a whole with them, so its time in CI is
+not measured. The pool, bank, tag, space, ready, release order, egress and writer proofs are full
+proofs. "Holds to depth N" means that no counterexample
 exists within N cycles of reset under the assumptions above, and nothing beyond.
 
 .. list-table::
@@ -876,6 +935,20 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - 4, and 40
      - 149 s, and 178 s
      - Proved for the tag and slot pools under the link rules. Holds to depth 40 at the top
+   * - ``p4_pool_release_read``
+     - The block pool releases a block only a cycle after the end of the live read that holds it
+       or the free of its function
+     - bounded
+     - 40
+     - 680 s (195 s of CPU), ``make formal-top`` alone
+     - Holds to depth 40, in which no read ends and no function is freed
+   * - ``p3_writer_end_idle``, ``p3_writer_free_reported``
+     - A read's blocks are freed only when no item of the read is open or arriving and the writer
+       has reported every completion of the read
+     - bounded
+     - 40
+     - 680 s (195 s of CPU), ``make formal-top`` alone
+     - Hold to depth 40, in which no read ends and no function is freed
    * - ``p2_tags_*`` (9 link rules)
      - The links between the tag manager and the checker's tag table (see `Assumptions`_)
      - bounded
@@ -1086,8 +1159,14 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - The followed byte, with its value, is written by its bank from the queue
      - reach
      - 8
-     - 6 s (5 s of CPU), ``make formal-reach_write`` alone
+     - 49 s (17 s of CPU), ``make formal-reach_write`` alone
      - Reached at step 5
+   * - ``reach_write_bypass``
+     - The followed byte, with its value, is written by its bank in the cycle of its send
+     - reach
+     - 8
+     - 48 s (16 s of CPU), ``make formal-reach_write_bypass`` alone
+     - Reached at step 4
    * - ``p3_writer_byte_place``, ``p3_writer_byte_once``, ``p3_writer_byte_lands`` and the seven
        ``writer_*_kept`` helpers
      - The writer sends the followed byte once, at its beat, to its read's address for its offset,
@@ -1095,8 +1174,14 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
        write within 10 cycles with the byte's value
      - k-induction
      - 4
-     - 85 s (82 s of CPU), ``make formal-writer`` alone. Not timed again in ``make formal`` since
-       the bank's busy and done became registers
+     - 184 s (94 s of CPU), ``make formal-writer`` alone. Not timed in ``make formal``
+     - Proved, resting on ``writer_free``
+   * - ``p3_writer_free_clean``, ``writer_report_kept``, ``writer_track_kept``
+     - No write waits in the writer's rotate stage, its output register or a bank queue for a
+       block that no live read holds
+     - k-induction
+     - 1
+     - 790 s (289 s of CPU), ``make formal-writer_free`` alone. Not timed in ``make formal``
      - Proved
 
 Two faults were planted in copies of the writer. A writer that keeps the position of a packet's
@@ -1113,8 +1198,14 @@ it in the cycle of its send fails ``p3_writer_byte_once`` at step 5 of a bounded
 properties alone to depth 10, and one that writes the other port's data for a lone push fails
 ``p3_writer_byte_lands`` at step 5 of the same run. In the ``writer`` job both pass the base case
 and fail the induction step, the first on ``p3_writer_byte_once`` and ``writer_queue_kept``, the
-second on ``p3_writer_byte_lands``.
-A copy of the reach check that looks for a landing in the cycle of the send finds one at step 4.
+second on ``p3_writer_byte_lands``. These writer and bank faults were planted before the
+``writer`` job took ``p3_writer_free_clean`` in place of its assumption at the followed read's
+issue, and were not run again since.
+
+A writer that sends a completion's report as soon as the completion is closed, without waiting
+for the banks to perform its writes, fails ``p3_writer_free_clean`` at step 6 of a bounded run of
+the ``writer_free`` harness without its helper invariants, with ABC's ``bmc3`` to depth 12 (109 s,
+39 s of CPU).
 
 Faults planted in copies of the RTL were caught by the splitter checks at depth 20. A cut stage
 that marks every read but a descriptor's first as its first fails ``p1_cut_framed`` at step 16
@@ -1198,6 +1289,23 @@ wall time, 235 s of CPU, run with a time limit of 3,600 s because the limit of 9
 the loaded machine), ``tb_sim2_random_small`` (1,855 s, 436 s of CPU, 186 reissues) and
 ``tb_sim2_smoke_large`` passed.
 
+With ``p3_writer_free_clean``, ``p3_writer_free_reported`` and ``p4_pool_release_read`` added,
+``tb_sim2_smoke_small`` passed. ``tb_sim2_random_live_small`` failed twice on
+``p4_pool_release_read``, and both times the property's shadow of the blocks was wrong, not the
+RTL. It had left out reads broadcast as a flush, which keep their blocks until their end or their
+function's reset, and it then took the row of a read that its function's reset had killed before
+the read collected its blocks. That row named block 0 twice with a block count of 2, while block 0
+belonged to another live read. A read in the shadow now holds only blocks that were taken and that
+no other read holds. With that shadow, ``tb_sim2_smoke_small`` and ``tb_sim2_random_live_small`` (1,034 s of wall time,
+264 s of CPU) passed, the second with function resets under traffic, and followed 175 bytes to
+their banks, 150 of them through the bypass. ``tb_sim2_random_small`` (1,610 s, 447 s of CPU) passed and followed 275 bytes,
+249 of them through the bypass. The large build was not run with these properties. A copy of ``gfr_top_props`` that leaves out the end of a read as a
+reason to release made ``tb_sim2_smoke_small`` fail at the first block that a read's end released.
+In the same test, a copy of ``gfr_writer_props`` that fails the free rule at every free while any
+completion waits in the writer's report queue failed on ``p3_writer_free_reported``, and one that
+counts only even blocks as held failed on ``p3_writer_free_clean``, so both checks see real frees
+and real writes.
+
 .. list-table::
    :header-rows: 1
 
@@ -1278,8 +1386,9 @@ covers the reset sequence.
 
 The pool proof assumes that a release names only entries in use, which is the half of exclusive
 ownership that says nothing is freed twice. The ``tags`` job proves this rule for the tag pool and
-the slot pool under the link rules. The block pool's releases are checked only in simulation,
-because no read finishes within the 40 steps of the top-level run.
+the slot pool under the link rules. The block pool's releases, with ``p4_pool_release_owned`` and
+``p4_pool_release_read``, are checked on real frees only in simulation, because no read finishes
+and no function is freed within the 40 steps of the top-level run.
 
 The space proof covers the verdict stage only. The rule that the stored byte count stays within
 the read length rests on the checker's progress store and its forwarding returning the last count
@@ -1318,10 +1427,13 @@ The MRRS rule for a live code is the RTL's own concern, checked in the splitter'
 The writer proof covers the formal build, whose beat holds one 32-byte lane, so the lane masks of
 the larger builds' four lanes are checked only in simulation. It follows one read at a time, from
 its issue until its blocks are freed or a reissue resets it, and a write still in flight at that
-point is not followed into the bank. The assumption that no write to the followed read's blocks is
-left over from their earlier owner is not asserted as such. It holds because the writer reports a
-completion only after its writes are performed and a read's blocks are freed only after its egress
-has ended it, and no proof covers that chain. The rule that at most one item covers the followed
+point is not followed into the bank. That no write of an earlier owner is left for the followed
+read's blocks is proved by ``writer_free`` from the free rule, which says that the writer has
+reported every completion of a read before its blocks are freed. The rule is asserted where the
+scoreboard, the release sequencer and the egress are present, but the ``top`` job ends before any
+read does, so only simulation checks it on real frees. ``writer_free`` also assumes that the
+writer's report queue never overflows, which rests on the checker's event hold and is checked only
+by the writer's own assertion in simulation. The rule that at most one item covers the followed
 lane is checked in simulation for the followed reads only.
 
 ``make formal`` has no check that follows a byte to the output. ``p1_byte_once`` runs in
