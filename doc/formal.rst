@@ -1299,7 +1299,8 @@ belonged to another live read. A read in the shadow now holds only blocks that w
 no other read holds. With that shadow, ``tb_sim2_smoke_small`` and ``tb_sim2_random_live_small`` (1,034 s of wall time,
 264 s of CPU) passed, the second with function resets under traffic, and followed 175 bytes to
 their banks, 150 of them through the bypass. ``tb_sim2_random_small`` (1,610 s, 447 s of CPU) passed and followed 275 bytes,
-249 of them through the bypass. The large build was not run with these properties. A copy of ``gfr_top_props`` that leaves out the end of a read as a
+249 of them through the bypass. Of the large build, ``tb_sim2_smoke_large`` was run with these
+properties and passed. A copy of ``gfr_top_props`` that leaves out the end of a read as a
 reason to release made ``tb_sim2_smoke_small`` fail at the first block that a read's end released.
 In the same test, a copy of ``gfr_writer_props`` that fails the free rule at every free while any
 completion waits in the writer's report queue failed on ``p3_writer_free_reported``, and one that
