@@ -94,6 +94,17 @@ $(eval $(call formal_job,init,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR
 $(eval $(call formal_job,init_credits,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/init_credits.sby), \
   init_credits_ignored))
 
+# The byte check of make formal starts once the harness has sent the read of one fixed descriptor,
+# a state that init_read proves. It counts only if that state holds and its reach job finds the
+# byte on the output within the same depth.
+FORMAL_BYTE_TIMEOUT ?= 1800
+$(eval $(call formal_job,init_read,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/init_read.sby), \
+  init_read_planted))
+$(eval $(call formal_job,reach_read,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_read.sby), \
+  reach_read,$(FORMAL_BYTE_TIMEOUT)))
+$(eval $(call formal_job,byte_read,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/byte_read.sby), \
+  p1_byte_once,$(FORMAL_BYTE_TIMEOUT)))
+
 # Bounded checks of the splitter's cuts and reservations. The first descriptor of two reads ends
 # at step 18, and the checks count only if the reach job finds it within the depth.
 FORMAL_SPLIT := p1_cut_owned p1_cut_in_order p1_cut_framed p1_cut_bounds p1_cut_queue_fit \
@@ -109,12 +120,15 @@ formal:
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_request $(FORMAL_INNER) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_SPLIT) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_write $(FORMAL_WRITER) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) init_read_planted p1_byte_once reach_read || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_read p1_byte_once || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
 
 # Checks outside CI, which take far longer than make formal is given. The splitter's full request
 # address is checked as deep as its other properties, and its first reissue is sent at step 25. The
 # byte check runs from the start after the enables, which rests on the init job, and again from
-# reset, where the byte first leaves at step 52.
+# reset, where the byte first leaves at step 52. Both jobs report p1_byte_once, so each verdict is
+# moved to the name of its job, and the name p1_byte_once stays with make formal.
 # The splitter's reservations, reissues and cut bounds are proved by k-induction over invariants
 # of its state. Each group of invariants is proved in one job and assumed in the jobs that need
 # it, so the six jobs count only together. The front job does not finish within the time of
@@ -128,8 +142,11 @@ FORMAL_SPLIT_JOBS := split_order:split_inv_order split_front:split_inv_front spl
 FORMAL_FULL_TIMEOUT ?= 5400
 FORMAL_OUTER := p1_byte_once
 FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address formal_reach_reissue \
-  formal_init_state_planted formal_reach_output formal_p1_byte_once formal_reach_deep formal_byte_deep \
+  formal_init_state_planted formal_reach_enable formal_byte_enable formal_reach_deep formal_byte_deep \
   $(addprefix formal_,$(FORMAL_SPLIT_INDUCT))
+# $(call formal_rename,LABEL,NAME)
+formal_rename = sed 's/formal_$(1)/formal_$(2)/' $(RESULTS)/formal_$(1) > $(RESULTS)/formal_$(2) 2>/dev/null; \
+  rm -f $(RESULTS)/formal_$(1)
 
 .PHONY: formal-full
 formal-full:
@@ -157,20 +174,20 @@ formal-full:
 	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_deep.sby $(FORMAL_WORK)/reach_deep $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_deep.sby) \
 	  reach_output || true
-	@sed 's/formal_reach_output/formal_reach_deep/' $(RESULTS)/formal_reach_output \
-	  > $(RESULTS)/formal_reach_deep 2>/dev/null || true
+	@$(call formal_rename,reach_output,reach_deep) || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/byte_deep.sby $(FORMAL_WORK)/byte_deep $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/byte_deep.sby) \
 	  $(FORMAL_OUTER) || true
-	@sed 's/formal_p1_byte_once/formal_byte_deep/' $(RESULTS)/formal_p1_byte_once \
-	  > $(RESULTS)/formal_byte_deep 2>/dev/null || true
+	@$(call formal_rename,p1_byte_once,byte_deep) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_deep byte_deep || true
-	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_output.sby $(FORMAL_WORK)/reach_output $(RESULTS) \
-	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_output.sby) \
+	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_enable.sby $(FORMAL_WORK)/reach_enable $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_enable.sby) \
 	  reach_output || true
-	@$(FORMAL_RUN) $(FORMAL_DIR)/byte.sby $(FORMAL_WORK)/byte $(RESULTS) \
-	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/byte.sby) \
+	@$(call formal_rename,reach_output,reach_enable) || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/byte_enable.sby $(FORMAL_WORK)/byte_enable $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/byte_enable.sby) \
 	  $(FORMAL_OUTER) || true
-	@$(FORMAL_RUN) --needs $(RESULTS) init_state_planted $(FORMAL_OUTER) reach_output || true
-	@$(FORMAL_RUN) --needs $(RESULTS) reach_output $(FORMAL_OUTER) || true
+	@$(call formal_rename,p1_byte_once,byte_enable) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) init_state_planted byte_enable reach_enable || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_enable byte_enable || true
 	@$(SUMMARIZE) formal-full $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_FULL_CHECKS)

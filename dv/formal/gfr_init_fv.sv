@@ -24,7 +24,11 @@ module gfr_init_fv (
 
   always @* begin
     if (step == `GFR_INIT_STEPS) begin
+`ifdef GFR_INIT_READ
+      init_read_planted : assert (!trigger);
+`else
       init_state_planted : assert (!trigger);
+`endif
     end
   end
 

@@ -70,10 +70,18 @@ module gfr_top_fv
   // Inputs as the design sees them
   // With GFR_ENABLE_START the harness itself enables both functions and both streams after
   // initialization, with every other input idle, and lets the free inputs through only then.
-  logic        inputs_open;
-  logic        design_desc_valid;
-  logic        design_cpl_valid;
-  logic        design_credit_valid;
+  // GFR_READ_START goes on to return credits and offer one descriptor, and opens the inputs once
+  // its read request has been sent.
+  logic                    inputs_open;
+  logic                    enables_done;
+  logic                    design_desc_valid;
+  gfr_desc_t               design_desc;
+  logic                    design_rd_ready;
+  logic [ NP_CREDIT_W-1:0] design_limit;
+  logic                    design_cpl_valid;
+  logic                    design_credit_valid;
+  logic [     TDEST_W-1:0] design_credit_stream;
+  logic [CREDIT_RET_W-1:0] design_credit_count;
   logic        design_awvalid;
   logic [15:0] design_awaddr;
   logic        design_wvalid;
@@ -96,7 +104,7 @@ module gfr_top_fv
     if (!rst_n) begin
       enable_count <= '0;
       enable_taken <= 1'b0;
-    end else if (!inputs_open) begin
+    end else if (!enables_done) begin
       if (!enable_taken && s_axil_awready && s_axil_wready) begin
         enable_taken <= 1'b1;
       end
@@ -107,16 +115,54 @@ module gfr_top_fv
     end
   end
 
-  assign inputs_open = enable_count == 3'(ENABLE_WRITES);
+  assign enables_done = enable_count == 3'(ENABLE_WRITES);
 `else
-  assign inputs_open = 1'b1;
+  assign enables_done = 1'b1;
+`endif
+
+`ifdef GFR_READ_START
+  localparam logic             START_STREAM  = 1'b0;
+  localparam logic [ADDR_W-1:0] START_ADDR    = ADDR_W'('h2a5);
+  localparam logic [31:0]      START_LENGTH  = 32'd40;
+  localparam logic [CREDIT_RET_W-1:0] START_CREDITS = CREDIT_RET_W'(2);
+  localparam logic [NP_CREDIT_W-1:0] START_LIMIT = NP_CREDIT_W'(1);
+
+  logic credit_given;
+  logic start_desc_taken;
+  logic start_read_sent;
+
+  // Return credits and offer the descriptor, then wait for its read request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_given     <= 1'b0;
+      start_desc_taken <= 1'b0;
+      start_read_sent  <= 1'b0;
+    end else if (enables_done && !inputs_open) begin
+      credit_given <= 1'b1;
+      if (s_desc_tready) begin
+        start_desc_taken <= 1'b1;
+      end
+      if (rd_req_valid) begin
+        start_read_sent <= 1'b1;
+      end
+    end
+  end
+
+  assign inputs_open = start_read_sent;
+`else
+  assign inputs_open = enables_done;
 `endif
 
   always_comb begin
-    design_desc_valid   = inputs_open && s_desc_tvalid;
-    design_cpl_valid    = inputs_open && cpl_valid;
-    design_credit_valid = inputs_open && credit_valid;
-    design_arvalid      = inputs_open && s_axil_arvalid;
+    design_desc_valid    = inputs_open && s_desc_tvalid;
+    design_desc          = s_desc_tdata;
+    design_rd_ready      = rd_req_ready;
+    design_limit         = np_credit_limit;
+    design_cpl_valid     = inputs_open && cpl_valid;
+    design_credit_valid  = inputs_open && credit_valid;
+    design_credit_stream = credit_stream;
+    design_credit_count  = credit_count;
+    design_arvalid       = inputs_open && s_axil_arvalid;
     design_awvalid      = s_axil_awvalid;
     design_awaddr       = s_axil_awaddr;
     design_wvalid       = s_axil_wvalid;
@@ -125,12 +171,28 @@ module gfr_top_fv
     design_bready       = s_axil_bready;
 `ifdef GFR_ENABLE_START
     if (!inputs_open) begin
-      design_awvalid = !enable_taken;
+      design_awvalid = !enables_done && !enable_taken;
       design_awaddr  = ENABLE_ADDR[enable_count[1:0]];
-      design_wvalid  = !enable_taken;
+      design_wvalid  = !enables_done && !enable_taken;
       design_wdata   = 32'd1;
       design_wstrb   = 4'hf;
       design_bready  = 1'b1;
+    end
+`endif
+`ifdef GFR_READ_START
+    if (!inputs_open) begin
+      design_rd_ready = 1'b1;
+      design_limit    = START_LIMIT;
+    end
+    if (enables_done && !inputs_open) begin
+      design_credit_valid  = !credit_given;
+      design_credit_stream = TDEST_W'(START_STREAM);
+      design_credit_count  = START_CREDITS;
+      design_desc_valid    = !start_desc_taken;
+      design_desc          = '0;
+      design_desc.addr     = START_ADDR;
+      design_desc.length   = START_LENGTH;
+      design_desc.stream   = 8'(START_STREAM);
     end
 `endif
   end
@@ -142,13 +204,13 @@ module gfr_top_fv
       .rst_n          (rst_n),
       .s_desc_tvalid  (design_desc_valid),
       .s_desc_tready  (s_desc_tready),
-      .s_desc_tdata   (s_desc_tdata),
+      .s_desc_tdata   (design_desc),
       .desc_ret_valid (),
       .desc_ret_stream(),
       .rd_req_valid   (rd_req_valid),
-      .rd_req_ready   (rd_req_ready),
+      .rd_req_ready   (design_rd_ready),
       .rd_req         (rd_req),
-      .np_credit_limit(np_credit_limit),
+      .np_credit_limit(design_limit),
       .cpl_valid      (design_cpl_valid),
       .cpl_ready      (cpl_ready),
       .cpl_hdr        (cpl_hdr),
@@ -162,8 +224,8 @@ module gfr_top_fv
       .m_axis_tdest   (m_axis_tdest),
       .m_axis_tuser   (m_axis_tuser),
       .credit_valid   (design_credit_valid),
-      .credit_stream  (credit_stream),
-      .credit_count   (credit_count),
+      .credit_stream  (design_credit_stream),
+      .credit_count   (design_credit_count),
       .s_axil_awvalid (design_awvalid),
       .s_axil_awready (s_axil_awready),
       .s_axil_awaddr  (design_awaddr),
@@ -204,7 +266,7 @@ module gfr_top_fv
   always_ff @(posedge clk) begin
     past_valid     <= 1'b1;
     past_desc_wait <= design_desc_valid && !s_desc_tready;
-    past_desc      <= s_desc_tdata;
+    past_desc      <= design_desc;
     past_aw_wait   <= design_awvalid && !s_axil_awready;
     past_awaddr    <= design_awaddr;
     past_w_wait    <= design_wvalid && !s_axil_wready;
@@ -215,7 +277,7 @@ module gfr_top_fv
     past_cpl_wait  <= design_cpl_valid && !cpl_ready;
     past_hdr       <= cpl_hdr;
     past_last      <= cpl_last;
-    past_limit     <= np_credit_limit;
+    past_limit     <= design_limit;
   end
 
   // Count requests sent, as the controller does
@@ -224,7 +286,7 @@ module gfr_top_fv
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sent <= '0;
-    end else if (rd_req_valid && rd_req_ready) begin
+    end else if (rd_req_valid && design_rd_ready) begin
       sent <= sent + NP_CREDIT_W'(1);
     end
   end
@@ -255,7 +317,7 @@ module gfr_top_fv
   always_comb begin
     if (past_valid && rst_n) begin
       if (past_desc_wait) begin
-        desc_held : assume (design_desc_valid && (s_desc_tdata == past_desc));
+        desc_held : assume (design_desc_valid && (design_desc == past_desc));
       end
       if (past_aw_wait) begin
         aw_held : assume (design_awvalid && (design_awaddr == past_awaddr));
@@ -286,17 +348,17 @@ module gfr_top_fv
 
   // Cumulative NP credit limit, counted modulo 256
   always_comb begin
-    limit_window : assume (8'(np_credit_limit - sent) <= 8'd128);
+    limit_window : assume (8'(design_limit - sent) <= 8'd128);
     if (past_valid && rst_n) begin
-      limit_steps : assume ((np_credit_limit == past_limit) ||
-                            (np_credit_limit == past_limit + NP_CREDIT_W'(1)));
+      limit_steps : assume ((design_limit == past_limit) ||
+                            (design_limit == past_limit + NP_CREDIT_W'(1)));
     end
   end
 
   // Credit returns of 1 to 255 beats
   always_comb begin
     if (design_credit_valid) begin
-      credit_range : assume (credit_count != '0);
+      credit_range : assume (design_credit_count != '0);
     end
   end
 
@@ -306,8 +368,15 @@ module gfr_top_fv
   logic [DESC_LEN_W-1:0] track_offset;
   logic [           7:0] track_value;
 
+`ifdef GFR_READ_START
+  assign track_stream = START_STREAM;
+`else
   always_ff @(posedge clk) begin
     track_stream <= track_stream;
+  end
+`endif
+
+  always_ff @(posedge clk) begin
     track_offset <= track_offset;
     track_value  <= track_value;
   end
@@ -319,19 +388,20 @@ module gfr_top_fv
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       desc_offered <= 1'b0;
-    end else if (design_desc_valid && (s_desc_tdata.stream == 8'(track_stream))) begin
+    end else if (design_desc_valid && (design_desc.stream == 8'(track_stream))) begin
       desc_offered <= 1'b1;
     end
   end
 
   always_comb begin
-    if (desc_offered || (design_desc_valid && (s_desc_tdata.stream == 8'(track_stream)))) begin
+    if (desc_offered || (design_desc_valid && (design_desc.stream == 8'(track_stream)))) begin
       writes_stopped : assume (!design_awvalid && !design_wvalid);
     end
   end
 
   // Follow the first descriptor queued on the stream
   logic                  track_queued;
+  logic [    ADDR_W-1:0] track_base;
   logic [    ADDR_W-1:0] track_addr;
   logic [DESC_LEN_W-1:0] track_length;
   logic                  queue_push;
@@ -346,15 +416,21 @@ module gfr_top_fv
       track_queued <= 1'b0;
     end else if (queue_push && !track_queued) begin
       track_queued <= 1'b1;
-      track_addr   <= queue_desc.addr + ADDR_W'(track_offset);
+      track_base   <= queue_desc.addr;
       track_length <= queue_desc.length[DESC_LEN_W-1:0];
     end
   end
+
+  assign track_addr = track_base + ADDR_W'(track_offset);
 
   always_comb begin
     if (queue_push && !track_queued) begin
       offset_inside : assume (32'(track_offset) < queue_desc.length);
     end
+`ifdef GFR_READ_START
+    // The descriptor was queued before the start, whose state leaves the offset free
+    offset_kept : assume (32'(track_offset) < START_LENGTH);
+`endif
   end
 
   // Record the address and length of every tag's last request
@@ -362,7 +438,7 @@ module gfr_top_fv
   logic [CFG.tags-1:0][READ_LEN_W-1:0] tag_length;
 
   always_ff @(posedge clk) begin
-    if (rd_req_valid && rd_req_ready) begin
+    if (rd_req_valid && design_rd_ready) begin
       tag_addr[rd_req.tag[2:0]]   <= rd_req.addr;
       tag_length[rd_req.tag[2:0]] <= rd_req.length;
     end
@@ -472,15 +548,23 @@ module gfr_top_fv
 `ifdef GFR_REACH_REQUEST
   always_comb begin
     if (rst_n) begin
-      reach_request : assert (!(rd_req_valid && rd_req_ready));
+      reach_request : assert (!(rd_req_valid && design_rd_ready));
     end
   end
 `endif
 
 `ifdef GFR_REACH_OUTPUT
+  logic output_reached;
+
+  assign output_reached = out_here && (out_beat == (track_offset >> 5));
+
   always_comb begin
     if (rst_n) begin
-      reach_output : assert (!(out_here && (out_beat == (track_offset >> 5))));
+`ifdef GFR_READ_START
+      reach_read : assert (!output_reached);
+`else
+      reach_output : assert (!output_reached);
+`endif
     end
   end
 
@@ -488,10 +572,10 @@ module gfr_top_fv
   // search for the output beat, never the byte check, whose inputs stay free.
   always_comb begin
     reach_quiet : assume (!design_arvalid && design_bready && (design_wstrb == 4'hf) &&
-                          rd_req_ready && m_axis_tready);
+                          design_rd_ready && m_axis_tready);
     if (design_desc_valid) begin
-      reach_short : assume ((s_desc_tdata.stream == 8'(track_stream)) &&
-                            (s_desc_tdata.length <= 32'(DATA_BYTES)));
+      reach_short : assume ((design_desc.stream == 8'(track_stream)) &&
+                            (design_desc.length <= 32'(DATA_BYTES)));
     end
     if (design_cpl_valid) begin
       reach_clean : assume ((cpl_hdr.status == CPL_SC) && !cpl_hdr.poisoned && cpl_last);

@@ -1,11 +1,10 @@
 [options]
 mode bmc
-depth 40
-skip 34
+depth 35
 vcd_sim on
 
 [engines]
-btor btormc
+abc bmc3
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -DGFR_ENABLE_START -DGFR_REACH_OUTPUT --top gfr_top_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_top_fv.sv
