@@ -80,7 +80,7 @@ fails the test.
        initialization checks ``init_ports_closed`` and ``init_credits_ignored``
    * - ``gfr_init_fv`` (proof harness only)
      - none
-     - ``init_state_planted``
+     - ``init_state_planted``, ``init_read_planted``
 
 ``p1_byte_once`` follows a symbolic byte through a symbolic memory, which a simulation has no use
 for, so it exists only in the proof harness. In simulation the bytes, their order and their error
@@ -142,13 +142,27 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - bounded, depth 40
    * - ``init``
      - ``gfr_init_fv``, two copies of ``gfr_top_fv`` with ``GFR_ENABLE_START``, compared at the
-       start of the byte check
+       start of ``byte_enable``
      - Boolector's ``btormc``
      - bounded, depth 32
    * - ``init_credits``
      - ``gfr_top_fv`` with ``init_credits_ignored`` only
      - Boolector's ``btormc``
      - bounded, depth 12
+   * - ``init_read``
+     - ``gfr_init_fv`` as in ``init``, with ``GFR_READ_START`` as well, compared at the start of
+       ``byte_read``
+     - Boolector's ``btormc``
+     - bounded, depth 50
+   * - ``reach_read``
+     - ``gfr_top_fv`` from step 49, after the harness has sent the read of its own descriptor, with
+       an assertion that the symbolic byte never leaves
+     - ABC ``bmc3``
+     - bounded, depth 18
+   * - ``byte_read``
+     - ``gfr_top_fv`` from step 49, as ``reach_read``, with ``p1_byte_once`` only
+     - Boolector's ``btormc``
+     - bounded, depth 20 (69 from reset), last step only
    * - ``reach_request``
      - ``gfr_top_fv`` with an assertion that no read request is sent
      - ABC ``bmc3``
@@ -181,14 +195,14 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - ``gfr_split_fv`` with ``p1_cut_address``
      - ABC ``bmc3``
      - bounded, depth 19
-   * - ``reach_output`` (``make formal-full``)
+   * - ``reach_enable`` (``make formal-full``)
      - ``gfr_top_fv`` from step 31, with an assertion that the symbolic byte never leaves
-     - Boolector's ``btormc``
-     - bounded, steps 34 to 39
-   * - ``byte`` (``make formal-full``)
+     - ABC ``bmc3``
+     - bounded, depth 35
+   * - ``byte_enable`` (``make formal-full``)
      - ``gfr_top_fv`` from step 31, with ``p1_byte_once`` only
      - Boolector's ``btormc``
-     - bounded, depth 40 (71 from reset), last step only
+     - bounded, depth 35 (66 from reset), last step only
    * - ``reach_deep`` (``make formal-full``)
      - ``gfr_top_fv`` from reset, with an assertion that the symbolic byte never leaves
      - ABC ``bmc3``
@@ -210,9 +224,10 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
 A bounded check that never reaches the stage it is about has checked nothing. The reach job
 therefore asserts that no read request is sent, and passes only when the bounded run finds one.
 The top-level checks on tag links, space and ownership count only when ``reach_request`` passes.
-The byte check runs in ``make formal-full`` only (see `Start of the byte check`_). There it counts
-only when its reach job finds the symbolic byte on the output within the same depth, and, for the
-run from step 31, only when ``init_state_planted`` passes. The grant bound and the grant order are
+The byte check runs from three starts (see `Start of the byte check`_), the shortest in ``make
+formal`` and the two deeper ones in ``make formal-full``. Each counts only when its reach job finds
+the symbolic byte on the output within the same depth, and, for a planted start, only when the
+init job of that start passes. The grant bound and the grant order are
 checked on the release sequencer alone instead.
 
 The release proof follows a symbolic stream and two symbolic slots, which are chosen freely at the
@@ -715,12 +730,18 @@ with UR, CA, abort or reset. Every beat of that descriptor must have full TKEEP 
 which must carry TLAST and the descriptor's remaining bytes, and no beat may leave on the stream
 before a descriptor is queued.
 
-The reach job ``reach_output`` narrows its own search for the output beat with further
-assumptions: no register reads, writes with every byte strobe and their responses taken at once,
-the controller and the consumer always ready, descriptors only on the followed stream and of at
-most one bus beat, completions of one beat with successful status and no poison, and, from the
-start after the enables, no register writes. These hold in the reach job only. The byte check keeps every input free under the protocol rules above, so its
-verdict covers any register writes, descriptors and completions within its depth.
+From the start at step 49 (``GFR_READ_START``) the followed stream is stream 0 and the followed
+descriptor is the one that the harness offered. The offset is assumed to lie below its 40 bytes in
+every step (``offset_kept``), because the planted state leaves the offset free. From reset the
+same rule follows from the assumption made when the descriptor is queued.
+
+The reach jobs ``reach_deep``, ``reach_enable`` and ``reach_read`` narrow their own search for the
+output beat with further assumptions: no register reads, writes with every byte strobe and their
+responses taken at once, the controller and the consumer always ready, descriptors only on the
+followed stream and of at most one bus beat, completions of one beat with successful status and no
+poison, and, from a planted start, no register writes. These hold in the reach jobs only. From
+its start on, the byte check keeps every input free under the protocol rules above, so its verdict
+covers any register writes, descriptors and completions within its depth.
 
 Start of the byte check
 -----------------------
@@ -732,46 +753,66 @@ byte then needs two AXI4-Lite writes (function and stream enable, five cycles ea
 block), its descriptor, the splitter's pick, cut and reservation, the read request, one completion,
 the buffer write, the scoreboard's done, a grant and the egress. It first leaves at step 52. The
 register writes and initialization take 20 of these steps, and every step from the descriptor on is
-costly to check, so the byte check does not fit the time of ``make formal`` at any depth that
-reaches the output. ``make formal-full`` runs it twice.
+costly to check. The byte check therefore runs from three starts.
 
-* ``byte_deep`` and ``reach_deep`` start from reset with every input free, and check the byte to
-  depth 53, one step past its first output.
-* ``byte`` and ``reach_output`` start at step 31. With ``GFR_ENABLE_START`` the harness holds
-  every input idle until then, apart from four register writes that it drives itself, back to back
-  and five cycles apart, as fast as the register block takes them: the enables of function 0,
-  function 1, stream 0 and stream 1. From step 31 on every input is free again, so further
-  register writes, a disable and a new setting included, are allowed until the followed descriptor
-  is offered. This run covers fewer paths than the one from reset: no credit is returned and no
-  descriptor is offered before the enables, and a setting that is written only while its function
-  or stream is disabled (the requester ID and the stream's function) must be written after a
-  disable within the depth.
+* ``byte_read`` and ``reach_read`` (``make formal``) start at step 49, once the harness itself has
+  enabled the functions and streams, returned credits and sent the read request of one fixed
+  descriptor. From there the byte first leaves at step 17 (66 from reset).
+* ``byte_enable`` and ``reach_enable`` (``make formal-full``) start at step 31, after the enables
+  only.
+  From there the byte first leaves at step 34 (65 from reset).
+* ``byte_deep`` and ``reach_deep`` (``make formal-full``) start from reset with every input free.
 
-The start state at step 31 is made by the proof script itself. After the harness is read and
-flattened, the script converts the asynchronous resets into synchronous ones, as the proof engines
-see them, lets Yosys simulate 31 cycles from reset with every input unknown, and writes the final
-state back as the initial state. Without the conversion the simulation releases each reset one
-cycle early, and the state it wrote back was not the one reached from reset. A bit that the
-simulation fixes has that value at step 31 for any inputs. A bit that it leaves unknown, a data
-register or a RAM word that no reset reaches, is free in the first step of the check, which only
-adds start states.
+With ``GFR_ENABLE_START`` the harness holds every input idle until step 31, apart from four
+register writes that it drives itself, back to back and five cycles apart, as fast as the register
+block takes them: the enables of function 0, function 1, stream 0 and stream 1. From step 31 on
+every input is free again, so further register writes, a disable and a new setting included, are
+allowed until the followed descriptor is offered. This run covers fewer paths than the one from
+reset: no credit is returned and no descriptor is offered before the enables, and a setting that is
+written only while its function or stream is disabled (the requester ID and the stream's function)
+must be written after a disable within the depth.
 
-The ``init`` job proves that this is the state reached from reset. Its harness ``gfr_init_fv``
-exposes every register of two copies of ``gfr_top_fv``: one runs from reset and one is frozen at
-the planted values. A miter compares them and ignores the bits that the planted state leaves free.
-``init_state_planted`` asserts that the two agree at step 31 for any inputs, and
+With ``GFR_READ_START`` as well, the harness goes on after the enables. In the cycle after the last
+write response it returns 2 credits on stream 0, and it offers one descriptor on stream 0 until it
+is taken: host address 0x2A5, 40 bytes, function 0, user field 0 and no interrupt. Meanwhile it
+holds ``rd_req_ready`` high and the NP credit limit at 1, and keeps completions, credit returns and
+register accesses idle. The descriptor is queued at step 34 and its single read request is sent at
+step 48. From step 49 on every input is free again under the rules in `Assumptions`_, so
+completions of any shape for the read, further descriptors on either stream, credit returns and the
+consumer's ready are all open. The followed stream is stream 0, and the followed offset stays free
+below 40, so the byte can lie in either of the descriptor's two host beats and either of its two
+output beats, and the value is free. What this leaves out is listed in `Limits`_.
+
+Both start states are made by the proof script itself. After the harness is read and flattened,
+the script converts the asynchronous resets into synchronous ones, as the proof engines see them,
+lets Yosys simulate 31 or 49 cycles from reset with every input unknown, and writes the final state
+back as the initial state. Without the conversion the simulation releases each reset one cycle
+early, and the state it wrote back was not the one reached from reset. A bit that the simulation
+fixes has that value at the start for any inputs. A bit that it leaves unknown, a data register or
+a RAM word that no reset reaches, or a harness register that holds the followed offset, is free in
+the first step of the check, which only adds start states. The followed byte's address is therefore
+kept as the descriptor's address plus the offset, computed in every cycle, so the free offset
+cannot part from it.
+
+The ``init`` and ``init_read`` jobs prove that each planted state is the state reached from reset.
+Their harness ``gfr_init_fv`` exposes every register of two copies of ``gfr_top_fv``: one runs
+from reset and one is frozen at the planted values. A miter compares them and ignores the bits that
+the planted state leaves free. ``init_state_planted`` asserts that the two agree at step 31 for any
+inputs, ``init_read_planted`` the same at step 49 with ``GFR_READ_START``, and
 ``init_ports_closed`` that no port takes a transfer and no request or output beat is sent before
-initialization ends. With the comparison moved to step 30 the job fails at that step, so it does
-compare. A change in the length of initialization or of the register writes fails
-``init_state_planted``, and the 31 must then be changed in ``init.sby``, ``byte.sby`` and
-``reach_output.sby`` together, with the depth of ``init``.
+initialization ends. With the comparison moved one step earlier, to step 30 or 48, each job fails
+at that step, so it does compare. A change in the length of initialization, of the register writes
+or of the path to the read request fails the state check, and the step must then be changed
+together in ``init.sby``, ``byte_enable.sby`` and ``reach_enable.sby``, or in ``init_read.sby``,
+``byte_read.sby`` and ``reach_read.sby``, with the depth of the init job.
 
-The byte check keeps a fault in a register, so the ``byte`` job checks only its last step
-(``skip`` in ``byte.sby``) and still sees a fault of any earlier step. This is sound because every
+The byte check keeps a fault in a register, so the ``byte`` and ``byte_read`` jobs check only
+their last step (``skip``) and still see a fault of any earlier step. This is sound because every
 harness assumption can be met in every later step: a held valid can be held, a completion or a
-credit return can be left out, and the NP credit limit can be kept. The reach job checks steps 34
-to 39 only, because it needs the output beat only once, and under its assumptions no step from 28
-to 33 reaches it.
+credit return can be left out, and the NP credit limit can be kept. A copy of the harness that
+expects any value but the chosen one at the byte's place fails ``byte_read`` at step 17, with a
+trace in which the completion carries the byte and its beat leaves, so the check does reach the
+output and can fail there.
 
 The interface specification (Reset and initialization) says that credit returns are ignored until
 initialization ends. ``init_credits_ignored`` checks from reset that the stream's credit registers
@@ -780,9 +821,14 @@ of its synchronized reset (design review DR-41), and passes since the top gates 
 its end of initialization. It runs in a job of its own, so a failure cannot leave the state check
 undecided.
 
-The ``init``, ``init_credits``, ``byte`` and ``reach_output`` jobs use Boolector's ``btormc``,
-which keeps the RAMs as arrays. ABC's ``bmc3`` needs the bit-level model, whose conversion alone
-took about 100 s of CPU for the whole top.
+The byte and init jobs use Boolector's ``btormc``, which keeps the RAMs as arrays. ABC's ``bmc3``
+needs the bit-level model, whose conversion alone takes about 100 s of CPU for the whole top, but
+it finds the output far sooner, so the reach jobs use it. The planted values survive the
+conversion: in the model of the start at step 31 the AIGER file keeps them as latch initial values,
+with the reset counter at 2 and the enable count at 4 in the first frame, and only the bits that
+the simulation left unknown are free. For the same start, smtbmc with Yices had not finished the
+assumption check of step 25 of the reach job after 6 minutes of wall time, where ``bmc3`` found
+the output at step 34.
 
 Results
 -------
@@ -797,7 +843,10 @@ time and 591 s of CPU and ended with 33 checks passed and 5 failed: the three kn
 ``p2_live_tag_owned`` and ``p2_issue_free_tag``, whose ``tags`` job, unchanged, ran past its limit
 of 480 s under that load. Run alone, ``tags`` took 228 s (140 s of CPU) and passed. Four jobs at
 once should finish within the 6 minutes that CI gives on 8 cores and the 12 minutes on 2 cores,
-since the CPU times add up to about 600 s, but no run on an idle machine was made. The pool,
+since the CPU times add up to about 600 s, but no run on an idle machine was made. With the byte
+check from step 49 added (``init_read``, ``reach_read`` and ``byte_read``, together about 430 s of
+CPU), ``make formal FORMAL_PARALLEL=2`` took 40 minutes of wall time and 1,419 s of CPU at a load
+average of 21 to 31, and ended with 83 checks passed and none failed. The pool,
 bank, tag, space, ready, release order and egress proofs are full proofs. "Holds to depth N" means that no counterexample
 exists within N cycles of reset under the assumptions above, and nothing beyond.
 
@@ -928,20 +977,39 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - 106 s (24 s of CPU)
      - Holds to depth 12, past the end of initialization at step 11. It failed at step 5 before
        the fix of DR-41
-   * - ``reach_output`` (``make formal-full``)
+   * - ``init_read_planted``
+     - At step 49, after the harness's own descriptor and read request, every register holds the
+       planted start value that the simulation fixed
+     - bounded
+     - 50
+     - 300 s (86 s of CPU), ``make formal-init_read``
+     - Holds for any inputs
+   * - ``reach_read``
+     - The symbolic byte leaves on its stream, from step 49
+     - reach
+     - 18
+     - 601 s (162 s of CPU, 8 s of it in ``bmc3``), ``make formal-reach_read``
+     - Reached at step 17
+   * - ``p1_byte_once``
+     - The symbolic byte leaves once, in its place, with its value or its error marking, from
+       step 49 (see `Limits`_ for what this start leaves out)
+     - bounded
+     - 20, last step only
+     - 798 s (182 s of CPU), ``make formal-byte_read``
+     - Holds to depth 20, past the byte's first output at step 17
+   * - ``reach_enable`` (``make formal-full``)
      - The symbolic byte leaves on its stream, from step 31
      - reach
-     - 36, steps 28 to 35
-     - Stopped after 57 minutes of wall time (29 minutes of CPU), 19 of them in step 34
-     - Not reached at steps 28 to 33, later steps undecided
-   * - ``p1_byte_once`` (``make formal-full``)
-     - The symbolic byte leaves once, in its place, with its value or its error marking, from
-       step 31
+     - 35
+     - 423 s (250 s of CPU, 175 s of it in ``bmc3``), alone
+     - Reached at step 34
+   * - ``byte_enable`` (``make formal-full``)
+     - ``p1_byte_once`` from step 31
      - bounded
-     - 40, last step only
-     - Not run
-     - Not checked. A run to depth 34 was stopped after 6.5 minutes of CPU without a verdict, and
-       from the end of initialization a run to depth 42 was stopped after 7 minutes
+     - 35, last step only
+     - Stopped after 68 minutes of wall time (18 minutes of CPU) in its last step
+     - Undecided, so it fails. ABC's ``bmc3`` on the same start, checking every step, had not
+       decided step 34 after 60 minutes of wall time (about 17 minutes of CPU), and steps 0 to 33 held
    * - ``p1_read_beats_once``
      - A read's grants add up to its output beats, none goes past them, and none comes after its
        last
@@ -1070,14 +1138,14 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - 19
      - Stopped in step 18 after 54 minutes
      - Holds to depth 18, short of the cut at step 18, so it has checked nothing
-   * - ``reach_output`` (``make formal-full``)
+   * - ``reach_deep`` (``make formal-full``)
      - The symbolic byte leaves on its stream, from reset
      - reach
      - 56
      - 745 s (403 s of CPU), before the reach assumptions were added
      - Reached at step 52
-   * - ``p1_byte_once`` (``make formal-full``)
-     - As above, checked from reset past the step at which the byte first leaves
+   * - ``byte_deep`` (``make formal-full``)
+     - ``p1_byte_once``, checked from reset past the step at which the byte first leaves
      - bounded
      - 53
      - 2,968 s (429 s of CPU), before the fault register was added
@@ -1324,14 +1392,28 @@ completion only after its writes are performed and a read's blocks are freed onl
 has ended it, and no proof covers that chain. The rule that at most one item covers the followed
 lane is checked in simulation for the followed reads only.
 
-``make formal`` has no check that follows a byte to the output. ``p1_byte_once`` runs in
-``make formal-full`` only, and its line in the known failures gives the reason. From reset, the
-byte first leaves at step 52, and ``byte_deep`` held to depth 53 in 50 minutes of wall time (429 s
-of CPU) before its fault register was added. It has not been run since. From step 31 the reach job
-ruled out steps 28 to 33 in 10.5 minutes of CPU and did not decide step 34 in another 19, and the
-byte check was not run to a depth that reaches the output. The settings in ``reach_output.sby``
-(steps 34 to 39) and ``byte.sby`` (depth 40) follow from that run and have not been run
-themselves. Where the byte check passes, it covers the first output beats of the followed
-descriptor only, with the completions, writes and grants that the depth allows, so it is no proof
-of byte order, and simulation checks every byte with the testbench's scoreboard against the
-reference model.
+The byte check of ``make formal`` (``byte_read``) starts once the harness has sent the read
+request of its own descriptor, so it covers far fewer paths than the deeper runs:
+
+* The followed stream is stream 0, and the followed descriptor is fixed: host address 0x2A5, 40
+  bytes, function 0, user field 0 and no interrupt. It is cut into one read of two host beats and
+  leaves in two output beats. Other lengths and alignments, descriptors of several reads, and
+  stream 1 as the followed stream are checked only by the deeper runs and in simulation.
+* Before the start no other descriptor, completion, credit return or register access is made. The
+  consumer has returned exactly 2 credits on stream 0, the read request is taken at once, and the
+  NP credit limit is 1. After the start every input is free, but no register is written, as in
+  every top-level run once the followed descriptor is offered.
+* Its depth of 20 steps covers the paths on which the byte leaves by step 19, at most two steps
+  behind the quickest, on which it leaves at step 17. A completion that comes later, or an output
+  beat that waits longer for ``m_axis_tready`` or for credits, is not covered. To depth 18, where
+  only the quickest path reaches the output, the job took 58 s of CPU, and to depth 22 it was
+  stopped undecided after 230 s of CPU.
+
+Where the byte check passes, it covers the first output beats of the followed descriptor only, with
+the completions, writes and grants that the depth allows, so it is no proof of byte order, and
+simulation checks every byte with the testbench's scoreboard against the reference model. From
+reset the byte first leaves at step 52, and ``byte_deep`` held to depth 53 in 50 minutes of wall
+time (429 s of CPU) before its fault register was added. It has not been run since. From step 31
+the byte first leaves at step 34, which ``reach_enable`` finds in 250 s of CPU, but ``byte_enable``
+did not decide that step (see `Results`_), so the byte check with every input free after the
+enables has no verdict at a depth that reaches the output.

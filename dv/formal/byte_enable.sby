@@ -1,7 +1,7 @@
 [options]
 mode bmc
-depth 40
-skip 39
+depth 35
+skip 34
 vcd_sim on
 
 [engines]

@@ -96,7 +96,8 @@ $(eval $(call formal_job,init_credits,bounded,$(shell sed -n 's/^depth //p' $(FO
 
 # The byte check of make formal starts once the harness has sent the read of one fixed descriptor,
 # a state that init_read proves. It counts only if that state holds and its reach job finds the
-# byte on the output within the same depth.
+# byte on the output within the same depth. Each of the two byte jobs needs up to about 180 s of
+# CPU, which a loaded machine stretches well past the common limit.
 FORMAL_BYTE_TIMEOUT ?= 1800
 $(eval $(call formal_job,init_read,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/init_read.sby), \
   init_read_planted))
@@ -128,7 +129,7 @@ formal:
 # address is checked as deep as its other properties, and its first reissue is sent at step 25. The
 # byte check runs from the start after the enables, which rests on the init job, and again from
 # reset, where the byte first leaves at step 52. Both jobs report p1_byte_once, so each verdict is
-# moved to the name of its job, and the name p1_byte_once stays with make formal.
+# moved to the name of its job, which leaves the name p1_byte_once to make formal.
 # The splitter's reservations, reissues and cut bounds are proved by k-induction over invariants
 # of its state. Each group of invariants is proved in one job and assumed in the jobs that need
 # it, so the six jobs count only together. The front job does not finish within the time of
