@@ -157,7 +157,7 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
    * - ``reach_read``
      - ``gfr_top_fv`` from step 49, after the harness has sent the read of its own descriptor, with
        an assertion that the symbolic byte never leaves
-     - ABC ``bmc3``
+     - Boolector's ``btormc``
      - bounded, depth 18
    * - ``byte_read``
      - ``gfr_top_fv`` from step 49, as ``reach_read``, with ``p1_byte_once`` only
@@ -821,9 +821,11 @@ of its synchronized reset (design review DR-41), and passes since the top gates 
 its end of initialization. It runs in a job of its own, so a failure cannot leave the state check
 undecided.
 
-The byte and init jobs use Boolector's ``btormc``, which keeps the RAMs as arrays. ABC's ``bmc3``
-needs the bit-level model, whose conversion alone takes about 100 s of CPU for the whole top, but
-it finds the output far sooner, so the reach jobs use it. The planted values survive the
+The byte and init jobs and ``reach_read`` use Boolector's ``btormc``, which keeps the RAMs as
+arrays. ABC's ``bmc3`` needs the bit-level model, whose conversion alone takes about 100 s of CPU
+for the whole top, but from reset and from step 31 it finds the output far sooner, so
+``reach_deep`` and ``reach_enable`` use it. From step 49 ``btormc`` finds the output in 76 s of
+CPU, where ``bmc3`` took 162 s, most of it in the conversion. The planted values survive the
 conversion: in the model of the start at step 31 the AIGER file keeps them as latch initial values,
 with the reset counter at 2 and the enable count at 4 in the first frame, and only the bits that
 the simulation left unknown are free. For the same start, smtbmc with Yices had not finished the
@@ -844,9 +846,11 @@ time and 591 s of CPU and ended with 33 checks passed and 5 failed: the three kn
 of 480 s under that load. Run alone, ``tags`` took 228 s (140 s of CPU) and passed. Four jobs at
 once should finish within the 6 minutes that CI gives on 8 cores and the 12 minutes on 2 cores,
 since the CPU times add up to about 600 s, but no run on an idle machine was made. With the byte
-check from step 49 added (``init_read``, ``reach_read`` and ``byte_read``, together about 430 s of
+check from step 49 added (``init_read``, ``reach_read`` and ``byte_read``, together about 345 s of
 CPU), ``make formal FORMAL_PARALLEL=2`` took 40 minutes of wall time and 1,419 s of CPU at a load
-average of 21 to 31, and ended with 83 checks passed and none failed. The pool,
+average of 21 to 31, and ended with 83 checks passed and none failed. In that run ``reach_read``
+still used ABC's ``bmc3`` (162 s of CPU), and it passed again alone after the move to ``btormc``.
+The pool,
 bank, tag, space, ready, release order and egress proofs are full proofs. "Holds to depth N" means that no counterexample
 exists within N cycles of reset under the assumptions above, and nothing beyond.
 
@@ -988,7 +992,7 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - The symbolic byte leaves on its stream, from step 49
      - reach
      - 18
-     - 601 s (162 s of CPU, 8 s of it in ``bmc3``), ``make formal-reach_read``
+     - 130 s (76 s of CPU), ``make formal-reach_read``
      - Reached at step 17
    * - ``p1_byte_once``
      - The symbolic byte leaves once, in its place, with its value or its error marking, from
@@ -1001,7 +1005,7 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - The symbolic byte leaves on its stream, from step 31
      - reach
      - 35
-     - 423 s (250 s of CPU, 175 s of it in ``bmc3``), alone
+     - 483 s (258 s of CPU), run alone with ``run_proof.sh``
      - Reached at step 34
    * - ``byte_enable`` (``make formal-full``)
      - ``p1_byte_once`` from step 31

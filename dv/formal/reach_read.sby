@@ -4,7 +4,7 @@ depth 18
 vcd_sim on
 
 [engines]
-abc bmc3
+btor btormc
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -DGFR_ENABLE_START -DGFR_READ_START -DGFR_REACH_OUTPUT --top gfr_top_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_top_fv.sv
