@@ -121,11 +121,11 @@ module gfr_top_fv
 `endif
 
 `ifdef GFR_READ_START
-  localparam logic             START_STREAM  = 1'b0;
-  localparam logic [ADDR_W-1:0] START_ADDR    = ADDR_W'('h2a5);
-  localparam logic [31:0]      START_LENGTH  = 32'd40;
+  localparam logic                    START_STREAM = 1'b0;
+  localparam logic [      ADDR_W-1:0] START_ADDR = ADDR_W'('h2a5);
+  localparam logic [            31:0] START_LENGTH = 32'd40;
   localparam logic [CREDIT_RET_W-1:0] START_CREDITS = CREDIT_RET_W'(2);
-  localparam logic [NP_CREDIT_W-1:0] START_LIMIT = NP_CREDIT_W'(1);
+  localparam logic [ NP_CREDIT_W-1:0] START_LIMIT = NP_CREDIT_W'(1);
 
   logic credit_given;
   logic start_desc_taken;
