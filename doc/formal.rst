@@ -759,8 +759,7 @@ costly to check. The byte check therefore runs from three starts.
   enabled the functions and streams, returned credits and sent the read request of one fixed
   descriptor. From there the byte first leaves at step 17 (66 from reset).
 * ``byte_enable`` and ``reach_enable`` (``make formal-full``) start at step 31, after the enables
-  only.
-  From there the byte first leaves at step 34 (65 from reset).
+  only. From there the byte first leaves at step 34 (65 from reset).
 * ``byte_deep`` and ``reach_deep`` (``make formal-full``) start from reset with every input free.
 
 With ``GFR_ENABLE_START`` the harness holds every input idle until step 31, apart from four
@@ -773,15 +772,16 @@ written only while its function or stream is disabled (the requester ID and the 
 must be written after a disable within the depth.
 
 With ``GFR_READ_START`` as well, the harness goes on after the enables. In the cycle after the last
-write response it returns 2 credits on stream 0, and it offers one descriptor on stream 0 until it
-is taken: host address 0x2A5, 40 bytes, function 0, user field 0 and no interrupt. Meanwhile it
-holds ``rd_req_ready`` high and the NP credit limit at 1, and keeps completions, credit returns and
-register accesses idle. The descriptor is queued at step 34 and its single read request is sent at
-step 48. From step 49 on every input is free again under the rules in `Assumptions`_, so
-completions of any shape for the read, further descriptors on either stream, credit returns and the
-consumer's ready are all open. The followed stream is stream 0, and the followed offset stays free
-below 40, so the byte can lie in either of the descriptor's two host beats and either of its two
-output beats, and the value is free. What this leaves out is listed in `Limits`_.
+write response (step 31) it returns 2 credits on stream 0, and it offers one descriptor on stream 0
+until it is taken: host address 0x2A5, 40 bytes, function 0, user field 0 and no interrupt. From
+reset on it holds ``rd_req_ready`` high and the NP credit limit at 1, and it keeps completions,
+other credit returns and register reads idle. The descriptor is taken at step 31, the intake queues
+it at step 33, and its single read request is sent at step 48. From step 49 on every input is free
+again under the rules in `Assumptions`_, so completions of any shape for the read, further
+descriptors on either stream, credit returns and the consumer's ready are all open. The followed
+stream is stream 0, and the followed offset stays free below 40, so the byte can lie in either of
+the descriptor's two host beats and either of its two output beats, and the value is free. What this
+leaves out is listed in `Limits`_.
 
 Both start states are made by the proof script itself. After the harness is read and flattened,
 the script converts the asynchronous resets into synchronous ones, as the proof engines see them,
@@ -806,7 +806,7 @@ or of the path to the read request fails the state check, and the step must then
 together in ``init.sby``, ``byte_enable.sby`` and ``reach_enable.sby``, or in ``init_read.sby``,
 ``byte_read.sby`` and ``reach_read.sby``, with the depth of the init job.
 
-The byte check keeps a fault in a register, so the ``byte`` and ``byte_read`` jobs check only
+The byte check keeps a fault in a register, so the ``byte_enable`` and ``byte_read`` jobs check only
 their last step (``skip``) and still see a fault of any earlier step. This is sound because every
 harness assumption can be met in every later step: a held valid can be held, a completion or a
 credit return can be left out, and the NP credit limit can be kept. A copy of the harness that
@@ -821,16 +821,16 @@ of its synchronized reset (design review DR-41), and passes since the top gates 
 its end of initialization. It runs in a job of its own, so a failure cannot leave the state check
 undecided.
 
-The byte and init jobs and ``reach_read`` use Boolector's ``btormc``, which keeps the RAMs as
-arrays. ABC's ``bmc3`` needs the bit-level model, whose conversion alone takes about 100 s of CPU
-for the whole top, but from reset and from step 31 it finds the output far sooner, so
-``reach_deep`` and ``reach_enable`` use it. From step 49 ``btormc`` finds the output in 76 s of
-CPU, where ``bmc3`` took 162 s, most of it in the conversion. The planted values survive the
-conversion: in the model of the start at step 31 the AIGER file keeps them as latch initial values,
-with the reset counter at 2 and the enable count at 4 in the first frame, and only the bits that
-the simulation left unknown are free. For the same start, smtbmc with Yices had not finished the
-assumption check of step 25 of the reach job after 6 minutes of wall time, where ``bmc3`` found
-the output at step 34.
+The jobs from a planted start, apart from ``reach_enable``, and the init jobs use Boolector's
+``btormc``, which keeps the RAMs as arrays. ABC's ``bmc3`` needs the bit-level model, whose
+conversion alone takes about 100 s of CPU for the whole top, but from reset and from step 31 it
+finds the output far sooner, so ``reach_deep`` and ``reach_enable`` use it. From step 49 ``btormc``
+finds the output in 76 s of CPU, where ``bmc3`` took 162 s, most of it in the conversion. The
+planted values survive the conversion: in the model of the start at step 31 the AIGER file keeps
+them as latch initial values, with the reset counter at 2 and the enable count at 4 in the first
+frame, and only the bits that the simulation left unknown are free. For the same start, smtbmc with
+Yices had not finished the assumption check of step 25 of the reach job after 6 minutes of wall
+time, where ``bmc3`` found the output at step 34.
 
 Results
 -------
@@ -850,9 +850,9 @@ check from step 49 added (``init_read``, ``reach_read`` and ``byte_read``, toget
 CPU), ``make formal FORMAL_PARALLEL=2`` took 40 minutes of wall time and 1,419 s of CPU at a load
 average of 21 to 31, and ended with 83 checks passed and none failed. In that run ``reach_read``
 still used ABC's ``bmc3`` (162 s of CPU), and it passed again alone after the move to ``btormc``.
-The pool,
-bank, tag, space, ready, release order and egress proofs are full proofs. "Holds to depth N" means that no counterexample
-exists within N cycles of reset under the assumptions above, and nothing beyond.
+The pool, bank, tag, space, ready, release order and egress proofs are full proofs. "Holds to depth
+N" means that no counterexample exists within N cycles of reset under the assumptions above, and
+nothing beyond.
 
 .. list-table::
    :header-rows: 1
@@ -1013,7 +1013,8 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - 35, last step only
      - Stopped after 68 minutes of wall time (18 minutes of CPU) in its last step
      - Undecided, so it fails. ABC's ``bmc3`` on the same start, checking every step, had not
-       decided step 34 after 60 minutes of wall time (about 17 minutes of CPU), and steps 0 to 33 held
+       decided step 34 after 60 minutes of wall time (about 17 minutes of CPU), and steps 0 to 33
+       held
    * - ``p1_read_beats_once``
      - A read's grants add up to its output beats, none goes past them, and none comes after its
        last
@@ -1418,6 +1419,6 @@ the completions, writes and grants that the depth allows, so it is no proof of b
 simulation checks every byte with the testbench's scoreboard against the reference model. From
 reset the byte first leaves at step 52, and ``byte_deep`` held to depth 53 in 50 minutes of wall
 time (429 s of CPU) before its fault register was added. It has not been run since. From step 31
-the byte first leaves at step 34, which ``reach_enable`` finds in 250 s of CPU, but ``byte_enable``
+the byte first leaves at step 34, which ``reach_enable`` finds in 258 s of CPU, but ``byte_enable``
 did not decide that step (see `Results`_), so the byte check with every input free after the
 enables has no verdict at a depth that reaches the output.
