@@ -1014,7 +1014,8 @@ nothing beyond.
      - Stopped after 68 minutes of wall time (18 minutes of CPU) in its last step
      - Undecided, so it fails. ABC's ``bmc3`` on the same start, checking every step, had not
        decided step 34 after 60 minutes of wall time (about 17 minutes of CPU), and steps 0 to 33
-       held
+       held. A copy of the harness without the fault register, whose every step ``bmc3`` checks,
+       had not decided step 34 after 33 minutes of CPU either
    * - ``p1_read_beats_once``
      - A read's grants add up to its output beats, none goes past them, and none comes after its
        last
