@@ -101,6 +101,18 @@ $(eval $(call formal_job,init,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR
 $(eval $(call formal_job,init_credits,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/init_credits.sby), \
   init_credits_ignored))
 
+# The byte check of make formal starts once the harness has sent the read of one fixed descriptor,
+# a state that init_read proves. It counts only if that state holds and its reach job finds the
+# byte on the output within the same depth. Each of the two byte jobs needs up to about 180 s of
+# CPU, which a loaded machine stretches well past the common limit.
+FORMAL_BYTE_TIMEOUT ?= 1800
+$(eval $(call formal_job,init_read,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/init_read.sby), \
+  init_read_planted))
+$(eval $(call formal_job,reach_read,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_read.sby), \
+  reach_read,$(FORMAL_BYTE_TIMEOUT)))
+$(eval $(call formal_job,byte_read,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/byte_read.sby), \
+  p1_byte_once,$(FORMAL_BYTE_TIMEOUT)))
+
 # Bounded checks of the splitter's cut order. The first descriptor of two reads ends at step 18,
 # and the checks count only if the reach job finds it within the depth.
 FORMAL_SPLIT := p1_cut_owned p1_cut_in_order p1_cut_framed p1_cut_queue_fit p1_cut_desc_off
@@ -153,15 +165,22 @@ formal:
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_write_bypass $(FORMAL_WRITER) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_write $(FORMAL_WRITER_FREE) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) p3_writer_free_clean $(FORMAL_WRITER) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) init_read_planted p1_byte_once reach_read || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_read p1_byte_once || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
 
 # Checks outside CI, which take far longer than make formal is given. The splitter's full request
 # address is checked as deep as its other properties. The byte check runs from the start after the
-# enables, which rests on the init job, and again from reset, where the byte first leaves at step 52.
+# enables, which rests on the init job, and again from reset, where the byte first leaves at step
+# 52. Both jobs report p1_byte_once, so each verdict is moved to the name of its job, which leaves
+# the name p1_byte_once to make formal.
 FORMAL_FULL_TIMEOUT ?= 5400
 FORMAL_OUTER := p1_byte_once
 FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address \
-  formal_init_state_planted formal_reach_output formal_p1_byte_once formal_reach_deep formal_byte_deep
+  formal_init_state_planted formal_reach_enable formal_byte_enable formal_reach_deep formal_byte_deep
+# $(call formal_rename,LABEL,NAME)
+formal_rename = sed 's/formal_$(1)/formal_$(2)/' $(RESULTS)/formal_$(1) > $(RESULTS)/formal_$(2) 2>/dev/null; \
+  rm -f $(RESULTS)/formal_$(1)
 
 .PHONY: formal-full
 formal-full:
@@ -175,20 +194,20 @@ formal-full:
 	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_deep.sby $(FORMAL_WORK)/reach_deep $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_deep.sby) \
 	  reach_output || true
-	@sed 's/formal_reach_output/formal_reach_deep/' $(RESULTS)/formal_reach_output \
-	  > $(RESULTS)/formal_reach_deep 2>/dev/null || true
+	@$(call formal_rename,reach_output,reach_deep) || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/byte_deep.sby $(FORMAL_WORK)/byte_deep $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/byte_deep.sby) \
 	  $(FORMAL_OUTER) || true
-	@sed 's/formal_p1_byte_once/formal_byte_deep/' $(RESULTS)/formal_p1_byte_once \
-	  > $(RESULTS)/formal_byte_deep 2>/dev/null || true
+	@$(call formal_rename,p1_byte_once,byte_deep) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_deep byte_deep || true
-	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_output.sby $(FORMAL_WORK)/reach_output $(RESULTS) \
-	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_output.sby) \
+	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_enable.sby $(FORMAL_WORK)/reach_enable $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_enable.sby) \
 	  reach_output || true
-	@$(FORMAL_RUN) $(FORMAL_DIR)/byte.sby $(FORMAL_WORK)/byte $(RESULTS) \
-	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/byte.sby) \
+	@$(call formal_rename,reach_output,reach_enable) || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/byte_enable.sby $(FORMAL_WORK)/byte_enable $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/byte_enable.sby) \
 	  $(FORMAL_OUTER) || true
-	@$(FORMAL_RUN) --needs $(RESULTS) init_state_planted $(FORMAL_OUTER) reach_output || true
-	@$(FORMAL_RUN) --needs $(RESULTS) reach_output $(FORMAL_OUTER) || true
+	@$(call formal_rename,p1_byte_once,byte_enable) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) init_state_planted byte_enable reach_enable || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_enable byte_enable || true
 	@$(SUMMARIZE) formal-full $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_FULL_CHECKS)
