@@ -810,6 +810,18 @@ module gfr_split_fv
   end
 `endif
 
+  // Cut order invariants
+`ifdef GFR_SPLIT_CUT_ORDER
+  gfr_split_order_fv #(
+      .CFG(CFG)
+  ) u_order (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pop_pipe       (pop_pipe),
+      .pop_pipe_stream(pop_pipe_stream)
+  );
+`endif
+
   // Show how deep a descriptor of two reads is cut, as a failure of its negation
 `ifdef GFR_REACH_CUT
   always_comb begin

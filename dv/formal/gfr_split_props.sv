@@ -204,6 +204,14 @@ module gfr_split_props
       p3_reserve_kept : assert (reserve_kept);
 `elsif GFR_SPLIT_PROVE_BOUNDS
       p1_cut_bounds : assert (cut_bounds);
+`elsif GFR_SPLIT_PROVE_CHAIN
+      p1_cut_owned : assert (cut_owned);
+      p1_cut_in_order : assert (cut_in_order);
+`ifndef GFR_SPLIT_PAGE_ONLY
+      p1_cut_address : assert (cut_address);
+`endif
+      p1_cut_framed : assert (cut_framed);
+      p1_cut_queue_fit : assert (cut_queue_fit);
 `elsif GFR_SPLIT_INDUCT
 `else
       p1_cut_owned : assert (cut_owned);
