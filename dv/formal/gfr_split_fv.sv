@@ -818,7 +818,8 @@ module gfr_split_fv
       .clk            (clk),
       .rst_n          (rst_n),
       .pop_pipe       (pop_pipe),
-      .pop_pipe_stream(pop_pipe_stream)
+      .pop_pipe_stream(pop_pipe_stream),
+      .followed       (inv_stream)
   );
 `endif
 

@@ -10,7 +10,8 @@ module gfr_split_order_fv
     input logic                         clk,
     input logic                         rst_n,
     input logic [1:0]                   pop_pipe,
-    input logic [1:0][MAX_STREAM_W-1:0] pop_pipe_stream
+    input logic [1:0][MAX_STREAM_W-1:0] pop_pipe_stream,
+    input logic [       STREAM_W-1:0] followed
 );
 
   localparam int unsigned MRRS_CODE_TOP = $clog2(CFG.max_mrrs) - 7;
@@ -32,7 +33,7 @@ module gfr_split_order_fv
   localparam int unsigned AW = ADDR_W;
 `endif
 
-  // Read at one place, oldest place first
+  // Read at one place
   typedef struct packed {
     logic                  valid;
     logic [STREAM_W-1:0]   stream;
@@ -42,84 +43,90 @@ module gfr_split_order_fv
     logic                  last;
   } place_t;
 
+  // Followed descriptor of its stream that a read belongs to, and the read's byte offset in it
+  typedef struct packed {
+    logic [QUEUE_W-1:0]    at;
+    logic [DESC_LEN_W-1:0] offset;
+  } mark_t;
+
+  // Places by register: the output register, the ready queue entries, collection, the cut
+  // queue entries, and the cut stages P4, P3 and P2
+  localparam int unsigned OUT = 0;
+  localparam int unsigned READY = 1;
+  localparam int unsigned COLLECT = READY + READY_SLOTS;
+  localparam int unsigned CUT = COLLECT + 1;
+  localparam int unsigned P4 = CUT + CUT_SLOTS;
+  localparam int unsigned P3 = P4 + 1;
+  localparam int unsigned P2 = P3 + 1;
+
   place_t [PLACES-1:0] places;
 
   always_comb begin
     places = '0;
 
-    // Output register, unless it holds a reissue
-    places[0].valid = u_splitter.u_issue.out_valid && !u_splitter.u_issue.out_reissue;
-    places[0].stream = u_splitter.u_issue.out_issue.stream[STREAM_W-1:0];
+    places[OUT].valid = u_splitter.u_issue.out_valid && !u_splitter.u_issue.out_reissue;
+    places[OUT].stream = u_splitter.u_issue.out_issue.stream[STREAM_W-1:0];
 `ifdef GFR_SPLIT_PAGE_ONLY
-    places[0].addr = u_splitter.u_issue.out_issue.addr_lo;
+    places[OUT].addr = u_splitter.u_issue.out_issue.addr_lo;
 `else
-    places[0].addr = u_splitter.u_issue.out_req.addr;
+    places[OUT].addr = u_splitter.u_issue.out_req.addr;
 `endif
-    places[0].length = u_splitter.u_issue.out_issue.length;
-    places[0].first = u_splitter.u_issue.out_issue.desc_first;
-    places[0].last = u_splitter.u_issue.out_issue.desc_last;
+    places[OUT].length = u_splitter.u_issue.out_issue.length;
+    places[OUT].first = u_splitter.u_issue.out_issue.desc_first;
+    places[OUT].last = u_splitter.u_issue.out_issue.desc_last;
 
-    // Ready queue from its head
-    for (int k = 0; k < READY_SLOTS; k++) begin
-      places[1+k].valid = 32'(k) < 32'(u_splitter.u_issue.u_ready_fifo.count);
-      for (int i = 0; i < READY_SLOTS; i++) begin
-        if (1'(i) == 1'(u_splitter.u_issue.u_ready_fifo.read_ptr + 1'(k))) begin
-          places[1+k].stream =
-              u_splitter.u_issue.u_ready_fifo.entries[i].read.stream[STREAM_W-1:0];
-          places[1+k].addr = AW'(u_splitter.u_issue.u_ready_fifo.entries[i].read.addr);
-          places[1+k].length = u_splitter.u_issue.u_ready_fifo.entries[i].read.length;
-          places[1+k].first = u_splitter.u_issue.u_ready_fifo.entries[i].read.desc_first;
-          places[1+k].last = u_splitter.u_issue.u_ready_fifo.entries[i].read.desc_last;
-        end
-      end
+    for (int i = 0; i < READY_SLOTS; i++) begin
+      places[READY+i].valid = 32'(1'(1'(i) - u_splitter.u_issue.u_ready_fifo.read_ptr)) <
+          32'(u_splitter.u_issue.u_ready_fifo.count);
+      places[READY+i].stream = u_splitter.u_issue.u_ready_fifo.entries[i].read.stream[STREAM_W-1:0];
+      places[READY+i].addr = AW'(u_splitter.u_issue.u_ready_fifo.entries[i].read.addr);
+      places[READY+i].length = u_splitter.u_issue.u_ready_fifo.entries[i].read.length;
+      places[READY+i].first = u_splitter.u_issue.u_ready_fifo.entries[i].read.desc_first;
+      places[READY+i].last = u_splitter.u_issue.u_ready_fifo.entries[i].read.desc_last;
     end
 
-    // Collection
-    places[3].valid = u_splitter.u_issue.collect_valid;
-    places[3].stream = u_splitter.u_issue.collect_read.stream[STREAM_W-1:0];
-    places[3].addr = AW'(u_splitter.u_issue.collect_read.addr);
-    places[3].length = u_splitter.u_issue.collect_read.length;
-    places[3].first = u_splitter.u_issue.collect_read.desc_first;
-    places[3].last = u_splitter.u_issue.collect_read.desc_last;
+    places[COLLECT].valid = u_splitter.u_issue.collect_valid;
+    places[COLLECT].stream = u_splitter.u_issue.collect_read.stream[STREAM_W-1:0];
+    places[COLLECT].addr = AW'(u_splitter.u_issue.collect_read.addr);
+    places[COLLECT].length = u_splitter.u_issue.collect_read.length;
+    places[COLLECT].first = u_splitter.u_issue.collect_read.desc_first;
+    places[COLLECT].last = u_splitter.u_issue.collect_read.desc_last;
 
-    // Cut queue from its head
-    for (int k = 0; k < CUT_SLOTS; k++) begin
-      places[4+k].valid = 32'(k) < 32'(u_splitter.u_issue.u_cut_fifo.count);
-      for (int i = 0; i < CUT_SLOTS; i++) begin
-        if (3'(i) == 3'(u_splitter.u_issue.u_cut_fifo.read_ptr + 3'(k))) begin
-          places[4+k].stream = u_splitter.u_issue.u_cut_fifo.entries[i].stream[STREAM_W-1:0];
-          places[4+k].addr = AW'(u_splitter.u_issue.u_cut_fifo.entries[i].addr);
-          places[4+k].length = u_splitter.u_issue.u_cut_fifo.entries[i].length;
-          places[4+k].first = u_splitter.u_issue.u_cut_fifo.entries[i].desc_first;
-          places[4+k].last = u_splitter.u_issue.u_cut_fifo.entries[i].desc_last;
-        end
-      end
+    for (int i = 0; i < CUT_SLOTS; i++) begin
+      places[CUT+i].valid = 32'(3'(3'(i) - u_splitter.u_issue.u_cut_fifo.read_ptr)) <
+          32'(u_splitter.u_issue.u_cut_fifo.count);
+      places[CUT+i].stream = u_splitter.u_issue.u_cut_fifo.entries[i].stream[STREAM_W-1:0];
+      places[CUT+i].addr = AW'(u_splitter.u_issue.u_cut_fifo.entries[i].addr);
+      places[CUT+i].length = u_splitter.u_issue.u_cut_fifo.entries[i].length;
+      places[CUT+i].first = u_splitter.u_issue.u_cut_fifo.entries[i].desc_first;
+      places[CUT+i].last = u_splitter.u_issue.u_cut_fifo.entries[i].desc_last;
     end
 
-    // Cut stages, the address as each stage will form it
-    places[12].valid = u_splitter.u_cut.p4_valid;
-    places[12].stream = u_splitter.u_cut.p4_stream;
-    places[12].addr = AW'({u_splitter.u_cut.p4_addr_high + (ADDR_W - DESC_LEN_W)'(u_splitter.u_cut.p4_carry),
+    // Cut stages, with the address as each stage will form it
+    places[P4].valid = u_splitter.u_cut.p4_valid;
+    places[P4].stream = u_splitter.u_cut.p4_stream;
+    places[P4].addr = AW'({u_splitter.u_cut.p4_addr_high +
+                           (ADDR_W - DESC_LEN_W)'(u_splitter.u_cut.p4_carry),
                            u_splitter.u_cut.p4_addr_low});
-    places[12].length = u_splitter.u_cut.p4_len;
-    places[12].first = u_splitter.u_cut.p4_first;
-    places[12].last = u_splitter.u_cut.p4_last;
+    places[P4].length = u_splitter.u_cut.p4_len;
+    places[P4].first = u_splitter.u_cut.p4_first;
+    places[P4].last = u_splitter.u_cut.p4_last;
 
-    places[13].valid = u_splitter.u_cut.p3_valid;
-    places[13].stream = u_splitter.u_cut.p3_stream;
-    places[13].addr = AW'(u_splitter.u_cut.p3_addr + ADDR_W'(u_splitter.u_cut.p3_off));
-    places[13].length = u_splitter.u_cut.p3_len;
-    places[13].first = u_splitter.u_cut.p3_first;
-    places[13].last = u_splitter.u_cut.p3_last;
+    places[P3].valid = u_splitter.u_cut.p3_valid;
+    places[P3].stream = u_splitter.u_cut.p3_stream;
+    places[P3].addr = AW'(u_splitter.u_cut.p3_addr + ADDR_W'(u_splitter.u_cut.p3_off));
+    places[P3].length = u_splitter.u_cut.p3_len;
+    places[P3].first = u_splitter.u_cut.p3_first;
+    places[P3].last = u_splitter.u_cut.p3_last;
 
-    places[14].valid = u_splitter.u_cut.p2_valid;
-    places[14].stream = u_splitter.u_cut.p2_stream;
-    places[14].addr = AW'(u_splitter.u_cut.stored_desc.addr + ADDR_W'(
+    places[P2].valid = u_splitter.u_cut.p2_valid;
+    places[P2].stream = u_splitter.u_cut.p2_stream;
+    places[P2].addr = AW'(u_splitter.u_cut.stored_desc.addr + ADDR_W'(DESC_LEN_W'(
         u_splitter.u_cut.stored_desc.length - u_splitter.u_cut.p2_after -
-        DESC_LEN_W'(u_splitter.u_cut.p2_len)));
-    places[14].length = u_splitter.u_cut.p2_len;
-    places[14].first = u_splitter.u_cut.p2_first;
-    places[14].last = u_splitter.u_cut.p2_last;
+        DESC_LEN_W'(u_splitter.u_cut.p2_len))));
+    places[P2].length = u_splitter.u_cut.p2_len;
+    places[P2].first = u_splitter.u_cut.p2_first;
+    places[P2].last = u_splitter.u_cut.p2_last;
   end
 
   // Descriptor store word of a stream's entry
@@ -129,14 +136,16 @@ module gfr_split_order_fv
   endfunction
 
   // Next read of a held descriptor, with the step begun in the last cycle finished
-  function automatic logic [READ_LEN_W-1:0] next_len(input int s, input int i);
+  function automatic logic [READ_LEN_W-1:0] next_len(input logic [STREAM_W-1:0] s,
+                                                    input int i);
     if ((i == 0) && u_splitter.step_valid && u_splitter.step_gnt[s]) begin
       return u_splitter.step_len;
     end
     return u_splitter.st_next[s][i].len;
   endfunction
 
-  function automatic logic [DESC_LEN_W-1:0] next_after(input int s, input int i);
+  function automatic logic [DESC_LEN_W-1:0] next_after(input logic [STREAM_W-1:0] s,
+                                                      input int i);
     if ((i == 0) && u_splitter.step_valid && u_splitter.step_gnt[s]) begin
       return u_splitter.step_rest;
     end
@@ -155,12 +164,13 @@ module gfr_split_order_fv
 
     for (int s = 0; s < STREAMS; s++) begin
       logic [DESC_LEN_W-1:0] rest;
-      rest = next_after(s, 0) + DESC_LEN_W'(next_len(s, 0));
+      rest = next_after(STREAM_W'(s), 0) + DESC_LEN_W'(next_len(STREAM_W'(s), 0));
       for (int i = 0; i < SPOTS; i++) begin
         if (i < 32'(u_splitter.st_count[s])) begin
-          inv_lengths &= next_len(s, i) != '0;
-          inv_lengths &= u_splitter.st_next[s][i].last == (next_after(s, i) == '0);
-          inv_lengths &= 32'(next_after(s, i)) + 32'(next_len(s, i)) <= DESC_LEN_MAX;
+          inv_lengths &= next_len(STREAM_W'(s), i) != '0;
+          inv_lengths &= u_splitter.st_next[s][i].last == (next_after(STREAM_W'(s), i) == '0);
+          inv_lengths &= 32'(next_after(STREAM_W'(s), i)) + 32'(next_len(STREAM_W'(s), i)) <=
+              DESC_LEN_MAX;
           inv_lengths &= 32'(u_splitter.st_next[s][i].mrrs) <= MRRS_CODE_TOP;
         end
       end
@@ -215,109 +225,275 @@ module gfr_split_order_fv
     inv_quiet &= u_splitter.u_issue.drop_left == '0;
     inv_quiet &= u_splitter.u_split_props.lost == '0;
     for (int k = 0; k < 2; k++) begin
-      inv_quiet &= 32'(pop_pipe_stream[k]) < STREAMS;
+      inv_quiet &= !pop_pipe[k] || (32'(pop_pipe_stream[k]) < STREAMS);
     end
   end
 
-  // Reads of each stream in order against the descriptors that gfr_split_props follows
-  // Walk the places from the oldest, starting at the next byte that the property module
-  // expects, and step past each read of the stream. The walk must end where the stream's
-  // next read will be cut.
-  logic [STREAMS-1:0] inv_chain;
-  logic [STREAMS-1:0] inv_held;
+  // Streams that the walk follows
+  // Where the walk is proved, it follows one stream, chosen freely at the start and held, which
+  // covers every stream, because no invariant of one stream rests on those of another. Where
+  // it is assumed, it follows every stream.
+`ifdef GFR_SPLIT_PROVE_TILING
+  localparam int unsigned TRACKS = STREAMS;
+`else
+  localparam int unsigned TRACKS = 1;
+`endif
+
+  logic [TRACKS-1:0][STREAM_W-1:0] track;
+
+  // Next read of each followed stream as the pick of the read at each place left it, which for
+  // a read of that stream is where the read itself starts
+  mark_t [PLACES-1:0][TRACKS-1:0] marks;
+
+  always_comb begin
+    for (int n = 0; n < TRACKS; n++) begin
+      track[n] = (TRACKS == 1) ? followed : STREAM_W'(n);
+    end
+  end
+
+  // Where each followed stream's next read will be cut
+  // The descriptors that the stream holds, loads and has on their way sit at the end of the
+  // property module's queue, so the next read belongs to the first of them.
+  logic  [TRACKS-1:0][ 1:0] held;
+  logic  [TRACKS-1:0]       fin_here;
+  logic  [TRACKS-1:0]       load_here;
+  logic  [TRACKS-1:0][31:0] popping;
+  logic  [TRACKS-1:0][31:0] behind;
+  mark_t [TRACKS-1:0]       cursor;
+
+  always_comb begin
+    for (int n = 0; n < TRACKS; n++) begin
+      logic [STREAM_W-1:0] s;
+      s = track[n];
+      held[n] = u_splitter.st_count[s];
+      fin_here[n] = u_splitter.u_cut.fin_valid && !u_splitter.u_cut.fin_recut &&
+          (u_splitter.u_cut.fin_stream == s);
+      load_here[n] = u_splitter.u_cut.load_valid && (u_splitter.u_cut.load_stream == s);
+      popping[n] = 32'(pop_pipe[0] && (pop_pipe_stream[0] == MAX_STREAM_W'(s))) +
+          32'(pop_pipe[1] && (pop_pipe_stream[1] == MAX_STREAM_W'(s)));
+      behind[n] = 32'(held[n]) + 32'(fin_here[n]) + 32'(load_here[n]);
+      cursor[n].at = u_splitter.u_split_props.head[s] +
+          QUEUE_W'(32'(u_splitter.u_split_props.count[s]) - behind[n]);
+      cursor[n].offset = '0;
+      if (held[n] != '0) begin
+        cursor[n].offset = u_splitter.u_split_props.desc_length[s][cursor[n].at] -
+            next_after(s, 0) - DESC_LEN_W'(next_len(s, 0));
+      end
+    end
+  end
+
+  // Count each stream's descriptors whose last read is between the pick and the issue port
+  logic [STREAMS-1:0][QUEUE_W:0] ending;
+  logic [STREAMS-1:0]            last_picked;
+  logic [STREAMS-1:0]            last_issued;
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      logic [         4:0] ended;
-      logic [DESC_LEN_W-1:0] offset;
-      logic [   QUEUE_W-1:0] next;
-      logic [         1:0] held;
-      logic                fin_here;
-      logic                load_here;
-      logic [        31:0] popping;
+      last_picked[s] = u_splitter.read_go && (u_splitter.p1_stream == STREAM_W'(s)) &&
+          u_splitter.st_next[s][0].last;
+      last_issued[s] = u_splitter.u_split_props.cut_issue &&
+          (u_splitter.u_split_props.cut_stream == STREAM_W'(s)) &&
+          u_splitter.u_split_props.ends_desc && (u_splitter.u_split_props.count[s] != '0);
+    end
+  end
 
-      inv_chain[s] = 1'b1;
-      inv_held[s] = 1'b1;
-      ended = '0;
-      offset = u_splitter.u_split_props.sent[s];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ending <= '0;
+    end else begin
+      for (int s = 0; s < STREAMS; s++) begin
+        ending[s] <= ending[s] + (QUEUE_W + 1)'(last_picked[s]) - (QUEUE_W + 1)'(last_issued[s]);
+      end
+    end
+  end
 
+  // Carry the mark of every read from its pick to the output register, with the enables of the
+  // registers that hold the read
+  always_ff @(posedge clk) begin
+    if (u_splitter.read_go || u_splitter.recut_go) begin
+      marks[P2] <= cursor;
+    end
+    if (u_splitter.u_cut.p2_valid || u_splitter.u_cut.p2_recut) begin
+      marks[P3] <= marks[P2];
+    end
+    if (u_splitter.u_cut.p3_valid) begin
+      marks[P4] <= marks[P3];
+    end
+    for (int i = 0; i < CUT_SLOTS; i++) begin
+      if (u_splitter.u_issue.u_cut_fifo.do_push &&
+          (u_splitter.u_issue.u_cut_fifo.write_ptr == 3'(i))) begin
+        marks[CUT+i] <= marks[P4];
+      end
+    end
+    if (u_splitter.u_issue.start_valid) begin
+      for (int i = 0; i < CUT_SLOTS; i++) begin
+        if (u_splitter.u_issue.u_cut_fifo.read_ptr == 3'(i)) begin
+          marks[COLLECT] <= marks[CUT+i];
+        end
+      end
+    end
+    for (int i = 0; i < READY_SLOTS; i++) begin
+      if (u_splitter.u_issue.u_ready_fifo.do_push &&
+          (u_splitter.u_issue.u_ready_fifo.write_ptr == 1'(i))) begin
+        marks[READY+i] <= marks[COLLECT];
+      end
+    end
+    if (u_splitter.u_issue.ready_pop) begin
+      for (int i = 0; i < READY_SLOTS; i++) begin
+        if (u_splitter.u_issue.u_ready_fifo.read_ptr == 1'(i)) begin
+          marks[OUT] <= marks[READY+i];
+        end
+      end
+    end
+  end
+
+  // Every read of a followed stream is the piece of its descriptor that its mark gives
+  logic [PLACES-1:0] placed_at;
+  logic [TRACKS-1:0] inv_placed;
+
+  always_comb begin
+    placed_at = '1;
+    for (int n = 0; n < TRACKS; n++) begin
+      logic [STREAM_W-1:0] s;
+      s = track[n];
       for (int p = 0; p < PLACES; p++) begin
-        if (places[p].valid && (places[p].stream == STREAM_W'(s))) begin
-          logic [   QUEUE_W-1:0] at;
-          logic [        AW-1:0] base;
+        if (places[p].valid && (places[p].stream == s)) begin
+          logic [AW-1:0]         base;
           logic [DESC_LEN_W-1:0] length;
-          logic [          31:0] ends;
-          at = u_splitter.u_split_props.head[s] + QUEUE_W'(ended);
-          base = AW'(u_splitter.u_split_props.desc_addr[s][at]);
-          length = u_splitter.u_split_props.desc_length[s][at];
-          ends = 32'(offset) + 32'(places[p].length);
-          inv_chain[s] &= 32'(ended) < 32'(u_splitter.u_split_props.count[s]);
-          inv_chain[s] &= places[p].addr == base + AW'(offset);
-          inv_chain[s] &= places[p].length != '0;
-          inv_chain[s] &= ends <= 32'(length);
-          inv_chain[s] &= places[p].last == (ends == 32'(length));
-          inv_chain[s] &= places[p].first == (offset == '0);
-          if (places[p].last) begin
-            ended = ended + 5'd1;
-            offset = '0;
-          end else begin
-            offset = DESC_LEN_W'(ends);
+          logic [QUEUE_W-1:0]    age;
+          logic [31:0]           ends;
+          base = AW'(u_splitter.u_split_props.desc_addr[s][marks[p][n].at]);
+          length = u_splitter.u_split_props.desc_length[s][marks[p][n].at];
+          age = marks[p][n].at - u_splitter.u_split_props.head[s];
+          ends = 32'(marks[p][n].offset) + 32'(places[p].length);
+          placed_at[p] &= 32'(age) < 32'(u_splitter.u_split_props.count[s]);
+          placed_at[p] &= places[p].addr == base + AW'(marks[p][n].offset);
+          placed_at[p] &= places[p].length != '0;
+          placed_at[p] &= ends <= 32'(length);
+          placed_at[p] &= places[p].last == (ends == 32'(length));
+          placed_at[p] &= places[p].first == (marks[p][n].offset == '0);
+        end
+      end
+      inv_placed[n] = &placed_at;
+    end
+  end
+
+  // Reads of each followed stream in order
+  // Walk the places from the oldest, from the next byte that the property module expects, and
+  // step past each read of the stream. The walk must end where the stream's next read will
+  // be cut.
+  place_t [PLACES-1:0] aged;
+  mark_t  [PLACES-1:0][TRACKS-1:0] aged_marks;
+
+  always_comb begin
+    aged = places;
+    aged_marks = marks;
+    for (int k = 0; k < READY_SLOTS; k++) begin
+      for (int i = 0; i < READY_SLOTS; i++) begin
+        if (1'(i) == 1'(u_splitter.u_issue.u_ready_fifo.read_ptr + 1'(k))) begin
+          aged[READY+k] = places[READY+i];
+          aged_marks[READY+k] = marks[READY+i];
+        end
+      end
+      aged[READY+k].valid = 32'(k) < 32'(u_splitter.u_issue.u_ready_fifo.count);
+    end
+    for (int k = 0; k < CUT_SLOTS; k++) begin
+      for (int i = 0; i < CUT_SLOTS; i++) begin
+        if (3'(i) == 3'(u_splitter.u_issue.u_cut_fifo.read_ptr + 3'(k))) begin
+          aged[CUT+k] = places[CUT+i];
+          aged_marks[CUT+k] = marks[CUT+i];
+        end
+      end
+      aged[CUT+k].valid = 32'(k) < 32'(u_splitter.u_issue.u_cut_fifo.count);
+    end
+  end
+
+  logic [TRACKS-1:0] inv_walk;
+  logic [TRACKS-1:0] inv_held;
+  logic [TRACKS-1:0] inv_count;
+
+  always_comb begin
+    for (int n = 0; n < TRACKS; n++) begin
+      logic [STREAM_W-1:0] s;
+      mark_t               due;
+      logic [31:0]         lasts;
+
+      s = track[n];
+      inv_walk[n] = 1'b1;
+      due.at = u_splitter.u_split_props.head[s];
+      due.offset = u_splitter.u_split_props.sent[s];
+      lasts = '0;
+      for (int p = 0; p < PLACES; p++) begin
+        if (aged[p].valid) begin
+          inv_walk[n] &= aged_marks[p][n] == due;
+          due = aged_marks[p][n];
+          if (aged[p].stream == s) begin
+            if (aged[p].last) begin
+              due.at = aged_marks[p][n].at + QUEUE_W'(1);
+              due.offset = '0;
+            end else begin
+              due.offset = aged_marks[p][n].offset + DESC_LEN_W'(aged[p].length);
+            end
+            lasts = lasts + 32'(aged[p].last);
           end
         end
       end
+      inv_walk[n] &= due == cursor[n];
 
-      // Descriptors held, loaded and on their way follow the last one with reads in flight
-      held = u_splitter.st_count[s];
-      fin_here = u_splitter.u_cut.fin_valid && !u_splitter.u_cut.fin_recut &&
-          (u_splitter.u_cut.fin_stream == STREAM_W'(s));
-      load_here = u_splitter.u_cut.load_valid && (u_splitter.u_cut.load_stream == STREAM_W'(s));
-      popping = 32'(pop_pipe[0] && (pop_pipe_stream[0] == MAX_STREAM_W'(s))) +
-          32'(pop_pipe[1] && (pop_pipe_stream[1] == MAX_STREAM_W'(s)));
-      next = u_splitter.u_split_props.head[s] + QUEUE_W'(ended);
-      inv_held[s] &= 32'(u_splitter.u_split_props.count[s]) ==
-          32'(ended) + 32'(held) + 32'(fin_here) + 32'(load_here);
-      inv_held[s] &= 32'(u_splitter.u_split_props.count[s]) + popping < QUEUE;
-      if (held != '0) begin
-        inv_held[s] &= 32'(offset) + 32'(next_after(s, 0)) + 32'(next_len(s, 0)) ==
-            32'(u_splitter.u_split_props.desc_length[s][next]);
-        inv_held[s] &= u_splitter.st_first[s] == (offset == '0);
-      end else begin
-        inv_held[s] &= offset == '0;
+      // Descriptors ended in flight, then those held, loaded and on their way
+      inv_held[n] = 1'b1;
+      inv_held[n] &= 32'(u_splitter.u_split_props.count[s]) == 32'(ending[s]) + behind[n];
+      inv_count[n] = (32'(ending[s]) == lasts) &&
+          (32'(u_splitter.u_split_props.count[s]) + popping[n] < QUEUE);
+      if (held[n] != '0) begin
+        inv_held[n] &= 32'(cursor[n].offset) + 32'(next_after(s, 0)) + 32'(next_len(s, 0)) ==
+            32'(u_splitter.u_split_props.desc_length[s][cursor[n].at]);
+        inv_held[n] &= u_splitter.st_first[s] == (cursor[n].offset == '0);
       end
       for (int i = 0; i < SPOTS; i++) begin
-        if (i < 32'(held)) begin
-          gfr_qdesc_t            desc;
-          logic [   QUEUE_W-1:0] at;
-          at = next + QUEUE_W'(i);
-          desc = stored(STREAM_W'(s), u_splitter.st_next[s][i].entry);
-          inv_held[s] &= AW'(desc.addr) == AW'(u_splitter.u_split_props.desc_addr[s][at]);
-          inv_held[s] &= desc.length == u_splitter.u_split_props.desc_length[s][at];
+        if (i < 32'(held[n])) begin
+          gfr_qdesc_t         desc;
+          logic [QUEUE_W-1:0] at;
+          at = cursor[n].at + QUEUE_W'(i);
+          desc = stored(s, u_splitter.st_next[s][i].entry);
+          inv_held[n] &= AW'(desc.addr) == AW'(u_splitter.u_split_props.desc_addr[s][at]);
+          inv_held[n] &= desc.length == u_splitter.u_split_props.desc_length[s][at];
           if (i != 0) begin
-            inv_held[s] &= 32'(next_after(s, i)) + 32'(next_len(s, i)) == 32'(desc.length);
+            inv_held[n] &= 32'(next_after(s, i)) + 32'(next_len(s, i)) == 32'(desc.length);
           end
         end
       end
-      if (fin_here) begin
-        gfr_qdesc_t            desc;
-        logic [   QUEUE_W-1:0] at;
-        at = next + QUEUE_W'(held);
-        desc = stored(STREAM_W'(s), u_splitter.u_cut.fin_entry);
-        inv_held[s] &= AW'(desc.addr) == AW'(u_splitter.u_split_props.desc_addr[s][at]);
-        inv_held[s] &= desc.length == u_splitter.u_split_props.desc_length[s][at];
-        inv_held[s] &= u_splitter.u_cut.fin_rem == desc.length;
-      end
-      if (load_here) begin
+      if (fin_here[n]) begin
+        gfr_qdesc_t         desc;
         logic [QUEUE_W-1:0] at;
-        at = next + QUEUE_W'(held) + QUEUE_W'(fin_here);
-        inv_held[s] &= AW'(u_splitter.u_cut.load_desc.addr) ==
+        at = cursor[n].at + QUEUE_W'(held[n]);
+        desc = stored(s, u_splitter.u_cut.fin_entry);
+        inv_held[n] &= AW'(desc.addr) == AW'(u_splitter.u_split_props.desc_addr[s][at]);
+        inv_held[n] &= desc.length == u_splitter.u_split_props.desc_length[s][at];
+        inv_held[n] &= u_splitter.u_cut.fin_rem == desc.length;
+      end
+      if (load_here[n]) begin
+        logic [QUEUE_W-1:0] at;
+        at = cursor[n].at + QUEUE_W'(held[n]) + QUEUE_W'(fin_here[n]);
+        inv_held[n] &= AW'(u_splitter.u_cut.load_desc.addr) ==
             AW'(u_splitter.u_split_props.desc_addr[s][at]);
-        inv_held[s] &= u_splitter.u_cut.load_desc.length ==
+        inv_held[n] &= u_splitter.u_cut.load_desc.length ==
             u_splitter.u_split_props.desc_length[s][at];
       end
     end
   end
 
-  // The lengths group rests on the order group only, and the walk on both
+  // Parts of the walk at the last cycle
+  // A job that proves one part of the walk assumes the others only as they were one cycle
+  // earlier, which is all that the step of the induction needs, so no part rests on itself.
+  logic walk_q;
+
+  always_ff @(posedge clk) begin
+    walk_q <= &inv_placed && &inv_walk && &inv_held && &inv_count;
+  end
+
+  // The lengths group rests on the order group only, the walk on both, and the cut properties
+  // on all three
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
@@ -326,9 +502,28 @@ module gfr_split_order_fv
 `else
       assume (inv_lengths && inv_room && inv_quiet);
 `endif
-`ifdef GFR_SPLIT_PROVE_CHAIN
-      split_inv_chain : assert (&inv_chain);
+`ifdef GFR_SPLIT_PROVE_PART
+      assume (walk_q);
+`endif
+`ifdef GFR_SPLIT_PROVE_STAGES
+      split_inv_stages : assert (&placed_at[P2:P4]);
+`elsif GFR_SPLIT_PROVE_QUEUED
+      split_inv_queued : assert (&placed_at[CUT+CUT_SLOTS-1:CUT]);
+`elsif GFR_SPLIT_PROVE_ISSUE
+      split_inv_issue : assert (&placed_at[COLLECT:OUT]);
+`elsif GFR_SPLIT_PROVE_CHAIN
+      split_inv_walk : assert (&inv_walk);
+`elsif GFR_SPLIT_PROVE_HELD
       split_inv_held : assert (&inv_held);
+`elsif GFR_SPLIT_PROVE_COUNT
+      split_inv_count : assert (&inv_count);
+`elsif GFR_SPLIT_PROVE_WALK
+      split_inv_placed : assert (&inv_placed);
+      split_inv_walk : assert (&inv_walk);
+      split_inv_held : assert (&inv_held);
+      split_inv_count : assert (&inv_count);
+`elsif GFR_SPLIT_PROVE_TILING
+      assume (&inv_placed && &inv_walk && &inv_held && &inv_count);
 `endif
     end
   end

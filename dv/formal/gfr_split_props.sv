@@ -204,7 +204,7 @@ module gfr_split_props
       p3_reserve_kept : assert (reserve_kept);
 `elsif GFR_SPLIT_PROVE_BOUNDS
       p1_cut_bounds : assert (cut_bounds);
-`elsif GFR_SPLIT_PROVE_CHAIN
+`elsif GFR_SPLIT_PROVE_TILING
       p1_cut_owned : assert (cut_owned);
       p1_cut_in_order : assert (cut_in_order);
 `ifndef GFR_SPLIT_PAGE_ONLY
