@@ -173,6 +173,14 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
        one group of them proved in each job
      - smtbmc with Yices
      - k-induction, depth 1
+   * - ``split_lengths``, ``split_links``, ``split_count``, ``split_held``, ``split_stages``,
+       ``split_queued``, ``split_backend``, ``split_tiling``, and ``split_held_address``,
+       ``split_stages_address``, ``split_queued_address``, ``split_backend_address``,
+       ``split_tiling_address`` (``make formal-full``)
+     - ``gfr_split_fv`` with the cut order invariants of ``gfr_split_order_fv`` (see `Byte order
+       by parts`_), one part of them proved in each job, and the cut properties in the tiling jobs
+     - smtbmc with Bitwuzla, and with Yices for ``split_lengths``
+     - k-induction, depth 1
    * - ``reach_reissue`` (``make formal-full``)
      - ``gfr_split_fv`` with an assertion that no reissue is sent
      - ABC ``bmc3``
@@ -510,6 +518,73 @@ what the front can see.
    * - Bounds (``split_bounds``)
      - The request of every live slot and of every read not yet broadcast lies in one window of 512
        bytes
+     - All the others
+
+The cut order properties ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_framed``,
+``p1_cut_queue_fit`` and ``p1_cut_address`` are proved by k-induction in ``make formal-full``, on
+the same harness with the same rules and property module, with the invariants of the harness module
+``gfr_split_order_fv``. It carries a mark with every read from the pick to the output register, in
+registers that are loaded with the enables of those that hold the read: the cut stages P2 to P4,
+the entries of the cut queue, collection, the entries of the ready queue and the output register. A
+mark names a descriptor in the queue that ``gfr_split_props`` keeps for the stream, by its entry,
+and a byte offset in that descriptor. It is the followed stream's next read as the pick of the
+marked read left it, so for a read of the followed stream it is where the read starts. The proof
+follows one stream, chosen freely at the start and held, which covers every stream, because no
+invariant of one stream rests on those of another. The tiling jobs assume the invariants for every
+stream.
+
+The invariants fall into parts, each proved in a job of its own. The lengths part rests only on
+the order group, which its job proves again with it. Every other part assumes the others only as
+they were one cycle earlier, through a register that holds their value, so the step of each job
+proves its part in one cycle from every part in the cycle before, and no part rests on itself.
+The jobs therefore count only together, and a property is reported as passed only when every job
+has passed. The parts that compare addresses compare the page offset in the jobs for the first four
+properties, and run a second time with the full request address (``_address``) for
+``p1_cut_address``. The walk and the count compare no address, and what their jobs assume from the cycle before follows from the full-address parts, so the same jobs serve both sets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part (job)
+     - Invariants
+     - Rests on
+   * - Lengths (``split_lengths``)
+     - The next read of every held descriptor is 1 byte or longer, is the descriptor's last
+       exactly when no byte follows it, and leaves at most 1 MiB, and every MRRS code held is
+       legal. A first cut is 1 byte or longer and no longer than its descriptor, and every stage
+       of a cut again carries the bytes left and the first flag of its stream's next read. The
+       reads from the pick to the cut queue fit in it. No function reset reaches the issue stages
+       or the property module, and a descriptor on its way from the queue names a stream of the
+       build
+     - Order
+   * - Stages, queue, back end (``split_stages``, ``split_queued``, ``split_backend``)
+     - Every read of the followed stream in the cut stages, in the cut queue, or in collection,
+       the ready queue and the output register is the piece of its descriptor that its mark
+       gives: it starts at the descriptor's address plus the offset, is 1 byte or longer and ends
+       inside the descriptor, is first exactly at offset 0 and last exactly at the descriptor's
+       end, and the descriptor is still in the property module's queue
+     - Lengths, and every part one cycle earlier
+   * - Walk (``split_links``)
+     - The oldest read's mark is the next byte that the property module expects. Every other
+       read's mark is what the read just older than it leaves, which is that read's end for a
+       read of the followed stream and its own mark for any other, and an entry of a queue other
+       than its head follows the entry below it. The youngest read leaves the stream's next read
+       to be cut
+     - Lengths, and every part one cycle earlier
+   * - Held (``split_held``)
+     - The property module's queue holds the stream's descriptors whose last read has been
+       picked and not issued, then those held, the one in its first cut and the one being
+       loaded. The descriptor store holds the address and length of every held descriptor and of
+       the one in its first cut, the load register those of the one being loaded, and the
+       stream's next read starts at the offset that its bytes left give
+     - Lengths, and every part one cycle earlier
+   * - Count (``split_count``)
+     - The descriptors whose last read has been picked and not issued are the last reads of the
+       stream between the pick and the issue port, and the property module's queue, with the
+       descriptors popped and not yet answered, holds fewer than 16
+     - Lengths, and every part one cycle earlier
+   * - Tiling (``split_tiling``, ``split_tiling_address``)
+     - The cut order properties themselves
      - All the others
 
 ``p3_cpl_ready_kept`` is proved on the whole top. ``cpl_ready`` is the top's end of initialization,

@@ -126,20 +126,49 @@ FORMAL_SPLIT_JOBS := split_order:split_inv_order split_front:split_inv_front spl
   split_bounds:p1_cut_bounds
 
 FORMAL_FULL_TIMEOUT ?= 5400
+# The splitter's cut order is proved by k-induction over a mark that every read carries from its
+# pick to the issue port. The lengths job proves the order group again with its own group, each
+# part of the walk rests on the lengths and on every part as it was one cycle earlier, and the
+# cut properties rest on all of them, so these jobs count only together. The parts that compare
+# addresses run a second time with the full request address, for p1_cut_address.
+FORMAL_CUT_PARTS := split_lengths:split_inv_lengths split_links:split_inv_links \
+  split_count:split_inv_count split_held:split_inv_held split_stages:split_inv_stages \
+  split_queued:split_inv_queued split_backend:split_inv_backend \
+  split_held_address:split_inv_held_address split_stages_address:split_inv_stages_address \
+  split_queued_address:split_inv_queued_address split_backend_address:split_inv_backend_address
+FORMAL_CUT_WALK := split_inv_links split_inv_count split_inv_held split_inv_stages \
+  split_inv_queued split_inv_backend
+FORMAL_CUT_WALK_ADDRESS := split_inv_links split_inv_count split_inv_held_address \
+  split_inv_stages_address split_inv_queued_address split_inv_backend_address
+FORMAL_CUT_ORDER := p1_cut_owned p1_cut_in_order p1_cut_framed p1_cut_queue_fit
+FORMAL_CUT_CHECKS := $(foreach job,$(FORMAL_CUT_PARTS),$(lastword $(subst :, ,$(job)))) \
+  $(FORMAL_CUT_ORDER)
+
 FORMAL_OUTER := p1_byte_once
 FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address formal_reach_reissue \
   formal_init_state_planted formal_reach_output formal_p1_byte_once formal_reach_deep formal_byte_deep \
-  $(addprefix formal_,$(FORMAL_SPLIT_INDUCT))
+  $(addprefix formal_,$(FORMAL_SPLIT_INDUCT)) $(addprefix formal_,$(FORMAL_CUT_CHECKS))
 
 .PHONY: formal-full
 formal-full:
 	@rm -f $(addprefix $(RESULTS)/,$(FORMAL_FULL_CHECKS))
 	@mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory formal-reach_cut formal-init || true
-	@$(FORMAL_RUN) $(FORMAL_DIR)/split_address.sby $(FORMAL_WORK)/split_address $(RESULTS) \
-	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split_address.sby) \
-	  p1_cut_address || true
-	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut p1_cut_address || true
+	@for job in $(FORMAL_CUT_PARTS); do \
+	  $(FORMAL_RUN) $(FORMAL_DIR)/$${job%%:*}.sby $(FORMAL_WORK)/$${job%%:*} $(RESULTS) \
+	    $(FORMAL_FULL_TIMEOUT) k-induction 1 $${job#*:} || true; \
+	done
+	@$(FORMAL_RUN) $(FORMAL_DIR)/split_tiling.sby $(FORMAL_WORK)/split_tiling $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) k-induction 1 $(FORMAL_CUT_ORDER) || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/split_tiling_address.sby $(FORMAL_WORK)/split_tiling_address \
+	  $(RESULTS) $(FORMAL_FULL_TIMEOUT) k-induction 1 p1_cut_address || true
+	@for part in split_inv_lengths $(FORMAL_CUT_WALK); do \
+	  $(FORMAL_RUN) --needs $(RESULTS) $$part $(FORMAL_CUT_WALK) $(FORMAL_CUT_ORDER) || true; \
+	done
+	@for part in split_inv_lengths $(FORMAL_CUT_WALK_ADDRESS); do \
+	  $(FORMAL_RUN) --needs $(RESULTS) $$part $(FORMAL_CUT_WALK_ADDRESS) p1_cut_address || true; \
+	done
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_CUT_ORDER) p1_cut_address || true
 	@for job in $(FORMAL_SPLIT_JOBS); do \
 	  $(FORMAL_RUN) $(FORMAL_DIR)/$${job%%:*}.sby $(FORMAL_WORK)/$${job%%:*} $(RESULTS) \
 	    $(FORMAL_FULL_TIMEOUT) k-induction 1 $$(echo $${job#*:} | tr , ' ') || true; \

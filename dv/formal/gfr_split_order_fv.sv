@@ -379,34 +379,11 @@ module gfr_split_order_fv
   end
 
   // Reads of each followed stream in order
-  // Walk the places from the oldest, from the next byte that the property module expects, and
-  // step past each read of the stream. The walk must end where the stream's next read will
-  // be cut.
-  place_t [PLACES-1:0] aged;
-  mark_t  [PLACES-1:0][TRACKS-1:0] aged_marks;
-
-  always_comb begin
-    aged = places;
-    aged_marks = marks;
-    for (int k = 0; k < READY_SLOTS; k++) begin
-      for (int i = 0; i < READY_SLOTS; i++) begin
-        if (1'(i) == 1'(u_splitter.u_issue.u_ready_fifo.read_ptr + 1'(k))) begin
-          aged[READY+k] = places[READY+i];
-          aged_marks[READY+k] = marks[READY+i];
-        end
-      end
-      aged[READY+k].valid = 32'(k) < 32'(u_splitter.u_issue.u_ready_fifo.count);
-    end
-    for (int k = 0; k < CUT_SLOTS; k++) begin
-      for (int i = 0; i < CUT_SLOTS; i++) begin
-        if (3'(i) == 3'(u_splitter.u_issue.u_cut_fifo.read_ptr + 3'(k))) begin
-          aged[CUT+k] = places[CUT+i];
-          aged_marks[CUT+k] = marks[CUT+i];
-        end
-      end
-      aged[CUT+k].valid = 32'(k) < 32'(u_splitter.u_issue.u_cut_fifo.count);
-    end
-  end
+  // Every read holds the mark that the read just older than it leaves: its own end for a read of
+  // the followed stream, and its own mark for any other. A queue entry that is not the head
+  // follows the entry below it, so the walk from the oldest read to the stream's next read is
+  // checked one neighbour at a time.
+  localparam int unsigned CUT_PTR_W = $clog2(CUT_SLOTS);
 
   logic [TRACKS-1:0] inv_walk;
   logic [TRACKS-1:0] inv_held;
@@ -414,28 +391,88 @@ module gfr_split_order_fv
 
   always_comb begin
     for (int n = 0; n < TRACKS; n++) begin
-      logic [STREAM_W-1:0] s;
-      mark_t               due;
-      logic [31:0]         lasts;
+      logic [STREAM_W-1:0]                 s;
+      mark_t [PLACES-1:0]                  left;
+      mark_t                               due;
+      logic  [31:0]                        lasts;
+      logic                                ready_head;
+      logic                                ready_tail;
+      logic  [CUT_PTR_W-1:0]               cut_tail;
 
       s = track[n];
       inv_walk[n] = 1'b1;
+      lasts = '0;
+
+      // Mark that each read leaves behind it
+      for (int p = 0; p < PLACES; p++) begin
+        left[p] = marks[p][n];
+        if (places[p].stream == s) begin
+          if (places[p].last) begin
+            left[p].at = marks[p][n].at + QUEUE_W'(1);
+            left[p].offset = '0;
+          end else begin
+            left[p].offset = marks[p][n].offset + DESC_LEN_W'(places[p].length);
+          end
+        end
+        if (places[p].valid && (places[p].stream == s)) begin
+          lasts = lasts + 32'(places[p].last);
+        end
+      end
+
+      // Output register, from the next byte that the property module expects
       due.at = u_splitter.u_split_props.head[s];
       due.offset = u_splitter.u_split_props.sent[s];
-      lasts = '0;
-      for (int p = 0; p < PLACES; p++) begin
-        if (aged[p].valid) begin
-          inv_walk[n] &= aged_marks[p][n] == due;
-          due = aged_marks[p][n];
-          if (aged[p].stream == s) begin
-            if (aged[p].last) begin
-              due.at = aged_marks[p][n].at + QUEUE_W'(1);
-              due.offset = '0;
-            end else begin
-              due.offset = aged_marks[p][n].offset + DESC_LEN_W'(aged[p].length);
-            end
-            lasts = lasts + 32'(aged[p].last);
+      if (places[OUT].valid) begin
+        inv_walk[n] &= marks[OUT][n] == due;
+        due = left[OUT];
+      end
+
+      // Ready queue
+      ready_head = u_splitter.u_issue.u_ready_fifo.read_ptr;
+      ready_tail = u_splitter.u_issue.u_ready_fifo.write_ptr - 1'b1;
+      for (int i = 0; i < READY_SLOTS; i++) begin
+        if (places[READY+i].valid) begin
+          if (1'(i) == ready_head) begin
+            inv_walk[n] &= marks[READY+i][n] == due;
+          end else begin
+            inv_walk[n] &= marks[READY+i][n] == left[READY+1-i];
           end
+        end
+      end
+      if (u_splitter.u_issue.u_ready_fifo.count != '0) begin
+        due = ready_tail ? left[READY+1] : left[READY];
+      end
+
+      // Collection
+      if (places[COLLECT].valid) begin
+        inv_walk[n] &= marks[COLLECT][n] == due;
+        due = left[COLLECT];
+      end
+
+      // Cut queue
+      cut_tail = u_splitter.u_issue.u_cut_fifo.write_ptr - CUT_PTR_W'(1);
+      for (int i = 0; i < CUT_SLOTS; i++) begin
+        if (places[CUT+i].valid) begin
+          if (CUT_PTR_W'(i) == u_splitter.u_issue.u_cut_fifo.read_ptr) begin
+            inv_walk[n] &= marks[CUT+i][n] == due;
+          end else begin
+            inv_walk[n] &= marks[CUT+i][n] == left[CUT+((i+CUT_SLOTS-1)%CUT_SLOTS)];
+          end
+        end
+      end
+      if (u_splitter.u_issue.u_cut_fifo.count != '0) begin
+        for (int i = 0; i < CUT_SLOTS; i++) begin
+          if (CUT_PTR_W'(i) == cut_tail) begin
+            due = left[CUT+i];
+          end
+        end
+      end
+
+      // Cut stages, then the stream's next read
+      for (int p = P4; p <= P2; p++) begin
+        if (places[p].valid) begin
+          inv_walk[n] &= marks[p][n] == due;
+          due = left[p];
         end
       end
       inv_walk[n] &= due == cursor[n];
@@ -492,8 +529,9 @@ module gfr_split_order_fv
     walk_q <= &inv_placed && &inv_walk && &inv_held && &inv_count;
   end
 
-  // The lengths group rests on the order group only, the walk on both, and the cut properties
-  // on all three
+  // The lengths group rests on the order group only, each part of the walk on the lengths and
+  // on every part one cycle earlier, and the cut properties on all of them. A part that compares
+  // the full address has a label of its own.
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
@@ -502,26 +540,40 @@ module gfr_split_order_fv
 `else
       assume (inv_lengths && inv_room && inv_quiet);
 `endif
-`ifdef GFR_SPLIT_PROVE_PART
-      assume (walk_q);
-`endif
 `ifdef GFR_SPLIT_PROVE_STAGES
+`ifdef GFR_SPLIT_PAGE_ONLY
       split_inv_stages : assert (&placed_at[P2:P4]);
+`else
+      split_inv_stages_address : assert (&placed_at[P2:P4]);
+`endif
+      assume (walk_q);
 `elsif GFR_SPLIT_PROVE_QUEUED
+`ifdef GFR_SPLIT_PAGE_ONLY
       split_inv_queued : assert (&placed_at[CUT+CUT_SLOTS-1:CUT]);
-`elsif GFR_SPLIT_PROVE_ISSUE
-      split_inv_issue : assert (&placed_at[COLLECT:OUT]);
-`elsif GFR_SPLIT_PROVE_CHAIN
-      split_inv_walk : assert (&inv_walk);
+`else
+      split_inv_queued_address : assert (&placed_at[CUT+CUT_SLOTS-1:CUT]);
+`endif
+      assume (walk_q);
+`elsif GFR_SPLIT_PROVE_BACKEND
+`ifdef GFR_SPLIT_PAGE_ONLY
+      split_inv_backend : assert (&placed_at[COLLECT:OUT]);
+`else
+      split_inv_backend_address : assert (&placed_at[COLLECT:OUT]);
+`endif
+      assume (walk_q);
+`elsif GFR_SPLIT_PROVE_LINKS
+      split_inv_links : assert (&inv_walk);
+      assume (walk_q);
 `elsif GFR_SPLIT_PROVE_HELD
+`ifdef GFR_SPLIT_PAGE_ONLY
       split_inv_held : assert (&inv_held);
+`else
+      split_inv_held_address : assert (&inv_held);
+`endif
+      assume (walk_q);
 `elsif GFR_SPLIT_PROVE_COUNT
       split_inv_count : assert (&inv_count);
-`elsif GFR_SPLIT_PROVE_WALK
-      split_inv_placed : assert (&inv_placed);
-      split_inv_walk : assert (&inv_walk);
-      split_inv_held : assert (&inv_held);
-      split_inv_count : assert (&inv_count);
+      assume (walk_q);
 `elsif GFR_SPLIT_PROVE_TILING
       assume (&inv_placed && &inv_walk && &inv_held && &inv_count);
 `endif
