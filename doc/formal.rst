@@ -377,7 +377,8 @@ is split into five links, each checked on the unit that owns it.
      - Splitter
      - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_address``, ``p1_cut_framed``,
        ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p3_reissue_same``
-     - Bounded, depth 19 in CI, and ``p1_cut_address`` to depth 18 outside it.
+     - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_framed`` and ``p1_cut_queue_fit`` proved
+       by k-induction outside CI, and bounded, depth 19, in CI. {ADDRSTATUS}
        ``p1_cut_bounds`` and ``p3_reissue_same`` by k-induction outside CI (see `Limits`_)
    * - The blocks of a read cover its host beats from its start beat, and an accepted completion
        writes only bytes of its read
@@ -414,9 +415,10 @@ when r is done. The release sequencer grants r's beats once each, in issue order
 sends the granted beats of each grant, no more and no fewer, after those of earlier grants on the
 stream and framed by r's place in d. If the egress also puts the byte into its beat and lane, the
 byte leaves once, at its place in the stream. Every link is needed, so the invariant holds only
-when all five are proved. Today the chain is broken at the splitter's cut order, which is checked
-only to depth 19, and at the egress's placement of bytes within its beats, which simulation checks
-byte for byte. No check in ``make formal`` follows a byte through all of them. In ``make
+when all five are proved. Today the chain is broken at the egress's placement of bytes within its
+beats, which simulation checks byte for byte. The splitter's cut order is proved in ``make
+formal-full`` only, and ``make formal`` checks it to depth 19. No check in ``make formal`` follows a
+byte through all of them. In ``make
 formal-full`` the splitter's reissue rule ``p3_reissue_same`` is proved, and its reservation and
 bound properties rest on one group of invariants that was not decided (see `Limits`_).
 
@@ -1096,6 +1098,22 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - 19
      - 492 s in ``make formal``
      - Hold to depth 19
+   * - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_framed``, ``p1_cut_queue_fit``
+       (``make formal-full``)
+     - A read is issued only for a descriptor that its stream holds, starts at the descriptor's
+       next byte, is framed by its place in it, and no stream holds more than 16 descriptors
+     - k-induction
+     - 1
+     - 42 s of CPU (``split_tiling``), with the parts below
+     - Proved
+   * - ``split_inv_lengths``, ``split_inv_links``, ``split_inv_count``, ``split_inv_held``,
+       ``split_inv_stages``, ``split_inv_queued``, ``split_inv_backend`` (``make formal-full``)
+     - The parts of the cut order invariants (see `Byte order by parts`_)
+     - k-induction
+     - 1
+     - 17, 240, 32, 244, 103, 268 and 142 s of CPU, in that order, in runs of three jobs at
+       once
+     - Proved
    * - ``split_inv_order`` (``make formal-full``)
      - The order group of the splitter's invariants
      - k-induction
@@ -1365,14 +1383,24 @@ writer's mapping of ``host_off`` to a beat of the block row is checked only by t
 tests. ``p3_cpl_ready_kept`` is proved, and the ``bank`` proof
 shows that a bank's write queue never overflows.
 
-The splitter's cut order is bounded, not proved. The comparison of the full request address
-makes every step several times slower, so ``p1_cut_address`` is left out of ``make formal`` and
-runs in ``make formal-full`` only. An induction would need invariants that tie every read between
-the pick and the issue port (up to 15 of them) to its place in the queue of descriptors that
-``gfr_split_props`` follows, and these have not been written. ABC's PDR on the same harness,
-without ``p1_cut_address``, was stopped undecided after 35 minutes, with every output timing out
-from frame 13 to frame 25. The bounded run reaches the end of a descriptor of two reads at step 18
-and covers little more than the first descriptors of each stream.
+The splitter's cut order is proved by k-induction in ``make formal-full`` only. Its jobs took
+1,088 s of CPU together for the first four properties: 17 s for the lengths, 240 s for the walk,
+32 s for the count, 244 s for the held descriptors, 103 s for the cut stages, 268 s for the cut
+queue, 142 s for the back end and 42 s for the cut properties themselves. That is far more than
+the 200 s that ``make formal`` can spare, so ``make formal`` keeps the bounded check of depth 19 in
+the ``split`` job. The bounded
+run reaches the end of a descriptor of two reads at step 18 and covers little more than the first
+descriptors of each stream. The figures were measured with three jobs at once on a machine with a
+load average of about 28 on 8 cores, where each job ran at about a quarter of a core. The proof
+covers the formal build's 2 streams, a descriptor store of four entries per stream and a cut queue
+of 8 reads, and no function reset, which the harness does not make. {ADDRLIMIT}
+
+Before the parts were split, an earlier form of the walk as one job ran for more than 9 minutes of
+CPU (27 minutes of wall time) with Yices without a verdict, and ABC's PDR on the walk as one job
+was stopped after 4 minutes, with every output timing out in its first frame. With Yices,
+the part for the cut stages had no verdict after 4.5 minutes of CPU, and Bitwuzla proved it in 103
+s. The earlier run of ABC's PDR on the harness without invariants was stopped undecided after 35
+minutes, with every output timing out from frame 13 to frame 25.
 
 The reservation, reissue and bound properties do not depend on that queue. The induction step holds
 in five of the six jobs, which took 58 s (order), 145 s (cut), 242 s (reserve), 86 s (bounds) and
