@@ -731,6 +731,11 @@ the neighbour is present: in the top-level check and in simulation.
      - The slot pool's takes by ``p4_pool_take_unowned``. The reissue and slot free rules by the
        tag manager's own assertions in simulation. The others are not asserted, and the last is a
        limit of the proofs
+   * - ``split_links``, ``split_count``, ``split_held``, ``split_stages``, ``split_queued``,
+       ``split_backend``, their ``_address`` forms and the tiling jobs
+     - The lengths group in every cycle, every part of the cut order invariants as it was one cycle
+       earlier, and in the tiling jobs every part in the same cycle, for every stream
+     - Proved by ``split_lengths`` and the part jobs themselves (see `Byte order by parts`_)
    * - ``split_reserve`` (the argument that a live read keeps its blocks)
      - The block pool frees a block only when the read that holds it ends or its function is
        freed
@@ -875,8 +880,9 @@ time and 591 s of CPU and ended with 33 checks passed and 5 failed: the three kn
 of 480 s under that load. Run alone, ``tags`` took 228 s (140 s of CPU) and passed. Four jobs at
 once should finish within the 6 minutes that CI gives on 8 cores and the 12 minutes on 2 cores,
 since the CPU times add up to about 600 s, but no run on an idle machine was made. The pool,
-bank, tag, space, ready, release order and egress proofs are full proofs. "Holds to depth N" means that no counterexample
-exists within N cycles of reset under the assumptions above, and nothing beyond.
+bank, tag, space, ready, release order and egress proofs are full proofs, and so is the splitter's
+cut order in ``make formal-full``. "Holds to depth N" means that no counterexample exists within N
+cycles of reset under the assumptions above, and nothing beyond.
 
 .. list-table::
    :header-rows: 1

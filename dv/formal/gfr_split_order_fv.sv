@@ -11,7 +11,7 @@ module gfr_split_order_fv
     input logic                         rst_n,
     input logic [1:0]                   pop_pipe,
     input logic [1:0][MAX_STREAM_W-1:0] pop_pipe_stream,
-    input logic [       STREAM_W-1:0] followed
+    input logic [    STREAM_W-1:0]      followed
 );
 
   localparam int unsigned MRRS_CODE_TOP = $clog2(CFG.max_mrrs) - 7;
@@ -43,7 +43,7 @@ module gfr_split_order_fv
     logic                  last;
   } place_t;
 
-  // Followed descriptor of its stream that a read belongs to, and the read's byte offset in it
+  // Descriptor in the property module's queue, by its entry, and a byte offset in it
   typedef struct packed {
     logic [QUEUE_W-1:0]    at;
     logic [DESC_LEN_W-1:0] offset;
