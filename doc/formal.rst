@@ -185,10 +185,6 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - ``gfr_split_fv`` with an assertion that no reissue is sent
      - ABC ``bmc3``
      - bounded, depth 26
-   * - ``split_address`` (``make formal-full``)
-     - ``gfr_split_fv`` with ``p1_cut_address``
-     - ABC ``bmc3``
-     - bounded, depth 19
    * - ``reach_output`` (``make formal-full``)
      - ``gfr_top_fv`` from step 31, with an assertion that the symbolic byte never leaves
      - Boolector's ``btormc``
@@ -378,7 +374,8 @@ is split into five links, each checked on the unit that owns it.
      - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_address``, ``p1_cut_framed``,
        ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p3_reissue_same``
      - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_framed`` and ``p1_cut_queue_fit`` proved
-       by k-induction outside CI, and bounded, depth 19, in CI. {ADDRSTATUS}
+       by k-induction outside CI, and bounded, depth 19, in CI. ``p1_cut_address`` proved by k-induction
+       outside CI.
        ``p1_cut_bounds`` and ``p3_reissue_same`` by k-induction outside CI (see `Limits`_)
    * - The blocks of a read cover its host beats from its start beat, and an accepted completion
        writes only bytes of its read
@@ -1117,8 +1114,15 @@ cycles of reset under the assumptions above, and nothing beyond.
      - The parts of the cut order invariants (see `Byte order by parts`_)
      - k-induction
      - 1
-     - 17, 240, 32, 244, 103, 268 and 142 s of CPU, in that order, in runs of three jobs at
+     - 17, 214, 32, 244, 103, 268 and 142 s of CPU, in that order, in runs of three jobs at
        once
+     - Proved
+   * - ``split_inv_held_address``, ``split_inv_stages_address``, ``split_inv_queued_address``,
+       ``split_inv_backend_address`` (``make formal-full``)
+     - The parts that compare the full request address
+     - k-induction
+     - 1
+     - 844, 199, 942 and 700 s of CPU, in that order, in runs of three jobs at once
      - Proved
    * - ``split_inv_order`` (``make formal-full``)
      - The order group of the splitter's invariants
@@ -1165,10 +1169,10 @@ cycles of reset under the assumptions above, and nothing beyond.
      - Reached at step 25
    * - ``p1_cut_address`` (``make formal-full``)
      - Every read requests the full address of the next byte of its descriptor
-     - bounded
-     - 19
-     - Stopped in step 18 after 54 minutes
-     - Holds to depth 18, short of the cut at step 18, so it has checked nothing
+     - k-induction
+     - 1
+     - 76 s of CPU (``split_tiling_address``), with the parts above
+     - Proved
    * - ``reach_output`` (``make formal-full``)
      - The symbolic byte leaves on its stream, from reset
      - reach
@@ -1390,25 +1394,29 @@ tests. ``p3_cpl_ready_kept`` is proved, and the ``bank`` proof
 shows that a bank's write queue never overflows.
 
 The splitter's cut order is proved by k-induction in ``make formal-full`` only. Its jobs took
-1,088 s of CPU together for the first four properties: 17 s for the lengths, 240 s for the walk,
+1,062 s of CPU together for the first four properties: 17 s for the lengths, 214 s for the walk,
 32 s for the count, 244 s for the held descriptors, 103 s for the cut stages, 268 s for the cut
 queue, 142 s for the back end and 42 s for the cut properties themselves. That is far more than
 the 200 s that ``make formal`` can spare, so ``make formal`` keeps the bounded check of depth 19 in
-the ``split`` job. The bounded
-run reaches the end of a descriptor of two reads at step 18 and covers little more than the first
-descriptors of each stream. The figures were measured with three jobs at once on a machine with a
+the ``split`` job. The bounded run reaches the end of a descriptor of two reads at step 18 and
+covers little more than the first descriptors of each stream. The figures were measured with three jobs at once on a machine with a
 load average of about 28 on 8 cores, where each job ran at about a quarter of a core. The proof
 covers the formal build's 2 streams, a descriptor store of four entries per stream and a cut queue
-of 8 reads, and no function reset, which the harness does not make. {ADDRLIMIT}
+of 8 reads, and no function reset, which the harness does not make. For ``p1_cut_address`` the
+parts that compare the full address took 844 s (held descriptors), 199 s (cut stages), 942 s (cut
+queue), 700 s (back end) and 76 s (the property itself) of CPU, 2,761 s in all, and share the
+lengths, walk and count jobs with the other properties. The cut queue part is close to the 20
+minutes of CPU that one job should take at most.
 
 Before the parts were split, an earlier form of the walk as one job ran for more than 9 minutes of
 CPU (27 minutes of wall time) with Yices without a verdict, and ABC's PDR on the walk as one job
-was stopped after 4 minutes, with every output timing out in its first frame. With Yices,
-the part for the cut stages had no verdict after 4.5 minutes of CPU, and Bitwuzla proved it in 103
-s. The earlier run of ABC's PDR on the harness without invariants was stopped undecided after 35
+was stopped after 4 minutes, with every output timing out in its first frame. With Yices, the
+part for the cut stages had no verdict after 4.5 minutes of CPU, and Bitwuzla proved it in 103 s.
+The earlier run of ABC's PDR on the harness without invariants was stopped undecided after 35
 minutes, with every output timing out from frame 13 to frame 25.
 
-The reservation, reissue and bound properties do not depend on that queue. The induction step holds
+The reservation, reissue and bound properties do not depend on the queue of descriptors that
+``gfr_split_props`` follows. The induction step holds
 in five of the six jobs, which took 58 s (order), 145 s (cut), 242 s (reserve), 86 s (bounds) and
 1,466 s (reissue) of wall time, each run alone on the loaded machine. The front job, which ties the
 next read of every held descriptor to the descriptor store, was not decided. Yices ran for 25

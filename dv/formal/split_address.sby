@@ -1,22 +1,0 @@
-[options]
-mode bmc
-depth 19
-
-[engines]
-abc bmc3
-
-[script]
-read_slang -DFORMAL -DSYNTHESIS --top gfr_split_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_pool_props.sv gfr_bank_props.sv gfr_release_props.sv gfr_top_props.sv gfr_tag_props.sv gfr_space_props.sv gfr_split_props.sv gfr_binds.sv gfr_split_fv.sv
-prep -top gfr_split_fv
-
-[files]
-rtl ../../rtl
-gfr_pool_props.sv
-gfr_bank_props.sv
-gfr_release_props.sv
-gfr_top_props.sv
-gfr_tag_props.sv
-gfr_space_props.sv
-gfr_split_props.sv
-gfr_binds.sv
-gfr_split_fv.sv
