@@ -533,7 +533,8 @@ invariant of one stream rests on those of another. The tiling jobs assume the in
 stream.
 
 The invariants fall into parts, each proved in a job of its own. The lengths part rests only on
-the order group, which its job proves again with it. Every other part assumes the others only as
+the order group, which its job proves again with it, and no part rests on the front group, so the
+proof does not wait for that group's verdict. Every other part assumes the others only as
 they were one cycle earlier, through a register that holds their value, so the step of each job
 proves its part in one cycle from every part in the cycle before, and no part rests on itself.
 The jobs therefore count only together, and a property is reported as passed only when every job
@@ -1416,9 +1417,8 @@ The earlier run of ABC's PDR on the harness without invariants was stopped undec
 minutes, with every output timing out from frame 13 to frame 25.
 
 The reservation, reissue and bound properties do not depend on the queue of descriptors that
-``gfr_split_props`` follows. The induction step holds
-in five of the six jobs, which took 58 s (order), 145 s (cut), 242 s (reserve), 86 s (bounds) and
-1,466 s (reissue) of wall time, each run alone on the loaded machine. The front job, which ties the
+``gfr_split_props`` follows. The induction step holds in five of the six jobs, which took 58 s
+(order), 145 s (cut), 242 s (reserve), 86 s (bounds) and 1,466 s (reissue) of wall time, each run alone on the loaded machine. The front job, which ties the
 next read of every held descriptor to the descriptor store, was not decided. Yices ran for 25
 minutes on the job as it stands without a verdict, at a load average of about 27 on 8 cores. A form
 that read the store once for every held descriptor was stopped undecided after 25 minutes with
