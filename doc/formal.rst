@@ -373,10 +373,10 @@ is split into five links, each checked on the unit that owns it.
      - Splitter
      - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_address``, ``p1_cut_framed``,
        ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p3_reissue_same``
-     - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_framed`` and ``p1_cut_queue_fit`` proved
-       by k-induction outside CI, and bounded, depth 19, in CI. ``p1_cut_address`` proved by k-induction
-       outside CI.
-       ``p1_cut_bounds`` and ``p3_reissue_same`` by k-induction outside CI (see `Limits`_)
+     - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_framed``, ``p1_cut_queue_fit`` and
+       ``p1_cut_address`` proved by k-induction outside CI, and all but ``p1_cut_address`` bounded,
+       depth 19, in CI. ``p1_cut_bounds`` and ``p3_reissue_same`` by k-induction outside CI (see
+       `Limits`_)
    * - The blocks of a read cover its host beats from its start beat, and an accepted completion
        writes only bytes of its read
      - Splitter, checker
@@ -415,9 +415,9 @@ byte leaves once, at its place in the stream. Every link is needed, so the invar
 when all five are proved. Today the chain is broken at the egress's placement of bytes within its
 beats, which simulation checks byte for byte. The splitter's cut order is proved in ``make
 formal-full`` only, and ``make formal`` checks it to depth 19. No check in ``make formal`` follows a
-byte through all of them. In ``make
-formal-full`` the splitter's reissue rule ``p3_reissue_same`` is proved, and its reservation and
-bound properties rest on one group of invariants that was not decided (see `Limits`_).
+byte through all of them. In ``make formal-full`` the splitter's reissue rule ``p3_reissue_same`` is
+proved, and its reservation and bound properties rest on one group of invariants that was not
+decided (see `Limits`_).
 
 The third invariant (reserved space always covers what a read can still receive) rests on the second
 link and on the block pool. At the splitter, every read is charged and given the blocks that its
@@ -532,15 +532,16 @@ follows one stream, chosen freely at the start and held, which covers every stre
 invariant of one stream rests on those of another. The tiling jobs assume the invariants for every
 stream.
 
-The invariants fall into parts, each proved in a job of its own. The lengths part rests only on
-the order group, which its job proves again with it, and no part rests on the front group, so the
-proof does not wait for that group's verdict. Every other part assumes the others only as
-they were one cycle earlier, through a register that holds their value, so the step of each job
-proves its part in one cycle from every part in the cycle before, and no part rests on itself.
-The jobs therefore count only together, and a property is reported as passed only when every job
-has passed. The parts that compare addresses compare the page offset in the jobs for the first four
-properties, and run a second time with the full request address (``_address``) for
-``p1_cut_address``. The walk and the count compare no address, and what their jobs assume from the cycle before follows from the full-address parts, so the same jobs serve both sets.
+The invariants fall into parts, each proved in a job of its own. The lengths part rests only on the
+order group, which its job proves again with it, and no part rests on the front group, so the proof
+does not wait for that group's verdict. Every other part assumes the others only as they were one
+cycle earlier, through a register that holds their value, so the step of each job proves its part in
+one cycle from every part in the cycle before, and no part rests on itself. The jobs therefore count
+only together, and a property is reported as passed only when every job has passed. The parts that
+compare addresses compare the page offset in the jobs for the first four properties, and run a
+second time with the full request address (``_address``) for ``p1_cut_address``. The walk and the
+count compare no address, and what their jobs assume from the cycle before follows from the
+full-address parts, so the same jobs serve both sets.
 
 .. list-table::
    :header-rows: 1
@@ -1394,18 +1395,18 @@ writer's mapping of ``host_off`` to a beat of the block row is checked only by t
 tests. ``p3_cpl_ready_kept`` is proved, and the ``bank`` proof
 shows that a bank's write queue never overflows.
 
-The splitter's cut order is proved by k-induction in ``make formal-full`` only. Its jobs took
-1,062 s of CPU together for the first four properties: 17 s for the lengths, 214 s for the walk,
-32 s for the count, 244 s for the held descriptors, 103 s for the cut stages, 268 s for the cut
-queue, 142 s for the back end and 42 s for the cut properties themselves. That is far more than
-the 200 s that ``make formal`` can spare, so ``make formal`` keeps the bounded check of depth 19 in
-the ``split`` job. The bounded run reaches the end of a descriptor of two reads at step 18 and
-covers little more than the first descriptors of each stream. The figures were measured with three jobs at once on a machine with a
-load average of about 28 on 8 cores, where each job ran at about a quarter of a core. The proof
-covers the formal build's 2 streams, a descriptor store of four entries per stream and a cut queue
-of 8 reads, and no function reset, which the harness does not make. For ``p1_cut_address`` the
-parts that compare the full address took 844 s (held descriptors), 199 s (cut stages), 942 s (cut
-queue), 700 s (back end) and 76 s (the property itself) of CPU, 2,761 s in all, and share the
+The splitter's cut order is proved by k-induction in ``make formal-full`` only. Its jobs took 1,062
+s of CPU together for the first four properties: 17 s for the lengths, 214 s for the walk, 32 s for
+the count, 244 s for the held descriptors, 103 s for the cut stages, 268 s for the cut queue, 142 s
+for the back end and 42 s for the cut properties themselves. That is far more than the 200 s that
+``make formal`` can spare, so ``make formal`` keeps the bounded check of depth 19 in the ``split``
+job. The bounded run reaches the end of a descriptor of two reads at step 18 and covers little more
+than the first descriptors of each stream. The figures were measured with three jobs at once on a
+machine with a load average of about 28 on 8 cores, where each job ran at about a quarter of a core.
+The proof covers the formal build's 2 streams, a descriptor store of four entries per stream and a
+cut queue of 8 reads, and no function reset, which the harness does not make. For ``p1_cut_address``
+the parts that compare the full address took 844 s (held descriptors), 199 s (cut stages), 942 s
+(cut queue), 700 s (back end) and 76 s (the property itself) of CPU, 2,761 s in all, and share the
 lengths, walk and count jobs with the other properties. The cut queue part is close to the 20
 minutes of CPU that one job should take at most.
 
@@ -1418,14 +1419,15 @@ minutes, with every output timing out from frame 13 to frame 25.
 
 The reservation, reissue and bound properties do not depend on the queue of descriptors that
 ``gfr_split_props`` follows. The induction step holds in five of the six jobs, which took 58 s
-(order), 145 s (cut), 242 s (reserve), 86 s (bounds) and 1,466 s (reissue) of wall time, each run alone on the loaded machine. The front job, which ties the
-next read of every held descriptor to the descriptor store, was not decided. Yices ran for 25
-minutes on the job as it stands without a verdict, at a load average of about 27 on 8 cores. A form
-that read the store once for every held descriptor was stopped undecided after 25 minutes with
-Yices, Boolector and ABC's PDR each, and forms that followed every stream or one whole stream after
-10 to 20 minutes. The proof therefore runs in ``make formal-full``, where every property that rests
-on the front group is reported as failed until that group passes, and ``make formal`` keeps the
-bounded check of depth 19. ``p3_reissue_same`` rests only on the order group, so it is proved.
+(order), 145 s (cut), 242 s (reserve), 86 s (bounds) and 1,466 s (reissue) of wall time, each run
+alone on the loaded machine. The front job, which ties the next read of every held descriptor to the
+descriptor store, was not decided. Yices ran for 25 minutes on the job as it stands without a
+verdict, at a load average of about 27 on 8 cores. A form that read the store once for every held
+descriptor was stopped undecided after 25 minutes with Yices, Boolector and ABC's PDR each, and
+forms that followed every stream or one whole stream after 10 to 20 minutes. The proof therefore
+runs in ``make formal-full``, where every property that rests on the front group is reported as
+failed until that group passes, and ``make formal`` keeps the bounded check of depth 19.
+``p3_reissue_same`` rests only on the order group, so it is proved.
 
 The harness never quiesces or frees a function, so the drop of a stream's descriptors in a function
 reset is checked only in simulation. ``p1_cut_bounds`` checks the build's largest MRRS, not the
