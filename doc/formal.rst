@@ -1228,7 +1228,9 @@ of a full MRRS fails ``p1_cut_in_order`` and ``p1_cut_bounds`` at step 18 (130 s
 that requests one byte less for a reissue fails ``p3_reissue_same`` at step 25 of a bounded run to
 depth 26 (5 s), which the induction job has since replaced. The cut stage that rounds host beats
 down also fails the induction of ``split_reserve``, on its invariant of the cut queue
-(``split_inv_queues``). With the
+(``split_inv_queues``). The stream step that leaves one byte too few fails the
+induction step of ``split_links`` on ``split_inv_links`` (23 s of CPU), because the stream's next
+read no longer starts where its last read ended. With the
 followed queue cut to 4 descriptors a stream, ``p1_cut_queue_fit`` failed at step 13, so the
 queue of 16 is not a bound that the check takes on trust. The first fault also made
 ``tb_sim2_smoke_small`` fail on ``p1_cut_framed`` at the first read. The other two passed that
