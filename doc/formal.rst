@@ -197,10 +197,14 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - ``gfr_split_fv`` with an assertion that no reissue is sent
      - ABC ``bmc3``
      - bounded, depth 26
-   * - ``split_address`` (``make formal-full``)
-     - ``gfr_split_fv`` with ``p1_cut_address``
-     - ABC ``bmc3``
-     - bounded, depth 19
+   * - ``split_lengths``, ``split_links``, ``split_count``, ``split_held``, ``split_stages``,
+       ``split_queued``, ``split_backend``, ``split_tiling``, and ``split_held_address``,
+       ``split_stages_address``, ``split_queued_address``, ``split_backend_address``,
+       ``split_tiling_address`` (``make formal-full``)
+     - ``gfr_split_fv`` with the cut order invariants of ``gfr_split_order_fv`` (see `Byte order
+       by parts`_), one part of them proved in each job, and the cut properties in the tiling jobs
+     - smtbmc with Bitwuzla, and with Yices for ``split_lengths``
+     - k-induction, depth 1
    * - ``reach_enable`` (``make formal-full``)
      - ``gfr_top_fv`` from step 31, with an assertion that the symbolic byte never leaves
      - ABC ``bmc3``
@@ -403,7 +407,10 @@ is split into five links, each checked on the unit that owns it.
        ``p1_cut_bounds``, ``p1_cut_queue_fit``, ``p1_cut_start_lane``, ``p1_cut_end_beat``,
        ``p1_cut_desc_off``, ``p3_reissue_same``
      - ``p1_cut_bounds``, ``p1_cut_start_lane``, ``p1_cut_end_beat`` and ``p3_reissue_same``
-       proved. The others bounded, depth 19, and ``p1_cut_address`` to depth 18 outside CI (see
+       proved in ``make formal``. ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_framed``,
+       ``p1_cut_queue_fit`` and ``p1_cut_address`` proved by k-induction in ``make formal-full``,
+       and all but ``p1_cut_address`` bounded, depth 19, in ``make formal``. ``p1_cut_desc_off``
+       bounded, depth 19 (see
        `Limits`_)
    * - The blocks of a read cover its host beats from its start beat, and an accepted completion
        writes only bytes of its read
@@ -441,10 +448,11 @@ when r is done. The release sequencer grants r's beats once each, in issue order
 sends the granted beats of each grant, no more and no fewer, after those of earlier grants on the
 stream and framed by r's place in d. If the egress also puts the byte into its beat and lane, the
 byte leaves once, at its place in the stream. Every link is needed, so the invariant holds only
-when all five are proved. Today the chain is broken at the splitter's cut order, which is checked
-only to depth 19, and at the egress's placement of bytes within its beats, which simulation checks
-byte for byte. No check in ``make formal`` follows a byte through all of them. The splitter's
-reissue rule, cut bounds, read lanes and reservation are proved.
+when all five are proved. Today the chain is broken at the egress's placement of bytes within its
+beats, which simulation checks byte for byte. The splitter's cut order is proved in ``make
+formal-full`` only, and ``make formal`` checks it to depth 19. The splitter's reissue rule, cut
+bounds, read lanes and reservation are proved in ``make formal``. The byte check at the top
+(`Start of the byte check`_) follows one byte through all of them, bounded.
 
 The third invariant (reserved space always covers what a read can still receive) rests on the second
 link and on the block pool. At the splitter, every read is charged and given the blocks that its
@@ -583,6 +591,75 @@ track invariants in the same cycle.
    * - Bounds (``split_bounds``)
      - The request of every live slot and of every read not yet broadcast lies in one window of 512
        bytes
+     - All the others
+
+The cut order properties ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_framed``,
+``p1_cut_queue_fit`` and ``p1_cut_address`` are proved by k-induction in ``make formal-full``, on
+the same harness with the same rules and property module, with the invariants of the harness module
+``gfr_split_order_fv``. It carries a mark with every read from the pick to the output register, in
+registers that are loaded with the enables of those that hold the read: the cut stages P2 to P4,
+the entries of the cut queue, collection, the entries of the ready queue and the output register. A
+mark names a descriptor in the queue that ``gfr_split_props`` keeps for the stream, by its entry,
+and a byte offset in that descriptor. It is the followed stream's next read as the pick of the
+marked read left it, so for a read of the followed stream it is where the read starts. The proof
+follows one stream, chosen freely at the start and held, which covers every stream, because no
+invariant of one stream rests on those of another. The tiling jobs assume the invariants for every
+stream.
+
+The invariants fall into parts, each proved in a job of its own. The lengths part rests only on the
+order group, which its job proves again with it, and no part rests on the front group, so the proof
+does not wait for that group's verdict. Every other part assumes the others only as they were one
+cycle earlier, through a register that holds their value, so the step of each job proves its part in
+one cycle from every part in the cycle before, and no part rests on itself. The jobs therefore count
+only together, and a property is reported as passed only when every job has passed. The parts that
+compare addresses compare the page offset in the jobs for the first four properties, and run a
+second time with the full request address (``_address``) for ``p1_cut_address``. The walk and the
+count compare no address, and what their jobs assume from the cycle before follows from the
+full-address parts, so the same jobs serve both sets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part (job)
+     - Invariants
+     - Rests on
+   * - Lengths (``split_lengths``)
+     - The next read of every held descriptor is 1 byte or longer, is the descriptor's last
+       exactly when no byte follows it, and leaves at most 1 MiB, and every MRRS code held is
+       legal. A first cut is 1 byte or longer and no longer than its descriptor, and every stage
+       of a cut again carries the bytes left and the first flag of its stream's next read. The
+       reads from the pick to the cut queue fit in it. No function reset reaches the issue stages
+       or the property module, and a descriptor on its way from the queue names a stream of the
+       build
+     - Order
+   * - Stages, queue, back end (``split_stages``, ``split_queued``, ``split_backend``)
+     - Every read of the followed stream in the cut stages, in the cut queue, or in collection,
+       the ready queue and the output register is the piece of its descriptor that its mark
+       gives: it starts at the descriptor's address plus the offset, is 1 byte or longer and ends
+       inside the descriptor, is first exactly at offset 0 and last exactly at the descriptor's
+       end, and the descriptor is still in the property module's queue
+     - Lengths, and every part one cycle earlier
+   * - Walk (``split_links``)
+     - The oldest read's mark is the next byte that the property module expects. Every other
+       read's mark is what the read just older than it leaves, which is that read's end for a
+       read of the followed stream and its own mark for any other, and an entry of a queue other
+       than its head follows the entry below it. The youngest read leaves the stream's next read
+       to be cut
+     - Lengths, and every part one cycle earlier
+   * - Held (``split_held``)
+     - The property module's queue holds the stream's descriptors whose last read has been
+       picked and not issued, then those held, the one in its first cut and the one being
+       loaded. The descriptor store holds the address and length of every held descriptor and of
+       the one in its first cut, the load register those of the one being loaded, and the
+       stream's next read starts at the offset that its bytes left give
+     - Lengths, and every part one cycle earlier
+   * - Count (``split_count``)
+     - The descriptors whose last read has been picked and not issued are the last reads of the
+       stream between the pick and the issue port, and the property module's queue, with the
+       descriptors popped and not yet answered, holds fewer than 16
+     - Lengths, and every part one cycle earlier
+   * - Tiling (``split_tiling``, ``split_tiling_address``)
+     - The cut order properties themselves
      - All the others
 
 ``p3_cpl_ready_kept`` is proved on the whole top. ``cpl_ready`` is the top's end of initialization,
@@ -759,6 +836,11 @@ the neighbour is present: in the top-level check and in simulation.
      - The slot pool's takes by ``p4_pool_take_unowned``. The reissue and slot free rules by the
        tag manager's own assertions in simulation. The others are not asserted, and the last is a
        limit of the proofs
+   * - ``split_links``, ``split_count``, ``split_held``, ``split_stages``, ``split_queued``,
+       ``split_backend``, their ``_address`` forms and the tiling jobs
+     - The lengths group in every cycle, every part of the cut order invariants as it was one cycle
+       earlier, and in the tiling jobs every part in the same cycle, for every stream
+     - Proved by ``split_lengths`` and the part jobs themselves (see `Byte order by parts`_)
    * - ``split_reserve`` (the argument that a live read keeps its blocks)
      - The block pool frees a block only when the read that holds it ends or its function is
        freed
@@ -958,7 +1040,7 @@ still used ABC's ``bmc3`` (162 s of CPU), and it passed again alone after the mo
 The ``writer_free`` job takes about 290 s of CPU alone, the ``writer`` job 94 s, and with the
 writer's free rules and the pool's release rule the ``top`` job took 195 s of CPU alone (680 s of
 wall time). The pool, bank, tag, space, ready, release order, egress, writer and splitter
-induction proofs are full proofs. "Holds to depth N" means that no counterexample exists within N
+induction proofs are full proofs, and so is the splitter's cut order in ``make formal-full``. "Holds to depth N" means that no counterexample exists within N
 cycles of reset under the assumptions above, and nothing beyond.
 
 .. list-table::
@@ -1217,6 +1299,28 @@ cycles of reset under the assumptions above, and nothing beyond.
      - 19
      - 334 s (89 s of CPU) alone, with the proved properties also in the model
      - Hold to depth 19
+   * - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_framed``, ``p1_cut_queue_fit``
+       (``make formal-full``)
+     - A read is issued only for a descriptor that its stream holds, starts at the descriptor's
+       next byte, is framed by its place in it, and no stream holds more than 16 descriptors
+     - k-induction
+     - 1
+     - 42 s of CPU (``split_tiling``), with the parts below
+     - Proved
+   * - ``split_inv_lengths``, ``split_inv_links``, ``split_inv_count``, ``split_inv_held``,
+       ``split_inv_stages``, ``split_inv_queued``, ``split_inv_backend`` (``make formal-full``)
+     - The parts of the cut order invariants (see `Byte order by parts`_)
+     - k-induction
+     - 1
+     - 17, 214, 32, 216, 78, 263 and 142 s of CPU, in that order, in runs of three jobs at once
+     - Proved
+   * - ``split_inv_held_address``, ``split_inv_stages_address``, ``split_inv_queued_address``,
+       ``split_inv_backend_address`` (``make formal-full``)
+     - The parts that compare the full request address
+     - k-induction
+     - 1
+     - 844, 199, 942 and 700 s of CPU, in that order, in runs of three jobs at once
+     - Proved
    * - ``split_inv_order``
      - The order group of the splitter's invariants
      - k-induction
@@ -1284,10 +1388,10 @@ cycles of reset under the assumptions above, and nothing beyond.
      - Reached at step 25
    * - ``p1_cut_address`` (``make formal-full``)
      - Every read requests the full address of the next byte of its descriptor
-     - bounded
-     - 19
-     - Stopped in step 18 after 54 minutes
-     - Holds to depth 18, short of the cut at step 18, so it has checked nothing
+     - k-induction
+     - 1
+     - 76 s of CPU (``split_tiling_address``), with the parts above
+     - Proved
    * - ``reach_deep`` (``make formal-full``)
      - The symbolic byte leaves on its stream, from reset
      - reach
@@ -1360,7 +1464,9 @@ of a full MRRS fails ``p1_cut_in_order`` and ``p1_cut_bounds`` at step 18 (130 s
 that requests one byte less for a reissue fails ``p3_reissue_same`` at step 25 of a bounded run to
 depth 26 (5 s), which the induction job has since replaced. The cut stage that rounds host beats
 down also fails the induction of ``split_reserve``, on its invariant of the cut queue
-(``split_inv_queues``). With the
+(``split_inv_queues``). The stream step that leaves one byte too few fails the
+induction step of ``split_links`` on ``split_inv_links`` (23 s of CPU), because the stream's next
+read no longer starts where its last read ended. With the
 followed queue cut to 4 descriptors a stream, ``p1_cut_queue_fit`` failed at step 13, so the
 queue of 16 is not a bound that the check takes on trust. The first fault also made
 ``tb_sim2_smoke_small`` fail on ``p1_cut_framed`` at the first read. The other two passed that
@@ -1559,14 +1665,26 @@ writer's mapping of ``host_off`` to a beat of the block row is checked only by t
 tests. ``p3_cpl_ready_kept`` is proved, and the ``bank`` proof
 shows that a bank's write queue never overflows.
 
-The splitter's cut order is bounded, not proved. The comparison of the full request address
-makes every step several times slower, so ``p1_cut_address`` is left out of ``make formal`` and
-runs in ``make formal-full`` only. An induction would need invariants that tie every read between
-the pick and the issue port (up to 15 of them) to its place in the queue of descriptors that
-``gfr_split_props`` follows, and these have not been written. ABC's PDR on the same harness,
-without ``p1_cut_address``, was stopped undecided after 35 minutes, with every output timing out
-from frame 13 to frame 25. The bounded run reaches the end of a descriptor of two reads at step 18
-and covers little more than the first descriptors of each stream.
+The splitter's cut order is proved by k-induction in ``make formal-full`` only. Its jobs took 1,004
+s of CPU together for the first four properties: 17 s for the lengths, 214 s for the walk, 32 s for
+the count, 216 s for the held descriptors, 78 s for the cut stages, 263 s for the cut queue, 142 s
+for the back end and 42 s for the cut properties themselves. That is far more than the 200 s that
+``make formal`` can spare, so ``make formal`` keeps the bounded check of depth 19 in the ``split``
+job. The bounded run reaches the end of a descriptor of two reads at step 18 and covers little more
+than the first descriptors of each stream. The figures were measured with three jobs at once on a
+machine with a load average of 6 to 30 on 8 cores. The proof covers the formal build's 2 streams, a
+descriptor store of four entries per stream and a cut queue of 8 reads, and no function reset, which
+the harness does not make. For ``p1_cut_address`` the parts that compare the full address took 844 s
+(held descriptors), 199 s (cut stages), 942 s (cut queue), 700 s (back end) and 76 s (the property
+itself) of CPU, 2,761 s in all, and share the lengths, walk and count jobs with the other
+properties. The cut queue part is close to the 20 minutes of CPU that one job should take at most.
+
+Before the parts were split, an earlier form of the walk as one job ran for more than 9 minutes of
+CPU (27 minutes of wall time) with Yices without a verdict, and ABC's PDR on the walk as one job
+was stopped after 4 minutes, with every output timing out in its first frame. With Yices, the
+part for the cut stages had no verdict after 4.5 minutes of CPU, and Bitwuzla proved it in 103 s.
+The earlier run of ABC's PDR on the harness without invariants was stopped undecided after 35
+minutes, with every output timing out from frame 13 to frame 25.
 
 The reservation, read lane, reissue and bound properties do not depend on that queue, and the seven
 induction jobs prove them. Run one by one on the loaded machine, the jobs took 143 s of CPU in all
