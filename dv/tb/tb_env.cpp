@@ -866,12 +866,50 @@ void Env::note(const char* fmt, ...) {
 
 bool Env::error_limit() const { return errors_ >= MAX_ERRORS_SHOWN; }
 
+// Print what the completer planted beside the counters that judge it
+void Env::report_faults() {
+  if (error_limit() || !init_seen || in_reset()) return;
+  const CompleterStats& st = completer.stats;
+  uint64_t copies[BOGUS_KINDS] = {};
+  uint64_t racing = 0;
+  for (unsigned kind = 0; kind < BOGUS_KINDS; ++kind) {
+    copies[kind] = st.bogus[kind] + st.bogus_maybe[kind];
+    racing += st.bogus_maybe[kind];
+  }
+  note("fault report: %llu reads dropped, %llu reissues requested, %llu completions sent late and %llu either way, "
+       "discarded copies sent: %llu wrong requester, %llu byte count, %llu lower address, %llu length, %llu boundary, "
+       "%llu out of order, %llu unexpected, %llu zero length (%llu of them raced a reset or an abort), %llu dropped "
+       "as orphans",
+       static_cast<unsigned long long>(st.drops), static_cast<unsigned long long>(st.reissues),
+       static_cast<unsigned long long>(st.late), static_cast<unsigned long long>(st.maybe),
+       static_cast<unsigned long long>(copies[BOGUS_WRONG_REQ]), static_cast<unsigned long long>(copies[BOGUS_BYTE_COUNT]),
+       static_cast<unsigned long long>(copies[BOGUS_LOWER_ADDR]), static_cast<unsigned long long>(copies[BOGUS_LENGTH]),
+       static_cast<unsigned long long>(copies[BOGUS_BOUNDARY]), static_cast<unsigned long long>(copies[BOGUS_OUT_OF_ORDER]),
+       static_cast<unsigned long long>(copies[BOGUS_UNEXPECTED]), static_cast<unsigned long long>(copies[BOGUS_ZERO_LENGTH]),
+       static_cast<unsigned long long>(racing), static_cast<unsigned long long>(st.orphans));
+
+  const unsigned bank = GFR_CNT_GLOBAL_BANK;
+  const uint32_t timeouts = counter(bank, GFR_EVT_READ_TIMEOUT);
+  const uint32_t reissued = counter(bank, GFR_EVT_READ_REISSUED);
+  const uint32_t aborts = counter(bank, GFR_EVT_STREAM_ABORT);
+  const uint32_t late = counter(bank, GFR_EVT_CPL_LATE);
+  const uint32_t unexpected = counter(bank, GFR_EVT_CPL_UNEXPECTED);
+  const uint32_t wrong_req = counter(bank, GFR_EVT_CPL_WRONG_REQ);
+  const uint32_t missized = counter(bank, GFR_EVT_CPL_MISSIZED);
+  const uint32_t accepted = counter(bank, GFR_EVT_CPL_ACCEPTED);
+  note("fault report: counters read_timeout %u, read_reissued %u, stream_abort %u, cpl_late %u, cpl_unexpected %u, "
+       "cpl_wrong_req %u, cpl_missized %u, cpl_accepted %u; completer sent %llu good completions",
+       timeouts, reissued, aborts, late, unexpected, wrong_req, missized, accepted,
+       static_cast<unsigned long long>(st.good));
+}
+
 int Env::finish() {
   // The test's hooks may point into its own frame, which is gone
   on_tick = nullptr;
   on_observe = nullptr;
   completer.policy = nullptr;
   expiry.finish(*this);
+  report_faults();
   if (errors_ == 0) {
     std::printf("PASS %s\n", name.c_str());
   } else {

@@ -467,6 +467,7 @@ class Env {
 
  private:
   void observe_output();
+  void report_faults();
   void check_quiet_in_reset();
   void dump_state();
 

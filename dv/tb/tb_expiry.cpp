@@ -118,6 +118,13 @@ void ExpiryCheck::on_issue(Env& env, const Request& request, const gfr_ref::Requ
     const IssueRecord& old = *before->second;
     const uint64_t earliest = expiry_low(old, env.cycle);
     judged_++;
+    if (!old.complete) {
+      judged_missing_++;
+    } else if (old.done_cycle >= earliest) {
+      judged_after_++;
+    } else if (!safe(old)) {
+      judged_margin_++;
+    }
     if (safe(old)) {
       env.error("read 0x%llx (function %u, stream %u) expired and was reissued under tag %u although every completion of "
                 "its tag %u was sent by cycle %llu, and it could expire no earlier than cycle %llu (taken at cycle %llu, "
@@ -173,6 +180,11 @@ void ExpiryCheck::finish(Env& env) {
   env.note("expiry check: %llu issues, %llu finished well before their deadline, %llu reissues judged, %u timeouts counted",
            static_cast<unsigned long long>(issues_), static_cast<unsigned long long>(safe_issues_),
            static_cast<unsigned long long>(judged_), timeouts);
+  env.note("expiry check: of the reissues judged, %llu followed an issue with completions never sent, %llu one whose "
+           "last completion was sent after it could expire, %llu one whose last completion was sent before that but "
+           "inside the margin",
+           static_cast<unsigned long long>(judged_missing_), static_cast<unsigned long long>(judged_after_),
+           static_cast<unsigned long long>(judged_margin_));
   if (timeouts > may_expire) {
     env.error("counter read_timeout reads %u, but only %llu of %llu issues could expire; the others had every "
               "completion sent well before their deadline",
