@@ -283,7 +283,10 @@ void Completer::accept(Env& env, const Request& request) {
         copy.lower_addr = (copy.lower_addr + 4) & 0x7F;
         break;
       case BOGUS_LENGTH:
+        // Send no copy of a non-final piece whose extra DW reaches the byte count. That copy is
+        // a well-formed final completion, which the engine must take with its fill bytes.
         copy.length_dw += 1;
+        usable = usable && (pieces[index].final_piece || copy.length_dw * 4 - (copy.lower_addr & 3) < copy.byte_count);
         break;
       case BOGUS_ZERO_LENGTH:
         copy.length_dw = 0;
