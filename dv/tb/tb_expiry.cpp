@@ -180,9 +180,9 @@ void ExpiryCheck::finish(Env& env) {
   env.note("expiry check: %llu issues, %llu finished well before their deadline, %llu reissues judged, %u timeouts counted",
            static_cast<unsigned long long>(issues_), static_cast<unsigned long long>(safe_issues_),
            static_cast<unsigned long long>(judged_), timeouts);
-  env.note("expiry check: of the reissues judged, %llu followed an issue with completions never sent, %llu one whose "
-           "last completion was sent after it could expire, %llu one whose last completion was sent before that but "
-           "inside the margin",
+  env.note("expiry check: of the reissues judged, %llu followed an issue with completions still unsent at the "
+           "reissue, %llu one whose last completion was sent after it could expire, %llu one whose last completion was "
+           "sent before that but inside the margin",
            static_cast<unsigned long long>(judged_missing_), static_cast<unsigned long long>(judged_after_),
            static_cast<unsigned long long>(judged_margin_));
   if (timeouts > may_expire) {

@@ -81,8 +81,8 @@ class ExpiryCheck {
   uint64_t safe_issues() const { return safe_issues_; }
   uint64_t reissues_judged() const { return judged_; }
 
-  // Judged reissues by how the issue before them ended: completions never sent, the last one
-  // sent after the issue could expire, or sent before that but inside the check's margin
+  // Judged reissues by how the issue before them ended: completions still unsent at the reissue,
+  // the last one sent after the issue could expire, or sent before that but inside the margin
   uint64_t judged_missing() const { return judged_missing_; }
   uint64_t judged_after() const { return judged_after_; }
   uint64_t judged_margin() const { return judged_margin_; }

@@ -548,6 +548,9 @@ bool finish_storm(Env& env, Storm& storm, uint64_t aborts_low, uint64_t aborts_h
   storm.check_all("after the drain");
   env.check_counters(false);
   const CompleterStats& st = env.completer.stats;
+  env.note("after the drain: %llu reads dropped, %llu delayed past expiry, %llu reissues",
+           static_cast<unsigned long long>(st.drops), static_cast<unsigned long long>(storm.slows),
+           static_cast<unsigned long long>(st.reissues));
   const unsigned bank = GFR_CNT_GLOBAL_BANK;
   env.expect_counter(bank, GFR_EVT_READ_REISSUED, st.reissues, "read_reissued");
   env.expect_counter_range(bank, GFR_EVT_READ_TIMEOUT, st.reissues, st.drops + storm.slows, "read_timeout");
