@@ -462,6 +462,17 @@ leaves its log in ``build/regress``. The sweep ends with ``N passed, M failed`` 
 failed run with the command that repeats it alone. A run that crashes or passes
 ``REGRESS_TIMEOUT`` seconds (3,600 by default) fails.
 
+The sweep was last run over seeds 201 to 210 with
+``make regress REGRESS_SEEDS="201 202 203 204 205 206 207 208 209 210" REGRESS_JOBS=3``, which took
+2 h 11 min on a shared machine, builds included. 119 of its 120 runs passed. ``random_live`` on the
+small build failed on seed 209 because of the testbench. Its completer sent a copy of a non-final
+completion one DW long whose payload reached the byte count, which is a well-formed final completion
+that the engine must take, and counted it as discarded. The completer no longer sends such a copy,
+and the run then passes. In every passing run the timeouts, reissues, aborts and late and discarded
+completions in the counters agree with the faults that the completer planted, as the ``fault
+report`` lines of the logs show, and no reissue followed an issue whose completions had all been
+sent before it could expire.
+
 Continuous integration
 ----------------------
 
