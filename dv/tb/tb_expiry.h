@@ -81,12 +81,6 @@ class ExpiryCheck {
   uint64_t safe_issues() const { return safe_issues_; }
   uint64_t reissues_judged() const { return judged_; }
 
-  // Judged reissues by how the issue before them ended: completions still unsent at the reissue,
-  // the last one sent after the issue could expire, or sent before that but inside the margin
-  uint64_t judged_missing() const { return judged_missing_; }
-  uint64_t judged_after() const { return judged_after_; }
-  uint64_t judged_margin() const { return judged_margin_; }
-
  private:
   uint32_t smallest_timeout(unsigned func) const;
   unsigned smallest_tick(uint64_t from, uint64_t to) const;
@@ -102,6 +96,9 @@ class ExpiryCheck {
   uint64_t issues_ = 0;
   uint64_t safe_issues_ = 0;
   uint64_t judged_ = 0;
+
+  // Judged reissues by how the issue before them ended: completions still unsent at the reissue,
+  // the last one sent after the issue could expire, or sent before that but inside the margin
   uint64_t judged_missing_ = 0;
   uint64_t judged_after_ = 0;
   uint64_t judged_margin_ = 0;
