@@ -96,6 +96,12 @@ class ExpiryCheck {
   uint64_t issues_ = 0;
   uint64_t safe_issues_ = 0;
   uint64_t judged_ = 0;
+
+  // Judged reissues by how the issue before them ended: completions still unsent at the reissue,
+  // the last one sent after the issue could expire, or sent before that but inside the margin
+  uint64_t judged_missing_ = 0;
+  uint64_t judged_after_ = 0;
+  uint64_t judged_margin_ = 0;
 };
 
 }  // namespace tb
