@@ -23,3 +23,4 @@ gfr_split_props.sv
 gfr_binds.sv
 gfr_split_order_fv.sv
 gfr_split_fv.sv
+gfr_split_front_fv.svh
