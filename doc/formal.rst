@@ -102,6 +102,14 @@ PDR. A unit check that PDR does not decide is run as a bounded check from reset 
 top is too large for induction on anything but its initialization flags, so the rules between
 units are checked there by bounded model checking from reset, with the ABC ``bmc3`` engine.
 
+An induction job runs at depth 2 or more. Its base case then checks the first step after the
+harness's reset as well as the reset step, in which every property is switched off. At depth 1
+the base case checks the reset step alone, and an early, wrong invariant of the splitter's cut
+order passed the induction there and was caught only by a bounded run from reset. The jobs that
+ran at depth 1 were moved to depth 2 and passed again, at about the same CPU time (``split_order``
+8 s, ``split_front`` 18 s, ``split_reserve`` 25 s, ``release_order`` 27 s, ``egress`` 143 s and
+``writer_free`` 231 s, each run alone on the loaded machine).
+
 .. list-table::
    :header-rows: 1
 
@@ -130,11 +138,11 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - ``gfr_release_fv``, one ``gfr_release_seq`` of the formal build with its list store, and
        a shadow of every stream list
      - smtbmc with Bitwuzla
-     - k-induction, depth 1
+     - k-induction, depth 2
    * - ``egress``
      - ``gfr_egress_fv``, one ``gfr_egress`` of the formal build
      - smtbmc with Bitwuzla
-     - k-induction, depth 1
+     - k-induction, depth 2
    * - ``release_wait``
      - ``gfr_release_fv``
      - ABC ``bmc3``
@@ -192,7 +200,7 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
        one group of them proved in each job
      - smtbmc with Bitwuzla for ``split_track``, ``split_front`` and ``split_reissue``, with Yices
        for the others
-     - k-induction, depth 1
+     - k-induction, depth 2
    * - ``reach_reissue``
      - ``gfr_split_fv`` with an assertion that no reissue is sent
      - ABC ``bmc3``
@@ -230,7 +238,7 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - ``gfr_writer_fv`` with ``p3_writer_free_clean`` and the helper invariants of the writer's
        report queue and write tracking
      - smtbmc with Bitwuzla
-     - k-induction, depth 1
+     - k-induction, depth 2
    * - ``reach_write``
      - ``gfr_writer_fv`` with an assertion that the followed byte never lands from its bank's
        queue
@@ -1223,19 +1231,19 @@ cycles of reset under the assumptions above, and nothing beyond.
      - A read's grants add up to its output beats, none goes past them, and none comes after its
        last
      - k-induction
-     - 1
+     - 2
      - 50 s alone (30 s of CPU), 200 s in ``make formal``
      - Proved
    * - ``p1_read_order``
      - Reads of one stream are granted in the order they were appended
      - k-induction
-     - 1
+     - 2
      - 50 s alone (30 s of CPU), 200 s in ``make formal``
      - Proved
    * - ``p1_grant_queue_order``
      - A grant leaves the output queue unchanged, after exactly the grants pushed before it
      - k-induction
-     - 1
+     - 2
      - 50 s alone (30 s of CPU), 200 s in ``make formal``
      - Proved
    * - ``release_list_*``, ``release_turn_onehot``, ``release_track_*``,
@@ -1243,27 +1251,27 @@ cycles of reset under the assumptions above, and nothing beyond.
      - The release sequencer's lists, link RAM, fetch pipeline, turn and output queue against the
        shadow list (see `Proofs and checks`_)
      - k-induction
-     - 1
+     - 2
      - 50 s alone (30 s of CPU), 200 s in ``make formal``
      - Proved
    * - ``p1_eg_beat_granted``
      - A beat leaves on a stream only while the stream has granted beats not yet sent
      - k-induction
-     - 1
+     - 2
      - 736 s in ``make formal``, 897 s alone (148 s of CPU), at a load average of about 30
      - Proved
    * - ``p1_eg_grant_framed``
      - A grant's beats are the next on its stream after those granted before it, with TLAST and
        TKEEP as its read's place in the descriptor gives
      - k-induction
-     - 1
+     - 2
      - 736 s in ``make formal``, 897 s alone (148 s of CPU), at a load average of about 30
      - Proved
    * - ``eg_*_a`` (9 helpers)
      - The egress's stored read facts, intake, job queue, token stages and output queue against the
        beats owed (see `Proofs and checks`_)
      - k-induction
-     - 1
+     - 2
      - 736 s in ``make formal``, 897 s alone (148 s of CPU), at a load average of about 30
      - Proved
    * - ``p5_head_grant_bound``
@@ -1324,25 +1332,25 @@ cycles of reset under the assumptions above, and nothing beyond.
    * - ``split_inv_order``
      - The order group of the splitter's invariants
      - k-induction
-     - 1
+     - 2
      - 42 s (10 s of CPU) alone
      - Proved
    * - ``split_inv_track``
      - The track group of the splitter's invariants, for the followed entry's shadow
      - k-induction
-     - 1
+     - 2
      - 133 s (33 s of CPU) alone
      - Proved
    * - ``split_inv_front``, ``split_inv_front_lanes``
      - The front group of the splitter's invariants
      - k-induction
-     - 1
+     - 2
      - 86 s (21 s of CPU) alone
      - Proved
    * - ``split_inv_cut``, ``split_inv_cut_lanes``
      - The cut group of the splitter's invariants
      - k-induction
-     - 1
+     - 2
      - 64 s (15 s of CPU) alone
      - Proved
    * - ``p3_reserve_beats``, ``p3_reserve_covers``, ``p3_reserve_issued``, ``p3_reserve_kept``
@@ -1350,34 +1358,34 @@ cycles of reset under the assumptions above, and nothing beyond.
        that its collection took, its start beat and host beats fit in them, and it collects exactly
        the blocks it was charged
      - k-induction
-     - 1
+     - 2
      - 113 s (29 s of CPU) alone, with the queue group
      - Proved
    * - ``p1_cut_start_lane``, ``p1_cut_end_beat``
      - A descriptor's first read starts at the descriptor's lane and every other read at lane 0,
        and a read that is not the descriptor's last ends on a whole beat
      - k-induction
-     - 1
+     - 2
      - 113 s (29 s of CPU) alone, with the queue group
      - Proved
    * - ``split_inv_queues``, ``split_inv_collect``, ``split_inv_ready``, ``split_inv_copy``,
        ``split_inv_queue_lanes``, ``split_inv_issued``
      - The queue group of the splitter's invariants
      - k-induction
-     - 1
+     - 2
      - 113 s (29 s of CPU) alone
      - Proved
    * - ``p3_reissue_same``, and the slot group ``split_inv_slots``, ``split_inv_flight``,
        ``split_inv_reissue``
      - A reissue requests the address and length of its slot's read
      - k-induction
-     - 1
+     - 2
      - 78 s (21 s of CPU) alone
      - Proved
    * - ``p1_cut_bounds``, and its helper ``split_inv_bounds``
      - No read or reissue crosses a window of the largest MRRS or a 4 KiB page
      - k-induction
-     - 1
+     - 2
      - 55 s (14 s of CPU) alone
      - Proved
    * - ``reach_reissue``
@@ -1429,7 +1437,7 @@ cycles of reset under the assumptions above, and nothing beyond.
      - No write waits in the writer's rotate stage, its output register or a bank queue for a
        block that no live read holds
      - k-induction
-     - 1
+     - 2
      - 790 s (289 s of CPU), ``make formal-writer_free`` alone. Not timed in ``make formal``
      - Proved
 

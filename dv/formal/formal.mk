@@ -131,13 +131,13 @@ FORMAL_SPLIT_QUEUES := p3_reserve_beats p3_reserve_covers p3_reserve_kept p3_res
   split_inv_queue_lanes split_inv_issued
 FORMAL_SPLIT_SLOTS := p3_reissue_same split_inv_slots split_inv_flight split_inv_reissue
 FORMAL_SPLIT_BOUNDS := p1_cut_bounds split_inv_bounds
-$(eval $(call formal_job,split_order,k-induction,1,$(FORMAL_SPLIT_ORDER)))
-$(eval $(call formal_job,split_track,k-induction,1,$(FORMAL_SPLIT_TRACK)))
-$(eval $(call formal_job,split_front,k-induction,1,$(FORMAL_SPLIT_FRONT)))
-$(eval $(call formal_job,split_cut,k-induction,1,$(FORMAL_SPLIT_CUT)))
-$(eval $(call formal_job,split_reserve,k-induction,1,$(FORMAL_SPLIT_QUEUES)))
-$(eval $(call formal_job,split_reissue,k-induction,1,$(FORMAL_SPLIT_SLOTS)))
-$(eval $(call formal_job,split_bounds,k-induction,1,$(FORMAL_SPLIT_BOUNDS)))
+$(eval $(call formal_job,split_order,k-induction,2,$(FORMAL_SPLIT_ORDER)))
+$(eval $(call formal_job,split_track,k-induction,2,$(FORMAL_SPLIT_TRACK)))
+$(eval $(call formal_job,split_front,k-induction,2,$(FORMAL_SPLIT_FRONT)))
+$(eval $(call formal_job,split_cut,k-induction,2,$(FORMAL_SPLIT_CUT)))
+$(eval $(call formal_job,split_reserve,k-induction,2,$(FORMAL_SPLIT_QUEUES)))
+$(eval $(call formal_job,split_reissue,k-induction,2,$(FORMAL_SPLIT_SLOTS)))
+$(eval $(call formal_job,split_bounds,k-induction,2,$(FORMAL_SPLIT_BOUNDS)))
 
 # The first reissue is sent at step 25, and the reissue rule counts only if it is reached
 $(eval $(call formal_job,reach_reissue,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_reissue.sby),reach_reissue))
