@@ -69,6 +69,13 @@ FORMAL_EGRESS_TIMEOUT ?= 1800
 $(eval $(call formal_job,egress,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/egress.sby), \
   $(FORMAL_EGRESS),$(FORMAL_EGRESS_TIMEOUT)))
 
+# The bytes in the egress's beats are followed by a bounded check, which counts only if its reach
+# job finds a followed byte on the output within the same depth
+$(eval $(call formal_job,egress_byte,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/egress_byte.sby), \
+  p1_eg_byte_placed,$(FORMAL_EGRESS_TIMEOUT)))
+$(eval $(call formal_job,reach_egress_byte,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_egress_byte.sby), \
+  reach_eg_byte))
+
 $(eval $(call formal_job,release_wait,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/release_wait.sby), \
   p5_head_grant_bound))
 
@@ -109,6 +116,7 @@ formal:
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_request $(FORMAL_INNER) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_SPLIT) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_write $(FORMAL_WRITER) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_egress_byte p1_eg_byte_placed || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
 
 # Checks outside CI, which take far longer than make formal is given. The splitter's full request
@@ -128,6 +136,7 @@ FORMAL_SPLIT_JOBS := split_order:split_inv_order split_front:split_inv_front spl
 FORMAL_FULL_TIMEOUT ?= 5400
 FORMAL_OUTER := p1_byte_once
 FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address formal_reach_reissue \
+  formal_reach_eg_byte_across formal_egress_byte_across \
   formal_init_state_planted formal_reach_output formal_p1_byte_once formal_reach_deep formal_byte_deep \
   $(addprefix formal_,$(FORMAL_SPLIT_INDUCT))
 
@@ -151,6 +160,15 @@ formal-full:
 	  p1_cut_bounds || true
 	@$(FORMAL_RUN) --needs $(RESULTS) p3_reserve_beats p1_cut_bounds || true
 	@$(FORMAL_RUN) --needs $(RESULTS) p3_reissue_same p1_cut_bounds || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_egress_across.sby $(FORMAL_WORK)/reach_egress_across $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_egress_across.sby) \
+	  reach_eg_byte_across || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/egress_byte_across.sby $(FORMAL_WORK)/egress_byte_across $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/egress_byte_across.sby) \
+	  p1_eg_byte_placed || true
+	@sed 's/formal_p1_eg_byte_placed/formal_egress_byte_across/' $(RESULTS)/formal_p1_eg_byte_placed \
+	  > $(RESULTS)/formal_egress_byte_across 2>/dev/null || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_eg_byte_across egress_byte_across || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_reissue.sby $(FORMAL_WORK)/reach_reissue $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_reissue.sby) \
 	  reach_reissue || true

@@ -198,22 +198,31 @@ bind gfr_req_splitter gfr_split_props #(
 
 `ifdef GFR_BIND_EGRESS
 bind gfr_egress gfr_egress_props #(
-    .STREAMS   (CFG.streams),
-    .SLOTS     (CFG.tags),
-    .DATA_BYTES(CFG.data_bytes)
+    .CFG(CFG)
 ) u_egress_props (
     .clk          (clk),
     .rst_n        (rst_n),
     .issue_valid  (issue_valid),
     .issue        (issue),
+    .done_valid   (done_valid),
+    .done         (done),
     .grant_valid  (grant_valid),
     .grant_ready  (grant_ready),
     .grant        (grant),
+    .brd_valid    (brd_valid),
+    .brd_addr     (brd_addr),
+    .brd_gnt      (brd_gnt),
+    .brd_data     (brd_data),
+    .brd_poison   (brd_poison),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
+    .m_axis_tdata (m_axis_tdata),
     .m_axis_tlast (m_axis_tlast),
     .m_axis_tkeep (m_axis_tkeep),
-    .m_axis_tdest (m_axis_tdest)
+    .m_axis_tdest (m_axis_tdest),
+    .m_axis_tuser (gfr_pkg::TUSER_W'(m_axis_tuser)),
+    .eg_done_valid(eg_done_valid),
+    .eg_done      (eg_done)
 );
 `endif
 

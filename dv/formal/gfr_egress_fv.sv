@@ -33,7 +33,11 @@ module gfr_egress_fv
     input logic [BANKS-1:0]                brd_rvalid,
     input logic [BANKS-1:0][DATA_BITS-1:0] brd_data,
     input logic [BANKS-1:0][    LANES-1:0] brd_poison,
-    input logic                            m_axis_tready
+    input logic                            m_axis_tready,
+
+    // Choice of the followed byte
+    input logic                  byte_pick,
+    input logic [READ_LEN_W-1:0] byte_pick_off
 );
 
   // Start in reset
@@ -643,6 +647,7 @@ module gfr_egress_fv
     eg_owed_counted = place == u_eg.u_egress_props.g_track[0].owed;
   end
 
+`ifndef GFR_EGRESS_BYTE
   always_comb begin
     if (rst_n) begin
       eg_info_kept_a : assert (eg_info_kept);
@@ -656,5 +661,517 @@ module gfr_egress_fv
       eg_follow_placed_a : assert (eg_follow_placed);
     end
   end
+`elsif GFR_EGRESS_BYTE_INDUCT
+  // Proved in the egress job
+  always_comb begin
+    if (rst_n) begin
+      eg_info_kept_a : assume (eg_info_kept);
+      eg_reads_kept_a : assume (eg_reads_kept);
+      eg_ends_kept_a : assume (eg_ends_kept);
+      eg_jobs_kept_a : assume (eg_jobs_kept);
+      eg_lookup_kept_a : assume (eg_lookup_kept);
+      eg_next_kept_a : assume (eg_next_kept);
+      eg_out_counted_a : assume (eg_out_counted);
+      eg_owed_counted_a : assume (eg_owed_counted);
+      eg_follow_placed_a : assume (eg_follow_placed);
+    end
+  end
+`endif
+
+`ifdef GFR_EGRESS_BYTE
+  // Pick the followed byte freely. A value left undriven inside the property module would be
+  // folded away as unknown before it is made free.
+  assign u_eg.u_egress_props.g_track[0].byte_pick = byte_pick;
+  assign u_eg.u_egress_props.g_track[0].byte_pick_off = byte_pick_off;
+
+  // Record each read's place in its descriptor, and for every stream whether its last read
+  // granted leaves its descriptor open, with that descriptor's offset
+  logic [  SLOTS-1:0]           slot_first;
+  logic [  SLOTS-1:0]           slot_last;
+  logic [  SLOTS-1:0]           slot_flush;
+  logic [  SLOTS-1:0][DB_W-1:0] slot_off;
+  logic [  SLOTS-1:0][READ_LEN_W-1:0] slot_length;
+  logic [  SLOTS-1:0][     ERR_W-1:0] slot_err;
+  logic [  SLOTS-1:0][READ_LEN_W-1:0] slot_err_off;
+  logic [STREAMS-1:0]           stream_cont;
+  logic [STREAMS-1:0][DB_W-1:0] stream_off;
+  logic                         bank_holds;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_first  <= '0;
+      slot_last   <= '0;
+      slot_flush  <= '0;
+      slot_off    <= '0;
+      slot_length <= '0;
+      slot_err    <= '0;
+      slot_err_off <= '0;
+      stream_cont <= '0;
+      stream_off  <= '0;
+    end else begin
+      if (issue_new) begin
+        slot_first[issue_slot] <= issue.desc_first;
+        slot_last[issue_slot]  <= issue.desc_last;
+        slot_flush[issue_slot] <= issue.nblocks == '0;
+        slot_off[issue_slot]   <= issue_off;
+        slot_length[issue_slot] <= issue.length;
+      end
+      if (done_valid) begin
+        slot_err[done.slot[SLOT_W-1:0]]     <= done.err;
+        slot_err_off[done.slot[SLOT_W-1:0]] <= done.err_off;
+      end
+      if (grant_take && grant.close) begin
+        stream_cont[grant_stream] <= 1'b0;
+      end else if (grant_take && grant.read_first) begin
+        stream_cont[grant_stream] <= !slot_last[grant_slot];
+        stream_off[grant_stream]  <= slot_off[grant_slot];
+      end
+    end
+  end
+
+  // Keep to the order of reads on a stream, the reads' outcomes, the blocks' room and a fixed
+  // memory under the followed byte
+  always_comb begin
+    if (rst_n) begin
+      if (grant_valid && !grant.close && grant.read_first && !slot_first[grant_slot]) begin
+        eg_grant_continues :
+        assume (stream_cont[grant_stream] && (slot_off[grant_slot] == stream_off[grant_stream]));
+      end
+      if (done_valid) begin
+        eg_done_outcome :
+        assume (((done.err == ERR_NONE) || (done.err_off <= slot_length[done.slot[SLOT_W-1:0]])) &&
+            (!slot_flush[done.slot[SLOT_W-1:0]] ||
+             ((done.err == ERR_ABORT) && (done.err_off == '0))));
+      end
+      if (issue_new && (issue.nblocks != '0)) begin
+        eg_issue_fits :
+        assume ((32'(issue.nblocks) <= ROW_BLOCKS) &&
+            (32'(issue.host_beats) + 32'(issue.place[PLACE_W-1:0]) <= (32'(issue.nblocks) << PLACE_W)));
+      end
+      eg_bank_holds : assume (bank_holds);
+    end
+  end
+
+  // A read of the followed byte's buffer beat after the first returns the same byte
+  always_comb begin
+    bank_holds = 1'b1;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      if (u_eg.u_egress_props.g_track[0].byte_return[b] &&
+          u_eg.u_egress_props.g_track[0].byte_held && u_eg.u_egress_props.g_track[0].byte_seen &&
+          (32'(u_eg.u_egress_props.g_track[0].byte_bank) == b) && !(
+          (brd_data[b][32'(u_eg.u_egress_props.g_track[0].byte_host_lane)*8+:8] ==
+           u_eg.u_egress_props.g_track[0].byte_value) &&
+          (brd_poison[b][32'(u_eg.u_egress_props.g_track[0].byte_host_lane)/LANE_BYTES] ==
+           u_eg.u_egress_props.g_track[0].byte_poison))) begin
+        bank_holds = 1'b0;
+      end
+    end
+  end
+
+
+`ifdef GFR_EGRESS_BYTE_INDUCT
+  // Helper invariants of the byte proof. The token and mix stages are left to the induction
+  // depth, and these tie the longer-lived state to the followed byte.
+  localparam int unsigned BANK_W = clog2_min1(BANKS);
+  localparam int unsigned BEAT_ADDR_W = BLOCK_W + PLACE_W;
+  localparam int unsigned ROW_INDEX_W = clog2_min1(ROW_BLOCKS);
+  localparam int unsigned OFF_W = READ_LEN_W + 1;
+
+  function automatic logic [BEAT_ADDR_W-1:0] address_of(
+      input logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row, input logic [HB_W-1:0] pos);
+    return {row[ROW_INDEX_W'(pos >> PLACE_W)], pos[PLACE_W-1:0]};
+  endfunction
+
+  function automatic logic [OFF_W-1:0] received_of(input info_t info, input logic [ERR_W-1:0] err,
+                                                   input logic [READ_LEN_W-1:0] err_off);
+    if (info.nblocks == '0) begin
+      return '0;
+    end
+    return (err == ERR_NONE) ? OFF_W'(info.length) : OFF_W'(err_off);
+  endfunction
+
+  // Output beat of a read that a host beat starts, counted from the read's first output beat
+  function automatic logic [OWED_W-1:0] index_of(input logic lag, input logic [HB_W-1:0] beat);
+    return (lag && (beat == '0)) ? '0 : OWED_W'(beat) - OWED_W'(lag);
+  endfunction
+
+  // Token of the mix stage, and the followed read's place in its descriptor
+  logic [SLOT_W-1:0] mx_slot;
+  logic [  HB_W-1:0] mx_beat;
+  logic              fb_first_q;
+  logic [  HB_W-1:0] fb_host_beats_q;
+
+  always_ff @(posedge clk) begin
+    if (u_eg.tk_valid) begin
+      mx_slot <= u_eg.tk.slot;
+      mx_beat <= u_eg.tk.beat;
+    end
+    if (u_eg.u_egress_props.g_track[0].byte_picked) begin
+      fb_first_q      <= issue.desc_first;
+      fb_host_beats_q <= issue.host_beats;
+    end
+  end
+
+  logic                 fb_on;
+  logic                 fb_taken;
+  logic                 fb_live;
+  logic [   SLOT_W-1:0] fb_slot;
+  info_t                fb_info;
+  logic [     DB_W-1:0] fb_off;
+  logic                 fb_high;
+  logic                 fb_lag;
+  logic [     HB_W-1:0] fb_beat;
+  logic [   OWED_W-1:0] fb_index;
+  logic [   OWED_W-1:0] fb_place;
+  logic [          7:0] fb_want;
+  logic [    ERR_W-1:0] fb_code;
+  logic                 eg_byte_read_kept;
+  logic                 eg_byte_jobs_kept;
+  logic                 eg_byte_placed;
+  logic                 eg_byte_out_kept;
+  logic                 eg_byte_residue_kept;
+
+  always_comb begin
+    fb_on = u_eg.u_egress_props.g_track[0].byte_on;
+    fb_taken = u_eg.u_egress_props.g_track[0].byte_taken;
+    fb_slot = u_eg.u_egress_props.g_track[0].byte_slot;
+    fb_live = fb_on && (!u_eg.u_egress_props.g_track[0].byte_done ||
+                        u_eg.u_egress_props.g_track[0].byte_held);
+    fb_info = info_of(fb_slot);
+    fb_off = DB_W'(u_eg.u_egress_props.g_track[0].byte_host_lane -
+                   u_eg.u_egress_props.g_track[0].byte_lane);
+    fb_beat = u_eg.u_egress_props.g_track[0].byte_host_beat;
+    fb_high = (fb_off != '0) && (u_eg.u_egress_props.g_track[0].byte_host_lane >= fb_off);
+    fb_lag = fb_first_q && (fb_off != '0);
+    fb_index = u_eg.u_egress_props.g_track[0].byte_beat;
+    fb_place = u_eg.u_egress_props.g_track[0].byte_ahead + fb_index -
+        u_eg.u_egress_props.g_track[0].byte_sent;
+    fb_want = u_eg.u_egress_props.g_track[0].byte_received ?
+        u_eg.u_egress_props.g_track[0].byte_value : 8'h00;
+    fb_code = u_eg.u_egress_props.g_track[0].byte_code;
+  end
+
+  // Places of the followed stream's beats, from the port back to the newest grant
+  logic [                 1:0] at_fifo_valid;
+  logic [         OWED_W-1:0] place_mb;
+  logic [         OWED_W-1:0] place_mx;
+  logic [         OWED_W-1:0] place_tk;
+  logic [JOB_DEPTH-1:0][OWED_W-1:0] place_job;
+  logic [JOB_DEPTH-1:0][OWED_W-1:0] beats_job;
+  logic [JOB_DEPTH-1:0][  HB_W-1:0] from_job;
+  logic [         OWED_W-1:0] place_lookup;
+  logic [OUT_DEPTH-1:0][OWED_W-1:0] place_fifo;
+
+  always_comb begin
+    logic [OWED_W-1:0] place;
+    place = OWED_W'(u_eg.u_pack.o_valid && (u_eg.u_pack.o_dest == stream));
+    for (int unsigned k = 0; k < OUT_DEPTH; k++) begin
+      logic [1:0] index;
+      index = 2'(u_eg.u_pack.u_out_side_fifo.read_ptr + 2'(k));
+      place_fifo[k] = place;
+      if ((32'(u_eg.u_pack.u_out_side_fifo.count) > k) &&
+          (u_eg.u_pack.u_out_side_fifo.entries[index].dest == stream)) begin
+        place = place + OWED_W'(1);
+      end
+    end
+    place_mb = place;
+    if (u_eg.u_pack.mb_valid && (u_eg.u_pack.mb_side.dest == stream)) begin
+      place = place + OWED_W'(1);
+    end
+    place_mx = place;
+    if (u_eg.u_pack.mx_valid && u_eg.u_pack.mx.emit && (u_eg.u_pack.mx.stream == stream)) begin
+      place = place + OWED_W'(1);
+    end
+    place_tk = place;
+    if (u_eg.tk_valid && u_eg.tk.emit && (u_eg.tk.stream == stream)) begin
+      place = place + OWED_W'(1);
+    end
+    for (int unsigned j = 0; j < JOB_DEPTH; j++) begin
+      from_job[j] = ((j == 0) && u_eg.seq_active) ? u_eg.seq_beat : u_eg.job_queue[j].first_beat;
+      beats_job[j] = job_beats(u_eg.job_queue[j].close, u_eg.job_queue[j].lag,
+                               u_eg.job_queue[j].flush, from_job[j], u_eg.job_queue[j].end_beat);
+      place_job[j] = place;
+      if ((32'(u_eg.job_count) > j) && (u_eg.job_queue[j].stream == stream)) begin
+        place = place + beats_job[j];
+      end
+    end
+    place_lookup = place;
+  end
+
+  always_comb begin
+    logic [SPAN_W-1:0] host;
+    logic [SPAN_W-1:0] out;
+    logic [HB_W-1:0] pos;
+    logic [BEAT_ADDR_W-1:0] addr;
+    logic [OFF_W-1:0] received;
+
+    // Keep the followed byte's facts those of its read, while the read is live
+    host = SPAN_W'(fb_info.start) + SPAN_W'(u_eg.u_egress_props.g_track[0].byte_off);
+    out = SPAN_W'(fb_info.desc_first ? '0 : DB_W'(-fb_info.desc_off)) +
+        SPAN_W'(u_eg.u_egress_props.g_track[0].byte_off);
+    pos = HB_W'(host >> DB_W) + HB_W'(fb_info.place);
+    addr = address_of(fb_info.row, pos);
+    eg_byte_read_kept = !fb_on || (fb_live ? (slot_live[fb_slot] &&
+        (slot_stream[fb_slot] == stream) &&
+        (u_eg.u_egress_props.g_track[0].byte_off < fb_info.length) &&
+        (u_eg.u_egress_props.g_track[0].byte_host_lane == host[DB_W-1:0]) &&
+        (fb_beat == HB_W'(host >> DB_W)) &&
+        (u_eg.u_egress_props.g_track[0].byte_lane == out[DB_W-1:0]) &&
+        (fb_index == OWED_W'(out >> DB_W)) &&
+        (u_eg.u_egress_props.g_track[0].byte_out == slot_out[fb_slot]) &&
+        (fb_off == fb_info.desc_off) && (fb_first_q == fb_info.desc_first) &&
+        (fb_host_beats_q == fb_info.host_beats) &&
+        ((fb_info.nblocks == '0) || ((32'(fb_info.nblocks) <= ROW_BLOCKS) &&
+         (32'(fb_info.host_beats) + 32'(fb_info.place) <= (32'(fb_info.nblocks) << PLACE_W)))) &&
+        (32'(u_eg.u_egress_props.g_track[0].byte_bank) == 32'(addr[BANK_W-1:0])) &&
+        (32'(u_eg.u_egress_props.g_track[0].byte_row) == 32'(addr >> BANK_W)) &&
+        (u_eg.u_egress_props.g_track[0].byte_done == slot_done[fb_slot]) &&
+        (!slot_done[fb_slot] || ((slot_err[fb_slot] == u_eg.u_egress_props.g_track[0].byte_err) &&
+          (slot_err_off[fb_slot] == u_eg.u_egress_props.g_track[0].byte_err_off))) &&
+        (fb_taken == slot_granted[fb_slot]) &&
+        (!fb_taken || ((stream_busy[stream] && (stream_read[stream] == fb_slot)) ?
+           (u_eg.u_egress_props.g_track[0].byte_granted ==
+            OWED_W'(slot_out[fb_slot]) - OWED_W'(stream_left[stream])) :
+           (u_eg.u_egress_props.g_track[0].byte_granted >= OWED_W'(slot_out[fb_slot]))))) :
+        (fb_taken && u_eg.u_egress_props.g_track[0].byte_done &&
+         (u_eg.u_egress_props.g_track[0].byte_granted >=
+          OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
+         ((fb_place < place_mx) ||
+          (fb_index == OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)))));
+    // Keep the byte's place in the output that of its place in the read, and its outcome known
+    // before its first grant and its value only after that
+    if (fb_on) begin
+      eg_byte_read_kept = eg_byte_read_kept &&
+          (!fb_taken || u_eg.u_egress_props.g_track[0].byte_done) &&
+          (!u_eg.u_egress_props.g_track[0].byte_seen || u_eg.u_egress_props.g_track[0].byte_done) &&
+          (!u_eg.u_egress_props.g_track[0].byte_held || u_eg.u_egress_props.g_track[0].byte_done) &&
+          (u_eg.u_egress_props.g_track[0].byte_lane ==
+           DB_W'(u_eg.u_egress_props.g_track[0].byte_host_lane - fb_off)) &&
+          (!fb_first_q || (fb_beat != '0) ||
+           (u_eg.u_egress_props.g_track[0].byte_host_lane >= fb_off)) &&
+          (fb_index == OWED_W'(fb_beat) + OWED_W'(!fb_first_q && (fb_off != '0)) -
+           OWED_W'(u_eg.u_egress_props.g_track[0].byte_host_lane < fb_off)) &&
+          (fb_index <= OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
+          ((fb_index != OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) || fb_high);
+    end
+    if (fb_on && fb_taken) begin
+      // Before the byte's beat is granted, the stream owes exactly the beats up to the newest
+      // grant, and the byte waits in a read that continues its descriptor
+      if (u_eg.u_egress_props.g_track[0].byte_granted <= fb_index) begin
+        eg_byte_read_kept = eg_byte_read_kept &&
+            (u_eg.u_egress_props.g_track[0].byte_ahead +
+             u_eg.u_egress_props.g_track[0].byte_granted -
+             u_eg.u_egress_props.g_track[0].byte_sent == u_eg.u_egress_props.g_track[0].owed) &&
+            (!(stream_busy[stream] && (stream_read[stream] == fb_slot)) ->
+             ((fb_index == OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
+              stream_cont[stream] && (stream_off[stream] == fb_off) && !stream_busy[stream]));
+      end
+      eg_byte_read_kept = eg_byte_read_kept &&
+          (u_eg.u_egress_props.g_track[0].byte_sent <=
+           u_eg.u_egress_props.g_track[0].byte_ahead + fb_index);
+    end
+
+    // Build every job with the stored facts and outcome of its read
+    eg_byte_jobs_kept = 1'b1;
+    for (int unsigned j = 0; j < JOB_DEPTH; j++) begin
+      info_t info;
+      info = info_of(u_eg.job_queue[j].slot);
+      received = received_of(info, slot_err[u_eg.job_queue[j].slot],
+                             slot_err_off[u_eg.job_queue[j].slot]);
+      if ((32'(u_eg.job_count) > j) && !u_eg.job_queue[j].close) begin
+        if (!((u_eg.job_queue[j].row == info.row) && (u_eg.job_queue[j].place == info.place) &&
+              (u_eg.job_queue[j].nblocks == info.nblocks) &&
+              slot_done[u_eg.job_queue[j].slot] &&
+              (u_eg.job_queue[j].err == slot_err[u_eg.job_queue[j].slot]) &&
+              (u_eg.job_queue[j].zero_base == received + OFF_W'(info.start)) &&
+              (u_eg.job_queue[j].skip_beat == ((received == '0) ? '0 :
+               HB_W'((received + OFF_W'(info.start) + OFF_W'(DB - 1)) >> DB_W))) &&
+              (u_eg.job_queue[j].first_pos == u_eg.job_queue[j].first_beat + HB_W'(info.place)) &&
+              (u_eg.job_queue[j].first_addr ==
+               address_of(info.row, u_eg.job_queue[j].first_pos)) &&
+              (u_eg.job_queue[j].pair_addr ==
+               address_of(info.row, HB_W'(info.place) + HB_W'(1))))) begin
+          eg_byte_jobs_kept = 1'b0;
+        end
+      end
+    end
+    if (u_eg.seq_active && !((u_eg.seq_pos == u_eg.seq_beat + HB_W'(u_eg.job_queue[0].place)) &&
+        (u_eg.seq_addr == address_of(u_eg.job_queue[0].row, u_eg.seq_pos)))) begin
+      eg_byte_jobs_kept = 1'b0;
+    end
+    if (u_eg.u_intake.lookup_valid && !u_eg.u_intake.lookup.close &&
+        (u_eg.u_intake.done_rdata !=
+         u_eg.u_intake.u_done_ram.g_flops.words[u_eg.u_intake.lookup.slot[SLOT_W-1:0]])) begin
+      eg_byte_jobs_kept = 1'b0;
+    end
+    for (int unsigned x = 0; x < SLOTS; x++) begin
+      if (slot_live[x] && slot_done[x] &&
+          (u_eg.u_intake.u_done_ram.g_flops.words[x] != {slot_err[x], slot_err_off[x]})) begin
+        eg_byte_jobs_kept = 1'b0;
+      end
+    end
+    if (u_eg.u_pack.live_valid &&
+        (u_eg.u_pack.u_residue_ram.g_flops.words[u_eg.u_pack.live_stream] != u_eg.u_pack.live)) begin
+      eg_byte_jobs_kept = 1'b0;
+    end
+
+    // Place the followed byte's beat: every job and grant lookup of its read sits at the place
+    // that its first output beat gives, and a beat of another read at the byte's place is the
+    // first of the read that continues the descriptor
+    eg_byte_placed = 1'b1;
+    if (fb_on && fb_taken) begin
+      for (int unsigned j = 0; j < JOB_DEPTH; j++) begin
+        if ((32'(u_eg.job_count) > j) && (u_eg.job_queue[j].stream == stream)) begin
+          if (!u_eg.job_queue[j].close && (u_eg.job_queue[j].slot == fb_slot) && fb_live) begin
+            if (place_job[j] + fb_index != fb_place + index_of(fb_lag, from_job[j])) begin
+              eg_byte_placed = 1'b0;
+            end
+          end else if ((fb_place >= place_job[j]) && (fb_place < place_job[j] + beats_job[j])) begin
+            if (!((fb_index == OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
+                  !u_eg.job_queue[j].close && (fb_place == place_job[j]) &&
+                  (from_job[j] == '0) && !u_eg.job_queue[j].lag &&
+                  (u_eg.job_queue[j].desc_off == fb_off) && (u_eg.job_queue[j].start == '0))) begin
+              eg_byte_placed = 1'b0;
+            end
+          end
+        end
+      end
+      if (u_eg.u_intake.lookup_valid && (u_eg.u_intake.lookup.stream[STREAM_W-1:0] == stream)) begin
+        if (!u_eg.u_intake.lookup.close && (u_eg.u_intake.lookup.slot[SLOT_W-1:0] == fb_slot) &&
+            fb_live) begin
+          logic [OWED_W-1:0] left_after;
+          left_after = stream_busy[stream] ? OWED_W'(stream_left[stream]) : '0;
+          if (place_lookup + fb_index != fb_place + OWED_W'(slot_out[fb_slot]) - left_after -
+              OWED_W'(u_eg.u_intake.lookup.beats)) begin
+            eg_byte_placed = 1'b0;
+          end
+        end else if ((fb_place >= place_lookup) &&
+                     (fb_place < place_lookup + OWED_W'(u_eg.u_intake.lookup.beats))) begin
+          if (!((fb_index == OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
+                !u_eg.u_intake.lookup.close && u_eg.u_intake.lookup.read_first &&
+                (fb_place == place_lookup) && !slot_first[u_eg.u_intake.lookup.slot[SLOT_W-1:0]] &&
+                (slot_off[u_eg.u_intake.lookup.slot[SLOT_W-1:0]] == fb_off))) begin
+            eg_byte_placed = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Hold the byte in its beat once the beat is mixed, at its host lane, and after the
+    // fine rotation at its own lane
+    eg_byte_out_kept = 1'b1;
+    if (fb_on && fb_taken) begin
+      if (u_eg.u_pack.o_valid && (u_eg.u_pack.o_dest == stream) && (fb_place == '0)) begin
+        eg_byte_out_kept = u_eg.u_pack.o_keep[u_eg.u_egress_props.g_track[0].byte_lane] &&
+            (u_eg.u_pack.o_data[32'(u_eg.u_egress_props.g_track[0].byte_lane)*8+:8] == fb_want) &&
+            (u_eg.u_pack.o_err >= fb_code);
+      end
+      for (int unsigned k = 0; k < OUT_DEPTH; k++) begin
+        logic [1:0] index;
+        logic [DB_W-1:0] lane;
+        index = 2'(u_eg.u_pack.u_out_side_fifo.read_ptr + 2'(k));
+        lane = u_eg.u_egress_props.g_track[0].byte_lane +
+            DB_W'(u_eg.u_pack.u_out_side_fifo.entries[index].fine);
+        if ((32'(u_eg.u_pack.u_out_side_fifo.count) > k) &&
+            (u_eg.u_pack.u_out_side_fifo.entries[index].dest == stream) &&
+            (place_fifo[k] == fb_place) && !(
+            (u_eg.u_pack.u_out_side_fifo.entries[index].fine == fb_off[2:0]) &&
+            (u_eg.u_pack.u_out_side_fifo.entries[index].keep >
+             KEEP_W'(u_eg.u_egress_props.g_track[0].byte_lane)) &&
+            (u_eg.u_pack.u_out_side_fifo.entries[index].err >= fb_code) &&
+            (u_eg.u_pack.u_out_data_fifo.entries[index][32'(lane)*8+:8] == fb_want))) begin
+          eg_byte_out_kept = 1'b0;
+        end
+      end
+      if (u_eg.u_pack.mb_valid && (u_eg.u_pack.mb_side.dest == stream) && (place_mb == fb_place) &&
+          !((u_eg.u_pack.mb_side.fine == fb_off[2:0]) &&
+            (u_eg.u_pack.mb_coarse == fb_off[DB_W-1:3]) &&
+            (u_eg.u_pack.mb_side.keep > KEEP_W'(u_eg.u_egress_props.g_track[0].byte_lane)) &&
+            (u_eg.u_pack.mb_side.err >= fb_code) &&
+            (u_eg.u_pack.mb_data[32'(u_eg.u_egress_props.g_track[0].byte_host_lane)*8+:8] ==
+             fb_want))) begin
+        eg_byte_out_kept = 1'b0;
+      end
+      eg_byte_out_kept = eg_byte_out_kept && (!u_eg.u_egress_props.g_track[0].byte_received ||
+          u_eg.u_egress_props.g_track[0].byte_seen || (fb_place >= place_mx));
+    end
+
+    // Keep a byte above the offset in the stream's residue from the cycle after its host beat
+    // is mixed until the beat that it completes is mixed. Its host beat is read by the token
+    // of the output beat before the byte's, which is still to come while a job or lookup of
+    // the read holds that beat or its grant is not yet taken.
+    eg_byte_residue_kept = 1'b1;
+    if (fb_on && fb_taken && fb_high &&
+        !(fb_lag && (fb_beat == '0) && (fb_host_beats_q >= HB_W'(2))) &&
+        (fb_place >= place_mx)) begin
+      logic reader_due;
+      reader_due = fb_live && !(fb_lag && (fb_beat == '0)) &&
+          (u_eg.u_egress_props.g_track[0].byte_granted + OWED_W'(fb_lag) <= OWED_W'(fb_beat));
+      for (int unsigned j = 0; j < JOB_DEPTH; j++) begin
+        if ((32'(u_eg.job_count) > j) && !u_eg.job_queue[j].close &&
+            (u_eg.job_queue[j].slot == fb_slot) && fb_live && (from_job[j] <= fb_beat) &&
+            (fb_beat < u_eg.job_queue[j].end_beat)) begin
+          reader_due = 1'b1;
+        end
+      end
+      if (u_eg.u_intake.lookup_valid && !u_eg.u_intake.lookup.close &&
+          (u_eg.u_intake.lookup.slot[SLOT_W-1:0] == fb_slot) && fb_live) begin
+        reader_due = 1'b1;
+      end
+      if (u_eg.tk_valid && (u_eg.tk.slot == fb_slot) && (u_eg.tk.stream == stream) && fb_live &&
+          ((u_eg.tk.beat == fb_beat) || (u_eg.tk.b_from_y && (fb_beat == HB_W'(1))))) begin
+        reader_due = 1'b1;
+      end
+      if (u_eg.u_pack.mx_valid && u_eg.u_pack.mx.write_residue &&
+          (u_eg.u_pack.mx.stream == stream) && (mx_slot == fb_slot) &&
+          ((mx_beat == fb_beat) || (u_eg.u_pack.mx.b_from_y && (fb_beat == HB_W'(1))))) begin
+        reader_due = 1'b1;
+      end
+      if (!reader_due && !(
+          (!u_eg.u_egress_props.g_track[0].byte_received ||
+           u_eg.u_egress_props.g_track[0].byte_seen) &&
+          (u_eg.u_pack.u_residue_ram.g_flops.words[stream][32'(u_eg.u_egress_props.g_track[0].byte_host_lane)*8+:8] == fb_want) &&
+          (u_eg.u_pack.u_residue_ram.g_flops.words[stream][DATA_BITS+:ERR_W] >= fb_code))) begin
+        eg_byte_residue_kept = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      eg_byte_read_kept_a : assert (eg_byte_read_kept);
+      eg_byte_jobs_kept_a : assert (eg_byte_jobs_kept);
+      eg_byte_placed_a : assert (eg_byte_placed);
+      eg_byte_out_kept_a : assert (eg_byte_out_kept);
+      eg_byte_residue_kept_a : assert (eg_byte_residue_kept);
+    end
+  end
+`endif
+
+`ifdef GFR_EGRESS_REACH_BYTE
+  // Reach a followed byte on the output that was read from the buffer
+  always_comb begin
+    if (rst_n) begin
+      reach_eg_byte :
+      assert (!(u_eg.u_egress_props.g_track[0].byte_checked &&
+                u_eg.u_egress_props.g_track[0].byte_received &&
+                u_eg.u_egress_props.g_track[0].byte_seen));
+    end
+  end
+`endif
+
+`ifdef GFR_EGRESS_REACH_ACROSS
+  // Reach a followed byte that waited in the residue for the read after its own
+  always_comb begin
+    if (rst_n) begin
+      reach_eg_byte_across :
+      assert (!(u_eg.u_egress_props.g_track[0].byte_checked &&
+                u_eg.u_egress_props.g_track[0].byte_next &&
+                u_eg.u_egress_props.g_track[0].byte_received &&
+                u_eg.u_egress_props.g_track[0].byte_seen));
+    end
+  end
+`endif
+`endif
 
 endmodule
