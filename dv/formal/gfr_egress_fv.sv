@@ -746,7 +746,8 @@ module gfr_egress_fv
       if (issue_new && (issue.nblocks != '0)) begin
         eg_issue_fits :
         assume ((32'(issue.nblocks) <= ROW_BLOCKS) &&
-            (32'(issue.host_beats) + 32'(issue.place[PLACE_W-1:0]) <= (32'(issue.nblocks) << PLACE_W)));
+            (32'(issue.host_beats) + 32'(issue.place[PLACE_W-1:0]) <=
+             (32'(issue.nblocks) << PLACE_W)));
       end
       eg_bank_holds : assume (bank_holds);
     end
@@ -937,7 +938,8 @@ module gfr_egress_fv
          (u_eg.u_egress_props.g_track[0].byte_granted >=
           OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
          ((fb_place < place_mx) ||
-          (fb_index == OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)))));
+          ((fb_index == OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
+           (fb_place == place_mx)))));
     // Keep the byte's place in the output that of its place in the read, and its outcome known
     // before its first grant and its value only after that
     if (fb_on) begin
@@ -966,9 +968,12 @@ module gfr_egress_fv
              ((fb_index == OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
               stream_cont[stream] && (stream_off[stream] == fb_off) && !stream_busy[stream]));
       end
+      // Once granted, the byte's beat is among the beats owed
       eg_byte_read_kept = eg_byte_read_kept &&
           (u_eg.u_egress_props.g_track[0].byte_sent <=
-           u_eg.u_egress_props.g_track[0].byte_ahead + fb_index);
+           u_eg.u_egress_props.g_track[0].byte_ahead + fb_index) &&
+          ((u_eg.u_egress_props.g_track[0].byte_granted <= fb_index) ||
+           (fb_place < u_eg.u_egress_props.g_track[0].owed));
     end
 
     // Build every job with the stored facts and outcome of its read
@@ -1011,7 +1016,8 @@ module gfr_egress_fv
       end
     end
     if (u_eg.u_pack.live_valid &&
-        (u_eg.u_pack.u_residue_ram.g_flops.words[u_eg.u_pack.live_stream] != u_eg.u_pack.live)) begin
+        (u_eg.u_pack.u_residue_ram.g_flops.words[u_eg.u_pack.live_stream] !=
+         u_eg.u_pack.live)) begin
       eg_byte_jobs_kept = 1'b0;
     end
 
@@ -1104,7 +1110,9 @@ module gfr_egress_fv
     if (fb_on && fb_taken && fb_high &&
         !(fb_lag && (fb_beat == '0) && (fb_host_beats_q >= HB_W'(2))) &&
         (fb_place >= place_mx)) begin
-      logic reader_due;
+      logic                 reader_due;
+      logic [DATA_BITS+ERR_W-1:0] residue_word;
+      residue_word = u_eg.u_pack.u_residue_ram.g_flops.words[stream];
       reader_due = fb_live && !(fb_lag && (fb_beat == '0)) &&
           (u_eg.u_egress_props.g_track[0].byte_granted + OWED_W'(fb_lag) <= OWED_W'(fb_beat));
       for (int unsigned j = 0; j < JOB_DEPTH; j++) begin
@@ -1130,8 +1138,8 @@ module gfr_egress_fv
       if (!reader_due && !(
           (!u_eg.u_egress_props.g_track[0].byte_received ||
            u_eg.u_egress_props.g_track[0].byte_seen) &&
-          (u_eg.u_pack.u_residue_ram.g_flops.words[stream][32'(u_eg.u_egress_props.g_track[0].byte_host_lane)*8+:8] == fb_want) &&
-          (u_eg.u_pack.u_residue_ram.g_flops.words[stream][DATA_BITS+:ERR_W] >= fb_code))) begin
+          (residue_word[32'(u_eg.u_egress_props.g_track[0].byte_host_lane)*8+:8] == fb_want) &&
+          (residue_word[DATA_BITS+:ERR_W] >= fb_code) && (fb_place == place_mx))) begin
         eg_byte_residue_kept = 1'b0;
       end
     end

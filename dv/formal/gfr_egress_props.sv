@@ -255,48 +255,48 @@ module gfr_egress_props
 
 `ifdef GFR_EG_FOLLOW_BYTE
     // Follow one byte of a read of the stream from its host beat in the buffer to its output
-    // beat. The proof harness picks the read and the offset freely. Simulation follows the next read
-    // issued on the stream once the last followed byte has left or was dropped, and steps the
-    // offset from one read to the next.
-    logic                   byte_pick;
-    logic [ READ_LEN_W-1:0] byte_pick_off;
-    logic                   byte_on;
-    logic                   byte_taken;
-    logic                   byte_done;
-    logic                   byte_held;
-    logic                   byte_seen;
-    logic                   byte_next;
-    logic [ HOST_BEATS_W-1:0] byte_host_beat;
-    logic [  OUT_BEATS_W-1:0] byte_out;
-    logic [     SLOT_W-1:0] byte_slot;
-    logic [ READ_LEN_W-1:0] byte_off;
-    logic [       DB_W-1:0] byte_host_lane;
-    logic [       DB_W-1:0] byte_lane;
-    logic [     OWED_W-1:0] byte_beat;
-    logic [     BANK_W-1:0] byte_bank;
-    logic [BANK_ADDR_W-1:0] byte_row;
-    logic [     OWED_W-1:0] byte_ahead;
-    logic [     OWED_W-1:0] byte_sent;
-    logic [     OWED_W-1:0] byte_granted;
-    logic [      ERR_W-1:0] byte_err;
-    logic [ READ_LEN_W-1:0] byte_err_off;
-    logic [            7:0] byte_value;
-    logic                   byte_poison;
-    logic [      BANKS-1:0] byte_hit;
-    logic [      BANKS-1:0] byte_return;
-    logic                   byte_picked;
-    logic                   byte_taking;
-    logic                   byte_dropped;
-    logic                   byte_checked;
-    logic                   byte_received;
-    logic [      ERR_W-1:0] byte_code;
-    logic [       DB_W-1:0] pick_host_lane;
-    logic [ HOST_BEATS_W-1:0] pick_host_beat;
-    logic [       DB_W-1:0] pick_lane;
-    logic [     OWED_W-1:0] pick_beat;
-    logic [     BANK_W-1:0] pick_bank;
-    logic [BANK_ADDR_W-1:0] pick_row;
-    logic                   pick_next;
+    // beat. The proof harness picks the read and the offset freely. Simulation follows the next
+    // read issued on the stream once the last followed byte has left or was dropped, and steps
+    // the offset from one read to the next.
+    logic                        byte_pick;
+    logic [      READ_LEN_W-1:0] byte_pick_off;
+    logic                        byte_on;
+    logic                        byte_taken;
+    logic                        byte_done;
+    logic                        byte_held;
+    logic                        byte_seen;
+    logic                        byte_next;
+    logic [    HOST_BEATS_W-1:0] byte_host_beat;
+    logic [     OUT_BEATS_W-1:0] byte_out;
+    logic [          SLOT_W-1:0] byte_slot;
+    logic [      READ_LEN_W-1:0] byte_off;
+    logic [            DB_W-1:0] byte_host_lane;
+    logic [            DB_W-1:0] byte_lane;
+    logic [          OWED_W-1:0] byte_beat;
+    logic [          BANK_W-1:0] byte_bank;
+    logic [     BANK_ADDR_W-1:0] byte_row;
+    logic [          OWED_W-1:0] byte_ahead;
+    logic [          OWED_W-1:0] byte_sent;
+    logic [          OWED_W-1:0] byte_granted;
+    logic [           ERR_W-1:0] byte_err;
+    logic [      READ_LEN_W-1:0] byte_err_off;
+    logic [                 7:0] byte_value;
+    logic                        byte_poison;
+    logic [           BANKS-1:0] byte_hit;
+    logic [           BANKS-1:0] byte_return;
+    logic                        byte_picked;
+    logic                        byte_taking;
+    logic                        byte_dropped;
+    logic                        byte_checked;
+    logic                        byte_received;
+    logic [           ERR_W-1:0] byte_code;
+    logic [            DB_W-1:0] pick_host_lane;
+    logic [    HOST_BEATS_W-1:0] pick_host_beat;
+    logic [            DB_W-1:0] pick_lane;
+    logic [          OWED_W-1:0] pick_beat;
+    logic [          BANK_W-1:0] pick_bank;
+    logic [     BANK_ADDR_W-1:0] pick_row;
+    logic                        pick_next;
 
 `ifndef FORMAL
     logic [READ_LEN_W-1:0] byte_seed;
@@ -519,7 +519,7 @@ module gfr_egress_props
 
   final
     $display(
-        "egress byte checks: %0d followed bytes on their output beat, %0d zero filled, %0d poisoned, %0d from the read before",
+        "egress byte checks: %0d bytes placed, %0d zero filled, %0d poisoned, %0d across reads",
         byte_count, byte_zero_count, byte_marked_count, byte_across_count);
 `endif
 
