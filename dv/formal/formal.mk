@@ -123,6 +123,8 @@ formal:
 # address is checked as deep as its other properties, and its first reissue is sent at step 25. The
 # byte check runs from the start after the enables, which rests on the init job, and again from
 # reset, where the byte first leaves at step 52.
+# The egress byte check runs one step deeper, where a byte carried in the residue first leaves,
+# and by induction over helper invariants that assume the egress job's.
 # The splitter's reservations, reissues and cut bounds are proved by k-induction over invariants
 # of its state. Each group of invariants is proved in one job and assumed in the jobs that need
 # it, so the six jobs count only together. The front job does not finish within the time of
@@ -135,8 +137,10 @@ FORMAL_SPLIT_JOBS := split_order:split_inv_order split_front:split_inv_front spl
 
 FORMAL_FULL_TIMEOUT ?= 5400
 FORMAL_OUTER := p1_byte_once
+FORMAL_EGRESS_BYTE_INDUCT := eg_byte_read_kept_a eg_byte_jobs_kept_a eg_byte_placed_a \
+  eg_byte_out_kept_a eg_byte_residue_kept_a eg_byte_fetch_kept_a
 FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address formal_reach_reissue \
-  formal_reach_eg_byte_across formal_egress_byte_across \
+  formal_reach_eg_byte_across formal_egress_byte_across formal_egress_byte_induct \
   formal_init_state_planted formal_reach_output formal_p1_byte_once formal_reach_deep formal_byte_deep \
   $(addprefix formal_,$(FORMAL_SPLIT_INDUCT))
 
@@ -144,7 +148,7 @@ FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address formal_reach_reissu
 formal-full:
 	@rm -f $(addprefix $(RESULTS)/,$(FORMAL_FULL_CHECKS))
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory formal-reach_cut formal-init || true
+	@$(MAKE) --no-print-directory formal-reach_cut formal-init formal-egress || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/split_address.sby $(FORMAL_WORK)/split_address $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/split_address.sby) \
 	  p1_cut_address || true
@@ -169,6 +173,15 @@ formal-full:
 	@sed 's/formal_p1_eg_byte_placed/formal_egress_byte_across/' $(RESULTS)/formal_p1_eg_byte_placed \
 	  > $(RESULTS)/formal_egress_byte_across 2>/dev/null || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_eg_byte_across egress_byte_across || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/egress_byte_induct.sby $(FORMAL_WORK)/egress_byte_induct $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) k-induction $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/egress_byte_induct.sby) \
+	  p1_eg_byte_placed $(FORMAL_EGRESS_BYTE_INDUCT) || true
+	@sed 's/formal_p1_eg_byte_placed/formal_egress_byte_induct/' $(RESULTS)/formal_p1_eg_byte_placed \
+	  > $(RESULTS)/formal_egress_byte_induct 2>/dev/null || true
+	@$(FORMAL_RUN) --needs $(RESULTS) eg_follow_placed_a egress_byte_induct \
+	  $(FORMAL_EGRESS_BYTE_INDUCT) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) p1_eg_grant_framed egress_byte_induct \
+	  $(FORMAL_EGRESS_BYTE_INDUCT) || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_reissue.sby $(FORMAL_WORK)/reach_reissue $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_reissue.sby) \
 	  reach_reissue || true

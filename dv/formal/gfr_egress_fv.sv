@@ -686,34 +686,34 @@ module gfr_egress_fv
 
   // Record each read's place in its descriptor, and for every stream whether its last read
   // granted leaves its descriptor open, with that descriptor's offset
-  logic [  SLOTS-1:0]           slot_first;
-  logic [  SLOTS-1:0]           slot_last;
-  logic [  SLOTS-1:0]           slot_flush;
-  logic [  SLOTS-1:0][DB_W-1:0] slot_off;
+  logic [  SLOTS-1:0]                 slot_first;
+  logic [  SLOTS-1:0]                 slot_last;
+  logic [  SLOTS-1:0]                 slot_flush;
+  logic [  SLOTS-1:0][      DB_W-1:0] slot_off;
   logic [  SLOTS-1:0][READ_LEN_W-1:0] slot_length;
   logic [  SLOTS-1:0][     ERR_W-1:0] slot_err;
   logic [  SLOTS-1:0][READ_LEN_W-1:0] slot_err_off;
-  logic [STREAMS-1:0]           stream_cont;
-  logic [STREAMS-1:0][DB_W-1:0] stream_off;
-  logic                         bank_holds;
+  logic [STREAMS-1:0]                 stream_cont;
+  logic [STREAMS-1:0][      DB_W-1:0] stream_off;
+  logic                               bank_holds;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_first  <= '0;
-      slot_last   <= '0;
-      slot_flush  <= '0;
-      slot_off    <= '0;
-      slot_length <= '0;
-      slot_err    <= '0;
+      slot_first   <= '0;
+      slot_last    <= '0;
+      slot_flush   <= '0;
+      slot_off     <= '0;
+      slot_length  <= '0;
+      slot_err     <= '0;
       slot_err_off <= '0;
-      stream_cont <= '0;
-      stream_off  <= '0;
+      stream_cont  <= '0;
+      stream_off   <= '0;
     end else begin
       if (issue_new) begin
-        slot_first[issue_slot] <= issue.desc_first;
-        slot_last[issue_slot]  <= issue.desc_last;
-        slot_flush[issue_slot] <= issue.nblocks == '0;
-        slot_off[issue_slot]   <= issue_off;
+        slot_first[issue_slot]  <= issue.desc_first;
+        slot_last[issue_slot]   <= issue.desc_last;
+        slot_flush[issue_slot]  <= issue.nblocks == '0;
+        slot_off[issue_slot]    <= issue_off;
         slot_length[issue_slot] <= issue.length;
       end
       if (done_valid) begin
@@ -768,7 +768,6 @@ module gfr_egress_fv
       end
     end
   end
-
 
 `ifdef GFR_EGRESS_BYTE_INDUCT
   // Helper invariants of the byte proof. The token and mix stages are left to the induction
@@ -831,6 +830,7 @@ module gfr_egress_fv
   logic                 eg_byte_placed;
   logic                 eg_byte_out_kept;
   logic                 eg_byte_residue_kept;
+  logic                 eg_byte_fetch_kept;
 
   always_comb begin
     fb_on = u_eg.u_egress_props.g_track[0].byte_on;
@@ -930,10 +930,11 @@ module gfr_egress_fv
         (!slot_done[fb_slot] || ((slot_err[fb_slot] == u_eg.u_egress_props.g_track[0].byte_err) &&
           (slot_err_off[fb_slot] == u_eg.u_egress_props.g_track[0].byte_err_off))) &&
         (fb_taken == slot_granted[fb_slot]) &&
-        (!fb_taken || ((stream_busy[stream] && (stream_read[stream] == fb_slot)) ?
-           (u_eg.u_egress_props.g_track[0].byte_granted ==
-            OWED_W'(slot_out[fb_slot]) - OWED_W'(stream_left[stream])) :
-           (u_eg.u_egress_props.g_track[0].byte_granted >= OWED_W'(slot_out[fb_slot]))))) :
+        (!fb_taken || (u_eg.u_egress_props.g_track[0].byte_granted > fb_index) ||
+         ((stream_busy[stream] && (stream_read[stream] == fb_slot)) ?
+          (u_eg.u_egress_props.g_track[0].byte_granted ==
+           OWED_W'(slot_out[fb_slot]) - OWED_W'(stream_left[stream])) :
+          (u_eg.u_egress_props.g_track[0].byte_granted >= OWED_W'(slot_out[fb_slot]))))) :
         (fb_taken && u_eg.u_egress_props.g_track[0].byte_done &&
          (u_eg.u_egress_props.g_track[0].byte_granted >=
           OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
@@ -1015,6 +1016,22 @@ module gfr_egress_fv
         eg_byte_jobs_kept = 1'b0;
       end
     end
+    for (int unsigned x = 0; x < SLOTS; x++) begin
+      info_t info;
+      info = info_of(SLOT_W'(x));
+      if (slot_live[x] && !((slot_first[x] == info.desc_first) &&
+          (slot_last[x] == info.desc_last) && (slot_off[x] == info.desc_off) &&
+          (slot_flush[x] == (info.nblocks == '0)) && (slot_length[x] == info.length) &&
+          (u_eg.u_egress_props.slot_desc_first[x] == info.desc_first))) begin
+        eg_byte_jobs_kept = 1'b0;
+      end
+    end
+    for (int unsigned t = 0; t < STREAMS; t++) begin
+      if (stream_busy[t] && !((stream_cont[t] == !slot_last[stream_read[t]]) &&
+          (stream_off[t] == slot_off[stream_read[t]]))) begin
+        eg_byte_jobs_kept = 1'b0;
+      end
+    end
     if (u_eg.u_pack.live_valid &&
         (u_eg.u_pack.u_residue_ram.g_flops.words[u_eg.u_pack.live_stream] !=
          u_eg.u_pack.live)) begin
@@ -1059,6 +1076,36 @@ module gfr_egress_fv
                 (slot_off[u_eg.u_intake.lookup.slot[SLOT_W-1:0]] == fb_off))) begin
             eg_byte_placed = 1'b0;
           end
+        end
+      end
+    end
+
+    // Read the byte's buffer beat for the token of the byte's read that takes its host beat,
+    // two cycles before the token's mix
+    eg_byte_fetch_kept = 1'b1;
+    if (fb_live && u_eg.u_egress_props.g_track[0].byte_done) begin
+      if (u_eg.tk_valid && (u_eg.tk.stream == stream) && (u_eg.tk.slot == fb_slot)) begin
+        if (u_eg.tk.x_read && (u_eg.tk.beat == fb_beat) &&
+            !(u_eg.u_egress_props.g_track[0].byte_hit[u_eg.tk.x_bank] &&
+              (u_eg.tk.x_bank == u_eg.u_egress_props.g_track[0].byte_bank))) begin
+          eg_byte_fetch_kept = 1'b0;
+        end
+        if (u_eg.tk.y_read && (fb_beat == HB_W'(1)) &&
+            !(u_eg.u_egress_props.g_track[0].byte_hit[u_eg.tk.y_bank] &&
+              (u_eg.tk.y_bank == u_eg.u_egress_props.g_track[0].byte_bank))) begin
+          eg_byte_fetch_kept = 1'b0;
+        end
+      end
+      if (u_eg.u_pack.mx_valid && (u_eg.u_pack.mx.stream == stream) && (mx_slot == fb_slot)) begin
+        if (u_eg.u_pack.mx.x_read && (mx_beat == fb_beat) &&
+            !(u_eg.u_egress_props.g_track[0].byte_return[u_eg.u_pack.mx.x_bank] &&
+              (u_eg.u_pack.mx.x_bank == u_eg.u_egress_props.g_track[0].byte_bank))) begin
+          eg_byte_fetch_kept = 1'b0;
+        end
+        if (u_eg.u_pack.mx.y_read && (fb_beat == HB_W'(1)) &&
+            !(u_eg.u_egress_props.g_track[0].byte_return[u_eg.u_pack.mx.y_bank] &&
+              (u_eg.u_pack.mx.y_bank == u_eg.u_egress_props.g_track[0].byte_bank))) begin
+          eg_byte_fetch_kept = 1'b0;
         end
       end
     end
@@ -1152,6 +1199,7 @@ module gfr_egress_fv
       eg_byte_placed_a : assert (eg_byte_placed);
       eg_byte_out_kept_a : assert (eg_byte_out_kept);
       eg_byte_residue_kept_a : assert (eg_byte_residue_kept);
+      eg_byte_fetch_kept_a : assert (eg_byte_fetch_kept);
     end
   end
 `endif
