@@ -61,8 +61,8 @@ fails the test.
      - ``gfr_top``
      - ``p3_cpl_ready_held``, ``p1_beat_framed``
    * - ``gfr_egress_props``
-     - ``gfr_egress``, in simulation and in the ``egress`` job only
-     - ``p1_eg_beat_granted``, ``p1_eg_grant_framed``
+     - ``gfr_egress``, in simulation and in the egress jobs only
+     - ``p1_eg_beat_granted``, ``p1_eg_grant_framed``, ``p1_eg_byte_placed``
    * - ``gfr_split_props``
      - ``gfr_req_splitter``
      - ``p1_cut_owned``, ``p1_cut_in_order``, ``p1_cut_address``, ``p1_cut_framed``,
@@ -81,6 +81,13 @@ fails the test.
    * - ``gfr_init_fv`` (proof harness only)
      - none
      - ``init_state_planted``
+
+``p1_eg_byte_placed`` follows one byte of a read through the egress. The proof picks the read and
+the byte freely. In simulation the property module follows on every stream the next read issued
+once the last followed byte has left, steps the byte's offset by 37 from one read to the next,
+takes the byte's value as the bank returns it, and checks it in its output beat. At the end of a
+run it prints how many bytes it checked, how many of them were zero filled or poisoned, and how
+many waited for the read after their own.
 
 ``p1_byte_once`` follows a symbolic byte through a symbolic memory, which a simulation has no use
 for, so it exists only in the proof harness. In simulation the bytes, their order and their error
@@ -132,6 +139,29 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
      - ``gfr_egress_fv``, one ``gfr_egress`` of the formal build
      - smtbmc with Bitwuzla
      - k-induction, depth 1
+   * - ``egress_byte``
+     - ``gfr_egress_fv`` with the followed byte (``GFR_EGRESS_BYTE``), with ``p1_eg_byte_placed``
+       only
+     - ABC ``bmc3``
+     - bounded, depth 10
+   * - ``reach_egress_byte``
+     - ``gfr_egress_fv`` with the followed byte, with an assertion that no followed byte read from
+       the buffer leaves
+     - ABC ``bmc3``
+     - bounded, depth 10
+   * - ``egress_byte_across`` (``make formal-full``)
+     - As ``egress_byte``
+     - ABC ``bmc3``
+     - bounded, depth 11
+   * - ``reach_egress_across`` (``make formal-full``)
+     - As ``reach_egress_byte``, for a byte that leaves in the first beat of the read after its own
+     - ABC ``bmc3``
+     - bounded, depth 11
+   * - ``egress_byte_induct`` (``make formal-full``)
+     - ``gfr_egress_fv`` with the followed byte and its helper invariants
+       (``GFR_EGRESS_BYTE_INDUCT``), assuming the ``egress`` job's invariants
+     - smtbmc with Bitwuzla
+     - k-induction, depth 4
    * - ``release_wait``
      - ``gfr_release_fv``
      - ABC ``bmc3``
@@ -210,6 +240,10 @@ units are checked there by bounded model checking from reset, with the ABC ``bmc
 A bounded check that never reaches the stage it is about has checked nothing. The reach job
 therefore asserts that no read request is sent, and passes only when the bounded run finds one.
 The top-level checks on tag links, space and ownership count only when ``reach_request`` passes.
+The egress byte check counts only when ``reach_egress_byte`` finds a followed byte, read from the
+buffer, on the output within its depth, which it first does at step 9. A byte that passes through
+the residue first leaves at step 10, so ``make formal-full`` checks to depth 11, with a reach job
+that finds a byte carried to the next read at step 10.
 The byte check runs in ``make formal-full`` only (see `Start of the byte check`_). There it counts
 only when its reach job finds the symbolic byte on the output within the same depth, and, for the
 run from step 31, only when ``init_state_planted`` passes. The grant bound and the grant order are
@@ -272,6 +306,58 @@ earlier grant of the stream, or a framing error moves a TLAST or a partial TKEEP
 and the check fails. The bytes in a beat are not followed. In simulation the property module
 keeps the beats and framing of every grant of every stream in a queue and checks each beat
 against the oldest.
+
+The byte check ``p1_eg_byte_placed`` follows one byte. At the issue of a read on the symbolic
+stream the proof may pick that read and a byte offset k inside it, both chosen freely. The
+property module works out, from the read's facts at issue, the buffer beat that holds the byte
+(host beat v = (start lane + k) / DB at position v + start beat of the read's block row, and the
+bank that the position's low bits select), the byte's lane in that beat, and its place in the
+output. Byte k of a descriptor's first read is descriptor byte k, and a later read starts at
+lane -desc_off of the output, so the byte's output lane is (out start + k) mod DB and it lies in
+output beat (out start + k) / DB of the read, counted from the read's first output beat, where
+out start is 0 for a first read and -desc_off mod DB otherwise. A byte in the beat after the read's
+last, which only a read that does not end its descriptor has, leaves in the first beat of the next
+read of the stream. At the read's done the module records its outcome. The first bank return of
+the byte's buffer beat after the done, two cycles after the read was granted, gives the byte's
+value and its lane's poison bit, and the harness assumes that every later return of that beat
+carries the same (a fixed memory). When the read's first grant is taken the module counts, as for
+the followed grant, the beats owed ahead and the stream's beats sent since. The byte's beat must
+then leave as the stream's beat at that place, with TKEEP set in the byte's lane, and with the
+byte's value when it was received or zero when it was not, and a TUSER error code no lower than
+the byte's own: the read's error code when the byte was never received (at or past the error
+offset of a UR, CA or abort outcome, or any byte of a read without blocks), the poison code when
+its lane was poisoned, and none otherwise. The code is a lower bound because a beat carries the
+highest code among its bytes. A null beat or a new descriptor taken on the stream before the byte's
+beat is granted drops the byte, as a function reset drops it, and a new byte may then be picked.
+The byte is followed through the mask and mix stages, the stream's residue, the mixed-beat
+register, the output queue and the output register, so the rotation from host to descriptor
+alignment, the residue carried from one host beat and one read to the next, the zero fill and the
+error and poison marks are all checked on it.
+
+``make formal-full`` also tries the byte check by k-induction (``egress_byte_induct``), which does
+not close yet (see `Limits`_). It assumes the egress job's invariants and ``p1_eg_*``, as that job
+proves them, and adds helper invariants in the harness (``GFR_EGRESS_BYTE_INDUCT``). The token and mix stages are left to the
+induction depth of 4, and the helpers tie the longer-lived state to the followed byte:
+
+* The byte's facts are those of its read while the read is live: slot, stream, lanes, host and
+  output beat, bank and bank row, outcome and grants. Once its beat is granted it is among the
+  beats owed, and after its read has ended the byte sits in a mixed beat or waits in the residue
+  for the next read (``eg_byte_read_kept_a``).
+* Every job holds the block row, start beat, addresses and outcome of its read, the sequencer's
+  position and address are the head job's, the grant lookup's outcome word is its read's, and the
+  residue RAM holds the residue written last (``eg_byte_jobs_kept_a``).
+* Every job and grant lookup of the byte's read sits at the place that its first output beat
+  gives, and a job or lookup of another read that holds the byte's place is the first of the read
+  that continues the descriptor (``eg_byte_placed_a``).
+* In the mixed-beat register, the output queue and the output register the byte's beat holds the
+  byte, at its host lane before the rotation and at its own lane after it, kept and with an error
+  code no lower than the byte's (``eg_byte_out_kept_a``).
+* A byte above the offset sits in the stream's residue word, with its code, from the cycle after
+  its host beat is mixed until the beat that it completes is mixed, and nothing else of the stream
+  is between the mixed beats and that beat (``eg_byte_residue_kept_a``).
+* The token and mix registers that take the byte's host beat for its read were preceded by a
+  read of the byte's buffer beat in the bank that the token names, one and two cycles earlier
+  (``eg_byte_fetch_kept_a``).
 
 The egress proof closes by induction in one step with the following invariants, proved in the
 same job:
@@ -387,30 +473,35 @@ is split into five links, each checked on the unit that owns it.
      - Release sequencer
      - ``p1_read_order``, ``p1_read_beats_once``, ``p1_grant_queue_order``
      - Proved
-   * - Bytes leave in grant order, each once, with TKEEP and TLAST framing them
+   * - Bytes leave in grant order, each once, in their beat and lane, with TKEEP and TLAST
+       framing them
      - Egress
-     - ``p1_eg_beat_granted``, ``p1_eg_grant_framed``, ``p1_beat_framed``
+     - ``p1_eg_beat_granted``, ``p1_eg_grant_framed``, ``p1_eg_byte_placed``, ``p1_beat_framed``
      - Proved for the beats of each grant, their place on the stream and their framing
-       (``p1_eg_*``). The bytes in a beat are not proved, and ``p1_beat_framed`` is bounded at the
-       top
+       (``p1_eg_beat_granted``, ``p1_eg_grant_framed``). The byte in its beat and lane is bounded,
+       depth 10 in CI and 11 outside it (``p1_eg_byte_placed``), and ``p1_beat_framed`` is
+       bounded at the top
 
 The links compose as follows. Take byte k of descriptor d on stream s. The splitter's properties
 place it in exactly one read r of d, at offset k minus the bytes of the earlier reads of d, and
-issue r after every read of earlier descriptors of s and before every read of later ones. A
-reissue of r asks for the same bytes. The completer returns the byte in a completion for r's tag,
-the checker accepts it only inside r, and the reservation properties give it a place in a block
-that r owns. The writer sends the byte to the bank address that r's block row and start beat give
-for its offset, once, and no other write reaches that byte of the buffer while r holds the block.
-The bank performs the write within 10 cycles, with the byte's value, so the byte sits at r's offset
-when r is done. The release sequencer grants r's beats once each, in issue order, and the egress
-sends the granted beats of each grant, no more and no fewer, after those of earlier grants on the
-stream and framed by r's place in d. If the egress also puts the byte into its beat and lane, the
-byte leaves once, at its place in the stream. Every link is needed, so the invariant holds only
-when all five are proved. Today the chain is broken at the splitter's cut order, which is checked
-only to depth 19, and at the egress's placement of bytes within its beats, which simulation checks
-byte for byte. No check in ``make formal`` follows a byte through all of them. In ``make
-formal-full`` the splitter's reissue rule ``p3_reissue_same`` is proved, and its reservation and
-bound properties rest on one group of invariants that was not decided (see `Limits`_).
+issue r after every read of earlier descriptors of s and before every read of later ones. A reissue
+of r asks for the same bytes. The completer returns the byte in a completion for r's tag, the
+checker accepts it only inside r, and the reservation properties give it a place in a block that r
+owns. The writer sends the byte to the bank address that r's block row and start beat give for its
+offset, once, and no other write reaches that byte of the buffer while r holds the block. The bank
+performs the write within 10 cycles, with the byte's value, so the byte sits at r's offset when r is
+done. The release sequencer grants r's beats once each, in issue order, and the egress sends the
+granted beats of each grant, no more and no fewer, after those of earlier grants on the stream and
+framed by r's place in d. The egress reads the byte's buffer beat and puts the byte in lane k mod DB
+of the stream's beat that r's first grant and k's output beat within r give, which is beat k / DB of
+d, or zero with r's error code when it was never received (``p1_eg_byte_placed``), so the byte
+leaves once, at its place in the stream. Every link is needed, so the invariant holds only when all
+five are proved. Today the chain is broken at the splitter's cut order, which is checked only to
+depth 19, and at the egress's placement of bytes within their beats, which is checked to depth 10
+(11 outside CI) and byte for byte in simulation. No check in ``make formal`` follows a byte through
+all of them. In ``make formal-full`` the splitter's reissue rule ``p3_reissue_same`` is proved, and
+its reservation and bound properties rest on one group of invariants that was not decided (see
+`Limits`_).
 
 The third invariant (reserved space always covers what a read can still receive) rests on the second
 link and on the block pool. At the splitter, every read is charged and given the blocks that its
@@ -627,6 +718,20 @@ the neighbour is present: in the top-level check and in simulation.
    * - ``egress``
      - A bank grants a read when it is asked and not busy, and only then
      - The banks' and the egress's own assertions in simulation
+   * - ``egress_byte`` and the other byte jobs of the egress
+     - The reads of a stream come in descriptor order: a first grant of a read that is not its
+       descriptor's first follows, with no null beat between, a read of the same stream that did
+       not end its descriptor, and has that read's descriptor offset. A first read may come at any
+       time, as it does after a function reset. A read ends with an error offset of at most its
+       length unless its outcome is good, and a read without blocks ends with the abort code from
+       offset 0. A read with blocks has at most two, and its host beats from its start beat fit in
+       them. A return of the followed byte's buffer beat after the first carries the same byte and
+       poison bit
+     - The descriptor order by ``p1_cut_in_order`` (bounded) and ``p1_read_order``. The outcome
+       and the blocks by the intake's own assertions in simulation and ``p3_reserve_covers``. The
+       fixed memory is not asserted as such. ``p3_writer_byte_once`` shows that no other write
+       reaches the byte while its read holds its blocks, and simulation takes the value from the
+       banks themselves
    * - ``tags``
      - The table's release and function free are the manager's, one cycle later, and the manager's
        quarantine and quarantine end are the table's, one cycle later. A tag is quarantined only
@@ -989,6 +1094,38 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
      - 1
      - 736 s in ``make formal``, 897 s alone (148 s of CPU), at a load average of about 30
      - Proved
+   * - ``p1_eg_byte_placed``
+     - A followed byte of a read leaves in the output beat and lane that its place in the
+       descriptor gives, kept, unchanged or zero filled, with an error code no lower than its own
+     - bounded
+     - 10
+     - 348 s (107 s of CPU), ``make formal-egress_byte`` alone, at a load average of about 27
+     - Holds to depth 10
+   * - ``reach_eg_byte``
+     - A followed byte read from the buffer leaves
+     - reach
+     - 10
+     - 135 s (34 s of CPU), ``make formal-reach_egress_byte`` alone
+     - Reached at step 9
+   * - ``reach_eg_byte_across``
+     - A followed byte read from the buffer leaves in the first beat of the read after its own
+     - reach
+     - 11
+     - 116 s, ``reach_egress_across.sby`` alone
+     - Reached at step 10
+   * - ``egress_byte_across``
+     - ``p1_eg_byte_placed`` to depth 11
+     - bounded
+     - 11
+     - 5,356 s (2,055 s of CPU), ``egress_byte_across.sby`` alone, at a load average of about 27
+     - Holds to depth 11
+   * - ``egress_byte_induct``, ``eg_byte_*_a`` (6 helpers)
+     - ``p1_eg_byte_placed`` for every reachable state, with the helper invariants of the byte
+       proof (see `Proofs and checks`_)
+     - k-induction
+     - 4
+     - 289 s (301 s of CPU) in its last run, ``egress_byte_induct.sby`` alone
+     - Not proved. The induction step fails on ``eg_byte_placed_a`` (see `Limits`_)
    * - ``p5_head_grant_bound``
      - A done head read with credit, on a live function, at an egress that takes grants, is
        granted within 14 cycles
@@ -1153,6 +1290,14 @@ of a descriptor to every grant of its first read, not only the first grant, fail
 its own stream fails ``p1_eg_grant_framed`` at step 10 (77 s). A mask stage that leaves the final
 bytes out of the TKEEP of a descriptor's last beat fails ``p1_eg_grant_framed`` at step 9 (68 s).
 
+Three faults in copies of the egress's datapath were run against ``egress_byte`` at its depth of
+10. A mix stage that passes bank data without clearing the bytes never received fails
+``p1_eg_byte_placed`` at step 9 (110 s, 37 s of CPU), and so does a coarse rotation that drops the
+top bit of the descriptor offset (105 s, 34 s of CPU). A mix stage that no longer forwards the
+residue written in the cycle before passes, because within 10 steps no output beat that takes
+bytes from the residue can leave: the first such beat, the second of a read or the first of the
+next read, leaves at step 10. That fault was not run at the depth of ``egress_byte_across``.
+
 Three faults planted in copies of the RTL were caught by the unit proofs. A pool that keeps a
 released entry in its in-use set fails ``p4_pool_owned_once``, and a bank that performs a queued
 write only above its mark, instead of at it, fails ``p3_bank_no_overflow`` at step 3. A tag
@@ -1198,6 +1343,13 @@ wall time, 235 s of CPU, run with a time limit of 3,600 s because the limit of 9
 the loaded machine), ``tb_sim2_random_small`` (1,855 s, 436 s of CPU, 186 reissues) and
 ``tb_sim2_smoke_large`` passed.
 
+With ``p1_eg_byte_placed`` added, ``tb_sim2_smoke_small`` passed with 1 byte checked.
+``tb_sim2_random_live_small`` passed in 1,315 s (344 s of CPU, with a time limit of 2,700 s) with
+2,726 bytes checked, 1,118 of them zero filled, 1 poisoned and 115 carried in the residue to the
+read after their own. ``tb_sim2_random_small`` passed in 2,348 s (551 s of CPU, with a time limit
+of 3,500 s) with 1,981 bytes checked, 27 zero filled, 8 poisoned and 186 carried to the next read.
+The large build was not run with it.
+
 .. list-table::
    :header-rows: 1
 
@@ -1229,11 +1381,26 @@ checks only the pair that it follows, so the order of three reads is shown by th
 contains. ABC's PDR had not decided the same properties in 600 s, and ``bmc3`` reached depth 9 in
 133 s. Induction with the shadow list proves them for every reachable state.
 
-The egress proof follows the beats of every grant and the framing of each beat, but not the bytes in
-a beat. The rotation, the residue, zero-filling and error marking are checked only by the
-testbench's scoreboard against the reference model. Its harness never reissues the slot of a read
-that a null beat dropped, because the release sequencer's free of such a slot waits for the
-function reset, which the harness does not model. Bank read data, poison and the done outcome are
+The egress proof follows the beats of every grant and the framing of each beat for every reachable
+state, but the bytes in a beat only to a fixed depth. ``p1_eg_byte_placed`` holds to depth 10 in
+``make formal``. Within that depth only the first output beat of a read can leave, at step 9, so the
+check covers the rotation, the pairing of a descriptor's first two host beats, zero filling and
+error and poison marks, but no byte that passes through the stream's residue: that byte first leaves
+at step 10, in the second beat of a read or the first beat of the next read. ``make formal-full``
+checks to depth 11, which reaches it. Such short runs cover the first reads after reset only, with
+the output queue barely filled. Deeper runs were not tried: the run to depth 11 took 34 minutes of
+CPU, most of it in its last step. The induction of the byte check (``egress_byte_induct``) does not
+close. Nine runs, of 4 to 20 minutes of CPU each, failed the induction step on one helper invariant
+or another, each time from a start state that no run from reset reaches, and each failure was
+answered with a stronger helper. The last run fails ``eg_byte_placed_a``, so the helpers are not
+proved either, and ``make formal-full`` reports the job as a known failure. Beyond that depth the
+rotation, the residue, zero filling and error marking are checked by ``p1_eg_byte_placed`` and the
+testbench's scoreboard in simulation. The byte check also rests on assumptions that the egress proof
+does not make (see `Assumptions`_): the reads of a stream come in descriptor order, a read's outcome
+and blocks have the shape that the scoreboard and the splitter give them, and the memory under the
+followed byte does not change while its read is done. Its harness never reissues the slot of a read
+that a null beat dropped, because the release sequencer's free of such a slot waits for the function
+reset, which the harness does not model. Bank read data, poison and the done outcome are otherwise
 free, so they take any value. The grants follow the rules in `Assumptions`_, which the
 ``release_order`` job proves on the release sequencer alone, so the two proofs meet at the grant
 port. No property checks that a granted beat leaves at all, which would be a progress bound.
