@@ -307,32 +307,32 @@ and the check fails. The bytes in a beat are not followed. In simulation the pro
 keeps the beats and framing of every grant of every stream in a queue and checks each beat
 against the oldest.
 
-The byte check ``p1_eg_byte_placed`` follows one byte. At the issue of a read on the symbolic
-stream the proof may pick that read and a byte offset k inside it, both chosen freely. The
-property module works out, from the read's facts at issue, the buffer beat that holds the byte
-(host beat v = (start lane + k) / DB at position v + start beat of the read's block row, and the
-bank that the position's low bits select), the byte's lane in that beat, and its place in the
-output. Byte k of a descriptor's first read is descriptor byte k, and a later read starts at
-lane -desc_off of the output, so the byte's output lane is (out start + k) mod DB and it lies in
-output beat (out start + k) / DB of the read, counted from the read's first output beat, where
-out start is 0 for a first read and -desc_off mod DB otherwise. A byte in the beat after the read's
-last, which only a read that does not end its descriptor has, leaves in the first beat of the next
-read of the stream. At the read's done the module records its outcome. The first bank return of
-the byte's buffer beat after the done, two cycles after the read was granted, gives the byte's
-value and its lane's poison bit, and the harness assumes that every later return of that beat
-carries the same (a fixed memory). When the read's first grant is taken the module counts, as for
-the followed grant, the beats owed ahead and the stream's beats sent since. The byte's beat must
-then leave as the stream's beat at that place, with TKEEP set in the byte's lane, and with the
-byte's value when it was received or zero when it was not, and a TUSER error code no lower than
-the byte's own: the read's error code when the byte was never received (at or past the error
-offset of a UR, CA or abort outcome, or any byte of a read without blocks), the poison code when
-its lane was poisoned, and none otherwise. The code is a lower bound because a beat carries the
-highest code among its bytes. A null beat or a new descriptor taken on the stream before the byte's
-beat is granted drops the byte, as a function reset drops it, and a new byte may then be picked.
-The byte is followed through the mask and mix stages, the stream's residue, the mixed-beat
-register, the output queue and the output register, so the rotation from host to descriptor
-alignment, the residue carried from one host beat and one read to the next, the zero fill and the
-error and poison marks are all checked on it.
+The byte check ``p1_eg_byte_placed`` follows one byte. At the issue of a read on the symbolic stream
+the proof may pick that read and a byte offset k inside it, both chosen freely. The property module
+works out, from the read's facts at issue, the buffer beat that holds the byte (host beat v = (start
+lane + k) / DB at position v + start beat of the read's block row, and the bank that the position's
+low bits select), the byte's lane in that beat, and its place in the output. Byte k of a
+descriptor's first read is descriptor byte k, and a later read starts at lane -desc_off of the
+output, so the byte's output lane is (out start + k) mod DB and it lies in output beat (out start +
+k) / DB of the read, counted from the read's first output beat, where out start is 0 for a first
+read and -desc_off mod DB otherwise. A byte in the beat after the read's last, which only a read
+that does not end its descriptor has, leaves in the first beat of the next read of the stream. At
+the read's done the module records its outcome. The first return of the byte's buffer beat after the
+done, two cycles after a bank granted a read of it, gives the byte's value and its lane's poison
+bit, and the harness assumes that every later return of that beat carries the same (a fixed memory).
+When the read's first grant is taken the module counts, as for the followed grant, the beats owed
+ahead and the stream's beats sent since. The byte's beat must then leave as the stream's beat at
+that place, with TKEEP set in the byte's lane, and with the byte's value when it was received or
+zero when it was not, and a TUSER error code no lower than the byte's own: the read's error code
+when the byte was never received (at or past the error offset of a UR, CA or abort outcome, or any
+byte of a read without blocks), the poison code when its lane was poisoned, and none otherwise. The
+code is a lower bound because a beat carries the highest code among its bytes. A null beat or a new
+descriptor taken on the stream before the byte's beat is granted drops the byte, as a function reset
+drops the bytes that it cuts off, and a new byte may then be picked. The byte is followed through
+the mask and mix stages, the stream's residue, the mixed-beat register, the output queue and the
+output register, so the rotation from host to descriptor alignment, the residue carried from one
+host beat and one read to the next, the zero fill and the error and poison marks are all checked on
+it.
 
 ``make formal-full`` also tries the byte check by k-induction (``egress_byte_induct``), which does
 not close yet (see `Limits`_). It assumes the egress job's invariants and ``p1_eg_*``, as that job
@@ -1099,13 +1099,15 @@ exists within N cycles of reset under the assumptions above, and nothing beyond.
        descriptor gives, kept, unchanged or zero filled, with an error code no lower than its own
      - bounded
      - 10
-     - 348 s (107 s of CPU), ``make formal-egress_byte`` alone, at a load average of about 27
+     - 87 s (88 s of CPU), ``make formal-egress_byte`` alone, at a load average of about 5, and
+       348 s (107 s of CPU) at about 27
      - Holds to depth 10
    * - ``reach_eg_byte``
      - A followed byte read from the buffer leaves
      - reach
      - 10
-     - 135 s (34 s of CPU), ``make formal-reach_egress_byte`` alone
+     - 29 s, ``make formal-reach_egress_byte`` alone, at a load average of about 5, and 135 s
+       (34 s of CPU) at about 27
      - Reached at step 9
    * - ``reach_eg_byte_across``
      - A followed byte read from the buffer leaves in the first beat of the read after its own

@@ -116,7 +116,7 @@ formal:
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_request $(FORMAL_INNER) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_SPLIT) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_write $(FORMAL_WRITER) || true
-	@$(FORMAL_RUN) --needs $(RESULTS) reach_egress_byte p1_eg_byte_placed || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_eg_byte p1_eg_byte_placed || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
 
 # Checks outside CI, which take far longer than make formal is given. The splitter's full request
