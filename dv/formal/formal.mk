@@ -76,6 +76,13 @@ FORMAL_EGRESS_TIMEOUT ?= 1800
 $(eval $(call formal_job,egress,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/egress.sby), \
   $(FORMAL_EGRESS),$(FORMAL_EGRESS_TIMEOUT)))
 
+# The bytes in the egress's beats are followed by a bounded check, which counts only if its reach
+# job finds a followed byte on the output within the same depth
+$(eval $(call formal_job,egress_byte,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/egress_byte.sby), \
+  p1_eg_byte_placed,$(FORMAL_EGRESS_TIMEOUT)))
+$(eval $(call formal_job,reach_egress_byte,reach,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_egress_byte.sby), \
+  reach_eg_byte))
+
 $(eval $(call formal_job,release_wait,bounded,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/release_wait.sby), \
   p5_head_grant_bound))
 
@@ -167,6 +174,7 @@ formal:
 	@$(FORMAL_RUN) --needs $(RESULTS) p3_writer_free_clean $(FORMAL_WRITER) || true
 	@$(FORMAL_RUN) --needs $(RESULTS) init_read_planted p1_byte_once reach_read || true
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_read p1_byte_once || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_eg_byte p1_eg_byte_placed || true
 	@$(SUMMARIZE) formal $(RESULTS) $(KNOWN_FAILURES) $(FORMAL_CHECKS)
 
 # Checks outside CI, which take far longer than make formal is given. The splitter's full request
@@ -174,6 +182,8 @@ formal:
 # enables, which rests on the init job, and again from reset, where the byte first leaves at step
 # 52. Both jobs report p1_byte_once, so each verdict is moved to the name of its job, which leaves
 # the name p1_byte_once to make formal.
+# The egress byte check runs one step deeper, where a byte carried in the residue first leaves,
+# and by induction over helper invariants that assume the egress job's.
 FORMAL_FULL_TIMEOUT ?= 5400
 # The splitter's cut order is proved by k-induction over a mark that every read carries from its
 # pick to the issue port. The lengths job proves the order group again with its own group, each
@@ -194,7 +204,10 @@ FORMAL_CUT_CHECKS := $(foreach job,$(FORMAL_CUT_PARTS),$(lastword $(subst :, ,$(
   $(FORMAL_CUT_ORDER)
 
 FORMAL_OUTER := p1_byte_once
+FORMAL_EGRESS_BYTE_INDUCT := eg_byte_read_kept_a eg_byte_jobs_kept_a eg_byte_placed_a \
+  eg_byte_out_kept_a eg_byte_residue_kept_a eg_byte_fetch_kept_a
 FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address \
+  formal_reach_eg_byte_across formal_egress_byte_across formal_egress_byte_induct \
   formal_init_state_planted formal_reach_enable formal_byte_enable formal_reach_deep formal_byte_deep \
   $(addprefix formal_,$(FORMAL_CUT_CHECKS))
 # $(call formal_rename,LABEL,NAME)
@@ -205,7 +218,7 @@ formal_rename = sed 's/formal_$(1)/formal_$(2)/' $(RESULTS)/formal_$(1) > $(RESU
 formal-full:
 	@rm -f $(addprefix $(RESULTS)/,$(FORMAL_FULL_CHECKS))
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory formal-reach_cut formal-init || true
+	@$(MAKE) --no-print-directory formal-reach_cut formal-init formal-egress || true
 	@for job in $(FORMAL_CUT_PARTS); do \
 	  $(FORMAL_RUN) $(FORMAL_DIR)/$${job%%:*}.sby $(FORMAL_WORK)/$${job%%:*} $(RESULTS) \
 	    $(FORMAL_FULL_TIMEOUT) k-induction 1 $${job#*:} || true; \
@@ -221,6 +234,22 @@ formal-full:
 	  $(FORMAL_RUN) --needs $(RESULTS) $$part $(FORMAL_CUT_WALK_ADDRESS) p1_cut_address || true; \
 	done
 	@$(FORMAL_RUN) --needs $(RESULTS) reach_cut $(FORMAL_CUT_ORDER) p1_cut_address || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_egress_across.sby $(FORMAL_WORK)/reach_egress_across $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_egress_across.sby) \
+	  reach_eg_byte_across || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/egress_byte_across.sby $(FORMAL_WORK)/egress_byte_across $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) bounded $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/egress_byte_across.sby) \
+	  p1_eg_byte_placed || true
+	@$(call formal_rename,p1_eg_byte_placed,egress_byte_across) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) reach_eg_byte_across egress_byte_across || true
+	@$(FORMAL_RUN) $(FORMAL_DIR)/egress_byte_induct.sby $(FORMAL_WORK)/egress_byte_induct $(RESULTS) \
+	  $(FORMAL_FULL_TIMEOUT) k-induction $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/egress_byte_induct.sby) \
+	  p1_eg_byte_placed $(FORMAL_EGRESS_BYTE_INDUCT) || true
+	@$(call formal_rename,p1_eg_byte_placed,egress_byte_induct) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) eg_follow_placed_a egress_byte_induct \
+	  $(FORMAL_EGRESS_BYTE_INDUCT) || true
+	@$(FORMAL_RUN) --needs $(RESULTS) p1_eg_grant_framed egress_byte_induct \
+	  $(FORMAL_EGRESS_BYTE_INDUCT) || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/reach_deep.sby $(FORMAL_WORK)/reach_deep $(RESULTS) \
 	  $(FORMAL_FULL_TIMEOUT) reach $(shell sed -n 's/^depth //p' $(FORMAL_DIR)/reach_deep.sby) \
 	  reach_output || true
