@@ -86,7 +86,7 @@ large build. Their sizes and tiling are listed under `Arrays`_.
      - Takes reissue cancels, function resets, swept tags and timer events, one a cycle, and
        decides them
      - Pending reset per function, pending cancel per slot, event stage, halted bits (flops)
-     - Event context, cancel function (RAM)
+     - Event context, cancel function banks (RAM)
    * - ``gfr_buf_writer``
      - Rotates data to host lanes, writes banks, reports each completion once written, holds
        checker events while its report queue nears full and admits them while it is nearly empty
@@ -419,7 +419,10 @@ taken as two events. The doom makes no writer item, so it is taken in the cycle 
 event arrives, and the fence follows in a later item slot, behind every item of a completion
 accepted before the doom. A swept tag or a timer event reads
 the event context (slot, function, stream, reissued) when it is taken, and a cancel reads the
-function of its slot from the cancel function RAM. Cancels wait as one pending bit per slot, and
+function of its slot from the cancel function banks. These hold one bank for each member place of
+a pick group, and every bank is read at the picked group when the cancel is taken. The event stage
+then selects the member by the registered slot, so the member pick, which settles late, never
+reaches a RAM address. Cancels wait as one pending bit per slot, and
 dooms and fences as one pending bit per function each. Cancels go ahead of the fence, so that none
 of a function in reset is left waiting at its free step. The sweep picks the doomed tags that are still active,
 leaving out the tag in the event stage, with two two-level trees: reset-doomed tags go ahead of
@@ -755,7 +758,7 @@ Request record               512 x 103   8 ``fakeregfile_128x64``   128 x 103  2
 Issue map, reissue map       512 x 9     4 ``fakeregfile_128x64``   128 x 7    flops
 Completion context           512 x 33    4 ``fakeregfile_128x64``   128 x 29   flops
 Event context                512 x 20    4 ``fakeregfile_128x64``   128 x 14   flops
-Cancel function              512 x 4     flops                      128 x 2    flops
+Cancel function bank         32 x 4      flops                      8 x 2      flops
 Checker progress             512 x 13    4 ``fakeregfile_128x64``   128 x 13   flops
 Writer block map             512 x 145   12 ``fakeregfile_128x64``  128 x 115  2 ``fakeregfile_128x64``
 Scoreboard length            512 x 13    4 ``fakeregfile_128x64``   128 x 13   flops
@@ -769,7 +772,8 @@ Active, quarantine deadline  512 x 17    4 ``fakeregfile_128x64``   128 x 17   f
 
 Sizes are depth x width in bits. There is one buffer lane array per 32-byte lane and bank (4 x 4
 in the large build, 1 x 4 in the small). The descriptor store has four entries per stream. The
-issue and reissue maps and the two deadline tables are two arrays each, built alike. The large
+issue and reissue maps and the two deadline tables are two arrays each, built alike, and the
+cancel function is 16 banks, one for each member place of the checker's pick groups. The large
 build thus holds 121 macros: 16 ``fakeram7_256x256``, 88 ``fakeregfile_128x64`` and 17
 ``fakeregfile_64x64``. The small build holds 21: 4 ``fakeram7_256x256``, 7 ``fakeregfile_128x64``,
 4 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46``. These totals follow from the wrappers' choice.

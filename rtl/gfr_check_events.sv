@@ -93,6 +93,8 @@ module gfr_check_events
 );
 
   localparam int unsigned PICK_GROUP = (TAGS >= 64) ? 16 : 4;
+  localparam int unsigned PICK_GROUPS = TAGS / PICK_GROUP;
+  localparam int unsigned MEMBER_W = clog2_min1(PICK_GROUP);
 
   // Longest run of cycles without an item slot while the report queue is not held
   localparam int unsigned SHARE_CYCLES = 8;
@@ -265,19 +267,31 @@ module gfr_check_events
       .index(cancel_slot)
   );
 
-  // Function of each cancelled reissue, read when it is taken
-  gfr_ram_1r1w #(
-      .WIDTH(FUNC_W),
-      .DEPTH(TAGS)
-  ) u_cancel_func_ram (
-      .clk  (clk),
-      .we   (ri_cancel_valid),
-      .waddr(ri_cancel.slot[SLOT_W-1:0]),
-      .wdata(ri_cancel.func[FUNC_W-1:0]),
-      .re   (cancel_take),
-      .raddr(cancel_slot),
-      .rdata(cancel_func)
-  );
+  // Function of each cancelled reissue, in one bank per member place of a pick group
+  // Every bank is read at the picked group when a cancel is taken, and the event stage selects
+  // the member from the registered slot. The member pick settles late in the cycle, and as a
+  // RAM address it missed the clock.
+  logic [PICK_GROUP-1:0]             cancel_bank_we;
+  logic [PICK_GROUP-1:0][FUNC_W-1:0] cancel_bank_func;
+
+  for (genvar m = 0; m < PICK_GROUP; m++) begin : g_cancel_func
+    assign cancel_bank_we[m] = ri_cancel_valid && (ri_cancel.slot[MEMBER_W-1:0] == MEMBER_W'(m));
+
+    gfr_ram_1r1w #(
+        .WIDTH(FUNC_W),
+        .DEPTH(PICK_GROUPS)
+    ) u_ram (
+        .clk  (clk),
+        .we   (cancel_bank_we[m]),
+        .waddr(ri_cancel.slot[SLOT_W-1:MEMBER_W]),
+        .wdata(ri_cancel.func[FUNC_W-1:0]),
+        .re   (cancel_take),
+        .raddr(cancel_slot[SLOT_W-1:MEMBER_W]),
+        .rdata(cancel_bank_func[m])
+    );
+  end
+
+  assign cancel_func = cancel_bank_func[ev_cancel_slot[MEMBER_W-1:0]];
 
   // Mark the functions whose reset event has been taken, until their free step
   always_ff @(posedge clk or negedge rst_n) begin
@@ -581,6 +595,10 @@ module gfr_check_events
       iss_valid && reset_taken[iss_func] |-> iss_received || iss_reset_doom)
   else $error("gfr_check_events: read of function %0d issued live after its reset doom", iss_func);
 
+  a_cancel_banks :
+  assert property (@(posedge clk) (PICK_GROUPS * PICK_GROUP == TAGS) && (PICK_GROUPS > 1))
+  else $error("gfr_check_events: %0d tags do not fill pick groups of %0d", TAGS, PICK_GROUP);
+
   a_cancel_not_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       ri_cancel_valid |-> !cancel_pending[ri_cancel.slot[SLOT_W-1:0]])
@@ -688,6 +706,12 @@ module gfr_check_events
   a_no_cancel_at_free :
   assert property (@(posedge clk) disable iff (!rst_n) !cancel_at_free)
   else $error("gfr_check_events: function %0d freed with a reissue cancel waiting", func_free_func);
+
+  // The banks give the function recorded with the cancel
+  a_cancel_func :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_valid && (ev_kind == EVENT_CANCEL) |-> cancel_func == cancel_func_seen[ev_cancel_slot])
+  else $error("gfr_check_events: cancel of slot %0d read the wrong function", ev_cancel_slot);
 
   // Count the cycles a timer event has waited while nothing holds the event stage. Cancels and
   // doomed tags go first, and there are at most one of each per slot and tag.
