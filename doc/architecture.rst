@@ -567,7 +567,10 @@ The grant is registered before it reaches the rings, because applying it to ever
 cycle of the decision is too slow for the clock. The rings and counts take the grant one cycle
 later, and the head outputs and ``stream_reads_left`` already show it in that cycle. The granted
 stream's head moves to the next ring slot when its read left, or shows the beats left over when it
-did not, so the arbiter sees every grant in the cycle after it.
+did not, so the arbiter sees every grant in the cycle after it. The ring place that each head shows
+is kept as a one-hot register, loaded with the grant of the cycle applied, so the head outputs
+select the ring by that register and the registered grant only decides the valid flag and the
+beats left over.
 
 When the registered grant takes the head out of a full ring and reads wait in the RAM, the read
 that is to land in the freed ring slot is fetched through the link of the read two places ahead of

@@ -248,6 +248,8 @@ proved in the same job, tie the sequencer's state to the shadow:
   (``release_list_apart``, ``release_list_append``).
 * The registered grant names one stream, the current stream and the candidate are one-hot
   (``release_list_pop``, ``release_turn_onehot``).
+* Each stream's registered head place is the one-hot of its head index, moved on by one when the
+  registered grant takes the head out (``release_list_head``).
 * The first followed read is open when, and only when, it is listed on the followed stream or about to be
   appended there, with the beats that the property module counts. The second one is listed while
   open, with its beats, and behind the first while both are open (``release_track_first``,

@@ -83,6 +83,7 @@ module gfr_release_list
   } link_t;
 
   localparam int unsigned LINK_W = $bits(link_t);
+  localparam int unsigned ENTRY_W = $bits(entry_t);
 
   // Output beats that a read completes, from its place in the descriptor, for the check of the
   // splitter's count
@@ -96,6 +97,17 @@ module gfr_release_list
     span = SPAN_W'(start_lane) + SPAN_W'(length);
     full_beats = BEATS_W'(span >> DB_W);
     return full_beats + BEATS_W'(desc_last && (span[DB_W-1:0] != '0));
+  endfunction
+
+  // Select a window place by a one-hot vector
+  function automatic entry_t select_place(input logic [WINDOW-1:0] onehot,
+                                          input entry_t [WINDOW-1:0] entries);
+    logic [ENTRY_W-1:0] picked;
+    picked = '0;
+    for (int unsigned k = 0; k < WINDOW; k++) begin
+      picked = picked | (entries[k] & {ENTRY_W{onehot[k]}});
+    end
+    return entry_t'(picked);
   endfunction
 
   // Per-stream windows
@@ -152,6 +164,8 @@ module gfr_release_list
   logic   [ STREAMS-1:0]              pop_q_hit;
   logic   [ STREAMS-1:0]              pop_q_leave;
   logic   [ STREAMS-1:0][INDEX_W-1:0] head_pos;
+  logic   [ STREAMS-1:0]              pop_leave;
+  logic   [ STREAMS-1:0][ WINDOW-1:0] head_pick;
 
   // Link fetch pipeline
   logic   [ INDEX_W-1:0]              fetch_index;
@@ -237,6 +251,12 @@ module gfr_release_list
   // Register the grant. The grant is decided late in the cycle, and applying it to every
   // stream window in the same cycle missed the clock, so the windows take it one cycle later and
   // the head outputs show it ahead of that. A stream under reset drops its grant.
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      pop_leave[s] = pop_valid && pop_onehot[s] && pop_last && !kill[s];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_q_valid  <= 1'b0;
@@ -252,32 +272,44 @@ module gfr_release_list
       pop_q_left   <= pop_left;
       for (int unsigned s = 0; s < STREAMS; s++) begin
         pop_q_hit[s]   <= pop_valid && pop_onehot[s] && !kill[s];
-        pop_q_leave[s] <= pop_valid && pop_onehot[s] && pop_last && !kill[s];
+        pop_q_leave[s] <= pop_leave[s];
       end
     end
   end
 
-  // Show the head of each window with the registered grant applied. Both the head and the read
-  // behind it are read out before the grant selects, which keeps the grant off the ring select.
+  // Register the window place that each head shows, one-hot, with the grant of this cycle
+  // applied. Selecting the ring by the registered grant missed the clock, because that register
+  // drives every field of the head, so the grant only moves the place by one here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_pick <= {STREAMS{WINDOW'(1)}};
+    end else begin
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        logic [WINDOW-1:0] stay;
+        stay = WINDOW'(1) << head_index_next[s];
+        head_pick[s] <= pop_leave[s] ? {stay[WINDOW-2:0], stay[WINDOW-1]} : stay;
+      end
+    end
+  end
+
+  // Show the head of each window with the registered grant applied
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      logic [INDEX_W-1:0] next_index;
-      next_index  = head_index[s] + INDEX_W'(1);
-      head_pos[s] = pop_q_leave[s] ? next_index : head_index[s];
+      // The flush bit of the shown entry is not needed.
+      /* verilator lint_off UNUSEDSIGNAL */
+      entry_t shown;
+      /* verilator lint_on UNUSEDSIGNAL */
+      head_pos[s]   = pop_q_leave[s] ? head_index[s] + INDEX_W'(1) : head_index[s];
+      shown         = select_place(head_pick[s], ring[s]);
+      head_slot[s]  = shown.slot;
+      head_beats[s] = (pop_q_hit[s] && !pop_q_leave[s]) ? pop_q_left : shown.beats;
+      head_func[s]  = shown.func;
+      head_done[s]  = shown.done;
+      head_early[s] = shown.early;
       if (pop_q_leave[s]) begin
         head_valid[s] = (behind[s] != '0) || (held[s] > HELD_W'(1));
-        head_slot[s]  = ring[s][next_index].slot;
-        head_beats[s] = ring[s][next_index].beats;
-        head_func[s]  = ring[s][next_index].func;
-        head_done[s]  = ring[s][next_index].done;
-        head_early[s] = ring[s][next_index].early;
       end else begin
         head_valid[s] = held[s] != '0;
-        head_slot[s]  = ring[s][head_index[s]].slot;
-        head_beats[s] = pop_q_hit[s] ? pop_q_left : ring[s][head_index[s]].beats;
-        head_func[s]  = ring[s][head_index[s]].func;
-        head_done[s]  = ring[s][head_index[s]].done;
-        head_early[s] = ring[s][head_index[s]].early;
       end
       head_first[s] = pop_q_hit[s] ? pop_q_leave[s] : first[s];
     end
@@ -597,6 +629,10 @@ module gfr_release_list
 
     // A head shown past the registered grant is filled
     assert property (@(posedge clk) disable iff (!rst_n) head_valid[s] |-> filled[s][head_pos[s]]);
+
+    // The registered head place follows the registered grant
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_pick[s] == (WINDOW'(1) << head_pos[s]));
   end
 `endif
 

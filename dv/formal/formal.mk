@@ -54,8 +54,8 @@ $(eval $(call formal_job,ready,k-induction,$(shell sed -n 's/^depth //p' $(FORMA
 # is checked to a fixed depth instead.
 FORMAL_RELEASE_ORDER := p1_read_beats_once p1_read_order p1_grant_queue_order \
   release_list_counted release_list_window release_list_fetch release_list_links release_list_tail \
-  release_list_apart release_list_append release_list_pop release_turn_onehot release_track_first \
-  release_track_second release_track_order release_queue_placed
+  release_list_apart release_list_head release_list_append release_list_pop release_turn_onehot \
+  release_track_first release_track_second release_track_order release_queue_placed
 $(eval $(call formal_job,release_order,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/release_order.sby), \
   $(FORMAL_RELEASE_ORDER)))
 

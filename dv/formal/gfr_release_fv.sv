@@ -292,6 +292,7 @@ module gfr_release_fv
   logic [STREAMS-1:0] list_links;
   logic [STREAMS-1:0] list_tail;
   logic [STREAMS-1:0] list_apart;
+  logic [STREAMS-1:0] list_head;
   logic               list_append;
   logic               list_pop;
   logic               turn_onehot;
@@ -332,6 +333,10 @@ module gfr_release_fv
           (u_seq.u_list.fetch_wait_stream == STREAM_W'(s));
       ret_here = u_seq.u_list.fetch_ret_valid && (u_seq.u_list.fetch_ret_stream == STREAM_W'(s));
       ret_place = u_seq.u_list.fetch_ret_index - head;
+
+      // Show the head at the place past the registered grant
+      list_head[s] = u_seq.u_list.head_pick[s] ==
+          (WINDOW'(1) << (head + INDEX_W'(u_seq.u_list.pop_q_leave[s])));
 
       // Count the window and the reads behind it
       list_counted[s] = (32'(held) + 32'(behind) == 32'(count)) && (32'(held) <= WINDOW) &&
@@ -450,6 +455,7 @@ module gfr_release_fv
       release_list_links : assert (list_links == '1);
       release_list_tail : assert (list_tail == '1);
       release_list_apart : assert (list_apart == '1);
+      release_list_head : assert (list_head == '1);
       release_list_append : assert (list_append);
       release_list_pop : assert (list_pop);
       release_turn_onehot : assert (turn_onehot);
