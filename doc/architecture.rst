@@ -223,7 +223,9 @@ most every other cycle, and streams of one function can be picked in consecutive
 also needs a free slot and room in the cut queue, counting the reads in P1 to P4. A read of a
 stream that is not halted needs the block headroom of its function and stream, the tag quota, NP
 credit and a tag, and a block limit unchanged in the last cycle. The headroom of each function and
-stream reaches the pick from registers that cover every read picked up to the last cycle. A
+stream reaches the pick from registers that cover every read picked up to the last cycle. Each
+stream's function is registered beside its index as a one-hot select, by which the stream reads
+its function's live flag and headroom, so no function index is decoded on the way into the pick. A
 function's block headroom is kept as a thermometer (bit k set while more than k blocks are free),
 with a tag flag for one more read and one for two more. The counts behind them are kept less the
 reservations that the pools take over in the current cycle, so the headroom is worked out from

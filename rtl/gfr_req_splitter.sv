@@ -172,6 +172,7 @@ module gfr_req_splitter
   logic                                                    recut_go;
   logic       [              FUNCS-1:0]                    func_ok;
   logic       [            STREAMS-1:0][       FUNC_W-1:0] st_func_q;
+  logic       [            STREAMS-1:0][        FUNCS-1:0] st_func_sel_q;
   logic       [            STREAMS-1:0]                    st_enable_q;
   logic       [            STREAMS-1:0]                    mrrs_ok_q;
   logic       [            STREAMS-1:0]                    read_fits;
@@ -237,6 +238,7 @@ module gfr_req_splitter
       .func_queued     (func_queued),
       .func_ok         (func_ok),
       .st_func_q       (st_func_q),
+      .st_func_sel_q   (st_func_sel_q),
       .st_enable_q     (st_enable_q),
       .mrrs_ok_q       (mrrs_ok_q),
       .read_fits       (read_fits),
@@ -273,6 +275,7 @@ module gfr_req_splitter
       .st_nblocks   (st_nblocks),
       .func_ok      (func_ok),
       .st_func_q    (st_func_q),
+      .st_func_sel_q(st_func_sel_q),
       .st_enable_q  (st_enable_q),
       .mrrs_ok_q    (mrrs_ok_q),
       .read_fits    (read_fits),

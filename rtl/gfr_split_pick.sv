@@ -31,6 +31,7 @@ module gfr_split_pick
     // Headroom and settings
     input logic [  FUNCS-1:0]             func_ok,
     input logic [STREAMS-1:0][FUNC_W-1:0] st_func_q,
+    input logic [STREAMS-1:0][ FUNCS-1:0] st_func_sel_q,
     input logic [STREAMS-1:0]             st_enable_q,
     input logic [STREAMS-1:0]             mrrs_ok_q,
     input logic [STREAMS-1:0]             read_fits,
@@ -82,16 +83,15 @@ module gfr_split_pick
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      logic [FUNC_W-1:0] f;
-      logic              enabled;
-      logic              mrrs_ok;
-      logic              has_read;
-      logic              spot_free;
-      logic              read_ok;
-      logic              flush_ok;
+      logic enabled;
+      logic mrrs_ok;
+      logic has_read;
+      logic spot_free;
+      logic read_ok;
+      logic flush_ok;
 
-      f = st_func_q[s];
-      enabled = all_init_done && st_enable_q[s] && func_ok[f] && !(p1_valid && p1_gnt[s]);
+      enabled = all_init_done && st_enable_q[s] && |(st_func_sel_q[s] & func_ok) &&
+          !(p1_valid && p1_gnt[s]);
       mrrs_ok = mrrs_ok_q[s];
       has_read = st_count[s] != '0;
       spot_free = (32'(st_count[s]) + 32'(st_loading[s])) < SPOTS;

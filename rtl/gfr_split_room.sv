@@ -52,6 +52,7 @@ module gfr_split_room
     // To the pick
     output logic [  FUNCS-1:0]                func_ok,
     output logic [STREAMS-1:0][   FUNC_W-1:0] st_func_q,
+    output logic [STREAMS-1:0][    FUNCS-1:0] st_func_sel_q,
     output logic [STREAMS-1:0]                st_enable_q,
     output logic [STREAMS-1:0]                mrrs_ok_q,
     output logic [STREAMS-1:0]                read_fits,
@@ -134,6 +135,7 @@ module gfr_split_room
       func_live_q   <= '0;
       mrrs_q        <= '0;
       st_func_q     <= '0;
+      st_func_sel_q <= {STREAMS{FUNCS'(1)}};
       st_enable_q   <= '0;
       mrrs_ok_q     <= '0;
       timeout_q     <= '0;
@@ -161,6 +163,7 @@ module gfr_split_room
             ROOM_W'(stream_blk_infl_next[s]);
         limit_q[s] <= stream_cfg[s].blk_limit;
         st_func_q[s] <= f;
+        st_func_sel_q[s] <= FUNCS'(1) << f;
         st_enable_q[s] <= stream_cfg[s].enable;
         mrrs_ok_q[s] <= st_mrrs_next[s] == func_cfg[f].mrrs;
       end
@@ -179,12 +182,16 @@ module gfr_split_room
   // in the second stage charges its function, which moves the bit to look up by its block
   // count. Both bits are read from registers and the stream's function match selects one
   // late, to keep the forwarding off the pick. The stream in the second stage is not picked
-  // again in this cycle, so its own block limit needs no forwarding.
+  // again in this cycle, so its own block limit needs no forwarding. The function's headroom
+  // is selected by the registered one-hot function, because decoding the function index for
+  // every stream missed the clock on the way into the pick.
   localparam int unsigned FIT_IDX_W = $clog2(FIT_W);
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      logic [FUNC_W-1:0] f;
+      logic [FIT_W-1:0] fit_row;
+      logic tag_plain;
+      logic tag_more;
       logic [READ_BLOCKS_W-2:0] last_block;
       logic [FIT_IDX_W-1:0] index;
       logic [FIT_IDX_W:0] index_charged;
@@ -192,14 +199,20 @@ module gfr_split_room
       logic fits;
       logic fit_plain;
       logic fit_charged;
-      f = st_func_q[s];
+      fit_row   = '0;
+      tag_plain = 1'b0;
+      tag_more  = 1'b0;
+      for (int f = 0; f < FUNCS; f++) begin
+        fit_row   = fit_row | (func_fit_q[f] & {FIT_W{st_func_sel_q[s][f]}});
+        tag_plain = tag_plain || (st_func_sel_q[s][f] && tag_ok_q[f]);
+        tag_more  = tag_more || (st_func_sel_q[s][f] && tag_ok_more_q[f]);
+      end
       last_block = st_nblocks[s][READ_BLOCKS_W-2:0] - (READ_BLOCKS_W - 1)'(1);
       index = FIT_IDX_W'(last_block);
       index_charged = (FIT_IDX_W + 1)'(index) + (FIT_IDX_W + 1)'(p1_nblocks);
-      charged = p1_charge && (p1_func == f);
-      fit_plain = func_fit_q[f][index] && tag_ok_q[f];
-      fit_charged = !index_charged[FIT_IDX_W] && func_fit_q[f][index_charged[FIT_IDX_W-1:0]] &&
-          tag_ok_more_q[f];
+      charged = p1_charge && (p1_func == st_func_q[s]);
+      fit_plain = fit_row[index] && tag_plain;
+      fit_charged = !index_charged[FIT_IDX_W] && fit_row[index_charged[FIT_IDX_W-1:0]] && tag_more;
       fits = (st_nblocks[s] != '0) &&
           !stream_room_q[s][ROOM_W-1] && (stream_room_q[s] >= ROOM_W'(st_nblocks[s])) &&
           (stream_cfg[s].blk_limit == limit_q[s]);
@@ -442,6 +455,11 @@ module gfr_split_room
   end
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream_check
+    a_func_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        st_func_sel_q[s] == (FUNCS'(1) << st_func_q[s]))
+    else $error("gfr_split_room: one-hot function of stream %0d disagrees with its index", s);
+
     a_stream_count_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
         int'(stream_blk_infl[s]) <= (CUT_DEPTH + 4) * MAX_READ_BLOCKS)
