@@ -424,8 +424,9 @@ the event context (slot, function, stream, reissued) when it is taken, and a can
 function of its slot from the cancel function banks. These hold one bank for each member place of
 a pick group, and every bank is read at the picked group when the cancel is taken. The event stage
 then selects the member by the registered slot, so the member pick, which settles late, never
-reaches a RAM address. Cancels wait as one pending bit per slot, and
-dooms and fences as one pending bit per function each. Cancels go ahead of the fence, so that none
+reaches a RAM address or a pending bit. Cancels wait as one pending bit per slot, and a taken
+cancel's bit is cleared from the event stage's registered slot and left out of the pick in that
+cycle. Dooms and fences wait as one pending bit per function each. Cancels go ahead of the fence, so that none
 of a function in reset is left waiting at its free step. The sweep picks the doomed tags that are still active,
 leaving out the tag in the event stage, with two two-level trees: reset-doomed tags go ahead of
 abort-doomed ones, so a function reset is never slowed by another function's abort. A cancel of a

@@ -145,6 +145,8 @@ module gfr_check_events
 
   // Reissue cancels, one pending bit per slot
   logic        [   TAGS-1:0] cancel_pending;
+  logic        [   TAGS-1:0] cancel_clear;
+  logic        [   TAGS-1:0] cancel_waiting;
   logic                      cancel_valid;
   logic        [ SLOT_W-1:0] cancel_slot;
   logic        [ FUNC_W-1:0] cancel_func;
@@ -246,11 +248,17 @@ module gfr_check_events
   end
 
   // Keep each cancelled reissue until the event stage takes it
+  // A taken cancel is cleared from the event stage's registered slot and is left out of the
+  // pick in that cycle, so it waits exactly as long as before. Clearing it by the pick's own
+  // index missed the clock, because that index settles late.
+  assign cancel_clear   = (ev_valid && (ev_kind == EVENT_CANCEL)) ? TAGS'(1) << ev_cancel_slot : '0;
+  assign cancel_waiting = cancel_pending & ~cancel_clear;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cancel_pending <= '0;
     end else begin
-      cancel_pending <= (cancel_pending & ~(cancel_take ? TAGS'(1) << cancel_slot : '0)) |
+      cancel_pending <= cancel_waiting |
                         (ri_cancel_valid ? TAGS'(1) << ri_cancel.slot[SLOT_W-1:0] : '0);
     end
   end
@@ -261,7 +269,7 @@ module gfr_check_events
   ) u_cancel_pick (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (cancel_pending),
+      .req  (cancel_waiting),
       .take (cancel_take),
       .valid(cancel_valid),
       .index(cancel_slot)
@@ -599,9 +607,13 @@ module gfr_check_events
   assert property (@(posedge clk) (PICK_GROUPS * PICK_GROUP == TAGS) && (PICK_GROUPS > 1))
   else $error("gfr_check_events: %0d tags do not fill pick groups of %0d", TAGS, PICK_GROUP);
 
+  a_cancel_clear_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (cancel_clear & ~cancel_pending) == '0)
+  else $error("gfr_check_events: cancelled slot %0d was not pending", ev_cancel_slot);
+
   a_cancel_not_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ri_cancel_valid |-> !cancel_pending[ri_cancel.slot[SLOT_W-1:0]])
+      ri_cancel_valid |-> !cancel_waiting[ri_cancel.slot[SLOT_W-1:0]])
   else $error("gfr_check_events: second cancel of slot %0d before the first", ri_cancel.slot);
 
   a_sweep_doomed :
@@ -696,7 +708,7 @@ module gfr_check_events
   always_comb begin
     cancel_at_free = 1'b0;
     for (int unsigned i = 0; i < TAGS; i++) begin
-      if (func_free_valid && cancel_pending[i] &&
+      if (func_free_valid && cancel_waiting[i] &&
           (cancel_func_seen[i] == func_free_func[FUNC_W-1:0])) begin
         cancel_at_free = 1'b1;
       end
