@@ -318,9 +318,11 @@ Each unit of the large build was synthesized alone under the port budgets, on th
 document, with the target named in its row. Area is in square microns and includes the macros.
 Slack is in picoseconds by the layout estimate, and the ideal-clock column gives the worst slack of
 the netlist under ideal clocks, which is pessimistic (see `Running synthesis`_). The last column
-names the tightest path by the layout estimate, except for ``gfr_reconfig`` and
-``gfr_cpl_check``, whose rows come from the synthesis step of their last ``make pnr`` run and name
-the worst path under ideal clocks.
+names the tightest path by the layout estimate, except for ``gfr_reconfig``, whose row comes from
+the synthesis step of its last ``make pnr`` run and names the worst path under ideal clocks. The
+rows of ``gfr_cpl_check``, ``gfr_release_seq`` and ``gfr_req_splitter`` were made after the cuts of
+the checker's cancel pick, the release heads and the splitter's function select, on a machine
+loaded by other jobs.
 
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 Unit                  Target                                     Cells    Registers  Area    Slack  Ideal clocks  Tightest path
@@ -336,10 +338,10 @@ Unit                  Target                                     Cells    Regist
 ``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       40,899   7,352      8,295   4      -92           ``u_tag_pool.queued`` to ``realloc_tag_head``
 ``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    19,973   3,465      5,094   5      -87           ``u_flush_pick.u_group_arb.pointer`` to ``u_flush_pick.u_group_arb.pointer``
 ``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        90,273   20,776     57,295  2      6.2           ``g_bank[2].u_bank.busy_q`` to ``brd_busy``
-``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     87,824   14,037     15,347  17     -35           ``u_events.ev_tag`` to ``u_events.ev_tag``
+``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     88,806   14,097     15,405  17     -76           ``u_events.ev_valid`` to ``tmo_ready``
 ``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        51,032   10,440     16,971  32     34            ``brd_busy`` to ``brd_addr``
-``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   87,831   14,429     14,186  5      -133          ``u_list.append_link`` to ``stream_reads_left``
-``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  113,423  19,663     20,629  -316   -455          ``rd_req_ready`` to ``issue_valid``
+``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   86,505   14,685     14,126  7      -119          ``u_credits.take_hit`` to ``stream_closing``
+``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  113,679  20,687     21,045  -305   -350          ``u_issue.u_cut_fifo.read_ptr`` to ``alloc_valid``
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 
 One unit misses. For it, synthesis gives the miss in the Slack column by a timing of the netlist
@@ -358,18 +360,19 @@ rest of this run says little.
    * - ``gfr_req_splitter``
      - ``rd_req_ready``
      - ``issue_valid``
-     - -71
+     - -69
      - Each copy of the issue broadcast fires with the controller's ready in the same cycle, so a
        port of the top passes through one gate into the units that take the broadcast.
    * - ``gfr_req_splitter``
      - ``slot_avail``, ``tag_avail``, ``blk_avail``, ``realloc_avail``
      - ``alloc_valid``, ``charge_valid``, ``blk_take``, ``realloc_valid``
-     - Met
+     - -76
      - The splitter takes a slot, tag or block in the cycle in which the pool reports one queued,
        so each flag passes through a few gates into the take that the pool acts on. Under the
        default split an input between units arrives 0.4 of the period after the edge and an output
        between units is due 0.3 after it, so these paths are short before any logic. The estimate
-       passes them, but the layout misses them (see `Layout`_). The cut needs a change on both
+       misses them by up to 76 ps (the run before this one passed them), and the layout misses
+       them (see `Layout`_). The cut needs a change on both
        sides, in which each pool also reports whether a second entry is queued and the splitter
        takes from registered flags, less its own takes of the cycle before.
 
@@ -377,8 +380,9 @@ Whole design
 ~~~~~~~~~~~~
 
 The ports of ``gfr_top`` keep the same budget under the port budgets, so both runs hold for the
-present constraints. Both runs were made on the RTL of this document. Area is in square microns
-and includes the macros, and slack is in picoseconds.
+present constraints. The large run was made on the RTL of this document, and the small run on the
+RTL before the cuts of the checker's cancel pick, the release heads and the splitter's function
+select. Area is in square microns and includes the macros, and slack is in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -394,13 +398,13 @@ and includes the macros, and slack is in picoseconds.
      - Run time
    * - Large
      - ``make synth``
-     - 619,514
-     - 115,690
+     - 613,042
+     - 117,030
      - 121
-     - 164,469
-     - 47
-     - -159
-     - 377 s
+     - 164,258
+     - 61
+     - -154
+     - 1,801 s
    * - Small
      - ``make synth BUILD=1``
      - 236,282
@@ -412,10 +416,10 @@ and includes the macros, and slack is in picoseconds.
      - 136 s
 
 The macros of the large build are 16 ``fakeram7_256x256`` for the buffer, 88
-``fakeregfile_128x64`` and 17 ``fakeregfile_64x64``. The large run was made on a machine shared
-with other heavy jobs. Under ideal clocks no copy of the issue broadcast is among the worst
-endpoints, and the scoreboard's per-slot bits, which it decodes from its own slot register a cycle
-after the issue, reach -35 ps. The worst endpoints, by source and endpoint net, are these:
+``fakeregfile_128x64`` and 17 ``fakeregfile_64x64``. The large run was made on a machine loaded
+with other heavy jobs, which explains its run time. Under ideal clocks no copy of the issue
+broadcast and none of the scoreboard's per-slot bits is among the worst endpoints. The worst
+endpoints, by source and endpoint net, are these:
 
 .. list-table::
    :header-rows: 1
@@ -423,21 +427,50 @@ after the issue, reach -35 ps. The worst endpoints, by source and endpoint net, 
    * - From
      - To
      - Worst slack under ideal clocks (ps)
-   * - ``u_cpl_check.u_events.u_cancel_pick`` member pointers
-     - ``u_cpl_check.u_events.u_cancel_func_ram.rdata``
-     - -159
-   * - ``u_release_seq.u_list.pop_q_leave``
-     - ``u_release_seq.grant``, ``spare``, ``u_list.pop_q_valid``, ``u_credits.take_result``
-     - -113
-   * - ``u_req_splitter.u_room.st_func_q``
-     - ``u_req_splitter.u_pick.p1_*`` (the P1 pick registers)
-     - -111
+   * - ``u_cpl_check.u_events.ev_tag``
+     - ``u_cpl_check.u_events.ev_tag``, the address of ``u_event_ctx_ram``
+     - -154
+   * - ``u_cpl_check.u_events.u_sweep_abort_pick.u_group_arb.pointer``
+     - the same pointer
+     - -153
    * - ``u_scoreboard.u_flush_pick.u_group_arb.pointer``
      - the same pointer
-     - -74
-   * - ``u_cpl_check.u_tags.skip_tag_q``
-     - ``u_cpl_check.u_tags.tag_doomed``, ``tag_quarantined``
-     - -63
+     - -121
+   * - ``u_cpl_check.u_events.u_cancel_pick.u_group_arb.pointer``
+     - the same pointer
+     - -113
+   * - ``u_reconfig.tag_quota_q`` through ``func_cfg``
+     - ``u_req_splitter.u_pick.p1_*`` (the P1 pick registers)
+     - -91
+   * - ``u_req_splitter.u_issue.u_reissue.reissue_record``
+     - ``u_req_splitter.u_count.stream_busy_count``, ``u_issue.u_reissue.reissue_count``
+     - -80
+   * - ``u_cpl_check.chk_tag``
+     - ``u_cpl_check.u_tags.tag_quarantined``, ``tag_doomed``
+     - -71
+   * - ``u_release_seq.cur_spent`` through the grant
+     - ``u_release_seq.u_list.head_pick``
+     - -43
+
+Before the cuts below, the run gave -159 ps, from the cancel pick's member pointers into the
+cancel function RAM, from the release list's registered grant (``pop_q_leave``) into ``grant``
+(-113 ps) and from ``u_req_splitter.u_room.st_func_q`` into the P1 registers (-111 ps). None of
+these paths is among the worst endpoints now. The checker reads the cancel function from one bank
+per member place of a pick group, addressed by the registered group, and clears a taken cancel
+from its event stage. Each release head selects its ring place by a registered one-hot, and each
+splitter stream selects its function's flags by a registered one-hot. The pick of the P1
+registers now starts at the settings compare of ``func_ok``, whose result drives every stream.
+The three group arbiters above are the round-robin of the two-level pick tree, over 32 groups in
+the checker and 64 in the scoreboard. Its grant is worked out as ``candidates & (~candidates + 1)``,
+and in the checker's run alone synthesis built that sum as a ripple of AND gates to save area.
+
+Synthesis trades spare time for area, so the list under ideal clocks moves from run to run. A run
+made after the first three cuts, before the cancel's pending bit was cleared from the event stage,
+met the estimate with 52 ps to spare and gave -163 ps under ideal clocks, from the release
+candidate (``cand_onehot``) into the turn pointer (``u_release_seq.u_pick.turn_pointer``), with a
+total negative slack of -113,643 ps against -17,924 ps before the cuts and -13,903 ps in the run
+above. In the run above the candidate's path is not among the 200 worst endpoints, which end at
+-29 ps.
 
 Layout
 ~~~~~~
