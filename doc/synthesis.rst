@@ -476,8 +476,12 @@ Layout
 ~~~~~~
 
 The runs below were made under the port budgets with the target in each row, with three cores
-each (six for the small build) and two runs at a time on a machine loaded by other jobs. Every run
-was made on the RTL of this document. The runs of ``gfr_irq``, ``gfr_timeout``,
+each (six for the small build) and two runs at a time on a machine loaded by other jobs. The run
+of ``gfr_release_seq`` was made on the RTL of this document, alone among layout runs but with
+tests and proofs sharing the machine, which explains its run time. The runs of
+``gfr_cpl_check`` and ``gfr_req_splitter`` and of the small build were made before the cuts of the
+checker's cancel pick and the splitter's function select and were not repeated on the present
+RTL. The runs of ``gfr_irq``, ``gfr_timeout``,
 ``gfr_desc_intake``, ``gfr_regs``, ``gfr_stats``, ``gfr_tag_mgr``, ``gfr_buf_alloc``,
 ``gfr_buf_writer`` and ``gfr_scoreboard`` were made before the last changes to other units, which
 left their RTL as it was. The budget of ``bwr_done`` into ``gfr_buf_writer`` was loosened after
@@ -504,7 +508,7 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    23,255   8       5,388   298       18       443       17       0         0    proved       181     36
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,630   37      18,324  71        31       255       27       0         0    proved       891     83
-``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,826  4       15,225  47        25        249       17       0         0    proved       622     111
+``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,665  4       15,241  73.6      15.4     255       14.6     0         0    proved       1,332   135
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  142,041  12      23,129  -393      11.8     -291      10.9     0         0    proved       2,381   848
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
