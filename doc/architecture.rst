@@ -783,8 +783,7 @@ cancel function is 16 banks, one for each member place of the checker's pick gro
 build thus holds 121 macros: 16 ``fakeram7_256x256``, 88 ``fakeregfile_128x64`` and 17
 ``fakeregfile_64x64``. The small build holds 21: 4 ``fakeram7_256x256``, 7 ``fakeregfile_128x64``,
 4 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46``. These totals follow from the wrappers' choice.
-The macro count in Synthesis and timing comes from its last run of ``make synth``, which was made
-with a descriptor store of 64 x 94 (two ``fakeregfile_64x64``) and so reports 119.
+The last run of ``make synth`` reports the same 121 macros for the large build.
 
 State that is read by index from many places in one cycle is in flops in both builds: tag state
 bits with each tag's function and stream, owners and map bits per slot, free bitmaps and prefetch
