@@ -476,11 +476,11 @@ Layout
 ~~~~~~
 
 The runs below were made under the port budgets with the target in each row, with three cores
-each (six for the small build) and two runs at a time on a machine loaded by other jobs. The run
-of ``gfr_release_seq`` was made on the RTL of this document, alone among layout runs but with
-tests and proofs sharing the machine, which explains its run time. The runs of
-``gfr_cpl_check`` and ``gfr_req_splitter`` and of the small build were made before the cuts of the
-checker's cancel pick and the splitter's function select and were not repeated on the present
+each (six for the small build) and two runs at a time on a machine loaded by other jobs. The runs
+of ``gfr_release_seq`` and ``gfr_cpl_check`` were made on the RTL of this document, one at a time,
+the first with tests and proofs sharing the machine, which explains its run time. The runs of
+``gfr_req_splitter`` and of the small build were made before the cut of the splitter's function
+select, the release heads and the checker's cancel pick, and were not repeated on the present
 RTL. The runs of ``gfr_irq``, ``gfr_timeout``,
 ``gfr_desc_intake``, ``gfr_regs``, ``gfr_stats``, ``gfr_tag_mgr``, ``gfr_buf_alloc``,
 ``gfr_buf_writer`` and ``gfr_scoreboard`` were made before the last changes to other units, which
@@ -504,7 +504,7 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_tag_mgr``       ``make pnr UNIT=gfr_tag_mgr``       47,005   8       8,798   98        28       279       21       0         0    proved       524     63
 ``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     32,579   0       4,507   254       32       395       24       0         0    proved       323     55
 ``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    32,516   12      7,816   54        31       137       18       0         0    proved       363     25
-``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     101,598  12      16,504  43        16        191       13       0         0    proved       1,432   358
+``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     105,492  12      16,736  59.0      13.4     199       7.8      0         0    proved       542     100
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    23,255   8       5,388   298       18       443       17       0         0    proved       181     36
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,630   37      18,324  71        31       255       27       0         0    proved       891     83
