@@ -478,10 +478,10 @@ Layout
 The runs below were made under the port budgets with the target in each row, with three cores
 each (six for the small build) and two runs at a time on a machine loaded by other jobs. The runs
 of ``gfr_release_seq`` and ``gfr_cpl_check`` were made on the RTL of this document, one at a time,
-the first with tests and proofs sharing the machine, which explains its run time. The runs of
-``gfr_req_splitter`` and of the small build were made before the cut of the splitter's function
-select, the release heads and the checker's cancel pick, and were not repeated on the present
-RTL. The runs of ``gfr_irq``, ``gfr_timeout``,
+the first with tests and proofs sharing the machine, which explains its run time. The run of
+``gfr_req_splitter`` was also made on the RTL of this document. The run of the small build was
+made before the cuts of the splitter's function select, the release heads and the checker's
+cancel pick, and was not repeated. The runs of ``gfr_irq``, ``gfr_timeout``,
 ``gfr_desc_intake``, ``gfr_regs``, ``gfr_stats``, ``gfr_tag_mgr``, ``gfr_buf_alloc``,
 ``gfr_buf_writer`` and ``gfr_scoreboard`` were made before the last changes to other units, which
 left their RTL as it was. The budget of ``bwr_done`` into ``gfr_buf_writer`` was loosened after
@@ -509,7 +509,7 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    23,255   8       5,388   298       18       443       17       0         0    proved       181     36
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,630   37      18,324  71        31       255       27       0         0    proved       891     83
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,665  4       15,241  73.6      15.4     255       14.6     0         0    proved       1,332   135
-``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  142,041  12      23,129  -393      11.8     -291      10.9     0         0    proved       2,381   848
+``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  141,868  12      23,461  -342      20.5     -259      9.6      0         0    proved       662     275
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 The worst setup path of ``gfr_buffer`` ends at ``brd_busy`` at WC and at ``bwr_done`` at BC, both
@@ -517,9 +517,10 @@ from the bank's own registers. The runs of ``gfr_buffer``, ``gfr_egress`` and ``
 took longer than the others because the machine was more heavily loaded.
 ``gfr_req_splitter`` takes its tags, slots and blocks under registered quiesce and halt flags, so
 no path from those flags is left among its misses. It misses setup at both corners on the pool
-flags into its take valids (-393 ps at WC, from ``slot_avail`` to ``charge_valid``), on
-``rd_req_ready`` into ``issue_valid`` (-154 ps), and by up to 36 ps on its pick into the P1
-registers.
+flags into its take valids (-342 ps at WC, from ``tag_avail`` to ``alloc_valid``), on
+``rd_req_ready`` into ``issue_valid`` (-137 ps) and on ``ri_cancel_valid`` (-29 ps). Its pick
+now meets the clock into the P1 registers, by 0.8 ps at WC, where the run before the cut of the
+function select missed by up to 36 ps.
 
 The runs below were made before the port budgets, when every unit port had 30 % of the period
 outside the unit, on the RTL of this document. They show how the units laid out under the earlier
