@@ -477,11 +477,12 @@ Layout
 
 The runs below were made under the port budgets with the target in each row, with three cores
 each (six for the small build) and two runs at a time on a machine loaded by other jobs. The runs
-of ``gfr_release_seq`` and ``gfr_cpl_check`` were made on the RTL of this document, one at a time,
-the first with tests and proofs sharing the machine, which explains its run time. The run of
-``gfr_req_splitter`` was also made on the RTL of this document. The run of the small build was
-made before the cuts of the splitter's function select, the release heads and the checker's
-cancel pick, and was not repeated. The runs of ``gfr_irq``, ``gfr_timeout``,
+of ``gfr_cpl_check``, ``gfr_release_seq`` and ``gfr_req_splitter`` were made on the RTL of this
+document, one at a time, the release sequencer's with tests and proofs sharing the machine, which
+explains its run time. The runs of ``gfr_reconfig``, ``gfr_buffer`` and ``gfr_egress`` were made
+on RTL that has not changed since. The run of the small build was made before the cuts of the
+splitter's function select, the release heads and the checker's cancel pick, and was not
+repeated. The runs of ``gfr_irq``, ``gfr_timeout``,
 ``gfr_desc_intake``, ``gfr_regs``, ``gfr_stats``, ``gfr_tag_mgr``, ``gfr_buf_alloc``,
 ``gfr_buf_writer`` and ``gfr_scoreboard`` were made before the last changes to other units, which
 left their RTL as it was. The budget of ``bwr_done`` into ``gfr_buf_writer`` was loosened after
