@@ -86,7 +86,7 @@ large build. Their sizes and tiling are listed under `Arrays`_.
      - Takes reissue cancels, function resets, swept tags and timer events, one a cycle, and
        decides them
      - Pending reset per function, pending cancel per slot, event stage, halted bits (flops)
-     - Event context, cancel function (RAM)
+     - Event context, cancel function banks (RAM)
    * - ``gfr_buf_writer``
      - Rotates data to host lanes, writes banks, reports each completion once written, holds
        checker events while its report queue nears full and admits them while it is nearly empty
@@ -223,7 +223,9 @@ most every other cycle, and streams of one function can be picked in consecutive
 also needs a free slot and room in the cut queue, counting the reads in P1 to P4. A read of a
 stream that is not halted needs the block headroom of its function and stream, the tag quota, NP
 credit and a tag, and a block limit unchanged in the last cycle. The headroom of each function and
-stream reaches the pick from registers that cover every read picked up to the last cycle. A
+stream reaches the pick from registers that cover every read picked up to the last cycle. Each
+stream's function is registered beside its index as a one-hot select, by which the stream reads
+its function's live flag and headroom, so no function index is decoded on the way into the pick. A
 function's block headroom is kept as a thermometer (bit k set while more than k blocks are free),
 with a tag flag for one more read and one for two more. The counts behind them are kept less the
 reservations that the pools take over in the current cycle, so the headroom is worked out from
@@ -419,8 +421,12 @@ taken as two events. The doom makes no writer item, so it is taken in the cycle 
 event arrives, and the fence follows in a later item slot, behind every item of a completion
 accepted before the doom. A swept tag or a timer event reads
 the event context (slot, function, stream, reissued) when it is taken, and a cancel reads the
-function of its slot from the cancel function RAM. Cancels wait as one pending bit per slot, and
-dooms and fences as one pending bit per function each. Cancels go ahead of the fence, so that none
+function of its slot from the cancel function banks. These hold one bank for each member place of
+a pick group, and every bank is read at the picked group when the cancel is taken. The event stage
+then selects the member by the registered slot, so the member pick, which settles late, never
+reaches a RAM address or a pending bit. Cancels wait as one pending bit per slot, and a taken
+cancel's bit is cleared from the event stage's registered slot and left out of the pick in that
+cycle. Dooms and fences wait as one pending bit per function each. Cancels go ahead of the fence, so that none
 of a function in reset is left waiting at its free step. The sweep picks the doomed tags that are still active,
 leaving out the tag in the event stage, with two two-level trees: reset-doomed tags go ahead of
 abort-doomed ones, so a function reset is never slowed by another function's abort. A cancel of a
@@ -564,7 +570,10 @@ The grant is registered before it reaches the rings, because applying it to ever
 cycle of the decision is too slow for the clock. The rings and counts take the grant one cycle
 later, and the head outputs and ``stream_reads_left`` already show it in that cycle. The granted
 stream's head moves to the next ring slot when its read left, or shows the beats left over when it
-did not, so the arbiter sees every grant in the cycle after it.
+did not, so the arbiter sees every grant in the cycle after it. The ring place that each head shows
+is kept as a one-hot register, loaded with the grant of the cycle applied, so the head outputs
+select the ring by that register and the registered grant only decides the valid flag and the
+beats left over.
 
 When the registered grant takes the head out of a full ring and reads wait in the RAM, the read
 that is to land in the freed ring slot is fetched through the link of the read two places ahead of
@@ -755,7 +764,7 @@ Request record               512 x 103   8 ``fakeregfile_128x64``   128 x 103  2
 Issue map, reissue map       512 x 9     4 ``fakeregfile_128x64``   128 x 7    flops
 Completion context           512 x 33    4 ``fakeregfile_128x64``   128 x 29   flops
 Event context                512 x 20    4 ``fakeregfile_128x64``   128 x 14   flops
-Cancel function              512 x 4     flops                      128 x 2    flops
+Cancel function bank         32 x 4      flops                      8 x 2      flops
 Checker progress             512 x 13    4 ``fakeregfile_128x64``   128 x 13   flops
 Writer block map             512 x 145   12 ``fakeregfile_128x64``  128 x 115  2 ``fakeregfile_128x64``
 Scoreboard length            512 x 13    4 ``fakeregfile_128x64``   128 x 13   flops
@@ -769,12 +778,12 @@ Active, quarantine deadline  512 x 17    4 ``fakeregfile_128x64``   128 x 17   f
 
 Sizes are depth x width in bits. There is one buffer lane array per 32-byte lane and bank (4 x 4
 in the large build, 1 x 4 in the small). The descriptor store has four entries per stream. The
-issue and reissue maps and the two deadline tables are two arrays each, built alike. The large
+issue and reissue maps and the two deadline tables are two arrays each, built alike, and the
+cancel function is 16 banks, one for each member place of the checker's pick groups. The large
 build thus holds 121 macros: 16 ``fakeram7_256x256``, 88 ``fakeregfile_128x64`` and 17
 ``fakeregfile_64x64``. The small build holds 21: 4 ``fakeram7_256x256``, 7 ``fakeregfile_128x64``,
 4 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46``. These totals follow from the wrappers' choice.
-The macro count in Synthesis and timing comes from its last run of ``make synth``, which was made
-with a descriptor store of 64 x 94 (two ``fakeregfile_64x64``) and so reports 119.
+The last run of ``make synth`` reports the same 121 macros for the large build.
 
 State that is read by index from many places in one cycle is in flops in both builds: tag state
 bits with each tag's function and stream, owners and map bits per slot, free bitmaps and prefetch

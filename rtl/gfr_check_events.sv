@@ -93,6 +93,8 @@ module gfr_check_events
 );
 
   localparam int unsigned PICK_GROUP = (TAGS >= 64) ? 16 : 4;
+  localparam int unsigned PICK_GROUPS = TAGS / PICK_GROUP;
+  localparam int unsigned MEMBER_W = clog2_min1(PICK_GROUP);
 
   // Longest run of cycles without an item slot while the report queue is not held
   localparam int unsigned SHARE_CYCLES = 8;
@@ -143,6 +145,8 @@ module gfr_check_events
 
   // Reissue cancels, one pending bit per slot
   logic        [   TAGS-1:0] cancel_pending;
+  logic        [   TAGS-1:0] cancel_clear;
+  logic        [   TAGS-1:0] cancel_waiting;
   logic                      cancel_valid;
   logic        [ SLOT_W-1:0] cancel_slot;
   logic        [ FUNC_W-1:0] cancel_func;
@@ -244,11 +248,17 @@ module gfr_check_events
   end
 
   // Keep each cancelled reissue until the event stage takes it
+  // A taken cancel is cleared from the event stage's registered slot and is left out of the
+  // pick in that cycle, so it waits exactly as long as before. Clearing it by the pick's own
+  // index missed the clock, because that index settles late.
+  assign cancel_clear   = (ev_valid && (ev_kind == EVENT_CANCEL)) ? TAGS'(1) << ev_cancel_slot : '0;
+  assign cancel_waiting = cancel_pending & ~cancel_clear;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cancel_pending <= '0;
     end else begin
-      cancel_pending <= (cancel_pending & ~(cancel_take ? TAGS'(1) << cancel_slot : '0)) |
+      cancel_pending <= cancel_waiting |
                         (ri_cancel_valid ? TAGS'(1) << ri_cancel.slot[SLOT_W-1:0] : '0);
     end
   end
@@ -259,25 +269,37 @@ module gfr_check_events
   ) u_cancel_pick (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (cancel_pending),
+      .req  (cancel_waiting),
       .take (cancel_take),
       .valid(cancel_valid),
       .index(cancel_slot)
   );
 
-  // Function of each cancelled reissue, read when it is taken
-  gfr_ram_1r1w #(
-      .WIDTH(FUNC_W),
-      .DEPTH(TAGS)
-  ) u_cancel_func_ram (
-      .clk  (clk),
-      .we   (ri_cancel_valid),
-      .waddr(ri_cancel.slot[SLOT_W-1:0]),
-      .wdata(ri_cancel.func[FUNC_W-1:0]),
-      .re   (cancel_take),
-      .raddr(cancel_slot),
-      .rdata(cancel_func)
-  );
+  // Function of each cancelled reissue, in one bank per member place of a pick group
+  // Every bank is read at the picked group when a cancel is taken, and the event stage selects
+  // the member from the registered slot. The member pick settles late in the cycle, and as a
+  // RAM address it missed the clock.
+  logic [PICK_GROUP-1:0]             cancel_bank_we;
+  logic [PICK_GROUP-1:0][FUNC_W-1:0] cancel_bank_func;
+
+  for (genvar m = 0; m < PICK_GROUP; m++) begin : g_cancel_func
+    assign cancel_bank_we[m] = ri_cancel_valid && (ri_cancel.slot[MEMBER_W-1:0] == MEMBER_W'(m));
+
+    gfr_ram_1r1w #(
+        .WIDTH(FUNC_W),
+        .DEPTH(PICK_GROUPS)
+    ) u_ram (
+        .clk  (clk),
+        .we   (cancel_bank_we[m]),
+        .waddr(ri_cancel.slot[SLOT_W-1:MEMBER_W]),
+        .wdata(ri_cancel.func[FUNC_W-1:0]),
+        .re   (cancel_take),
+        .raddr(cancel_slot[SLOT_W-1:MEMBER_W]),
+        .rdata(cancel_bank_func[m])
+    );
+  end
+
+  assign cancel_func = cancel_bank_func[ev_cancel_slot[MEMBER_W-1:0]];
 
   // Mark the functions whose reset event has been taken, until their free step
   always_ff @(posedge clk or negedge rst_n) begin
@@ -581,9 +603,17 @@ module gfr_check_events
       iss_valid && reset_taken[iss_func] |-> iss_received || iss_reset_doom)
   else $error("gfr_check_events: read of function %0d issued live after its reset doom", iss_func);
 
+  a_cancel_banks :
+  assert property (@(posedge clk) (PICK_GROUPS * PICK_GROUP == TAGS) && (PICK_GROUPS > 1))
+  else $error("gfr_check_events: %0d tags do not fill pick groups of %0d", TAGS, PICK_GROUP);
+
+  a_cancel_clear_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (cancel_clear & ~cancel_pending) == '0)
+  else $error("gfr_check_events: cancelled slot %0d was not pending", ev_cancel_slot);
+
   a_cancel_not_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ri_cancel_valid |-> !cancel_pending[ri_cancel.slot[SLOT_W-1:0]])
+      ri_cancel_valid |-> !cancel_waiting[ri_cancel.slot[SLOT_W-1:0]])
   else $error("gfr_check_events: second cancel of slot %0d before the first", ri_cancel.slot);
 
   a_sweep_doomed :
@@ -678,7 +708,7 @@ module gfr_check_events
   always_comb begin
     cancel_at_free = 1'b0;
     for (int unsigned i = 0; i < TAGS; i++) begin
-      if (func_free_valid && cancel_pending[i] &&
+      if (func_free_valid && cancel_waiting[i] &&
           (cancel_func_seen[i] == func_free_func[FUNC_W-1:0])) begin
         cancel_at_free = 1'b1;
       end
@@ -688,6 +718,12 @@ module gfr_check_events
   a_no_cancel_at_free :
   assert property (@(posedge clk) disable iff (!rst_n) !cancel_at_free)
   else $error("gfr_check_events: function %0d freed with a reissue cancel waiting", func_free_func);
+
+  // The banks give the function recorded with the cancel
+  a_cancel_func :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_valid && (ev_kind == EVENT_CANCEL) |-> cancel_func == cancel_func_seen[ev_cancel_slot])
+  else $error("gfr_check_events: cancel of slot %0d read the wrong function", ev_cancel_slot);
 
   // Count the cycles a timer event has waited while nothing holds the event stage. Cancels and
   // doomed tags go first, and there are at most one of each per slot and tag.
