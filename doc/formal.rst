@@ -242,7 +242,7 @@ ran at depth 1 were moved to depth 2 and passed again, at about the same CPU tim
      - ``gfr_split_fv`` with the cut order invariants of ``gfr_split_order_fv`` (see `Byte order
        by parts`_), one part of them proved in each job, and the cut properties in the tiling jobs
      - smtbmc with Bitwuzla, and with Yices for ``split_lengths``
-     - k-induction, depth 1
+     - k-induction, depth 2
    * - ``reach_enable`` (``make formal-full``)
      - ``gfr_top_fv`` from step 31, with an assertion that the symbolic byte never leaves
      - ABC ``bmc3``
@@ -1154,8 +1154,10 @@ CPU at a load average of 21 to 31 and ended with 83 checks passed. In that run `
 still used ABC's ``bmc3`` (162 s of CPU), and it passed again alone after the move to ``btormc``.
 The ``writer_free`` job takes about 290 s of CPU alone, the ``writer`` job 94 s, and with the
 writer's free rules and the pool's release rule the ``top`` job took 195 s of CPU alone (680 s of
-wall time). The pool, bank, tag, space, ready, release order, egress, writer and splitter
-induction proofs are full proofs, and so is the splitter's cut order in ``make formal-full``. "Holds to depth N" means that no counterexample exists within N
+wall time). With all of them together, the egress byte check and every induction job at depth 2,
+``make formal`` with four jobs at once took 621 s of wall time and 2,069 s of CPU, with two of the
+machine's eight cores taken by another run, and ended with all 115 checks passed. The pool, bank,
+tag, space, ready, release order, egress, writer and splitter induction proofs are full proofs, and so is the splitter's cut order in ``make formal-full``. "Holds to depth N" means that no counterexample exists within N
 cycles of reset under the assumptions above, and nothing beyond.
 
 .. list-table::
@@ -1453,15 +1455,16 @@ cycles of reset under the assumptions above, and nothing beyond.
      - A read is issued only for a descriptor that its stream holds, starts at the descriptor's
        next byte, is framed by its place in it, and no stream holds more than 16 descriptors
      - k-induction
-     - 1
+     - 2
      - 42 s of CPU (``split_tiling``), with the parts below
      - Proved
    * - ``split_inv_lengths``, ``split_inv_links``, ``split_inv_count``, ``split_inv_held``,
        ``split_inv_stages``, ``split_inv_queued``, ``split_inv_backend`` (``make formal-full``)
      - The parts of the cut order invariants (see `Byte order by parts`_)
      - k-induction
-     - 1
-     - 17, 214, 32, 216, 78, 263 and 142 s of CPU, in that order, in runs of three jobs at once
+     - 2
+     - 16, 252, 36, 613, 96, 280 and 130 s of CPU, in that order, in runs of three jobs at once
+       (17, 214, 32, 216, 78, 263 and 142 s at depth 1)
      - Proved
    * - ``split_inv_held_address``, ``split_inv_stages_address``, ``split_inv_queued_address``,
        ``split_inv_backend_address`` (``make formal-full``)

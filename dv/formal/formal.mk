@@ -221,12 +221,12 @@ formal-full:
 	@$(MAKE) --no-print-directory formal-reach_cut formal-init formal-egress || true
 	@for job in $(FORMAL_CUT_PARTS); do \
 	  $(FORMAL_RUN) $(FORMAL_DIR)/$${job%%:*}.sby $(FORMAL_WORK)/$${job%%:*} $(RESULTS) \
-	    $(FORMAL_FULL_TIMEOUT) k-induction 1 $${job#*:} || true; \
+	    $(FORMAL_FULL_TIMEOUT) k-induction 2 $${job#*:} || true; \
 	done
 	@$(FORMAL_RUN) $(FORMAL_DIR)/split_tiling.sby $(FORMAL_WORK)/split_tiling $(RESULTS) \
-	  $(FORMAL_FULL_TIMEOUT) k-induction 1 $(FORMAL_CUT_ORDER) || true
+	  $(FORMAL_FULL_TIMEOUT) k-induction 2 $(FORMAL_CUT_ORDER) || true
 	@$(FORMAL_RUN) $(FORMAL_DIR)/split_tiling_address.sby $(FORMAL_WORK)/split_tiling_address \
-	  $(RESULTS) $(FORMAL_FULL_TIMEOUT) k-induction 1 p1_cut_address || true
+	  $(RESULTS) $(FORMAL_FULL_TIMEOUT) k-induction 2 p1_cut_address || true
 	@for part in split_inv_lengths $(FORMAL_CUT_WALK); do \
 	  $(FORMAL_RUN) --needs $(RESULTS) $$part $(FORMAL_CUT_WALK) $(FORMAL_CUT_ORDER) || true; \
 	done
