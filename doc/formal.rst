@@ -1470,8 +1470,9 @@ cycles of reset under the assumptions above, and nothing beyond.
        ``split_inv_backend_address`` (``make formal-full``)
      - The parts that compare the full request address
      - k-induction
-     - 1
-     - 844, 199, 942 and 700 s of CPU, in that order, in runs of three jobs at once
+     - 2
+     - 817, 226, 1,094 and 514 s of CPU, in that order, in runs of three jobs at once (844, 199,
+       942 and 700 s at depth 1)
      - Proved
    * - ``split_inv_order``
      - The order group of the splitter's invariants
@@ -1542,7 +1543,7 @@ cycles of reset under the assumptions above, and nothing beyond.
      - Every read requests the full address of the next byte of its descriptor
      - k-induction
      - 1
-     - 76 s of CPU (``split_tiling_address``), with the parts above
+     - 71 s of CPU (``split_tiling_address``), with the parts above
      - Proved
    * - ``reach_deep`` (``make formal-full``)
      - The symbolic byte leaves on its stream, from reset
@@ -1847,19 +1848,20 @@ writer's mapping of ``host_off`` to a beat of the block row is checked only by t
 tests. ``p3_cpl_ready_kept`` is proved, and the ``bank`` proof
 shows that a bank's write queue never overflows.
 
-The splitter's cut order is proved by k-induction in ``make formal-full`` only. Its jobs took 1,004
-s of CPU together for the first four properties: 17 s for the lengths, 214 s for the walk, 32 s for
-the count, 216 s for the held descriptors, 78 s for the cut stages, 263 s for the cut queue, 142 s
-for the back end and 42 s for the cut properties themselves. That is far more than the 200 s that
-``make formal`` can spare, so ``make formal`` keeps the bounded check of depth 19 in the ``split``
-job. The bounded run reaches the end of a descriptor of two reads at step 18 and covers little more
-than the first descriptors of each stream. The figures were measured with three jobs at once on a
-machine with a load average of 6 to 30 on 8 cores. The proof covers the formal build's 2 streams, a
-descriptor store of four entries per stream and a cut queue of 8 reads, and no function reset, which
-the harness does not make. For ``p1_cut_address`` the parts that compare the full address took 844 s
-(held descriptors), 199 s (cut stages), 942 s (cut queue), 700 s (back end) and 76 s (the property
-itself) of CPU, 2,761 s in all, and share the lengths, walk and count jobs with the other
-properties. The cut queue part is close to the 20 minutes of CPU that one job should take at most.
+The splitter's cut order is proved by k-induction in ``make formal-full`` only. At depth 2 its jobs
+took 1,469 s of CPU together for the first four properties: 16 s for the lengths, 252 s for the
+walk, 36 s for the count, 613 s for the held descriptors, 96 s for the cut stages, 280 s for the cut
+queue, 130 s for the back end and 42 s for the cut properties themselves (1,004 s at depth 1). That
+is far more than ``make formal`` can spare, so ``make formal`` keeps the bounded check of depth 19
+in the ``split`` job. The bounded run reaches the end of a descriptor of two reads at step 18 and
+covers little more than the first descriptors of each stream. The figures were measured with three
+jobs at once on a machine with a load average of 6 to 30 on 8 cores. The proof covers the formal
+build's 2 streams, a descriptor store of four entries per stream and a cut queue of 8 reads, and no
+function reset, which the harness does not make. For ``p1_cut_address`` the parts that compare the
+full address took 817 s (held descriptors), 226 s (cut stages), 1,094 s (cut queue), 514 s (back
+end) and 71 s (the property itself) of CPU at depth 2, 2,722 s in all, and share the lengths, walk
+and count jobs with the other properties. The cut queue part is close to the 20 minutes of CPU that
+one job should take at most.
 
 Before the parts were split, an earlier form of the walk as one job ran for more than 9 minutes of
 CPU (27 minutes of wall time) with Yices without a verdict, and ABC's PDR on the walk as one job
