@@ -510,7 +510,7 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    23,255   8       5,388   298       18       443       17       0         0    proved       181     36
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,630   37      18,324  71        31       255       27       0         0    proved       891     83
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,665  4       15,241  73.6      15.4     255       14.6     0         0    proved       1,332   135
-``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  141,868  12      23,461  -342      20.5     -259      9.6      0         0    proved       662     275
+``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  145,237  12      23,963  -367.5    11.6     -273.6    11.3     0         0    proved       965     208
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 The worst setup path of ``gfr_buffer`` ends at ``brd_busy`` at WC and at ``bwr_done`` at BC, both
@@ -518,10 +518,12 @@ from the bank's own registers. The runs of ``gfr_buffer``, ``gfr_egress`` and ``
 took longer than the others because the machine was more heavily loaded.
 ``gfr_req_splitter`` takes its tags, slots and blocks under registered quiesce and halt flags, so
 no path from those flags is left among its misses. It misses setup at both corners on the pool
-flags into its take valids (-342 ps at WC, from ``tag_avail`` to ``alloc_valid``), on
-``rd_req_ready`` into ``issue_valid`` (-137 ps) and on ``ri_cancel_valid`` (-29 ps). Its pick
-now meets the clock into the P1 registers, by 0.8 ps at WC, where the run before the cut of the
-function select missed by up to 36 ps.
+flags into its take valids (-367.5 ps at WC and -273.6 ps at BC, from ``blk_avail`` to
+``charge_valid``). A run of the RTL before the headroom counted a reissue's missing tag and let an
+empty function or stream take a read above its quota missed by -342 ps at WC, from ``tag_avail``
+to ``alloc_valid``, and also on ``rd_req_ready`` into ``issue_valid`` (-137 ps) and on
+``ri_cancel_valid`` (-29 ps). In that run the pick met the clock into the P1 registers, by 0.8 ps
+at WC, where the run before the cut of the function select missed by up to 36 ps.
 
 The runs below were made before the port budgets, when every unit port had 30 % of the period
 outside the unit, on the RTL of this document. They show how the units laid out under the earlier
