@@ -32,7 +32,9 @@ tenant functions.
   streams, 16 functions) and small (256-bit data, 128 tags, 32 KiB, 16 streams, 4 functions).
 - Cuts at MRRS-aligned addresses and at the descriptor end, at any byte alignment, so no read
   crosses 4 KiB. Reserves slot, tag, buffer blocks and NP credit before issue, under per-function
-  tag and block quotas and per-stream block limits.
+  tag and block quotas and per-stream block limits. A read waiting for its reissue's tag counts
+  against its quota, and a function or stream whose block quota or limit is below one read takes
+  one read at a time.
 - Completion checks for unexpected, wrong-requester, mis-sized and out-of-order completions, UR
   and CA with error offsets, and poison, with counters, captures and interrupts. A malformed late
   completion never shortens the quarantine of its tag.
@@ -73,7 +75,12 @@ no data corruption or hang is known. The figures that miss their targets are lis
 issues: the splitter's unit layout under the port budgets, the output rate at MRRS 128, the
 buffer return after a quota shrink and the whole large build under ideal clocks.
 
-The release checks were run again on the RTL of the release.
+Two faults were found in release 1.0 after it was marked, and both are fixed on main. A function
+whose block quota, or a stream whose block limit, is below the blocks of one read at its MRRS
+stopped forever, with nothing reported (design review row DR-43), and a function could pass its
+tag quota while a read waited for its reissue's tag (DR-42). Main also holds three timing cuts and
+the tests and proofs added since. The release checks below were run on the RTL of the release,
+and the checks run since are given under Measured results.
 
 | Check | Result | Make target |
 | --- | --- | --- |
@@ -121,7 +128,13 @@ reset function's completions at set delays after the write's response, also whil
 the function is held on the port, and checks which are accepted and which count as late. The
 reset corners test returns consumer credits in every cycle of a hardware reset and of
 initialization, and checks that only those returned from the cycle in which the readies rise are
-counted, in `ST_CREDITS` and in the beats that leave. A probe bound into the top-level
+counted, in `ST_CREDITS` and in the beats that leave. The reserve tests commit lowered and
+raised tag and block quotas, stream limits and MRRS under traffic with dropped and delayed
+completions, expiries, reissues and aborts, and check the use registers and every new read at the
+request port against the committed values. Another runs a function and a stream whose block quota
+and limit are below one read, and another offers a completion beat in every cycle while the
+output reads continuously and checks that the completion ready never drops. A probe bound into
+the top-level
 builds prints where output cycles go when a test is run with `+perf=N` (see the verification
 plan). The smoke test also runs on the formal configuration (8 tags, 2 streams), and smoke, random
 and random_live (small) also run in the second simulator with the formal property modules bound
@@ -151,17 +164,17 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Grants with only two streams ready, single-grant turns, weights 1:1 and 1:3 | 1 a cycle | 1.000 on every build | `make unit_release_rate unit_release_rate_small` |
 | Grants across 64 streams (16 small) of done one-beat reads, banks always granting | 1 a cycle | 1.000 on every build | `make unit_release unit_release_small` |
 | Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9945 leaving; small 0.9911 and 0.9910 | `make tb_split_rate_func_large tb_split_rate_func_small` |
-| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 47 ps to spare, 619,514 cells, 121 macros | `make synth` |
-| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -159 ps, on the checker's cancel pick, the release grant and the splitter's pick: missed | `make synth` |
-| Layout of each large-build unit and the small build whole under the port budgets between units, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | under the port budgets every run passes except `gfr_req_splitter` (setup -393 ps at the slow corner, -291 ps at the fast), missed and listed; the small build passes (setup +173 ps at the slow corner, hold +9.2 ps at the fast); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
+| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 61 ps to spare, 613,042 cells, 121 macros | `make synth` |
+| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -154 ps, on the checker's sweep pick and the group pointers of its round-robin picks: missed | `make synth` |
+| Layout of each large-build unit and the small build whole under the port budgets between units, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | under the port budgets every run passes except `gfr_req_splitter` (setup -367.5 ps at the slow corner, -273.6 ps at the fast), missed and listed; `gfr_cpl_check` +59.0 ps and `gfr_release_seq` +73.6 ps of setup at the slow corner on their present RTL; the small build passes (setup +173 ps at the slow corner, hold +9.2 ps at the fast) on the release RTL and was not laid out again since (known issues); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the release RTL | `make gls` |
-| Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 %, branches 99.1 % | `make coverage` |
+| Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 % (3,920 of 3,930), branches 99.1 % (1,145 of 1,155) | `make coverage` |
 | Cover points of the verification plan | every point hit | 34 of 35 hit; the report-queue hold is not reached (known issues) | `make coverage` |
 | Mutants | every mutant killed, at most two waived | 29 of 30 killed, M07 waived | `make mutants` |
-| Formal proofs on the formal build | every property proved | 80 of 80 checks pass: full proofs by k-induction and bounded runs at stated depths (see Known issues); of byte order, the writer's placement and the release and egress order and framing are proved, the splitter's cut order is bounded, the bytes inside an egress beat are not proved, and byte-once at the top is not in `make formal` | `make formal` |
-| Random and stress tests over ten seeds other than CI's (random, random_init, random_live, func_reset_storm, abort_storm, reset_corners, both builds) | every run passes | 120 of 120 runs passed on the RTL and testbench of this release | `make regress` |
-| `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | 23.1 minutes on 8 cores on the release RTL (commit 381637b of 2026-12-21: test 1,006 s, formal 322 s, mutants 27 s), with a layout run of the small build sharing the machine; not measured on 2 cores for this commit. The last run on 2 cores under `taskset -c 0,1` took 41 minutes (commit 28743aa of 2026-12-21, before this round added the reset window test, the credit phase of the reset corners test, the writer, release and egress proofs and two property modules of the second simulator) | `.ci/run` |
+| Formal proofs on the formal build | every property proved | 115 of 115 checks pass: full proofs by k-induction and bounded runs at stated depths (see Known issues); of byte order, the writer's placement, the splitter's reservation and read lanes and the release and egress order and framing are proved, the splitter's cut order is proved outside CI (`make formal-full`) and bounded in it, the bytes inside an egress beat and byte-once at the top are bounded | `make formal`, `make formal-full` |
+| Random and stress tests over ten seeds other than CI's (random, random_init, random_live, func_reset_storm, abort_storm, reset_corners, both builds) | every run passes | seeds 201 to 210: 119 of 120 runs passed; `random_live` small, seed 209, failed on a testbench fault (its completer sent a copy that was a well-formed final completion), which was fixed, and the run then passed. The RTL changed after the sweep, in the splitter's quota headroom and the three timing cuts of the checker, release sequencer and splitter, and the sweep was not run again | `make regress` |
+| `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | 71 minutes on 2 cores under `taskset -c 0,1` (commit bafb9ea of 2026-12-21, whose later commits change documents and `make formal-full` only: test 3,354 s, formal 837 s, mutants 53 s; exit status 0, 350 passed, 5 failed, all listed), with proofs and a layout running on the other six cores; not measured on 8 cores for this commit. The release RTL took 23.1 minutes on 8 cores (commit 381637b) and 66 minutes on 2 cores (commit 8f52eb4) | `.ci/run` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
 synthesis and timing document gives the port budgets between units, the synthesis and layout
@@ -169,22 +182,30 @@ figures of each unit and build, and the netlist simulation.
 
 ## Known issues
 
-- `gfr_req_splitter` misses setup in its unit layout under the port budgets between units
-  (`make pnr UNIT=gfr_req_splitter`: -393 ps at the slow corner, -291 ps at the fast one). Its
-  tag, slot and block takes now use registered copies of the quiesce and halt flags, so no failing
-  path starts at those flags any more. The limit is now the same-cycle handshake with the pools
-  (`slot_avail` into `charge_valid`), `rd_req_ready` into the issue broadcast's valid (-154 ps)
-  and the pick into its P1 registers (-36 ps). Two budget splits and one RTL cut were tried. The
-  next cut needs the tag manager and block pool to report a second queued entry, so that the
-  splitter can take from registered flags.
+- `gfr_req_splitter` misses setup in its unit layout under the port budgets between units (`make
+  pnr UNIT=gfr_req_splitter`: -367.5 ps at the slow corner, -273.6 ps at the fast one). Its tag,
+  slot and block takes use registered copies of the quiesce and halt flags, and its pick selects
+  each stream's headroom by a registered one-hot function. The limit is the same-cycle handshake
+  with the pools (the block pool's `blk_avail` into `charge_valid`, and in the run before the last
+  quota changes the tag pool's `tag_avail` into `alloc_valid`, -342 ps) and `rd_req_ready` into
+  the issue broadcast's valid. Two budget splits and two RTL cuts were tried. The next cut needs
+  the tag manager and block pool to report a second queued entry, so that the splitter can take
+  from registered flags.
 - The large build is laid out unit by unit, as planned, and not whole. Under ideal clocks its
-  synthesis shows -159 ps (`make synth`), from the checker's cancel pick into its cancel function
-  RAM, from the release list's pop stage into the release grant (-113 ps) and from the splitter's
-  settings registers into its pick stage (-111 ps). The synthesis estimate of the layout, which
-  buffers these nets, meets the clock with 47 ps to spare. Each unit that takes the issue
-  broadcast has a register copy of its own, and the scoreboard decodes the slot a cycle later from
-  its own register, but the egress still decodes the slot of its copy into its per-slot done bits
-  in the issue cycle.
+  synthesis shows -154 ps (`make synth`), on the checker's sweep pick and on the group pointers of
+  the round-robin picks in the checker (-153 ps, -113 ps) and the scoreboard (-121 ps), whose
+  shared arbiter builds its `~candidates + 1` as a ripple chain. The checker's cancel pick, the
+  release grant and the splitter's pick, which were the worst paths before, were cut and no longer
+  show. Between runs, paths in units that did not change moved by 60 to 80 ps, so the figure is
+  not a stable measure. The synthesis estimate of the layout, which buffers these nets, meets the
+  clock with 61 ps to spare. Each unit that takes the issue broadcast has a register copy of its
+  own, and the scoreboard decodes the slot a cycle later from its own register, but the egress
+  still decodes the slot of its copy into its per-slot done bits in the issue cycle.
+- The small build was laid out and proved equal to its RTL, and its netlist simulated (`make pnr
+  BUILD=1`, `make gls`), on the release RTL. The checker's cancel banks, the release list's
+  one-hot heads and the splitter's headroom changes came later, and the small build was not laid
+  out or simulated as a netlist again. `gfr_cpl_check` and `gfr_release_seq` were laid out again
+  on their present RTL and pass.
 - The interface specification lets an exact duplicate of a well-formed completion for a
   quarantined tag count twice against the tag's expected bytes, so such a duplicate can end a
   quarantine early. The engine relies on the completer never sending a completion twice.
@@ -210,29 +231,33 @@ figures of each unit and build, and the netlist simulation.
   cycles (small), against 1,000 (`tb_quota_shrink_large`, `tb_quota_shrink_small`, listed). The
   commit waits for the reads already picked, and the reads in flight at the write need a round
   trip of up to 900 cycles. Two attempts have not brought the figure under the target.
-- Formal proofs are partial (`make formal`, 80 checks, Formal proofs document). Full proofs by
+- Formal proofs are partial (`make formal`, 115 checks, Formal proofs document). Full proofs by
   k-induction on the formal build: ownership and queue bound of the free pools, the bank
   write-queue bound, the tag lifecycle on the tag manager and the checker's tag table, that an
   accepted completion writes inside its read in the checker's verdict stage, that the completion
-  ready stays high once initialization ends, and three links of byte order. The writer sends each
-  byte of an accepted completion once, to the address that its read's block and start beat give,
-  the bank writes it within 10 cycles, and no other write reaches that place while the read holds
-  the block. The release sequencer grants the reads of a stream in issue order, each beat once,
-  and its output queue keeps that order. The egress sends each grant's beats after those granted
-  before them on the stream, with TLAST and TKEEP as the descriptor gives. Bounded checks: the
-  grant bound to depth 20, the splitter's cuts and reservations to depth 19 (the first descriptor
-  of two reads ends at step 18), the link rules between units at the top to depth 40, the state
-  after initialization and the closed ports during it to depth 32, and credit returns during
-  initialization to depth 12. Not proved: the splitter's cut order (bounded only), the bytes
-  inside an egress beat (checked by the testbench's scoreboard) and byte-once at the top, which
-  `make formal` does not run. Outside CI, `make formal-full` proves the splitter's reissue rule by
-  k-induction. Its reservation and bound proofs rest on a group of front invariants that
-  k-induction did not decide in 25 minutes (`formal_split_inv_front`, listed), and the byte check
-  at the top held to depth 53 from reset in an earlier run (the byte first leaves at step 52). Its
-  shorter form, from the state after initialization, has not been run to a depth that reaches the
-  output. The writer proof assumes, without an assertion, that no write of a block's earlier owner
-  is still pending when the block is given to a new read, and the block pool's rule that it frees
-  a block only at its read's end is asserted only in part.
+  ready stays high once initialization ends, the splitter's reservation (the blocks charged and
+  taken at issue cover every byte a read, or its reissue, can receive from its start beat, under
+  any quota or limit change), its read lanes, cut bounds and reissue rule, and three links of byte
+  order: the writer and banks, the release sequencer and the egress's beats and framing. Every
+  induction job runs at depth 2 or more, because at depth 1 the base case checks only the reset
+  step. The splitter's cut order (each descriptor's bytes cut once, in order) is proved by
+  k-induction in `make formal-full` only, which takes about 1,500 s of CPU without the full
+  address and 2,700 s more with it, and `make formal` checks it to depth 19. Bounded only: the
+  grant bound to depth 20, the link rules between units at the top to depth 40, the bytes inside
+  an egress beat to depth 10 in `make formal` and 11 in `make formal-full` (their induction does
+  not close, `formal_egress_byte_induct`, listed), and byte-once at the top. `make formal` follows
+  the byte from the state after one fixed descriptor's read request (step 49, proved by
+  `init_read`) to depth 20, where the byte leaves at step 17: one descriptor of 40 bytes on one
+  stream, with no other traffic before the start. From the state after the enables the byte first
+  leaves at step 34, and the check to depth 35 was not decided in 68 minutes
+  (`formal_byte_enable`, listed). From reset (`byte_deep`, depth 53) the check has not been run
+  since its fault register was added. The block pool's release at a read's end or its function's
+  free is checked at the top only to depth 40, where no read ends, and otherwise in simulation.
+  The writer proofs assume that its report queue never overflows, which only its own simulation
+  assertion checks. The init jobs compare the planted start states with the RAMs mapped to
+  registers, and the byte jobs simulate them with the RAMs kept whole, so the two planted states
+  are not compared word for word. The proofs of the front, reissue and cut order groups close with
+  Bitwuzla and not with Yices.
 - Mutant M07 survives every test, including the share test, and is waived (see
   `dv/known_failures.txt`). The other 29 rows are killed by their tests.
 - The cover point of the writer's report-queue hold is not reached by any test, since event items
@@ -264,9 +289,20 @@ figures of each unit and build, and the netlist simulation.
   request that was already presented and is accepted after the write. The earlier text let the
   acceptance of such a request open another 64-cycle window. The engine and the reset window test
   follow the narrower rule.
-- The time of `make ci` on 2 cores was not measured on the release commit. Its formal step took
-  959 s of CPU in a run of `make formal` on the same proofs, and its second-simulator tests 241 to
-  333 s of CPU each, against the 900 s limit of one test.
-- The egress proof assumes the splitter's rules on the shape of a read (its first lane and
-  whether it ends on a whole beat), which no property asserts, and in its harness the slot of a
-  read dropped by a null beat is never issued again.
+- The egress proofs assume that a read's error offset is at most its length and that a read with
+  no blocks ends with the abort code from offset 0, which only the intake's simulation assertions
+  check, and in their harness the slot of a read dropped by a null beat is never issued again.
+  The splitter's rules on a read's shape that they also assume are now proved at the splitter,
+  except each read's descriptor offset (`p1_cut_desc_off`), which is bounded to depth 19.
+- A read that its function's reset kills before it has collected its blocks is broadcast as a
+  flush whose block row names block 0 twice. The egress never ends such a read, because the reset
+  frees the function's reads itself, so no block is freed twice in any test, but an egress end of
+  it would free a block that another read holds.
+- `reserve_live` allows a function's block use to pass its quota or limit by one read's blocks
+  less one, which is looser than the interface specification's rule (no sample above the quota
+  was seen). `reserve_live_large` was run on seeds 41, 42 and 44 only.
+- In the top-level tests a completion that the engine wrongly rejects can hide behind the
+  accepted count of poisoned, UR and CA completions, the storms do not assert that accepted and
+  late completions add up to those sent (it held in every run of the last seed sweep), and the
+  abort storm does not tie each counted abort to a stream it armed (three runs of the last sweep
+  counted one or two more aborts than the test saw halted, within its bound).
