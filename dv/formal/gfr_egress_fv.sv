@@ -930,6 +930,10 @@ module gfr_egress_fv
         (!slot_done[fb_slot] || ((slot_err[fb_slot] == u_eg.u_egress_props.g_track[0].byte_err) &&
           (slot_err_off[fb_slot] == u_eg.u_egress_props.g_track[0].byte_err_off))) &&
         (fb_taken == slot_granted[fb_slot]) &&
+        (!(fb_taken && stream_busy[stream] && (stream_read[stream] == fb_slot)) ||
+         (u_eg.u_egress_props.g_track[0].owed == u_eg.u_egress_props.g_track[0].byte_ahead +
+          OWED_W'(slot_out[fb_slot]) - OWED_W'(stream_left[stream]) -
+          u_eg.u_egress_props.g_track[0].byte_sent)) &&
         (!fb_taken || (u_eg.u_egress_props.g_track[0].byte_granted > fb_index) ||
          ((stream_busy[stream] && (stream_read[stream] == fb_slot)) ?
           (u_eg.u_egress_props.g_track[0].byte_granted ==
@@ -1188,6 +1192,40 @@ module gfr_egress_fv
           (residue_word[32'(u_eg.u_egress_props.g_track[0].byte_host_lane)*8+:8] == fb_want) &&
           (residue_word[DATA_BITS+:ERR_W] >= fb_code) && (fb_place == place_mx))) begin
         eg_byte_residue_kept = 1'b0;
+      end
+
+      // While the byte waits there, the next writer of the stream's residue is the beat that
+      // the byte completes, and nothing of another read comes between
+      if (!reader_due) begin
+        if (u_eg.u_pack.mx_valid && u_eg.u_pack.mx.write_residue &&
+            (u_eg.u_pack.mx.stream == stream) &&
+            !(u_eg.u_pack.mx.use_residue && u_eg.u_pack.mx.emit && !u_eg.u_pack.mx.close)) begin
+          eg_byte_residue_kept = 1'b0;
+        end
+        if (u_eg.tk_valid && u_eg.tk.write_residue && (u_eg.tk.stream == stream) &&
+            (place_tk <= fb_place) && !(u_eg.tk.use_residue && u_eg.tk.emit && !u_eg.tk.close)) begin
+          eg_byte_residue_kept = 1'b0;
+        end
+        for (int unsigned j = 0; j < JOB_DEPTH; j++) begin
+          if ((32'(u_eg.job_count) > j) && (u_eg.job_queue[j].stream == stream) &&
+              !(!u_eg.job_queue[j].close && (u_eg.job_queue[j].slot == fb_slot) && fb_live) &&
+              (place_job[j] <= fb_place) &&
+              !(!u_eg.job_queue[j].close && (fb_place == place_job[j]) && (from_job[j] == '0) &&
+                !u_eg.job_queue[j].lag && (u_eg.job_queue[j].desc_off == fb_off) &&
+                (u_eg.job_queue[j].start == '0))) begin
+            eg_byte_residue_kept = 1'b0;
+          end
+        end
+        if (u_eg.u_intake.lookup_valid &&
+            (u_eg.u_intake.lookup.stream[STREAM_W-1:0] == stream) &&
+            !(!u_eg.u_intake.lookup.close &&
+              (u_eg.u_intake.lookup.slot[SLOT_W-1:0] == fb_slot) && fb_live) &&
+            (place_lookup <= fb_place) &&
+            !(!u_eg.u_intake.lookup.close && u_eg.u_intake.lookup.read_first &&
+              (fb_place == place_lookup) && !slot_first[u_eg.u_intake.lookup.slot[SLOT_W-1:0]] &&
+              (slot_off[u_eg.u_intake.lookup.slot[SLOT_W-1:0]] == fb_off))) begin
+          eg_byte_residue_kept = 1'b0;
+        end
       end
     end
   end
