@@ -1195,7 +1195,8 @@ module gfr_egress_fv
       end
 
       // While the byte waits there, the next writer of the stream's residue is the beat that
-      // the byte completes, and nothing of another read comes between
+      // the byte completes, and nothing of another read comes between. Once the byte's read has
+      // ended, every job and lookup of the stream comes after it.
       if (!reader_due) begin
         if (u_eg.u_pack.mx_valid && u_eg.u_pack.mx.write_residue &&
             (u_eg.u_pack.mx.stream == stream) &&
@@ -1206,6 +1207,8 @@ module gfr_egress_fv
             (place_tk <= fb_place) && !(u_eg.tk.use_residue && u_eg.tk.emit && !u_eg.tk.close)) begin
           eg_byte_residue_kept = 1'b0;
         end
+      end
+      if (!reader_due || !fb_live) begin
         for (int unsigned j = 0; j < JOB_DEPTH; j++) begin
           if ((32'(u_eg.job_count) > j) && (u_eg.job_queue[j].stream == stream) &&
               !(!u_eg.job_queue[j].close && (u_eg.job_queue[j].slot == fb_slot) && fb_live) &&
