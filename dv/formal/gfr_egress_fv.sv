@@ -940,8 +940,10 @@ module gfr_egress_fv
            OWED_W'(slot_out[fb_slot]) - OWED_W'(stream_left[stream])) :
           (u_eg.u_egress_props.g_track[0].byte_granted >= OWED_W'(slot_out[fb_slot]))))) :
         (fb_taken && u_eg.u_egress_props.g_track[0].byte_done &&
-         (u_eg.u_egress_props.g_track[0].byte_granted >=
-          OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
+         ((u_eg.u_egress_props.g_track[0].byte_granted > fb_index) ||
+          ((fb_index == OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
+           (u_eg.u_egress_props.g_track[0].byte_granted >=
+            OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)))) &&
          ((fb_place < place_mx) ||
           ((fb_index == OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
            (fb_place == place_mx)))));
