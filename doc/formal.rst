@@ -386,9 +386,11 @@ proves them, and adds helper invariants in the harness (``GFR_EGRESS_BYTE_INDUCT
 induction depth of 4, and the helpers tie the longer-lived state to the followed byte:
 
 * The byte's facts are those of its read while the read is live: slot, stream, lanes, host and
-  output beat, bank and bank row, outcome and grants. Once its beat is granted it is among the
-  beats owed, and after its read has ended the byte sits in a mixed beat or waits in the residue
-  for the next read (``eg_byte_read_kept_a``).
+  output beat, bank and bank row, outcome and grants. While the read still has beats to be granted,
+  the stream owes the beats it owed at the read's first grant, plus the read's beats granted since,
+  less the beats sent since. Once its beat is granted it is among the beats owed, and after its
+  read has ended the byte's beat is granted and the byte sits in a mixed beat or waits in the
+  residue for the next read (``eg_byte_read_kept_a``).
 * Every job holds the block row, start beat, addresses and outcome of its read, the sequencer's
   position and address are the head job's, the grant lookup's outcome word is its read's, and the
   residue RAM holds the residue written last (``eg_byte_jobs_kept_a``).
@@ -400,7 +402,10 @@ induction depth of 4, and the helpers tie the longer-lived state to the followed
   code no lower than the byte's (``eg_byte_out_kept_a``).
 * A byte above the offset sits in the stream's residue word, with its code, from the cycle after
   its host beat is mixed until the beat that it completes is mixed, and nothing else of the stream
-  is between the mixed beats and that beat (``eg_byte_residue_kept_a``).
+  is between the mixed beats and that beat. Meanwhile the next token or mix stage that writes the
+  stream's residue is the one that completes the byte's beat, and every job or grant lookup of
+  another read at or before the byte's place is the first of the read that continues the
+  descriptor, also once the byte's read has ended (``eg_byte_residue_kept_a``).
 * The token and mix registers that take the byte's host beat for its read were preceded by a
   read of the byte's buffer beat in the bank that the token names, one and two cycles earlier
   (``eg_byte_fetch_kept_a``).
