@@ -971,7 +971,7 @@ module gfr_egress_fv
             (u_eg.u_egress_props.g_track[0].byte_ahead +
              u_eg.u_egress_props.g_track[0].byte_granted -
              u_eg.u_egress_props.g_track[0].byte_sent == u_eg.u_egress_props.g_track[0].owed) &&
-            (!(stream_busy[stream] && (stream_read[stream] == fb_slot)) ->
+            (!(stream_busy[stream] && (stream_read[stream] == fb_slot) && fb_live) ->
              ((fb_index == OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
               stream_cont[stream] && (stream_off[stream] == fb_off) && !stream_busy[stream]));
       end
