@@ -961,6 +961,8 @@ module gfr_egress_fv
           (fb_index == OWED_W'(fb_beat) + OWED_W'(!fb_first_q && (fb_off != '0)) -
            OWED_W'(u_eg.u_egress_props.g_track[0].byte_host_lane < fb_off)) &&
           (fb_index <= OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
+          (!(fb_lag && (fb_beat == '0) && (fb_host_beats_q >= HB_W'(2))) ||
+           (fb_index != OWED_W'(u_eg.u_egress_props.g_track[0].byte_out))) &&
           ((fb_index != OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) || fb_high);
     end
     if (fb_on && fb_taken) begin
