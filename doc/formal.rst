@@ -390,7 +390,8 @@ induction depth of 4, and the helpers tie the longer-lived state to the followed
   the stream owes the beats it owed at the read's first grant, plus the read's beats granted since,
   less the beats sent since. Once its beat is granted it is among the beats owed, and after its
   read has ended the byte's beat is granted and the byte sits in a mixed beat or waits in the
-  residue for the next read (``eg_byte_read_kept_a``).
+  residue for the next read. A byte in the first host beat of a read that pairs its first two
+  host beats leaves in a beat of its own read (``eg_byte_read_kept_a``).
 * Every job holds the block row, start beat, addresses and outcome of its read, the sequencer's
   position and address are the head job's, the grant lookup's outcome word is its read's, and the
   residue RAM holds the residue written last (``eg_byte_jobs_kept_a``).
@@ -1420,8 +1421,8 @@ cycles of reset under the assumptions above, and nothing beyond.
        proof (see `Proofs and checks`_)
      - k-induction
      - 4
-     - 289 s (301 s of CPU) in its last run, ``egress_byte_induct.sby`` alone
-     - Not proved. The induction step fails on ``eg_byte_placed_a`` (see `Limits`_)
+     - 469 s of CPU in its last run, ``egress_byte_induct.sby`` with two bounded runs beside it
+     - Not proved. The induction step fails on ``eg_byte_residue_kept_a`` (see `Limits`_)
    * - ``p5_head_grant_bound``
      - A done head read with credit, on a live function, at an egress that takes grants, is
        granted within 14 cycles
@@ -1784,11 +1785,16 @@ at step 10, in the second beat of a read or the first beat of the next read. ``m
 checks to depth 11, which reaches it. Such short runs cover the first reads after reset only, with
 the output queue barely filled. Deeper runs were not tried: the run to depth 11 took 34 minutes of
 CPU, most of it in its last step. The induction of the byte check (``egress_byte_induct``) does not
-close. Nine runs, of 4 to 20 minutes of CPU each, failed the induction step on one helper invariant
-or another, each time from a start state that no run from reset reaches, and each failure was
-answered with a stronger helper. The last run fails ``eg_byte_placed_a``, so the helpers are not
-proved either, and ``make formal-full`` reports the job as a known failure. Beyond that depth the
-rotation, the residue, zero filling and error marking are checked by ``p1_eg_byte_placed`` and the
+close. Sixteen runs, of 4 to 20 minutes of CPU each, failed the induction step on one helper
+invariant or another, each time from a start state that no run from reset reaches, and each failure
+was answered with a stronger helper. One of the failures came from a helper that was false: it held
+every beat of the byte's read granted once the read had ended, where only the beats up to the
+byte's own are counted, and it was corrected. The last run fails ``eg_byte_residue_kept_a``, so the
+helpers are not proved either, and ``make formal-full`` reports the job as a known failure. The
+helpers were also checked from reset by bounded runs of the same harness with smtbmc and Bitwuzla,
+outside the make targets. As they stood one run before the last they hold to depth 8 (697 s), and
+the last helper fact is checked only to depth 4, in the induction job's base case. Beyond depth 11
+the rotation, the residue, zero filling and error marking are checked by ``p1_eg_byte_placed`` and the
 testbench's scoreboard in simulation. The byte check also rests on assumptions that the egress proof
 does not make (see `Assumptions`_): the reads of a stream come in descriptor order, a read's outcome
 and blocks have the shape that the scoreboard and the splitter give them, and the memory under the
