@@ -1793,7 +1793,7 @@ byte's own are counted, and it was corrected. The last run fails ``eg_byte_resid
 helpers are not proved either, and ``make formal-full`` reports the job as a known failure. The
 helpers were also checked from reset by bounded runs of the same harness with smtbmc and Bitwuzla,
 outside the make targets. As they stood one run before the last they hold to depth 8 (697 s), and
-the last helper fact is checked only to depth 4, in the induction job's base case. Beyond depth 11
+with the last helper fact added they hold to depth 7 (the run to depth 8 was stopped). Beyond depth 11
 the rotation, the residue, zero filling and error marking are checked by ``p1_eg_byte_placed`` and the
 testbench's scoreboard in simulation. The byte check also rests on assumptions that the egress proof
 does not make (see `Assumptions`_): the reads of a stream come in descriptor order, a read's outcome
