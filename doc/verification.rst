@@ -354,18 +354,20 @@ Cover points
 The cover points are ``cover property`` statements in ``dv/cover/gfr_cover.sv``. Each group is
 a small module bound into a unit with ``bind``, so the RTL files are not edited. The modules
 reach the unit's signals through their ports, and the checker's group also reads three ports of
-its verdict stage (``u_verdict``). The file is compiled into the Verilator test builds only.
-``dv/cover/cover_points.txt`` lists every point that ``make coverage`` requires. Each point is a
-check of its own, ``cover_<name>``, which fails when the point was never hit, and the step also
-fails when a point of the file is not listed. ``cover_c_report_hold`` is listed in
-``dv/known_failures.txt``, because the report-queue hold is no longer reached since event items
-take only spare report slots.
+its verdict stage (``u_verdict``). The file is compiled into the Verilator builds of the
+top-level testbench and of the writer's unit test only. ``dv/cover/cover_points.txt`` lists every
+point that ``make coverage`` requires. Each point is a check of its own, ``cover_<name>``, which
+fails when the point was never hit, and the step also fails when a point of the file is not
+listed. The report-queue hold is reached only by the writer's unit test, because at the top the
+checker gives event items only the report slots that no completion needs.
 
 The last column was taken from one run of the small build's top-level tests, ``tb_smoke_formal``,
 ``unit_regs_small`` and ``unit_pools_small``. The large build's tests and the other unit tests
 were not part of that run. The entry of ``c_cpl_length`` comes from a later run of
 ``tb_errors_cpl_large``, whose case ``dw_length_zero`` sends an SC completion with a DW length of
-zero and the right byte count and lower address.
+zero and the right byte count and lower address. The entry of ``c_report_hold`` comes from a run
+of ``unit_writer_hold`` and ``unit_writer_hold_small`` alone, with ``dv/scripts/coverage.py`` given
+those two tests.
 
 .. list-table::
    :header-rows: 1
@@ -453,8 +455,8 @@ zero and the right byte count and lower address.
      - ``tb_abort_flush_slots_small``, ``tb_dr1_race_small``, ``tb_final_first_small``, ``tb_random_init_small`` and 3 more
    * - ``c_report_hold``
      - The writer's report queue holds the checker's events
-     - ``gfr_cpl_check``
-     - ``tb_rptq_events_small``
+     - ``gfr_buf_writer``
+     - ``unit_writer_hold``, ``unit_writer_hold_small``
    * - ``c_cut_mrrs``
      - A read is cut at MRRS
      - ``gfr_req_splitter``

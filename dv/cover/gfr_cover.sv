@@ -91,7 +91,6 @@ module gfr_cover_check #(
     input logic                              tmo_valid,
     input logic                              tmo_ready,
     input gfr_tmo_evt_t                      tmo,
-    input logic                              rpt_hold,
     input logic                              verdict_head,
     input logic                              verdict_late,
     input logic                              verdict_finish,
@@ -128,6 +127,16 @@ module gfr_cover_check #(
   c_quar_end_deadline :
   cover property (@(posedge clk) disable iff (!rst_n)
       tmo_valid && tmo_ready && (tmo.kind == TMO_QUAR_END));
+
+endmodule
+
+// Report queue of the writer
+module gfr_cover_writer (
+    input logic clk,
+    input logic rst_n,
+    input logic rpt_hold
+);
+
   c_report_hold :
   cover property (@(posedge clk) disable iff (!rst_n) rpt_hold);
 
@@ -323,11 +332,16 @@ bind gfr_cpl_check gfr_cover_check #(
     .tmo_valid     (tmo_valid),
     .tmo_ready     (tmo_ready),
     .tmo           (tmo),
-    .rpt_hold      (rpt_hold),
     .verdict_head  (u_verdict.chk_head),
     .verdict_late  (u_verdict.cpl_evt.cpl_late),
     .verdict_finish(u_verdict.cpl_finish),
     .verdict_slot  (u_verdict.ctx_slot)
+);
+
+bind gfr_buf_writer gfr_cover_writer u_cover_writer (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .rpt_hold(rpt_hold)
 );
 
 bind gfr_req_splitter gfr_cover_split #(

@@ -32,8 +32,15 @@ module tb_writer;
   localparam int unsigned CPL_BEATS = 128 / DB + 1;
   localparam int unsigned REPORT_BOUND = CPL_BEATS + 2 * (WAIT_LIMIT + 2) + 1;
 
-  // Report queue count at or below which rpt_low admits event items
+  // Report queue count at or below which rpt_low admits event items, and at or above which
+  // rpt_hold holds them, in a queue of 64 entries
   localparam int unsigned LOW_ENTRIES = 2;
+  localparam int unsigned HOLD_ENTRIES = 47;
+  localparam int unsigned REPORT_DEPTH = 64;
+
+  // Pauses between the beats of every other completion of a hold run, which keep its report
+  // at the head long enough for the events behind it to reach the hold level on any bus
+  localparam int unsigned HOLD_GAP_PERCENT = 50;
 
   // Run shape
   localparam int unsigned PHASE_CYCLES = 1500;
@@ -155,6 +162,10 @@ module tb_writer;
   int                                             n_low_cycles;
   int                                             n_busy_cycles;
   int                                             send_beat;
+  bit                                             hold_gaps;
+  int                                             n_hold_gaps;
+  int                                             n_hold_reports;
+  int                                             n_hold_high;
 
   // Run control
   string                                          test_name;
@@ -1178,17 +1189,23 @@ module tb_writer;
     end
   endfunction
 
-  // Send whole completions back to back and offer an event in every cycle. As in the checker,
-  // an event is taken only in a cycle with rpt_hold low and reaches cwe two cycles later.
+  // Send whole completions back to back, every other one with pauses, and offer an event in
+  // every cycle. As in the checker, an event is taken only in a cycle with rpt_hold low and
+  // reaches cwe two cycles later.
   function automatic void drive_hold();
     after_reset = 1'b0;
     if (traffic_on && active.size() < 2) begin
       void'(new_read());
     end
     if (sending != null) begin
-      send_data_beat();
+      if (hold_gaps && rand_pct() < HOLD_GAP_PERCENT) begin
+        n_hold_gaps++;
+      end else begin
+        send_data_beat();
+      end
     end else begin
       start_completion();
+      hold_gaps = rand_pct() < 50;
     end
 
     // The event of this cycle is younger than the completion item beside it
@@ -1224,6 +1241,19 @@ module tb_writer;
         n_low_cycles++;
       end else begin
         n_busy_cycles++;
+      end
+
+      // Check the hold level and the depth
+      if (rpt_hold != (int'(u_buf_writer.report_count) >= int'(HOLD_ENTRIES))) begin
+        fail($sformatf("rpt_hold %0d with %0d entries queued", rpt_hold, u_buf_writer.report_count
+             ));
+      end
+      if (int'(u_buf_writer.report_count) > int'(REPORT_DEPTH)) begin
+        fail($sformatf("report queue holds %0d entries", u_buf_writer.report_count));
+      end
+      if (rpt_hold) begin
+        n_hold_high++;
+        n_hold_reports += int'(rpt_valid) + int'(rpte_valid);
       end
       check_report();
       check_banks();
@@ -1275,6 +1305,10 @@ module tb_writer;
     n_hold_cycles = 0;
     n_low_cycles = 0;
     n_busy_cycles = 0;
+    hold_gaps = 1'b0;
+    n_hold_gaps = 0;
+    n_hold_reports = 0;
+    n_hold_high = 0;
     pressure = hold_mode ? 30 : 0;
     defer_checks = 1'b0;
     density = 100;
@@ -1360,25 +1394,28 @@ module tb_writer;
       end
     end
 
-    // The hold run must have filled the queue to the mark and still handled every event
+    // The hold run must have filled the queue to the hold level, and every report checked in
+    // order there, and still handled every event
     if (hold_mode) begin
       $display("hold run: %0d whole completions, %0d events taken, %0d sent, %0d cycles held",
                n_data_reports, n_hold_taken, n_hold_sent, n_hold_cycles);
-      if (max_reports > 64) begin
+      $display(
+          "hold run: %0d pauses inside completions, rpt_hold high in %0d cycles, %0d reports %s",
+          n_hold_gaps, n_hold_high, n_hold_reports, "checked while it was high");
+      if (max_reports > int'(REPORT_DEPTH)) begin
         fail($sformatf("report queue reached %0d entries", max_reports));
       end
       if (n_hold_sent != n_hold_taken) begin
         fail($sformatf("%0d events taken, %0d sent", n_hold_taken, n_hold_sent));
       end
-      // Only a bus narrow enough for a 4 KiB completion to outlast the free entries reaches the
-      // hold; on a wide bus every offered event must be taken
-      if (n_data_reports < 20 || n_end < 100) begin
+      if (n_data_reports < 20 || n_end < 100 || n_hold_gaps < 100) begin
         fail("hold run did not reach every case");
       end
-      if (CFG.max_mrrs / DB > 64 && (n_hold_cycles < 100 || max_reports < 40)) begin
-        fail("hold run never filled the report queue to the mark");
+      if (max_reports < int'(HOLD_ENTRIES) || n_hold_cycles < 100 || n_hold_high < 100
+          || n_hold_reports < 100) begin
+        fail("hold run never filled the report queue to the hold level");
       end
-      if (CFG.max_mrrs / DB <= 64 && n_hold_taken < total_cycles * 9 / 10) begin
+      if (n_hold_taken < total_cycles / 4) begin
         fail($sformatf("only %0d of %0d events taken", n_hold_taken, total_cycles));
       end
     end else if (n_data_reports < 1000 || n_poison_reports < 20 || n_end < 10 || n_reset < 10

@@ -7,14 +7,15 @@ WRITER_TEST_SOURCES := $(BUFFER_TEST_SOURCES) $(RTL_DIR)/gfr_buf_writer.sv
 WRITER_TB := $(WRITER_TB_DIR)/tb_writer.sv
 BUFFER_TB := $(WRITER_TB_DIR)/tb_buffer.sv
 
-# Verilator runs, which also give line and branch coverage
+# Verilator runs, which also give line and branch coverage. The writer's builds take the cover
+# points, so the report-queue hold is counted where it is reached.
 TESTS += unit_writer unit_writer_small unit_buffer
 
 unit_writer:
-	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(WRITER_TB),,-GBUILD=0)
+	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(COVERAGE_SOURCES) $(WRITER_TB),,-GBUILD=0)
 
 unit_writer_small:
-	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(WRITER_TB),,-GBUILD=1)
+	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(COVERAGE_SOURCES) $(WRITER_TB),,-GBUILD=1)
 
 unit_buffer:
 	@$(call vlt_test,$@,tb_buffer,$(BUFFER_TEST_SOURCES) $(BUFFER_TB),,-GBUILD=0)
@@ -38,11 +39,12 @@ unit_buffer_small_sim:
 unit_buffer_formal_sim:
 	@$(call sim_test,$@,tb_buffer,-GBUILD=2 $(BUFFER_TEST_SOURCES) $(BUFFER_TB))
 
-# Whole 4 KiB completions back to back with an event offered in every cycle
+# Whole 4 KiB completions back to back, half of them with pauses, with an event offered in every
+# cycle, which fills the report queue to its hold level
 TESTS += unit_writer_hold unit_writer_hold_small
 
 unit_writer_hold:
-	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(WRITER_TB),+hold,-GBUILD=0,unit_writer)
+	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(COVERAGE_SOURCES) $(WRITER_TB),+hold,-GBUILD=0,unit_writer)
 
 unit_writer_hold_small:
-	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(WRITER_TB),+hold,-GBUILD=1,unit_writer_small)
+	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(COVERAGE_SOURCES) $(WRITER_TB),+hold,-GBUILD=1,unit_writer_small)

@@ -260,9 +260,9 @@ figures of each unit and build, and the netlist simulation.
   Bitwuzla and not with Yices.
 - Mutant M07 survives every test, including the share test, and is waived (see
   `dv/known_failures.txt`). The other 29 rows are killed by their tests.
-- The cover point of the writer's report-queue hold is not reached by any test, since event items
-  take only report slots that no completion needs (largest queue seen 40 entries, against a hold
-  level of 47). It is listed as `cover_c_report_hold`.
+- The writer's report-queue hold (47 entries) is reached only in the writer's unit test, whose
+  hold run pauses inside completions. No top-level test reaches it, because the checker gives
+  event items only the report slots that no completion needs.
 - No test reaches the hang that DR-35 removes (a function in reset holding the blocks that
   another function's read waits for), and no cover point shows a queued read of a reset function
   dropped after the free step.
