@@ -43,6 +43,11 @@ module tb_check;
   // Cycles without an item slot after which the checker forces one
   localparam int unsigned SHARE_CYCLES = 8;
 
+  // Rounds of the directed same-tag race, and the one-beat completions that fill the port
+  // while its expiry waits for a forced slot
+  localparam int unsigned RACE_ROUNDS = 6;
+  localparam int unsigned RACE_FILLERS = SHARE_CYCLES + 2;
+
   // Stream halts last this long before the environment clears them
   localparam int unsigned HALT_MIN = 100;
   localparam int unsigned HALT_SPAN = 500;
@@ -311,6 +316,11 @@ module tb_check;
   int         busy_qends;
   int         busy_fences;
   int         held_races;
+  int         race_tag;
+  int         race_fillers           [$];
+  int         race_swaps;
+  bit         race_met;
+  int         race_rounds_met;
   int         lane_events;
   int         lane_fences;
   int         meet_same;
@@ -488,6 +498,10 @@ module tb_check;
   function automatic cpl_c pick_completion();
     int ready_tags[$];
     int tag;
+    // Offer the raced tag's last late completion in every cycle of a race
+    if (race_tag >= 0 && pending.exists(race_tag) && pending[race_tag].size() > 0) begin
+      return pending[race_tag].pop_front();
+    end
     if (forced_cpl_tag >= 0) begin
       tag = forced_cpl_tag;
       forced_cpl_tag = -1;
@@ -1257,6 +1271,26 @@ module tb_check;
     // Let the drives settle before reading the handshakes. The event takes and tmo_ready depend
     // on cpl_valid, which was driven just above.
     #1;
+
+    // Keep the raced completion only in the cycle that takes the expiry, and send a filler
+    // in its place until then
+    if (race_tag >= 0 && head != null && int'(head.hdr.tag) == TAG_BASE + race_tag) begin
+      if (tmo_valid && tmo_ready && int'(tmo.tag) == race_tag && tmo.kind == TMO_EXPIRE) begin
+        race_met = 1'b1;
+        race_tag = -1;
+      end else if (race_fillers.size() > 0) begin
+        pending[race_tag].push_front(head);
+        sending  = pending[race_fillers.pop_front()].pop_front();
+        head     = sending;
+        cpl_hdr  = sending.hdr;
+        cpl_data = sending.beats[0][DATA_BITS-1:0];
+        cpl_last = (sending.nbeats() == 1);
+        race_swaps++;
+        #1;
+      end else begin
+        race_tag = -1;
+      end
+    end
 
     // Feed the model in the order the checker applies them
     if (cpl_valid && cpl_ready) begin
@@ -2073,6 +2107,135 @@ module tb_check;
     drain("same-tag quarantine end race");
   endtask
 
+  // Stream that reissues on expiry and is not halted, so that no abort sweep competes with an
+  // expiry for the event stage
+  function automatic int quiet_stream();
+    int stream;
+    for (int tries = 0; tries < 1000; tries++) begin
+      stream = urand(STREAMS);
+      if (model.policy[stream] == int'(POLICY_REISSUE) && !stream_halted[stream]) begin
+        return stream;
+      end
+    end
+    fail("no stream with the reissue policy that is not halted");
+    return 0;
+  endfunction
+
+  // The last late completion of a quarantined tag in the very cycle that takes an expiry of
+  // that tag. The expiry is presented while one-beat completions of other reads fill the port,
+  // so it waits for the forced item slot, and the late completion is offered in every cycle
+  // but kept only in the cycle whose tmo_ready shows the take.
+  task automatic case_expiry_last_late();
+    int slot;
+    int tag;
+    int addr;
+    int len;
+    int filler_slot;
+    int filler_addr;
+    int met;
+    int dropped_before;
+    int qend_before;
+    int late_before;
+    int found[$];
+    $display("[%0d] case: expiry taken with the last late completion of its tag", cycle);
+    allow_issue = 1'b0;
+    send_percent = 0;
+    short_deadline_percent = 0;
+    late_keep_percent = 100;
+    met = 0;
+    for (int k = 0; k < RACE_ROUNDS; k++) begin
+      addr = 64 * urand(32);
+      len  = 1 + urand(60);
+      issue_read(addr, len, urand(FUNCS), quiet_stream(), slot);
+      tag = reads[slot].tag;
+
+      // Hold the whole read in one completion
+      pending[tag].delete();
+      pending[tag].push_back(make_cpl(tag, reads[slot].func, addr, addr + len, addr + len));
+
+      // Quarantine the tag
+      while (tmo_busy) begin
+        step();
+      end
+      forced_tmo_tag  = tag;
+      forced_tmo_kind = TMO_EXPIRE;
+      step();
+      run_cycles(4);
+
+      // Reads whose one-beat completions fill the port
+      race_fillers.delete();
+      for (int n = 0; n < RACE_FILLERS; n++) begin
+        filler_addr = 64 * urand(32);
+        issue_read(filler_addr, 4, urand(FUNCS), quiet_stream(), filler_slot);
+        pending[reads[filler_slot].tag].delete();
+        pending[reads[filler_slot].tag].push_back(make_cpl(
+                                                  reads[filler_slot].tag,
+                                                  reads[filler_slot].func,
+                                                  filler_addr,
+                                                  filler_addr + 4,
+                                                  filler_addr + 4
+                                                  ));
+        race_fillers.push_back(reads[filler_slot].tag);
+      end
+      run_cycles(4);
+      while (tmo_busy || sending != null) begin
+        step();
+      end
+
+      // Present the expiry and race the completion against it
+      dropped_before  = model.expiry_dropped;
+      qend_before     = model.late_quar_end;
+      late_before     = model.verdicts[V_LATE];
+      race_met        = 1'b0;
+      race_tag        = tag;
+      forced_tmo_tag  = tag;
+      forced_tmo_kind = TMO_EXPIRE;
+      while (race_tag >= 0) begin
+        step();
+      end
+      run_cycles(12);
+
+      // The expiry finds no read, and the count of the late completion frees the tag
+      if (!race_met) begin
+        fail($sformatf(
+             "round %0d: the expiry of tag %0d was not taken with its last late completion", k, tag
+             ));
+      end else begin
+        met++;
+        if (model.expiry_dropped != dropped_before + 1 || model.late_quar_end != qend_before + 1 ||
+            model.verdicts[V_LATE] != late_before + 1) begin
+          fail($sformatf(
+               "round %0d: tag %0d race expected one dropped expiry, one late completion %s",
+               k,
+               tag,
+               "and one quarantine end by count"
+               ));
+        end
+        found = free_tags.find_first_index(x) with (x == tag);
+        if (found.size() == 0) begin
+          fail($sformatf("round %0d: tag %0d not back in the pool after the race", k, tag));
+        end
+      end
+
+      // Send the fillers left over
+      send_percent = 100;
+      while (race_fillers.size() > 0) begin
+        forced_cpl_tag = race_fillers.pop_front();
+        step();
+      end
+      send_percent = 0;
+      run_cycles(10);
+    end
+    race_rounds_met += met;
+    $display(
+        "[%0d] %0d of %0d expiries taken with their tag's last late completion, %0d fillers sent first",
+        cycle, met, RACE_ROUNDS, race_swaps);
+    send_percent = 70;
+    short_deadline_percent = 8;
+    late_keep_percent = 60;
+    drain("expiry with the last late completion");
+  endtask
+
   // A reissue still queued when an abort halts its stream. The reissue is held back while a
   // second read of the stream expires under the abort policy.
   task automatic case_cancel();
@@ -2205,6 +2368,9 @@ module tb_check;
     next_cpl_id = 0;
     forced_cpl_tag = -1;
     forced_tmo_tag = -1;
+    race_tag = -1;
+    race_swaps = 0;
+    race_rounds_met = 0;
     meet_hold_slot = -1;
     reset_func_pending = -1;
     free_func_pending = -1;
@@ -2291,6 +2457,7 @@ module tb_check;
     case_reset_meets();
     case_quar_end_race();
     case_quar_end_same_tag();
+    case_expiry_last_late();
     case_cancel();
 
     $display("[%0d] case: random traffic", cycle);
@@ -2371,6 +2538,8 @@ module tb_check;
     need(model.timer_quar_end > 0, "quarantine ended by its deadline");
     need(model.late_held > 0, "late completions used up against a quarantine end of another tag");
     need(model.late_met_expiry > 0, "last late completion meeting an expiry of its tag");
+    need(race_rounds_met == RACE_ROUNDS,
+         "every directed expiry taken with its tag's last late completion");
     need(model.late_met_quar_end > 0, "last late completion meeting a quarantine end of its tag");
     need(model.fences > 0, "function reset");
     need(model.swept_reset > 0 && max_sweep >= 4, "sweep of a function reset");

@@ -270,8 +270,6 @@ figures of each unit and build, and the netlist simulation.
   beat (so the storms do not feed a stream between that and the beat leaving the port), nor at
   which cycle a read's received offset is taken for the abort code (the abort check allows any
   offset received within 64 cycles before the stream's earliest possible abort).
-- The checker's unit test reaches its same-tag race (an expiry in the cycle of its tag's last late
-  completion) only one to four times a run, so another seed could miss it.
 - While an abort or reset sweep runs under continuous completions, a sweep item is forced into a
   report slot after 8 cycles without a free one, and that can delay the reports behind it by one
   cycle.
