@@ -240,6 +240,16 @@ Each test runs on the large and small builds unless the table says otherwise, as
        the quota or limit is raised to every block under traffic, and at least three reads of the
        function or stream must then be open at once. The other stream of the limited stream's
        function, at its full limit, must also have three reads open at once
+   * - ``flush_row``
+     - Function 0 fills the buffer with 512-byte reads, its completions held, up to a block quota
+       six blocks below the buffer, so it holds the low blocks. A 4 KiB read of function 1 then
+       takes its tag and starts to collect 16 or 17 blocks from the 6 to 8 left, and function 1 is
+       reset while the read collects. ``FN_TAGS_USED`` and ``FN_BLKS_USED`` must show the read
+       reserved, no request of function 1 may be presented, and the use of function 0 must not
+       change across the reset. Function 1's next reads, on streams without credit, then take every
+       free block while function 0 still holds the rest. Function 0's completions are let in, and
+       both functions run 8,000 cycles of random traffic at their full quotas with every byte
+       checked
 
 Where the specification leaves the reset window open, ``reset_window`` reads it as follows.
 

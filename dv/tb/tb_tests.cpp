@@ -962,6 +962,7 @@ bool test_reserve_live(Env& env);
 bool test_reserve_reissue(Env& env);
 bool test_bank_bound(Env& env);
 bool test_quota_below_read(Env& env);
+bool test_flush_row(Env& env);
 
 namespace {
 
@@ -1017,6 +1018,7 @@ const Entry TESTS[] = {
     {"reserve_reissue", test_reserve_reissue},
     {"bank_bound", test_bank_bound},
     {"quota_below_read", test_quota_below_read},
+    {"flush_row", test_flush_row},
 };
 
 }  // namespace

@@ -84,6 +84,11 @@
 # quota_below_read runs two groups of six 16 KiB descriptors, one at a block
 # quota of 1 and one at a stream limit of 1, beside another function's traffic,
 # about 25,000 cycles in all (large) or 60,000 (small).
+# flush_row fills the buffer with function 0's 512-byte reads, their
+# completions held, up to six blocks below its block quota, starts a 4 KiB read
+# of function 1 that cannot collect all its blocks and resets function 1 while
+# it collects. Function 1's next reads then take the free blocks while function
+# 0 still holds the rest, and both run 8,000 cycles of random traffic.
 
 TB_TESTS_BOTH := \
 	smoke \
@@ -133,7 +138,8 @@ TB_TESTS_BOTH := \
 	reserve_live \
 	reserve_reissue \
 	bank_bound \
-	quota_below_read
+	quota_below_read \
+	flush_row
 
 TB_TESTS_LARGE := throughput throughput_mrrs128
 

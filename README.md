@@ -295,7 +295,10 @@ figures of each unit and build, and the netlist simulation.
 - A read that its function's reset kills before it has collected its blocks is broadcast as a
   flush whose block row names block 0 twice. The egress never ends such a read, because the reset
   frees the function's reads itself, so no block is freed twice in any test, but an egress end of
-  it would free a block that another read holds.
+  it would free a block that another read holds. `flush_row` resets a function while its read
+  collects, with another function holding all other blocks, and checks every byte after it. The
+  block numbers are not visible at the ports, so the test cannot show that the other function
+  holds block 0 itself.
 - `reserve_live` allows a function's block use to pass its quota or limit by one read's blocks
   less one, which is looser than the interface specification's rule (no sample above the quota
   was seen). `reserve_live_large` was run on seeds 41, 42 and 44 only.
