@@ -250,6 +250,13 @@ Each test runs on the large and small builds unless the table says otherwise, as
        free block while function 0 still holds the rest. Function 0's completions are let in, and
        both functions run 8,000 cycles of random traffic at their full quotas with every byte
        checked
+   * - ``reset_holder``
+     - The start of ``flush_row``, after which function 0's quota is raised to every block, so
+       its next reads are cut and wait behind function 1's read. Function 0, which holds the
+       blocks that read lacks, is then reset. No read may be requested before the reset write,
+       the reset must end, and function 1's read must then be requested. Function 0's held
+       completions come late, and both functions run 8,000 cycles of random traffic with every
+       byte checked
 
 Where the specification leaves the reset window open, ``reset_window`` reads it as follows.
 

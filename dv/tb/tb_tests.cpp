@@ -963,6 +963,7 @@ bool test_reserve_reissue(Env& env);
 bool test_bank_bound(Env& env);
 bool test_quota_below_read(Env& env);
 bool test_flush_row(Env& env);
+bool test_reset_holder(Env& env);
 
 namespace {
 
@@ -1019,6 +1020,7 @@ const Entry TESTS[] = {
     {"bank_bound", test_bank_bound},
     {"quota_below_read", test_quota_below_read},
     {"flush_row", test_flush_row},
+    {"reset_holder", test_reset_holder},
 };
 
 }  // namespace

@@ -89,6 +89,9 @@
 # of function 1 that cannot collect all its blocks and resets function 1 while
 # it collects. Function 1's next reads then take the free blocks while function
 # 0 still holds the rest, and both run 8,000 cycles of random traffic.
+# reset_holder starts as flush_row, then raises function 0's quota so that its
+# next reads wait behind function 1's read, and resets function 0, which holds
+# the blocks that read lacks (DR-35). The same traffic follows.
 
 TB_TESTS_BOTH := \
 	smoke \
@@ -139,7 +142,8 @@ TB_TESTS_BOTH := \
 	reserve_reissue \
 	bank_bound \
 	quota_below_read \
-	flush_row
+	flush_row \
+	reset_holder
 
 TB_TESTS_LARGE := throughput throughput_mrrs128
 

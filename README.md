@@ -263,9 +263,10 @@ figures of each unit and build, and the netlist simulation.
 - The writer's report-queue hold (47 entries) is reached only in the writer's unit test, whose
   hold run pauses inside completions. No top-level test reaches it, because the checker gives
   event items only the report slots that no completion needs.
-- No test reaches the hang that DR-35 removes (a function in reset holding the blocks that
-  another function's read waits for), and no cover point shows a queued read of a reset function
-  dropped after the free step.
+- `reset_holder` resets a function that holds the blocks another function's read waits for,
+  the case of the hang that DR-35 removes. Reads of the reset function queued behind that read
+  are not visible at the ports, and no cover point shows one dropped after the free step, so the
+  test cannot show that such a read was queued.
 - The interface specification does not say at which port event the output stage has taken a null
   beat (so the storms do not feed a stream between that and the beat leaving the port), nor at
   which cycle a read's received offset is taken for the abort code (the abort check allows any
