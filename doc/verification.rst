@@ -319,7 +319,8 @@ Verilator and most also run in the simulator, four-state with registers starting
      - Tag manager, block allocator and timer wheel: quotas, quarantine and expiry
    * - ``unit_check``, ``unit_check_cases``
      - Completion checker and scoreboard under random completions, and directed cases of reset
-       and abort
+       and abort. In six rounds of ``unit_check`` an expiry is taken in the cycle of its tag's last
+       late completion, from the forced item slot after 8 cycles of completion beats
    * - ``unit_writer``, ``unit_writer_hold``, ``unit_buffer``
      - Buffer writer and banked buffer: rotation, merging, bank conflicts and the report queue hold
    * - ``unit_scoreboard``
