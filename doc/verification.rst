@@ -240,6 +240,23 @@ Each test runs on the large and small builds unless the table says otherwise, as
        the quota or limit is raised to every block under traffic, and at least three reads of the
        function or stream must then be open at once. The other stream of the limited stream's
        function, at its full limit, must also have three reads open at once
+   * - ``flush_row``
+     - Function 0 fills the buffer with 512-byte reads, its completions held, up to a block quota
+       six blocks below the buffer, so it holds the low blocks. A 4 KiB read of function 1 then
+       takes its tag and starts to collect 16 or 17 blocks from the 6 to 8 left, and function 1 is
+       reset while the read collects. ``FN_TAGS_USED`` and ``FN_BLKS_USED`` must show the read
+       reserved, no request of function 1 may be presented, and the use of function 0 must not
+       change across the reset. Function 1's next reads, on streams without credit, then take every
+       free block while function 0 still holds the rest. Function 0's completions are let in, and
+       both functions run 8,000 cycles of random traffic at their full quotas with every byte
+       checked
+   * - ``reset_holder``
+     - The start of ``flush_row``, after which function 0's quota is raised to every block, so
+       its next reads are cut and wait behind function 1's read. Function 0, which holds the
+       blocks that read lacks, is then reset. No read may be requested before the reset write,
+       the reset must end, and function 1's read must then be requested. Function 0's held
+       completions come late, and both functions run 8,000 cycles of random traffic with every
+       byte checked
 
 Where the specification leaves the reset window open, ``reset_window`` reads it as follows.
 
@@ -302,7 +319,8 @@ Verilator and most also run in the simulator, four-state with registers starting
      - Tag manager, block allocator and timer wheel: quotas, quarantine and expiry
    * - ``unit_check``, ``unit_check_cases``
      - Completion checker and scoreboard under random completions, and directed cases of reset
-       and abort
+       and abort. In six rounds of ``unit_check`` an expiry is taken in the cycle of its tag's last
+       late completion, from the forced item slot after 8 cycles of completion beats
    * - ``unit_writer``, ``unit_writer_hold``, ``unit_buffer``
      - Buffer writer and banked buffer: rotation, merging, bank conflicts and the report queue hold
    * - ``unit_scoreboard``
@@ -354,18 +372,20 @@ Cover points
 The cover points are ``cover property`` statements in ``dv/cover/gfr_cover.sv``. Each group is
 a small module bound into a unit with ``bind``, so the RTL files are not edited. The modules
 reach the unit's signals through their ports, and the checker's group also reads three ports of
-its verdict stage (``u_verdict``). The file is compiled into the Verilator test builds only.
-``dv/cover/cover_points.txt`` lists every point that ``make coverage`` requires. Each point is a
-check of its own, ``cover_<name>``, which fails when the point was never hit, and the step also
-fails when a point of the file is not listed. ``cover_c_report_hold`` is listed in
-``dv/known_failures.txt``, because the report-queue hold is no longer reached since event items
-take only spare report slots.
+its verdict stage (``u_verdict``). The file is compiled into the Verilator builds of the
+top-level testbench and of the writer's unit test only. ``dv/cover/cover_points.txt`` lists every
+point that ``make coverage`` requires. Each point is a check of its own, ``cover_<name>``, which
+fails when the point was never hit, and the step also fails when a point of the file is not
+listed. The report-queue hold is reached only by the writer's unit test, because at the top the
+checker gives event items only the report slots that no completion needs.
 
 The last column was taken from one run of the small build's top-level tests, ``tb_smoke_formal``,
 ``unit_regs_small`` and ``unit_pools_small``. The large build's tests and the other unit tests
 were not part of that run. The entry of ``c_cpl_length`` comes from a later run of
 ``tb_errors_cpl_large``, whose case ``dw_length_zero`` sends an SC completion with a DW length of
-zero and the right byte count and lower address.
+zero and the right byte count and lower address. The entry of ``c_report_hold`` comes from a run
+of ``unit_writer_hold`` and ``unit_writer_hold_small`` alone, with ``dv/scripts/coverage.py`` given
+those two tests.
 
 .. list-table::
    :header-rows: 1
@@ -453,8 +473,8 @@ zero and the right byte count and lower address.
      - ``tb_abort_flush_slots_small``, ``tb_dr1_race_small``, ``tb_final_first_small``, ``tb_random_init_small`` and 3 more
    * - ``c_report_hold``
      - The writer's report queue holds the checker's events
-     - ``gfr_cpl_check``
-     - ``tb_rptq_events_small``
+     - ``gfr_buf_writer``
+     - ``unit_writer_hold``, ``unit_writer_hold_small``
    * - ``c_cut_mrrs``
      - A read is cut at MRRS
      - ``gfr_req_splitter``

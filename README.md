@@ -260,18 +260,17 @@ figures of each unit and build, and the netlist simulation.
   Bitwuzla and not with Yices.
 - Mutant M07 survives every test, including the share test, and is waived (see
   `dv/known_failures.txt`). The other 29 rows are killed by their tests.
-- The cover point of the writer's report-queue hold is not reached by any test, since event items
-  take only report slots that no completion needs (largest queue seen 40 entries, against a hold
-  level of 47). It is listed as `cover_c_report_hold`.
-- No test reaches the hang that DR-35 removes (a function in reset holding the blocks that
-  another function's read waits for), and no cover point shows a queued read of a reset function
-  dropped after the free step.
+- The writer's report-queue hold (47 entries) is reached only in the writer's unit test, whose
+  hold run pauses inside completions. No top-level test reaches it, because the checker gives
+  event items only the report slots that no completion needs.
+- `reset_holder` resets a function that holds the blocks another function's read waits for,
+  the case of the hang that DR-35 removes. Reads of the reset function queued behind that read
+  are not visible at the ports, and no cover point shows one dropped after the free step, so the
+  test cannot show that such a read was queued.
 - The interface specification does not say at which port event the output stage has taken a null
   beat (so the storms do not feed a stream between that and the beat leaving the port), nor at
   which cycle a read's received offset is taken for the abort code (the abort check allows any
   offset received within 64 cycles before the stream's earliest possible abort).
-- The checker's unit test reaches its same-tag race (an expiry in the cycle of its tag's last late
-  completion) only one to four times a run, so another seed could miss it.
 - While an abort or reset sweep runs under continuous completions, a sweep item is forced into a
   report slot after 8 cycles without a free one, and that can delay the reports behind it by one
   cycle.
@@ -297,7 +296,10 @@ figures of each unit and build, and the netlist simulation.
 - A read that its function's reset kills before it has collected its blocks is broadcast as a
   flush whose block row names block 0 twice. The egress never ends such a read, because the reset
   frees the function's reads itself, so no block is freed twice in any test, but an egress end of
-  it would free a block that another read holds.
+  it would free a block that another read holds. `flush_row` resets a function while its read
+  collects, with another function holding all other blocks, and checks every byte after it. The
+  block numbers are not visible at the ports, so the test cannot show that the other function
+  holds block 0 itself.
 - `reserve_live` allows a function's block use to pass its quota or limit by one read's blocks
   less one, which is looser than the interface specification's rule (no sample above the quota
   was seen). `reserve_live_large` was run on seeds 41, 42 and 44 only.
