@@ -250,6 +250,15 @@ uint64_t RefModel::abort_from(unsigned stream) {
   return earliest;
 }
 
+uint64_t RefModel::earliest_expiry(unsigned stream) const {
+  if (!expiry_from) return 0;
+  uint64_t earliest = NO_CYCLE;
+  for (const auto& entry : queues_[stream]) {
+    for (const auto& item : entry->reads) earliest = std::min(earliest, expiry_from(item.second));
+  }
+  return earliest;
+}
+
 bool RefModel::check_abort_offset(unsigned stream, const ReadEntry& read, uint32_t offset, std::string& why) {
   if (!expiry_from || read.received_at.empty()) return true;
   abort_checks_++;

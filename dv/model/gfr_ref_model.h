@@ -179,6 +179,9 @@ class RefModel {
   uint64_t now = 0;
   uint64_t abort_checks() const { return abort_checks_; }
 
+  // Earliest cycle at which a read of the stream now in flight can expire, or NO_CYCLE
+  uint64_t earliest_expiry(unsigned stream) const;
+
   // Mark a stream halted, or not, without ending its reads: descriptors accepted while it is
   // marked must leave flushed
   void set_halted(unsigned stream, bool on) { halted_[stream] = on; }

@@ -14,6 +14,7 @@ TB_SOURCES := \
 	dv/tb/tb_env.cpp \
 	dv/tb/tb_models.cpp \
 	dv/tb/tb_expiry.cpp \
+	dv/tb/tb_ledger.cpp \
 	dv/tb/tb_tests.cpp \
 	dv/tb/tb_tests_rates.cpp \
 	dv/tb/tb_tests_abort.cpp \

@@ -219,6 +219,7 @@ void Env::hold_reset(unsigned cycles) {
   completer.stats = CompleterStats();
   expect = Expect();
   expiry.clear(cycle);
+  ledger.clear();
   for (unsigned f = 0; f < CFG.funcs; ++f) req_id[f] = 0x100 + f;
   fence_.assign(CFG.funcs, FENCE_OPEN);
   offered_tag_.assign(CFG.funcs, -1);
@@ -711,31 +712,13 @@ bool Env::check_counters(bool exact_reads) {
 
   // Whether a descriptor closed by a null beat counts as done is left open
   expect_counter_range(bank, GFR_EVT_DESC_DONE, expect.desc_done, expect.desc_done + expect.null_beats, "desc_done");
-  expect_counter_range(bank, GFR_EVT_CPL_UR, st.ur, st.ur + st.maybe, "cpl_ur");
-  expect_counter_range(bank, GFR_EVT_CPL_CA, st.ca, st.ca + st.maybe, "cpl_ca");
-  expect_counter_range(bank, GFR_EVT_CPL_POISONED, st.poisoned, st.poisoned + st.maybe, "cpl_poisoned");
-
-  // A discarded copy whose tag a reset or an abort may have quarantined counts as its kind or as
-  // late, and the completions behind it may find the tag freed and count as unexpected
-  const unsigned missized_kinds[] = {BOGUS_BYTE_COUNT, BOGUS_LOWER_ADDR, BOGUS_LENGTH,
-                                     BOGUS_BOUNDARY,   BOGUS_OUT_OF_ORDER, BOGUS_ZERO_LENGTH};
-  uint64_t missized = 0;
-  uint64_t missized_maybe = 0;
-  for (unsigned kind : missized_kinds) {
-    missized += st.bogus[kind];
-    missized_maybe += st.bogus_maybe[kind];
-  }
   if (copies_maybe + st.maybe_free + st.orphans > 0) {
     note("%llu discarded copies may count as late, %llu completions behind them may count as unexpected, %llu "
          "dropped after their tag was given to a new read",
          static_cast<unsigned long long>(copies_maybe), static_cast<unsigned long long>(st.maybe_free),
          static_cast<unsigned long long>(st.orphans));
   }
-  expect_counter_range(bank, GFR_EVT_CPL_UNEXPECTED, st.bogus[BOGUS_UNEXPECTED],
-                       st.bogus[BOGUS_UNEXPECTED] + st.maybe_free, "cpl_unexpected");
-  expect_counter_range(bank, GFR_EVT_CPL_WRONG_REQ, st.bogus[BOGUS_WRONG_REQ],
-                       st.bogus[BOGUS_WRONG_REQ] + st.bogus_maybe[BOGUS_WRONG_REQ], "cpl_wrong_req");
-  expect_counter_range(bank, GFR_EVT_CPL_MISSIZED, missized, missized + missized_maybe, "cpl_missized");
+  check_classes();
   if (exact_reads) {
     expect_counter(bank, GFR_EVT_READ_REISSUED, st.reissues, "read_reissued");
     if (expect.abort_used) {
@@ -743,19 +726,6 @@ bool Env::check_counters(bool exact_reads) {
       expect_counter_range(bank, GFR_EVT_READ_TIMEOUT, st.reissues, st.reissues + st.drops, "read_timeout");
     } else {
       expect_counter(bank, GFR_EVT_READ_TIMEOUT, st.reissues, "read_timeout");
-    }
-    const uint64_t late_low = st.late > st.maybe_free ? st.late - st.maybe_free : 0;
-    expect_counter_range(bank, GFR_EVT_CPL_LATE, late_low, st.late + st.maybe + copies_maybe, "cpl_late");
-
-    // Every copy counted either way is discarded, as its kind or as late
-    const uint64_t discarded = static_cast<uint64_t>(counter(bank, GFR_EVT_CPL_UNEXPECTED)) +
-                               counter(bank, GFR_EVT_CPL_WRONG_REQ) + counter(bank, GFR_EVT_CPL_MISSIZED) +
-                               counter(bank, GFR_EVT_CPL_LATE);
-    const uint64_t discarded_low =
-        st.bogus[BOGUS_UNEXPECTED] + st.bogus[BOGUS_WRONG_REQ] + missized + st.late + copies_maybe;
-    if (discarded < discarded_low || discarded > discarded_low + st.maybe) {
-      error("discarded completions add up to %llu, expected %llu to %llu", static_cast<unsigned long long>(discarded),
-            static_cast<unsigned long long>(discarded_low), static_cast<unsigned long long>(discarded_low + st.maybe));
     }
   }
   const uint32_t issued = counter(bank, GFR_EVT_READ_ISSUED);
@@ -771,16 +741,10 @@ bool Env::check_counters(bool exact_reads) {
   const uint64_t released_high = expect.abort_used ? 0xFFFFFFFFull : reads;
   expect_counter_range(bank, GFR_EVT_READ_RELEASED, released_low, released_high, "read_released");
 
-  // Without exact reads, completions that raced an expiry may have been discarded
-  const uint32_t accepted = counter(bank, GFR_EVT_CPL_ACCEPTED);
-  const uint32_t lowest = exact_reads ? static_cast<uint32_t>(st.good) : 0;
-  const uint64_t highest = st.good + st.poisoned + st.ur + st.ca + st.maybe;
-  if (accepted < lowest || accepted > static_cast<uint32_t>(highest)) {
-    error("counter cpl_accepted reads %u, expected %u to %llu", accepted, lowest, static_cast<unsigned long long>(highest));
-  }
-
   // Per-function banks add up to the totals
-  const unsigned events[] = {GFR_EVT_DESC_ACCEPTED, GFR_EVT_READ_ISSUED, GFR_EVT_CPL_ACCEPTED, GFR_EVT_DESC_DONE};
+  const unsigned events[] = {GFR_EVT_DESC_ACCEPTED, GFR_EVT_READ_ISSUED, GFR_EVT_CPL_ACCEPTED, GFR_EVT_DESC_DONE,
+                             GFR_EVT_CPL_WRONG_REQ, GFR_EVT_CPL_MISSIZED, GFR_EVT_CPL_LATE, GFR_EVT_CPL_UR,
+                             GFR_EVT_CPL_CA,        GFR_EVT_CPL_POISONED};
   for (unsigned event : events) {
     uint32_t sum = 0;
     for (unsigned f = 0; f < CFG.funcs; ++f) sum += counter(f, event);
@@ -788,6 +752,45 @@ bool Env::check_counters(bool exact_reads) {
     if (sum != total) error("counter %u of the functions adds up to %u, total reads %u", event, sum, total);
   }
   return ok();
+}
+
+// Completion counters of one bank by class. A UR or CA completion ends its read and delivers
+// no data, so it counts in CPL_UR or CPL_CA alone, while a poisoned one is accepted and counts in
+// CPL_ACCEPTED and CPL_POISONED both.
+ClassCounts Env::class_counters(unsigned bank) {
+  ClassCounts counts;
+  const int64_t accepted = counter(bank, GFR_EVT_CPL_ACCEPTED);
+  counts.count[CLASS_POISONED] = counter(bank, GFR_EVT_CPL_POISONED);
+  counts.count[CLASS_GOOD] = accepted - counts.count[CLASS_POISONED];
+  counts.count[CLASS_UR] = counter(bank, GFR_EVT_CPL_UR);
+  counts.count[CLASS_CA] = counter(bank, GFR_EVT_CPL_CA);
+  counts.count[CLASS_LATE] = counter(bank, GFR_EVT_CPL_LATE);
+  counts.count[CLASS_WRONG_REQ] = counter(bank, GFR_EVT_CPL_WRONG_REQ);
+  counts.count[CLASS_MISSIZED] = counter(bank, GFR_EVT_CPL_MISSIZED);
+  if (bank == GFR_CNT_GLOBAL_BANK) counts.count[CLASS_UNEXPECTED] = counter(bank, GFR_EVT_CPL_UNEXPECTED);
+  return counts;
+}
+
+// Compare every completion counter of the totals and of each function with the ledger
+bool Env::check_classes() {
+  note("checking completion classes: %llu completions sent, %llu of them sure of their class",
+       static_cast<unsigned long long>(ledger.sent()),
+       static_cast<unsigned long long>(ledger.sent() - ledger.unsure()));
+  if (ledger.unsure() > 0) note("totals: %s", ledger.describe(CplLedger::NO_FUNC).c_str());
+  bool good = true;
+  std::string why = ledger.judge(CplLedger::NO_FUNC, class_counters(GFR_CNT_GLOBAL_BANK));
+  if (!why.empty()) {
+    error("completion counters of the totals do not match the completions sent: %s", why.c_str());
+    good = false;
+  }
+  for (unsigned f = 0; f < CFG.funcs; ++f) {
+    why = ledger.judge(f, class_counters(f));
+    if (!why.empty()) {
+      error("completion counters of function %u do not match its completions: %s", f, why.c_str());
+      good = false;
+    }
+  }
+  return good;
 }
 
 //

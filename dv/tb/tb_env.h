@@ -17,6 +17,7 @@
 #include "gfr_ref_model.h"
 #include "tb_cfg.h"
 #include "tb_expiry.h"
+#include "tb_ledger.h"
 
 class VerilatedContext;
 class VerilatedVcdC;
@@ -232,6 +233,9 @@ class Completer {
   uint32_t late_credit(const Env& env, const Packet& packet, const Flow& flow) const;
   bool take_quarantined(uint32_t credit);
   bool quarantined_flow(Env& env, const Flow& flow) const;
+  bool may_be_ended(Env& env, const gfr_ref::DescEntry& desc) const;
+  bool may_have_expired(Env& env, const Flow& flow) const;
+  void classify(Env& env, bool freed, bool quarantined, bool maybe);
   int64_t expected_bytes(const Flow& flow) const;
 
   std::vector<std::unique_ptr<Flow>> flows_;
@@ -391,6 +395,8 @@ class Env {
   bool check_counters(bool exact_reads = true);
   bool expect_counter(unsigned bank, unsigned event, uint64_t expected, const char* what);
   bool expect_counter_range(unsigned bank, unsigned event, uint64_t low, uint64_t high, const char* what);
+  ClassCounts class_counters(unsigned bank);
+  bool check_classes();
   bool check_pools_idle();
   int finish();
 
@@ -444,6 +450,7 @@ class Env {
   RegDriver regs;
   Expect expect;
   ExpiryCheck expiry;
+  CplLedger ledger;
 
   std::vector<unsigned> req_id;
   uint64_t beats_out = 0;

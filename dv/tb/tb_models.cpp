@@ -623,7 +623,7 @@ void Completer::observe(Env& env) {
 
     // Track what the read has received for the abort prefix rule
     if (!packet_.late) {
-      maybe = desc->doom != gfr_ref::DOOM_NONE || env.ref.abort_allowed(desc->desc.stream);
+      maybe = may_be_ended(env, *desc);
       const uint32_t offset = static_cast<uint32_t>(packet_.addr - active_flow_->read_addr);
       env.ref.deliver(it->second, offset, packet_.bytes, packet_.final_piece || packet_.status != STATUS_SC,
                       active_flow_->outcome);
@@ -663,8 +663,70 @@ void Completer::observe(Env& env) {
   if (packet_.bogus == BOGUS_NONE && active_flow_ != nullptr && active_flow_->may_free && (maybe || packet_.late)) {
     stats.maybe_free++;
   }
+  classify(env, freed, quarantined, maybe);
   if (active_flow_ != nullptr && active_flow_->packets.empty()) finish_flow(env, *active_flow_);
   if (active_flow_ != nullptr && !active_flow_->burst) active_flow_ = nullptr;
+}
+
+// Whether a function reset or a stream abort may already have ended the read when the completion's
+// header came. An abort comes only from an expiry, so none can have reached a read before the
+// earliest deadline of its stream's reads.
+bool Completer::may_be_ended(Env& env, const gfr_ref::DescEntry& desc) const {
+  if (desc.doom != gfr_ref::DOOM_NONE) return true;
+  if (!env.ref.abort_allowed(desc.desc.stream)) return false;
+  return start_cycle_ >= env.ref.earliest_expiry(desc.desc.stream);
+}
+
+// Class of a completion the engine takes
+static unsigned taken_class(const Packet& packet) {
+  if (packet.status == STATUS_UR) return CLASS_UR;
+  if (packet.status != STATUS_SC) return CLASS_CA;
+  return packet.poisoned ? CLASS_POISONED : CLASS_GOOD;
+}
+
+// Class of a discarded copy
+static unsigned copy_class(unsigned kind) {
+  if (kind == BOGUS_UNEXPECTED) return CLASS_UNEXPECTED;
+  if (kind == BOGUS_WRONG_REQ) return CLASS_WRONG_REQ;
+  return CLASS_MISSIZED;
+}
+
+// Enter the completion just sent in the ledger with every class the specification allows for it
+void Completer::classify(Env& env, bool freed, bool quarantined, bool maybe) {
+  const Flow* flow = active_flow_;
+  const bool injected = flow == nullptr || packet_.bogus == BOGUS_UNEXPECTED;
+  const unsigned func = injected || flow->func >= CFG.funcs ? CplLedger::NO_FUNC : flow->func;
+  ClassSet set = 0;
+  if (freed) {
+    set = class_bit(CLASS_UNEXPECTED);
+  } else if (quarantined) {
+    set = class_bit(CLASS_LATE);
+  } else if (packet_.bogus != BOGUS_NONE) {
+    set = class_bit(copy_class(packet_.bogus));
+    if (!injected) {
+      const gfr_ref::DescEntry* desc = env.ref.find(flow->read_addr);
+      if ((desc != nullptr && may_be_ended(env, *desc)) || may_have_expired(env, *flow)) set |= class_bit(CLASS_LATE);
+    }
+  } else if (packet_.late) {
+    set = class_bit(CLASS_LATE);
+  } else {
+    set = class_bit(taken_class(packet_));
+    if (maybe || may_have_expired(env, *flow)) set |= class_bit(CLASS_LATE);
+  }
+
+  // A well-formed copy that raced a reset or an abort may have ended the quarantine ahead of it
+  if (packet_.bogus == BOGUS_NONE && flow != nullptr && flow->may_free && (set & class_bit(CLASS_LATE))) {
+    set |= class_bit(CLASS_UNEXPECTED);
+  }
+  env.ledger.add(func, set);
+}
+
+// Whether the issue's deadline may have passed before the completion's header came, so the tag
+// may already be quarantined although its reissue has not yet reached the port
+bool Completer::may_have_expired(Env& env, const Flow& flow) const {
+  const IssueRecord* record = env.expiry.latest(flow.read_addr);
+  if (record == nullptr || record->issue != flow.issue) return false;
+  return start_cycle_ >= env.expiry.expiry_low(*record, env.cycle);
 }
 
 // Count a discarded copy for a tag that is not known to be quarantined. A copy for a read that a
@@ -679,7 +741,7 @@ void Completer::count_copy(Env& env, uint32_t credit) {
     return;
   }
   const gfr_ref::DescEntry* desc = env.ref.find(flow->read_addr);
-  const bool racing = desc != nullptr && (desc->doom != gfr_ref::DOOM_NONE || env.ref.abort_allowed(desc->desc.stream));
+  const bool racing = desc != nullptr && may_be_ended(env, *desc);
   if (!racing) {
     stats.bogus[kind]++;
     return;
