@@ -41,9 +41,26 @@ std::vector<unsigned> streams_of(const Env& env, unsigned func) {
   return streams;
 }
 
-// Most blocks one read can hold at an MRRS. A read never crosses a multiple of the MRRS, so it
-// touches at most MRRS bytes of host beats.
+// Blocks of an aligned read of MRRS bytes
 unsigned read_blocks(unsigned mrrs) { return std::max(1u, mrrs / CFG.block_bytes); }
+
+// Most blocks one read of MRRS bytes can take, from a start beat anywhere in its first block
+unsigned one_read_blocks(unsigned mrrs) { return mrrs / CFG.block_bytes + 1; }
+
+// Host beats a read touches
+uint64_t host_beats(uint64_t addr, uint32_t length) { return (addr + length - 1) / CFG.data_bytes - addr / CFG.data_bytes + 1; }
+
+// Fewest and most blocks the engine can give a read, as it may start the read at any beat of its
+// first block
+unsigned least_blocks(uint64_t addr, uint32_t length) {
+  const uint64_t per_block = CFG.block_bytes / CFG.data_bytes;
+  return static_cast<unsigned>((host_beats(addr, length) + per_block - 1) / per_block);
+}
+
+unsigned most_blocks(uint64_t addr, uint32_t length) {
+  const uint64_t per_block = CFG.block_bytes / CFG.data_bytes;
+  return static_cast<unsigned>((host_beats(addr, length) + 2 * per_block - 2) / per_block);
+}
 
 // Random length with a long tail, at any alignment
 uint32_t reserve_length(Env& env) {
@@ -62,13 +79,22 @@ struct Settings {
 };
 
 // One register that shows the use of a function or stream, with the quota or limit it is held to.
-// The specification lets a function issue a read only while it is under its quota, and a
-// lowered quota blocks new reads until the use falls below it. Once a sample has shown the use
-// at or under the quota, a tag count can never pass it, and a block count can pass it by no more
-// than one read's blocks less one, because the last read was issued with the use under the quota.
-// A read between its expiry and its reissue's tag take still counts against the tag quota but not
-// in FN_TAGS_USED, so a tag sample shows the fall only with such reads added.
+// A read is issued only if the blocks held and reserved plus its own fit the quota, and a lowered
+// quota blocks new reads until the use falls below it. Once a sample has shown the use at or
+// under the quota, neither count may pass it again, except that a function or stream holding no
+// blocks may take one read larger than its quota or limit and then holds that read alone. A
+// sample above a block quota must therefore show the blocks of one read, no more than one read
+// at the MRRS can take, with no second read of the function or stream sure to hold blocks. A read
+// between its expiry and its reissue's tag take still counts against the tag quota but not in
+// FN_TAGS_USED, so a tag sample shows the fall only with such reads added.
 enum GaugeKind : unsigned { GAUGE_TAGS, GAUGE_BLOCKS, GAUGE_STREAM };
+
+// Fewest and most blocks of a read sure to hold blocks through a sample
+struct Holder {
+  uint64_t addr = 0;
+  unsigned least = 0;
+  unsigned most = 0;
+};
 
 struct Gauge {
   const char* what = "";
@@ -78,7 +104,7 @@ struct Gauge {
   uint32_t addr = 0;
   bool stream = false;
   unsigned limit = 0;
-  unsigned slack = 0;
+  unsigned one_read = 0;
   bool known = false;
   uint64_t epoch = 0;
   uint64_t since = 0;
@@ -111,12 +137,12 @@ class UseWatch {
     }
   }
 
-  // Judge the gauge from here on against the committed value
-  void arm(unsigned kind, unsigned index, unsigned limit, unsigned slack) {
+  // Judge the gauge from here on against the committed value, with the most blocks one read can take
+  void arm(unsigned kind, unsigned index, unsigned limit, unsigned one_read) {
     for (Gauge& gauge : gauges_) {
       if (gauge.kind != kind || gauge.index != index) continue;
       gauge.limit = limit;
-      gauge.slack = slack;
+      gauge.one_read = one_read;
       gauge.known = true;
       gauge.epoch++;
       gauge.since = env_.cycle;
@@ -146,6 +172,7 @@ class UseWatch {
       if (!gauges_[next_].known) continue;
       op_gauge_ = next_;
       op_epoch_ = gauges_[next_].epoch;
+      op_start_ = env_.cycle;
       op_ = env_.regs.start(false, gauges_[next_].addr, 0);
       return;
     }
@@ -167,12 +194,17 @@ class UseWatch {
   // Reads of a function that may have expired and wait for their reissue
   std::function<unsigned(unsigned)> awaiting;
 
+  // Reads of the gauge's function or stream issued before a cycle and sure to hold their blocks
+  // until now
+  std::function<std::vector<Holder>(const Gauge&, uint64_t)> holders;
+
   uint64_t samples = 0;
   uint64_t judged = 0;
   uint64_t falls = 0;
   uint64_t worst_fall = 0;
   uint64_t over_samples = 0;
   unsigned over_most = 0;
+  uint64_t over_held = 0;
 
   // Commits after which the use came back up to the committed value, per gauge kind
   unsigned reached[3] = {};
@@ -195,13 +227,35 @@ class UseWatch {
       gauge.reached = true;
       reached[gauge.kind]++;
     }
-    if (use > gauge.limit + gauge.slack) {
-      env_.error("%s of %s %u reads %u after falling under its committed value %u (at most %u more allowed)", gauge.what,
-                 gauge.stream ? "stream" : "function", gauge.index, use, gauge.limit, gauge.slack);
+    if (use <= gauge.limit) return;
+    const char* owner = gauge.stream ? "stream" : "function";
+    if (gauge.kind == GAUGE_TAGS) {
+      env_.error("tags of function %u read %u after falling under the committed quota %u", gauge.index, use, gauge.limit);
+      return;
     }
-    if (use > gauge.limit && gauge.kind != GAUGE_TAGS) {
-      over_samples++;
-      over_most = std::max(over_most, use - gauge.limit);
+    over_samples++;
+    over_most = std::max(over_most, use - gauge.limit);
+
+    // Only one read larger than the quota or limit may hold blocks now
+    if (use > gauge.one_read) {
+      env_.error("blocks of %s %u read %u after falling under the committed value %u, more than the %u blocks of one read",
+                 owner, gauge.index, use, gauge.limit, gauge.one_read);
+      return;
+    }
+    const std::vector<Holder> held = holders ? holders(gauge, op_start_) : std::vector<Holder>();
+    if (!held.empty()) over_held++;
+    if (held.size() > 1) {
+      env_.error("blocks of %s %u read %u above the committed value %u while %zu of its reads hold blocks (0x%llx and "
+                 "0x%llx)", owner, gauge.index, use, gauge.limit, held.size(),
+                 static_cast<unsigned long long>(held[0].addr), static_cast<unsigned long long>(held[1].addr));
+    } else if (held.size() == 1 && held[0].most <= gauge.limit) {
+      env_.error("blocks of %s %u read %u above the committed value %u, although its one read sure to hold blocks "
+                 "(0x%llx) takes at most %u", owner, gauge.index, use, gauge.limit,
+                 static_cast<unsigned long long>(held[0].addr), held[0].most);
+    } else if (held.size() == 1 && (use < held[0].least || use > held[0].most)) {
+      env_.error("blocks of %s %u read %u above the committed value %u, while its one read holding blocks (0x%llx) "
+                 "takes %u to %u", owner, gauge.index, use, gauge.limit,
+                 static_cast<unsigned long long>(held[0].addr), held[0].least, held[0].most);
     }
   }
 
@@ -210,6 +264,7 @@ class UseWatch {
   std::shared_ptr<RegDriver::Op> op_;
   size_t op_gauge_ = 0;
   uint64_t op_epoch_ = 0;
+  uint64_t op_start_ = 0;
   size_t next_ = 0;
 };
 
@@ -237,6 +292,7 @@ class ReserveTest {
         limit_live_(CFG.streams, CFG.blocks()),
         settled_(CFG.funcs, 0) {
     watch_.awaiting = [this](unsigned func) { return awaiting_reissue(func); };
+    watch_.holders = [this](const Gauge& gauge, uint64_t before) { return holders(gauge, before); };
   }
 
   bool run() {
@@ -313,8 +369,10 @@ class ReserveTest {
   // A new read of the function, kept until its last completion has come
   struct Held {
     uint64_t addr = 0;
+    uint32_t length = 0;
     unsigned stream = 0;
     unsigned blocks = 0;
+    uint64_t issued = 0;
     bool excluded = false;
   };
 
@@ -402,18 +460,33 @@ class ReserveTest {
     judge_issue(func, stream, request);
     Held read;
     read.addr = request.addr;
+    read.length = request.length;
     read.stream = stream;
     read.blocks = least_blocks(request.addr, request.length);
+    read.issued = env_.cycle;
     read.excluded = env_.ref.abort_allowed(stream);
     held_[func].push_back(read);
     return result;
   }
 
-  // Fewest blocks that hold the host beats a read touches
-  static unsigned least_blocks(uint64_t addr, uint32_t length) {
-    const uint64_t beats = (addr + length - 1) / CFG.data_bytes - addr / CFG.data_bytes + 1;
-    const uint64_t per_block = CFG.block_bytes / CFG.data_bytes;
-    return static_cast<unsigned>((beats + per_block - 1) / per_block);
+  // Reads of the gauge's function, or of its stream, that were requested before the sample began
+  // and cannot have been released since: those whose last completion has not come, and every
+  // later read of the same stream. Reads on a stream that may abort are left out.
+  std::vector<Holder> holders(const Gauge& gauge, uint64_t before) {
+    std::vector<Holder> result;
+    std::set<unsigned> blocked;
+    for (const Held& read : held_[gauge.func]) {
+      if (env_.ref.find(read.addr) == nullptr) continue;
+      if (env_.completer.finished_at.count(read.addr) == 0) blocked.insert(read.stream);
+      if (read.excluded || env_.ref.abort_allowed(read.stream) || blocked.count(read.stream) == 0) continue;
+      if (read.issued >= before || (gauge.stream && read.stream != gauge.index)) continue;
+      Holder holder;
+      holder.addr = read.addr;
+      holder.least = least_blocks(read.addr, read.length);
+      holder.most = most_blocks(read.addr, read.length);
+      result.push_back(holder);
+    }
+    return result;
   }
 
   // A read whose last completion has not come cannot be done, and a stream releases its reads in
@@ -462,7 +535,18 @@ class ReserveTest {
                  "blocks, limit %u",
                  static_cast<unsigned long long>(request.addr), stream, stream_blocks, limit_live_[stream]);
     }
+    // Reads held by the function or stream leave room for this one's blocks, unless it holds none
     const unsigned own = least_blocks(request.addr, request.length);
+    if (blocks > 0 && blocks + own > blk_live_[func]) {
+      env_.error("read 0x%llx of function %u needs at least %u blocks, issued while reads of it that could not have been "
+                 "released held at least %u, block quota %u",
+                 static_cast<unsigned long long>(request.addr), func, own, blocks, blk_live_[func]);
+    }
+    if (stream_blocks > 0 && stream_blocks + own > limit_live_[stream]) {
+      env_.error("read 0x%llx of stream %u needs at least %u blocks, issued while reads of it that could not have been "
+                 "released held at least %u, limit %u",
+                 static_cast<unsigned long long>(request.addr), stream, own, stream_blocks, limit_live_[stream]);
+    }
     if (blocks + own > blk_live_[func] || stream_blocks + own > limit_live_[stream]) issues_past_++;
     if (tags + 1 == tag_live_[func]) issues_at_quota_++;
   }
@@ -720,16 +804,16 @@ class ReserveTest {
     tag_live_[func] = tag_quota;
     blk_live_[func] = blk_quota;
     settled_[func] = env_.cycle + PORT_WAIT;
-    const unsigned slack = read_blocks(mrrs) - 1;
+    const unsigned one_read = one_read_blocks(std::max(mrrs, old_mrrs));
     watch_.arm(GAUGE_TAGS, func, tag_quota, 0);
-    watch_.arm(GAUGE_BLOCKS, func, blk_quota, slack);
+    watch_.arm(GAUGE_BLOCKS, func, blk_quota, one_read);
     unsigned smallest_limit = CFG.blocks();
     for (size_t i = 0; i < streams.size(); ++i) {
       const uint32_t limit = env_.reg_read(GFR_ST_LIVE_LIMIT(streams[i]));
       if (limit != next.limits[i]) {
         env_.error("ST_LIVE_LIMIT(%u) reads %u after committing %u", streams[i], limit, next.limits[i]);
       }
-      watch_.arm(GAUGE_STREAM, streams[i], limit, slack);
+      watch_.arm(GAUGE_STREAM, streams[i], limit, one_read);
       limit_live_[streams[i]] = limit;
       smallest_limit = std::min<unsigned>(smallest_limit, limit);
     }
@@ -755,9 +839,10 @@ class ReserveTest {
               "cycles after its commit",
               static_cast<unsigned long long>(watch_.samples), static_cast<unsigned long long>(watch_.judged),
               static_cast<unsigned long long>(watch_.falls), static_cast<unsigned long long>(watch_.worst_fall));
-    std::printf("[%s] figure: %llu judged block samples above the committed value, at most %u blocks above it (the "
-                "specification allows one read's blocks less one)\n",
-                env_.name.c_str(), static_cast<unsigned long long>(watch_.over_samples), watch_.over_most);
+    std::printf("[%s] figure: %llu judged block samples above the committed value, at most %u blocks above it, %llu of "
+                "them with the one read that holds blocks known\n",
+                env_.name.c_str(), static_cast<unsigned long long>(watch_.over_samples), watch_.over_most,
+                static_cast<unsigned long long>(watch_.over_held));
     env_.note("the use came back up to the committed value after %u tag quotas, %u block quotas and %u stream limits",
               watch_.reached[GAUGE_TAGS], watch_.reached[GAUGE_BLOCKS], watch_.reached[GAUGE_STREAM]);
     std::printf("[%s] figure: %llu reissues, %u of them sent while their function was over its tag quota, the latest %llu "
@@ -765,7 +850,7 @@ class ReserveTest {
                 env_.name.c_str(), static_cast<unsigned long long>(env_.completer.stats.reissues), reissues_over_,
                 static_cast<unsigned long long>(worst_reissue_), static_cast<unsigned long long>(REISSUE_BOUND));
     env_.note("%llu new reads judged at the port against the reads of their function still waiting for completions, "
-              "%llu with one tag left under the quota, %llu whose own least blocks would pass the block quota or limit",
+              "%llu with one tag left under the quota, %llu larger than the room left under the block quota or limit",
               static_cast<unsigned long long>(issues_judged_), static_cast<unsigned long long>(issues_at_quota_),
               static_cast<unsigned long long>(issues_past_));
     env_.note("%llu cuts checked against the MRRS, %llu reads dropped and %llu delayed past expiry at random (%llu "
