@@ -87,7 +87,34 @@ class CplTally {
     }
     last_ = st;
     history_.push_back(now_);
+    sent_history_.push_back(st.sent);
     if (history_.size() > COUNT_LAG) history_.pop_front();
+    if (sent_history_.size() > COUNT_LAG) sent_history_.pop_front();
+  }
+
+  // Every completion sent is accepted, discarded as late or rejected, and counted once. Those sent
+  // in the last COUNT_LAG cycles before the reads may not be counted yet, and those sent while the
+  // counters are read may be.
+  bool check_sum(Env& env, const char* when) {
+    const uint64_t low = sent_history_.empty() ? env.completer.stats.sent : sent_history_.front();
+    const unsigned bank = GFR_CNT_GLOBAL_BANK;
+    const unsigned events[] = {GFR_EVT_CPL_ACCEPTED,    GFR_EVT_CPL_UR,        GFR_EVT_CPL_CA,      GFR_EVT_CPL_LATE,
+                               GFR_EVT_CPL_UNEXPECTED,  GFR_EVT_CPL_WRONG_REQ, GFR_EVT_CPL_MISSIZED};
+    uint32_t counts[7] = {};
+    uint64_t total = 0;
+    for (unsigned i = 0; i < 7; ++i) {
+      counts[i] = env.counter(bank, events[i]);
+      total += counts[i];
+    }
+    const uint64_t high = env.completer.stats.sent;
+    sum_checks++;
+    if (total >= low && total <= high) return true;
+    env.error("%s: completions accepted %u, UR %u, CA %u, late %u, unexpected %u, wrong requester %u and mis-sized %u "
+              "add up to %llu, but %llu to %llu were sent",
+              when, counts[0], counts[1], counts[2], counts[3], counts[4], counts[5], counts[6],
+              static_cast<unsigned long long>(total), static_cast<unsigned long long>(low),
+              static_cast<unsigned long long>(high));
+    return false;
   }
 
   const Tally& now(unsigned func) const { return now_[func]; }
@@ -129,12 +156,14 @@ class CplTally {
   }
 
   unsigned checks = 0;
+  unsigned sum_checks = 0;
 
  private:
   std::vector<int> tag_func_;
   std::vector<bool> slow_;
   std::vector<Tally> now_;
   std::deque<std::vector<Tally>> history_;
+  std::deque<uint64_t> sent_history_;
   CompleterStats last_;
   std::vector<int64_t> late_shift_;
   std::vector<int64_t> accepted_shift_;
@@ -376,9 +405,10 @@ class Storm {
     }
   }
 
-  // Check every function's completion counters
+  // Check every function's completion counters, and that the totals add up to the completions sent
   void check_all(const char* when) {
     for (unsigned f = 0; f < CFG.funcs; ++f) tally.check(env_, f, when);
+    tally.check_sum(env_, when);
   }
 
   void summary() {
@@ -392,10 +422,11 @@ class Storm {
     const CompleterStats& st = env_.completer.stats;
     env_.note("%u reads dropped to reach a waiting reissue, %u attempts repeated", forced_drops, steer_retries);
     env_.note("%llu reads dropped, %llu delayed past expiry, %llu reissues, %llu completions late, %llu either way, %u "
-              "counter checks, %llu null beats",
+              "counter checks, %u sum checks, %llu null beats",
               static_cast<unsigned long long>(drops), static_cast<unsigned long long>(slows),
               static_cast<unsigned long long>(st.reissues), static_cast<unsigned long long>(st.late),
-              static_cast<unsigned long long>(st.maybe), tally.checks, static_cast<unsigned long long>(env_.null_beats));
+              static_cast<unsigned long long>(st.maybe), tally.checks, tally.sum_checks,
+              static_cast<unsigned long long>(env_.null_beats));
   }
 
   CplTally tally;
@@ -788,6 +819,11 @@ bool test_abort_storm(Env& env) {
   std::set<uint64_t> drop_again;
   unsigned aborts = 0;
   unsigned planned = 0;
+
+  // Aborts per function seen as halts, and planned ones that a reset or the end of traffic left
+  // unseen, which may or may not have happened
+  std::vector<unsigned> seen_aborts(CFG.funcs, 0);
+  std::vector<unsigned> unseen_aborts(CFG.funcs, 0);
   unsigned early_clears = 0;
   unsigned repeat_clears = 0;
   unsigned idle_clears = 0;
@@ -850,6 +886,7 @@ bool test_abort_storm(Env& env) {
             halt[s] = HALT_SEEN;
             since[s] = env.cycle;
             aborts++;
+            seen_aborts[env.ref.stream_func(s)]++;
           }
           break;
         case HALT_SEEN:
@@ -916,6 +953,7 @@ bool test_abort_storm(Env& env) {
       const unsigned mode = static_cast<unsigned>(env.range(0, 1));
       if (!storm.reset(func, mode)) break;
       for (unsigned s : streams) {
+        if (halt[s] == HALT_ARMED) unseen_aborts[func]++;
         if (halt[s] != HALT_NONE) env.allow_abort(s, false);
         armed[s] = 0;
         halt[s] = HALT_NONE;
@@ -969,10 +1007,14 @@ bool test_abort_storm(Env& env) {
                  static_cast<unsigned long long>(env.cycle - since[s]));
         env.allow_abort(s, false);
         halt[s] = HALT_NONE;
+        unseen_aborts[env.ref.stream_func(s)]++;
         continue;
       }
       if (halted && (halt[s] == HALT_ARMED || halt[s] == HALT_SEEN)) {
-        if (halt[s] == HALT_ARMED) aborts++;
+        if (halt[s] == HALT_ARMED) {
+          aborts++;
+          seen_aborts[env.ref.stream_func(s)]++;
+        }
         env.ref.set_halted(s, false);
         env.reg_write(GFR_ST_CTRL(s), (env.ref.stream_enabled(s) ? GFR_ST_CTRL_ENABLE : 0) | GFR_ST_CTRL_HALT_CLEAR);
         halt[s] = HALT_CLEARING;
@@ -1000,7 +1042,20 @@ bool test_abort_storm(Env& env) {
     if (halt[s] != HALT_NONE) env.error("stream %u left in halt state %u", s, halt[s]);
   }
   if (aborts < 4 || early_clears == 0) env.error("the run saw %u aborts and %u early clears", aborts, early_clears);
-  return finish_storm(env, storm, aborts, planned);
+  const bool finished = finish_storm(env, storm, aborts, planned);
+
+  // Tie every abort a function counted to a stream of it that the test armed
+  unsigned unseen = 0;
+  for (unsigned f = 0; f < CFG.funcs && !env.error_limit(); ++f) {
+    const uint32_t counted = env.counter(f, GFR_EVT_STREAM_ABORT);
+    unseen += unseen_aborts[f];
+    if (counted < seen_aborts[f] || counted > seen_aborts[f] + unseen_aborts[f]) {
+      env.error("function %u counted %u stream aborts, but %u were seen halted and %u more armed ones may have gone "
+                "unseen", f, counted, seen_aborts[f], unseen_aborts[f]);
+    }
+  }
+  env.note("stream aborts tied to armed streams: %u seen halted, %u armed and left unseen", aborts, unseen);
+  return finished && env.ok();
 }
 
 // Credit returns ignored in the hardware reset and initialization, then register corners of a
