@@ -77,6 +77,7 @@ Env::Env(int argc, char** argv, const std::string& test_name)
   reset_write_cycle_.assign(CFG.funcs, 0);
   reset_done_cycle_.assign(CFG.funcs, 0);
   reset_answer_cycle_.assign(CFG.funcs, 0);
+  reset_op_.assign(CFG.funcs, nullptr);
   reset_grace_end_.assign(CFG.funcs, 0);
   next_addr_ = 0x0000'4000'0000'0000ull + (range(0, 0xFFFF) << 24);
   controller.reset();
@@ -223,6 +224,7 @@ void Env::hold_reset(unsigned cycles) {
   for (unsigned f = 0; f < CFG.funcs; ++f) req_id[f] = 0x100 + f;
   fence_.assign(CFG.funcs, FENCE_OPEN);
   offered_tag_.assign(CFG.funcs, -1);
+  reset_op_.assign(CFG.funcs, nullptr);
   for (unsigned i = 0; i < cycles; ++i) tick();
 }
 
@@ -518,6 +520,7 @@ void Env::reset_write(unsigned func, uint32_t extra) {
   expect.resets++;
   fence_[func] = FENCE_WINDOW;
   auto op = regs.start(true, GFR_FN_CTRL(func), GFR_FN_CTRL_RESET | extra);
+  reset_op_[func] = op;
   run_until([&op] { return op->done; }, REG_TIMEOUT, "function reset write");
   reset_write_cycle_[func] = op->accept_cycle;
   reset_answer_cycle_[func] = op->done_cycle;

@@ -416,6 +416,11 @@ class Env {
   uint64_t reset_done_cycle(unsigned func) const { return reset_done_cycle_[func]; }
   uint64_t reset_answer_cycle(unsigned func) const { return reset_answer_cycle_[func]; }
 
+  // Cycle in which the latest reset write of the function was taken, or 0 while it waits
+  uint64_t reset_taken_cycle(unsigned func) const {
+    return reset_op_[func] ? reset_op_[func]->accept_cycle : 0;
+  }
+
   // Stream abort. From allow_abort() on, the stream's output is checked by the prefix rule
   // of the reference model and completions of its reads may be counted late. Call it with
   // false only once the halt has been cleared and the old descriptors have left.
@@ -504,6 +509,7 @@ class Env {
   std::vector<uint64_t> reset_write_cycle_;
   std::vector<uint64_t> reset_done_cycle_;
   std::vector<uint64_t> reset_answer_cycle_;
+  std::vector<std::shared_ptr<RegDriver::Op>> reset_op_;
   // Last cycle in which a completion of a function in reset may still be accepted
   std::vector<uint64_t> reset_grace_end_;
 

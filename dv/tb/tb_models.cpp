@@ -669,10 +669,14 @@ void Completer::observe(Env& env) {
 }
 
 // Whether a function reset or a stream abort may already have ended the read when the completion's
-// header came. An abort comes only from an expiry, so none can have reached a read before the
-// earliest deadline of its stream's reads.
+// header came. A reset acts from the cycle in which its write is taken, and an abort comes only
+// from an expiry, so none can have reached a read before the earliest deadline of its stream's
+// reads.
 bool Completer::may_be_ended(Env& env, const gfr_ref::DescEntry& desc) const {
-  if (desc.doom != gfr_ref::DOOM_NONE) return true;
+  if (desc.doom != gfr_ref::DOOM_NONE) {
+    const uint64_t taken = env.reset_taken_cycle(desc.desc.func);
+    if (taken != 0 && start_cycle_ >= taken) return true;
+  }
   if (!env.ref.abort_allowed(desc.desc.stream)) return false;
   return start_cycle_ >= env.ref.earliest_expiry(desc.desc.stream);
 }
