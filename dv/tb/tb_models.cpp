@@ -711,6 +711,11 @@ void Completer::classify(Env& env, bool freed, bool quarantined, bool maybe) {
       const gfr_ref::DescEntry* desc = env.ref.find(flow->read_addr);
       if ((desc != nullptr && may_be_ended(env, *desc)) || may_have_expired(env, *flow)) set |= class_bit(CLASS_LATE);
     }
+
+    // A well-formed copy counted late takes its bytes off the quarantine, which may then end early
+    if (!injected && (set & class_bit(CLASS_LATE)) && late_credit(env, packet_, *flow) > 0) {
+      active_flow_->may_free = true;
+    }
   } else if (packet_.late) {
     set = class_bit(CLASS_LATE);
   } else {
