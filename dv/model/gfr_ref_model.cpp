@@ -250,13 +250,12 @@ uint64_t RefModel::abort_from(unsigned stream) {
   return earliest;
 }
 
-uint64_t RefModel::earliest_expiry(unsigned stream) const {
-  if (!expiry_from) return 0;
-  uint64_t earliest = NO_CYCLE;
+std::vector<std::pair<uint64_t, unsigned>> RefModel::stream_reads(unsigned stream) const {
+  std::vector<std::pair<uint64_t, unsigned>> reads;
   for (const auto& entry : queues_[stream]) {
-    for (const auto& item : entry->reads) earliest = std::min(earliest, expiry_from(item.second));
+    for (const auto& item : entry->reads) reads.push_back(std::make_pair(item.second.addr, item.second.issues));
   }
-  return earliest;
+  return reads;
 }
 
 bool RefModel::check_abort_offset(unsigned stream, const ReadEntry& read, uint32_t offset, std::string& why) {

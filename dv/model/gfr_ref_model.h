@@ -179,8 +179,8 @@ class RefModel {
   uint64_t now = 0;
   uint64_t abort_checks() const { return abort_checks_; }
 
-  // Earliest cycle at which a read of the stream now in flight can expire, or NO_CYCLE
-  uint64_t earliest_expiry(unsigned stream) const;
+  // Address and issue count of every read of the stream's descriptors in flight
+  std::vector<std::pair<uint64_t, unsigned>> stream_reads(unsigned stream) const;
 
   // Mark a stream halted, or not, without ending its reads: descriptors accepted while it is
   // marked must leave flushed

@@ -607,6 +607,7 @@ bool Env::function_reset(unsigned func, uint64_t limit) {
 
 void Env::allow_abort(unsigned stream, bool on) {
   ref.set_abort_allowed(stream, on);
+  if (on) completer.watch_stream(*this, stream);
   if (on) expect.abort_used = true;
 }
 

@@ -218,6 +218,7 @@ class Completer {
   void reset();
   void accept(Env& env, const Request& request);
   void inject_unexpected(Env& env, unsigned tag, uint64_t when);
+  void watch_stream(Env& env, unsigned stream);
   bool retime(uint64_t read_addr, unsigned issue, uint64_t ready, bool prompt = false);
   void drive(Env& env);
   void observe(Env& env);
@@ -234,12 +235,16 @@ class Completer {
   bool take_quarantined(uint32_t credit);
   bool quarantined_flow(Env& env, const Flow& flow) const;
   bool may_be_ended(Env& env, const gfr_ref::DescEntry& desc) const;
+  uint64_t issue_expiry(Env& env, uint64_t read_addr, unsigned issue) const;
   bool may_have_expired(Env& env, const Flow& flow) const;
   void classify(Env& env, bool freed, bool quarantined, bool maybe);
   int64_t expected_bytes(const Flow& flow) const;
 
   std::vector<std::unique_ptr<Flow>> flows_;
   std::vector<unsigned> tag_pending_;
+
+  // Issues of each stream since it may abort
+  std::vector<std::vector<std::pair<uint64_t, unsigned>>> issued_on_;
 
   // Bytes a quarantined tag still expects, or -1 before its first late completion
   std::vector<int64_t> quar_left_;

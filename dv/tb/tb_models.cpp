@@ -135,6 +135,7 @@ void Completer::reset() {
   flows_.clear();
   tag_pending_.assign(1024, 0);
   quar_left_.assign(1024, -1);
+  issued_on_.assign(TDEST_STREAMS, std::vector<std::pair<uint64_t, unsigned>>());
   tokens_ = 0.0;
   active_ = false;
   valid_ = false;
@@ -360,6 +361,17 @@ void Completer::accept(Env& env, const Request& request) {
   }
   env.expiry.on_issue(env, request, view, serials, real_pieces, ends_read);
   flows_.push_back(std::move(flow));
+
+  // Keep the issue for the abort window of its stream, dropping those that can no longer expire
+  std::vector<std::pair<uint64_t, unsigned>>& issued = issued_on_[view.desc->desc.stream];
+  issued.push_back(std::make_pair(request.addr, view.read->issues));
+  if (issued.size() > 2 * CFG.tags) {
+    issued.erase(std::remove_if(issued.begin(), issued.end(),
+                                [&](const std::pair<uint64_t, unsigned>& read) {
+                                  return issue_expiry(env, read.first, read.second) == gfr_ref::RefModel::NO_CYCLE;
+                                }),
+                 issued.end());
+  }
 }
 
 void Completer::inject_unexpected(Env& env, unsigned tag, uint64_t when) {
@@ -669,16 +681,34 @@ void Completer::observe(Env& env) {
 }
 
 // Whether a function reset or a stream abort may already have ended the read when the completion's
-// header came. A reset acts from the cycle in which its write is taken, and an abort comes only
-// from an expiry, so none can have reached a read before the earliest deadline of its stream's
-// reads.
+// header came. A reset acts from the cycle in which its write is taken. An abort comes only from
+// an expiry, so none can have reached a read before the earliest deadline of the stream's reads
+// issued since the abort was allowed, including those the abort has already released.
 bool Completer::may_be_ended(Env& env, const gfr_ref::DescEntry& desc) const {
   if (desc.doom != gfr_ref::DOOM_NONE) {
     const uint64_t taken = env.reset_taken_cycle(desc.desc.func);
     if (taken != 0 && start_cycle_ >= taken) return true;
   }
-  if (!env.ref.abort_allowed(desc.desc.stream)) return false;
-  return start_cycle_ >= env.ref.earliest_expiry(desc.desc.stream);
+  const unsigned stream = desc.desc.stream;
+  if (!env.ref.abort_allowed(stream)) return false;
+  uint64_t earliest = gfr_ref::RefModel::NO_CYCLE;
+  std::vector<std::pair<uint64_t, unsigned>> reads = env.ref.stream_reads(stream);
+  reads.insert(reads.end(), issued_on_[stream].begin(), issued_on_[stream].end());
+  for (const auto& read : reads) earliest = std::min(earliest, issue_expiry(env, read.first, read.second));
+  return start_cycle_ >= earliest;
+}
+
+// Earliest cycle at which an issue of a read can expire, or NO_CYCLE once it has been reissued or
+// has finished too early to expire
+uint64_t Completer::issue_expiry(Env& env, uint64_t read_addr, unsigned issue) const {
+  const IssueRecord* record = env.expiry.latest(read_addr);
+  if (record == nullptr || record->issue != issue || env.expiry.safe(*record)) return gfr_ref::RefModel::NO_CYCLE;
+  return env.expiry.expiry_low(*record, env.cycle);
+}
+
+// Start following the issues of a stream that may abort from now on
+void Completer::watch_stream(Env& env, unsigned stream) {
+  issued_on_[stream] = env.ref.stream_reads(stream);
 }
 
 // Class of a completion the engine takes
@@ -728,6 +758,13 @@ void Completer::classify(Env& env, bool freed, bool quarantined, bool maybe) {
     set |= class_bit(CLASS_UNEXPECTED);
   }
   env.ledger.add(func, set);
+  if (env.port_log_ != nullptr) {
+    const int shown = func == CplLedger::NO_FUNC ? -1 : static_cast<int>(func);
+    std::fprintf(env.port_log_, "%llu class tag %u read 0x%llx func %d header %llu: %s\n",
+                 static_cast<unsigned long long>(env.cycle), packet_.tag,
+                 static_cast<unsigned long long>(flow == nullptr ? 0 : flow->read_addr), shown,
+                 static_cast<unsigned long long>(start_cycle_), class_set_name(set).c_str());
+  }
 }
 
 // Whether the issue's deadline may have passed before the completion's header came, so the tag
