@@ -28,7 +28,37 @@ TUSER error code and user field, including the null beats and the abort and rese
 beat that differs from the prediction in any field or byte fails the test. A beat marked with no
 error is also compared byte by byte with host memory. At the end of a test the harness drains
 every stream, checks that no descriptor is left and compares the statistics counters with its own
-count of descriptors, reads, reissues and discarded completions.
+count of descriptors, reads, reissues and completions.
+
+Each completion is given a class as its last beat is sent: accepted, poisoned, UR, CA, late,
+unexpected, wrong requester or mis-sized. The class follows from the interface specification
+and the state of the tag as the completer knows it. At the end of every top-level test the
+completion counters of the totals bank and of every function bank are compared with these
+classes, so the counters must add up to the completions sent and no completion can be counted
+under another class. ``CPL_ACCEPTED`` counts accepted and poisoned completions, and a UR or CA
+completion counts only in ``CPL_UR`` or ``CPL_CA``, because it ends its read and delivers no
+data. The interface specification does not say which counters a UR, CA or poisoned completion
+increments besides its own, and the harness follows this reading.
+
+Some completions can take one of two classes, depending on a cycle that the harness cannot know
+exactly. The specification decides where it can, and the window it leaves open is kept as
+narrow as this:
+
+* A completion of a function in reset whose header comes before the cycle in which the reset
+  write is taken is accepted. From that cycle to 64 cycles after the write's response it may be
+  accepted or late, and after that it is late.
+* A completion on a stream that may abort is accepted if its header comes before the earliest
+  cycle in which a read of the stream can expire. Every read in flight, and every read issued
+  since the test let the stream abort, is counted, including those the abort has released. After
+  that cycle the completion may be accepted or late.
+* A completion whose header comes after the earliest cycle in which its own issue can expire may
+  be accepted or late.
+* A completion behind a well-formed copy that one of the cases above may have counted late can
+  also be unexpected, because the copy may have ended the tag's quarantine.
+
+Such a completion is kept with its possible classes. The counters must then be reachable by
+giving each one of its own classes, which is checked as a flow from the completions to the
+counters, and the test prints how many completions were sure of their class.
 
 The completer keeps the byte count of every tag that a stream abort or a function reset has
 quarantined, starting from the bytes the read had not yet received. Each completion for such a tag
@@ -161,11 +191,17 @@ Each test runs on the large and small builds unless the table says otherwise, as
        ``func_reset_storm`` fails unless every moment was reached. For a waiting reissue it drops
        one of the function's reads, holds back NP credit from 3,000 cycles before the read can
        expire, and writes the reset once the function's ``READ_TIMEOUT`` has counted the expiry
-       with no credit left, trying again with another read if the reissue still found credit
+       with no credit left, trying again with another read if the reissue still found credit.
+       Both storms also check, after every eighth reset or 50,000 cycles and after the drain,
+       that the accepted, UR, CA, late, unexpected, wrong-requester and mis-sized completions in
+       the totals add up to the completions sent
    * - ``abort_storm``
      - Random traffic with stream aborts under both policies, ``HALT_CLEAR`` written at random
        moments and to streams that are not halted, consumer credits withheld and function resets.
-       Descriptors accepted while a stream reads halted must leave flushed and request no read
+       Descriptors accepted while a stream reads halted must leave flushed and request no read.
+       Each function's ``STREAM_ABORT`` must count every abort seen as a halt of one of its
+       streams, and no more than those plus the armed streams whose halt a function reset or the
+       end of traffic left unseen
    * - ``reset_corners``
      - RESET and ENABLE in one write, a second RESET, and enable, ``ST_FUNC`` and requester ID
        writes while a reset runs, then a new requester ID while the old tags still take late
@@ -202,11 +238,16 @@ Each test runs on the large and small builds unless the table says otherwise, as
        reissues are held, so the old tag's late completions come while the reissue is in flight.
        The function and stream use registers are read whenever the control port is free. Once a
        register read has shown a use at or under its committed value, a tag count may never pass
-       its quota, and a block count may pass its quota or limit by at most one read's blocks less
-       one. A tag count is taken as under its quota only with the function's reads that wait for
-       their reissue added, because ``FN_TAGS_USED`` does not count them. Each new read is also
-       judged at the request port. The function's earlier reads that cannot have been released
-       must leave it under its tag quota and block quota and its stream under its limit. These
+       its quota. A block count may pass its quota or limit only by holding one read larger than
+       it. Such a sample may show no more than the blocks that one read at the MRRS can take, and
+       among the reads requested before the sample began, at most one may be sure to hold blocks
+       through it. That read must be able to take more blocks than the quota or limit and as many
+       as the sample shows. A tag count is taken as under its quota only with the function's reads
+       that wait for their reissue added, because ``FN_TAGS_USED`` does not count them. Each new
+       read is also judged at the request port. The function's earlier reads that cannot have been
+       released must leave it under its tag quota, and, unless they hold no blocks, leave room
+       under its block quota and its stream's limit for the fewest blocks the new read can take.
+       These
        are the reads whose last completion has not come, and every later read of the same stream,
        because a stream releases its reads in order. A read that expires counts throughout, and
        one on a stream that may abort counts only from its reissue. Each new read must be cut at

@@ -298,11 +298,15 @@ figures of each unit and build, and the netlist simulation.
   flush whose block row names block 0 twice. The egress never ends such a read, because the reset
   frees the function's reads itself, so no block is freed twice in any test, but an egress end of
   it would free a block that another read holds.
-- `reserve_live` allows a function's block use to pass its quota or limit by one read's blocks
-  less one, which is looser than the interface specification's rule (no sample above the quota
-  was seen). `reserve_live_large` was run on seeds 41, 42 and 44 only.
-- In the top-level tests a completion that the engine wrongly rejects can hide behind the
-  accepted count of poisoned, UR and CA completions, the storms do not assert that accepted and
-  late completions add up to those sent (it held in every run of the last seed sweep), and the
-  abort storm does not tie each counted abort to a stream it armed (three runs of the last sweep
-  counted one or two more aborts than the test saw halted, within its bound).
+- The interface specification does not say whether a poisoned, UR or CA completion also counts
+  in `CPL_ACCEPTED`. The top-level tests take `CPL_ACCEPTED` to count accepted and poisoned
+  completions, and a UR or CA completion to count only in `CPL_UR` or `CPL_CA`, which is what the
+  engine does.
+- A completion that meets an expiry, a stream abort or a function reset within the window that
+  the specification leaves open may count as accepted or late. The top-level tests check every
+  counter against the completions of known class and these, and print how many were sure of
+  their class (all but 56 of 49,990 in `func_reset_storm_small` and 770 of 39,129 in
+  `abort_storm_small` on their CI seeds).
+- `reserve_live` never saw a block count above its committed quota or limit after it had fallen
+  under it, on its CI seed and on seeds 101 to 110 of both builds, so the exception for one read
+  larger than the quota is exercised only by `quota_below_read`.
