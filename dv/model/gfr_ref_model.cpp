@@ -250,6 +250,14 @@ uint64_t RefModel::abort_from(unsigned stream) {
   return earliest;
 }
 
+std::vector<std::pair<uint64_t, unsigned>> RefModel::stream_reads(unsigned stream) const {
+  std::vector<std::pair<uint64_t, unsigned>> reads;
+  for (const auto& entry : queues_[stream]) {
+    for (const auto& item : entry->reads) reads.push_back(std::make_pair(item.second.addr, item.second.issues));
+  }
+  return reads;
+}
+
 bool RefModel::check_abort_offset(unsigned stream, const ReadEntry& read, uint32_t offset, std::string& why) {
   if (!expiry_from || read.received_at.empty()) return true;
   abort_checks_++;

@@ -179,6 +179,9 @@ class RefModel {
   uint64_t now = 0;
   uint64_t abort_checks() const { return abort_checks_; }
 
+  // Address and issue count of every read of the stream's descriptors in flight
+  std::vector<std::pair<uint64_t, unsigned>> stream_reads(unsigned stream) const;
+
   // Mark a stream halted, or not, without ending its reads: descriptors accepted while it is
   // marked must leave flushed
   void set_halted(unsigned stream, bool on) { halted_[stream] = on; }

@@ -17,6 +17,7 @@
 #include "gfr_ref_model.h"
 #include "tb_cfg.h"
 #include "tb_expiry.h"
+#include "tb_ledger.h"
 
 class VerilatedContext;
 class VerilatedVcdC;
@@ -217,6 +218,7 @@ class Completer {
   void reset();
   void accept(Env& env, const Request& request);
   void inject_unexpected(Env& env, unsigned tag, uint64_t when);
+  void watch_stream(Env& env, unsigned stream);
   bool retime(uint64_t read_addr, unsigned issue, uint64_t ready, bool prompt = false);
   void drive(Env& env);
   void observe(Env& env);
@@ -232,10 +234,17 @@ class Completer {
   uint32_t late_credit(const Env& env, const Packet& packet, const Flow& flow) const;
   bool take_quarantined(uint32_t credit);
   bool quarantined_flow(Env& env, const Flow& flow) const;
+  bool may_be_ended(Env& env, const gfr_ref::DescEntry& desc) const;
+  uint64_t issue_expiry(Env& env, uint64_t read_addr, unsigned issue) const;
+  bool may_have_expired(Env& env, const Flow& flow) const;
+  void classify(Env& env, bool freed, bool quarantined, bool maybe);
   int64_t expected_bytes(const Flow& flow) const;
 
   std::vector<std::unique_ptr<Flow>> flows_;
   std::vector<unsigned> tag_pending_;
+
+  // Issues of each stream since it may abort
+  std::vector<std::vector<std::pair<uint64_t, unsigned>>> issued_on_;
 
   // Bytes a quarantined tag still expects, or -1 before its first late completion
   std::vector<int64_t> quar_left_;
@@ -391,6 +400,8 @@ class Env {
   bool check_counters(bool exact_reads = true);
   bool expect_counter(unsigned bank, unsigned event, uint64_t expected, const char* what);
   bool expect_counter_range(unsigned bank, unsigned event, uint64_t low, uint64_t high, const char* what);
+  ClassCounts class_counters(unsigned bank);
+  bool check_classes();
   bool check_pools_idle();
   int finish();
 
@@ -409,6 +420,11 @@ class Env {
   uint64_t reset_write_cycle(unsigned func) const { return reset_write_cycle_[func]; }
   uint64_t reset_done_cycle(unsigned func) const { return reset_done_cycle_[func]; }
   uint64_t reset_answer_cycle(unsigned func) const { return reset_answer_cycle_[func]; }
+
+  // Cycle in which the latest reset write of the function was taken, or 0 while it waits
+  uint64_t reset_taken_cycle(unsigned func) const {
+    return reset_op_[func] ? reset_op_[func]->accept_cycle : 0;
+  }
 
   // Stream abort. From allow_abort() on, the stream's output is checked by the prefix rule
   // of the reference model and completions of its reads may be counted late. Call it with
@@ -444,6 +460,7 @@ class Env {
   RegDriver regs;
   Expect expect;
   ExpiryCheck expiry;
+  CplLedger ledger;
 
   std::vector<unsigned> req_id;
   uint64_t beats_out = 0;
@@ -497,6 +514,7 @@ class Env {
   std::vector<uint64_t> reset_write_cycle_;
   std::vector<uint64_t> reset_done_cycle_;
   std::vector<uint64_t> reset_answer_cycle_;
+  std::vector<std::shared_ptr<RegDriver::Op>> reset_op_;
   // Last cycle in which a completion of a function in reset may still be accepted
   std::vector<uint64_t> reset_grace_end_;
 

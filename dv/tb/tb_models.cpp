@@ -135,6 +135,7 @@ void Completer::reset() {
   flows_.clear();
   tag_pending_.assign(1024, 0);
   quar_left_.assign(1024, -1);
+  issued_on_.assign(TDEST_STREAMS, std::vector<std::pair<uint64_t, unsigned>>());
   tokens_ = 0.0;
   active_ = false;
   valid_ = false;
@@ -360,6 +361,17 @@ void Completer::accept(Env& env, const Request& request) {
   }
   env.expiry.on_issue(env, request, view, serials, real_pieces, ends_read);
   flows_.push_back(std::move(flow));
+
+  // Keep the issue for the abort window of its stream, dropping those that can no longer expire
+  std::vector<std::pair<uint64_t, unsigned>>& issued = issued_on_[view.desc->desc.stream];
+  issued.push_back(std::make_pair(request.addr, view.read->issues));
+  if (issued.size() > 2 * CFG.tags) {
+    issued.erase(std::remove_if(issued.begin(), issued.end(),
+                                [&](const std::pair<uint64_t, unsigned>& read) {
+                                  return issue_expiry(env, read.first, read.second) == gfr_ref::RefModel::NO_CYCLE;
+                                }),
+                 issued.end());
+  }
 }
 
 void Completer::inject_unexpected(Env& env, unsigned tag, uint64_t when) {
@@ -623,7 +635,7 @@ void Completer::observe(Env& env) {
 
     // Track what the read has received for the abort prefix rule
     if (!packet_.late) {
-      maybe = desc->doom != gfr_ref::DOOM_NONE || env.ref.abort_allowed(desc->desc.stream);
+      maybe = may_be_ended(env, *desc);
       const uint32_t offset = static_cast<uint32_t>(packet_.addr - active_flow_->read_addr);
       env.ref.deliver(it->second, offset, packet_.bytes, packet_.final_piece || packet_.status != STATUS_SC,
                       active_flow_->outcome);
@@ -663,8 +675,104 @@ void Completer::observe(Env& env) {
   if (packet_.bogus == BOGUS_NONE && active_flow_ != nullptr && active_flow_->may_free && (maybe || packet_.late)) {
     stats.maybe_free++;
   }
+  classify(env, freed, quarantined, maybe);
   if (active_flow_ != nullptr && active_flow_->packets.empty()) finish_flow(env, *active_flow_);
   if (active_flow_ != nullptr && !active_flow_->burst) active_flow_ = nullptr;
+}
+
+// Whether a function reset or a stream abort may already have ended the read when the completion's
+// header came. A reset acts from the cycle in which its write is taken. An abort comes only from
+// an expiry, so none can have reached a read before the earliest deadline of the stream's reads
+// issued since the abort was allowed, including those the abort has already released.
+bool Completer::may_be_ended(Env& env, const gfr_ref::DescEntry& desc) const {
+  if (desc.doom != gfr_ref::DOOM_NONE) {
+    const uint64_t taken = env.reset_taken_cycle(desc.desc.func);
+    if (taken != 0 && start_cycle_ >= taken) return true;
+  }
+  const unsigned stream = desc.desc.stream;
+  if (!env.ref.abort_allowed(stream)) return false;
+  uint64_t earliest = gfr_ref::RefModel::NO_CYCLE;
+  std::vector<std::pair<uint64_t, unsigned>> reads = env.ref.stream_reads(stream);
+  reads.insert(reads.end(), issued_on_[stream].begin(), issued_on_[stream].end());
+  for (const auto& read : reads) earliest = std::min(earliest, issue_expiry(env, read.first, read.second));
+  return start_cycle_ >= earliest;
+}
+
+// Earliest cycle at which an issue of a read can expire, or NO_CYCLE once it has been reissued or
+// has finished too early to expire
+uint64_t Completer::issue_expiry(Env& env, uint64_t read_addr, unsigned issue) const {
+  const IssueRecord* record = env.expiry.latest(read_addr);
+  if (record == nullptr || record->issue != issue || env.expiry.safe(*record)) return gfr_ref::RefModel::NO_CYCLE;
+  return env.expiry.expiry_low(*record, env.cycle);
+}
+
+// Start following the issues of a stream that may abort from now on
+void Completer::watch_stream(Env& env, unsigned stream) {
+  issued_on_[stream] = env.ref.stream_reads(stream);
+}
+
+// Class of a completion the engine takes
+static unsigned taken_class(const Packet& packet) {
+  if (packet.status == STATUS_UR) return CLASS_UR;
+  if (packet.status != STATUS_SC) return CLASS_CA;
+  return packet.poisoned ? CLASS_POISONED : CLASS_GOOD;
+}
+
+// Class of a discarded copy
+static unsigned copy_class(unsigned kind) {
+  if (kind == BOGUS_UNEXPECTED) return CLASS_UNEXPECTED;
+  if (kind == BOGUS_WRONG_REQ) return CLASS_WRONG_REQ;
+  return CLASS_MISSIZED;
+}
+
+// Enter the completion just sent in the ledger with every class the specification allows for it
+void Completer::classify(Env& env, bool freed, bool quarantined, bool maybe) {
+  const Flow* flow = active_flow_;
+  const bool injected = flow == nullptr || packet_.bogus == BOGUS_UNEXPECTED;
+  const unsigned func = injected || flow->func >= CFG.funcs ? CplLedger::NO_FUNC : flow->func;
+  ClassSet set = 0;
+  if (freed) {
+    set = class_bit(CLASS_UNEXPECTED);
+  } else if (quarantined) {
+    set = class_bit(CLASS_LATE);
+  } else if (packet_.bogus != BOGUS_NONE) {
+    set = class_bit(copy_class(packet_.bogus));
+    if (!injected) {
+      const gfr_ref::DescEntry* desc = env.ref.find(flow->read_addr);
+      if ((desc != nullptr && may_be_ended(env, *desc)) || may_have_expired(env, *flow)) set |= class_bit(CLASS_LATE);
+    }
+
+    // A well-formed copy counted late takes its bytes off the quarantine, which may then end early
+    if (!injected && (set & class_bit(CLASS_LATE)) && late_credit(env, packet_, *flow) > 0) {
+      active_flow_->may_free = true;
+    }
+  } else if (packet_.late) {
+    set = class_bit(CLASS_LATE);
+  } else {
+    set = class_bit(taken_class(packet_));
+    if (maybe || may_have_expired(env, *flow)) set |= class_bit(CLASS_LATE);
+  }
+
+  // A well-formed copy that raced a reset or an abort may have ended the quarantine ahead of it
+  if (packet_.bogus == BOGUS_NONE && flow != nullptr && flow->may_free && (set & class_bit(CLASS_LATE))) {
+    set |= class_bit(CLASS_UNEXPECTED);
+  }
+  env.ledger.add(func, set);
+  if (env.port_log_ != nullptr) {
+    const int shown = func == CplLedger::NO_FUNC ? -1 : static_cast<int>(func);
+    std::fprintf(env.port_log_, "%llu class tag %u read 0x%llx func %d header %llu: %s\n",
+                 static_cast<unsigned long long>(env.cycle), packet_.tag,
+                 static_cast<unsigned long long>(flow == nullptr ? 0 : flow->read_addr), shown,
+                 static_cast<unsigned long long>(start_cycle_), class_set_name(set).c_str());
+  }
+}
+
+// Whether the issue's deadline may have passed before the completion's header came, so the tag
+// may already be quarantined although its reissue has not yet reached the port
+bool Completer::may_have_expired(Env& env, const Flow& flow) const {
+  const IssueRecord* record = env.expiry.latest(flow.read_addr);
+  if (record == nullptr || record->issue != flow.issue) return false;
+  return start_cycle_ >= env.expiry.expiry_low(*record, env.cycle);
 }
 
 // Count a discarded copy for a tag that is not known to be quarantined. A copy for a read that a
@@ -679,7 +787,7 @@ void Completer::count_copy(Env& env, uint32_t credit) {
     return;
   }
   const gfr_ref::DescEntry* desc = env.ref.find(flow->read_addr);
-  const bool racing = desc != nullptr && (desc->doom != gfr_ref::DOOM_NONE || env.ref.abort_allowed(desc->desc.stream));
+  const bool racing = desc != nullptr && may_be_ended(env, *desc);
   if (!racing) {
     stats.bogus[kind]++;
     return;
