@@ -820,6 +820,11 @@ Statistics counters
 Counter ``e`` of bank ``b`` is at 0x2000 + 0x40 x ``b`` + 4 x ``e``. Banks 0 to 15 count per
 function and bank 16 counts totals. Counters are 32 bits, read-only and wrap.
 
+Each completion counts in exactly one of counters 4 to 10: in the counter of the first
+completion check under Errors that it fails, or in counter 4 when it passes them all. A poisoned
+completion with status SC passes, so it counts in counter 4 and also in counter 11. A UR or CA
+completion for an active tag counts only in counter 9 or 10.
+
 .. list-table::
    :header-rows: 1
 

@@ -300,10 +300,6 @@ figures of each unit and build, and the netlist simulation.
   collects, with another function holding all other blocks, and checks every byte after it. The
   block numbers are not visible at the ports, so the test cannot show that the other function
   holds block 0 itself.
-- The interface specification does not say whether a poisoned, UR or CA completion also counts
-  in `CPL_ACCEPTED`. The top-level tests take `CPL_ACCEPTED` to count accepted and poisoned
-  completions, and a UR or CA completion to count only in `CPL_UR` or `CPL_CA`, which is what the
-  engine does.
 - A completion that meets an expiry, a stream abort or a function reset within the window that
   the specification leaves open may count as accepted or late. The top-level tests check every
   counter against the completions of known class and these, and print how many were sure of
