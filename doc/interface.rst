@@ -239,10 +239,21 @@ The controller derives the DW length and the byte enables. A descriptor is cut a
 that is a multiple of the function's MRRS and at its end, so a read never crosses a 4 KiB boundary
 and only the first and last read of a descriptor can start or end unaligned.
 
+A read leaves the engine through a request skid of two entries. The entry at the head of the skid
+is presented on ``rd_req``, and ``rd_req_ready`` only takes it off the skid. A request counts as
+presented from the first cycle in which ``rd_req_valid`` is high with it. It then stays on the
+port, unchanged, until the cycle in which ``rd_req_ready`` is high, which is the cycle in which the
+controller accepts it. A read that enters an empty skid is presented in the next cycle.
+
 ``np_credit_limit`` is the controller's cumulative non-posted header credit limit, counted modulo
-256. The engine counts the requests it has sent in an 8-bit ``consumed`` count that restarts at
-zero with the hardware reset, and presents a request only while ``(np_credit_limit - consumed)``
-modulo 256 lies between 1 and 128. Infinite credits are not supported.
+256. The engine keeps an 8-bit ``consumed`` count of the reads that have entered the skid, which
+restarts at zero with the hardware reset. A read is charged in the cycle it enters the skid, not
+when it is presented or accepted. It can enter only while ``(L - consumed)`` modulo 256 lies
+between 1 and 128, where ``L`` is the value of ``np_credit_limit`` in the previous cycle. Every
+request on the port has therefore been charged against a limit that the controller had already
+given, and the number of requests presented since the hardware reset never passes the limit. Up to
+two requests can still be presented after the limit stops advancing, because they were charged
+before. The limit must never move back, and infinite credits are not supported.
 
 Completions
 -----------
@@ -352,9 +363,28 @@ and has reserved plus its own are at most the block quota, and the same holds fo
 the stream's block limit. A read that needs more blocks than its function's block quota is
 eligible once the function holds and has reserved no blocks, and a read that needs more than its
 stream's limit once the stream holds and has reserved none. Such a function or stream then has
-one read at a time, and ``FN_BLKS_USED`` can pass the quota by that read. Reissues are sent ahead
-of new reads. The engine issues up to one read a cycle across streams and at least one every two cycles
-from a single stream.
+one read at a time, and ``FN_BLKS_USED`` can pass the quota by that read. The checks count every
+read that has started, including those still collecting blocks, so no quota or limit is passed by
+reads that start in consecutive cycles. Reissues are sent ahead of new reads.
+
+With ``rd_req_ready`` held high and everything available, the engine presents up to one read a
+cycle across streams and at least one every two cycles from a single stream. Reads of one function
+enter the skid in consecutive cycles only while the function has room for two reads of the largest
+size at its MRRS: two tags under its tag quota, and 2 x (MRRS / 256 + 1) blocks under its block
+quota. A function with less room than that issues at most one read every two cycles until its use
+falls.
+
+The engine keeps up to two tags, two request slots and two buffer blocks taken ahead from its
+pools, so that a read never waits for a pool search. These prefetched entries belong to no function
+until a read takes them. They are not counted in any function's ``FN_TAGS_USED`` or
+``FN_BLKS_USED``, nor in any stream's blocks used, and no quota or limit is charged for them. A
+prefetched tag is never one of the reissue reserve below. A read takes its tag and slot when it
+starts and counts in ``FN_TAGS_USED`` from then on. Its function and stream are charged for all its
+blocks in that cycle, and ``FN_BLKS_USED`` and the stream's blocks used count them from then on,
+although the read then collects them one a cycle. A function reset and a quota commit leave the
+prefetched entries where they are. The hardware reset empties the prefetch queues, and
+initialization fills them again, so every use register reads zero when ``GFR_STATUS.INIT_DONE``
+rises.
 
 A stream is ready to release when the read at the head of its list is done and the stream has
 credit. Ready streams are served by deficit round-robin, with deficits counted in output beats and
@@ -459,11 +489,13 @@ Timeout, reissue and abort
 --------------------------
 
 Each active read has a deadline, in microsecond ticks. ``GFR_TICK_CYCLES`` gives the clock cycles in
-a microsecond (575 after reset). The function's timeout, 10 to 64,000 microseconds, is stamped at
-issue, so a later commit does not change a deadline already stamped. A deadline expires no earlier
-than programmed and at most two ticks late, as long as ``GFR_TICK_CYCLES`` is at least the number of
-tags (512 in the large build, 128 in the small one), because the timer visits one tag a cycle. A new
-``GFR_TICK_CYCLES`` value takes effect at the next tick. The deadline is disarmed when the read is
+a microsecond (575 after reset). The function's timeout, 10 to 64,000 microseconds, is taken when
+the read is cut and stamped when the controller accepts the read's request, so a later commit does
+not change the timeout of a read already cut. While the request waits in the skid, the read has no
+deadline and never times out there, however long ``rd_req_ready`` stays low. A deadline expires no
+earlier than programmed and at most two ticks late, as long as ``GFR_TICK_CYCLES`` is at least the
+number of tags (512 in the large build, 128 in the small one), because the timer visits one tag a
+cycle. A new ``GFR_TICK_CYCLES`` value takes effect at the next tick. The deadline is disarmed when the read is
 done, so a done read that waits for credit never times out.
 
 When a read's deadline expires and bytes are still expected, the stream's policy applies.
@@ -480,8 +512,9 @@ When a read's deadline expires and bytes are still expected, the stream's policy
   read's current tag has received in address order), and their tags are
   quarantined, so completions for them are discarded and counted late. A read whose last
   completion was accepted before the abort leaves unmarked. Reissues of the stream not yet
-  presented on ``rd_req`` are cancelled and end the same way. Reads that were cut but not yet
-  presented leave as zero bytes marked abort from their first byte.
+  in the request skid are cancelled and end the same way. Reads that were cut but have not entered
+  the skid leave as zero bytes marked abort from their first byte. A read or reissue already in the
+  skid is presented and accepted as usual, and its completions are discarded and counted late.
 
 The reads of an aborted stream are ended one a cycle in cycles without a completion beat. While
 reads of the stream wait to be ended, at least one is ended in every 9 cycles, even when completion
@@ -525,8 +558,10 @@ ended before its tag is quarantined.
 
 The tag returns to the pool when the count reaches zero or when its quarantine deadline expires.
 The quarantine deadline is the larger of the function's timeout and ``GFR_QUAR_TIME_US`` after the
-expiry. You must set ``GFR_QUAR_TIME_US`` no shorter than the longest delay a completion can see in
-your system, because a tag that leaves quarantine earlier could accept an old completion as a new
+expiry. A tag can be quarantined while its request still waits in the skid, by an abort or a
+function reset. Its quarantine then never ends before the request has been accepted, and its
+deadline counts from the acceptance. You must set ``GFR_QUAR_TIME_US`` no shorter than the longest
+delay a completion can see in your system, because a tag that leaves quarantine earlier could accept an old completion as a new
 read's data.
 
 Note that a completion that is well formed but repeats bytes already counted, such as an exact
@@ -553,17 +588,22 @@ streams are not paused. The reset runs these steps, as seen at the ports.
    streams, and ``FN_STATUS`` bit 1 (reset busy) reads 1 until the reset ends. While the reset
    runs, these enables read zero and writes to them are ignored.
 #. Descriptors for the function's streams are dropped as malformed (cause 7), each with its
-   slot-return pulse. The function's streams are no longer cut or granted. A request already
-   presented on ``rd_req`` stays valid until it is accepted. Every other read of the function not
-   yet presented, including a reissue that waits for NP credit, is cancelled.
+   slot-return pulse. The function's streams are no longer cut or granted. Reads of the function
+   that have already entered the request skid, at most two, stay there and are presented until
+   accepted. Every other read of the function is cancelled, including a read that
+   already holds a tag, a slot or blocks and a reissue that waits for NP credit. A cancelled read's
+   tag returns to the pool at once without quarantine, because no request carried it, and its slot
+   and blocks return to their pools. The ``consumed`` count is not charged for it.
 #. Completions for the function's reads that still expect bytes are discarded and counted late
    (``CPL_LATE``), and their tags are quarantined. These reads raise no timeout and leave no data.
-   This includes the read of a request that was already presented and is accepted after the write.
-   Only a completion whose header beat arrives within 64 cycles of the write's response can still
-   be accepted and counted as accepted; its data is dropped with its read.
-#. Output beats already granted to the function's streams still leave. Then the function's
-   buffer blocks, its request slots and the tags of its done reads are freed in one cycle, and the
-   done reads are dropped without leaving. Its queued descriptors are discarded with one
+   This includes a read whose request waited in the skid at the write and is accepted after it,
+   whenever that happens. Only a completion whose header beat arrives within 64 cycles of the
+   write's response can still be accepted and counted as accepted; its data is dropped with its
+   read. Every completion for the function's reads whose header beat arrives later is counted late.
+#. Output beats already granted to the function's streams still leave, and the cancelled reads
+   give back their tags, slots and blocks. Then the function's buffer blocks, its request slots
+   and the tags of its done reads are freed in one cycle, and the done reads are dropped without
+   leaving. Its queued descriptors are discarded with one
    slot-return pulse each, one a cycle. Consumer credits are kept. ``FN_BLKS_USED`` and
    ``FN_TAGS_USED`` then read zero, within 1,000 cycles of the register write with 64 reads
    outstanding.
@@ -900,9 +940,15 @@ outcome is as follows.
        stream stay disabled until you enable them
    * - A ``FN_CTRL.ENABLE`` or ``ST_CTRL.ENABLE`` write while the function is in reset
      - Ignored. The enable reads zero
-   * - A request presented on ``rd_req`` when its function's reset starts
-     - It stays valid until accepted. Its tag is quarantined, and its completions are discarded
-       and counted late
+   * - A read in the request skid when its function's reset starts
+     - It stays in the skid and is presented until accepted. Its tag is quarantined, its
+       completions are discarded and counted late, and its quarantine ends no earlier than its
+       deadline counted from the acceptance
+   * - A read that holds a tag, slot or blocks, but has not entered the skid, when its function's
+       reset starts
+     - Cancelled. Its tag returns to the pool without quarantine, and no request is presented
+   * - A read whose request waits in the skid for longer than its function's timeout
+     - No expiry. The deadline is stamped when the controller accepts the request
    * - A completion that finishes a read of a stream and the abort of that stream in one cycle
      - The order is free. The read leaves unmarked, or marked abort from its received offset
    * - A ``HALT_CLEAR`` and a new abort of one stream, in one cycle or while the clear waits
