@@ -495,8 +495,8 @@ not change the timeout of a read already cut. While the request waits in the ski
 deadline and never times out there, however long ``rd_req_ready`` stays low. A deadline expires no
 earlier than programmed and at most two ticks late, as long as ``GFR_TICK_CYCLES`` is at least the
 number of tags (512 in the large build, 128 in the small one), because the timer visits one tag a
-cycle. A new ``GFR_TICK_CYCLES`` value takes effect at the next tick. The deadline is disarmed when the read is
-done, so a done read that waits for credit never times out.
+cycle. A new ``GFR_TICK_CYCLES`` value takes effect at the next tick. The deadline is disarmed when
+the read is done, so a done read that waits for credit never times out.
 
 When a read's deadline expires and bytes are still expected, the stream's policy applies.
 
@@ -556,13 +556,13 @@ order. A malformed completion, a UR and a CA leave the count unchanged, so they 
 quarantine. The same rule applies to completions for a read that an abort or a function reset has
 ended before its tag is quarantined.
 
-The tag returns to the pool when the count reaches zero or when its quarantine deadline expires.
-The quarantine deadline is the larger of the function's timeout and ``GFR_QUAR_TIME_US`` after the
+The tag returns to the pool when the count reaches zero or when its quarantine deadline expires. The
+quarantine deadline is the larger of the function's timeout and ``GFR_QUAR_TIME_US`` after the
 expiry. A tag can be quarantined while its request still waits in the skid, by an abort or a
 function reset. Its quarantine then never ends before the request has been accepted, and its
 deadline counts from the acceptance. You must set ``GFR_QUAR_TIME_US`` no shorter than the longest
-delay a completion can see in your system, because a tag that leaves quarantine earlier could accept an old completion as a new
-read's data.
+delay a completion can see in your system, because a tag that leaves quarantine earlier could accept
+an old completion as a new read's data.
 
 Note that a completion that is well formed but repeats bytes already counted, such as an exact
 duplicate, is subtracted again. It can take the count to zero while one of the read's own
