@@ -57,9 +57,12 @@ module gfr_req_splitter
 
     // Controller
     input  logic    [NP_CREDIT_W-1:0] np_credit_limit,
-    output logic                      rd_req_valid,
-    input  logic                      rd_req_ready,
-    output rd_req_t                   rd_req,
+    output logic                        rd_req_valid,
+    input  logic                        rd_req_ready,
+    output rd_req_t                     rd_req,
+    output logic                        accept_valid,
+    output logic    [MAX_TAG_IDX_W-1:0] accept_tag,
+    output logic    [    TIMEOUT_W-1:0] accept_timeout,
 
     // Reissue requests
     input logic         reissue_valid,
@@ -602,6 +605,9 @@ module gfr_req_splitter
       .rd_req_valid    (rd_req_valid),
       .rd_req_ready    (rd_req_ready),
       .rd_req          (rd_req),
+      .accept_valid    (accept_valid),
+      .accept_tag      (accept_tag),
+      .accept_timeout  (accept_timeout),
       .reissue_valid   (reissue_valid),
       .reissue         (reissue),
       .ri_cancel_valid (ri_cancel_valid),

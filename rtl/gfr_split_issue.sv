@@ -62,6 +62,9 @@ module gfr_split_issue
     output logic                      rd_req_valid,
     input  logic                      rd_req_ready,
     output rd_req_t                   rd_req,
+    output logic                      accept_valid,
+    output logic    [MAX_TAG_IDX_W-1:0] accept_tag,
+    output logic    [  TIMEOUT_W-1:0] accept_timeout,
 
     // Reissue requests and cancels
     input  logic         reissue_valid,
@@ -102,6 +105,8 @@ module gfr_split_issue
   localparam int unsigned TAGS = CFG.tags;
   localparam int unsigned SLOT_W = clog2_min1(TAGS);
   localparam int unsigned READY_DEPTH = 2;
+  localparam int unsigned SKID_DEPTH = 2;
+  localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
   localparam int unsigned NP_WINDOW = 128;
   localparam int PAGE_BYTES = 1 << PAGE_BITS;
 
@@ -111,6 +116,7 @@ module gfr_split_issue
     logic [MAX_TAG_IDX_W-1:0] tag;
     logic [MAX_SLOT_W-1:0]    slot;
     gfr_block_row_t           row;
+    logic                     dead;
   } ready_t;
 
   // Cut queue
@@ -275,10 +281,19 @@ module gfr_split_issue
   logic ready_pop;
   logic [$clog2(READY_DEPTH + 1)-1:0] ready_count;
 
-  assign ready_in.read = collect_read;
-  assign ready_in.tag  = collect_tag;
-  assign ready_in.slot = collect_slot;
-  assign ready_in.row  = row_next;
+  // Count only the blocks a stopped read holds
+  // Its row names block 0 past them, and every free of the read goes by this count, so those
+  // entries never reach the pool.
+  always_comb begin
+    ready_in.read = collect_read;
+    ready_in.tag  = collect_tag;
+    ready_in.slot = collect_slot;
+    ready_in.row  = row_next;
+    ready_in.dead = collect_dead && need_block;
+    if (ready_in.dead) begin
+      ready_in.read.nblocks = collect_taken;
+    end
+  end
 
   gfr_fifo #(
       .T    (ready_t),
@@ -322,7 +337,7 @@ module gfr_split_issue
       - ready_head.read.host_beats;
   assign ready_slack = ready_room[BPB_W-1:0];
   assign ready_spread = BPB_W'(ready_head.row[0] >> SPREAD_SHIFT) ^ lfsr[BPB_W-1:0];
-  assign ready_place = ready_head.read.flush ? '0 : place_start(
+  assign ready_place = (ready_head.read.flush || ready_head.dead) ? '0 : place_start(
       MAX_PLACE_W'(ready_slack), MAX_PLACE_W'(ready_spread)
   );
 
@@ -392,10 +407,9 @@ module gfr_split_issue
   assign np_ok   = (np_room != '0) && (int'(np_room) <= NP_WINDOW);
 
   // Output register
-  // A read or reissue that has not been offered to the controller is broadcast as a flush
-  // when its function is reset, and a read also when its stream halts. It keeps its tag and
-  // blocks, which the reset or its release frees, so neither waits for NP credit. Once
-  // offered, a request stays up until it is accepted.
+  // A read or reissue that has not entered the request skid is broadcast as a flush when its
+  // function is reset, and a read also when its stream halts. It keeps its tag and blocks,
+  // which the reset or its release frees, so neither waits for NP credit or skid room.
   logic                      out_valid;
   logic                      out_flush;
   logic       [STREAM_W-1:0] out_stream;
@@ -407,9 +421,13 @@ module gfr_split_issue
   logic       [STREAM_W-1:0] ready_stream;
   logic                      ready_halted;
   logic                      ready_dead;
+  logic                      send_ok;
+  logic    [SKID_COUNT_W-1:0] skid_count;
 
-  assign rd_req_valid = out_valid && !out_flush && np_ok;
-  assign fire = out_valid && (out_flush || (np_ok && rd_req_ready));
+  // Send into the skid on registered credit and room only, so the controller's ready stays
+  // off the broadcast
+  assign send_ok = np_ok && (skid_count < SKID_COUNT_W'(SKID_DEPTH));
+  assign fire = out_valid && (out_flush || send_ok);
   assign out_load = !out_valid || fire;
   assign reissue_load = out_load && ri_send_valid;
   assign ready_pop = out_load && !reissue_load && !ready_empty;
@@ -417,7 +435,7 @@ module gfr_split_issue
   assign ready_stream = ready_head.read.stream[STREAM_W-1:0];
   assign ready_halted = stream_halted[ready_stream];
   assign ready_dead = ready_head.read.flush || ready_halted || func_quiesce[ready_func];
-  assign out_kill = out_valid && !out_flush && !rd_req_valid &&
+  assign out_kill = out_valid && !out_flush && !send_ok &&
       (func_quiesce[out_func] || (!out_reissue && stream_halted[out_stream]));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -524,7 +542,6 @@ module gfr_split_issue
   // from merging the copies back into one.
   (* keep *)logic       copy_valid[ISSUE_COPIES];
   (* keep *)gfr_issue_t copy_issue[ISSUE_COPIES];
-  logic       send_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -553,8 +570,6 @@ module gfr_split_issue
   end
 
   // Fire each copy as the output register fires
-  assign send_ok = np_ok && rd_req_ready;
-
   always_comb begin
     for (int c = 0; c < ISSUE_COPIES; c++) begin
       issue_valid[c] = copy_valid[c] && (copy_issue[c].flush || send_ok);
@@ -562,7 +577,61 @@ module gfr_split_issue
     end
   end
 
-  assign rd_req = out_req;
+  // Request skid
+  typedef struct packed {
+    rd_req_t                  req;
+    logic [MAX_TAG_IDX_W-1:0] tag;
+    logic [TIMEOUT_W-1:0]     timeout_us;
+  } skid_t;
+
+  skid_t [SKID_DEPTH-1:0] skid;
+  skid_t                  skid_in;
+  logic                   skid_push;
+  logic                   skid_pop;
+  logic [SKID_COUNT_W-1:0] skid_kept;
+
+  assign skid_push = fire && !out_flush;
+  assign skid_pop = rd_req_valid && rd_req_ready;
+  assign skid_kept = skid_count - SKID_COUNT_W'(skid_pop);
+  assign skid_in.req = out_req;
+  assign skid_in.tag = out_issue.tag;
+  assign skid_in.timeout_us = out_issue.timeout_us;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_count <= '0;
+    end else begin
+      skid_count <= skid_kept + SKID_COUNT_W'(skid_push);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_pop) begin
+      skid[0] <= skid[1];
+    end
+    if (skid_push) begin
+      skid[skid_kept[0]] <= skid_in;
+    end
+  end
+
+  assign rd_req_valid = skid_count != '0;
+  assign rd_req = skid[0].req;
+
+  // Report each acceptance a cycle later, for the deadline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_valid   <= 1'b0;
+      accept_tag     <= '0;
+      accept_timeout <= '0;
+    end else begin
+      accept_valid <= skid_pop;
+      if (skid_pop) begin
+        accept_tag     <= skid[0].tag;
+        accept_timeout <= skid[0].timeout_us;
+      end
+    end
+  end
+
   assign own_issue_valid = fire;
   assign own_issue = out_issue;
   assign fire_valid = fire && !out_reissue;
@@ -633,23 +702,37 @@ module gfr_split_issue
   a_flush_slot_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       own_issue_valid && own_issue.flush && !own_issue.has_tag |->
-      !own_issue.reissue && (own_issue.nblocks == '0) && !rd_req_valid)
+      !own_issue.reissue && (own_issue.nblocks == '0) && !skid_push)
   else
     $error(
         "gfr_split_issue: tagless flush read of stream %0d holds more than a slot", own_issue.stream
     );
 
-  // A request is presented for the first time only if its function was not in reset in the
-  // cycle before, and, unless it is a reissue, its stream was not halted
-  a_present_live :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid && !$past(
-      rd_req_valid && !rd_req_ready
-  ) |-> !func_quiesce_q[out_func] && (out_reissue || !stream_halted_q[out_stream]))
-  else $error("gfr_split_issue: read of a function in reset or a halted stream presented");
+  // A read enters the skid only if its function was not in reset in the cycle before, and,
+  // unless it is a reissue, its stream was not halted
+  a_enter_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_push |-> !func_quiesce_q[out_func] && (out_reissue || !stream_halted_q[out_stream]))
+  else $error("gfr_split_issue: read of a function in reset or a halted stream sent");
 
-  a_flush_no_request :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_flush |-> !rd_req_valid)
-  else $error("gfr_split_issue: flush broadcast offered to the controller");
+  a_skid_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_push |-> (skid_count < SKID_COUNT_W'(SKID_DEPTH)) && np_ok)
+  else $error("gfr_split_issue: read sent without skid room or NP credit");
+
+  a_skid_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_count <= SKID_COUNT_W'(SKID_DEPTH))
+  else $error("gfr_split_issue: request skid past its depth");
+
+  a_skid_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid |-> rd_req.tag == WIRE_TAG_W'(TAG_BASE) + WIRE_TAG_W'(skid[0].tag))
+  else $error("gfr_split_issue: skid entry's tag differs from its request");
+
+  a_skid_tags_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (skid_count == SKID_COUNT_W'(2)) |-> skid[0].tag != skid[1].tag)
+  else $error("gfr_split_issue: one tag twice in the request skid");
 
   a_issue_length :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -673,6 +756,16 @@ module gfr_split_issue
       collect_valid && collect_dead |-> func_quiesce[collect_read.func[FUNC_W-1:0]])
   else $error("gfr_split_issue: collection stopped for a function not in reset");
 
+  a_dead_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      collect_leave && ready_in.dead |-> ready_in.read.nblocks < collect_read.nblocks)
+  else $error("gfr_split_issue: stopped read counts blocks it never took");
+
+  a_dead_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready_pop && ready_head.dead |-> ready_dead)
+  else $error("gfr_split_issue: read stopped short of its blocks broadcast as a normal read");
+
   a_ready_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       collect_leave |-> int'(ready_count) < READY_DEPTH || ready_pop)
@@ -680,13 +773,14 @@ module gfr_split_issue
 
   a_place_in_blocks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      own_issue_valid && !own_issue.reissue && (own_issue.nblocks != '0) |->
+      own_issue_valid && !own_issue.reissue && !own_issue.flush && (own_issue.nblocks != '0) |->
       (int'(own_issue.host_beats) + int'(own_issue.place)) <= (int'(own_issue.nblocks) << BPB_W))
   else $error("gfr_split_issue: start beat %0d runs past the read's blocks", own_issue.place);
 
   a_slack_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !ready_empty && !ready_head.read.flush |-> int'(ready_room) < (1 << BPB_W))
+      !ready_empty && !ready_head.read.flush && !ready_head.dead |->
+      int'(ready_room) < (1 << BPB_W))
   else
     $error(
         "gfr_split_issue: read of %0d host beats with %0d blocks has a spare block",
@@ -696,7 +790,7 @@ module gfr_split_issue
 
   a_issue_blocks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      own_issue_valid && !own_issue.reissue && own_issue.has_tag |->
+      own_issue_valid && !own_issue.reissue && own_issue.has_tag && !own_issue.flush |->
       (own_issue.nblocks != '0) && (int'(own_issue.nblocks) <= cfg_read_blocks(
       CFG
   )))

@@ -13,13 +13,16 @@ module gfr_timeout
     input logic [         15:0] tick_cycles,
     input logic [TIMEOUT_W-1:0] quar_time_us,
 
-    // Arm and disarm, only the tag, flush flag and timeout of an issue are used
-    input logic       issue_valid,
+    // Hold at issue, arm at acceptance, only the tag and flush flag of an issue are used
+    input logic                     issue_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input gfr_issue_t issue,
+    input gfr_issue_t               issue,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       arm_valid,
-    input gfr_arm_t   arm,
+    input logic                     accept_valid,
+    input logic [MAX_TAG_IDX_W-1:0] accept_tag,
+    input logic [    TIMEOUT_W-1:0] accept_timeout,
+    input logic                     arm_valid,
+    input gfr_arm_t                 arm,
 
     // Expiry
     output logic         tmo_valid,
@@ -49,18 +52,26 @@ module gfr_timeout
   logic disarm;
   logic [TAG_W-1:0] arm_idx;
   logic [TIMEOUT_W-1:0] quar_timeout;
+  logic accept_arm;
+  logic [TAG_W-1:0] accept_idx;
+  logic [TIMEOUT_W-1:0] accept_quar_timeout;
 
   // Requests applied a cycle later
   logic write_issue;
   logic [TAG_W-1:0] write_issue_idx;
-  logic [TIMEOUT_W-1:0] write_issue_timeout;
+  logic write_accept;
+  logic [TAG_W-1:0] write_accept_idx;
+  logic [TIMEOUT_W-1:0] write_accept_timeout;
+  logic [TIMEOUT_W-1:0] write_accept_quar;
+  logic write_accept_as_quar;
+  logic [TIMEOUT_W-1:0] accept_span;
   logic write_quar;
   logic write_disarm;
   logic write_arm;
   logic [TAG_W-1:0] write_arm_idx;
   logic [TIMEOUT_W-1:0] write_quar_timeout;
   logic [TICK_W-1:0] write_now;
-  logic [TICK_W-1:0] issue_deadline;
+  logic [TICK_W-1:0] accept_deadline;
   logic [TICK_W-1:0] quar_deadline;
 
   // Entry state
@@ -68,6 +79,10 @@ module gfr_timeout
   logic [TAGS-1:0] quarantine;
   logic [TAGS-1:0] armed_d;
   logic [TAGS-1:0] quarantine_d;
+  logic [TAGS-1:0] held;
+  logic [TAGS-1:0] held_d;
+  logic [TAGS-1:0] quar_in_active;
+  logic [TAGS-1:0] quar_in_active_d;
 
   // Hand pipeline
   logic [TAG_W-1:0] hand;
@@ -77,6 +92,8 @@ module gfr_timeout
   logic check_written;
   logic check_armed;
   logic check_quar;
+  logic check_held;
+  logic check_moved;
   logic [TICK_W-1:0] active_rdata;
   logic [TICK_W-1:0] quar_rdata;
   logic [TICK_W-1:0] check_deadline;
@@ -119,22 +136,31 @@ module gfr_timeout
   assign disarm       = arm_valid && (arm.kind == ARM_DISARM);
   assign arm_idx      = arm.tag[TAG_W-1:0];
   assign quar_timeout = (arm.timeout_us > quar_time_us) ? arm.timeout_us : quar_time_us;
+  assign accept_arm = accept_valid;
+  assign accept_idx = accept_tag[TAG_W-1:0];
+  assign accept_quar_timeout = (accept_timeout > quar_time_us) ? accept_timeout : quar_time_us;
 
   // Register requests with the time they arrived, so the deadline add starts from flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_issue         <= 1'b0;
-      write_issue_idx     <= '0;
-      write_issue_timeout <= '0;
+      write_issue          <= 1'b0;
+      write_issue_idx      <= '0;
+      write_accept         <= 1'b0;
+      write_accept_idx     <= '0;
+      write_accept_timeout <= '0;
+      write_accept_quar    <= '0;
       write_quar          <= 1'b0;
       write_disarm        <= 1'b0;
       write_arm_idx       <= '0;
       write_quar_timeout  <= '0;
       write_now           <= '0;
     end else begin
-      write_issue         <= issue_arm;
-      write_issue_idx     <= issue_idx;
-      write_issue_timeout <= issue.timeout_us;
+      write_issue          <= issue_arm;
+      write_issue_idx      <= issue_idx;
+      write_accept         <= accept_arm;
+      write_accept_idx     <= accept_idx;
+      write_accept_timeout <= accept_timeout;
+      write_accept_quar    <= accept_quar_timeout;
       write_quar          <= quar_arm;
       write_disarm        <= disarm;
       write_arm_idx       <= arm_idx;
@@ -144,7 +170,15 @@ module gfr_timeout
   end
 
   assign write_arm = write_quar || write_disarm;
-  assign issue_deadline = write_now + TICK_W'(write_issue_timeout) + TICK_W'(1);
+
+  // Stamp an accepted read's deadline
+  // A tag quarantined while its request waited in the skid gets its quarantine deadline here,
+  // counted from the acceptance, and the bit quar_in_active says it sits in the active RAM. A
+  // quarantine written in the same cycle goes to its own RAM and needs neither.
+  assign write_accept_as_quar = quarantine[write_accept_idx] &&
+      !(write_quar && (write_arm_idx == write_accept_idx));
+  assign accept_span = write_accept_as_quar ? write_accept_quar : write_accept_timeout;
+  assign accept_deadline = write_now + TICK_W'(accept_span) + TICK_W'(1);
   assign quar_deadline = write_now + TICK_W'(write_quar_timeout) + TICK_W'(1);
 
   // Deadlines, one RAM per writer
@@ -153,9 +187,9 @@ module gfr_timeout
       .DEPTH(TAGS)
   ) u_active_deadline (
       .clk  (clk),
-      .we   (write_issue),
-      .waddr(write_issue_idx),
-      .wdata(issue_deadline),
+      .we   (write_accept),
+      .waddr(write_accept_idx),
+      .wdata(accept_deadline),
       .re   (hand_read),
       .raddr(hand),
       .rdata(active_rdata)
@@ -180,7 +214,8 @@ module gfr_timeout
 
   // Read the entry, squashed by any request to it until the RAM holds the new deadline
   assign hand_hit = (issue_arm && (issue_idx == hand)) || (arm_valid && (arm_idx == hand)) ||
-      (write_issue && (write_issue_idx == hand)) || (write_arm && (write_arm_idx == hand));
+      (accept_arm && (accept_idx == hand)) || (write_issue && (write_issue_idx == hand)) ||
+      (write_accept && (write_accept_idx == hand)) || (write_arm && (write_arm_idx == hand));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,6 +225,8 @@ module gfr_timeout
       check_written <= 1'b0;
       check_armed   <= 1'b0;
       check_quar    <= 1'b0;
+      check_held    <= 1'b0;
+      check_moved   <= 1'b0;
     end else begin
       if (hand_read) begin
         hand <= hand + TAG_W'(1);
@@ -199,45 +236,64 @@ module gfr_timeout
       check_written <= hand_hit;
       check_armed   <= armed[hand];
       check_quar    <= quarantine[hand];
+      check_held    <= held[hand];
+      check_moved   <= quar_in_active[hand];
     end
   end
 
   // Compare with the time now
-  assign check_deadline = check_quar ? quar_rdata : active_rdata;
+  assign check_deadline = (check_quar && !check_moved) ? quar_rdata : active_rdata;
   assign check_late = now - check_deadline;
   assign check_hit = (issue_arm && (issue_idx == check_tag)) ||
-      (arm_valid && (arm_idx == check_tag)) || (write_issue && (write_issue_idx == check_tag)) ||
+      (arm_valid && (arm_idx == check_tag)) || (accept_arm && (accept_idx == check_tag)) ||
+      (write_issue && (write_issue_idx == check_tag)) ||
+      (write_accept && (write_accept_idx == check_tag)) ||
       (write_arm && (write_arm_idx == check_tag));
-  assign check_expired  = check_valid && check_armed && !check_late[TICK_W-1] && !check_written &&
-      !check_hit;
+
+  // Never expire, or end the quarantine of, a tag whose request is still in the skid
+  assign check_expired  = check_valid && check_armed && !check_held && !check_late[TICK_W-1] &&
+      !check_written && !check_hit;
 
   // Update entries, the hand's disarm first
   always_comb begin
-    armed_d      = armed;
-    quarantine_d = quarantine;
+    armed_d          = armed;
+    quarantine_d     = quarantine;
+    held_d           = held;
+    quar_in_active_d = quar_in_active;
     if (check_expired) begin
       armed_d[check_tag] = 1'b0;
     end
     if (write_issue) begin
-      armed_d[write_issue_idx]      = 1'b1;
-      quarantine_d[write_issue_idx] = 1'b0;
+      armed_d[write_issue_idx]          = 1'b1;
+      quarantine_d[write_issue_idx]     = 1'b0;
+      held_d[write_issue_idx]           = 1'b1;
+      quar_in_active_d[write_issue_idx] = 1'b0;
+    end
+    if (write_accept) begin
+      held_d[write_accept_idx]           = 1'b0;
+      quar_in_active_d[write_accept_idx] = write_accept_as_quar;
     end
     if (write_disarm) begin
       armed_d[write_arm_idx] = 1'b0;
     end
     if (write_quar) begin
-      armed_d[write_arm_idx]      = 1'b1;
-      quarantine_d[write_arm_idx] = 1'b1;
+      armed_d[write_arm_idx]          = 1'b1;
+      quarantine_d[write_arm_idx]     = 1'b1;
+      quar_in_active_d[write_arm_idx] = 1'b0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed      <= '0;
-      quarantine <= '0;
+      armed          <= '0;
+      quarantine     <= '0;
+      held           <= '0;
+      quar_in_active <= '0;
     end else begin
-      armed      <= armed_d;
-      quarantine <= quarantine_d;
+      armed          <= armed_d;
+      quarantine     <= quarantine_d;
+      held           <= held_d;
+      quar_in_active <= quar_in_active_d;
     end
   end
 
@@ -253,7 +309,8 @@ module gfr_timeout
     for (int i = 0; i < OUT_DEPTH; i++) begin
       out_event_ext[i] = out_event[i];
       out_stale_ext[i] = out_stale[i] || (issue_arm && (issue_idx == out_event[i].tag)) ||
-          (arm_valid && (arm_idx == out_event[i].tag));
+          (arm_valid && (arm_idx == out_event[i].tag)) ||
+          (accept_arm && (accept_idx == out_event[i].tag));
     end
     out_keep = out_count - OUT_COUNT_W'(out_pop);
     for (int i = 0; i < OUT_DEPTH; i++) begin
@@ -299,7 +356,8 @@ module gfr_timeout
 
   assign tmo_held = tmo_valid && !tmo_ready;
   assign index_in_range = (!issue_arm || ((32'(issue.tag) >> TAG_W) == 0)) &&
-      (!arm_valid || ((32'(arm.tag) >> TAG_W) == 0));
+      (!arm_valid || ((32'(arm.tag) >> TAG_W) == 0)) &&
+      (!accept_arm || ((32'(accept_tag) >> TAG_W) == 0));
 
   a_tmo_stable :
   assert property (@(posedge clk) disable iff (!rst_n) tmo_held |=> !tmo_valid || $stable(tmo))
@@ -324,6 +382,18 @@ module gfr_timeout
   assert property (@(posedge clk) disable iff (!rst_n)
       check_expired |-> armed[check_tag] && (quarantine[check_tag] == check_quar))
   else $error("gfr_timeout: expiry of an entry that changed since the hand read it");
+
+  a_accept_held :
+  assert property (@(posedge clk) disable iff (!rst_n) write_accept |-> held[write_accept_idx])
+  else $error("gfr_timeout: acceptance of tag %0d that is not waiting in the skid", write_accept_idx);
+
+  a_issue_free :
+  assert property (@(posedge clk) disable iff (!rst_n) write_issue |-> !held[write_issue_idx])
+  else $error("gfr_timeout: issue of tag %0d whose request is still in the skid", write_issue_idx);
+
+  a_held_not_expired :
+  assert property (@(posedge clk) disable iff (!rst_n) check_expired |-> !held[check_tag])
+  else $error("gfr_timeout: expiry of tag %0d whose request is still in the skid", check_tag);
 
   a_index_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) index_in_range)

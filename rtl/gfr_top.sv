@@ -177,6 +177,9 @@ module gfr_top
   logic                                                 realloc_valid;
   logic            [   MAX_FUNC_W-1:0]                  realloc_func;
   logic            [   MAX_SLOT_W-1:0]                  realloc_slot;
+  logic                                                 accept_valid;
+  logic            [MAX_TAG_IDX_W-1:0]                  accept_tag;
+  logic            [    TIMEOUT_W-1:0]                  accept_timeout;
   logic            [        FUNCS-1:0][    QUOTA_W-1:0] func_tags_used;
   logic                                                 slot_free_valid;
   gfr_slot_free_t                                       slot_free;
@@ -364,6 +367,9 @@ module gfr_top
       .rd_req_valid     (rd_req_valid),
       .rd_req_ready     (rd_req_ready),
       .rd_req           (rd_req),
+      .accept_valid     (accept_valid),
+      .accept_tag       (accept_tag),
+      .accept_timeout   (accept_timeout),
       .reissue_valid    (reissue_valid),
       .reissue          (reissue),
       .issue_valid      (issue_valid),
@@ -649,6 +655,9 @@ module gfr_top
       .quar_time_us(quar_time_us),
       .issue_valid (issue_valid[ISSUE_TO_TIMEOUT]),
       .issue       (issue[ISSUE_TO_TIMEOUT]),
+      .accept_valid  (accept_valid),
+      .accept_tag    (accept_tag),
+      .accept_timeout(accept_timeout),
       .arm_valid   (arm_valid),
       .arm         (arm),
       .tmo_valid   (tmo_valid),

@@ -83,6 +83,9 @@ module tb_pools;
   logic [TIMEOUT_W-1:0] quar_time_us;
   logic issue_valid;
   gfr_issue_t issue;
+  logic accept_valid;
+  logic [MAX_TAG_IDX_W-1:0] accept_tag;
+  logic [TIMEOUT_W-1:0] accept_timeout;
   logic arm_valid;
   gfr_arm_t arm;
   logic tmo_valid;
@@ -154,6 +157,9 @@ module tb_pools;
       .quar_time_us(quar_time_us),
       .issue_valid (issue_valid),
       .issue       (issue),
+      .accept_valid  (accept_valid),
+      .accept_tag    (accept_tag),
+      .accept_timeout(accept_timeout),
       .arm_valid   (arm_valid),
       .arm         (arm),
       .tmo_valid   (tmo_valid),
@@ -219,15 +225,29 @@ module tb_pools;
     blk_func_free_func  = '0;
     issue_valid         = 1'b0;
     issue               = '0;
+    accept_valid        = 1'b0;
+    accept_tag          = '0;
+    accept_timeout      = '0;
     arm_valid           = 1'b0;
     arm                 = '0;
     tmo_ready           = 1'b1;
   endtask
 
+  // Reads waiting in the request skid, accepted in order
+  typedef struct {
+    int tag;
+    int timeout;
+    int due;
+  } skid_wait_t;
+
+  skid_wait_t skid_q[$];
+  int skid_hold_max;
+
   task automatic next_cycle();
     @(negedge clk);
     cycle++;
     idle_inputs();
+    tmr_accept();
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1193,6 +1213,42 @@ module tb_pools;
   int tmr_stale;
   int tmr_races;
   int tmr_worst_late;
+  bit tmr_held[TAGS];
+  int tmr_long_holds;
+  int tmr_held_quars;
+
+  // Accept the oldest request in the skid once its wait is over, which stamps its deadline
+  task automatic tmr_accept();
+    int t;
+    if ((skid_q.size() == 0) || (skid_q[0].due > cycle)) return;
+    t = skid_q[0].tag;
+    accept_valid = 1'b1;
+    accept_tag = MAX_TAG_IDX_W'(t);
+    accept_timeout = TIMEOUT_W'(skid_q[0].timeout);
+    if (skid_q[0].due - tmr_written_at[t] > skid_q[0].timeout * int'(tick_cycles)) begin
+      tmr_long_holds++;
+    end
+    tmr_held[t] = 1'b0;
+    tmr_armed[t] = 1'b1;
+    tmr_armed_at[t] = cycle;
+    tmr_ticks[t] = skid_q[0].timeout;
+    if (tmr_quar[t] && (int'(quar_time_us) > tmr_ticks[t])) tmr_ticks[t] = int'(quar_time_us);
+    tmr_written_at[t] = cycle;
+    void'(skid_q.pop_front());
+  endtask
+
+  // Send a read into the skid, where it has no deadline until it is accepted
+  task automatic tmr_issue(input int t, input int timeout, input int hold);
+    issue_valid = 1'b1;
+    issue.tag = MAX_TAG_IDX_W'(t);
+    issue.timeout_us = TIMEOUT_W'(timeout);
+    issue.flush = 1'b0;
+    tmr_held[t] = 1'b1;
+    tmr_armed[t] = 1'b0;
+    tmr_quar[t] = 1'b0;
+    tmr_written_at[t] = cycle;
+    skid_q.push_back('{tag: t, timeout: timeout, due: cycle + 1 + hold});
+  endtask
 
   task automatic tmr_model_reset();
     for (int t = 0; t < TAGS; t++) begin
@@ -1201,7 +1257,9 @@ module tb_pools;
       tmr_armed_at[t] = 0;
       tmr_ticks[t] = 0;
       tmr_written_at[t] = -1;
+      tmr_held[t] = 1'b0;
     end
+    skid_q.delete();
     shown_since = -1;
     shown_tag   = -1;
   endtask
@@ -1234,6 +1292,7 @@ module tb_pools;
         int elapsed;
         elapsed = shown_since - tmr_armed_at[t];
         check(tmr_armed[t], $sformatf("expiry of tag %0d that is not armed", t));
+        check(!tmr_held[t], $sformatf("expiry of tag %0d whose request is in the skid", t));
         check((tmo.kind == TMO_QUAR_END) == tmr_quar[t], $sformatf(
               "expiry of tag %0d has kind %0d", t, tmo.kind));
         check(elapsed >= tmr_ticks[t] * tick_len, $sformatf(
@@ -1306,15 +1365,22 @@ module tb_pools;
       int timeout;
       t = pick(TAGS);
       timeout = 1 + pick(MAX_TIMEOUT);
-      arm_valid = 1'b1;
-      arm.kind = ARM_QUARANTINE;
-      arm.tag = MAX_TAG_IDX_W'(t);
-      arm.timeout_us = TIMEOUT_W'(timeout);
-      tmr_armed[t] = 1'b1;
-      tmr_quar[t] = 1'b1;
-      tmr_armed_at[t] = cycle;
-      tmr_ticks[t] = (timeout > int'(quar_time_us)) ? timeout : int'(quar_time_us);
-      tmr_written_at[t] = cycle;
+      if (!(accept_valid && (int'(accept_tag) == t))) begin
+        arm_valid = 1'b1;
+        arm.kind = ARM_QUARANTINE;
+        arm.tag = MAX_TAG_IDX_W'(t);
+        arm.timeout_us = TIMEOUT_W'(timeout);
+        tmr_quar[t] = 1'b1;
+        tmr_written_at[t] = cycle;
+        if (tmr_held[t]) begin
+          // Quarantined in the skid, by an abort or a reset, it waits for its acceptance
+          tmr_held_quars++;
+        end else begin
+          tmr_armed[t] = 1'b1;
+          tmr_armed_at[t] = cycle;
+          tmr_ticks[t] = (timeout > int'(quar_time_us)) ? timeout : int'(quar_time_us);
+        end
+      end
     end
 
     // Issue, or a flush read that arms nothing
@@ -1323,20 +1389,17 @@ module tb_pools;
       int timeout;
       t = pick(TAGS);
       timeout = 1 + pick(MAX_TIMEOUT);
-      if (!(arm_valid && (int'(arm.tag) == t))) begin
-        issue_valid = 1'b1;
-        issue.tag = MAX_TAG_IDX_W'(t);
-        issue.slot = MAX_SLOT_W'(pick(TAGS));
-        issue.timeout_us = TIMEOUT_W'(timeout);
-        issue.reissue = chance(20);
-        issue.flush = chance(10);
-        if (!issue.flush) begin
-          tmr_armed[t] = 1'b1;
-          tmr_quar[t] = 1'b0;
-          tmr_armed_at[t] = cycle;
-          tmr_ticks[t] = timeout;
-          tmr_written_at[t] = cycle;
+      if (!(arm_valid && (int'(arm.tag) == t)) && !tmr_held[t]) begin
+        if (chance(10)) begin
+          issue_valid = 1'b1;
+          issue.tag = MAX_TAG_IDX_W'(t);
+          issue.timeout_us = TIMEOUT_W'(timeout);
+          issue.flush = 1'b1;
+        end else begin
+          tmr_issue(t, timeout, chance(5) ? pick(skid_hold_max) : pick(4));
         end
+        issue.slot = MAX_SLOT_W'(pick(TAGS));
+        issue.reissue = chance(20);
       end
     end
   endtask
@@ -1359,22 +1422,15 @@ module tb_pools;
       // Arm both for the same deadline, one by issue and one by quarantine
       next_cycle();
       tmr_step(0, 0, 0, 0, 0);
-      issue_valid = 1'b1;
-      issue.tag = MAX_TAG_IDX_W'(first);
-      issue.timeout_us = TIMEOUT_W'(QUAR_US);
+      tmr_issue(first, QUAR_US, 0);
       arm_valid = 1'b1;
       arm.kind = ARM_QUARANTINE;
       arm.tag = MAX_TAG_IDX_W'(second);
       arm.timeout_us = TIMEOUT_W'(QUAR_US);
-      tmr_armed[first] = 1'b1;
-      tmr_quar[first] = 1'b0;
       tmr_armed[second] = 1'b1;
       tmr_quar[second] = 1'b1;
-      tmr_armed_at[first] = cycle;
       tmr_armed_at[second] = cycle;
-      tmr_ticks[first] = QUAR_US;
       tmr_ticks[second] = QUAR_US;
-      tmr_written_at[first] = cycle;
       tmr_written_at[second] = cycle;
 
       // Hold tmo_ready until the first expiry is shown, then a few cycles more
@@ -1422,14 +1478,7 @@ module tb_pools;
     tag = 5 % TAGS;
     next_cycle();
     tmr_step(0, 0, 0, 0, 0);
-    issue_valid = 1'b1;
-    issue.tag = MAX_TAG_IDX_W'(tag);
-    issue.timeout_us = TIMEOUT_W'(1);
-    tmr_armed[tag] = 1'b1;
-    tmr_quar[tag] = 1'b0;
-    tmr_armed_at[tag] = cycle;
-    tmr_ticks[tag] = 1;
-    tmr_written_at[tag] = cycle;
+    tmr_issue(tag, 1, 0);
 
     // Take other events, and hold this tag's once it is shown
     guard = 0;
@@ -1450,14 +1499,7 @@ module tb_pools;
     // Issue it again with a long timeout while the old expiry is shown
     next_cycle();
     tmr_step(0, 0, 0, 0, 100);
-    issue_valid = 1'b1;
-    issue.tag = MAX_TAG_IDX_W'(tag);
-    issue.timeout_us = TIMEOUT_W'(MAX_TIMEOUT);
-    tmr_armed[tag] = 1'b1;
-    tmr_quar[tag] = 1'b0;
-    tmr_armed_at[tag] = cycle;
-    tmr_ticks[tag] = MAX_TIMEOUT;
-    tmr_written_at[tag] = cycle;
+    tmr_issue(tag, MAX_TIMEOUT, 0);
     for (int i = 0; i < 3; i++) begin
       next_cycle();
       tmr_step(0, 0, 0, 0, 100);
@@ -1477,22 +1519,69 @@ module tb_pools;
   task automatic tmr_random_test(input int steps);
     $display("timer wheel: issue, quarantine and disarm races, %0d cycles at %0d cycles a tick",
              steps, tick_cycles);
+    skid_hold_max = 3 * int'(tick_cycles);
     for (int i = 0; i < steps; i++) begin
       next_cycle();
       tmr_step(3, 1, 1, 1, 30);
     end
 
-    // Let every armed entry expire
-    for (int i = 0; i < (MAX_TIMEOUT + 3) * int'(tick_cycles); i++) begin
+    // Let every request leave the skid and every armed entry expire
+    for (int i = 0; i < (MAX_TIMEOUT + 3) * int'(tick_cycles) + skid_hold_max; i++) begin
       next_cycle();
       tmr_step(0, 0, 0, 0, 30);
     end
+    skid_hold_max = 4;
+    check(skid_q.size() == 0, "requests left in the skid");
     for (int t = 0; t < TAGS; t++) begin
       check(!tmr_armed[t], $sformatf("tag %0d still armed at the end", t));
     end
     $display("timer wheel: %0d expiries, %0d quarantine ends, %0d disarm races, %0d stale",
              tmr_expiries, tmr_quar_ends, tmr_races, tmr_stale);
+    $display("timer wheel: %0d requests held in the skid past their timeout, %0d quarantined there",
+             tmr_long_holds, tmr_held_quars);
+    check(tmr_long_holds > 0, "no request waited in the skid past its timeout");
+    check(tmr_held_quars > 0, "no tag was quarantined while its request was in the skid");
     $display("timer wheel: latest expiry %0d cycles past the programmed time", tmr_worst_late);
+  endtask
+
+  // Hold two requests in the skid for four ticks against a timeout of one, and quarantine the
+  // second there. Neither may expire before its acceptance, and each deadline counts from it.
+  task automatic tmr_skid_hold_test();
+    int first;
+    int second;
+    int ended;
+    $display("timer wheel: requests held in the skid past their timeout");
+    first = 9 % TAGS;
+    second = 10 % TAGS;
+    next_cycle();
+    tmr_step(0, 0, 0, 0, 0);
+    tmr_issue(first, 1, 4 * int'(tick_cycles));
+    next_cycle();
+    tmr_step(0, 0, 0, 0, 0);
+    tmr_issue(second, 1, 4 * int'(tick_cycles));
+    repeat (int'(tick_cycles)) begin
+      next_cycle();
+      tmr_step(0, 0, 0, 0, 0);
+    end
+    arm_valid = 1'b1;
+    arm.kind = ARM_QUARANTINE;
+    arm.tag = MAX_TAG_IDX_W'(second);
+    arm.timeout_us = TIMEOUT_W'(1);
+    tmr_quar[second] = 1'b1;
+    tmr_written_at[second] = cycle;
+    ended = tmr_expiries + tmr_quar_ends;
+    while (skid_q.size() != 0) begin
+      next_cycle();
+      tmr_step(0, 0, 0, 0, 0);
+    end
+    check(tmr_expiries + tmr_quar_ends == ended, "expiry while the requests were in the skid");
+    repeat ((QUAR_US + 3) * int'(tick_cycles)) begin
+      next_cycle();
+      tmr_step(0, 0, 0, 0, 0);
+    end
+    check(!tmr_armed[first] && !tmr_armed[second], "held requests never expired after acceptance");
+    check(tmr_expiries + tmr_quar_ends == ended + 2, "expected one expiry and one quarantine end");
+    $display("timer wheel: both held requests expired from their acceptance");
   endtask
 
   // Run the tick counter across its wrap with a short tick
@@ -1520,14 +1609,7 @@ module tb_pools;
     start = cycle;
     for (int t = 0; t < TAGS; t += (TAGS / 8)) begin
       next_cycle();
-      issue_valid = 1'b1;
-      issue.tag = MAX_TAG_IDX_W'(t);
-      issue.timeout_us = TIMEOUT_W'(TAGS + 100);
-      tmr_armed[t] = 1'b1;
-      tmr_quar[t] = 1'b0;
-      tmr_armed_at[t] = cycle;
-      tmr_ticks[t] = TAGS + 100;
-      tmr_written_at[t] = cycle;
+      tmr_issue(t, TAGS + 100, 0);
     end
     while (cycle - start < 3 * TAGS + 200) begin
       next_cycle();
@@ -1617,6 +1699,9 @@ module tb_pools;
     blk_bulk_frees = 0;
     blk_bulk_blocks = 0;
     tmr_expiries = 0;
+    tmr_long_holds = 0;
+    tmr_held_quars = 0;
+    skid_hold_max = 4;
     tmr_quar_ends = 0;
     tmr_stale = 0;
     tmr_races = 0;
@@ -1641,6 +1726,7 @@ module tb_pools;
     blk_full_take_check();
     tmr_random_test(12 * TICK * 8);
     tmr_queue_race_test();
+    tmr_skid_hold_test();
     tmr_head_withdraw_test();
     reset_test();
     tmr_wrap_test();

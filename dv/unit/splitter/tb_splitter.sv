@@ -21,6 +21,7 @@ module tb_splitter;
   localparam longint unsigned WATCHDOG_CYCLES = 1_500_000;
   // A halted stream holds at most two flush reads between pick and slot free
   localparam int unsigned FLUSH_LIMIT = 2;
+  localparam int unsigned SKID_DEPTH = 2;
   localparam int unsigned STALL_WAIT = 600;
   localparam int unsigned ABORT_WAIT = 400;
   localparam int unsigned FLUSH_WAIT = 20_000;
@@ -108,6 +109,9 @@ module tb_splitter;
   logic                                             rd_req_valid;
   logic                                             rd_req_ready;
   gfr_rd_req_t                                      rd_req;
+  logic                                             accept_valid;
+  logic            [MAX_TAG_IDX_W-1:0]              accept_tag;
+  logic            [    TIMEOUT_W-1:0]              accept_timeout;
   logic                                             reissue_valid;
   gfr_reissue_t                                     reissue;
   logic            [ ISSUE_COPIES-1:0]              issue_valid_copies;
@@ -204,6 +208,9 @@ module tb_splitter;
       .rd_req_valid     (rd_req_valid),
       .rd_req_ready     (rd_req_ready),
       .rd_req           (rd_req),
+      .accept_valid     (accept_valid),
+      .accept_tag       (accept_tag),
+      .accept_timeout   (accept_timeout),
       .reissue_valid    (reissue_valid),
       .reissue          (reissue),
       .issue_valid      (issue_valid_copies),
@@ -336,8 +343,14 @@ module tb_splitter;
   bit              halt_seen        [  STREAMS];
   bit              fence_on;
   int unsigned     fence_func;
-  bit              fence_offered;
-  int unsigned     fence_tag;
+  bit              fence_grace;
+  int unsigned     short_rows;
+  int unsigned     accept_q_timeout [        $];
+  bit              accept_due;
+  int unsigned     accept_due_tag;
+  int unsigned     accept_due_timeout;
+  gfr_rd_req_t     req_exp_q        [        $];
+  int unsigned     skid_peak;
   int unsigned     reset_flushed;
 
   // Counters
@@ -420,7 +433,8 @@ module tb_splitter;
     if (i.addr_lo != r.addr[11:0]) return 0;
     if (i.length != r.length) return 0;
     if (i.host_beats != r.host_beats) return 0;
-    if (i.nblocks != (flush ? 0 : r.nblocks)) return 0;
+    // A read stopped by a reset counts only the blocks it holds, checked against its takes
+    if (!(i.flush && i.has_tag) && (i.nblocks != (flush ? 0 : r.nblocks))) return 0;
     if (i.out_beats != r.out_beats) return 0;
     if (i.desc_off != r.desc_off) return 0;
     if (i.desc_first != r.first) return 0;
@@ -517,6 +531,41 @@ module tb_splitter;
     s_desc_tdata  = send_busy ? send_now : '0;
   endtask
 
+  // Queue the request that a read entering the skid must present
+  task automatic expect_request(input gfr_rd_req_t req, input int unsigned timeout);
+    req_exp_q.push_back(req);
+    accept_q_timeout.push_back(timeout);
+  endtask
+
+  // Compare each accepted request with the oldest issued one, and report it a cycle later
+  task automatic check_request();
+    gfr_rd_req_t want;
+    if (accept_valid != accept_due) begin
+      fail($sformatf("acceptance reported %0d, expected %0d", accept_valid, accept_due));
+    end else if (accept_valid && ((accept_tag != accept_due_tag) ||
+                                  (accept_timeout != accept_due_timeout))) begin
+      fail($sformatf("acceptance of tag %0d reported as tag %0d", accept_due_tag, accept_tag));
+    end
+    accept_due = rd_req_valid && rd_req_ready;
+    accept_due_tag = rd_req.tag - TAG_BASE;
+    accept_due_timeout = accept_q_timeout.size() > 0 ? accept_q_timeout[0] : 0;
+    if (!rd_req_valid) return;
+    if (req_exp_q.size() == 0) begin
+      fail($sformatf("request for tag %0d presented without an issue", rd_req.tag));
+      return;
+    end
+    want = req_exp_q[0];
+    if (rd_req != want) begin
+      fail($sformatf("request tag %0d at %h len %0d, expected tag %0d at %h len %0d", rd_req.tag,
+                     rd_req.addr, rd_req.length, want.tag, want.addr, want.length));
+    end
+    if (req_exp_q.size() > skid_peak) skid_peak = req_exp_q.size();
+    if (rd_req_ready) begin
+      void'(req_exp_q.pop_front());
+      void'(accept_q_timeout.pop_front());
+    end
+  endtask
+
   // Check one issued read against the model
   task automatic check_issue();
     int unsigned  s;
@@ -562,12 +611,17 @@ module tb_splitter;
       if (issue.flush) begin
         // A dead reissue of a function being reset is never offered to the controller
         dead_reissues++;
-        if (rd_req_valid) fail($sformatf("dead reissue of slot %0d sent a request", issue.slot));
         if (!func_quiesce[f])
           fail($sformatf("dead reissue of slot %0d outside a reset", issue.slot));
-      end else if (!rd_req_valid || (rd_req.addr != o.addr) || (rd_req.length != o.length) ||
-                   (rd_req.tag != TAG_BASE + issue.tag)) begin
-        fail($sformatf("reissue request of slot %0d wrong", issue.slot));
+      end else begin
+        gfr_rd_req_t req;
+        req = '0;
+        req.tag = TAG_BASE + issue.tag;
+        req.addr = o.addr;
+        req.length = o.length;
+        req.req_id = func_cfg[f].req_id;
+        req.func = f;
+        expect_request(req, o.timeout);
       end
 
       // Quarantine takes the old tag off the function at once in this model
@@ -583,7 +637,6 @@ module tb_splitter;
 
     if (issue.flush) begin
       issued_flush++;
-      if (rd_req_valid) fail("flush read sent to the controller");
       if (s < STREAMS) begin
         // A flush read cut before the halt was cleared may still leave after it
         if (!halt_seen[s] && !func_quiesce[f]) begin
@@ -658,24 +711,21 @@ module tb_splitter;
     end
     if (issue.timeout_us != func_cfg[f].timeout_us) fail("timeout not the function's");
 
-    // Only a request offered before the reset may leave after it
-    if (fence_on && (f == fence_func) && !issue.flush) begin
-      if (fence_offered && (issue.tag == fence_tag)) begin
-        fence_offered = 1'b0;
-      end else begin
-        fail($sformatf("read of tag %0d of function %0d sent after its reset", issue.tag, f));
-      end
+    // Only a read that enters the skid in the first cycle of the reset may do so after it
+    if (fence_on && (f == fence_func) && !issue.flush && !fence_grace) begin
+      fail($sformatf("read of tag %0d of function %0d sent after its reset", issue.tag, f));
     end
 
-    // Request to the controller
+    // Request to the controller, through the skid
     if (!issue.flush) begin
-      if (!rd_req_valid || !rd_req_ready) fail("issue without a request handshake");
-      if (rd_req.addr != r.addr)
-        fail($sformatf("request address %h, expected %h", rd_req.addr, r.addr));
-      if (rd_req.length != issue.length) fail("request length differs from issue");
-      if (rd_req.tag != TAG_BASE + issue.tag) fail("request tag is not 256 + index");
-      if (rd_req.req_id != func_cfg[f].req_id) fail("request carries the wrong requester ID");
-      if (rd_req.func != f) fail("request carries the wrong function");
+      gfr_rd_req_t req;
+      req = '0;
+      req.tag = TAG_BASE + issue.tag;
+      req.addr = r.addr;
+      req.length = issue.length;
+      req.req_id = func_cfg[f].req_id;
+      req.func = f;
+      expect_request(req, issue.timeout_us);
     end
 
     // Tag, slot and blocks
@@ -708,10 +758,17 @@ module tb_splitter;
     o.addr = r.addr;
     o.length = issue.length;
     o.timeout = issue.timeout_us;
-    o.nblocks = issue.nblocks;
+    o.nblocks = issue.has_tag ? r.nblocks : 0;
     o.taken = a.taken;
-    if ((a.taken != issue.nblocks) && !(issue.flush && func_quiesce[f])) begin
-      fail($sformatf("read of %0d blocks took %0d outside a reset", issue.nblocks, a.taken));
+    if (a.taken != issue.nblocks) begin
+      fail($sformatf("read counts %0d blocks and holds %0d", issue.nblocks, a.taken));
+    end
+    if (issue.has_tag && (a.taken != r.nblocks)) begin
+      if (issue.flush && func_quiesce[f]) begin
+        short_rows++;
+      end else begin
+        fail($sformatf("read of %0d blocks took %0d outside a reset", r.nblocks, a.taken));
+      end
     end
     for (int b = 0; b < int'(a.taken); b++) begin
       if (taken_q.size() == 0) begin
@@ -994,7 +1051,12 @@ module tb_splitter;
       if ((issue_valid_copies[c] != issue_valid) || (issue_valid && (issue_copies[c] != issue)))
         fail($sformatf("broadcast copy %0d differs from copy 0", c));
     end
+    check_request();
     if (issue_valid) check_issue();
+    if (req_exp_q.size() > SKID_DEPTH) begin
+      fail($sformatf("%0d requests wait in a skid of %0d", req_exp_q.size(), SKID_DEPTH));
+    end
+    fence_grace = 1'b0;
     release_reads();
   endtask
 
@@ -1196,8 +1258,7 @@ module tb_splitter;
     func_quiesce[f] = 1'b1;
     fence_on = 1'b1;
     fence_func = f;
-    fence_offered = rd_req_valid && (rd_req.func == f);
-    fence_tag = rd_req.tag - TAG_BASE;
+    fence_grace = 1'b1;
     for (int s = 0; s < STREAMS; s++) begin
       if (stream_cfg[s].func == f) begin
         stream_in_reset[s] = 1'b1;
@@ -1781,6 +1842,10 @@ module tb_splitter;
     if (evt_reissued != issued_reissue) fail("read_reissued events differ from reissues");
     if (issued_reissue == 0) fail("no reissue was exercised");
     if (issued_flush == 0) fail("no flush read was exercised");
+    if (req_exp_q.size() != 0) fail($sformatf("%0d issued requests never presented", req_exp_q.size()));
+    $display("[%0d] request skid held up to %0d reads", cycle, skid_peak);
+    $display("[%0d] %0d reads stopped by a reset short of their blocks", cycle, short_rows);
+    if (skid_peak < SKID_DEPTH) fail("the request skid never filled");
     $display("[%0d] host beat 0 of %0d reads with a whole block of slack, by bank: %p", cycle,
              place_reads, place_banks);
     if (place_reads < 64) fail("too few reads with a whole block of slack to judge the spread");
