@@ -6,13 +6,14 @@ depth 11
 abc bmc3
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DGFR_EGRESS_UNIT -DGFR_EGRESS_BYTE --top gfr_egress_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_pool_props.sv gfr_bank_props.sv gfr_release_props.sv gfr_top_props.sv gfr_tag_props.sv gfr_space_props.sv gfr_split_props.sv gfr_egress_props.sv gfr_binds.sv gfr_egress_fv.sv
+read_slang -DFORMAL -DSYNTHESIS -DGFR_EGRESS_UNIT -DGFR_EGRESS_BYTE --top gfr_egress_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_pool_props.sv gfr_block_props.sv gfr_bank_props.sv gfr_release_props.sv gfr_top_props.sv gfr_tag_props.sv gfr_space_props.sv gfr_split_props.sv gfr_egress_props.sv gfr_binds.sv gfr_egress_fv.sv
 prep -top gfr_egress_fv
 setundef -undriven -anyseq
 
 [files]
 rtl ../../rtl
 gfr_pool_props.sv
+gfr_block_props.sv
 gfr_bank_props.sv
 gfr_release_props.sv
 gfr_top_props.sv

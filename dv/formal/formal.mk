@@ -29,6 +29,10 @@ FORMAL_CHECKS :=
 # Unit proofs
 $(eval $(call formal_job,pool,k-induction,8, \
   p4_pool_owned_once p4_pool_queue_bound p4_pool_take_unowned))
+# The block pool's owner map, with users that free only what their reads hold. It takes the free
+# pool's invariants from the pool job.
+$(eval $(call formal_job,blocks,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/blocks.sby), \
+  p4_block_free_owned p4_pool_release_owned blocks_held_owned blocks_in_use_held))
 $(eval $(call formal_job,bank,k-induction,12, \
   p3_bank_no_overflow p3_bank_bound))
 $(eval $(call formal_job,tags,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/tags.sby), \

@@ -18,6 +18,21 @@ bind gfr_free_pool gfr_pool_props #(
     .take1       (take1)
 );
 
+bind gfr_buf_alloc gfr_block_props #(
+    .BLOCKS(BLOCKS),
+    .FUNC_W(FUNC_W),
+    .BLK_W (BLK_W)
+) u_block_props (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .free_valid  (free_q_valid),
+    .free_func   (free_func_idx),
+    .free_nblocks(free_nblocks),
+    .free_row    (free_row),
+    .in_use      (in_use),
+    .owner       (owner)
+);
+
 bind gfr_bank gfr_bank_props #(
     .MARK   (DEPTH - 1),
     .DEPTH  (DEPTH),

@@ -6,12 +6,13 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DGFR_SPACE_UNIT --top gfr_verdict_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_pool_props.sv gfr_bank_props.sv gfr_release_props.sv gfr_top_props.sv gfr_tag_props.sv gfr_space_props.sv gfr_split_props.sv gfr_binds.sv gfr_verdict_fv.sv
+read_slang -DFORMAL -DSYNTHESIS -DGFR_SPACE_UNIT --top gfr_verdict_fv -F rtl/gfr.f -F rtl/sim_models.f gfr_pool_props.sv gfr_block_props.sv gfr_bank_props.sv gfr_release_props.sv gfr_top_props.sv gfr_tag_props.sv gfr_space_props.sv gfr_split_props.sv gfr_binds.sv gfr_verdict_fv.sv
 prep -top gfr_verdict_fv
 
 [files]
 rtl ../../rtl
 gfr_pool_props.sv
+gfr_block_props.sv
 gfr_bank_props.sv
 gfr_release_props.sv
 gfr_top_props.sv

@@ -34,6 +34,7 @@ TB_PERF_SOURCES := dv/perf/gfr_perf_probe.sv
 # Property modules of the formal proofs, bound into the second simulator's builds
 TB_SVA_SOURCES := \
 	dv/formal/gfr_pool_props.sv \
+	dv/formal/gfr_block_props.sv \
 	dv/formal/gfr_bank_props.sv \
 	dv/formal/gfr_release_props.sv \
 	dv/formal/gfr_top_props.sv \
