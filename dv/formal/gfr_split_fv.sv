@@ -593,12 +593,15 @@ module gfr_split_fv
       logic place;
       place = 1'(i) - u_splitter.u_issue.u_ready_fifo.read_ptr;
       if (32'(place) < 32'(u_splitter.u_issue.u_ready_fifo.count)) begin
+        // A read stopped by a reset counts only the blocks it took
         inv_ready &= queued_ok(
             u_splitter.u_issue.u_ready_fifo.entries[i].read.addr[PAGE_BITS-1:0],
             u_splitter.u_issue.u_ready_fifo.entries[i].read.length,
             u_splitter.u_issue.u_ready_fifo.entries[i].read.host_beats,
+            u_splitter.u_issue.u_ready_fifo.entries[i].dead ? '0 :
             u_splitter.u_issue.u_ready_fifo.entries[i].read.nblocks,
-            u_splitter.u_issue.u_ready_fifo.entries[i].read.flush);
+            u_splitter.u_issue.u_ready_fifo.entries[i].read.flush ||
+            u_splitter.u_issue.u_ready_fifo.entries[i].dead);
       end
     end
     inv_out &= u_splitter.u_issue.copy_valid[ISSUE_TO_CHECK] == u_splitter.u_issue.out_valid;
