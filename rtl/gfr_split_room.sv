@@ -89,6 +89,7 @@ module gfr_split_room
   logic [  FUNCS-1:0][MRRS_CODE_W-1:0] mrrs_q;
   logic [  FUNCS-1:0]                  tag_ok_q;
   logic [  FUNCS-1:0]                  tag_ok_more_q;
+  logic [  FUNCS-1:0]                  two_reads_q;
   logic [  FUNCS-1:0][      FIT_W-1:0] func_fit_q;
   logic [  FUNCS-1:0][    QUOTA_W-1:0] tag_quota_q;
   logic [  FUNCS-1:0][    QUOTA_W-1:0] blk_quota_q;
@@ -104,6 +105,7 @@ module gfr_split_room
   logic [  FUNCS-1:0][      FIT_W-1:0] charged_fit;
   logic [  FUNCS-1:0][            2:0] base_tag_ok;
   logic [  FUNCS-1:0]                  func_charged;
+  logic [  FUNCS-1:0]                  two_reads;
 
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
@@ -127,10 +129,26 @@ module gfr_split_room
     end
   end
 
+  // Flag room for two reads of the largest size at each function's MRRS
+  always_comb begin
+    for (int f = 0; f < FUNCS; f++) begin
+      logic [FIT_W-1:0] fit;
+      int unsigned largest;
+      largest = (32'(mrrs_bytes(func_cfg[f].mrrs)) >> $clog2(CFG.block_bytes)) + 1;
+      if (largest > MAX_READ_BLOCKS) begin
+        largest = MAX_READ_BLOCKS;
+      end
+      fit = func_charged[f] ? charged_fit[f] : plain_fit[f];
+      two_reads[f] = fit[2*largest-1] &&
+          (func_charged[f] ? base_tag_ok[f][2] : base_tag_ok[f][1]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_ok_q      <= '0;
       tag_ok_more_q <= '0;
+      two_reads_q   <= '0;
       func_fit_q    <= '0;
       func_empty_q  <= '0;
       stream_empty_q <= '0;
@@ -156,6 +174,7 @@ module gfr_split_room
           tag_ok_q[f]      <= base_tag_ok[f][0];
           tag_ok_more_q[f] <= base_tag_ok[f][1];
         end
+        two_reads_q[f] <= two_reads[f];
         func_empty_q[f] <= !func_charged[f] && (func_blks_used[f] == '0) &&
             (func_blk_infl_base[f] == '0);
         tag_quota_q[f] <= func_cfg[f].tag_quota;
@@ -190,13 +209,13 @@ module gfr_split_room
   // A read larger than its function's block quota or its stream's limit would never fit, so a
   // function or stream that holds no blocks takes its next read whatever its size. The P1 read
   // is never taken this way, because it charges its function, and its stream is not picked.
-  // Block headroom is a thermometer (bit k set while more than k blocks are free). The read
-  // in the second stage charges its function, which moves the bit to look up by its block
-  // count. Both bits are read from registers and the stream's function match selects one
-  // late, to keep the forwarding off the pick. The stream in the second stage is not picked
-  // again in this cycle, so its own block limit needs no forwarding. The function's headroom
-  // is selected by the registered one-hot function, because decoding the function index for
-  // every stream missed the clock on the way into the pick.
+  // Block headroom is a thermometer (bit k set while more than k blocks are free). A stream
+  // whose function has the read in the second stage is taken only on the registered flag for
+  // two reads of the largest size, which keeps the add of that read's blocks off the pick, so a
+  // function near its quota is picked at most every other cycle. The stream in the second stage
+  // is not picked again in this cycle, so its own block limit needs no forwarding. The
+  // function's headroom is selected by the registered one-hot function, because decoding the
+  // function index for every stream missed the clock on the way into the pick.
   localparam int unsigned FIT_IDX_W = $clog2(FIT_W);
 
   always_comb begin
@@ -204,35 +223,31 @@ module gfr_split_room
       logic [FIT_W-1:0] fit_row;
       logic empty;
       logic tag_plain;
-      logic tag_more;
+      logic two_ok;
       logic [READ_BLOCKS_W-2:0] last_block;
       logic [FIT_IDX_W-1:0] index;
-      logic [FIT_IDX_W:0] index_charged;
       logic charged;
       logic fits;
       logic fit_plain;
-      logic fit_charged;
       fit_row   = '0;
       empty     = 1'b0;
       tag_plain = 1'b0;
-      tag_more  = 1'b0;
+      two_ok    = 1'b0;
       for (int f = 0; f < FUNCS; f++) begin
         fit_row   = fit_row | (func_fit_q[f] & {FIT_W{st_func_sel_q[s][f]}});
         empty     = empty || (st_func_sel_q[s][f] && func_empty_q[f]);
         tag_plain = tag_plain || (st_func_sel_q[s][f] && tag_ok_q[f]);
-        tag_more  = tag_more || (st_func_sel_q[s][f] && tag_ok_more_q[f]);
+        two_ok    = two_ok || (st_func_sel_q[s][f] && two_reads_q[f]);
       end
       last_block = st_nblocks[s][READ_BLOCKS_W-2:0] - (READ_BLOCKS_W - 1)'(1);
       index = FIT_IDX_W'(last_block);
-      index_charged = (FIT_IDX_W + 1)'(index) + (FIT_IDX_W + 1)'(p1_nblocks);
       charged = p1_charge && (p1_func == st_func_q[s]);
       fit_plain = (fit_row[index] || empty) && tag_plain;
-      fit_charged = !index_charged[FIT_IDX_W] && fit_row[index_charged[FIT_IDX_W-1:0]] && tag_more;
       fits = (st_nblocks[s] != '0) &&
           ((!stream_room_q[s][ROOM_W-1] && (stream_room_q[s] >= ROOM_W'(st_nblocks[s]))) ||
            stream_empty_q[s]) &&
           (stream_cfg[s].blk_limit == limit_q[s]);
-      read_fits[s] = fits && (charged ? fit_charged : fit_plain);
+      read_fits[s] = fits && (charged ? (two_ok && fit_plain) : fit_plain);
     end
   end
 
