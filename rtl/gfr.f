@@ -9,6 +9,7 @@ lib/gfr_ram_1r1w.sv
 gfr_free_pool.sv
 gfr_pick_tree.sv
 gfr_bank.sv
+gfr_split_prefetch.sv
 gfr_split_reissue.sv
 gfr_split_issue.sv
 gfr_check_tags.sv

@@ -16,11 +16,13 @@ module gfr_buf_alloc
     input gfr_stream_cfg_t [STREAMS-1:0] stream_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Take
+    // Prefetch into the splitter, and take from there
     output logic                   blk_avail,
     output logic [MAX_BLOCK_W-1:0] blk_head,
+    input  logic                   blk_fetch,
     input  logic                   blk_take,
     input  logic [ MAX_FUNC_W-1:0] blk_take_func,
+    input  logic [MAX_BLOCK_W-1:0] blk_take_idx,
 
     // Charge
     input  logic                                  charge_valid,
@@ -54,8 +56,11 @@ module gfr_buf_alloc
   logic           [       BLOCKS-1:0]              owned_mask;
   logic           [        BLK_W-1:0]              head;
   logic           [      COUNT_W-1:0]              queued;
+  logic           [      COUNT_W-1:0]              queued_next;
   logic           [       BLOCKS-1:0]              in_use;
   logic           [       BLOCKS-1:0][ FUNC_W-1:0] owner;
+  logic           [       BLOCKS-1:0]              owned;
+  logic           [        BLK_W-1:0]              take_at;
 
   // Registered requests
   logic                                            free_q_valid;
@@ -81,6 +86,7 @@ module gfr_buf_alloc
   logic           [      STREAMS-1:0][QUOTA_W-1:0] stream_blks_used_d;
 
   assign take_idx          = blk_take_func[FUNC_W-1:0];
+  assign take_at           = blk_take_idx[BLK_W-1:0];
   assign charge_idx        = charge_func[FUNC_W-1:0];
   assign charge_stream_idx = charge_stream[STREAM_W-1:0];
 
@@ -142,12 +148,12 @@ module gfr_buf_alloc
     end
   end
 
-  // Blocks of a function under reset
+  // Blocks of a function under reset, leaving out those prefetched by the splitter
   always_comb begin
     owned_mask = '0;
     if (clear_valid) begin
       for (int b = 0; b < BLOCKS; b++) begin
-        owned_mask[b] = in_use[b] && (owner[b] == clear_idx);
+        owned_mask[b] = owned[b] && (owner[b] == clear_idx);
       end
     end
   end
@@ -163,24 +169,38 @@ module gfr_buf_alloc
       .clk         (clk),
       .rst_n       (rst_n),
       .release_mask(release_mask),
-      .take0       (blk_take),
+      .take0       (blk_fetch),
       .take1       (1'b0),
       .head0       (head),
       .head1       (),
       .queued      (queued),
+      .queued_next (queued_next),
       .in_use      (in_use)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign blk_avail = queued != '0;
+  // Offer a block from a register, so the splitter's fetch starts early in the cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blk_avail <= 1'b0;
+    end else begin
+      blk_avail <= queued_next != '0;
+    end
+  end
+
   assign blk_head  = MAX_BLOCK_W'(head);
 
   // Record the owner of each taken block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owner <= '0;
-    end else if (blk_take) begin
-      owner[head] <= take_idx;
+      owned <= '0;
+    end else begin
+      owned <= owned & ~release_mask;
+      if (blk_take) begin
+        owner[take_at] <= take_idx;
+        owned[take_at] <= 1'b1;
+      end
     end
   end
 
@@ -269,7 +289,7 @@ module gfr_buf_alloc
     for (int i = 0; i < MAX_READ_BLOCKS; i++) begin
       block = free_row[i][BLK_W-1:0];
       if (READ_BLOCKS_W'(i) < free_nblocks) begin
-        if (((32'(free_row[i]) >> BLK_W) != 0) || !in_use[block]) begin
+        if (((32'(free_row[i]) >> BLK_W) != 0) || !in_use[block] || !owned[block]) begin
           row_ok = 1'b0;
         end
         if (owner[block] != free_func_idx) begin
@@ -286,18 +306,18 @@ module gfr_buf_alloc
 
   // Check no function owns more blocks than it is charged for
   always_comb begin
-    int owned[FUNCS];
+    int held[FUNCS];
     for (int f = 0; f < FUNCS; f++) begin
-      owned[f] = 0;
+      held[f] = 0;
     end
     for (int b = 0; b < BLOCKS; b++) begin
-      if (in_use[b]) begin
-        owned[owner[b]]++;
+      if (owned[b]) begin
+        held[owner[b]]++;
       end
     end
     owned_within_counts = 1'b1;
     for (int f = 0; f < FUNCS; f++) begin
-      if (owned[f] > int'(func_blks_used[f])) begin
+      if (held[f] > int'(func_blks_used[f])) begin
         owned_within_counts = 1'b0;
       end
     end
@@ -326,13 +346,23 @@ module gfr_buf_alloc
     end
   end
 
-  a_take_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_take |-> blk_avail)
-  else $error("gfr_buf_alloc: take with no block queued");
+  a_fetch_avail :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_fetch |-> blk_avail)
+  else $error("gfr_buf_alloc: fetch with no block queued");
 
-  a_taken_was_free :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_take |-> !in_use[head])
-  else $error("gfr_buf_alloc: block %0d taken while in use", head);
+  a_fetched_was_free :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_fetch |-> !in_use[head])
+  else $error("gfr_buf_alloc: block %0d fetched while in use", head);
+
+  // A read takes only a block prefetched by the splitter, one that no function owns yet
+  a_take_prefetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_take |-> in_use[take_at] && !owned[take_at] && ((32'(blk_take_idx) >> BLK_W) == 0))
+  else $error("gfr_buf_alloc: block %0d taken that was not prefetched", take_at);
+
+  a_owned_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) (owned & ~in_use) == '0)
+  else $error("gfr_buf_alloc: block owned while free");
 
   a_free_row :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -16,6 +16,7 @@ module gfr_free_pool
     output logic [  IDX_W-1:0] head0,
     output logic [  IDX_W-1:0] head1,
     output logic [COUNT_W-1:0] queued,
+    output logic [COUNT_W-1:0] queued_next,
     output logic [ENTRIES-1:0] in_use
 );
 
@@ -185,6 +186,9 @@ module gfr_free_pool
 
   assign queue_d  = queue_shape[{remove1, remove0}];
   assign queued_d = queued_shape[{remove1, remove0}];
+
+  // Give the next count, so users can register what they offer from it
+  assign queued_next = queued_d;
 
   assign in_use   = in_use_q | taken_mask;
 

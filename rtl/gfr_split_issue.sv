@@ -37,9 +37,13 @@ module gfr_split_issue
     input  logic                     slot_avail,
     input  logic [MAX_TAG_IDX_W-1:0] tag_head,
     input  logic [   MAX_SLOT_W-1:0] slot_head,
+    output logic                     tag_fetch,
+    output logic                     slot_fetch,
     output logic                     alloc_valid,
     output logic                     alloc_tag,
     output logic [   MAX_FUNC_W-1:0] alloc_func,
+    output logic [MAX_TAG_IDX_W-1:0] alloc_tag_idx,
+    output logic [   MAX_SLOT_W-1:0] alloc_slot_idx,
     input  logic                     realloc_avail,
     input  logic [MAX_TAG_IDX_W-1:0] realloc_tag_head,
     output logic                     realloc_valid,
@@ -49,8 +53,10 @@ module gfr_split_issue
     // Block pool
     input  logic                     blk_avail,
     input  logic [  MAX_BLOCK_W-1:0] blk_head,
+    output logic                     blk_fetch,
     output logic                     blk_take,
     output logic [   MAX_FUNC_W-1:0] blk_take_func,
+    output logic [  MAX_BLOCK_W-1:0] blk_take_idx,
     output logic                     charge_valid,
     output logic [   MAX_FUNC_W-1:0] charge_func,
     output logic [ MAX_STREAM_W-1:0] charge_stream,
@@ -106,6 +112,7 @@ module gfr_split_issue
   localparam int unsigned SLOT_W = clog2_min1(TAGS);
   localparam int unsigned READY_DEPTH = 2;
   localparam int unsigned SKID_DEPTH = 2;
+  localparam int unsigned PREFETCH_DEPTH = 2;
   localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
   localparam int unsigned NP_WINDOW = 128;
   localparam int PAGE_BYTES = 1 << PAGE_BITS;
@@ -182,6 +189,60 @@ module gfr_split_issue
     end
   end
 
+  // Prefetch tags, slots and blocks
+  // Each queue takes from its pool on registered room alone, and the entries it holds belong to
+  // no function until a read takes them, so the start and collect decisions below read only
+  // registers of the splitter.
+  logic                     tag_ready;
+  logic                     slot_ready;
+  logic                     blk_ready;
+  logic [MAX_TAG_IDX_W-1:0] tag_next;
+  logic [   MAX_SLOT_W-1:0] slot_next;
+  logic [  MAX_BLOCK_W-1:0] blk_next;
+  logic                     tag_take;
+
+  gfr_split_prefetch #(
+      .WIDTH(MAX_TAG_IDX_W),
+      .DEPTH(PREFETCH_DEPTH)
+  ) u_tag_prefetch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .avail    (tag_avail),
+      .pool_head(tag_head),
+      .fetch    (tag_fetch),
+      .take     (tag_take),
+      .ready    (tag_ready),
+      .head     (tag_next)
+  );
+
+  gfr_split_prefetch #(
+      .WIDTH(MAX_SLOT_W),
+      .DEPTH(PREFETCH_DEPTH)
+  ) u_slot_prefetch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .avail    (slot_avail),
+      .pool_head(slot_head),
+      .fetch    (slot_fetch),
+      .take     (alloc_valid),
+      .ready    (slot_ready),
+      .head     (slot_next)
+  );
+
+  gfr_split_prefetch #(
+      .WIDTH(MAX_BLOCK_W),
+      .DEPTH(PREFETCH_DEPTH)
+  ) u_blk_prefetch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .avail    (blk_avail),
+      .pool_head(blk_head),
+      .fetch    (blk_fetch),
+      .take     (blk_take),
+      .ready    (blk_ready),
+      .head     (blk_next)
+  );
+
   // Reserve slot, tag and blocks
   // A read of a function being reset, or queued at its last free step, is dropped here unless
   // it already holds its tag. A flush read takes a slot only.
@@ -197,13 +258,16 @@ module gfr_split_issue
   logic ready_empty;
 
   assign cancel_valid = head_valid && func_drop[head_func];
-  assign start_valid = head_valid && !cancel_valid && collect_free && slot_avail &&
-      (tag_avail || head_read.flush);
+  assign start_valid = head_valid && !cancel_valid && collect_free && slot_ready &&
+      (tag_ready || head_read.flush);
   assign head_pop = cancel_valid || start_valid;
 
   assign alloc_valid = start_valid;
   assign alloc_tag = !head_read.flush;
   assign alloc_func = head_read.func;
+  assign alloc_tag_idx = tag_next;
+  assign alloc_slot_idx = slot_next;
+  assign tag_take = start_valid && !head_read.flush;
   assign charge_valid = start_valid && !head_read.flush;
   assign charge_func = head_read.func;
   assign charge_stream = head_read.stream;
@@ -220,7 +284,7 @@ module gfr_split_issue
 
   assign need_block = collect_taken != collect_read.nblocks;
   assign last_block = need_block && (collect_taken + READ_BLOCKS_W'(1) == collect_read.nblocks);
-  assign take_block = collect_valid && need_block && !collect_dead && blk_avail &&
+  assign take_block = collect_valid && need_block && !collect_dead && blk_ready &&
       (!last_block || !ready_full);
   assign collect_leave = collect_valid &&
       (((!need_block || collect_dead) && !ready_full) || (take_block && last_block));
@@ -240,11 +304,12 @@ module gfr_split_issue
 
   assign blk_take = take_block;
   assign blk_take_func = collect_read.func;
+  assign blk_take_idx = blk_next;
 
   always_comb begin
     row_next = collect_row;
     if (take_block) begin
-      row_next[collect_taken[READ_BLOCKS_W-2:0]] = blk_head;
+      row_next[collect_taken[READ_BLOCKS_W-2:0]] = blk_next;
     end
   end
 
@@ -267,8 +332,8 @@ module gfr_split_issue
   always_ff @(posedge clk) begin
     if (start_valid) begin
       collect_read <= head_read;
-      collect_tag  <= tag_head;
-      collect_slot <= slot_head;
+      collect_tag  <= tag_next;
+      collect_slot <= slot_next;
       collect_row  <= '0;
     end else if (take_block) begin
       collect_row <= row_next;
@@ -368,7 +433,7 @@ module gfr_split_issue
       .reissue_valid   (reissue_valid),
       .reissue         (reissue),
       .record_we       (start_valid),
-      .record_slot     (slot_head[SLOT_W-1:0]),
+      .record_slot     (slot_next[SLOT_W-1:0]),
       .record_addr     (head_read.addr),
       .record_length   (head_read.length),
       .record_timeout  (head_read.timeout_us),
@@ -685,14 +750,19 @@ module gfr_split_issue
         np_consumed
     );
 
-  a_alloc_avail :
+  a_alloc_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> slot_avail && (tag_avail || !alloc_tag))
-  else $error("gfr_split_issue: allocation without a free tag and slot");
+      alloc_valid |-> slot_ready && (tag_ready || !alloc_tag))
+  else $error("gfr_split_issue: allocation without a prefetched tag and slot");
 
-  a_take_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_take |-> blk_avail)
-  else $error("gfr_split_issue: block taken from an empty queue");
+  a_take_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_take |-> blk_ready)
+  else $error("gfr_split_issue: block taken from an empty prefetch queue");
+
+  a_fetch_avail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!tag_fetch || tag_avail) && (!slot_fetch || slot_avail) && (!blk_fetch || blk_avail))
+  else $error("gfr_split_issue: fetch from a pool with nothing to give");
 
   a_take_charged :
   assert property (@(posedge clk) disable iff (!rst_n)

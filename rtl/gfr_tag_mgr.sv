@@ -10,13 +10,17 @@ module gfr_tag_mgr
     input  logic rst_n,
     output logic init_done,
 
-    // Issue
+    // Prefetch into the splitter, and issue from there
     output logic                     tag_avail,
     output logic                     slot_avail,
     output logic [MAX_TAG_IDX_W-1:0] tag_head,
     output logic [   MAX_SLOT_W-1:0] slot_head,
+    input  logic                     tag_fetch,
+    input  logic                     slot_fetch,
     input  logic                     alloc_valid,
     input  logic [   MAX_FUNC_W-1:0] alloc_func,
+    input  logic [MAX_TAG_IDX_W-1:0] alloc_tag_idx,
+    input  logic [   MAX_SLOT_W-1:0] alloc_slot_idx,
 
     // Reissue
     output logic                     realloc_avail,
@@ -66,6 +70,9 @@ module gfr_tag_mgr
   logic [  TAG_W-1:0]              slot_head0;
   logic [COUNT_W-1:0]              tags_queued;
   logic [COUNT_W-1:0]              slots_queued;
+  logic [COUNT_W-1:0]              tags_queued_next;
+  logic [COUNT_W-1:0]              slots_queued_next;
+  logic [ FREE_W-1:0]              free_tags_next;
   logic [   TAGS-1:0]              tags_in_use;
   logic [   TAGS-1:0]              slots_in_use;
   logic [ FREE_W-1:0]              free_tags;
@@ -85,6 +92,9 @@ module gfr_tag_mgr
 
   // Slot owners
   logic [   TAGS-1:0][ FUNC_W-1:0] slot_func;
+  logic [   TAGS-1:0]              slot_owned;
+  logic [  TAG_W-1:0]              alloc_tag_at;
+  logic [  TAG_W-1:0]              alloc_slot_at;
   logic                            alloc_q;
   logic [  TAG_W-1:0]              alloc_slot_q;
   logic [ FUNC_W-1:0]              alloc_idx_q;
@@ -115,6 +125,8 @@ module gfr_tag_mgr
   logic [  FUNCS-1:0][QUOTA_W-1:0] func_tags_used_d;
 
   assign alloc_idx   = alloc_func[FUNC_W-1:0];
+  assign alloc_tag_at  = alloc_tag_idx[TAG_W-1:0];
+  assign alloc_slot_at = alloc_slot_idx[TAG_W-1:0];
   assign take_tag    = alloc_valid && alloc_tag;
   assign realloc_idx = realloc_func[FUNC_W-1:0];
   assign free_slot   = slot_free.slot[TAG_W-1:0];
@@ -142,13 +154,13 @@ module gfr_tag_mgr
   end
 
   // Find what a function free returns
-  // Every in-use slot the function owns and every tag still charged to it go back in one
-  // cycle. A tag that the checker quarantines in the same cycle stays out, because its
-  // quarantine takes it over.
+  // Every slot the function owns and every tag still charged to it go back in one cycle. Slots
+  // and tags prefetched by the splitter are owned by no function and stay out. A tag that the
+  // checker quarantines in the same cycle stays out too, because its quarantine takes it over.
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
       slot_bulk_mask[t] = clear_valid && slots_in_use[t] &&
-          (alloc_hit[t] ? (alloc_idx_q == clear_idx) : (slot_func[t] == clear_idx));
+          (alloc_hit[t] ? (alloc_idx_q == clear_idx) : (slot_owned[t] && (slot_func[t] == clear_idx)));
       tag_bulk_mask[t]  = clear_valid && charged[t] && tag_func[t] == clear_idx &&
           !(quar_q_valid && quar_q_tag == TAG_W'(t));
     end
@@ -180,11 +192,12 @@ module gfr_tag_mgr
       .clk         (clk),
       .rst_n       (rst_n),
       .release_mask(tag_release_mask),
-      .take0       (take_tag),
+      .take0       (tag_fetch),
       .take1       (realloc_valid),
       .head0       (tag_head0),
       .head1       (tag_head1),
       .queued      (tags_queued),
+      .queued_next (tags_queued_next),
       .in_use      (tags_in_use)
   );
 
@@ -197,29 +210,43 @@ module gfr_tag_mgr
       .clk         (clk),
       .rst_n       (rst_n),
       .release_mask(slot_release_mask),
-      .take0       (alloc_valid),
+      .take0       (slot_fetch),
       .take1       (1'b0),
       .head0       (slot_head0),
       .head1       (),
       .queued      (slots_queued),
+      .queued_next (slots_queued_next),
       .in_use      (slots_in_use)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Count free tags
+  assign free_tags_next = free_tags - FREE_W'(tag_fetch) - FREE_W'(realloc_valid) +
+      FREE_W'(return_valid) + FREE_W'(quar_end_q_valid) + bulk_tags;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_tags <= FREE_W'(TAGS);
     end else begin
-      free_tags <= free_tags - FREE_W'(take_tag) - FREE_W'(realloc_valid) +
-                   FREE_W'(return_valid) + FREE_W'(quar_end_q_valid) + bulk_tags;
+      free_tags <= free_tags_next;
+    end
+  end
+
+  // Offer tags and slots from registers loaded with the next counts, so the splitter's fetch
+  // and reissue start early in the cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_avail     <= 1'b0;
+      realloc_avail <= 1'b0;
+      slot_avail    <= 1'b0;
+    end else begin
+      tag_avail     <= (free_tags_next > FREE_W'(RESERVE)) && (tags_queued_next >= COUNT_W'(2));
+      realloc_avail <= tags_queued_next != '0;
+      slot_avail    <= slots_queued_next != '0;
     end
   end
 
   // Drive heads
-  assign tag_avail        = (free_tags > FREE_W'(RESERVE)) && (tags_queued >= COUNT_W'(2));
-  assign realloc_avail    = tags_queued != '0;
-  assign slot_avail       = slots_queued != '0;
   assign tag_head         = MAX_TAG_IDX_W'(tag_head0);
   assign realloc_tag_head = MAX_TAG_IDX_W'(tag_head1);
   assign slot_head        = MAX_SLOT_W'(slot_head0);
@@ -243,8 +270,8 @@ module gfr_tag_mgr
   ) u_issue_map (
       .clk  (clk),
       .we   (take_tag),
-      .waddr(slot_head0),
-      .wdata(tag_head0),
+      .waddr(alloc_slot_at),
+      .wdata(alloc_tag_at),
       .re   (map_read),
       .raddr(free_slot),
       .rdata(issue_map_tag)
@@ -264,8 +291,8 @@ module gfr_tag_mgr
   );
 
   // Track which map holds the current tag of each slot, and its owner
-  // The allocation is registered before it is written, because it arrives late from the
-  // splitter's queue head. Readers in the next cycle take the registered allocation instead.
+  // The allocation is registered before it is written, because its decode reaches every slot.
+  // Readers in the next cycle take the registered allocation instead.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_q      <= 1'b0;
@@ -273,7 +300,7 @@ module gfr_tag_mgr
       alloc_idx_q  <= '0;
     end else begin
       alloc_q      <= alloc_valid;
-      alloc_slot_q <= slot_head0;
+      alloc_slot_q <= alloc_slot_at;
       alloc_idx_q  <= alloc_idx;
     end
   end
@@ -287,12 +314,15 @@ module gfr_tag_mgr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reissued  <= '0;
-      slot_func <= '0;
+      reissued   <= '0;
+      slot_func  <= '0;
+      slot_owned <= '0;
     end else begin
+      slot_owned <= slot_owned & ~slot_release_mask;
       if (alloc_q) begin
-        slot_func[alloc_slot_q] <= alloc_idx_q;
-        reissued[alloc_slot_q]  <= 1'b0;
+        slot_func[alloc_slot_q]  <= alloc_idx_q;
+        slot_owned[alloc_slot_q] <= !slot_release_mask[alloc_slot_q];
+        reissued[alloc_slot_q]   <= 1'b0;
       end
       if (realloc_valid) begin
         reissued[realloc_slot[TAG_W-1:0]] <= 1'b1;
@@ -346,8 +376,8 @@ module gfr_tag_mgr
       charged_d[return_tag] = 1'b0;
     end
     if (take_tag) begin
-      charged_d[tag_head0]  = 1'b1;
-      tag_func_d[tag_head0] = alloc_idx;
+      charged_d[alloc_tag_at]  = 1'b1;
+      tag_func_d[alloc_tag_at] = alloc_idx;
     end
     if (realloc_valid) begin
       charged_d[tag_head1]  = 1'b1;
@@ -394,6 +424,12 @@ module gfr_tag_mgr
   always_comb begin
     index_in_range = 1'b1;
     if (alloc_valid && ((32'(alloc_func) >> FUNC_W) != 0)) begin
+      index_in_range = 1'b0;
+    end
+    if (alloc_valid && ((32'(alloc_slot_idx) >> TAG_W) != 0)) begin
+      index_in_range = 1'b0;
+    end
+    if (alloc_valid && alloc_tag && ((32'(alloc_tag_idx) >> TAG_W) != 0)) begin
       index_in_range = 1'b0;
     end
     if (realloc_valid && ((32'(realloc_func) >> FUNC_W) != 0)) begin
@@ -458,10 +494,32 @@ module gfr_tag_mgr
     end
   end
 
-  a_alloc_avail :
+  a_fetch_avail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> slot_avail && (tag_avail || !alloc_tag))
-  else $error("gfr_tag_mgr: alloc without a free tag above the reserve or a free slot");
+      (!tag_fetch || tag_avail) && (!slot_fetch || slot_avail))
+  else $error("gfr_tag_mgr: fetch without a free tag above the reserve or a free slot");
+
+  // A read takes only a prefetched slot and tag, one that no function owns yet
+  a_alloc_prefetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> slots_in_use[alloc_slot_at] && !slot_owned[alloc_slot_at] &&
+      !alloc_hit[alloc_slot_at] &&
+      (!alloc_tag || (tags_in_use[alloc_tag_at] && !charged[alloc_tag_at])))
+  else
+    $error(
+        "gfr_tag_mgr: read took slot %0d (in use %0b, owned %0b) or tag %0d (in use %0b, charged %0b) that was not prefetched",
+        alloc_slot_at,
+        slots_in_use[alloc_slot_at],
+        slot_owned[alloc_slot_at] || alloc_hit[alloc_slot_at],
+        alloc_tag_at,
+        tags_in_use[alloc_tag_at],
+        charged[alloc_tag_at]
+    );
+
+  a_slot_free_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_free_valid |-> slot_owned[free_slot] || alloc_hit[free_slot])
+  else $error("gfr_tag_mgr: free of slot %0d, which no read holds", free_slot);
 
   a_realloc_owner :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -177,6 +177,12 @@ module gfr_top
   logic                                                 realloc_valid;
   logic            [   MAX_FUNC_W-1:0]                  realloc_func;
   logic            [   MAX_SLOT_W-1:0]                  realloc_slot;
+  logic                                                 tag_fetch;
+  logic                                                 slot_fetch;
+  logic            [MAX_TAG_IDX_W-1:0]                  alloc_tag_idx;
+  logic            [   MAX_SLOT_W-1:0]                  alloc_slot_idx;
+  logic                                                 blk_fetch;
+  logic            [  MAX_BLOCK_W-1:0]                  blk_take_idx;
   logic                                                 accept_valid;
   logic            [MAX_TAG_IDX_W-1:0]                  accept_tag;
   logic            [    TIMEOUT_W-1:0]                  accept_timeout;
@@ -345,8 +351,12 @@ module gfr_top
       .slot_avail       (slot_avail),
       .tag_head         (tag_head),
       .slot_head        (slot_head),
+      .tag_fetch        (tag_fetch),
+      .slot_fetch       (slot_fetch),
       .alloc_valid      (alloc_valid),
       .alloc_func       (alloc_func),
+      .alloc_tag_idx    (alloc_tag_idx),
+      .alloc_slot_idx   (alloc_slot_idx),
       .realloc_avail    (realloc_avail),
       .realloc_tag_head (realloc_tag_head),
       .realloc_valid    (realloc_valid),
@@ -355,8 +365,10 @@ module gfr_top
       .func_tags_used   (func_tags_used),
       .blk_avail        (blk_avail),
       .blk_head         (blk_head),
+      .blk_fetch        (blk_fetch),
       .blk_take         (blk_take),
       .blk_take_func    (blk_take_func),
+      .blk_take_idx     (blk_take_idx),
       .charge_valid     (charge_valid),
       .charge_func      (charge_func),
       .charge_stream    (charge_stream),
@@ -397,8 +409,12 @@ module gfr_top
       .slot_avail       (slot_avail),
       .tag_head         (tag_head),
       .slot_head        (slot_head),
+      .tag_fetch        (tag_fetch),
+      .slot_fetch       (slot_fetch),
       .alloc_valid      (alloc_valid),
       .alloc_func       (alloc_func),
+      .alloc_tag_idx    (alloc_tag_idx),
+      .alloc_slot_idx   (alloc_slot_idx),
       .realloc_avail    (realloc_avail),
       .realloc_tag_head (realloc_tag_head),
       .realloc_valid    (realloc_valid),
@@ -429,8 +445,10 @@ module gfr_top
       .stream_cfg      (stream_cfg),
       .blk_avail       (blk_avail),
       .blk_head        (blk_head),
+      .blk_fetch       (blk_fetch),
       .blk_take        (blk_take),
       .blk_take_func   (blk_take_func),
+      .blk_take_idx    (blk_take_idx),
       .charge_valid    (charge_valid),
       .charge_func     (charge_func),
       .charge_stream   (charge_stream),

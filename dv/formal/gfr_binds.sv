@@ -30,6 +30,7 @@ bind gfr_buf_alloc gfr_block_props #(
     .free_nblocks(free_nblocks),
     .free_row    (free_row),
     .in_use      (in_use),
+    .owned       (owned),
     .owner       (owner)
 );
 
@@ -58,7 +59,7 @@ bind gfr_top gfr_top_props #(
     .m_axis_tlast   (m_axis_tlast),
     .m_axis_tkeep   (m_axis_tkeep),
     .blk_take       (blk_take),
-    .blk_head       (blk_head),
+    .blk_head       (blk_take_idx),
     .blk_take_func  (blk_take_func),
     .issue_valid    (issue_valid[gfr_pkg::ISSUE_TO_EGRESS]),
     .issue          (issue[gfr_pkg::ISSUE_TO_EGRESS]),
@@ -111,9 +112,9 @@ bind gfr_top gfr_tag_props #(
     .tags_in_use      (u_tag_mgr.tags_in_use),
     .pool_release     (u_tag_mgr.tag_release_mask),
     .slot_take_valid  (u_tag_mgr.alloc_valid),
-    .slot_take        (u_tag_mgr.slot_head0),
+    .slot_take        (u_tag_mgr.alloc_slot_at),
     .take_valid       (u_tag_mgr.take_tag),
-    .take_tag         (u_tag_mgr.tag_head0),
+    .take_tag         (u_tag_mgr.alloc_tag_at),
     .take_func        (u_tag_mgr.alloc_idx),
     .retake_valid     (u_tag_mgr.realloc_valid),
     .retake_tag       (u_tag_mgr.tag_head1),

@@ -36,6 +36,7 @@ module gfr_pool_fv #(
       .head0       (),
       .head1       (),
       .queued      (),
+      .queued_next (),
       .in_use      ()
   );
 

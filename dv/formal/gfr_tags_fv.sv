@@ -14,6 +14,10 @@ module gfr_tags_fv
     input logic rst_n,
 
     // Splitter and release side of the tag manager
+    input logic              tag_fetch,
+    input logic              slot_fetch,
+    input logic [ TAG_W-1:0] alloc_tag_idx,
+    input logic [ TAG_W-1:0] alloc_slot_idx,
     input logic              alloc_valid,
     input logic [FUNC_W-1:0] alloc_func,
     input logic              alloc_tag,
@@ -79,6 +83,8 @@ module gfr_tags_fv
   logic                               tag_avail;
   logic                               slot_avail;
   logic                               realloc_avail;
+  logic           [MAX_TAG_IDX_W-1:0] tag_head;
+  logic           [   MAX_SLOT_W-1:0] slot_head;
   logic           [       FUNC_W-1:0] quar_func;
 
   always_comb begin
@@ -96,10 +102,14 @@ module gfr_tags_fv
       .init_done        (),
       .tag_avail        (tag_avail),
       .slot_avail       (slot_avail),
-      .tag_head         (),
-      .slot_head        (),
+      .tag_head         (tag_head),
+      .slot_head        (slot_head),
+      .tag_fetch        (tag_fetch),
+      .slot_fetch       (slot_fetch),
       .alloc_valid      (alloc_valid),
       .alloc_func       (MAX_FUNC_W'(alloc_func)),
+      .alloc_tag_idx    (MAX_TAG_IDX_W'(alloc_tag_idx)),
+      .alloc_slot_idx   (MAX_SLOT_W'(alloc_slot_idx)),
       .realloc_avail    (realloc_avail),
       .realloc_tag_head (),
       .realloc_valid    (realloc_valid),
@@ -183,9 +193,9 @@ module gfr_tags_fv
       .tags_in_use      (u_mgr.tags_in_use),
       .pool_release     (u_mgr.tag_release_mask),
       .slot_take_valid  (alloc_valid),
-      .slot_take        (u_mgr.slot_head0),
+      .slot_take        (alloc_slot_idx),
       .take_valid       (u_mgr.take_tag),
-      .take_tag         (u_mgr.tag_head0),
+      .take_tag         (alloc_tag_idx),
       .take_func        (alloc_func),
       .retake_valid     (realloc_valid),
       .retake_tag       (u_mgr.tag_head1),
@@ -244,6 +254,30 @@ module gfr_tags_fv
     end
   end
 
+  // Follow the tags and slots that the splitter has prefetched and not yet taken
+  logic [TAGS-1:0] tag_fetched;
+  logic [TAGS-1:0] slot_fetched;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_fetched  <= '0;
+      slot_fetched <= '0;
+    end else begin
+      if (alloc_valid) begin
+        slot_fetched[alloc_slot_idx] <= 1'b0;
+        if (alloc_tag) begin
+          tag_fetched[alloc_tag_idx] <= 1'b0;
+        end
+      end
+      if (tag_fetch) begin
+        tag_fetched[tag_head[TAG_W-1:0]] <= 1'b1;
+      end
+      if (slot_fetch) begin
+        slot_fetched[slot_head[TAG_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
   // Keep to the protocol that the table's and the manager's own assertions check in simulation
   logic [TAGS-1:0] doomed_now;
 
@@ -262,7 +296,12 @@ module gfr_tags_fv
       assume (!free_valid || !sweep_busy[free_func]);
 
       // Manager
-      assume (!alloc_valid || (slot_avail && (tag_avail || !alloc_tag)));
+      assume (!tag_fetch || tag_avail);
+      assume (!slot_fetch || slot_avail);
+      assume (!alloc_valid || (slot_fetched[alloc_slot_idx] &&
+          (!alloc_tag || tag_fetched[alloc_tag_idx])));
+      assume (!slot_free_valid || !slot_fetched[slot_free_slot]);
+      assume (!realloc_valid || !slot_fetched[realloc_slot]);
       assume (!realloc_valid || (realloc_avail && u_mgr.slots_in_use[realloc_slot] &&
           !(slot_free_valid && (slot_free_slot == realloc_slot)) &&
           (owner[realloc_slot] == realloc_func)));
@@ -280,6 +319,16 @@ module gfr_tags_fv
   logic [TAGS-1:0] active_charged;
   logic [TAGS-1:0] taken_charged;
   logic [TAGS-1:0] quarantine_uncharged;
+  logic [TAGS-1:0] fetched_free;
+  logic            offers_kept;
+
+  // The offers are registers loaded from the next counts, so they equal what the counts give
+  localparam int unsigned RESERVE = (TAGS / 64 > 2) ? TAGS / 64 : 2;
+
+  assign offers_kept =
+      (u_mgr.tag_avail == ((32'(u_mgr.free_tags) > RESERVE) && (32'(u_mgr.tags_queued) >= 2))) &&
+      (u_mgr.realloc_avail == (u_mgr.tags_queued != '0)) &&
+      (u_mgr.slot_avail == (u_mgr.slots_queued != '0));
 
   always_comb begin
     for (int unsigned t = 0; t < TAGS; t++) begin
@@ -287,13 +336,14 @@ module gfr_tags_fv
       logic             in_flight;
       mapped = reissued[t] ? u_mgr.u_reissue_map.g_flops.words[t] :
           u_mgr.u_issue_map.g_flops.words[t];
-      slot_tag_kept[t] = !(u_mgr.slots_in_use[t] && u_props.slot_owns[t]) ||
+      // A slot that a function free returned keeps its stale link until it is taken again
+      slot_tag_kept[t] = !(u_mgr.slots_in_use[t] && u_props.slot_owns[t] && !slot_fetched[t]) ||
           ((u_props.slot_tag[t] == mapped) &&
            (u_mgr.tag_func[u_props.slot_tag[t]] == owner[t]) &&
            (u_props.taken[u_props.slot_tag[t]] || u_tags.tag_active[u_props.slot_tag[t]]));
       for (int unsigned other = 0; other < TAGS; other++) begin
-        if ((other != t) && u_mgr.slots_in_use[t] && u_props.slot_owns[t] &&
-            u_mgr.slots_in_use[other] && u_props.slot_owns[other] &&
+        if ((other != t) && u_mgr.slots_in_use[t] && u_props.slot_owns[t] && !slot_fetched[t] &&
+            u_mgr.slots_in_use[other] && u_props.slot_owns[other] && !slot_fetched[other] &&
             (u_props.slot_tag[t] == u_props.slot_tag[other])) begin
           slot_tag_kept[t] = 1'b0;
         end
@@ -306,6 +356,13 @@ module gfr_tags_fv
       in_flight = (u_props.quar_q && (u_props.quar_tag_q == TAG_W'(t))) ||
           (u_mgr.quar_q_valid && (u_mgr.quar_q_tag == TAG_W'(t)));
       quarantine_uncharged[t] = !u_tags.tag_quarantined[t] || !u_mgr.charged[t] || in_flight;
+
+      // A prefetched tag or slot is in use and belongs to nothing else
+      fetched_free[t] = (!tag_fetched[t] ||
+          (u_mgr.tags_in_use[t] && !u_mgr.charged[t] && !u_props.taken[t] &&
+           !u_tags.tag_active[t] && !u_tags.tag_quarantined[t])) &&
+          (!slot_fetched[t] ||
+          (u_mgr.slots_in_use[t] && !u_mgr.slot_owned[t] && !u_mgr.alloc_hit[t]));
     end
   end
 
@@ -317,6 +374,11 @@ module gfr_tags_fv
       tags_active_charged : assert (active_charged == '1);
       tags_taken_charged : assert (taken_charged == '1);
       tags_quarantine_uncharged : assert (quarantine_uncharged == '1);
+      tags_fetched_free : assert (fetched_free == '1);
+      tags_offers_kept : assert (offers_kept);
+      tags_slot_held : assert ((u_mgr.slots_in_use & ~slot_fetched & ~u_mgr.slot_owned &
+                                ~u_mgr.alloc_hit) == '0);
+      tags_slot_owned_in_use : assert ((u_mgr.slot_owned & ~u_mgr.slots_in_use) == '0);
     end
   end
 

@@ -38,7 +38,11 @@ module tb_pools;
   logic slot_avail;
   logic [MAX_TAG_IDX_W-1:0] tag_head;
   logic [MAX_SLOT_W-1:0] slot_head;
+  logic tag_fetch;
+  logic slot_fetch;
   logic alloc_valid;
+  logic [MAX_TAG_IDX_W-1:0] alloc_tag_idx;
+  logic [MAX_SLOT_W-1:0] alloc_slot_idx;
   logic [MAX_FUNC_W-1:0] alloc_func;
   logic realloc_avail;
   logic [MAX_TAG_IDX_W-1:0] realloc_tag_head;
@@ -64,8 +68,10 @@ module tb_pools;
   gfr_stream_cfg_t [STREAMS-1:0] stream_cfg;
   logic blk_avail;
   logic [MAX_BLOCK_W-1:0] blk_head;
+  logic blk_fetch;
   logic blk_take;
   logic [MAX_FUNC_W-1:0] blk_take_func;
+  logic [MAX_BLOCK_W-1:0] blk_take_idx;
   logic charge_valid;
   logic [MAX_FUNC_W-1:0] charge_func;
   logic [MAX_STREAM_W-1:0] charge_stream;
@@ -102,7 +108,11 @@ module tb_pools;
       .slot_avail       (slot_avail),
       .tag_head         (tag_head),
       .slot_head        (slot_head),
+      .tag_fetch        (tag_fetch),
+      .slot_fetch       (slot_fetch),
       .alloc_valid      (alloc_valid),
+      .alloc_tag_idx    (alloc_tag_idx),
+      .alloc_slot_idx   (alloc_slot_idx),
       .alloc_func       (alloc_func),
       .realloc_avail    (realloc_avail),
       .realloc_tag_head (realloc_tag_head),
@@ -133,8 +143,10 @@ module tb_pools;
       .stream_cfg      (stream_cfg),
       .blk_avail       (blk_avail),
       .blk_head        (blk_head),
+      .blk_fetch       (blk_fetch),
       .blk_take        (blk_take),
       .blk_take_func   (blk_take_func),
+      .blk_take_idx    (blk_take_idx),
       .charge_valid    (charge_valid),
       .charge_func     (charge_func),
       .charge_stream   (charge_stream),
@@ -199,6 +211,10 @@ module tb_pools;
 
   task automatic idle_inputs();
     alloc_valid         = 1'b0;
+    alloc_tag_idx       = '0;
+    alloc_slot_idx      = '0;
+    tag_fetch           = 1'b0;
+    slot_fetch          = 1'b0;
     alloc_func          = '0;
     alloc_tag           = 1'b1;
     realloc_valid       = 1'b0;
@@ -215,6 +231,8 @@ module tb_pools;
     func_free_func      = '0;
     blk_take            = 1'b0;
     blk_take_func       = '0;
+    blk_take_idx        = '0;
+    blk_fetch           = 1'b0;
     charge_valid        = 1'b0;
     charge_func         = '0;
     charge_stream       = '0;
@@ -267,6 +285,10 @@ module tb_pools;
   int tags_used_model[FUNCS];
   int free_tags_model;
   int free_slots_model;
+
+  // Tags and slots prefetched as the splitter does, counted free in the model
+  int tag_pf[$];
+  int slot_pf[$];
   int late_dec_func[$];
   int late_dec_at[$];
   int late_ret_at[$];
@@ -300,6 +322,8 @@ module tb_pools;
     end
     free_tags_model  = TAGS;
     free_slots_model = TAGS;
+    tag_pf.delete();
+    slot_pf.delete();
     late_dec_func.delete();
     late_dec_at.delete();
     late_ret_at.delete();
@@ -321,7 +345,7 @@ module tb_pools;
 
   function automatic int tag_free_seen();
     int total;
-    total = free_tags_model;
+    total = free_tags_model - tag_pf.size();
     foreach (late_ret_at[i]) begin
       if (late_ret_at[i] > cycle) begin
         total--;
@@ -383,6 +407,9 @@ module tb_pools;
     check(!tag_avail || (seen_free > RESERVE), $sformatf("tag_avail at %0d free", seen_free));
     if (tag_avail) begin
       check(tag_state[tag_head] == TAG_FREE, $sformatf("tag_head %0d is not free", tag_head));
+      foreach (tag_pf[i]) begin
+        check(tag_pf[i] != int'(tag_head), $sformatf("tag_head %0d already prefetched", tag_head));
+      end
     end
     if (realloc_avail) begin
       check(tag_state[realloc_tag_head] == TAG_FREE, $sformatf(
@@ -393,6 +420,10 @@ module tb_pools;
     end
     if (slot_avail) begin
       check(!slot_live[slot_head], $sformatf("slot_head %0d is live", slot_head));
+      foreach (slot_pf[i]) begin
+        check(slot_pf[i] != int'(slot_head), $sformatf("slot_head %0d already prefetched",
+                                                       slot_head));
+      end
     end
 
     // Collect candidates
@@ -516,18 +547,33 @@ module tb_pools;
       end
     end
 
-    // Issue a new read, or a flush read that takes a slot only
-    if (slot_avail && chance(p_alloc)) begin
+    // Keep prefetched entries out of the pools, whatever a function free does
+    foreach (tag_pf[i]) begin
+      check(u_tag_mgr.tags_in_use[tag_pf[i]], $sformatf("prefetched tag %0d back in the pool",
+                                                        tag_pf[i]));
+    end
+    foreach (slot_pf[i]) begin
+      check(u_tag_mgr.slots_in_use[slot_pf[i]], $sformatf("prefetched slot %0d back in the pool",
+                                                          slot_pf[i]));
+    end
+
+    // Prefetch on the room left from the last cycle
+    tag_fetch  = tag_avail && (tag_pf.size() < 2);
+    slot_fetch = slot_avail && (slot_pf.size() < 2);
+
+    // Issue a new read, or a flush read that takes a slot only, from the prefetched entries
+    if ((slot_pf.size() != 0) && chance(p_alloc)) begin
       int f;
       int t;
       int s;
       bit flush;
       f = (only_func >= 0) ? only_func : pick(FUNCS);
       flush = chance(flush_percent);
-      if ((f != clear_func) && (flush || tag_avail)) begin
-        s = int'(slot_head);
+      if ((f != clear_func) && (flush || (tag_pf.size() != 0))) begin
+        s = slot_pf.pop_front();
         alloc_valid = 1'b1;
         alloc_func = MAX_FUNC_W'(f);
+        alloc_slot_idx = MAX_SLOT_W'(s);
         alloc_tag = !flush;
         slot_live[s] = 1'b1;
         slot_func[s] = f;
@@ -537,7 +583,8 @@ module tb_pools;
         if (flush) begin
           flush_allocs++;
         end else begin
-          t = int'(tag_head);
+          t = tag_pf.pop_front();
+          alloc_tag_idx = MAX_TAG_IDX_W'(t);
           tag_state[t] = TAG_ACTIVE;
           tag_owner[t] = f;
           tag_charged[t] = 1'b1;
@@ -548,6 +595,8 @@ module tb_pools;
         end
       end
     end
+    if (tag_fetch) tag_pf.push_back(int'(tag_head));
+    if (slot_fetch) slot_pf.push_back(int'(slot_head));
 
     // Free the function's slots and every tag still charged to it, after the requests above
     if (clear_func >= 0) begin
@@ -586,16 +635,20 @@ module tb_pools;
 
   // Check the heads settle to what the free counts allow
   task automatic tag_settle_check(input string where);
+    int pool_tags;
+    int pool_slots;
     for (int i = 0; i < 12; i++) begin
       next_cycle();
       tag_step(0, 0, 0, 0, 0, 0);
     end
-    check(tag_avail == (free_tags_model > RESERVE), $sformatf(
-          "%s: tag_avail %0b with %0d free tags", where, tag_avail, free_tags_model));
-    check(realloc_avail == (free_tags_model > 0), $sformatf(
-          "%s: realloc_avail %0b with %0d free tags", where, realloc_avail, free_tags_model));
-    check(slot_avail == (free_slots_model > 0), $sformatf(
-          "%s: slot_avail %0b with %0d free slots", where, slot_avail, free_slots_model));
+    pool_tags  = free_tags_model - tag_pf.size();
+    pool_slots = free_slots_model - slot_pf.size();
+    check(tag_avail == (pool_tags > RESERVE), $sformatf(
+          "%s: tag_avail %0b with %0d free tags in the pool", where, tag_avail, pool_tags));
+    check(realloc_avail == (pool_tags > 0), $sformatf(
+          "%s: realloc_avail %0b with %0d free tags in the pool", where, realloc_avail, pool_tags));
+    check(slot_avail == (pool_slots > 0), $sformatf(
+          "%s: slot_avail %0b with %0d free slots in the pool", where, slot_avail, pool_slots));
   endtask
 
   task automatic tag_random_test(input int steps);
@@ -819,7 +872,11 @@ module tb_pools;
   int blk_bulk_frees;
   int blk_bulk_blocks;
 
+  // Blocks prefetched as the splitter does, owned by no function
+  int blk_pf[$];
+
   task automatic blk_model_reset();
+    blk_pf.delete();
     for (int b = 0; b < BLOCKS; b++) begin
       blk_owner[b] = -1;
     end
@@ -939,6 +996,14 @@ module tb_pools;
     end
     if (blk_avail) begin
       check(blk_owner[blk_head] < 0, $sformatf("blk_head %0d is owned", blk_head));
+      foreach (blk_pf[i]) begin
+        check(blk_pf[i] != int'(blk_head), $sformatf("blk_head %0d already prefetched", blk_head));
+      end
+    end
+    blk_fetch = blk_avail && (blk_pf.size() < 2);
+    foreach (blk_pf[i]) begin
+      check(u_buf_alloc.in_use[blk_pf[i]], $sformatf("prefetched block %0d back in the pool",
+                                                     blk_pf[i]));
     end
 
     for (int r = 0; r < MAX_READS; r++) begin
@@ -1025,15 +1090,16 @@ module tb_pools;
       end
     end
 
-    // Take the next block of the oldest collecting read
-    if ((collecting.size() != 0) && blk_avail && chance(p_take)) begin
+    // Take the next block of the oldest collecting read from the prefetched ones
+    if ((collecting.size() != 0) && (blk_pf.size() != 0) && chance(p_take)) begin
       int r;
       r = collecting[0];
       if (read_charged_at[r] < cycle) begin
         int b;
-        b = int'(blk_head);
+        b = blk_pf.pop_front();
         blk_take = 1'b1;
         blk_take_func = MAX_FUNC_W'(read_func[r]);
+        blk_take_idx = MAX_BLOCK_W'(b);
         blk_owner[b] = read_func[r];
         read_blocks[r][read_count[r]] = b;
         read_count[r]++;
@@ -1078,6 +1144,7 @@ module tb_pools;
         blocks_charged += n;
       end
     end
+    if (blk_fetch) blk_pf.push_back(int'(blk_head));
   endtask
 
   // Take every block once and check each is handed out exactly once
@@ -1121,7 +1188,7 @@ module tb_pools;
       blocks_charged += READ_BLOCKS;
     end
 
-    // Take every block, one a cycle
+    // Take every block, one a cycle, through the prefetch queue
     for (int b = 0; b < BLOCKS; b++) begin
       seen[b] = 1'b0;
     end
@@ -1130,15 +1197,16 @@ module tb_pools;
     while (low_cycles < 12) begin
       next_cycle();
       blk_step(0, 0, 0, 0);
-      if (blk_avail) begin
+      if (blk_pf.size() > int'(blk_fetch)) begin
         int b;
         int r;
-        b = int'(blk_head);
+        b = blk_pf.pop_front();
         check(!seen[b], $sformatf("block %0d handed out twice", b));
         seen[b] = 1'b1;
         r = taken;
         blk_take = 1'b1;
         blk_take_func = '0;
+        blk_take_idx = MAX_BLOCK_W'(b);
         read_live[r] = 1'b1;
         read_func[r] = 0;
         read_stream[r] = 0;

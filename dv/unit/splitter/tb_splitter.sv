@@ -88,6 +88,12 @@ module tb_splitter;
   logic            [MAX_TAG_IDX_W-1:0]              tag_head;
   logic            [   MAX_SLOT_W-1:0]              slot_head;
   logic                                             alloc_valid;
+  logic                                             tag_fetch;
+  logic                                             slot_fetch;
+  logic            [MAX_TAG_IDX_W-1:0]              alloc_tag_idx;
+  logic            [   MAX_SLOT_W-1:0]              alloc_slot_idx;
+  logic                                             blk_fetch;
+  logic            [  MAX_BLOCK_W-1:0]              blk_take_idx;
   logic            [   MAX_FUNC_W-1:0]              alloc_func;
   logic                                             realloc_avail;
   logic            [MAX_TAG_IDX_W-1:0]              realloc_tag_head;
@@ -186,8 +192,12 @@ module tb_splitter;
       .slot_avail       (slot_avail),
       .tag_head         (tag_head),
       .slot_head        (slot_head),
+      .tag_fetch        (tag_fetch),
+      .slot_fetch       (slot_fetch),
       .alloc_valid      (alloc_valid),
       .alloc_func       (alloc_func),
+      .alloc_tag_idx    (alloc_tag_idx),
+      .alloc_slot_idx   (alloc_slot_idx),
       .realloc_avail    (realloc_avail),
       .realloc_tag_head (realloc_tag_head),
       .realloc_valid    (realloc_valid),
@@ -196,8 +206,10 @@ module tb_splitter;
       .func_tags_used   (func_tags_used),
       .blk_avail        (blk_avail),
       .blk_head         (blk_head),
+      .blk_fetch        (blk_fetch),
       .blk_take         (blk_take),
       .blk_take_func    (blk_take_func),
+      .blk_take_idx     (blk_take_idx),
       .charge_valid     (charge_valid),
       .charge_func      (charge_func),
       .charge_stream    (charge_stream),
@@ -314,6 +326,9 @@ module tb_splitter;
   int unsigned     tag_free         [        $];
   int unsigned     slot_free        [        $];
   int unsigned     blk_free         [        $];
+  int unsigned     tag_pf_q         [        $];
+  int unsigned     slot_pf_q        [        $];
+  int unsigned     blk_pf_q         [        $];
   int unsigned     tags_used        [    FUNCS];
   int unsigned     fblk_used        [    FUNCS];
   int unsigned     sblk_used        [  STREAMS];
@@ -455,6 +470,9 @@ module tb_splitter;
     tag_free.delete();
     slot_free.delete();
     blk_free.delete();
+    tag_pf_q.delete();
+    slot_pf_q.delete();
+    blk_pf_q.delete();
     for (int i = 0; i < TAGS; i++) begin
       tag_free.push_back(i);
       slot_free.push_back(TAGS - 1 - i);
@@ -482,11 +500,15 @@ module tb_splitter;
     tag_avail = (usable_tags > RESERVE) && (tag_free.size() >= 2) && (slot_free.size() > 0) &&
         rand_pct(tag_gate);
     slot_avail = slot_free.size() > 0;
+
+    // Offer nothing in reset, as the pools, which share the reset, do
+    tag_avail = tag_avail && rst_n;
+    slot_avail = slot_avail && rst_n;
     tag_head = (tag_free.size() > 0) ? tag_free[0] : 0;
     slot_head = (slot_free.size() > 0) ? slot_free[0] : 0;
     realloc_avail = (tag_free.size() >= 2) && rand_pct(realloc_gate);
     realloc_tag_head = (tag_free.size() >= 2) ? tag_free[1] : 0;
-    blk_avail = (blk_free.size() > BLOCKS - blk_pool_limit) && rand_pct(blk_gate);
+    blk_avail = (blk_free.size() > BLOCKS - blk_pool_limit) && rand_pct(blk_gate) && rst_n;
     blk_head = (blk_free.size() > 0) ? blk_free[0] : 0;
     for (int f = 0; f < FUNCS; f++) begin
       func_tags_used[f] = tags_used[f];
@@ -943,22 +965,30 @@ module tb_splitter;
       tag_free.delete(1);
       tags_used[realloc_func]++;
     end
-    if (alloc_valid && !alloc_tag) begin
+    if (alloc_valid && (slot_pf_q.size() == 0)) begin
+      fail("slot taken while none is prefetched");
+    end else if (alloc_valid && !alloc_tag) begin
       alloc_t a;
-      if (!slot_avail) fail("slot taken while the pool is not available");
       a.tag = 0;
       a.has_tag = 1'b0;
       a.taken = 0;
-      a.slot = slot_free.pop_front();
+      a.slot = slot_pf_q.pop_front();
+      if (alloc_slot_idx != a.slot) fail($sformatf("slot %0d taken, %0d is prefetched first",
+                                                   alloc_slot_idx, a.slot));
       a.func = alloc_func;
       alloc_q.push_back(a);
+    end else if (alloc_valid && (tag_pf_q.size() == 0)) begin
+      fail("tag taken while none is prefetched");
     end else if (alloc_valid) begin
       alloc_t a;
-      if (!tag_avail || !slot_avail) fail("allocation while the pool is not available");
-      a.tag = tag_free.pop_front();
+      a.tag = tag_pf_q.pop_front();
       a.has_tag = 1'b1;
       a.taken = 0;
-      a.slot = slot_free.pop_front();
+      a.slot = slot_pf_q.pop_front();
+      if ((alloc_slot_idx != a.slot) || (alloc_tag_idx != a.tag)) begin
+        fail($sformatf("slot %0d and tag %0d taken, %0d and %0d are prefetched first",
+                       alloc_slot_idx, alloc_tag_idx, a.slot, a.tag));
+      end
       a.func = alloc_func;
       alloc_q.push_back(a);
       tags_used[alloc_func]++;
@@ -991,14 +1021,40 @@ module tb_splitter;
              ));
       end
     end
-    if (blk_take) begin
+    if (blk_take && (blk_pf_q.size() == 0)) begin
+      fail("block taken while none is prefetched");
+    end else if (blk_take) begin
       int unsigned owner;
-      if (!blk_avail) fail("block taken while none is offered");
-      taken_q.push_back(blk_free.pop_front());
+      if (blk_take_idx != blk_pf_q[0]) begin
+        fail($sformatf("block %0d taken, %0d is prefetched first", blk_take_idx, blk_pf_q[0]));
+      end
+      taken_q.push_back(blk_pf_q.pop_front());
 
       // Count the take against the collecting read, allocated before any read started now
       owner = alloc_q.size() - (alloc_valid ? 2 : 1);
       alloc_q[owner].taken++;
+    end
+
+    // Prefetches, after the takes, since a take can only use an entry fetched before. The
+    // model's pools offer entries in reset too, which the splitter ignores then.
+    if (!rst_n) begin
+      tag_pf_q.delete();
+      slot_pf_q.delete();
+      blk_pf_q.delete();
+    end else if (tag_fetch) begin
+      if (!tag_avail) fail("tag fetched while the pool offers none");
+      tag_pf_q.push_back(tag_free.pop_front());
+    end
+    if (slot_fetch && rst_n) begin
+      if (!slot_avail) fail("slot fetched while the pool offers none");
+      slot_pf_q.push_back(slot_free.pop_front());
+    end
+    if (blk_fetch && rst_n) begin
+      if (!blk_avail) fail("block fetched while the pool offers none");
+      blk_pf_q.push_back(blk_free.pop_front());
+    end
+    if ((tag_pf_q.size() > 2) || (slot_pf_q.size() > 2) || (blk_pf_q.size() > 2)) begin
+      fail("more than two entries prefetched from a pool");
     end
 
     // Controller credits

@@ -2,8 +2,9 @@
 
 SPLIT_TB_DIR := dv/unit/splitter
 SPLIT_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(addprefix $(RTL_DIR)/, \
-  gfr_pick_tree.sv gfr_desc_intake.sv gfr_split_reissue.sv gfr_split_issue.sv gfr_split_cut.sv \
-  gfr_split_room.sv gfr_split_pick.sv gfr_split_count.sv gfr_req_splitter.sv) \
+  gfr_pick_tree.sv gfr_desc_intake.sv gfr_split_prefetch.sv gfr_split_reissue.sv \
+  gfr_split_issue.sv gfr_split_cut.sv gfr_split_room.sv gfr_split_pick.sv gfr_split_count.sv \
+  gfr_req_splitter.sv) \
   $(SPLIT_TB_DIR)/tb_splitter.sv
 
 TESTS += unit_splitter unit_splitter_small unit_splitter_formal
