@@ -140,10 +140,10 @@ How a read flows
 #. The splitter holds up to three descriptors of each stream, each with its next read already
    cut in flops. It picks one eligible stream a cycle, and four stages later the read, with its
    address, host beats and output beats, enters the cut queue.
-#. At the queue head the read takes a slot and a tag, charges its blocks to its function and
-   stream, collects them one a cycle and is sent while NP credit allows. The ``issue`` broadcast
-   at the request handshake writes the per-read tables of the checker, writer, scoreboard,
-   release sequencer, egress and timer wheel.
+#. At the queue head the read takes a prefetched slot and tag, charges its blocks to its function
+   and stream, collects prefetched blocks one a cycle and enters the request skid while NP credit
+   allows. The ``issue`` broadcast, fired as the read enters the skid, writes the per-read tables
+   of the checker, writer, scoreboard, release sequencer, egress and timer wheel.
 #. The checker reads the tag's context and progress on a completion's first beat and decides one
    cycle later, with the updates of the two previous cycles forwarded. The completion that
    finishes a read also sends the early notice and disarms the deadline.
@@ -227,14 +227,16 @@ stream reaches the pick from registers that cover every read picked up to the la
 stream's function is registered beside its index as a one-hot select, by which the stream reads
 its function's live flag and headroom, so no function index is decoded on the way into the pick. A
 function's block headroom is kept as a thermometer (bit k set while more than k blocks are free),
-with a tag flag for one more read and one for two more. The counts behind them are kept less the
+with a tag flag for one more read and a flag for two reads of the largest size at the function's
+MRRS (MRRS / 256 + 1 blocks each, and two tags). The counts behind them are kept less the
 reservations that the pools take over in the current cycle, so the headroom is worked out from
 registers alone. It is worked out both without and with the charge of the read in P1, and the
 match of the P1 function picks which one is loaded, so that match stays out of the count
-arithmetic. During the pick the read in P1 is not yet in the registers, so each stream reads two
-headroom bits, one without that read's charge and one n places higher with it, and a compare of the
-P1 function with its own selects between them late in the cycle. The stream in P1 cannot be
-picked, so its own limit needs no forwarding. The round-robin pointer of the pick moves one cycle
+arithmetic. During the pick the read in P1 is not yet in the registers. A stream whose function
+differs from the P1 function reads its headroom bit as usual. A stream of the P1 function is picked
+only on the flag for two of the largest reads, which covers the P1 read and its own without an add
+on the pick path, so a function near its quota is picked at most every other cycle. The stream in
+P1 cannot be picked, so its own limit needs no forwarding. The round-robin pointer of the pick moves one cycle
 late, from the registered pick in P1, to keep it off the pick path. A read's reservation is kept
 until two cycles after it takes its slot, when the pools' counts have taken it over. A read
 cancelled at the queue head gives its reservation back two cycles later, from the registered
@@ -246,32 +248,47 @@ stream's flush reads are held, counted from the pick until ``slot_free`` returns
 the flush bit. The streams of a quiesced function drop every descriptor they hold, and those still
 on their way, and the free step of the reset clears their flush counts.
 
-In ``gfr_split_issue`` the head of the cut queue takes the slot and tag queue heads
-(``alloc_valid``), charges its blocks (``charge_valid``) and writes its request record (address,
-length, timeout, stream, function) in one cycle. A flush read takes a slot only, with ``alloc_tag``
-low, and charges nothing. A read at the head whose function is in reset is dropped there (cancelled)
-and takes nothing. One collector then takes one block a cycle. It takes the last block only when the
-two-entry ready queue has room, so the next read starts in the same cycle and a read of b blocks
-holds the collector for b cycles. If the read's function enters reset while it collects, the
-collector stops taking blocks one cycle later and the read leaves for the ready queue with the
-blocks it has, to be converted there. Those blocks are returned by the free step. The output
-register prefers a reissue over the ready queue and sends while ``np_credit_limit - consumed``, with
-the limit registered one cycle, is between 1 and 128 modulo 256. A read popped from the ready queue
-into the output register takes its start beat there, as described under `Buffer bank policy`_.
+``gfr_split_issue`` keeps a two-entry prefetch queue (``gfr_split_prefetch``) for each of tags,
+slots and blocks. A queue fetches from its pool (``tag_fetch``, ``slot_fetch``, ``blk_fetch``)
+whenever the pool offers an entry and the queue held fewer than two in the last cycle, so the fetch
+is a gate on registers, and the pools' offers are registers loaded from their next counts. A
+prefetched entry belongs to no function. The head of the cut queue takes the heads of the slot and
+tag prefetch queues (``alloc_valid`` with ``alloc_slot_idx`` and ``alloc_tag_idx``), charges its
+blocks (``charge_valid``) and writes its request record (address, length, timeout, stream,
+function) in one cycle, on the queues' counts alone. A flush read takes a slot only, with
+``alloc_tag`` low, and charges nothing. A read at the head whose function is in reset is dropped
+there (cancelled) and takes nothing. One collector then takes one block a cycle from the block
+prefetch queue (``blk_take`` with ``blk_take_idx``). It takes the last block only when the two-entry
+ready queue has room, so the next read starts in the same cycle and a read of b blocks holds the
+collector for b cycles. If the read's function enters reset while it collects, the collector stops
+taking blocks one cycle later and the read leaves for the ready queue with the blocks it has, to be
+converted there. It then carries the number of blocks it took in place of its block count, so its
+row's later entries, which name block 0, never reach the pool. Those blocks are returned by the
+free step. A read popped from the ready queue into the output register takes its start beat there,
+as described under `Buffer bank policy`_.
+
+The output register prefers a reissue over the ready queue. It sends into a two-entry request skid
+while the skid held fewer than two reads in the last cycle and ``np_credit_limit - consumed``, with
+the limit registered one cycle, is between 1 and 128 modulo 256. The ``issue`` broadcast fires, and
+``consumed`` counts, as the read enters the skid, so the broadcast's valid is worked out from
+registers and the controller's ready only pops the skid. The skid's head drives ``rd_req``. One
+cycle after the controller accepts a request, the splitter reports its tag and timeout to the timer
+wheel on ``accept_valid``, which stamps the deadline.
 
 Reads that cannot be sent leave the output register as flush broadcasts, without a request and
 without NP credit:
 
 - A flush read.
 - A converted cut, a read that holds its tag and blocks and reaches the output register when its
-  stream is halted or its function is in reset, or is waiting there unoffered for NP credit when
+  stream is halted or its function is in reset, or is waiting there for NP credit or skid room when
   that happens. It is broadcast with ``flush`` and ``has_tag`` set and keeps its tag and blocks
   until its release or the reset frees them. A converted cut is counted with its stream's flush
   reads from its broadcast.
 - A dead reissue, a reissue whose function is in reset, broadcast with ``reissue`` and ``flush``
   set.
 
-A request that has been offered on ``rd_req`` stays up until it is accepted.
+A read in the skid is sent whatever happens to its function or stream, and stays on ``rd_req`` until
+it is accepted.
 
 The output register has one copy for each unit that takes the ``issue`` broadcast (checker, writer,
 scoreboard, release sequencer, egress and timer wheel), indexed by the ``ISSUE_TO_*`` constants of
@@ -295,7 +312,7 @@ controller late in the cycle and could not reach the valids to the pools in the 
 or reissue can therefore take its slot, tag and blocks in the first cycle of a reset or a halt, as
 it could have done one cycle earlier. The live flags still decide the flush at the ready head and
 in the output register, so a read or reissue of a function in reset is broadcast as a flush and
-never presented on ``rd_req``, and its function is busy from the next cycle on, when the
+never enters the request skid, and its function is busy from the next cycle on, when the
 reconfiguration controller first reads ``issue_func_busy``. A reissue that takes its tag in the
 first cycle of its stream's halt is sent, like one that took it a cycle before. The queued-reissue term of the busy flags also reads the registered quiesce.
 
@@ -312,34 +329,41 @@ Tag manager and block allocator
 Tags, slots and blocks each sit in a ``gfr_free_pool``. It holds a free bitmap, a first-level
 summary per group of 16 entries registered every cycle, and a second-level pick that skips the
 group picked in the previous cycle, whose summary is one pick stale. The pick adds one entry a
-cycle to a four-entry prefetch queue, and takes come from the queue head, so no take waits on a
-search. The tag pool has a second head for reissues. Normal issue needs more than max(2, tags /
-64) free tags and two queued, and a reissue needs one queued tag. An allocation takes a slot
-always and a tag only when ``alloc_tag`` is set, so a flush read leaves the tag pool alone.
+cycle to a four-entry queue, and the splitter's fetches come from the queue head, so no fetch
+waits on a search. The pool also gives its next count, from which its user registers what it
+offers (``tag_avail``, ``slot_avail``, ``realloc_avail``, ``blk_avail``), so every offer leaves a
+register. The tag pool has a second head for reissues. A fetch for new reads needs more than
+max(2, tags / 64) free tags and two queued, and a reissue needs one queued tag. A fetched entry is
+in use in its pool and owned by no function. An allocation names a prefetched slot always and a
+prefetched tag only when ``alloc_tag`` is set, so a flush read leaves its tag prefetched.
 
 A freed slot's tag is found through the slot-to-tag maps. The issue map is written at allocation
 and the reissue map at reallocation, and a bit per slot says which holds the current tag. Both are
 read in the cycle of ``slot_free`` when its ``free_tag`` bit is set. The tag goes to the checker
 as ``tag_release`` one cycle later and back to the pool one cycle after that. Quarantine,
 quarantine end and function free are registered on entry and keep their order. Tag counts per
-function follow a charge bit and an owner per tag. Each slot also records the function that
-allocated it.
+function follow a charge bit and an owner per tag, set at allocation. Each slot also records the
+function that allocated it, and an owned bit, set at allocation and cleared when the slot returns,
+keeps a prefetched slot whose stale owner names a function out of that function's free. Each block
+likewise has an owner and an owned bit, set when a read takes it from the splitter's queue.
 
-At a function free the tag manager returns, in one cycle, every slot in use that the function
-owns and every tag still charged to it. A tag that the checker quarantines in the same cycle stays
-out, because its quarantine takes it over. The count of free tags rises by the function's tag
+At a function free the tag manager returns, in one cycle, every slot that the function owns and
+every tag still charged to it. Prefetched slots and tags stay out. A tag that the checker
+quarantines in the same cycle stays out too, because its quarantine takes it over. The count of free tags rises by the function's tag
 count.
 
-The take of the queue head arrives late in the cycle from the splitter. Each pool therefore
-registers its takes before it writes the in-use map, and ORs the registered take into the map's
+A fetch decodes into every entry of its pool. Each pool therefore registers its takes before it
+writes the in-use map, and ORs the registered take into the map's
 output, so the map reads as before. It compacts its prefetch queue for each pattern of takes from
 registers, and the takes only select one. The tag manager also registers the allocation before it writes
 the slot's owner and clears its reissue bit, and a function free, a slot free or a reissue in the
 next cycle takes the owner and the bit from the registered allocation.
 
 The block allocator registers charges and frees on entry with their count updates decoded. A
-finished read's row returns its blocks in one cycle, and a function free returns every block the
-function owns in one cycle. A function free clears the counts before a charge of the same cycle.
+finished read's row returns the blocks that its block count names in one cycle, and a function free
+returns every block the function owns in one cycle, never a prefetched one. A freed block must be
+owned by the freeing read's function, which an assertion checks and the ``blocks`` proof proves
+for users that free only what they hold. A function free clears the counts before a charge of the same cycle.
 
 Completion checker
 ~~~~~~~~~~~~~~~~~~
@@ -397,9 +421,8 @@ next cycle from the tag state registers, so the compare of every tag's function 
 waits for the completion verdict or the event context read. A tag issued in the cycle of the
 request is left out, because in event order its issue follows the doom, and it is doomed at issue
 instead. Every read of the function issued from the doom's cycle to its free step is doomed at
-issue unless it is a flush broadcast, which expects no bytes. Such a read is a request that was
-already offered to the controller and is accepted late, so the doom never waits for the splitter
-to drain. In the cycle in which the
+issue unless it is a flush broadcast, which expects no bytes. Such a read entered the request skid
+in the cycle of the doom, so the doom never waits for the splitter to drain. In the cycle in which the
 doom is applied, both read ports already see the tags it hits as doomed, with the abort bit as the
 doom leaves it, so a completion or an event in that cycle is handled as if the doom had been
 applied with its event:
@@ -719,9 +742,15 @@ Either count above zero sets the function's ``eg_func_busy``.
 Timer wheel
 ~~~~~~~~~~~
 
-A prescaler counts ``tick_cycles`` per microsecond into a 17-bit ``now``. Arm requests are
-registered with ``now``, and one cycle later the deadline ``now + timeout + 1`` is written into the
-active or the quarantine deadline RAM. The hand reads one tag a cycle from both RAMs and, one cycle
+A prescaler counts ``tick_cycles`` per microsecond into a 17-bit ``now``. An issue only marks its
+tag held, because its request waits in the skid. The acceptance (``accept_valid``) clears the mark
+and stamps the deadline. Arm and acceptance requests are registered with ``now``, and one cycle
+later the deadline ``now + timeout + 1`` is written into the active or the quarantine deadline RAM.
+The active RAM is written only by acceptances and the quarantine RAM only by the checker's
+quarantines, so neither needs a second port. A tag quarantined while it is held gets its quarantine
+deadline, the larger of its timeout and ``quar_time_us`` from the acceptance, in the active RAM,
+and a bit per tag says so. The hand never expires a held tag, so neither a read nor a quarantine
+can end while its request waits for the controller. The hand reads one tag a cycle from both RAMs and, one cycle
 later, finds the tag expired when it is armed and ``now - deadline`` modulo 2^17 is below 2^16. An
 entry with a request to it in either cycle is skipped on that pass. Expiries wait in a three-entry
 queue, and the hand stops while that queue could overflow. One revolution takes one cycle per tag,
@@ -1021,9 +1050,10 @@ cannot starve any of them.
    * - Splitter drain
      - No read of the function is in the splitter outside its cut queue
        (``issue_func_busy`` low)
-     - Reads of the function past the cut queue leave as flush broadcasts, and a request already
-       offered waits until it is accepted and is doomed at issue. A read that is collecting blocks
-       stops collecting. Reads in the cut queue are cancelled at its head and are not waited for
+     - Reads of the function past the cut queue and short of the request skid leave as flush
+       broadcasts. A read already in the skid is sent and was doomed at issue. A read that is
+       collecting blocks stops collecting. Reads in the cut queue are cancelled at its head and are
+       not waited for
    * - Egress drain
      - ``eg_func_busy`` of the function is low, and the release sequencer's two-entry grant queue
        holds no grant of it (``grant_func_queued``)
@@ -1048,8 +1078,9 @@ the free never meets a tag still on its way to quarantine.
 From the quiesce to the report the function is quiesced. The intake drops its descriptors with cause
 7, each with its slot return. The splitter drops the descriptors its streams hold and picks none of
 them. A read of the function at the head of the cut queue is cancelled, a read in the collector
-stops taking blocks, and a read or reissue that reaches the output register, or waits there
-unoffered for NP credit, leaves as a converted cut or a dead reissue. The collector must not wait
+stops taking blocks, and a read or reissue that reaches the output register, or waits there for
+NP credit or skid room, leaves as a converted cut or a dead reissue. Its tag needs no quarantine,
+because no request carried it, and the free step returns its tag, slot and blocks. The collector must not wait
 for blocks here, because the function's own blocks come back only at the free step, and until then
 the blocks it lacks can come only from other functions' reads leaving the output. For the same
 reason the reset does not wait for the function's reads in the cut queue, which can sit behind
@@ -1115,9 +1146,9 @@ Each read of the stream then ends as follows, depending on where it is at the ab
    * - Reissue queued before its tag step
      - Dropped at the tag step and handed to the checker on ``ri_cancel``, which sends a
        ``CW_END`` item with the abort code
-   * - Reissue that holds its new tag, or a request already offered on ``rd_req``
+   * - Reissue that holds its new tag, or a read already in the request skid
      - Sent, and doomed at issue by the checker's halt bit, then ends as a doomed read
-   * - Cut and not yet offered
+   * - Cut and not yet in the request skid
      - Converted cut. It is broadcast with ``flush`` set, its tag is marked as having all its
        bytes, and the scoreboard makes it done with the abort code at offset 0
    * - Descriptor held by the splitter or queued, or accepted later

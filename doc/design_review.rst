@@ -1,13 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan,
-a second time later, by reading alone, and a third time when function reset, stream abort and the
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, a
+second time later, by reading alone, and a third time when function reset, stream abort and the
 faster issue and release paths were designed, by a reviewer who had only the requirements and the
-changed parts of the architecture. The buffer placement was reviewed again when it was changed.
-Each finding below gives the failing case, its severity, the fix now in the design (or the reason
-for none) and the test or run that covers it. A row that says "not yet covered" has no test that
-exercises it yet.
+changed parts of the architecture. The buffer placement and the splitter take path were reviewed
+again when they were changed. Each finding below gives the failing case, its severity, the fix now
+in the design (or the reason for none) and the test or run that covers it. A row that says "not yet
+covered" has no test that exercises it yet.
 
 First review
 ------------
@@ -331,6 +331,62 @@ working concrete reads through the writer and the egress and by sweeping traffic
        given with its round trip.
      - ``tb_throughput_mrrs128_large`` measures one-beat reads at a round trip of 300 to 900 cycles
        (0.7058 output beats a cycle, where the 504 tags open to new reads bound the rate first)
+
+Review of the splitter take path
+--------------------------------
+
+The splitter's take path was changed after release 1.0, because it missed the clock in layout:
+the splitter now prefetches tags, slots and blocks, registers its charges and sends reads through
+a request skid. The change was reviewed by a reviewer who had only the requirements and the
+changed parts of the architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-44
+     - A read enters the request skid and its broadcast arms tag T's deadline. The controller
+       holds ready low for 25 us against a timeout of 10 us. T expires, the read is reissued, T's
+       quarantine expires, and T returns to the pool and goes to a new read C before the first
+       request has left. Once it is sent, its completion matches C, and C delivers another read's
+       bytes.
+     - critical
+     - The timer wheel holds a tag whose request is in the skid and stamps its deadline when the
+       controller accepts the request. It never expires, and never ends the quarantine of, a held
+       tag. A tag quarantined while held gets its quarantine deadline from the acceptance.
+     - top-level tests ``skid_ready_low`` and ``skid_abort`` on both builds, the skid state of the
+       Murphi tag model, and the timer tests of ``unit_pools`` and ``unit_pools_small`` (requests
+       held past their timeout, and a tag quarantined in the skid)
+   * - DR-45
+     - A read of function F takes tag T, slot 7 and blocks B1 and B2 and waits before the skid,
+       because the skid is full or NP credit is at its limit. F is reset. The drop event and the
+       hand never see T, the free step returns B1 and B2, and the read then enters the skid and is
+       issued for a function already reset, sharing blocks with another tenant.
+     - critical
+     - A read of the function that has not entered the skid is converted at quiesce into a flush
+       broadcast that sends no request, so its tag needs no quarantine. It holds its tag, slot and
+       blocks until the free step returns them with the function's charges, and the free step
+       waits until the splitter holds no such read. A read stopped while collecting counts only
+       the blocks it took.
+     - top-level tests ``skid_reset`` and ``skid_reset_np`` on both builds, and the reset and
+       dead reissue phases of ``unit_splitter`` and ``unit_splitter_small``
+   * - DR-46
+     - Streams A and B of function F, tag quota 8, 7 held. A is picked at cycle t. B's
+       eligibility at t+1 needs A's charge, which exists only as a register then. Exact counts
+       leave an add, a compare and the 64-stream pick in one cycle (about 2.2 ns against 1.74 ns),
+       and registered eligibility without the add lets F hold 9.
+     - major
+     - Headroom is registered a cycle ahead. A stream whose function has the read of the last
+       cycle in the second pick stage is picked only on a registered flag that shows room for two
+       reads of the largest size at the function's MRRS, so a function near its quota issues at
+       most one read every two cycles.
+     - top-level test ``skid_quota_pair`` on both builds, ``tb_reserve_live_large``,
+       ``tb_reserve_live_small``, ``tb_split_rate_func_large`` and ``tb_split_rate_func_small``
 
 Faults found by tests
 ---------------------

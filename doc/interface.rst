@@ -592,8 +592,9 @@ streams are not paused. The reset runs these steps, as seen at the ports.
    that have already entered the request skid, at most two, stay there and are presented until
    accepted. Every other read of the function is cancelled, including a read that
    already holds a tag, a slot or blocks and a reissue that waits for NP credit. A cancelled read's
-   tag returns to the pool at once without quarantine, because no request carried it, and its slot
-   and blocks return to their pools. The ``consumed`` count is not charged for it.
+   tag returns to the pool without quarantine, because no request carried it, and its slot and
+   blocks return to their pools, at the latest with the function's other resources in step 4. The
+   ``consumed`` count is not charged for it.
 #. Completions for the function's reads that still expect bytes are discarded and counted late
    (``CPL_LATE``), and their tags are quarantined. These reads raise no timeout and leave no data.
    This includes a read whose request waited in the skid at the write and is accepted after it,
