@@ -37,6 +37,10 @@ fails the test.
      - ``gfr_free_pool`` (tag, slot and block pools)
      - ``p4_pool_owned_once``, ``p4_pool_queue_bound``, ``p4_pool_take_unowned``,
        ``p4_pool_release_owned``
+   * - ``gfr_block_props``
+     - ``gfr_buf_alloc``
+     - ``p4_block_free_owned`` (each block that a read frees is in use and owned by the read's
+       function), proved in the ``blocks`` job and checked in simulation
    * - ``gfr_bank_props``
      - ``gfr_bank``
      - ``p3_bank_no_overflow``, ``p3_bank_bound``, ``p3_bank_writer_rate``
@@ -129,6 +133,11 @@ ran at depth 1 were moved to depth 2 and passed again, at about the same CPU tim
        are built in the formal build
      - smtbmc with Yices
      - k-induction, depth 8
+   * - ``blocks``
+     - ``gfr_blocks_fv``, one ``gfr_buf_alloc`` of the formal build, with users that prefetch
+       blocks, take them for a function and free only blocks that their reads hold
+     - smtbmc with Yices
+     - k-induction, depth 4
    * - ``bank``
      - ``gfr_bank_fv``, one ``gfr_bank`` of the formal build
      - smtbmc with Yices
@@ -469,7 +478,15 @@ Further invariants of the harness, proved in the same job, strengthen the induct
   charged to the function it was taken for, in use, and neither active nor quarantined.
 * A quarantined tag is uncharged once its quarantine has reached the manager.
 * A slot in use that owns a tag holds that tag in the manager's slot map, the tag is charged to
-  the slot's function and is taken or active, and no two such slots own the same tag.
+  the slot's function and is taken or active, and no two such slots own the same tag. A slot that
+  the splitter has prefetched again after a function free is left out until a read takes it.
+* A tag or slot that the splitter has prefetched is in use, owned by no function and unknown to
+  the table, every slot in use is prefetched or owned, and an owned slot is in use.
+* The pools' offers equal what their counts give, because they are registers loaded from the next
+  counts.
+
+The harness keeps its own record of the tags and slots that the splitter has prefetched, and
+assumes that a read takes only a prefetched one and that a slot free or a reissue never names one.
 
 The tag manager registers an allocation before it writes the slot's function and clears its
 reissue bit, and in the cycle after the allocation its readers take the function and the map
@@ -869,6 +886,10 @@ the neighbour is present: in the top-level check and in simulation.
      - A release names only entries in use, a take needs a queued entry, and two takes need two
      - ``p4_pool_release_owned`` in the ``tags`` job and at the top, and the pool's own assertions
        in simulation
+   * - ``blocks``
+     - A fetch needs an offered block, a take names a prefetched block, and a read frees only
+       blocks it took for its own function, never in the cycle of its function's free
+     - The block allocator's own assertions in simulation, and ``p4_pool_release_read`` at the top
    * - ``bank``
      - Over any run of cycles the bank receives at most one write more than there are cycles
      - ``p3_bank_writer_rate`` at the top

@@ -295,11 +295,13 @@ Verilator and most also run in the simulator, four-state with registers starting
    * - ``lib_fifo``, ``lib_ram_sp``, ``lib_ram_1r1w``
      - The FIFO and the two RAM wrappers against a queue and an array
    * - ``unit_splitter``
-     - Descriptor intake and request splitter: cuts, reservations, NP credit and reissue
+     - Descriptor intake and request splitter: cuts, prefetched tags, slots and blocks,
+       reservations, NP credit, the request skid and reissue
    * - ``unit_intake``
      - Descriptor intake around a function reset
    * - ``unit_pools``
-     - Tag manager, block allocator and timer wheel: quotas, quarantine and expiry
+     - Tag manager, block allocator and timer wheel: prefetch, quotas, quarantine, expiry, and
+       requests held in the skid past their timeout
    * - ``unit_check``, ``unit_check_cases``
      - Completion checker and scoreboard under random completions, and directed cases of reset
        and abort

@@ -69,6 +69,7 @@ module gfr_split_fv
   logic                                  pop_valid;
   logic       [    MAX_STREAM_W-1:0]     pop_stream;
   logic                                  alloc_valid;
+  logic                                  slot_fetch;
   logic       [    ISSUE_COPIES-1:0]     issue_copy_valid;
   gfr_issue_t [    ISSUE_COPIES-1:0]     issue_copy;
   logic                                  issue_valid;
@@ -121,7 +122,7 @@ module gfr_split_fv
         slot_sent[slot_free_slot[SLOT_W-1:0]]     <= 1'b0;
         slot_reissued[slot_free_slot[SLOT_W-1:0]] <= 1'b0;
       end
-      if (alloc_valid) begin
+      if (slot_fetch) begin
         slot_held[slot_head[SLOT_W-1:0]] <= 1'b1;
       end
       if (issue_valid && !issue.reissue) begin
@@ -227,8 +228,12 @@ module gfr_split_fv
       .slot_avail       (slot_avail),
       .tag_head         (tag_head),
       .slot_head        (slot_head),
+      .tag_fetch        (),
+      .slot_fetch       (slot_fetch),
       .alloc_valid      (alloc_valid),
       .alloc_func       (),
+      .alloc_tag_idx    (),
+      .alloc_slot_idx   (),
       .realloc_avail    (realloc_avail),
       .realloc_tag_head (realloc_tag_head),
       .realloc_valid    (),
@@ -237,8 +242,10 @@ module gfr_split_fv
       .func_tags_used   (func_tags_used),
       .blk_avail        (blk_avail),
       .blk_head         (blk_head),
+      .blk_fetch        (),
       .blk_take         (),
       .blk_take_func    (),
+      .blk_take_idx     (),
       .charge_valid     (),
       .charge_func      (),
       .charge_stream    (),
@@ -723,6 +730,24 @@ module gfr_split_fv
           inv_flight &= !flight_valid[m] || (flight_slot[m] != flight_slot[j]);
         end
       end
+    end
+
+    // Slots prefetched and not yet taken, each held by no read
+    for (int i = 0; i < 2; i++) begin
+      if (32'(i) < 32'(u_splitter.u_issue.u_slot_prefetch.count)) begin
+        logic [MAX_SLOT_W-1:0] entry;
+        entry = MAX_SLOT_W'(u_splitter.u_issue.u_slot_prefetch.entry[i]);
+        inv_flight &= entry < MAX_SLOT_W'(SLOTS);
+        inv_flight &= slot_held[entry[SLOT_W-1:0]] && !slot_sent[entry[SLOT_W-1:0]];
+        for (int j = 0; j < FLIGHT; j++) begin
+          inv_flight &= !flight_valid[j] || (flight_slot[j] != entry);
+        end
+      end
+    end
+    inv_flight &= 32'(u_splitter.u_issue.u_slot_prefetch.count) <= 2;
+    if (u_splitter.u_issue.u_slot_prefetch.count == 2'd2) begin
+      inv_flight &= u_splitter.u_issue.u_slot_prefetch.entry[0] !=
+          u_splitter.u_issue.u_slot_prefetch.entry[1];
     end
 
     // Reissues pending, being read, holding a tag and in the output register
