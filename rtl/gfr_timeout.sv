@@ -64,6 +64,8 @@ module gfr_timeout
   logic [TIMEOUT_W-1:0] write_accept_timeout;
   logic [TIMEOUT_W-1:0] write_accept_quar;
   logic write_accept_as_quar;
+  logic write_accept_was_quar;
+  logic accept_was_quar;
   logic [TIMEOUT_W-1:0] accept_span;
   logic write_quar;
   logic write_disarm;
@@ -140,6 +142,13 @@ module gfr_timeout
   assign accept_idx = accept_tag[TAG_W-1:0];
   assign accept_quar_timeout = (accept_timeout > quar_time_us) ? accept_timeout : quar_time_us;
 
+  // Look up whether an accepted tag is quarantined a cycle ahead of its write, to keep the
+  // tag-wide select off the deadline add. An issue or a quarantine written in this cycle is not
+  // yet in the bits, so it is taken from the write.
+  assign accept_was_quar = (quarantine[accept_idx] &&
+      !(write_issue && (write_issue_idx == accept_idx))) ||
+      (write_quar && (write_arm_idx == accept_idx));
+
   // Register requests with the time they arrived, so the deadline add starts from flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,6 +158,7 @@ module gfr_timeout
       write_accept_idx     <= '0;
       write_accept_timeout <= '0;
       write_accept_quar    <= '0;
+      write_accept_was_quar <= 1'b0;
       write_quar          <= 1'b0;
       write_disarm        <= 1'b0;
       write_arm_idx       <= '0;
@@ -161,6 +171,7 @@ module gfr_timeout
       write_accept_idx     <= accept_idx;
       write_accept_timeout <= accept_timeout;
       write_accept_quar    <= accept_quar_timeout;
+      write_accept_was_quar <= accept_was_quar;
       write_quar          <= quar_arm;
       write_disarm        <= disarm;
       write_arm_idx       <= arm_idx;
@@ -175,7 +186,7 @@ module gfr_timeout
   // A tag quarantined while its request waited in the skid gets its quarantine deadline here,
   // counted from the acceptance, and the bit quar_in_active says it sits in the active RAM. A
   // quarantine written in the same cycle goes to its own RAM and needs neither.
-  assign write_accept_as_quar = quarantine[write_accept_idx] &&
+  assign write_accept_as_quar = write_accept_was_quar &&
       !(write_quar && (write_arm_idx == write_accept_idx));
   assign accept_span = write_accept_as_quar ? write_accept_quar : write_accept_timeout;
   assign accept_deadline = write_now + TICK_W'(accept_span) + TICK_W'(1);
@@ -382,6 +393,12 @@ module gfr_timeout
   assert property (@(posedge clk) disable iff (!rst_n)
       check_expired |-> armed[check_tag] && (quarantine[check_tag] == check_quar))
   else $error("gfr_timeout: expiry of an entry that changed since the hand read it");
+
+  a_accept_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_accept |-> write_accept_was_quar == quarantine[write_accept_idx])
+  else $error("gfr_timeout: quarantine of tag %0d changed between lookup and write",
+              write_accept_idx);
 
   a_accept_held :
   assert property (@(posedge clk) disable iff (!rst_n) write_accept |-> held[write_accept_idx])
