@@ -34,7 +34,9 @@ tenant functions.
   crosses 4 KiB. Reserves slot, tag, buffer blocks and NP credit before issue, under per-function
   tag and block quotas and per-stream block limits. A read waiting for its reissue's tag counts
   against its quota, and a function or stream whose block quota or limit is below one read takes
-  one read at a time.
+  one read at a time. Tags, slots and blocks are prefetched two deep, and reads leave through a
+  two-entry request skid, so no decision waits on a pool or on the controller's ready. A read's
+  deadline starts when the controller accepts it.
 - Completion checks for unexpected, wrong-requester, mis-sized and out-of-order completions, UR
   and CA with error offsets, and poison, with counters, captures and interrupts. A malformed late
   completion never shortens the quarantine of its tag.
@@ -55,7 +57,7 @@ tenant functions.
   slots and tags are freed in one cycle once its writes and grants are finished, and each of its
   streams that was part way through a descriptor is closed by one null beat against one credit.
   The function's tags stop accepting completions a few cycles after the reset write, whatever
-  the splitter still holds, and a request of the function that the controller accepts later is
+  the splitter still holds, and a read of the function already in the request skid is sent and
   ended at issue. The reset waits for nothing that only other functions' traffic can end: a read
   collecting blocks stops, and the function's reads still queued in the splitter are dropped at
   its head.
