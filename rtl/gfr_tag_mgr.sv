@@ -318,11 +318,10 @@ module gfr_tag_mgr
       slot_func  <= '0;
       slot_owned <= '0;
     end else begin
-      slot_owned <= slot_owned & ~slot_release_mask;
+      slot_owned <= (slot_owned | alloc_hit) & ~slot_release_mask;
       if (alloc_q) begin
-        slot_func[alloc_slot_q]  <= alloc_idx_q;
-        slot_owned[alloc_slot_q] <= !slot_release_mask[alloc_slot_q];
-        reissued[alloc_slot_q]   <= 1'b0;
+        slot_func[alloc_slot_q] <= alloc_idx_q;
+        reissued[alloc_slot_q]  <= 1'b0;
       end
       if (realloc_valid) begin
         reissued[realloc_slot[TAG_W-1:0]] <= 1'b1;

@@ -61,12 +61,10 @@ module gfr_timeout
   logic [TAG_W-1:0] write_issue_idx;
   logic write_accept;
   logic [TAG_W-1:0] write_accept_idx;
-  logic [TIMEOUT_W-1:0] write_accept_timeout;
-  logic [TIMEOUT_W-1:0] write_accept_quar;
+  logic [TIMEOUT_W-1:0] write_accept_span;
   logic write_accept_as_quar;
   logic write_accept_was_quar;
   logic accept_was_quar;
-  logic [TIMEOUT_W-1:0] accept_span;
   logic write_quar;
   logic write_disarm;
   logic write_arm;
@@ -156,8 +154,7 @@ module gfr_timeout
       write_issue_idx      <= '0;
       write_accept         <= 1'b0;
       write_accept_idx     <= '0;
-      write_accept_timeout <= '0;
-      write_accept_quar    <= '0;
+      write_accept_span    <= '0;
       write_accept_was_quar <= 1'b0;
       write_quar          <= 1'b0;
       write_disarm        <= 1'b0;
@@ -169,8 +166,7 @@ module gfr_timeout
       write_issue_idx      <= issue_idx;
       write_accept         <= accept_arm;
       write_accept_idx     <= accept_idx;
-      write_accept_timeout <= accept_timeout;
-      write_accept_quar    <= accept_quar_timeout;
+      write_accept_span    <= accept_was_quar ? accept_quar_timeout : accept_timeout;
       write_accept_was_quar <= accept_was_quar;
       write_quar          <= quar_arm;
       write_disarm        <= disarm;
@@ -185,11 +181,10 @@ module gfr_timeout
   // Stamp an accepted read's deadline
   // A tag quarantined while its request waited in the skid gets its quarantine deadline here,
   // counted from the acceptance, and the bit quar_in_active says it sits in the active RAM. A
-  // quarantine written in the same cycle goes to its own RAM and needs neither.
+  // quarantine written in the same cycle goes to its own RAM, so only the bit depends on it.
   assign write_accept_as_quar = write_accept_was_quar &&
       !(write_quar && (write_arm_idx == write_accept_idx));
-  assign accept_span = write_accept_as_quar ? write_accept_quar : write_accept_timeout;
-  assign accept_deadline = write_now + TICK_W'(accept_span) + TICK_W'(1);
+  assign accept_deadline = write_now + TICK_W'(write_accept_span) + TICK_W'(1);
   assign quar_deadline = write_now + TICK_W'(write_quar_timeout) + TICK_W'(1);
 
   // Deadlines, one RAM per writer
