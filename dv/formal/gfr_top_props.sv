@@ -60,9 +60,9 @@ module gfr_top_props
                       (m_axis_tkeep == '1));
 
   // Shadow of the blocks: the function that took each one, and the read that holds it from its
-  // issue, with that read's function. A read broadcast as a flush holds its blocks as well, but
-  // one killed by its function's reset before it collected them names blocks in its row that it
-  // never took, so a read takes only blocks that are taken and held by no other read.
+  // issue, with that read's function. A read broadcast as a flush holds its blocks as well. One
+  // stopped by its function's reset before it collected them counts only the blocks it took, and
+  // a read takes only blocks that are taken and held by no other read, whatever its row names.
   logic [SLOTS-1:0]              live;
   logic [SLOTS-1:0][FUNC_W-1:0]  slot_func;
   logic [BLOCKS-1:0]             taken;
