@@ -320,61 +320,37 @@ Slack is in picoseconds by the layout estimate, and the ideal-clock column gives
 the netlist under ideal clocks, which is pessimistic (see `Running synthesis`_). The last column
 names the tightest path by the layout estimate, except for ``gfr_reconfig``, whose row comes from
 the synthesis step of its last ``make pnr`` run and names the worst path under ideal clocks. The
-rows of ``gfr_cpl_check``, ``gfr_release_seq`` and ``gfr_req_splitter`` were made after the cuts of
-the checker's cancel pick, the release heads and the splitter's function select, on a machine
-loaded by other jobs.
+rows of ``gfr_cpl_check`` and ``gfr_release_seq`` were made after the cuts of the checker's cancel
+pick and the release heads, and those of ``gfr_req_splitter``, ``gfr_tag_mgr``, ``gfr_buf_alloc``
+and ``gfr_timeout`` after the change of the splitter's take path, all on a machine loaded by other
+jobs.
 
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 Unit                  Target                                     Cells    Registers  Area    Slack  Ideal clocks  Tightest path
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 ``gfr_irq``           ``make synth-unit UNIT=gfr_irq``           774      149        121     266    278           ``abort_stream`` to ``func_status_q``
-``gfr_timeout``       ``make synth-unit UNIT=gfr_timeout``       6,307    1,187      3,140   1      22            ``tmo_ready`` to ``out_event``
+``gfr_timeout``       ``make synth-unit UNIT=gfr_timeout``       11,183   2,224      3,937   37     51            ``tmo_ready`` to ``out_event``
 ``gfr_desc_intake``   ``make synth-unit UNIT=gfr_desc_intake``   7,111    1,220      2,136   8      -12           ``decide_high_ones`` to ``evt``
 ``gfr_reconfig``      ``make synth-unit UNIT=gfr_reconfig``      8,661    1,706      1,275   1      11            ``reset_state_q`` to ``func_quiesce``
 ``gfr_regs``          ``make synth-unit UNIT=gfr_regs``          15,876   3,049      2,433   31     119           ``reset_busy`` to ``st_func_q``
 ``gfr_stats``         ``make synth-unit UNIT=gfr_stats``         28,471   8,170      5,497   322    383           ``cnt_rd_data`` to ``cnt_rd_data``
-``gfr_buf_alloc``     ``make synth-unit UNIT=gfr_buf_alloc``     29,031   4,514      4,207   49     165           ``free_nblocks`` to ``u_pool.free_map``
+``gfr_buf_alloc``     ``make synth-unit UNIT=gfr_buf_alloc``     28,724   4,505      4,159   16     79            ``free_nblocks`` to ``u_pool.free_map``
 ``gfr_buf_writer``    ``make synth-unit UNIT=gfr_buf_writer``    25,845   5,622      7,225   2      66            ``cw`` to ``s1_end_lane``
-``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       40,899   7,352      8,295   4      -92           ``u_tag_pool.queued`` to ``realloc_tag_head``
+``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       42,625   7,867      8,593   9      46            ``u_tag_pool.queued`` to ``realloc_tag_head``
 ``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    19,973   3,465      5,094   5      -87           ``u_flush_pick.u_group_arb.pointer`` to ``u_flush_pick.u_group_arb.pointer``
 ``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        90,273   20,776     57,295  2      6.2           ``g_bank[2].u_bank.busy_q`` to ``brd_busy``
 ``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     88,806   14,097     15,405  17     -76           ``u_events.ev_valid`` to ``tmo_ready``
 ``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        51,032   10,440     16,971  32     34            ``brd_busy`` to ``brd_addr``
 ``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   86,505   14,685     14,126  7      -119          ``u_credits.take_hit`` to ``stream_closing``
-``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  113,679  20,687     21,045  -305   -350          ``u_issue.u_cut_fifo.read_ptr`` to ``alloc_valid``
+``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  106,439  21,041     20,124  0      -113          ``u_issue.u_reissue.reissue_slot`` to ``ri_cancel`` (ideal clocks)
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 
-One unit misses. For it, synthesis gives the miss in the Slack column by a timing of the netlist
-without wires, because its estimate did not hold the path. Its paths are below, with the slack
-of each in the estimate's own list. A missed path makes synthesis relax the whole clock, so the
-rest of this run says little.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Start
-     - End
-     - Slack (ps)
-     - Logic behind it
-   * - ``gfr_req_splitter``
-     - ``rd_req_ready``
-     - ``issue_valid``
-     - -69
-     - Each copy of the issue broadcast fires with the controller's ready in the same cycle, so a
-       port of the top passes through one gate into the units that take the broadcast.
-   * - ``gfr_req_splitter``
-     - ``slot_avail``, ``tag_avail``, ``blk_avail``, ``realloc_avail``
-     - ``alloc_valid``, ``charge_valid``, ``blk_take``, ``realloc_valid``
-     - -76
-     - The splitter takes a slot, tag or block in the cycle in which the pool reports one queued,
-       so each flag passes through a few gates into the take that the pool acts on. Under the
-       default split an input between units arrives 0.4 of the period after the edge and an output
-       between units is due 0.3 after it, so these paths are short before any logic. The estimate
-       misses them by up to 76 ps (the run before this one passed them), and the layout misses
-       them (see `Layout`_). The cut needs a change on both
-       sides, in which each pool also reports whether a second entry is queued and the splitter
-       takes from registered flags, less its own takes of the cycle before.
+Every unit meets the clock by the layout estimate. The splitter and the tag manager, which used
+to miss on the same-cycle take from the pools and on the controller's ready into the issue
+broadcast, now fetch from registered pool offers into two-entry prefetch queues and send through a
+request skid, so those paths end at registers. The splitter's worst path under ideal clocks, from
+its reissue slot to the cancel port of the checker, is met by the estimate with no time to spare,
+and its layout below meets it.
 
 Whole design
 ~~~~~~~~~~~~
@@ -510,20 +486,17 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    23,255   8       5,388   298       18       443       17       0         0    proved       181     36
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,630   37      18,324  71        31       255       27       0         0    proved       891     83
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,665  4       15,241  73.6      15.4     255       14.6     0         0    proved       1,332   135
-``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  145,237  12      23,963  -367.5    11.6     -273.6    11.3     0         0    proved       965     208
+``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  128,934  12      22,055  4.4       6.3      172.6     9.3      0         0    proved       1,065   135
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 The worst setup path of ``gfr_buffer`` ends at ``brd_busy`` at WC and at ``bwr_done`` at BC, both
 from the bank's own registers. The runs of ``gfr_buffer``, ``gfr_egress`` and ``gfr_req_splitter``
 took longer than the others because the machine was more heavily loaded.
-``gfr_req_splitter`` takes its tags, slots and blocks under registered quiesce and halt flags, so
-no path from those flags is left among its misses. It misses setup at both corners on the pool
-flags into its take valids (-367.5 ps at WC and -273.6 ps at BC, from ``blk_avail`` to
-``charge_valid``). A run of the RTL before the headroom counted a reissue's missing tag and let an
-empty function or stream take a read above its quota missed by -342 ps at WC, from ``tag_avail``
-to ``alloc_valid``, and also on ``rd_req_ready`` into ``issue_valid`` (-137 ps) and on
-``ri_cancel_valid`` (-29 ps). In that run the pick met the clock into the P1 registers, by 0.8 ps
-at WC, where the run before the cut of the function select missed by up to 36 ps.
+``gfr_req_splitter`` was laid out again after its take path was changed to prefetch queues,
+registered pool offers and a request skid. The run before the change missed setup at both corners
+on the pool flags into its take valids (-367.5 ps at WC and -273.6 ps at BC, from ``blk_avail`` to
+``charge_valid``) and on ``rd_req_ready`` into ``issue_valid``. Those paths are gone, and the run
+in the table meets setup and hold at both corners.
 
 The runs below were made before the port budgets, when every unit port had 30 % of the period
 outside the unit, on the RTL of this document. They show how the units laid out under the earlier

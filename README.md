@@ -87,7 +87,7 @@ and the checks run since are given under Measured results.
 | Check | Result | Make target |
 | --- | --- | --- |
 | Random and stress tests over seeds 101 to 110 on both builds | 120 of 120 runs passed | `make regress` |
-| Layout and equivalence of the units whose RTL or port budgets changed (`gfr_req_splitter`, `gfr_buffer`, `gfr_egress`, `gfr_reconfig`, `gfr_cpl_check`, `gfr_release_seq`) | every run routed with no DRC violation and proved equal to its RTL; `gfr_req_splitter` misses setup (listed), the others pass | `make pnr UNIT=name` |
+| Layout and equivalence of the units whose RTL or port budgets changed (`gfr_req_splitter`, `gfr_buffer`, `gfr_egress`, `gfr_reconfig`, `gfr_cpl_check`, `gfr_release_seq`) | every run routed with no DRC violation and proved equal to its RTL; every run passes, `gfr_req_splitter` on its present RTL | `make pnr UNIT=name` |
 | Layout and equivalence of the small build | routed with no DRC violation, setup met by 173 ps at the slow corner and 476 ps at the fast, hold by 52 and 9.2 ps, proved equal to its RTL | `make pnr BUILD=1` |
 | Netlist simulation of the small build | 5 of 5 checks pass | `make gls` |
 | Synthesis of the large build whole | the layout estimate meets the clock with 47 ps to spare | `make synth` |
@@ -168,7 +168,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9945 leaving; small 0.9911 and 0.9910 | `make tb_split_rate_func_large tb_split_rate_func_small` |
 | Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 61 ps to spare, 613,042 cells, 121 macros | `make synth` |
 | Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -154 ps, on the checker's sweep pick and the group pointers of its round-robin picks: missed | `make synth` |
-| Layout of each large-build unit and the small build whole under the port budgets between units, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | under the port budgets every run passes except `gfr_req_splitter` (setup -367.5 ps at the slow corner, -273.6 ps at the fast), missed and listed; `gfr_cpl_check` +59.0 ps and `gfr_release_seq` +73.6 ps of setup at the slow corner on their present RTL; the small build passes (setup +173 ps at the slow corner, hold +9.2 ps at the fast) on the release RTL and was not laid out again since (known issues); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
+| Layout of each large-build unit and the small build whole under the port budgets between units, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | under the port budgets every run passes; `gfr_req_splitter` on its present RTL, with prefetch queues and a request skid, has setup +4.4 ps and hold +6.3 ps at the slow corner and setup +172.6 ps and hold +9.3 ps at the fast; `gfr_cpl_check` +59.0 ps and `gfr_release_seq` +73.6 ps of setup at the slow corner on their present RTL; the small build passes (setup +173 ps at the slow corner, hold +9.2 ps at the fast) on the release RTL and was not laid out again since (known issues); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the release RTL | `make gls` |
 | Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 % (3,920 of 3,930), branches 99.1 % (1,145 of 1,155) | `make coverage` |
@@ -184,15 +184,6 @@ figures of each unit and build, and the netlist simulation.
 
 ## Known issues
 
-- `gfr_req_splitter` misses setup in its unit layout under the port budgets between units (`make
-  pnr UNIT=gfr_req_splitter`: -367.5 ps at the slow corner, -273.6 ps at the fast one). Its tag,
-  slot and block takes use registered copies of the quiesce and halt flags, and its pick selects
-  each stream's headroom by a registered one-hot function. The limit is the same-cycle handshake
-  with the pools (the block pool's `blk_avail` into `charge_valid`, and in the run before the last
-  quota changes the tag pool's `tag_avail` into `alloc_valid`, -342 ps) and `rd_req_ready` into
-  the issue broadcast's valid. Two budget splits and two RTL cuts were tried. The next cut needs
-  the tag manager and block pool to report a second queued entry, so that the splitter can take
-  from registered flags.
 - The large build is laid out unit by unit, as planned, and not whole. Under ideal clocks its
   synthesis shows -154 ps (`make synth`), on the checker's sweep pick and on the group pointers of
   the round-robin picks in the checker (-153 ps, -113 ps) and the scoreboard (-121 ps), whose
