@@ -736,9 +736,11 @@ module tb_pools;
       tag_step(100, 0, 0, 0, 0, 0);
       low_cycles = tag_avail ? 0 : low_cycles + 1;
     end
-    check(free_tags_model == RESERVE, $sformatf(
-          "%s: issue stopped with %0d free tags in the model, reserve %0d", where,
-          free_tags_model, RESERVE));
+    // Fetches stop at the reserve. A reissue may have taken a reserve tag while two tags fetched
+    // above it were still prefetched, so the pool can end below it, never above.
+    check((free_tags_model == RESERVE) || ((free_tags_model < RESERVE) && (tag_reallocs != 0)),
+          $sformatf("%s: issue stopped with %0d free tags in the model, %0d in the pool, reserve %0d",
+                    where, free_tags_model, u_tag_mgr.free_tags, RESERVE));
     flush_percent = 100;
     low_cycles = 0;
     while (low_cycles < 12) begin
@@ -1282,6 +1284,7 @@ module tb_pools;
   int tmr_races;
   int tmr_worst_late;
   bit tmr_held[TAGS];
+  int tmr_accepted_at[TAGS];
   int tmr_long_holds;
   int tmr_held_quars;
 
@@ -1297,6 +1300,7 @@ module tb_pools;
       tmr_long_holds++;
     end
     tmr_held[t] = 1'b0;
+    tmr_accepted_at[t] = cycle;
     tmr_armed[t] = 1'b1;
     tmr_armed_at[t] = cycle;
     tmr_ticks[t] = skid_q[0].timeout;
@@ -1326,6 +1330,7 @@ module tb_pools;
       tmr_ticks[t] = 0;
       tmr_written_at[t] = -1;
       tmr_held[t] = 1'b0;
+      tmr_accepted_at[t] = -10;
     end
     skid_q.delete();
     shown_since = -1;
@@ -1457,7 +1462,10 @@ module tb_pools;
       int timeout;
       t = pick(TAGS);
       timeout = 1 + pick(MAX_TIMEOUT);
-      if (!(arm_valid && (int'(arm.tag) == t)) && !tmr_held[t]) begin
+      // A tag is issued again only after its acceptance has been written, as in the engine,
+      // where a new read of the tag needs its old read's completions first
+      if (!(arm_valid && (int'(arm.tag) == t)) && !tmr_held[t] &&
+          (cycle - tmr_accepted_at[t] > 2)) begin
         if (chance(10)) begin
           issue_valid = 1'b1;
           issue.tag = MAX_TAG_IDX_W'(t);
