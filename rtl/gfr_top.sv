@@ -177,6 +177,15 @@ module gfr_top
   logic                                                 realloc_valid;
   logic            [   MAX_FUNC_W-1:0]                  realloc_func;
   logic            [   MAX_SLOT_W-1:0]                  realloc_slot;
+  logic                                                 tag_fetch;
+  logic                                                 slot_fetch;
+  logic            [MAX_TAG_IDX_W-1:0]                  alloc_tag_idx;
+  logic            [   MAX_SLOT_W-1:0]                  alloc_slot_idx;
+  logic                                                 blk_fetch;
+  logic            [  MAX_BLOCK_W-1:0]                  blk_take_idx;
+  logic                                                 accept_valid;
+  logic            [MAX_TAG_IDX_W-1:0]                  accept_tag;
+  logic            [    TIMEOUT_W-1:0]                  accept_timeout;
   logic            [        FUNCS-1:0][    QUOTA_W-1:0] func_tags_used;
   logic                                                 slot_free_valid;
   gfr_slot_free_t                                       slot_free;
@@ -342,8 +351,12 @@ module gfr_top
       .slot_avail       (slot_avail),
       .tag_head         (tag_head),
       .slot_head        (slot_head),
+      .tag_fetch        (tag_fetch),
+      .slot_fetch       (slot_fetch),
       .alloc_valid      (alloc_valid),
       .alloc_func       (alloc_func),
+      .alloc_tag_idx    (alloc_tag_idx),
+      .alloc_slot_idx   (alloc_slot_idx),
       .realloc_avail    (realloc_avail),
       .realloc_tag_head (realloc_tag_head),
       .realloc_valid    (realloc_valid),
@@ -352,8 +365,10 @@ module gfr_top
       .func_tags_used   (func_tags_used),
       .blk_avail        (blk_avail),
       .blk_head         (blk_head),
+      .blk_fetch        (blk_fetch),
       .blk_take         (blk_take),
       .blk_take_func    (blk_take_func),
+      .blk_take_idx     (blk_take_idx),
       .charge_valid     (charge_valid),
       .charge_func      (charge_func),
       .charge_stream    (charge_stream),
@@ -364,6 +379,9 @@ module gfr_top
       .rd_req_valid     (rd_req_valid),
       .rd_req_ready     (rd_req_ready),
       .rd_req           (rd_req),
+      .accept_valid     (accept_valid),
+      .accept_tag       (accept_tag),
+      .accept_timeout   (accept_timeout),
       .reissue_valid    (reissue_valid),
       .reissue          (reissue),
       .issue_valid      (issue_valid),
@@ -391,8 +409,12 @@ module gfr_top
       .slot_avail       (slot_avail),
       .tag_head         (tag_head),
       .slot_head        (slot_head),
+      .tag_fetch        (tag_fetch),
+      .slot_fetch       (slot_fetch),
       .alloc_valid      (alloc_valid),
       .alloc_func       (alloc_func),
+      .alloc_tag_idx    (alloc_tag_idx),
+      .alloc_slot_idx   (alloc_slot_idx),
       .realloc_avail    (realloc_avail),
       .realloc_tag_head (realloc_tag_head),
       .realloc_valid    (realloc_valid),
@@ -423,8 +445,10 @@ module gfr_top
       .stream_cfg      (stream_cfg),
       .blk_avail       (blk_avail),
       .blk_head        (blk_head),
+      .blk_fetch       (blk_fetch),
       .blk_take        (blk_take),
       .blk_take_func   (blk_take_func),
+      .blk_take_idx    (blk_take_idx),
       .charge_valid    (charge_valid),
       .charge_func     (charge_func),
       .charge_stream   (charge_stream),
@@ -649,6 +673,9 @@ module gfr_top
       .quar_time_us(quar_time_us),
       .issue_valid (issue_valid[ISSUE_TO_TIMEOUT]),
       .issue       (issue[ISSUE_TO_TIMEOUT]),
+      .accept_valid  (accept_valid),
+      .accept_tag    (accept_tag),
+      .accept_timeout(accept_timeout),
       .arm_valid   (arm_valid),
       .arm         (arm),
       .tmo_valid   (tmo_valid),

@@ -18,6 +18,22 @@ bind gfr_free_pool gfr_pool_props #(
     .take1       (take1)
 );
 
+bind gfr_buf_alloc gfr_block_props #(
+    .BLOCKS(BLOCKS),
+    .FUNC_W(FUNC_W),
+    .BLK_W (BLK_W)
+) u_block_props (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .free_valid  (free_q_valid),
+    .free_func   (free_func_idx),
+    .free_nblocks(free_nblocks),
+    .free_row    (free_row),
+    .in_use      (in_use),
+    .owned       (owned),
+    .owner       (owner)
+);
+
 bind gfr_bank gfr_bank_props #(
     .MARK   (DEPTH - 1),
     .DEPTH  (DEPTH),
@@ -43,7 +59,7 @@ bind gfr_top gfr_top_props #(
     .m_axis_tlast   (m_axis_tlast),
     .m_axis_tkeep   (m_axis_tkeep),
     .blk_take       (blk_take),
-    .blk_head       (blk_head),
+    .blk_head       (blk_take_idx),
     .blk_take_func  (blk_take_func),
     .issue_valid    (issue_valid[gfr_pkg::ISSUE_TO_EGRESS]),
     .issue          (issue[gfr_pkg::ISSUE_TO_EGRESS]),
@@ -96,9 +112,9 @@ bind gfr_top gfr_tag_props #(
     .tags_in_use      (u_tag_mgr.tags_in_use),
     .pool_release     (u_tag_mgr.tag_release_mask),
     .slot_take_valid  (u_tag_mgr.alloc_valid),
-    .slot_take        (u_tag_mgr.slot_head0),
+    .slot_take        (u_tag_mgr.alloc_slot_at),
     .take_valid       (u_tag_mgr.take_tag),
-    .take_tag         (u_tag_mgr.tag_head0),
+    .take_tag         (u_tag_mgr.alloc_tag_at),
     .take_func        (u_tag_mgr.alloc_idx),
     .retake_valid     (u_tag_mgr.realloc_valid),
     .retake_tag       (u_tag_mgr.tag_head1),
@@ -183,8 +199,8 @@ bind gfr_req_splitter gfr_split_props #(
     .pop_rd_desc    (pop_rd_desc),
     .issue_valid    (issue_valid[gfr_pkg::ISSUE_TO_CHECK]),
     .issue          (issue[gfr_pkg::ISSUE_TO_CHECK]),
-    .rd_req_addr    (rd_req.addr),
-    .rd_req_length  (rd_req.length),
+    .rd_req_addr    (u_issue.out_req.addr),
+    .rd_req_length  (u_issue.out_req.length),
     .slot_free_valid(slot_free_valid),
     .slot_free_slot (slot_free.slot),
     .collect_valid  (u_issue.collect_valid),

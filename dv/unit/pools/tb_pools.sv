@@ -38,7 +38,11 @@ module tb_pools;
   logic slot_avail;
   logic [MAX_TAG_IDX_W-1:0] tag_head;
   logic [MAX_SLOT_W-1:0] slot_head;
+  logic tag_fetch;
+  logic slot_fetch;
   logic alloc_valid;
+  logic [MAX_TAG_IDX_W-1:0] alloc_tag_idx;
+  logic [MAX_SLOT_W-1:0] alloc_slot_idx;
   logic [MAX_FUNC_W-1:0] alloc_func;
   logic realloc_avail;
   logic [MAX_TAG_IDX_W-1:0] realloc_tag_head;
@@ -64,8 +68,10 @@ module tb_pools;
   gfr_stream_cfg_t [STREAMS-1:0] stream_cfg;
   logic blk_avail;
   logic [MAX_BLOCK_W-1:0] blk_head;
+  logic blk_fetch;
   logic blk_take;
   logic [MAX_FUNC_W-1:0] blk_take_func;
+  logic [MAX_BLOCK_W-1:0] blk_take_idx;
   logic charge_valid;
   logic [MAX_FUNC_W-1:0] charge_func;
   logic [MAX_STREAM_W-1:0] charge_stream;
@@ -83,6 +89,9 @@ module tb_pools;
   logic [TIMEOUT_W-1:0] quar_time_us;
   logic issue_valid;
   gfr_issue_t issue;
+  logic accept_valid;
+  logic [MAX_TAG_IDX_W-1:0] accept_tag;
+  logic [TIMEOUT_W-1:0] accept_timeout;
   logic arm_valid;
   gfr_arm_t arm;
   logic tmo_valid;
@@ -99,7 +108,11 @@ module tb_pools;
       .slot_avail       (slot_avail),
       .tag_head         (tag_head),
       .slot_head        (slot_head),
+      .tag_fetch        (tag_fetch),
+      .slot_fetch       (slot_fetch),
       .alloc_valid      (alloc_valid),
+      .alloc_tag_idx    (alloc_tag_idx),
+      .alloc_slot_idx   (alloc_slot_idx),
       .alloc_func       (alloc_func),
       .realloc_avail    (realloc_avail),
       .realloc_tag_head (realloc_tag_head),
@@ -130,8 +143,10 @@ module tb_pools;
       .stream_cfg      (stream_cfg),
       .blk_avail       (blk_avail),
       .blk_head        (blk_head),
+      .blk_fetch       (blk_fetch),
       .blk_take        (blk_take),
       .blk_take_func   (blk_take_func),
+      .blk_take_idx    (blk_take_idx),
       .charge_valid    (charge_valid),
       .charge_func     (charge_func),
       .charge_stream   (charge_stream),
@@ -154,6 +169,9 @@ module tb_pools;
       .quar_time_us(quar_time_us),
       .issue_valid (issue_valid),
       .issue       (issue),
+      .accept_valid  (accept_valid),
+      .accept_tag    (accept_tag),
+      .accept_timeout(accept_timeout),
       .arm_valid   (arm_valid),
       .arm         (arm),
       .tmo_valid   (tmo_valid),
@@ -193,6 +211,10 @@ module tb_pools;
 
   task automatic idle_inputs();
     alloc_valid         = 1'b0;
+    alloc_tag_idx       = '0;
+    alloc_slot_idx      = '0;
+    tag_fetch           = 1'b0;
+    slot_fetch          = 1'b0;
     alloc_func          = '0;
     alloc_tag           = 1'b1;
     realloc_valid       = 1'b0;
@@ -209,6 +231,8 @@ module tb_pools;
     func_free_func      = '0;
     blk_take            = 1'b0;
     blk_take_func       = '0;
+    blk_take_idx        = '0;
+    blk_fetch           = 1'b0;
     charge_valid        = 1'b0;
     charge_func         = '0;
     charge_stream       = '0;
@@ -219,15 +243,29 @@ module tb_pools;
     blk_func_free_func  = '0;
     issue_valid         = 1'b0;
     issue               = '0;
+    accept_valid        = 1'b0;
+    accept_tag          = '0;
+    accept_timeout      = '0;
     arm_valid           = 1'b0;
     arm                 = '0;
     tmo_ready           = 1'b1;
   endtask
 
+  // Reads waiting in the request skid, accepted in order
+  typedef struct {
+    int tag;
+    int timeout;
+    int due;
+  } skid_wait_t;
+
+  skid_wait_t skid_q[$];
+  int skid_hold_max;
+
   task automatic next_cycle();
     @(negedge clk);
     cycle++;
     idle_inputs();
+    tmr_accept();
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -247,6 +285,10 @@ module tb_pools;
   int tags_used_model[FUNCS];
   int free_tags_model;
   int free_slots_model;
+
+  // Tags and slots prefetched as the splitter does, counted free in the model
+  int tag_pf[$];
+  int slot_pf[$];
   int late_dec_func[$];
   int late_dec_at[$];
   int late_ret_at[$];
@@ -280,6 +322,8 @@ module tb_pools;
     end
     free_tags_model  = TAGS;
     free_slots_model = TAGS;
+    tag_pf.delete();
+    slot_pf.delete();
     late_dec_func.delete();
     late_dec_at.delete();
     late_ret_at.delete();
@@ -301,7 +345,7 @@ module tb_pools;
 
   function automatic int tag_free_seen();
     int total;
-    total = free_tags_model;
+    total = free_tags_model - tag_pf.size();
     foreach (late_ret_at[i]) begin
       if (late_ret_at[i] > cycle) begin
         total--;
@@ -363,6 +407,9 @@ module tb_pools;
     check(!tag_avail || (seen_free > RESERVE), $sformatf("tag_avail at %0d free", seen_free));
     if (tag_avail) begin
       check(tag_state[tag_head] == TAG_FREE, $sformatf("tag_head %0d is not free", tag_head));
+      foreach (tag_pf[i]) begin
+        check(tag_pf[i] != int'(tag_head), $sformatf("tag_head %0d already prefetched", tag_head));
+      end
     end
     if (realloc_avail) begin
       check(tag_state[realloc_tag_head] == TAG_FREE, $sformatf(
@@ -373,6 +420,10 @@ module tb_pools;
     end
     if (slot_avail) begin
       check(!slot_live[slot_head], $sformatf("slot_head %0d is live", slot_head));
+      foreach (slot_pf[i]) begin
+        check(slot_pf[i] != int'(slot_head), $sformatf("slot_head %0d already prefetched",
+                                                       slot_head));
+      end
     end
 
     // Collect candidates
@@ -496,18 +547,33 @@ module tb_pools;
       end
     end
 
-    // Issue a new read, or a flush read that takes a slot only
-    if (slot_avail && chance(p_alloc)) begin
+    // Keep prefetched entries out of the pools, whatever a function free does
+    foreach (tag_pf[i]) begin
+      check(u_tag_mgr.tags_in_use[tag_pf[i]], $sformatf("prefetched tag %0d back in the pool",
+                                                        tag_pf[i]));
+    end
+    foreach (slot_pf[i]) begin
+      check(u_tag_mgr.slots_in_use[slot_pf[i]], $sformatf("prefetched slot %0d back in the pool",
+                                                          slot_pf[i]));
+    end
+
+    // Prefetch on the room left from the last cycle
+    tag_fetch  = tag_avail && (tag_pf.size() < 2);
+    slot_fetch = slot_avail && (slot_pf.size() < 2);
+
+    // Issue a new read, or a flush read that takes a slot only, from the prefetched entries
+    if ((slot_pf.size() != 0) && chance(p_alloc)) begin
       int f;
       int t;
       int s;
       bit flush;
       f = (only_func >= 0) ? only_func : pick(FUNCS);
       flush = chance(flush_percent);
-      if ((f != clear_func) && (flush || tag_avail)) begin
-        s = int'(slot_head);
+      if ((f != clear_func) && (flush || (tag_pf.size() != 0))) begin
+        s = slot_pf.pop_front();
         alloc_valid = 1'b1;
         alloc_func = MAX_FUNC_W'(f);
+        alloc_slot_idx = MAX_SLOT_W'(s);
         alloc_tag = !flush;
         slot_live[s] = 1'b1;
         slot_func[s] = f;
@@ -517,7 +583,8 @@ module tb_pools;
         if (flush) begin
           flush_allocs++;
         end else begin
-          t = int'(tag_head);
+          t = tag_pf.pop_front();
+          alloc_tag_idx = MAX_TAG_IDX_W'(t);
           tag_state[t] = TAG_ACTIVE;
           tag_owner[t] = f;
           tag_charged[t] = 1'b1;
@@ -528,6 +595,8 @@ module tb_pools;
         end
       end
     end
+    if (tag_fetch) tag_pf.push_back(int'(tag_head));
+    if (slot_fetch) slot_pf.push_back(int'(slot_head));
 
     // Free the function's slots and every tag still charged to it, after the requests above
     if (clear_func >= 0) begin
@@ -566,16 +635,20 @@ module tb_pools;
 
   // Check the heads settle to what the free counts allow
   task automatic tag_settle_check(input string where);
+    int pool_tags;
+    int pool_slots;
     for (int i = 0; i < 12; i++) begin
       next_cycle();
       tag_step(0, 0, 0, 0, 0, 0);
     end
-    check(tag_avail == (free_tags_model > RESERVE), $sformatf(
-          "%s: tag_avail %0b with %0d free tags", where, tag_avail, free_tags_model));
-    check(realloc_avail == (free_tags_model > 0), $sformatf(
-          "%s: realloc_avail %0b with %0d free tags", where, realloc_avail, free_tags_model));
-    check(slot_avail == (free_slots_model > 0), $sformatf(
-          "%s: slot_avail %0b with %0d free slots", where, slot_avail, free_slots_model));
+    pool_tags  = free_tags_model - tag_pf.size();
+    pool_slots = free_slots_model - slot_pf.size();
+    check(tag_avail == (pool_tags > RESERVE), $sformatf(
+          "%s: tag_avail %0b with %0d free tags in the pool", where, tag_avail, pool_tags));
+    check(realloc_avail == (pool_tags > 0), $sformatf(
+          "%s: realloc_avail %0b with %0d free tags in the pool", where, realloc_avail, pool_tags));
+    check(slot_avail == (pool_slots > 0), $sformatf(
+          "%s: slot_avail %0b with %0d free slots in the pool", where, slot_avail, pool_slots));
   endtask
 
   task automatic tag_random_test(input int steps);
@@ -663,9 +736,11 @@ module tb_pools;
       tag_step(100, 0, 0, 0, 0, 0);
       low_cycles = tag_avail ? 0 : low_cycles + 1;
     end
-    check(free_tags_model == RESERVE, $sformatf(
-          "%s: issue stopped with %0d free tags in the model, reserve %0d", where,
-          free_tags_model, RESERVE));
+    // Fetches stop at the reserve. A reissue may have taken a reserve tag while two tags fetched
+    // above it were still prefetched, so the pool can end below it, never above.
+    check((free_tags_model == RESERVE) || ((free_tags_model < RESERVE) && (tag_reallocs != 0)),
+          $sformatf("%s: issue stopped with %0d free tags in the model, %0d in the pool, reserve %0d",
+                    where, free_tags_model, u_tag_mgr.free_tags, RESERVE));
     flush_percent = 100;
     low_cycles = 0;
     while (low_cycles < 12) begin
@@ -799,7 +874,11 @@ module tb_pools;
   int blk_bulk_frees;
   int blk_bulk_blocks;
 
+  // Blocks prefetched as the splitter does, owned by no function
+  int blk_pf[$];
+
   task automatic blk_model_reset();
+    blk_pf.delete();
     for (int b = 0; b < BLOCKS; b++) begin
       blk_owner[b] = -1;
     end
@@ -919,6 +998,14 @@ module tb_pools;
     end
     if (blk_avail) begin
       check(blk_owner[blk_head] < 0, $sformatf("blk_head %0d is owned", blk_head));
+      foreach (blk_pf[i]) begin
+        check(blk_pf[i] != int'(blk_head), $sformatf("blk_head %0d already prefetched", blk_head));
+      end
+    end
+    blk_fetch = blk_avail && (blk_pf.size() < 2);
+    foreach (blk_pf[i]) begin
+      check(u_buf_alloc.in_use[blk_pf[i]], $sformatf("prefetched block %0d back in the pool",
+                                                     blk_pf[i]));
     end
 
     for (int r = 0; r < MAX_READS; r++) begin
@@ -1005,15 +1092,16 @@ module tb_pools;
       end
     end
 
-    // Take the next block of the oldest collecting read
-    if ((collecting.size() != 0) && blk_avail && chance(p_take)) begin
+    // Take the next block of the oldest collecting read from the prefetched ones
+    if ((collecting.size() != 0) && (blk_pf.size() != 0) && chance(p_take)) begin
       int r;
       r = collecting[0];
       if (read_charged_at[r] < cycle) begin
         int b;
-        b = int'(blk_head);
+        b = blk_pf.pop_front();
         blk_take = 1'b1;
         blk_take_func = MAX_FUNC_W'(read_func[r]);
+        blk_take_idx = MAX_BLOCK_W'(b);
         blk_owner[b] = read_func[r];
         read_blocks[r][read_count[r]] = b;
         read_count[r]++;
@@ -1058,6 +1146,7 @@ module tb_pools;
         blocks_charged += n;
       end
     end
+    if (blk_fetch) blk_pf.push_back(int'(blk_head));
   endtask
 
   // Take every block once and check each is handed out exactly once
@@ -1101,7 +1190,7 @@ module tb_pools;
       blocks_charged += READ_BLOCKS;
     end
 
-    // Take every block, one a cycle
+    // Take every block, one a cycle, through the prefetch queue
     for (int b = 0; b < BLOCKS; b++) begin
       seen[b] = 1'b0;
     end
@@ -1110,15 +1199,16 @@ module tb_pools;
     while (low_cycles < 12) begin
       next_cycle();
       blk_step(0, 0, 0, 0);
-      if (blk_avail) begin
+      if (blk_pf.size() > int'(blk_fetch)) begin
         int b;
         int r;
-        b = int'(blk_head);
+        b = blk_pf.pop_front();
         check(!seen[b], $sformatf("block %0d handed out twice", b));
         seen[b] = 1'b1;
         r = taken;
         blk_take = 1'b1;
         blk_take_func = '0;
+        blk_take_idx = MAX_BLOCK_W'(b);
         read_live[r] = 1'b1;
         read_func[r] = 0;
         read_stream[r] = 0;
@@ -1193,6 +1283,44 @@ module tb_pools;
   int tmr_stale;
   int tmr_races;
   int tmr_worst_late;
+  bit tmr_held[TAGS];
+  int tmr_accepted_at[TAGS];
+  int tmr_long_holds;
+  int tmr_held_quars;
+
+  // Accept the oldest request in the skid once its wait is over, which stamps its deadline
+  task automatic tmr_accept();
+    int t;
+    if ((skid_q.size() == 0) || (skid_q[0].due > cycle)) return;
+    t = skid_q[0].tag;
+    accept_valid = 1'b1;
+    accept_tag = MAX_TAG_IDX_W'(t);
+    accept_timeout = TIMEOUT_W'(skid_q[0].timeout);
+    if (skid_q[0].due - tmr_written_at[t] > skid_q[0].timeout * int'(tick_cycles)) begin
+      tmr_long_holds++;
+    end
+    tmr_held[t] = 1'b0;
+    tmr_accepted_at[t] = cycle;
+    tmr_armed[t] = 1'b1;
+    tmr_armed_at[t] = cycle;
+    tmr_ticks[t] = skid_q[0].timeout;
+    if (tmr_quar[t] && (int'(quar_time_us) > tmr_ticks[t])) tmr_ticks[t] = int'(quar_time_us);
+    tmr_written_at[t] = cycle;
+    void'(skid_q.pop_front());
+  endtask
+
+  // Send a read into the skid, where it has no deadline until it is accepted
+  task automatic tmr_issue(input int t, input int timeout, input int hold);
+    issue_valid = 1'b1;
+    issue.tag = MAX_TAG_IDX_W'(t);
+    issue.timeout_us = TIMEOUT_W'(timeout);
+    issue.flush = 1'b0;
+    tmr_held[t] = 1'b1;
+    tmr_armed[t] = 1'b0;
+    tmr_quar[t] = 1'b0;
+    tmr_written_at[t] = cycle;
+    skid_q.push_back('{tag: t, timeout: timeout, due: cycle + 1 + hold});
+  endtask
 
   task automatic tmr_model_reset();
     for (int t = 0; t < TAGS; t++) begin
@@ -1201,7 +1329,10 @@ module tb_pools;
       tmr_armed_at[t] = 0;
       tmr_ticks[t] = 0;
       tmr_written_at[t] = -1;
+      tmr_held[t] = 1'b0;
+      tmr_accepted_at[t] = -10;
     end
+    skid_q.delete();
     shown_since = -1;
     shown_tag   = -1;
   endtask
@@ -1234,6 +1365,7 @@ module tb_pools;
         int elapsed;
         elapsed = shown_since - tmr_armed_at[t];
         check(tmr_armed[t], $sformatf("expiry of tag %0d that is not armed", t));
+        check(!tmr_held[t], $sformatf("expiry of tag %0d whose request is in the skid", t));
         check((tmo.kind == TMO_QUAR_END) == tmr_quar[t], $sformatf(
               "expiry of tag %0d has kind %0d", t, tmo.kind));
         check(elapsed >= tmr_ticks[t] * tick_len, $sformatf(
@@ -1306,15 +1438,22 @@ module tb_pools;
       int timeout;
       t = pick(TAGS);
       timeout = 1 + pick(MAX_TIMEOUT);
-      arm_valid = 1'b1;
-      arm.kind = ARM_QUARANTINE;
-      arm.tag = MAX_TAG_IDX_W'(t);
-      arm.timeout_us = TIMEOUT_W'(timeout);
-      tmr_armed[t] = 1'b1;
-      tmr_quar[t] = 1'b1;
-      tmr_armed_at[t] = cycle;
-      tmr_ticks[t] = (timeout > int'(quar_time_us)) ? timeout : int'(quar_time_us);
-      tmr_written_at[t] = cycle;
+      if (!(accept_valid && (int'(accept_tag) == t))) begin
+        arm_valid = 1'b1;
+        arm.kind = ARM_QUARANTINE;
+        arm.tag = MAX_TAG_IDX_W'(t);
+        arm.timeout_us = TIMEOUT_W'(timeout);
+        tmr_quar[t] = 1'b1;
+        tmr_written_at[t] = cycle;
+        if (tmr_held[t]) begin
+          // Quarantined in the skid, by an abort or a reset, it waits for its acceptance
+          tmr_held_quars++;
+        end else begin
+          tmr_armed[t] = 1'b1;
+          tmr_armed_at[t] = cycle;
+          tmr_ticks[t] = (timeout > int'(quar_time_us)) ? timeout : int'(quar_time_us);
+        end
+      end
     end
 
     // Issue, or a flush read that arms nothing
@@ -1323,20 +1462,20 @@ module tb_pools;
       int timeout;
       t = pick(TAGS);
       timeout = 1 + pick(MAX_TIMEOUT);
-      if (!(arm_valid && (int'(arm.tag) == t))) begin
-        issue_valid = 1'b1;
-        issue.tag = MAX_TAG_IDX_W'(t);
-        issue.slot = MAX_SLOT_W'(pick(TAGS));
-        issue.timeout_us = TIMEOUT_W'(timeout);
-        issue.reissue = chance(20);
-        issue.flush = chance(10);
-        if (!issue.flush) begin
-          tmr_armed[t] = 1'b1;
-          tmr_quar[t] = 1'b0;
-          tmr_armed_at[t] = cycle;
-          tmr_ticks[t] = timeout;
-          tmr_written_at[t] = cycle;
+      // A tag is issued again only after its acceptance has been written, as in the engine,
+      // where a new read of the tag needs its old read's completions first
+      if (!(arm_valid && (int'(arm.tag) == t)) && !tmr_held[t] &&
+          (cycle - tmr_accepted_at[t] > 2)) begin
+        if (chance(10)) begin
+          issue_valid = 1'b1;
+          issue.tag = MAX_TAG_IDX_W'(t);
+          issue.timeout_us = TIMEOUT_W'(timeout);
+          issue.flush = 1'b1;
+        end else begin
+          tmr_issue(t, timeout, chance(5) ? pick(skid_hold_max) : pick(4));
         end
+        issue.slot = MAX_SLOT_W'(pick(TAGS));
+        issue.reissue = chance(20);
       end
     end
   endtask
@@ -1359,22 +1498,15 @@ module tb_pools;
       // Arm both for the same deadline, one by issue and one by quarantine
       next_cycle();
       tmr_step(0, 0, 0, 0, 0);
-      issue_valid = 1'b1;
-      issue.tag = MAX_TAG_IDX_W'(first);
-      issue.timeout_us = TIMEOUT_W'(QUAR_US);
+      tmr_issue(first, QUAR_US, 0);
       arm_valid = 1'b1;
       arm.kind = ARM_QUARANTINE;
       arm.tag = MAX_TAG_IDX_W'(second);
       arm.timeout_us = TIMEOUT_W'(QUAR_US);
-      tmr_armed[first] = 1'b1;
-      tmr_quar[first] = 1'b0;
       tmr_armed[second] = 1'b1;
       tmr_quar[second] = 1'b1;
-      tmr_armed_at[first] = cycle;
       tmr_armed_at[second] = cycle;
-      tmr_ticks[first] = QUAR_US;
       tmr_ticks[second] = QUAR_US;
-      tmr_written_at[first] = cycle;
       tmr_written_at[second] = cycle;
 
       // Hold tmo_ready until the first expiry is shown, then a few cycles more
@@ -1422,14 +1554,7 @@ module tb_pools;
     tag = 5 % TAGS;
     next_cycle();
     tmr_step(0, 0, 0, 0, 0);
-    issue_valid = 1'b1;
-    issue.tag = MAX_TAG_IDX_W'(tag);
-    issue.timeout_us = TIMEOUT_W'(1);
-    tmr_armed[tag] = 1'b1;
-    tmr_quar[tag] = 1'b0;
-    tmr_armed_at[tag] = cycle;
-    tmr_ticks[tag] = 1;
-    tmr_written_at[tag] = cycle;
+    tmr_issue(tag, 1, 0);
 
     // Take other events, and hold this tag's once it is shown
     guard = 0;
@@ -1450,14 +1575,7 @@ module tb_pools;
     // Issue it again with a long timeout while the old expiry is shown
     next_cycle();
     tmr_step(0, 0, 0, 0, 100);
-    issue_valid = 1'b1;
-    issue.tag = MAX_TAG_IDX_W'(tag);
-    issue.timeout_us = TIMEOUT_W'(MAX_TIMEOUT);
-    tmr_armed[tag] = 1'b1;
-    tmr_quar[tag] = 1'b0;
-    tmr_armed_at[tag] = cycle;
-    tmr_ticks[tag] = MAX_TIMEOUT;
-    tmr_written_at[tag] = cycle;
+    tmr_issue(tag, MAX_TIMEOUT, 0);
     for (int i = 0; i < 3; i++) begin
       next_cycle();
       tmr_step(0, 0, 0, 0, 100);
@@ -1477,22 +1595,69 @@ module tb_pools;
   task automatic tmr_random_test(input int steps);
     $display("timer wheel: issue, quarantine and disarm races, %0d cycles at %0d cycles a tick",
              steps, tick_cycles);
+    skid_hold_max = 3 * int'(tick_cycles);
     for (int i = 0; i < steps; i++) begin
       next_cycle();
       tmr_step(3, 1, 1, 1, 30);
     end
 
-    // Let every armed entry expire
-    for (int i = 0; i < (MAX_TIMEOUT + 3) * int'(tick_cycles); i++) begin
+    // Let every request leave the skid and every armed entry expire
+    for (int i = 0; i < (MAX_TIMEOUT + 3) * int'(tick_cycles) + skid_hold_max; i++) begin
       next_cycle();
       tmr_step(0, 0, 0, 0, 30);
     end
+    skid_hold_max = 4;
+    check(skid_q.size() == 0, "requests left in the skid");
     for (int t = 0; t < TAGS; t++) begin
       check(!tmr_armed[t], $sformatf("tag %0d still armed at the end", t));
     end
     $display("timer wheel: %0d expiries, %0d quarantine ends, %0d disarm races, %0d stale",
              tmr_expiries, tmr_quar_ends, tmr_races, tmr_stale);
+    $display("timer wheel: %0d requests held in the skid past their timeout, %0d quarantined there",
+             tmr_long_holds, tmr_held_quars);
+    check(tmr_long_holds > 0, "no request waited in the skid past its timeout");
+    check(tmr_held_quars > 0, "no tag was quarantined while its request was in the skid");
     $display("timer wheel: latest expiry %0d cycles past the programmed time", tmr_worst_late);
+  endtask
+
+  // Hold two requests in the skid for four ticks against a timeout of one, and quarantine the
+  // second there. Neither may expire before its acceptance, and each deadline counts from it.
+  task automatic tmr_skid_hold_test();
+    int first;
+    int second;
+    int ended;
+    $display("timer wheel: requests held in the skid past their timeout");
+    first = 9 % TAGS;
+    second = 10 % TAGS;
+    next_cycle();
+    tmr_step(0, 0, 0, 0, 0);
+    tmr_issue(first, 1, 4 * int'(tick_cycles));
+    next_cycle();
+    tmr_step(0, 0, 0, 0, 0);
+    tmr_issue(second, 1, 4 * int'(tick_cycles));
+    repeat (int'(tick_cycles)) begin
+      next_cycle();
+      tmr_step(0, 0, 0, 0, 0);
+    end
+    arm_valid = 1'b1;
+    arm.kind = ARM_QUARANTINE;
+    arm.tag = MAX_TAG_IDX_W'(second);
+    arm.timeout_us = TIMEOUT_W'(1);
+    tmr_quar[second] = 1'b1;
+    tmr_written_at[second] = cycle;
+    ended = tmr_expiries + tmr_quar_ends;
+    while (skid_q.size() != 0) begin
+      next_cycle();
+      tmr_step(0, 0, 0, 0, 0);
+    end
+    check(tmr_expiries + tmr_quar_ends == ended, "expiry while the requests were in the skid");
+    repeat ((QUAR_US + 3) * int'(tick_cycles)) begin
+      next_cycle();
+      tmr_step(0, 0, 0, 0, 0);
+    end
+    check(!tmr_armed[first] && !tmr_armed[second], "held requests never expired after acceptance");
+    check(tmr_expiries + tmr_quar_ends == ended + 2, "expected one expiry and one quarantine end");
+    $display("timer wheel: both held requests expired from their acceptance");
   endtask
 
   // Run the tick counter across its wrap with a short tick
@@ -1520,14 +1685,7 @@ module tb_pools;
     start = cycle;
     for (int t = 0; t < TAGS; t += (TAGS / 8)) begin
       next_cycle();
-      issue_valid = 1'b1;
-      issue.tag = MAX_TAG_IDX_W'(t);
-      issue.timeout_us = TIMEOUT_W'(TAGS + 100);
-      tmr_armed[t] = 1'b1;
-      tmr_quar[t] = 1'b0;
-      tmr_armed_at[t] = cycle;
-      tmr_ticks[t] = TAGS + 100;
-      tmr_written_at[t] = cycle;
+      tmr_issue(t, TAGS + 100, 0);
     end
     while (cycle - start < 3 * TAGS + 200) begin
       next_cycle();
@@ -1617,6 +1775,9 @@ module tb_pools;
     blk_bulk_frees = 0;
     blk_bulk_blocks = 0;
     tmr_expiries = 0;
+    tmr_long_holds = 0;
+    tmr_held_quars = 0;
+    skid_hold_max = 4;
     tmr_quar_ends = 0;
     tmr_stale = 0;
     tmr_races = 0;
@@ -1641,6 +1802,7 @@ module tb_pools;
     blk_full_take_check();
     tmr_random_test(12 * TICK * 8);
     tmr_queue_race_test();
+    tmr_skid_hold_test();
     tmr_head_withdraw_test();
     reset_test();
     tmr_wrap_test();
