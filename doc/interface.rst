@@ -924,14 +924,25 @@ Two Murphi models, run by ``make model``, check the rules above that concern tag
 completion pipeline. Each also runs in a variant with one rule removed and must then fail, so the
 model shows why the rule is needed.
 
-The message model of the tag lifecycle has three tags, two request slots and reads of two
-completions. Completions are delivered in any order or lost. Reads time out, are reissued once,
-abort, and are cut off by a function reset. It checks that a free tag never has a completion in
-flight, that a completion of an earlier read is never accepted, and that a slot never has two
-active tags. It found that a quarantine must not end at the request's final completion, because
-the final completion can overtake the first and the first would then be accepted as a new read's
-data. It also found that a function reset must cancel queued reissues, or a reissue can take a
-slot that was freed and given to another function.
+The message model of the tag lifecycle has three tags, two request slots, a request skid of two
+entries and reads of two completions. A read takes its tag and slot, waits any number of steps
+before the skid (for NP credit or a full skid), enters the skid and is taken from it by the
+controller in any order. Completions are delivered in any order or lost. Reads time out, are
+reissued once, abort, and are cut off by a function reset. It checks that a free tag never has a
+completion in flight or a request in the skid, that a completion of an earlier read is never
+accepted, and that a slot never has two active tags. It found that a quarantine must not end at
+the request's final completion, because the final completion can overtake the first and the first
+would then be accepted as a new read's data. It also found that a function reset must cancel
+queued reissues, or a reissue can take a slot that was freed and given to another function.
+
+With the skid, the model shows why a deadline must be armed only when the controller takes the
+request. If the wheel could expire a tag whose request waits in the skid, the tag would be
+quarantined with nothing in flight, leave quarantine and return to the pool while its request was
+still to be sent. It also shows that a function reset must cancel a read that holds a tag and a
+slot but has not entered the skid, because the slot is freed by the reset. A read already in the
+skid is doomed like any other issued read, and its tag stays quarantined at least until its
+request has been sent. The model leaves out NP credit, which only delays entry to the skid, and
+the order of the skid, so the controller may take its entries in any order.
 
 The cycle model of the checker, writer and scoreboard has one read of four one-beat completions,
 two banks with write queues, and an expiry that can arrive at any cycle. It checks that a read is
