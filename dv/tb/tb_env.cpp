@@ -28,9 +28,6 @@ constexpr uint64_t REG_TIMEOUT = 5000;
 // Cycles after RESET_DONE is read in which beats already in the output stage may still leave
 constexpr uint64_t RESET_GRACE = 16;
 
-// Read request fields needed for the reset fence
-constexpr int REQ_FUNC_BITS_LSB = 0;
-constexpr int REQ_TAG_BITS_LSB = 97;
 
 const char* plusarg(int argc, char** argv, const char* key) {
   const size_t length = std::strlen(key);
@@ -73,7 +70,7 @@ Env::Env(int argc, char** argv, const std::string& test_name)
   last_beat_cycle.assign(TDEST_STREAMS, 0);
   stream_beats.assign(TDEST_STREAMS, 0);
   fence_.assign(CFG.funcs, FENCE_OPEN);
-  offered_tag_.assign(CFG.funcs, -1);
+  fence_base_.assign(CFG.funcs, 0);
   reset_write_cycle_.assign(CFG.funcs, 0);
   reset_done_cycle_.assign(CFG.funcs, 0);
   reset_answer_cycle_.assign(CFG.funcs, 0);
@@ -221,7 +218,7 @@ void Env::hold_reset(unsigned cycles) {
   expiry.clear(cycle);
   for (unsigned f = 0; f < CFG.funcs; ++f) req_id[f] = 0x100 + f;
   fence_.assign(CFG.funcs, FENCE_OPEN);
-  offered_tag_.assign(CFG.funcs, -1);
+  fence_base_.assign(CFG.funcs, 0);
   for (unsigned i = 0; i < cycles; ++i) tick();
 }
 
@@ -417,15 +414,17 @@ void Env::on_request(const Request& request) {
                  request.length, request.func);
   }
 
-  // Only a request already offered when the reset write was answered may follow it
+  // After the reset write's answer only reads that were already in the skid may follow, and the
+  // skid hands them out ahead of any read that entered after the reset
   if (request.func < CFG.funcs && fence_[request.func] != FENCE_OPEN) {
     const unsigned func = request.func;
-    if (fence_[func] == FENCE_CLOSED && offered_tag_[func] != static_cast<int>(request.tag)) {
-      error("read request tag %u addr 0x%llx of function %u sent after its reset write (taken at cycle %llu, answered at %llu)",
-            request.tag, static_cast<unsigned long long>(request.addr), func,
+    const uint64_t place = completer.stats.requests - fence_base_[func];
+    if (fence_[func] == FENCE_CLOSED && place >= REQ_SKID_DEPTH) {
+      error("read request tag %u addr 0x%llx of function %u sent after its reset write, as request %llu taken after "
+            "the answer (taken at cycle %llu, answered at %llu)",
+            request.tag, static_cast<unsigned long long>(request.addr), func, static_cast<unsigned long long>(place + 1),
             static_cast<unsigned long long>(reset_write_cycle_[func]), static_cast<unsigned long long>(reset_answer_cycle_[func]));
     }
-    if (fence_[func] == FENCE_CLOSED) offered_tag_[func] = -1;
     expect.reads_unsure++;
   }
   completer.accept(*this, request);
@@ -528,12 +527,9 @@ void Env::reset_write(unsigned func, uint32_t extra) {
   }
   ref.reset_written(func);
 
-  // The request on the port now, if it is the function's, was offered before the write
+  // Count the requests taken so far, so that those still in the skid can be told apart
   fence_[func] = FENCE_CLOSED;
-  offered_tag_[func] = -1;
-  if (top->rd_req_valid && get_bits(top->rd_req, REQ_FUNC_BITS_LSB, 4) == func) {
-    offered_tag_[func] = static_cast<int>(get_bits(top->rd_req, REQ_TAG_BITS_LSB, 10));
-  }
+  fence_base_[func] = completer.stats.requests;
 }
 
 bool Env::wait_reset_done(unsigned func, uint64_t limit) {

@@ -35,6 +35,9 @@ constexpr unsigned STATUS_CA = 4;
 // accepted
 constexpr uint64_t RESET_DROP_CYCLES = 64;
 
+// Entries of the read request skid, whose reads are issued before they reach the port
+constexpr unsigned REQ_SKID_DEPTH = 2;
+
 // Kinds of discarded completions the completer can add
 enum BogusKind : unsigned {
   BOGUS_NONE = 0,
@@ -186,6 +189,9 @@ class Controller {
   void drive(Env& env);
   void observe(Env& env);
   void give_back(uint64_t when) { returns_.push_back(when); }
+
+  // Advance the limit now by credits of the controller's own, even while it is held
+  void give_now(unsigned credits) { limit_ = static_cast<uint8_t>(limit_ + credits); }
   unsigned limit() const { return limit_; }
   unsigned window() const { return static_cast<uint8_t>(limit_ - consumed_); }
   unsigned outstanding() const { return outstanding_; }
@@ -193,6 +199,11 @@ class Controller {
  private:
   uint8_t limit_ = 0;
   uint8_t consumed_ = 0;
+
+  // Limit driven one and two cycles ago, and whether the port held a request in the last cycle
+  uint8_t limit_last_ = 0;
+  uint8_t limit_before_last_ = 0;
+  bool presented_ = false;
   unsigned outstanding_ = 0;
   bool ready_ = false;
   bool busy_ = false;
@@ -396,7 +407,8 @@ class Env {
 
   // Function reset. function_reset() is reset_write() followed by wait_reset_done(). The
   // write dooms every queued descriptor of the function's streams, and from its answer on a
-  // read request of the function is an error unless it was already offered. The wait polls
+  // read request of the function is an error unless it is one of the first REQ_SKID_DEPTH
+  // requests taken from then on, which may have waited in the skid. The wait polls
   // FN_STATUS until the reset is no longer busy, checks the registers that a finished
   // reset must show, then closes each stream's output: a stream stopped part way through a
   // descriptor owes one null beat, and every other beat of its old descriptors is an error.
@@ -493,7 +505,8 @@ class Env {
   // Read request fence of a function in reset
   enum Fence : unsigned { FENCE_OPEN = 0, FENCE_WINDOW = 1, FENCE_CLOSED = 2 };
   std::vector<unsigned> fence_;
-  std::vector<int> offered_tag_;
+  // Requests taken from the port up to the reset write's answer
+  std::vector<uint64_t> fence_base_;
   std::vector<uint64_t> reset_write_cycle_;
   std::vector<uint64_t> reset_done_cycle_;
   std::vector<uint64_t> reset_answer_cycle_;

@@ -27,6 +27,7 @@ void ExpiryCheck::clear(uint64_t cycle) {
   shadow_.assign(CFG.funcs, TIMEOUT_RESET_US);
   commit_pending_.assign(CFG.funcs, false);
   floor_.assign(CFG.funcs, TIMEOUT_RESET_US);
+  history_.assign(CFG.funcs, std::vector<std::pair<uint64_t, uint32_t>>(1, std::make_pair(cycle, TIMEOUT_RESET_US)));
   ticks_.assign(1, std::make_pair(cycle, TICK_RESET));
   by_serial_.clear();
   by_read_.clear();
@@ -52,6 +53,7 @@ void ExpiryCheck::on_register(bool write, uint32_t addr, uint32_t data, uint64_t
   if (write && offset == GFR_FN_SH_TIMEOUT_US(0) - first) {
     shadow_[func] = std::min(TIMEOUT_MAX_US, std::max(TIMEOUT_MIN_US, data));
     if (commit_pending_[func]) floor_[func] = std::min(floor_[func], shadow_[func]);
+    note_timeout(func, cycle);
     return;
   }
 
@@ -59,6 +61,7 @@ void ExpiryCheck::on_register(bool write, uint32_t addr, uint32_t data, uint64_t
   if (write && offset == GFR_FN_CTRL(0) - first && (data & GFR_FN_CTRL_COMMIT)) {
     commit_pending_[func] = true;
     floor_[func] = std::min(live_[func], shadow_[func]);
+    note_timeout(func, cycle);
     return;
   }
   const bool status_read = !write && offset == GFR_FN_STATUS(0) - first && !(data & GFR_FN_STATUS_COMMIT_PENDING);
@@ -67,7 +70,25 @@ void ExpiryCheck::on_register(bool write, uint32_t addr, uint32_t data, uint64_t
     commit_pending_[func] = false;
     live_[func] = shadow_[func];
     floor_[func] = live_[func];
+    note_timeout(func, cycle);
   }
+}
+
+void ExpiryCheck::note_timeout(unsigned func, uint64_t cycle) {
+  const uint32_t value = smallest_timeout(func);
+  if (history_[func].back().second != value) history_[func].push_back(std::make_pair(cycle, value));
+}
+
+uint32_t ExpiryCheck::smallest_timeout_since(unsigned func, uint64_t from) const {
+  uint32_t smallest = history_[func].front().second;
+  for (const auto& change : history_[func]) {
+    if (change.first <= from) {
+      smallest = change.second;
+    } else {
+      smallest = std::min(smallest, change.second);
+    }
+  }
+  return smallest;
 }
 
 uint32_t ExpiryCheck::smallest_timeout(unsigned func) const {
@@ -91,7 +112,7 @@ unsigned ExpiryCheck::smallest_tick(uint64_t from, uint64_t to) const {
 //
 
 uint64_t ExpiryCheck::expiry_low(const IssueRecord& record, uint64_t until) const {
-  const uint64_t stamp = record.busy_from > EXPIRY_ISSUE_LAG ? record.busy_from - EXPIRY_ISSUE_LAG : 0;
+  const uint64_t stamp = record.accepted;
   const unsigned tick = smallest_tick(stamp, until);
   const uint64_t ticks = record.timeout_us > 0 ? record.timeout_us - 1 : 0;
   return stamp + ticks * tick;
@@ -100,7 +121,7 @@ uint64_t ExpiryCheck::expiry_low(const IssueRecord& record, uint64_t until) cons
 bool ExpiryCheck::safe(const IssueRecord& record) const {
   if (!record.complete) return false;
   const uint64_t done = record.done_cycle + EXPIRY_DONE_LAG;
-  const uint64_t stamp = record.busy_from > EXPIRY_ISSUE_LAG ? record.busy_from - EXPIRY_ISSUE_LAG : 0;
+  const uint64_t stamp = record.accepted;
   const unsigned tick = smallest_tick(stamp, done);
   return done + (EXPIRY_MARGIN_TICKS - 1) * static_cast<uint64_t>(tick) <= expiry_low(record, done);
 }
@@ -151,7 +172,8 @@ void ExpiryCheck::on_issue(Env& env, const Request& request, const gfr_ref::Requ
   record->tag = request.tag;
   record->busy_from = request.busy_from;
   record->accepted = env.cycle;
-  record->timeout_us = smallest_timeout(request.func < CFG.funcs ? request.func : 0);
+  const uint64_t cut = request.busy_from > EXPIRY_ISSUE_LAG ? request.busy_from - EXPIRY_ISSUE_LAG : 0;
+  record->timeout_us = smallest_timeout_since(request.func < CFG.funcs ? request.func : 0, cut);
   record->pieces_left = pieces;
   record->ends_read = ends_read;
   record->serials = serials;

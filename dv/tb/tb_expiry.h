@@ -18,11 +18,13 @@ namespace tb {
 class Env;
 struct Request;
 
-// Allowances of the expiry check. A deadline is stamped at issue, which can lie before the
-// request reaches the port by the port's busy run (requests presented or NP credit closed)
-// plus ISSUE_LAG cycles. The deadline is kept in ticks, so one tick goes to the prescaler's
-// phase at the stamp and one more is kept spare. DONE_LAG covers the completion pipeline,
-// the same 64 cycles the function reset rule gives a completion on its way in.
+// Allowances of the expiry check. A deadline is stamped when the controller takes the request,
+// with the function's timeout as it was when the read was cut. The cut can lie before the request
+// reaches the port by the port's busy run (requests presented or NP credit closed) plus
+// ISSUE_LAG cycles, so the smallest timeout over that span is used. The deadline is kept in
+// ticks, so one tick goes to the prescaler's phase at the stamp and one more is kept spare.
+// DONE_LAG covers the completion pipeline, the same 64 cycles the function reset rule gives a
+// completion on its way in.
 constexpr uint64_t EXPIRY_ISSUE_LAG = 64;
 constexpr uint64_t EXPIRY_DONE_LAG = 64;
 constexpr unsigned EXPIRY_MARGIN_TICKS = 2;
@@ -83,6 +85,8 @@ class ExpiryCheck {
 
  private:
   uint32_t smallest_timeout(unsigned func) const;
+  uint32_t smallest_timeout_since(unsigned func, uint64_t from) const;
+  void note_timeout(unsigned func, uint64_t cycle);
   unsigned smallest_tick(uint64_t from, uint64_t to) const;
   void settle(IssueRecord& record, uint64_t cycle);
 
@@ -90,6 +94,9 @@ class ExpiryCheck {
   std::vector<uint32_t> shadow_;
   std::vector<bool> commit_pending_;
   std::vector<uint32_t> floor_;
+
+  // Smallest timeout of each function from each cycle on
+  std::vector<std::vector<std::pair<uint64_t, uint32_t>>> history_;
   std::vector<std::pair<uint64_t, unsigned>> ticks_;
   std::map<uint64_t, std::shared_ptr<IssueRecord>> by_serial_;
   std::map<uint64_t, std::shared_ptr<IssueRecord>> by_read_;

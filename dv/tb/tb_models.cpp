@@ -48,6 +48,9 @@ constexpr uint64_t HOLD_CYCLES = 100000000;
 void Controller::reset() {
   limit_ = static_cast<uint8_t>(initial_limit);
   consumed_ = 0;
+  limit_last_ = limit_;
+  limit_before_last_ = limit_;
+  presented_ = false;
   outstanding_ = 0;
   ready_ = false;
   busy_ = false;
@@ -55,6 +58,8 @@ void Controller::reset() {
 }
 
 void Controller::drive(Env& env) {
+  limit_before_last_ = limit_last_;
+  limit_last_ = limit_;
   for (auto it = returns_.begin(); it != returns_.end();) {
     if (*it <= env.cycle && !hold_limit) {
       limit_++;
@@ -87,8 +92,8 @@ void Controller::observe(Env& env) {
   request.tag = static_cast<unsigned>(get_bits(top.rd_req, REQ_TAG_LSB, 10));
   request.cycle = env.cycle;
 
-  // The port is busy while a request is presented or no NP credit is left, because a
-  // read can wait in either state after its deadline was stamped
+  // The port is busy while a request is presented or no NP credit is left, because a read
+  // can wait in either state after it was cut and took its function's timeout
   const bool busy = top.rd_req_valid || static_cast<uint8_t>(limit_ - consumed_) == 0;
   if (busy && !busy_) busy_from_ = env.cycle;
   busy_ = busy;
@@ -101,6 +106,16 @@ void Controller::observe(Env& env) {
   env.req_hold_ = top.rd_req_valid && !top.rd_req_ready;
   env.req_hold_addr_ = request.addr;
   env.req_hold_tag_ = request.tag;
+
+  // Check a new request was charged against a limit given before it entered the skid. It
+  // entered at least one cycle before it is presented and saw the limit of the cycle before that.
+  const bool first_cycle = top.rd_req_valid && !presented_;
+  presented_ = top.rd_req_valid && !top.rd_req_ready;
+  const unsigned charged_window = static_cast<uint8_t>(limit_before_last_ - consumed_);
+  if (first_cycle && (charged_window < 1 || charged_window > NP_WINDOW)) {
+    env.error("read request tag %u presented with %u requests taken and NP limit %u two cycles before", request.tag,
+              consumed_, limit_before_last_);
+  }
   if (!top.rd_req_valid || !top.rd_req_ready) return;
 
   // Check the engine stays inside its NP credit window

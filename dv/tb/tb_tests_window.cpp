@@ -167,7 +167,8 @@ class WindowTest {
 
   // A request of the function is held on the request port from before the write until 500
   // cycles after its response. Its acceptance opens no window, so every completion from 64
-  // cycles after the response on must be late, its own included.
+  // cycles after the response on must be late, its own included. The next read of the function
+  // can wait in the skid behind it and follow it out, and its completions must be late too.
   bool phase_presented() {
     begin_phase("a request held on the port across the write");
     const unsigned before_held = 5;
@@ -187,6 +188,8 @@ class WindowTest {
     shots_.push_back(Shot{4, FROM_ACCEPT, 10});
     shots_.push_back(Shot{before_held, FROM_ACCEPT, 200});
     release_at_offset_ = HOLD_CYCLES;
+    follower_base_ = FROM_ACCEPT;
+    follower_offset_ = FOLLOWER_AFTER_ACCEPT;
     if (!reset()) return false;
     if (held_tag_ < 0) {
       env_.error("no request of function %u was presented at the write's response (cycle %llu)", func_,
@@ -198,6 +201,9 @@ class WindowTest {
     const Snapshot second = snapshot_at(response_ + 410);
     check_segment("300 cycles after the response, with the request still held", first, second);
     if (!env_.run_until([this] { return accept_ != NONE; }, 2000, "acceptance of the held request")) return false;
+    if (!follower_.empty()) {
+      env_.note("%zu more read(s) of function %u left the skid after the held request", follower_.size(), func_);
+    }
     if (accept_ - response_ < 300) {
       env_.error("held request accepted %llu cycles after the response, the test needs 300 or more",
                  static_cast<unsigned long long>(accept_ - response_));
@@ -227,6 +233,11 @@ class WindowTest {
     held_done_ = false;
     held_tag_ = -1;
     held_since_ = NONE;
+    follower_.clear();
+    followers_aimed_ = 0;
+    follower_base_ = FROM_RESPONSE;
+    follower_offset_ = FOLLOWER_AFTER_RESPONSE;
+    skid_tags_.clear();
     refuse_after_ = 0;
     release_at_offset_ = NONE;
     own_beats_ = own_stream_beats();
@@ -288,7 +299,9 @@ class WindowTest {
     tag_func_[request.tag & 0x3FF] = static_cast<int>(request.func);
     FaultPlan result;
     if (request.func != func_ || !holding_) return result;
-    if (held_tag_ >= 0 && request.tag == static_cast<unsigned>(held_tag_)) accept_ = env_.cycle;
+    const bool held = held_tag_ >= 0 && request.tag == static_cast<unsigned>(held_tag_);
+    if (held) accept_ = env_.cycle;
+    if (!held && response_ != NONE && env_.cycle > response_) follower_.push_back(static_cast<unsigned>(issued_.size()));
     Issued read;
     read.addr = request.addr;
     read.tag = request.tag;
@@ -359,6 +372,15 @@ class WindowTest {
       }
     }
 
+    // Send the completions of a read that left the skid after the response, clear of the snapshots
+    while (followers_aimed_ < follower_.size()) {
+      const uint64_t base = follower_base_ == FROM_ACCEPT ? accept_ : response_;
+      if (base == NONE) break;
+      const Shot shot{follower_[followers_aimed_++], follower_base_, follower_offset_};
+      shots_.push_back(shot);
+      aim(shot, std::max(base + shot.offset, env_.cycle + 1));
+    }
+
     // Requests of the function on the port
     if (!top.rd_req_valid || get_bits(top.rd_req, REQ_FUNC_LSB, 4) != func_) return;
     const unsigned tag = static_cast<unsigned>(get_bits(top.rd_req, REQ_TAG_LSB, 10));
@@ -366,9 +388,19 @@ class WindowTest {
     if (!watching_ || response_ == NONE || env_.cycle < response_) return;
     if (env_.cycle == response_) {
       held_tag_ = static_cast<int>(tag);
-    } else if (held_tag_ < 0 || tag != static_cast<unsigned>(held_tag_) || held_done_) {
-      env_.error("request tag %u of function %u presented %llu cycles after the reset write's response", tag, func_,
-                 static_cast<unsigned long long>(env_.cycle - response_));
+    } else if (held_tag_ >= 0 && tag == static_cast<unsigned>(held_tag_)) {
+      if (held_done_) {
+        env_.error("request tag %u of function %u presented again %llu cycles after the reset write's response", tag,
+                   func_, static_cast<unsigned long long>(env_.cycle - response_));
+      }
+    } else {
+      // Allow the reads that waited in the skid behind the one on the port
+      if (std::find(skid_tags_.begin(), skid_tags_.end(), tag) == skid_tags_.end()) skid_tags_.push_back(tag);
+      if (skid_tags_.size() + (held_tag_ >= 0 ? 1 : 0) > REQ_SKID_DEPTH) {
+        env_.error("request tag %u of function %u presented %llu cycles after the reset write's response, beyond the "
+                   "%u reads the skid can hold", tag, func_, static_cast<unsigned long long>(env_.cycle - response_),
+                   REQ_SKID_DEPTH);
+      }
     }
     if (held_tag_ >= 0 && tag == static_cast<unsigned>(held_tag_) && top.rd_req_ready) held_done_ = true;
   }
@@ -471,6 +503,12 @@ class WindowTest {
   // Cycles after the response at which the held request is let go
   static constexpr uint64_t HOLD_CYCLES = 500;
 
+  // Where a read that left the skid after the response sends its completions: between the
+  // snapshots 320 (or 280) and 550 cycles after the response, or between those 130 and 330 cycles
+  // after the held request's acceptance
+  static constexpr uint64_t FOLLOWER_AFTER_RESPONSE = 420;
+  static constexpr uint64_t FOLLOWER_AFTER_ACCEPT = 210;
+
   Env& env_;
   unsigned func_;
   std::vector<unsigned> own_;
@@ -488,6 +526,11 @@ class WindowTest {
   bool held_done_ = false;
   int held_tag_ = -1;
   uint64_t held_since_ = NONE;
+  std::vector<unsigned> follower_;
+  size_t followers_aimed_ = 0;
+  Base follower_base_ = FROM_RESPONSE;
+  uint64_t follower_offset_ = FOLLOWER_AFTER_RESPONSE;
+  std::vector<unsigned> skid_tags_;
   uint64_t write_start_ = NONE;
   uint64_t response_ = NONE;
   uint64_t accept_ = NONE;
