@@ -50,10 +50,13 @@ copy must still be counted as discarded.
 
 Every read is also judged by when it expires. For each issue of a read the harness keeps the
 cycle in which the completer sent the last completion that ends it, and the earliest cycle in which
-its deadline can pass. That cycle is the start of the request port's busy run before the request
-(cycles with a request presented or no NP credit left), less 64 cycles, plus the function's
-timeout less one tick. The timeout and the tick come from the register writes of the test, and
-while a commit is pending the smaller of the old and new timeout is used. An issue whose last
+its deadline can pass. That cycle is the cycle in which the controller accepted the request, plus
+the function's timeout less one tick, because the deadline is stamped at acceptance. The timeout is
+the one in force when the read was cut, which can be as early as the start of the request port's
+busy run before the request (cycles with a request presented or no NP credit left) less 64
+cycles, so the smallest timeout from then to the acceptance is used. The timeout and the tick come
+from the register writes of the test, and while a commit is pending the smaller of the old and new
+timeout is used. An issue whose last
 completion was sent at least one tick and 64 cycles before that cycle must never expire, so its
 reissue fails the test at once, and a reissue seen before the earliest cycle fails it too. At the
 end of every top-level test ``READ_TIMEOUT`` may not exceed the number of issues that could expire.
@@ -189,10 +192,12 @@ Each test runs on the large and small builds unless the table says otherwise, as
        controller holds a request of the function on the port from before the write until 500
        cycles after its response. Completions 100 to 300 cycles after the response must be late,
        and so must one 10 cycles after the held request is accepted and the held request's own
-       completion, 200 cycles after it. The function's ``CPL_ACCEPTED`` and
+       completion, 200 cycles after it. A read of the function that waited in the request skid
+       behind the held one may follow it out, and its completions, sent 210 cycles after the held
+       request is accepted, must be late too. The function's ``CPL_ACCEPTED`` and
        ``CPL_LATE`` are read between groups of completions. No request of the function may be
-       presented after the response except the held one, no beat of its streams may leave, and the
-       other functions' traffic runs throughout
+       presented after the response except the held one and the reads the skid held with it (two
+       in all), no beat of its streams may leave, and the other functions' traffic runs throughout
    * - ``reserve_live``
      - Random traffic on every stream, with reads dropped or delayed past their expiry under both
        policies, while two functions (three on the large build) commit lowered and raised tag
@@ -240,12 +245,54 @@ Each test runs on the large and small builds unless the table says otherwise, as
        the quota or limit is raised to every block under traffic, and at least three reads of the
        function or stream must then be open at once. The other stream of the limited stream's
        function, at its full limit, must also have three reads open at once
+   * - ``skid_ready_low``
+     - The controller holds ``rd_req_ready`` low for two timeouts plus the quarantine time, three
+       times, with 10 us timeouts and half the busy streams set to abort. The request on the port
+       must stay, no read may expire and no stream may halt. After the last stall the first read
+       of a reissuing stream taken from the skid is lost, and its reissue is judged against a
+       deadline stamped at its acceptance (DR-44)
+   * - ``skid_reset``
+     - Three function resets of function 1 while the skid holds two reads of other functions and
+       a read of function 1 holds a tag and blocks ahead of it. The reset must end with the port
+       still blocked and leave no tag or block in use, and once the port opens only the two reads
+       in the skid may be taken (DR-45)
+   * - ``skid_reset_np``
+     - As ``skid_reset``, with the read waiting for NP credit after other reads used every
+       credit. Once the reset has ended, one more credit must let exactly one other read out,
+       because the cancelled read was never charged (DR-45)
+   * - ``skid_quota_pair``
+     - Two streams of function 1 with every completion held and let go one read at a time, in
+       40 rounds at a tag quota of 6 with reads of 128 bytes, then 40 rounds at a block quota of
+       room for about four reads of 512 bytes. Each read is judged at the port by the exact rule,
+       at least 20 reads must be judged one tag under the quota, and ``FN_TAGS_USED`` and
+       ``FN_BLKS_USED`` must never read over the quotas (DR-46)
+   * - ``skid_quota_lower``
+     - Function 1 at 16 tags and 32 blocks with its two streams' completions held. Four times the
+       tag quota, block quota and both stream limits are lowered to about half the held use.
+       ``FN_TAGS_USED`` must equal the held reads and ``FN_BLKS_USED`` lie between their fewest and
+       most blocks, so no prefetched entry counts. No read may be taken for 1,000 cycles, then the
+       held reads are let go one at a time and every read taken is judged by the exact rule
+   * - ``skid_abort``
+     - A stream of function 1 set to abort loses its first read while its second waits on the
+       port. The stream halts with the second read still in the skid, which is held two more
+       timeouts. Once taken, its eight completions must all count as late, with one timeout and
+       one abort. After the halt is cleared, a function reset is written while a read of the
+       function waits on the port. The reset must end with it still there, ``FN_TAGS_USED`` must
+       read zero, and its completions must count as late once it is taken two timeouts later
+   * - ``skid_np_full``
+     - The controller holds its credit limit and ready. In 24 rounds it gives one to four credits
+       with ready low, so the skid fills against them, then raises ready. Exactly as many
+       requests as credits must be taken, and none may be presented once the window is closed
 
 Where the specification leaves the reset window open, ``reset_window`` reads it as follows.
 
 * The write's response is the cycle of the BVALID and BREADY handshake, and "within 64 cycles"
   includes the 64th cycle after it. A completion counts from the cycle of its header beat.
 * A request that is presented in the cycle of the response counts as already presented.
+* A read in the request skid when the reset takes effect may still be presented. The reset takes
+  effect no later than the response, and the skid hands out its reads in order, so after the
+  response a request of the function may only be one of the first two taken from the port. Every
+  top-level test applies this rule to every function reset.
 * A completion is expected in its counter within 100 cycles of its header beat. Counters are read
   only where no completion of the function came in the 100 cycles before.
 
@@ -263,6 +310,15 @@ Where the specification leaves the reset window open, ``reset_window`` reads it 
   function's tag quota until its reissue takes a new tag, so no new read of a function at its
   quota may be requested in that gap, and the tag use never passes the quota around an expiry.
   ``FN_TAGS_USED`` counts only the tags taken, so it can read one less for each read in the gap.
+
+The request skid tests use two more checks. The controller model judges every request in the first
+cycle it is presented. The limit it drove two cycles earlier must already cover it, because the
+read was charged on entering the skid, at least one cycle before it is presented, against the
+limit of the cycle before that. The quota tests hold the completions of one function and judge
+every read of it taken at the port. The function's reads whose last completion has not been sent
+each hold a tag and at least their fewest blocks, and they were all cut before the new read, so
+with it they must not pass the tag quota, the block quota or the stream limit. While a commit runs
+and for 64 cycles after it no read is judged.
 
 The interface specification does not give the buffer place of a read, so ``bank_bound`` cannot
 aim completions at one bank. It drives the heaviest load it can build at the ports instead.

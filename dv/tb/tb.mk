@@ -24,6 +24,7 @@ TB_SOURCES := \
 	dv/tb/tb_tests_stress.cpp \
 	dv/tb/tb_tests_window.cpp \
 	dv/tb/tb_tests_reserve.cpp \
+	dv/tb/tb_tests_skid.cpp \
 	dv/model/gfr_ref_model.cpp
 
 TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h) include/gfr_regs.h

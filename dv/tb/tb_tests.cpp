@@ -962,6 +962,13 @@ bool test_reserve_live(Env& env);
 bool test_reserve_reissue(Env& env);
 bool test_bank_bound(Env& env);
 bool test_quota_below_read(Env& env);
+bool test_skid_ready_low(Env& env);
+bool test_skid_reset(Env& env);
+bool test_skid_reset_np(Env& env);
+bool test_skid_quota_pair(Env& env);
+bool test_skid_quota_lower(Env& env);
+bool test_skid_abort(Env& env);
+bool test_skid_np_full(Env& env);
 
 namespace {
 
@@ -1017,6 +1024,13 @@ const Entry TESTS[] = {
     {"reserve_reissue", test_reserve_reissue},
     {"bank_bound", test_bank_bound},
     {"quota_below_read", test_quota_below_read},
+    {"skid_ready_low", test_skid_ready_low},
+    {"skid_reset", test_skid_reset},
+    {"skid_reset_np", test_skid_reset_np},
+    {"skid_quota_pair", test_skid_quota_pair},
+    {"skid_quota_lower", test_skid_quota_lower},
+    {"skid_abort", test_skid_abort},
+    {"skid_np_full", test_skid_np_full},
 };
 
 }  // namespace

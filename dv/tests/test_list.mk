@@ -133,7 +133,14 @@ TB_TESTS_BOTH := \
 	reserve_live \
 	reserve_reissue \
 	bank_bound \
-	quota_below_read
+	quota_below_read \
+	skid_ready_low \
+	skid_reset \
+	skid_reset_np \
+	skid_quota_pair \
+	skid_quota_lower \
+	skid_abort \
+	skid_np_full
 
 TB_TESTS_LARGE := throughput throughput_mrrs128
 
