@@ -18,7 +18,8 @@
 # Design review coverage: DR-1 dr1_stall and dr1_race, DR-2 dr2, DR-3 dr3,
 # DR-4 dr4 and edge_4k, DR-5 dr5, DR-7 reset, DR-8 dr8, DR-10 throughput,
 # DR-11 latency, DR-13 late and abort_late_reissue, DR-14 abort_flush_slots,
-# DR-16 errors_cpl.
+# DR-16 errors_cpl, DR-44 skid_ready_low, DR-45 skid_reset and skid_reset_np,
+# DR-46 skid_quota_pair.
 #
 # Function reset: func_reset_egress (DR-6) resets a function while the output
 # is part way through one of its 4 KiB reads and its completions arrive;
@@ -84,6 +85,15 @@
 # quota_below_read runs two groups of six 16 KiB descriptors, one at a block
 # quota of 1 and one at a stream limit of 1, beside another function's traffic,
 # about 25,000 cycles in all (large) or 60,000 (small).
+#
+# Request skid: skid_ready_low holds the controller's ready low three times for
+# two timeouts plus the quarantine time (about 7,000 cycles small, 22,000
+# large) under traffic on eight streams. skid_reset and skid_reset_np each run
+# three function resets with a read waiting ahead of a blocked skid, about
+# 20,000 cycles. skid_quota_pair runs 40 held-read rounds at a tag quota and 40
+# at a block quota, skid_quota_lower four rounds of lowered quotas and limits.
+# skid_abort halts a stream and resets a function with a read held in the skid
+# for two timeouts each. skid_np_full runs 24 rounds of one to four credits.
 
 TB_TESTS_BOTH := \
 	smoke \
