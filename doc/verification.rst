@@ -258,8 +258,10 @@ Each test runs on the large and small builds unless the table says otherwise, as
        in the skid may be taken (DR-45)
    * - ``skid_reset_np``
      - As ``skid_reset``, with the read waiting for NP credit after other reads used every
-       credit. Once the reset has ended, one more credit must let exactly one other read out,
-       because the cancelled read was never charged (DR-45)
+       credit. The interface specification does not say whether such a read takes its tag and
+       blocks before the credit comes, so the test reports whether it did. Once the reset has
+       ended, one more credit must let exactly one other read out, because the cancelled read was
+       never charged (DR-45)
    * - ``skid_quota_pair``
      - Two streams of function 1 with every completion held and let go one read at a time, in
        40 rounds at a tag quota of 6 with reads of 128 bytes, then 40 rounds at a block quota of

@@ -397,19 +397,26 @@ void queue_single_reads(Env& env, const std::vector<unsigned>& streams, unsigned
   for (unsigned i = 0; i < count; ++i) env.queue_desc(env.make_desc(streams[i % streams.size()], 256, 0));
 }
 
-// Reset the function while its read holds a tag and blocks ahead of the skid, which the caller
-// has blocked. The reset must end with the skid still blocked, because the read is only cancelled.
-bool reset_waiting_read(Env& env, PortLog& log, unsigned func) {
+// Reset the function while its read waits ahead of the skid, which the caller has blocked. The
+// reset must end with the skid still blocked, because the read is only cancelled. Behind a full
+// skid the read must have taken its tag and blocks. The specification does not say whether a read
+// takes them while NP credit is at its limit, so there the test only reports what it sees.
+bool reset_waiting_read(Env& env, PortLog& log, unsigned func, bool must_hold) {
   const std::vector<unsigned> own = streams_of(env, func);
   const uint64_t before = log.count(func);
   env.queue_desc(env.make_desc(own[0], 700, 0x10));
   uint32_t tags = 0;
-  if (!env.poll_reg(GFR_FN_TAGS_USED(func), [](uint32_t v) { return v > 0; }, 3000,
-                    "a tag taken by the read waiting ahead of the skid", &tags)) {
-    return false;
+  if (must_hold) {
+    if (!env.poll_reg(GFR_FN_TAGS_USED(func), [](uint32_t v) { return v > 0; }, 3000,
+                      "a tag taken by the read waiting ahead of the skid", &tags)) {
+      return false;
+    }
+  } else {
+    env.run(1000);
+    tags = env.reg_read(GFR_FN_TAGS_USED(func));
   }
   const uint32_t blocks = env.reg_read(GFR_FN_BLKS_USED(func));
-  if (blocks == 0) env.error("function %u holds a tag but no blocks ahead of the skid", func);
+  if (tags > 0 && blocks == 0) env.error("function %u holds a tag but no blocks ahead of the skid", func);
   if (log.count(func) != before) env.error("a read of function %u was taken while the skid was blocked", func);
   env.note("function %u holds %u tags and %u blocks ahead of the skid at cycle %llu", func, tags, blocks,
            static_cast<unsigned long long>(env.cycle));
@@ -461,7 +468,7 @@ bool test_skid_reset(Env& env) {
     if (port_func(env) == func) env.error("round %u: a read of function %u is on the port", round, func);
     const uint64_t before = log.count(func);
     const uint64_t total = log.total();
-    if (!reset_waiting_read(env, log, func)) return false;
+    if (!reset_waiting_read(env, log, func, true)) return false;
 
     // The skid gives up only the two reads it held
     env.controller.ready_prob = 0.8;
@@ -507,7 +514,7 @@ bool test_skid_reset_np(Env& env) {
     }
     env.run(100);
     const uint64_t before = log.count(func);
-    if (!reset_waiting_read(env, log, func)) return false;
+    if (!reset_waiting_read(env, log, func, false)) return false;
 
     // The cancelled read was never charged, so one more credit lets exactly one other read out
     const uint64_t total = log.total();
