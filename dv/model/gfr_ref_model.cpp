@@ -205,8 +205,25 @@ bool RefModel::doomed_head(unsigned stream) const {
   return !queues_[stream].empty() && queues_[stream].front()->doom != DOOM_NONE;
 }
 
+void RefModel::remember_ended(const DescEntry& entry) {
+  Ended ended;
+  ended.addr = entry.desc.addr;
+  ended.end = entry.end();
+  ended.func = entry.desc.func;
+  ended_.push_back(ended);
+  if (ended_.size() > 1024) ended_.pop_front();
+}
+
+bool RefModel::skid_leftover(uint64_t addr, uint32_t length, unsigned func) const {
+  for (const Ended& ended : ended_) {
+    if (ended.func == func && addr >= ended.addr && static_cast<u128>(addr) + length <= ended.end) return true;
+  }
+  return false;
+}
+
 void RefModel::drop_doomed(unsigned stream) {
   while (doomed_head(stream)) {
+    remember_ended(*queues_[stream].front());
     by_addr_.erase(queues_[stream].front()->desc.addr);
     queues_[stream].pop_front();
   }
@@ -496,6 +513,7 @@ void RefModel::advance(unsigned stream) {
   entry.next_beat++;
   beats_done_++;
   if (entry.next_beat == entry.beats) {
+    if (abort_ok_[stream] || entry.doom != DOOM_NONE) remember_ended(entry);
     by_addr_.erase(entry.desc.addr);
     queues_[stream].pop_front();
     descs_done_++;
@@ -511,6 +529,7 @@ size_t RefModel::outstanding() const {
 void RefModel::clear() {
   for (auto& queue : queues_) queue.clear();
   by_addr_.clear();
+  ended_.clear();
   for (unsigned s = 0; s < streams_; ++s) {
     stream_enable_[s] = false;
     stream_func_[s] = s % funcs_;

@@ -186,6 +186,11 @@ class RefModel {
 
   // Match a request to its descriptor and check the cut; returns an empty string when legal
   std::string on_request(uint64_t addr, uint32_t length, unsigned func, RequestView& view);
+
+  // A read already in the request skid is presented even after a stream abort or a function
+  // reset has ended its descriptor, so a request inside such a descriptor is legal. Its
+  // completions can only be late.
+  bool skid_leftover(uint64_t addr, uint32_t length, unsigned func) const;
   void record(ReadEntry& read, const ReadOutcome& outcome);
 
   // Output prediction, per stream in descriptor order
@@ -211,6 +216,7 @@ class RefModel {
   const ReadEntry* read_at(const DescEntry& entry, uint64_t addr) const;
   ReadEntry* read_at(DescEntry& entry, uint64_t addr);
   void drop_doomed(unsigned stream);
+  void remember_ended(const DescEntry& entry);
   uint64_t abort_from(unsigned stream);
   bool check_abort_offset(unsigned stream, const ReadEntry& read, uint32_t offset, std::string& why);
 
@@ -230,6 +236,14 @@ class RefModel {
   uint64_t abort_checks_ = 0;
   std::vector<std::deque<std::unique_ptr<DescEntry>>> queues_;
   std::map<uint64_t, DescEntry*> by_addr_;
+
+  // Descriptors that left under an abort or a reset, newest last
+  struct Ended {
+    uint64_t addr = 0;
+    u128 end = 0;
+    unsigned func = 0;
+  };
+  std::deque<Ended> ended_;
   uint64_t next_id_ = 0;
   uint64_t descs_done_ = 0;
   uint64_t beats_done_ = 0;

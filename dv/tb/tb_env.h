@@ -169,6 +169,9 @@ struct CompleterStats {
 
   // Completions not sent because the engine gave their tag to a new read first
   uint64_t orphans = 0;
+
+  // Reads taken from the skid after an abort or a reset had ended their descriptor
+  uint64_t leftovers = 0;
 };
 
 // PCIe controller: request port and non-posted credit limit

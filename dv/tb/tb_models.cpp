@@ -198,21 +198,30 @@ void Completer::accept(Env& env, const Request& request) {
   flow->length = request.length;
   flow->func = request.func;
   flow->issue_cycle = env.cycle;
-  if (!problem.empty()) {
+  const bool leftover = !problem.empty() && env.ref.skid_leftover(request.addr, request.length, request.func);
+  if (!problem.empty() && !leftover) {
     env.error("bad read request tag %u: %s", request.tag, problem.c_str());
     flow->ready = env.cycle + cfg.delay_min;
     flows_.push_back(std::move(flow));
     return;
   }
-  flow->issue = view.read->issues;
-  if (!view.reissue) issued_at[request.addr] = env.cycle;
-  if (view.reissue) {
-    stats.reissues++;
-    if (!env.allow_reissue) env.error("unexpected reissue of read 0x%llx", static_cast<unsigned long long>(request.addr));
+
+  // Serve a read that left the skid after its descriptor ended; its completions come back late
+  if (leftover) {
+    stats.leftovers++;
+    env.note("read 0x%llx tag %u taken from the skid after its descriptor ended", static_cast<unsigned long long>(request.addr),
+             request.tag);
+  } else {
+    flow->issue = view.read->issues;
+    if (!view.reissue) issued_at[request.addr] = env.cycle;
+    if (view.reissue) {
+      stats.reissues++;
+      if (!env.allow_reissue) env.error("unexpected reissue of read 0x%llx", static_cast<unsigned long long>(request.addr));
+    }
   }
 
   FaultPlan plan;
-  if (policy) plan = policy(request, view);
+  if (policy && !leftover) plan = policy(request, view);
   const unsigned delay =
       plan.delay >= 0 ? static_cast<unsigned>(plan.delay) : static_cast<unsigned>(env.range(cfg.delay_min, cfg.delay_max));
   flow->ready = env.cycle + delay;
@@ -373,7 +382,7 @@ void Completer::accept(Env& env, const Request& request) {
       }
     }
   }
-  env.expiry.on_issue(env, request, view, serials, real_pieces, ends_read);
+  if (!leftover) env.expiry.on_issue(env, request, view, serials, real_pieces, ends_read);
   flows_.push_back(std::move(flow));
 }
 

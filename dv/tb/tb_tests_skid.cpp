@@ -734,10 +734,11 @@ bool test_skid_abort(Env& env) {
   feeder.length_max = 2048;
   feeder.install(env);
 
-  // Lose the first read of the stream, and hold the port on the second
+  // Lose the first read of the stream, and hold the port on the second. A read taken after its
+  // descriptor has ended never reaches the completer's policy, so the port is watched for it.
   uint64_t lost = 0;
-  uint64_t skid_read = 0;
-  uint64_t skid_taken = 0;
+  int watch_tag = -1;
+  uint64_t watch_taken = 0;
   PortLog log(env);
   log.install([&](const Request& request, const gfr_ref::RequestView& view) {
     FaultPlan plan;
@@ -746,12 +747,15 @@ bool test_skid_abort(Env& env) {
       lost = request.addr;
       plan.drop = true;
       env.controller.refuse_func = static_cast<int>(func);
-    } else if (skid_read == 0) {
-      skid_read = request.addr;
-      skid_taken = env.cycle;
     }
     return plan;
   });
+  env.on_observe = [&] {
+    if (watch_tag >= 0 && watch_taken == 0 && env.top->rd_req_valid && env.top->rd_req_ready &&
+        port_tag(env) == static_cast<unsigned>(watch_tag)) {
+      watch_taken = env.cycle;
+    }
+  };
   env.allow_abort(stream);
   env.allow_reissue = false;
   env.run(1000);
@@ -761,6 +765,7 @@ bool test_skid_abort(Env& env) {
     return false;
   }
   const unsigned skid_tag = port_tag(env);
+  watch_tag = static_cast<int>(skid_tag);
   const uint32_t late_before = env.counter(func, GFR_EVT_CPL_LATE);
   const uint32_t accepted_before = env.counter(func, GFR_EVT_CPL_ACCEPTED);
   if (!env.poll_reg(GFR_ST_STATUS(stream), [](uint32_t v) { return (v & GFR_ST_STATUS_HALTED) != 0; },
@@ -773,7 +778,7 @@ bool test_skid_abort(Env& env) {
   // Hold it past two more timeouts; it must not expire there
   env.run(2 * timeout_cycles());
   env.controller.refuse_func = -1;
-  if (!env.run_until([&skid_read] { return skid_read != 0; }, 2000, "the read in the skid taken")) return false;
+  if (!env.run_until([&watch_taken] { return watch_taken != 0; }, 2000, "the read in the skid taken")) return false;
   const unsigned pieces = 512 / 64;
   env.poll_reg(GFR_CNT(func, GFR_EVT_CPL_LATE), [late_before, pieces](uint32_t v) { return v - late_before >= pieces; }, 20000,
                "late completions of the read from the skid");
@@ -786,8 +791,8 @@ bool test_skid_abort(Env& env) {
   }
   env.expect_counter(func, GFR_EVT_READ_TIMEOUT, 1, "read_timeout of the function");
   env.expect_counter(func, GFR_EVT_STREAM_ABORT, 1, "stream_abort of the function");
-  env.note("read 0x%llx taken from the skid at cycle %llu after the abort", static_cast<unsigned long long>(skid_read),
-           static_cast<unsigned long long>(skid_taken));
+  env.note("tag %u taken from the skid at cycle %llu after the abort", skid_tag,
+           static_cast<unsigned long long>(watch_taken));
 
   // Clear the halt once the old descriptor has left
   if (!env.run_until([&env, stream] { return env.ref.head(stream) == nullptr; }, 20000, "the aborted descriptor out")) {
@@ -801,18 +806,15 @@ bool test_skid_abort(Env& env) {
   env.allow_abort(stream, false);
 
   // Now a function reset with a read of the function held in the skid
-  uint64_t reset_read = 0;
-  log.install([&](const Request& request, const gfr_ref::RequestView& view) {
-    FaultPlan plan;
-    if (request.func == func && !view.reissue && reset_read == 0) reset_read = request.addr;
-    return plan;
-  });
+  log.install();
   env.controller.refuse_func = static_cast<int>(func);
   env.queue_desc(env.make_desc(stream, 512, 0));
   if (!env.run_until([&env] { return env.top->rd_req_valid && port_func(env) == func; }, 5000, "a read of the function in the skid")) {
     return false;
   }
   const unsigned reset_tag = port_tag(env);
+  watch_tag = static_cast<int>(reset_tag);
+  watch_taken = 0;
   const uint32_t late_reset = env.counter(func, GFR_EVT_CPL_LATE);
   env.reset_write(func);
   if (!env.wait_reset_done(func, 3000)) return false;
@@ -821,7 +823,9 @@ bool test_skid_abort(Env& env) {
   if (tags != 0) env.error("FN_TAGS_USED(%u) reads %u after the reset with tag %u in the skid", func, tags, reset_tag);
   env.run(2 * timeout_cycles());
   env.controller.refuse_func = -1;
-  if (!env.run_until([&reset_read] { return reset_read != 0; }, 2000, "the read in the skid taken after the reset")) return false;
+  if (!env.run_until([&watch_taken] { return watch_taken != 0; }, 2000, "the read in the skid taken after the reset")) {
+    return false;
+  }
   env.poll_reg(GFR_CNT(func, GFR_EVT_CPL_LATE), [late_reset, pieces](uint32_t v) { return v - late_reset >= pieces; }, 20000,
                "late completions of the reset function's read from the skid");
   env.run(200);
@@ -829,6 +833,7 @@ bool test_skid_abort(Env& env) {
   if (late_after != pieces) env.error("the reset function's read from the skid counted %u late, expected %u", late_after, pieces);
 
   // The tag comes back only after its quarantine, and the function works again
+  env.on_observe = nullptr;
   enable_all_of(env, func);
   env.queue_desc(env.make_desc(stream, 3000, 0x13));
   feeder.on = false;
