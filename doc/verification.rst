@@ -48,6 +48,12 @@ not have reached yet is allowed to count as late or as its own kind. If it is we
 read's completions behind it are also allowed to count as unexpected instead of late. Every such
 copy must still be counted as discarded.
 
+A read that waits in the request skid is still presented after a stream abort or a function reset
+has ended it, and its descriptor may already have left the output by then. The reference model
+keeps the last 1,024 descriptors that left under an abort or a reset, and a request that lies
+inside one of them, for the same function, is accepted. The completer sends its completions as
+usual and expects each of them to count as late.
+
 Every read is also judged by when it expires. For each issue of a read the harness keeps the
 cycle in which the completer sent the last completion that ends it, and the earliest cycle in which
 its deadline can pass. That cycle is the cycle in which the controller accepted the request, plus
