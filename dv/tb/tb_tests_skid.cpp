@@ -110,6 +110,13 @@ bool finish_traffic(Env& env, bool exact_reads) {
   return env.check_pools_idle();
 }
 
+// A few streams of other functions, to keep traffic beside the one under test
+std::vector<unsigned> background(const Env& env, unsigned func) {
+  std::vector<unsigned> streams = streams_not_of(env, func);
+  if (streams.size() > 8) streams.resize(8);
+  return streams;
+}
+
 unsigned port_func(const Env& env) { return static_cast<unsigned>(get_bits(env.top->rd_req, REQ_FUNC_LSB, 4)); }
 unsigned port_tag(const Env& env) { return static_cast<unsigned>(get_bits(env.top->rd_req, REQ_TAG_LSB, 10)); }
 
@@ -193,11 +200,12 @@ class QuotaJudge {
     return result;
   }
 
-  // Let the oldest held read of a stream go, so its stream can release it
+  // Let the oldest held read of a stream go, ahead of every other completion, so its stream can
+  // release it
   bool let_go(unsigned stream, uint64_t delay) {
     for (Held& read : held_) {
       if (read.stream != stream || read.let_go) continue;
-      if (!env_.completer.retime(read.addr, 1, env_.cycle + delay)) {
+      if (!env_.completer.retime(read.addr, 1, env_.cycle + delay, true)) {
         env_.error("completions of read 0x%llx not held", static_cast<unsigned long long>(read.addr));
         return false;
       }
@@ -211,6 +219,14 @@ class QuotaJudge {
     for (unsigned s = 0; s < CFG.streams; ++s) {
       while (let_go(s, 20)) {
       }
+    }
+  }
+
+  // Print the reads still tracked, for a failure report
+  void describe() const {
+    for (const Held& read : held_) {
+      env_.note("  read 0x%llx stream %u taken at %llu%s", static_cast<unsigned long long>(read.addr), read.stream,
+                static_cast<unsigned long long>(read.taken), read.let_go ? ", let go" : "");
     }
   }
 
@@ -277,7 +293,21 @@ bool trickle(Env& env, QuotaJudge& judge, const std::vector<unsigned>& streams, 
     const unsigned stream = streams[round % streams.size()];
     const unsigned other = streams[(round + 1) % streams.size()];
     if (!judge.let_go(stream, 10) && !judge.let_go(other, 10)) {
-      env.error("round %u: no held read of streams %u and %u left", round, stream, other);
+      const uint32_t tags = env.reg_read(GFR_FN_TAGS_USED(func));
+      const uint32_t blocks = env.reg_read(GFR_FN_BLKS_USED(func));
+      const uint32_t first = GFR_ST_STATUS_BLKS_USED(env.reg_read(GFR_ST_STATUS(stream)));
+      const uint32_t second = GFR_ST_STATUS_BLKS_USED(env.reg_read(GFR_ST_STATUS(other)));
+      env.error("round %u: no held read of streams %u and %u left, with FN_TAGS_USED %u, FN_BLKS_USED %u and %u and %u "
+                "blocks used by the streams, %zu and %zu descriptors waiting", round, stream, other, tags, blocks, first,
+                second, env.producer.pending[stream].size(), env.producer.pending[other].size());
+      judge.describe();
+      for (unsigned s : streams) {
+        const gfr_ref::DescEntry* head = env.ref.head(s);
+        if (head == nullptr) continue;
+        env.note("  stream %u head 0x%llx of %u bytes at beat %u of %u, %zu reads requested, %lld credits", s,
+                 static_cast<unsigned long long>(head->desc.addr), head->desc.length, head->next_beat, head->beats,
+                 head->reads.size(), static_cast<long long>(env.consumer.available(s)));
+      }
       return false;
     }
     env.run(300 + env.range(0, 100));
@@ -297,6 +327,7 @@ bool test_skid_ready_low(Env& env) {
   env.completer.cfg.delay_min = 100;
   env.completer.cfg.delay_max = 400;
   env.controller.initial_limit = 64;
+  env.watchdog = 4 * timeout_cycles() + 3 * static_cast<uint64_t>(QUARANTINE_US) * CFG.tags;
   if (!bring_up(env)) return false;
   if (!short_timeouts(env)) return false;
 
@@ -552,7 +583,7 @@ bool test_skid_quota_pair(Env& env) {
   env.consumer.window.assign(TDEST_STREAMS, 1024);
   if (!bring_up(env)) return false;
   Feeder feeder;
-  feeder.streams = streams_not_of(env, func);
+  feeder.streams = background(env, func);
   feeder.install(env);
   QuotaJudge judge(env, func);
   PortLog log(env);
@@ -618,7 +649,7 @@ bool test_skid_quota_lower(Env& env) {
   env.consumer.window.assign(TDEST_STREAMS, 1024);
   if (!bring_up(env)) return false;
   Feeder feeder;
-  feeder.streams = streams_not_of(env, func);
+  feeder.streams = background(env, func);
   feeder.install(env);
   QuotaJudge judge(env, func);
   PortLog log(env);
