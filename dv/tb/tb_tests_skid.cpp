@@ -176,6 +176,7 @@ class QuotaJudge {
     blk_quota_ = blocks;
   }
   void set_limit(unsigned stream, unsigned blocks) { limit_[stream] = blocks; }
+  void set_mrrs(unsigned bytes) { mrrs_ = bytes; }
 
   // Requests taken before this cycle may have been cut under the old settings
   void settle_from(uint64_t cycle) { settled_ = cycle; }
@@ -238,6 +239,7 @@ class QuotaJudge {
 
   bool holding = true;
   uint64_t judged = 0;
+  uint64_t back_to_back = 0;
   uint64_t at_tag_edge = 0;
   uint64_t at_block_edge = 0;
 
@@ -252,6 +254,23 @@ class QuotaJudge {
       if (read.stream == stream) stream_blocks += read.blocks;
     }
     judged++;
+
+    // With ready always high a read is presented the cycle after it enters the skid, so two reads
+    // of the function taken in consecutive cycles entered it in consecutive cycles. That is
+    // allowed only while the function had room for two of its largest reads.
+    const unsigned largest = mrrs_ / CFG.block_bytes + 1;
+    if (env_.controller.ready_prob >= 1.0 && last_cycle_ + 1 == env_.cycle && last_short_) {
+      env_.error("reads 0x%llx and 0x%llx of function %u taken in consecutive cycles with room for fewer than two reads "
+                 "of %u blocks (at least %u tags and %u blocks in use before the first, quotas %u and %u)",
+                 static_cast<unsigned long long>(last_addr_), static_cast<unsigned long long>(request.addr), func_,
+                 largest, last_tags_, last_blocks_, tag_quota_, blk_quota_);
+    }
+    if (last_cycle_ + 1 == env_.cycle) back_to_back++;
+    last_short_ = tags + 2 > tag_quota_ || blocks + 2 * largest > blk_quota_;
+    last_cycle_ = env_.cycle;
+    last_addr_ = request.addr;
+    last_tags_ = tags;
+    last_blocks_ = blocks;
     if (tags + 1 == tag_quota_) at_tag_edge++;
     if (blocks > 0 && blocks + own <= blk_quota_ && blocks + 2 * own > blk_quota_) at_block_edge++;
     if (tags >= tag_quota_) {
@@ -274,7 +293,15 @@ class QuotaJudge {
   unsigned blk_quota_ = 0;
   std::vector<unsigned> limit_;
   uint64_t settled_ = 0;
+  unsigned mrrs_ = 512;
   std::vector<Held> held_;
+
+  // Last read judged, and whether its function then had room for fewer than two largest reads
+  uint64_t last_cycle_ = UINT64_MAX - 1;
+  uint64_t last_addr_ = 0;
+  unsigned last_tags_ = 0;
+  unsigned last_blocks_ = 0;
+  bool last_short_ = false;
 };
 
 // Sample the use registers of a function against its live quotas
@@ -594,6 +621,7 @@ bool test_skid_quota_pair(Env& env) {
   if (!env.set_mrrs(func, GFR_MRRS_128)) return false;
   if (!commit_value(env, func, GFR_FN_SH_TAG_QUOTA(func), GFR_FN_LIVE_TAG_QUOTA(func), tag_quota)) return false;
   judge.set_quotas(tag_quota, CFG.blocks());
+  judge.set_mrrs(128);
   for (unsigned s : pair) {
     for (unsigned i = 0; i < 2; ++i) env.queue_desc(env.make_desc(s, 4096, 0));
   }
@@ -603,8 +631,10 @@ bool test_skid_quota_pair(Env& env) {
   if (!trickle(env, judge, pair, 40, func, tag_quota, CFG.blocks())) return false;
   judge.holding = false;
   judge.let_all_go();
-  env.note("tag quota: %llu reads judged, %llu with the function one tag under its quota",
-           static_cast<unsigned long long>(judge.judged), static_cast<unsigned long long>(judge.at_tag_edge));
+  env.note("tag quota: %llu reads judged, %llu with the function one tag under its quota, %llu taken the cycle after "
+           "another of the function",
+           static_cast<unsigned long long>(judge.judged), static_cast<unsigned long long>(judge.at_tag_edge),
+           static_cast<unsigned long long>(judge.back_to_back));
   if (judge.at_tag_edge < 20) env.error("only %llu reads judged one tag under the quota", static_cast<unsigned long long>(judge.at_tag_edge));
   if (!env.run_until([&env, &pair] { return env.ref.head(pair[0]) == nullptr && env.ref.head(pair[1]) == nullptr; }, 200000,
                      "the pair's descriptors done")) {
@@ -618,6 +648,7 @@ bool test_skid_quota_pair(Env& env) {
   if (!commit_value(env, func, GFR_FN_SH_TAG_QUOTA(func), GFR_FN_LIVE_TAG_QUOTA(func), CFG.tags)) return false;
   if (!commit_value(env, func, GFR_FN_SH_BLK_QUOTA(func), GFR_FN_LIVE_BLK_QUOTA(func), blk_quota)) return false;
   judge.set_quotas(CFG.tags, blk_quota);
+  judge.set_mrrs(512);
   judge.judged = 0;
   judge.holding = true;
   for (unsigned s : pair) {
@@ -655,6 +686,7 @@ bool test_skid_quota_lower(Env& env) {
   PortLog log(env);
   log.install([&judge](const Request& request, const gfr_ref::RequestView& view) { return judge.plan(request, view); });
   if (!env.set_mrrs(func, GFR_MRRS_256)) return false;
+  judge.set_mrrs(256);
   const unsigned start_tags = 16;
   const unsigned start_blocks = 32;
   env.reg_write(GFR_FN_SH_TAG_QUOTA(func), start_tags);
