@@ -326,7 +326,11 @@ limit of the cycle before that. The quota tests hold the completions of one func
 every read of it taken at the port. The function's reads whose last completion has not been sent
 each hold a tag and at least their fewest blocks, and they were all cut before the new read, so
 with it they must not pass the tag quota, the block quota or the stream limit. While a commit runs
-and for 64 cycles after it no read is judged.
+and for 64 cycles after it no read is judged. With ``rd_req_ready`` always high, a read is
+presented in the cycle after it enters the skid, so two reads of the function taken in consecutive
+cycles entered the skid in consecutive cycles. That fails the test when the held reads before the
+first of them already left the function less room than two reads of the largest size at its
+MRRS.
 
 The interface specification does not give the buffer place of a read, so ``bank_bound`` cannot
 aim completions at one bank. It drives the heaviest load it can build at the ports instead.
