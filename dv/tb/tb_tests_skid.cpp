@@ -110,10 +110,11 @@ bool finish_traffic(Env& env, bool exact_reads) {
   return env.check_pools_idle();
 }
 
-// A few streams of other functions, to keep traffic beside the one under test
+// The last few streams of other functions, to keep traffic beside the one under test. None lies
+// between the function's first two streams, so the splitter can pick those in consecutive cycles.
 std::vector<unsigned> background(const Env& env, unsigned func) {
   std::vector<unsigned> streams = streams_not_of(env, func);
-  if (streams.size() > 8) streams.resize(8);
+  if (streams.size() > 8) streams.erase(streams.begin(), streams.end() - 8);
   return streams;
 }
 
@@ -312,13 +313,14 @@ void check_use(Env& env, unsigned func, unsigned tag_quota, unsigned blk_quota, 
   if (blocks > blk_quota) env.error("%s: FN_BLKS_USED(%u) reads %u over the block quota %u", when, func, blocks, blk_quota);
 }
 
-// Let the held reads of a pair of streams go one at a time, in turn, and wait each time for the
-// engine to take the room that the release frees
+// Let the held reads of a pair of streams go in turn, one a round or, with pairs set, two in every
+// other round, and wait each time for the engine to take the room that the release frees
 bool trickle(Env& env, QuotaJudge& judge, const std::vector<unsigned>& streams, unsigned rounds, unsigned func,
-             unsigned tag_quota, unsigned blk_quota) {
+             unsigned tag_quota, unsigned blk_quota, bool pairs = false) {
   for (unsigned round = 0; round < rounds && !env.error_limit(); ++round) {
     const unsigned stream = streams[round % streams.size()];
     const unsigned other = streams[(round + 1) % streams.size()];
+    if (pairs && round % 2 == 1) judge.let_go(other, 10);
     if (!judge.let_go(stream, 10) && !judge.let_go(other, 10)) {
       const uint32_t tags = env.reg_read(GFR_FN_TAGS_USED(func));
       const uint32_t blocks = env.reg_read(GFR_FN_BLKS_USED(func));
@@ -650,17 +652,20 @@ bool test_skid_quota_pair(Env& env) {
   judge.set_quotas(CFG.tags, blk_quota);
   judge.set_mrrs(512);
   judge.judged = 0;
+  judge.back_to_back = 0;
   judge.holding = true;
   for (unsigned s : pair) {
     for (unsigned i = 0; i < 3; ++i) env.queue_desc(env.make_desc(s, 8192, 0));
   }
   if (!env.run_until([&judge] { return judge.held() >= 3; }, 5000, "the function's blocks in use")) return false;
   env.run(500);
-  if (!trickle(env, judge, pair, 40, func, CFG.tags, blk_quota)) return false;
+  if (!trickle(env, judge, pair, 40, func, CFG.tags, blk_quota, true)) return false;
   judge.holding = false;
   judge.let_all_go();
-  env.note("block quota %u: %llu reads judged, %llu with room for exactly one more read",
-           blk_quota, static_cast<unsigned long long>(judge.judged), static_cast<unsigned long long>(judge.at_block_edge));
+  env.note("block quota %u: %llu reads judged, %llu with room for exactly one more read, %llu taken the cycle after "
+           "another of the function",
+           blk_quota, static_cast<unsigned long long>(judge.judged), static_cast<unsigned long long>(judge.at_block_edge),
+           static_cast<unsigned long long>(judge.back_to_back));
   if (judge.judged < 30) env.error("only %llu reads judged at the block quota", static_cast<unsigned long long>(judge.judged));
   feeder.on = false;
   return finish_traffic(env, true);
@@ -756,16 +761,18 @@ bool test_skid_quota_lower(Env& env) {
     for (unsigned s : pair) env.reg_write(GFR_ST_SH_LIMIT(s), CFG.blocks());
     env.reg_write(GFR_FN_SH_TAG_QUOTA(func), start_tags);
     env.reg_write(GFR_FN_SH_BLK_QUOTA(func), start_blocks);
-    judge.settle_from(UINT64_MAX);
-    if (!env.commit_func(func)) return false;
+
+    // A raise is judged throughout, because reads cut under the lower values also meet the new ones
     judge.set_quotas(start_tags, start_blocks);
     for (unsigned s : pair) judge.set_limit(s, CFG.blocks());
-    judge.settle_from(env.cycle + 64);
+    judge.settle_from(0);
+    if (!env.commit_func(func)) return false;
     for (unsigned s : pair) env.queue_desc(env.make_desc(s, 8192, static_cast<unsigned>(env.range(0, 255))));
   }
   judge.holding = false;
   judge.let_all_go();
-  env.note("%llu reads judged", static_cast<unsigned long long>(judge.judged));
+  env.note("%llu reads judged, %llu taken the cycle after another of the function",
+           static_cast<unsigned long long>(judge.judged), static_cast<unsigned long long>(judge.back_to_back));
   if (judge.judged < 20) env.error("only %llu reads judged against lowered quotas", static_cast<unsigned long long>(judge.judged));
   if (!env.run_until([&env, &judge] {
         return env.ref.head(func) == nullptr && env.ref.head(func + CFG.funcs) == nullptr;
