@@ -48,6 +48,9 @@ constexpr uint64_t HOLD_CYCLES = 100000000;
 void Controller::reset() {
   limit_ = static_cast<uint8_t>(initial_limit);
   consumed_ = 0;
+  limit_last_ = limit_;
+  limit_before_last_ = limit_;
+  presented_ = false;
   outstanding_ = 0;
   ready_ = false;
   busy_ = false;
@@ -55,6 +58,8 @@ void Controller::reset() {
 }
 
 void Controller::drive(Env& env) {
+  limit_before_last_ = limit_last_;
+  limit_last_ = limit_;
   for (auto it = returns_.begin(); it != returns_.end();) {
     if (*it <= env.cycle && !hold_limit) {
       limit_++;
@@ -87,8 +92,8 @@ void Controller::observe(Env& env) {
   request.tag = static_cast<unsigned>(get_bits(top.rd_req, REQ_TAG_LSB, 10));
   request.cycle = env.cycle;
 
-  // The port is busy while a request is presented or no NP credit is left, because a
-  // read can wait in either state after its deadline was stamped
+  // The port is busy while a request is presented or no NP credit is left, because a read
+  // can wait in either state after it was cut and took its function's timeout
   const bool busy = top.rd_req_valid || static_cast<uint8_t>(limit_ - consumed_) == 0;
   if (busy && !busy_) busy_from_ = env.cycle;
   busy_ = busy;
@@ -101,6 +106,16 @@ void Controller::observe(Env& env) {
   env.req_hold_ = top.rd_req_valid && !top.rd_req_ready;
   env.req_hold_addr_ = request.addr;
   env.req_hold_tag_ = request.tag;
+
+  // Check a new request was charged against a limit given before it entered the skid. It
+  // entered at least one cycle before it is presented and saw the limit of the cycle before that.
+  const bool first_cycle = top.rd_req_valid && !presented_;
+  presented_ = top.rd_req_valid && !top.rd_req_ready;
+  const unsigned charged_window = static_cast<uint8_t>(limit_before_last_ - consumed_);
+  if (first_cycle && (charged_window < 1 || charged_window > NP_WINDOW)) {
+    env.error("read request tag %u presented with %u requests taken and NP limit %u two cycles before", request.tag,
+              consumed_, limit_before_last_);
+  }
   if (!top.rd_req_valid || !top.rd_req_ready) return;
 
   // Check the engine stays inside its NP credit window
@@ -184,21 +199,30 @@ void Completer::accept(Env& env, const Request& request) {
   flow->length = request.length;
   flow->func = request.func;
   flow->issue_cycle = env.cycle;
-  if (!problem.empty()) {
+  const bool leftover = !problem.empty() && env.ref.skid_leftover(request.addr, request.length, request.func);
+  if (!problem.empty() && !leftover) {
     env.error("bad read request tag %u: %s", request.tag, problem.c_str());
     flow->ready = env.cycle + cfg.delay_min;
     flows_.push_back(std::move(flow));
     return;
   }
-  flow->issue = view.read->issues;
-  if (!view.reissue) issued_at[request.addr] = env.cycle;
-  if (view.reissue) {
-    stats.reissues++;
-    if (!env.allow_reissue) env.error("unexpected reissue of read 0x%llx", static_cast<unsigned long long>(request.addr));
+
+  // Serve a read that left the skid after its descriptor ended; its completions come back late
+  if (leftover) {
+    stats.leftovers++;
+    env.note("read 0x%llx tag %u taken from the skid after its descriptor ended", static_cast<unsigned long long>(request.addr),
+             request.tag);
+  } else {
+    flow->issue = view.read->issues;
+    if (!view.reissue) issued_at[request.addr] = env.cycle;
+    if (view.reissue) {
+      stats.reissues++;
+      if (!env.allow_reissue) env.error("unexpected reissue of read 0x%llx", static_cast<unsigned long long>(request.addr));
+    }
   }
 
   FaultPlan plan;
-  if (policy) plan = policy(request, view);
+  if (policy && !leftover) plan = policy(request, view);
   const unsigned delay =
       plan.delay >= 0 ? static_cast<unsigned>(plan.delay) : static_cast<unsigned>(env.range(cfg.delay_min, cfg.delay_max));
   flow->ready = env.cycle + delay;
@@ -359,7 +383,7 @@ void Completer::accept(Env& env, const Request& request) {
       }
     }
   }
-  env.expiry.on_issue(env, request, view, serials, real_pieces, ends_read);
+  if (!leftover) env.expiry.on_issue(env, request, view, serials, real_pieces, ends_read);
   flows_.push_back(std::move(flow));
 
   // Keep the issue for the abort window of its stream, dropping those that can no longer expire

@@ -964,6 +964,13 @@ bool test_bank_bound(Env& env);
 bool test_quota_below_read(Env& env);
 bool test_flush_row(Env& env);
 bool test_reset_holder(Env& env);
+bool test_skid_ready_low(Env& env);
+bool test_skid_reset(Env& env);
+bool test_skid_reset_np(Env& env);
+bool test_skid_quota_pair(Env& env);
+bool test_skid_quota_lower(Env& env);
+bool test_skid_abort(Env& env);
+bool test_skid_np_full(Env& env);
 
 namespace {
 
@@ -1021,6 +1028,13 @@ const Entry TESTS[] = {
     {"quota_below_read", test_quota_below_read},
     {"flush_row", test_flush_row},
     {"reset_holder", test_reset_holder},
+    {"skid_ready_low", test_skid_ready_low},
+    {"skid_reset", test_skid_reset},
+    {"skid_reset_np", test_skid_reset_np},
+    {"skid_quota_pair", test_skid_quota_pair},
+    {"skid_quota_lower", test_skid_quota_lower},
+    {"skid_abort", test_skid_abort},
+    {"skid_np_full", test_skid_np_full},
 };
 
 }  // namespace
