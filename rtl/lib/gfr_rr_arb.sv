@@ -15,41 +15,59 @@ module gfr_rr_arb
     output logic             gnt_valid
 );
 
-  logic [IDX_W-1:0] pointer;
-  logic [    N-1:0] upper_mask;
-  logic [    N-1:0] upper_req;
-  logic [    N-1:0] candidates;
+  // Keep the turn as a thermometer mask of the places at or above the pointer, so that no compare
+  // or carry chain sits between its register and the grant. The two candidate sets each take a
+  // prefix OR in parallel, and the mask only selects between the results.
+  logic [N-1:0] upper_mask;
+  logic [N-1:0] upper_req;
+  logic [N-1:0] upper_below;
+  logic [N-1:0] all_below;
+  logic [N-1:0] upper_gnt;
+  logic [N-1:0] all_gnt;
+  logic [N-1:0] granted_below;
+  logic [N-1:0] next_mask;
+  logic         upper_any;
 
-  // Mask requesters below the pointer
-  always_comb begin
-    for (int i = 0; i < N; i++) begin
-      upper_mask[i] = (IDX_W'(i) >= pointer);
+  // Find the requesters below each place
+  function automatic logic [N-1:0] below_or(input logic [N-1:0] bits);
+    logic [N-1:0] span;
+    span = bits;
+    for (int unsigned step = 1; step < N; step = step * 2) begin
+      span = span | (span << step);
     end
-  end
+    return span << 1;
+  endfunction
 
-  assign upper_req  = req & upper_mask;
-  assign candidates = (|upper_req) ? upper_req : req;
+  assign upper_req   = req & upper_mask;
+  assign upper_below = below_or(upper_req);
+  assign all_below   = below_or(req);
 
-  // Grant the lowest candidate
-  assign gnt        = candidates & (~candidates + N'(1));
-  assign gnt_valid  = |req;
+  // Grant the lowest request at or above the pointer, else the lowest request
+  assign upper_gnt   = upper_req & ~upper_below;
+  assign all_gnt     = req & ~all_below;
+  assign upper_any   = upper_below[N-1] || upper_req[N-1];
+  assign gnt         = upper_any ? upper_gnt : all_gnt;
+  assign gnt_valid   = all_below[N-1] || req[N-1];
 
   // Encode the grant
   always_comb begin
     gnt_idx = '0;
-    for (int i = 0; i < N; i++) begin
+    for (int unsigned i = 0; i < N; i++) begin
       if (gnt[i]) begin
         gnt_idx = gnt_idx | IDX_W'(i);
       end
     end
   end
 
-  // Move past the granted requester
+  // Move the turn past the granted requester, back to 0 after the last
+  assign granted_below = upper_any ? upper_below : all_below;
+  assign next_mask     = gnt[N-1] ? '1 : granted_below;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pointer <= '0;
+      upper_mask <= '1;
     end else if (advance && gnt_valid) begin
-      pointer <= (gnt_idx == IDX_W'(N - 1)) ? '0 : gnt_idx + IDX_W'(1);
+      upper_mask <= next_mask;
     end
   end
 
@@ -66,9 +84,11 @@ module gfr_rr_arb
   assert property (@(posedge clk) disable iff (!rst_n) gnt_valid == (|gnt))
   else $error("gfr_rr_arb: grant valid mismatch");
 
-  a_pointer_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(pointer) < N)
-  else $error("gfr_rr_arb: pointer out of range");
+  // The mask holds every place from the pointer up
+  a_mask_thermometer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upper_mask[N-1] && (((upper_mask << 1) & ~upper_mask) == '0))
+  else $error("gfr_rr_arb: turn mask %b is not a thermometer", upper_mask);
 `endif
 
 endmodule
