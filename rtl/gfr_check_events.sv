@@ -155,9 +155,17 @@ module gfr_check_events
   logic        [  FUNCS-1:0] reset_taken;
 
   // Sweep of doomed tags
+  logic                      tmo_open;
+  logic                      tmo_may_fire;
   logic        [   TAGS-1:0] sweep_busy_mask;
   logic        [   TAGS-1:0] sweep_reset_live;
   logic        [   TAGS-1:0] sweep_abort_live;
+  logic                      sweep_reset_pick_valid;
+  logic        [  TAG_W-1:0] sweep_reset_pick;
+  logic                      sweep_reset_load;
+  logic                      sweep_abort_pick_valid;
+  logic        [  TAG_W-1:0] sweep_abort_pick;
+  logic                      sweep_abort_load;
   logic                      sweep_reset_valid;
   logic        [  TAG_W-1:0] sweep_reset_tag;
   logic                      sweep_abort_valid;
@@ -311,10 +319,18 @@ module gfr_check_events
     end
   end
 
-  // Sweep the doomed tags, leaving out the tag in the event stage, whose state changes only at
-  // the end of this cycle. Reset and abort dooms have their own trees, because only an abort
-  // doom makes a writer item.
-  assign sweep_busy_mask  = ev_valid ? TAGS'(1) << ev_tag : '0;
+  // Sweep the doomed tags. Reset and abort dooms have their own trees, because only an abort doom
+  // makes a writer item. Each tree loads its pick into a register, and the event stage takes the
+  // tag from there, so the pick never reaches the event context address or the event registers.
+  // The tags in both registers and in the event stage are left out of both picks, so no tag is
+  // taken twice. So is the timer's tag while the timer's ready is open but for its cancel and
+  // fence term, which settles late. A timer event then never takes a tag that is loaded in the
+  // same cycle, and a masked tag that the timer does not take waits one more cycle.
+  assign tmo_may_fire = tmo_valid && tmo_open;
+  assign sweep_busy_mask = (ev_valid ? TAGS'(1) << ev_tag : '0) |
+      (sweep_reset_valid ? TAGS'(1) << sweep_reset_tag : '0) |
+      (sweep_abort_valid ? TAGS'(1) << sweep_abort_tag : '0) |
+      (tmo_may_fire ? TAGS'(1) << tmo.tag[TAG_W-1:0] : '0);
   assign sweep_reset_live = sweep_reset_req & ~sweep_busy_mask;
   assign sweep_abort_live = sweep_abort_req & ~sweep_busy_mask;
 
@@ -325,9 +341,9 @@ module gfr_check_events
       .clk  (clk),
       .rst_n(rst_n),
       .req  (sweep_reset_live),
-      .take (sweep_reset_take),
-      .valid(sweep_reset_valid),
-      .index(sweep_reset_tag)
+      .take (sweep_reset_load),
+      .valid(sweep_reset_pick_valid),
+      .index(sweep_reset_pick)
   );
 
   gfr_pick_tree #(
@@ -337,10 +353,36 @@ module gfr_check_events
       .clk  (clk),
       .rst_n(rst_n),
       .req  (sweep_abort_live),
-      .take (sweep_abort_take),
-      .valid(sweep_abort_valid),
-      .index(sweep_abort_tag)
+      .take (sweep_abort_load),
+      .valid(sweep_abort_pick_valid),
+      .index(sweep_abort_pick)
   );
+
+  // Load a pick whenever its register is empty or taken
+  assign sweep_reset_load = sweep_reset_pick_valid && (!sweep_reset_valid || sweep_reset_take);
+  assign sweep_abort_load = sweep_abort_pick_valid && (!sweep_abort_valid || sweep_abort_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_reset_valid <= 1'b0;
+      sweep_reset_tag   <= '0;
+      sweep_abort_valid <= 1'b0;
+      sweep_abort_tag   <= '0;
+    end else begin
+      if (sweep_reset_load) begin
+        sweep_reset_valid <= 1'b1;
+        sweep_reset_tag   <= sweep_reset_pick;
+      end else if (sweep_reset_take) begin
+        sweep_reset_valid <= 1'b0;
+      end
+      if (sweep_abort_load) begin
+        sweep_abort_valid <= 1'b1;
+        sweep_abort_tag   <= sweep_abort_pick;
+      end else if (sweep_abort_take) begin
+        sweep_abort_valid <= 1'b0;
+      end
+    end
+  end
 
   // Give events that make a writer item a slot only in a cycle without a completion beat and
   // with the report queue nearly empty. Such an item then takes the head in the place of the
@@ -377,8 +419,9 @@ module gfr_check_events
   assign sweep_abort_take = item_ok && !item_ahead && !sweep_reset_valid && sweep_abort_valid;
   assign sweep_take = sweep_reset_take || sweep_abort_take;
   assign sweep_tag = sweep_reset_take ? sweep_reset_tag : sweep_abort_tag;
-  assign tmo_ready        = ready && !doom_take && !item_ahead && !sweep_reset_valid &&
+  assign tmo_open = ready && !doom_take && !sweep_reset_valid &&
       (item_ok ? !sweep_abort_valid : (tmo.kind == TMO_QUAR_END));
+  assign tmo_ready = tmo_open && !item_ahead;
   assign tmo_fire = tmo_valid && tmo_ready;
   assign issue_take = issue_valid && issue.has_tag;
 
@@ -616,11 +659,19 @@ module gfr_check_events
       ri_cancel_valid |-> !cancel_waiting[ri_cancel.slot[SLOT_W-1:0]])
   else $error("gfr_check_events: second cancel of slot %0d before the first", ri_cancel.slot);
 
+  // A held tag stays doomed until it is taken, and no event that can change it is ahead of it.
+  // An abort doom can turn into a reset doom while its tag is held, never the other way. A stale
+  // quarantine end of the tag may pass it, and changes nothing for an active tag.
   a_sweep_doomed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_take |-> ((sweep_reset_take ? sweep_reset_req[sweep_tag] : sweep_abort_req[sweep_tag])
-                      && !(ev_valid && (ev_tag == sweep_tag))))
+      sweep_take |-> (sweep_reset_req[sweep_tag] || (sweep_abort_take && sweep_abort_req[sweep_tag]))
+                      && !(ev_valid && (ev_kind != EVENT_QUAR_END) && (ev_tag == sweep_tag)))
   else $error("gfr_check_events: sweep of tag %0d that is not waiting", sweep_tag);
+
+  a_sweep_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(sweep_reset_valid && sweep_abort_valid && (sweep_reset_tag == sweep_abort_tag)))
+  else $error("gfr_check_events: tag %0d held by both sweep picks", sweep_reset_tag);
 
   a_hold_takes_no_item :
   assert property (@(posedge clk) disable iff (!rst_n)

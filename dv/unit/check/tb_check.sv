@@ -1997,14 +1997,21 @@ module tb_check;
 
   // An expiry is taken in a cycle with a completion beat only from a forced item slot. Send
   // one-beat completions of fresh reads, one a cycle, until the checker's slot counter shows that
-  // the next cycle is forced. The slot counter is read only to place the stimulus.
+  // the next cycle is forced. The slot counter is read only to place the stimulus. The fillers go
+  // to streams that are not halted, because a filler doomed at issue would be swept in the forced
+  // slot ahead of the timer event.
   task automatic fill_to_forced_slot();
     int slot;
     int addr;
+    int stream;
     int fillers[$];
     for (int n = 0; n <= SHARE_CYCLES; n++) begin
-      addr = 64 * urand(32);
-      issue_read(addr, 4, urand(FUNCS), urand(STREAMS), slot);
+      addr   = 64 * urand(32);
+      stream = urand(STREAMS);
+      for (int k = 0; k < STREAMS && stream_halted[stream]; k++) begin
+        stream = (stream + 1) % STREAMS;
+      end
+      issue_read(addr, 4, urand(FUNCS), stream, slot);
       fillers.push_back(reads[slot].tag);
       pending[reads[slot].tag].delete();
       pending[reads[slot].tag].push_back(make_cpl(reads[slot].tag, reads[slot].func, addr,
