@@ -77,7 +77,9 @@ module gfr_egress_intake
   done_info_t                         done_info;
   gfr_grant_t                         lookup;
   logic       [STREAMS-1:0][HB_W-1:0] next_beat;
-  logic       [  SLOTS-1:0]           slot_done;
+  logic                               iss_new;
+  logic       [ SLOT_W-1:0]           iss_slot;
+  slot_info_t                         iss_info;
 
   // Record issue-time facts
   function automatic logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row_of(input gfr_block_row_t full_row);
@@ -102,14 +104,31 @@ module gfr_egress_intake
           row: row_of(issue.row)
       };
 
+  // Register the issue, and write its facts a cycle later
+  // A slot is granted only after its done, which comes several cycles after its issue, so the
+  // write in the cycle after the issue always lands before the grant's read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_new  <= 1'b0;
+      iss_slot <= '0;
+      iss_info <= '0;
+    end else begin
+      iss_new <= issue_valid && !issue.reissue;
+      if (issue_valid && !issue.reissue) begin
+        iss_slot <= issue.slot[SLOT_W-1:0];
+        iss_info <= issue_info;
+      end
+    end
+  end
+
   gfr_ram_1r1w #(
       .WIDTH(INFO_W),
       .DEPTH(SLOTS)
   ) u_info_ram (
       .clk  (clk),
-      .we   (issue_valid && !issue.reissue),
-      .waddr(issue.slot[SLOT_W-1:0]),
-      .wdata(issue_info),
+      .we   (iss_new),
+      .waddr(iss_slot),
+      .wdata(iss_info),
       .re   (grant_take),
       .raddr(grant.slot[SLOT_W-1:0]),
       .rdata(info_rdata)
@@ -130,19 +149,6 @@ module gfr_egress_intake
       .raddr(grant.slot[SLOT_W-1:0]),
       .rdata(done_rdata)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_done <= '0;
-    end else begin
-      if (issue_valid && !issue.reissue) begin
-        slot_done[issue.slot[SLOT_W-1:0]] <= 1'b0;
-      end
-      if (done_valid) begin
-        slot_done[done.slot[SLOT_W-1:0]] <= 1'b1;
-      end
-    end
-  end
 
   // Accept grants while the job queue has room
   assign grant_ready = (32'(job_count) + 32'(lookup_valid)) < JOB_DEPTH;
@@ -258,6 +264,30 @@ module gfr_egress_intake
   assign unused_inputs = ^{issue, done, grant};
 
 `ifndef SYNTHESIS
+  // Track which slots are done
+  logic [SLOTS-1:0] slot_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_done <= '0;
+    end else begin
+      if (issue_valid && !issue.reissue) begin
+        slot_done[issue.slot[SLOT_W-1:0]] <= 1'b0;
+      end
+      if (done_valid) begin
+        slot_done[done.slot[SLOT_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // A grant never reads a slot whose facts are still on their way to the RAM
+  a_grant_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_take && !grant.close |->
+      !(issue_valid && !issue.reissue && (issue.slot[SLOT_W-1:0] == grant.slot[SLOT_W-1:0])) &&
+      !(iss_new && (iss_slot == grant.slot[SLOT_W-1:0])))
+  else $error("gfr_egress_intake: grant of slot %0d within a cycle of its issue", grant.slot);
+
   // Grant handshake holds until taken
   // verilog_format: off
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -310,7 +310,11 @@ module gfr_egress_fv
     return (off == '0) ? final_end : KEEP_W'(DB) - KEEP_W'(off) + final_end;
   endfunction
 
+  // Facts of a read, from the intake's issue register while their write is still pending
   function automatic info_t info_of(input logic [SLOT_W-1:0] slot);
+    if (u_eg.u_intake.iss_new && (u_eg.u_intake.iss_slot == slot)) begin
+      return info_t'(u_eg.u_intake.iss_info);
+    end
     return info_t'(u_eg.u_intake.u_info_ram.g_flops.words[slot]);
   endfunction
 
@@ -373,8 +377,10 @@ module gfr_egress_fv
     logic               lookup_here;
     info_t              lookup_info;
 
-    // Keep the stored facts of every listed read in shape
-    eg_info_kept = 1'b1;
+    // Keep the stored facts of every listed read in shape, and write a read's facts before it can
+    // be done or granted
+    eg_info_kept = !u_eg.u_intake.iss_new || (slot_live[u_eg.u_intake.iss_slot] &&
+        !slot_done[u_eg.u_intake.iss_slot] && !slot_granted[u_eg.u_intake.iss_slot]);
     for (int unsigned x = 0; x < SLOTS; x++) begin
       info_t info;
       info = info_of(SLOT_W'(x));
