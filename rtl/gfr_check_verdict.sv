@@ -202,8 +202,10 @@ module gfr_check_verdict
           if (late_counts) begin
             upd_remaining = late_left;
             // A timer quarantine end in the event stage takes the quar_end port, so a tag whose
-            // count runs out in that cycle stays quarantined until its own deadline.
-            cpl_quar_end  = cur_quarantined && (late_left == '0) && !quar_end_event;
+            // count runs out in that cycle stays quarantined until its own deadline. The end of
+            // the count is found by compare, because a zero test of the difference put the
+            // subtraction in front of every tag's quarantine bit.
+            cpl_quar_end  = cur_quarantined && (remaining <= late_bytes) && !quar_end_event;
           end
         end
         VERDICT_END: begin
