@@ -30,12 +30,12 @@ module gfr_rr_arb
 
   // Find the requesters below each place
   function automatic logic [N-1:0] below_or(input logic [N-1:0] bits);
-    logic [N-1:0] span;
-    span = bits;
+    logic [N:0] span;
+    span = {bits, 1'b0};
     for (int unsigned step = 1; step < N; step = step * 2) begin
       span = span | (span << step);
     end
-    return span << 1;
+    return span[N-1:0];
   endfunction
 
   assign upper_req   = req & upper_mask;
@@ -85,9 +85,17 @@ module gfr_rr_arb
   else $error("gfr_rr_arb: grant valid mismatch");
 
   // The mask holds every place from the pointer up
+  function automatic bit thermometer(input logic [N-1:0] mask);
+    for (int unsigned i = 0; i + 1 < N; i++) begin
+      if (mask[i] && !mask[i+1]) begin
+        return 1'b0;
+      end
+    end
+    return mask[N-1];
+  endfunction
+
   a_mask_thermometer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      upper_mask[N-1] && (((upper_mask << 1) & ~upper_mask) == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) thermometer(upper_mask))
   else $error("gfr_rr_arb: turn mask %b is not a thermometer", upper_mask);
 `endif
 
