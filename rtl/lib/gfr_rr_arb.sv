@@ -17,14 +17,15 @@ module gfr_rr_arb
 
   // Keep the turn as a thermometer mask of the places at or above the pointer, so that no compare
   // or carry chain sits between its register and the grant. The two candidate sets each take a
-  // prefix OR in parallel, and the mask only selects between the results.
+  // prefix OR in parallel, and the mask only selects between the results. After a grant to the
+  // last place the mask is left empty, which grants exactly as a full mask does, so the wrap
+  // needs no select of its own.
   logic [N-1:0] upper_mask;
   logic [N-1:0] upper_req;
   logic [N-1:0] upper_below;
   logic [N-1:0] all_below;
   logic [N-1:0] upper_gnt;
   logic [N-1:0] all_gnt;
-  logic [N-1:0] granted_below;
   logic [N-1:0] next_mask;
   logic         upper_any;
 
@@ -59,9 +60,8 @@ module gfr_rr_arb
     end
   end
 
-  // Move the turn past the granted requester, back to 0 after the last
-  assign granted_below = upper_any ? upper_below : all_below;
-  assign next_mask     = gnt[N-1] ? '1 : granted_below;
+  // Move the turn past the granted requester
+  assign next_mask = upper_any ? upper_below : all_below;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,14 +84,14 @@ module gfr_rr_arb
   assert property (@(posedge clk) disable iff (!rst_n) gnt_valid == (|gnt))
   else $error("gfr_rr_arb: grant valid mismatch");
 
-  // The mask holds every place from the pointer up
+  // The mask holds every place from the pointer up, or none after the last place
   function automatic bit thermometer(input logic [N-1:0] mask);
     for (int unsigned i = 0; i + 1 < N; i++) begin
       if (mask[i] && !mask[i+1]) begin
         return 1'b0;
       end
     end
-    return mask[N-1];
+    return 1'b1;
   endfunction
 
   a_mask_thermometer :
