@@ -155,8 +155,6 @@ module gfr_check_events
   logic        [  FUNCS-1:0] reset_taken;
 
   // Sweep of doomed tags
-  logic                      tmo_open;
-  logic                      tmo_may_fire;
   logic        [   TAGS-1:0] sweep_busy_mask;
   logic        [   TAGS-1:0] sweep_reset_live;
   logic        [   TAGS-1:0] sweep_abort_live;
@@ -177,6 +175,7 @@ module gfr_check_events
   event_kind_e               ev_kind;
   event_ctx_t                ev_ctx;
   logic        [ SLOT_W-1:0] ev_cancel_slot;
+  logic                      ev_sweep_item;
   logic        [ FUNC_W-1:0] fence_func;
   logic                      seen_received;
   logic                      stream_abort;
@@ -322,15 +321,12 @@ module gfr_check_events
   // Sweep the doomed tags. Reset and abort dooms have their own trees, because only an abort doom
   // makes a writer item. Each tree loads its pick into a register, and the event stage takes the
   // tag from there, so the pick never reaches the event context address or the event registers.
-  // The tags in both registers and in the event stage are left out of both picks, so no tag is
-  // taken twice. So is the timer's tag while the timer's ready is open but for its cancel and
-  // fence term, which settles late. A timer event then never takes a tag that is loaded in the
-  // same cycle, and a masked tag that the timer does not take waits one more cycle.
-  assign tmo_may_fire = tmo_valid && tmo_open;
+  // The tags in both registers and in the event stage are left out of both picks. The timer can
+  // still take a tag in the cycle in which it is loaded, and the event stage then finds it no longer
+  // active when the sweep comes.
   assign sweep_busy_mask = (ev_valid ? TAGS'(1) << ev_tag : '0) |
       (sweep_reset_valid ? TAGS'(1) << sweep_reset_tag : '0) |
-      (sweep_abort_valid ? TAGS'(1) << sweep_abort_tag : '0) |
-      (tmo_may_fire ? TAGS'(1) << tmo.tag[TAG_W-1:0] : '0);
+      (sweep_abort_valid ? TAGS'(1) << sweep_abort_tag : '0);
   assign sweep_reset_live = sweep_reset_req & ~sweep_busy_mask;
   assign sweep_abort_live = sweep_abort_req & ~sweep_busy_mask;
 
@@ -419,9 +415,8 @@ module gfr_check_events
   assign sweep_abort_take = item_ok && !item_ahead && !sweep_reset_valid && sweep_abort_valid;
   assign sweep_take = sweep_reset_take || sweep_abort_take;
   assign sweep_tag = sweep_reset_take ? sweep_reset_tag : sweep_abort_tag;
-  assign tmo_open = ready && !doom_take && !sweep_reset_valid &&
+  assign tmo_ready        = ready && !doom_take && !item_ahead && !sweep_reset_valid &&
       (item_ok ? !sweep_abort_valid : (tmo.kind == TMO_QUAR_END));
-  assign tmo_ready = tmo_open && !item_ahead;
   assign tmo_fire = tmo_valid && tmo_ready;
   assign issue_take = issue_valid && issue.has_tag;
 
@@ -451,6 +446,7 @@ module gfr_check_events
       ev_kind        <= EVENT_EXPIRE;
       ev_tag         <= '0;
       ev_cancel_slot <= '0;
+      ev_sweep_item  <= 1'b0;
       doom_func      <= '0;
       fence_func     <= '0;
       iss_valid      <= 1'b0;
@@ -477,8 +473,9 @@ module gfr_check_events
         ev_kind    <= EVENT_FENCE;
         fence_func <= fence_pick_func;
       end else if (sweep_take) begin
-        ev_kind <= EVENT_SWEEP;
-        ev_tag  <= sweep_tag;
+        ev_kind       <= EVENT_SWEEP;
+        ev_tag        <= sweep_tag;
+        ev_sweep_item <= sweep_abort_take;
       end else if (tmo_fire) begin
         ev_kind <= (tmo.kind == TMO_QUAR_END) ? EVENT_QUAR_END : EVENT_EXPIRE;
         ev_tag  <= tmo.tag[TAG_W-1:0];
@@ -547,8 +544,11 @@ module gfr_check_events
             end
           end
         end
+        // A tag from the reset register has no item slot. If it has been doomed by an abort
+        // since it was picked, which takes a timer event and a new issue of the tag, it is left
+        // for the abort tree.
         EVENT_SWEEP: begin
-          if (ev_active && ev_doomed && !seen_received) begin
+          if (ev_active && ev_doomed && !seen_received && (ev_sweep_item || !ev_abort_doom)) begin
             ev_quarantine   = 1'b1;
             send_quarantine = 1'b1;
             send_end        = ev_abort_doom;
@@ -659,13 +659,31 @@ module gfr_check_events
       ri_cancel_valid |-> !cancel_waiting[ri_cancel.slot[SLOT_W-1:0]])
   else $error("gfr_check_events: second cancel of slot %0d before the first", ri_cancel.slot);
 
-  // A held tag stays doomed until it is taken, and no event that can change it is ahead of it.
-  // An abort doom can turn into a reset doom while its tag is held, never the other way. A stale
-  // quarantine end of the tag may pass it, and changes nothing for an active tag.
+  // A held tag stays doomed until it is taken, unless the timer took it in the cycle in which it
+  // was loaded. An abort doom can turn into a reset doom while its tag is held, never the other
+  // way. A stale quarantine end of the tag may pass it, and changes nothing for an active tag.
+  logic reset_raced;
+  logic abort_raced;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_raced <= 1'b0;
+      abort_raced <= 1'b0;
+    end else begin
+      if (sweep_reset_load) begin
+        reset_raced <= tmo_fire && (tmo.tag[TAG_W-1:0] == sweep_reset_pick);
+      end
+      if (sweep_abort_load) begin
+        abort_raced <= tmo_fire && (tmo.tag[TAG_W-1:0] == sweep_abort_pick);
+      end
+    end
+  end
+
   a_sweep_doomed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_take |-> (sweep_reset_req[sweep_tag] || (sweep_abort_take && sweep_abort_req[sweep_tag]))
-                      && !(ev_valid && (ev_kind != EVENT_QUAR_END) && (ev_tag == sweep_tag)))
+      sweep_take && !(sweep_reset_take ? reset_raced : abort_raced) |->
+      (sweep_reset_req[sweep_tag] || (sweep_abort_take && sweep_abort_req[sweep_tag])) &&
+      !(ev_valid && (ev_kind != EVENT_QUAR_END) && (ev_tag == sweep_tag)))
   else $error("gfr_check_events: sweep of tag %0d that is not waiting", sweep_tag);
 
   a_sweep_held_once :
