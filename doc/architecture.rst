@@ -427,9 +427,16 @@ then selects the member by the registered slot, so the member pick, which settle
 reaches a RAM address or a pending bit. Cancels wait as one pending bit per slot, and a taken
 cancel's bit is cleared from the event stage's registered slot and left out of the pick in that
 cycle. Dooms and fences wait as one pending bit per function each. Cancels go ahead of the fence, so that none
-of a function in reset is left waiting at its free step. The sweep picks the doomed tags that are still active,
-leaving out the tag in the event stage, with two two-level trees: reset-doomed tags go ahead of
-abort-doomed ones, so a function reset is never slowed by another function's abort. A cancel of a
+of a function in reset is left waiting at its free step. The sweep picks the doomed tags that are still active
+with two two-level trees, one for reset dooms and one for abort dooms. Each tree loads its pick
+into a register when that register is empty or being taken, and the event stage takes the swept
+tag from the register, so the pick never reaches the event context address. The picks leave out
+the tags in both registers and in the event stage, so a tag is never held twice. The timer can
+still take a tag in the cycle in which it is loaded, and the sweep then finds it quarantined and
+does nothing. A sweep from the reset register makes no item, so it also does nothing if the tag
+has since been issued again and doomed by an abort, and leaves that tag to the abort tree. An
+abort-doomed tag is taken only while the reset register is empty, so a function reset waits for
+another function's abort only in a cycle in which its next tag is still being loaded. A cancel of a
 function whose reset doom has been taken makes no item, because the free step will reuse its
 slot; the mark is cleared at the function's free. ``tmo_ready`` is high only when
 nothing ahead of the timer is waiting. With at most one cancel per slot and one doom per tag, a
@@ -686,6 +693,12 @@ finds the output queue empty and the output register free goes straight on to th
 which takes it in the same cycle as the queue would have, so the mixed beat register adds no
 latency. Otherwise it is pushed, and it always finds room because the sequence stage reserves a
 place in the queue or the output register for every beat in flight.
+
+Like the scoreboard, the intake registers its copy of the issue broadcast and writes the slot info
+RAM from that register one cycle after the issue, so the slot decode of the write never hangs on
+the broadcast. This is safe because a slot is granted only after its done, several cycles after
+its issue, so no grant reads a slot in its issue cycle or the cycle after
+(``a_grant_after_issue``).
 
 The job queue is a shift register, so that its second job can leave ahead of the head. When a
 write holds the bank of the head's next host beat (``brd_busy``), the sequencer takes the second

@@ -294,6 +294,10 @@ Verilator and most also run in the simulator, four-state with registers starting
      - What it checks
    * - ``lib_fifo``, ``lib_ram_sp``, ``lib_ram_1r1w``
      - The FIFO and the two RAM wrappers against a queue and an array
+   * - ``lib_rr_arb``
+     - The round-robin arbiter against a pointer that searches upward from the last grant, at
+       every width of the pick trees (1 to 64) and at 3 and 5, with random requests, held turns
+       and resets in mid-run
    * - ``unit_splitter``
      - Descriptor intake and request splitter: cuts, reservations, NP credit and reissue
    * - ``unit_intake``
