@@ -320,9 +320,11 @@ Slack is in picoseconds by the layout estimate, and the ideal-clock column gives
 the netlist under ideal clocks, which is pessimistic (see `Running synthesis`_). The last column
 names the tightest path by the layout estimate, except for ``gfr_reconfig``, whose row comes from
 the synthesis step of its last ``make pnr`` run and names the worst path under ideal clocks. The
-rows of ``gfr_cpl_check``, ``gfr_release_seq`` and ``gfr_req_splitter`` were made after the cuts of
-the checker's cancel pick, the release heads and the splitter's function select, on a machine
-loaded by other jobs.
+rows of ``gfr_release_seq`` and ``gfr_req_splitter`` were made after the cuts of the checker's
+cancel pick, the release heads and the splitter's function select, on a machine loaded by other
+jobs. The rows of ``gfr_cpl_check``, ``gfr_scoreboard`` and ``gfr_egress`` were made after the
+changes to the round-robin arbiter, the checker's sweep picks and quarantine end, and the egress's
+issue register (see `Whole design`_), on the same loaded machine.
 
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 Unit                  Target                                     Cells    Registers  Area    Slack  Ideal clocks  Tightest path
@@ -336,10 +338,10 @@ Unit                  Target                                     Cells    Regist
 ``gfr_buf_alloc``     ``make synth-unit UNIT=gfr_buf_alloc``     29,031   4,514      4,207   49     165           ``free_nblocks`` to ``u_pool.free_map``
 ``gfr_buf_writer``    ``make synth-unit UNIT=gfr_buf_writer``    25,845   5,622      7,225   2      66            ``cw`` to ``s1_end_lane``
 ``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       40,899   7,352      8,295   4      -92           ``u_tag_pool.queued`` to ``realloc_tag_head``
-``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    19,973   3,465      5,094   5      -87           ``u_flush_pick.u_group_arb.pointer`` to ``u_flush_pick.u_group_arb.pointer``
+``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    21,809   3,858      5,357   5      40            ``sc_slot`` to ``write_progress``
 ``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        90,273   20,776     57,295  2      6.2           ``g_bank[2].u_bank.busy_q`` to ``brd_busy``
 ``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     88,806   14,097     15,405  17     -76           ``u_events.ev_valid`` to ``tmo_ready``
-``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        51,032   10,440     16,971  32     34            ``brd_busy`` to ``brd_addr``
+``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        51,832   10,646     17,083  37     50            ``brd_busy`` to ``brd_addr``
 ``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   86,505   14,685     14,126  7      -119          ``u_credits.take_hit`` to ``stream_closing``
 ``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  113,679  20,687     21,045  -305   -350          ``u_issue.u_cut_fifo.read_ptr`` to ``alloc_valid``
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
@@ -382,7 +384,7 @@ Whole design
 The ports of ``gfr_top`` keep the same budget under the port budgets, so both runs hold for the
 present constraints. The large run was made on the RTL of this document, and the small run on the
 RTL before the cuts of the checker's cancel pick, the release heads and the splitter's function
-select. Area is in square microns and includes the macros, and slack is in picoseconds.
+select, and before the changes described below. Area is in square microns and includes the macros, and slack is in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -398,13 +400,13 @@ select. Area is in square microns and includes the macros, and slack is in picos
      - Run time
    * - Large
      - ``make synth``
-     - 613,042
-     - 117,030
+     - 623,485
+     - 119,564
      - 121
-     - 164,258
-     - 61
-     - -154
-     - 1,801 s
+     - 166,152
+     - 36
+     - -129
+     - 1,225 s
    * - Small
      - ``make synth BUILD=1``
      - 236,282
@@ -416,10 +418,10 @@ select. Area is in square microns and includes the macros, and slack is in picos
      - 136 s
 
 The macros of the large build are 16 ``fakeram7_256x256`` for the buffer, 88
-``fakeregfile_128x64`` and 17 ``fakeregfile_64x64``. The large run was made on a machine loaded
-with other heavy jobs, which explains its run time. Under ideal clocks no copy of the issue
-broadcast and none of the scoreboard's per-slot bits is among the worst endpoints. The worst
-endpoints, by source and endpoint net, are these:
+``fakeregfile_128x64`` and 17 ``fakeregfile_64x64``. The large run was made with four threads on
+a machine loaded with other heavy jobs. Under ideal clocks no copy of the issue broadcast and none
+of the scoreboard's per-slot bits is among the worst endpoints. The worst endpoints, by source and
+endpoint net, are these:
 
 .. list-table::
    :header-rows: 1
@@ -427,50 +429,60 @@ endpoints, by source and endpoint net, are these:
    * - From
      - To
      - Worst slack under ideal clocks (ps)
-   * - ``u_cpl_check.u_events.ev_tag``
-     - ``u_cpl_check.u_events.ev_tag``, the address of ``u_event_ctx_ram``
-     - -154
-   * - ``u_cpl_check.u_events.u_sweep_abort_pick.u_group_arb.pointer``
-     - the same pointer
-     - -153
-   * - ``u_scoreboard.u_flush_pick.u_group_arb.pointer``
-     - the same pointer
-     - -121
-   * - ``u_cpl_check.u_events.u_cancel_pick.u_group_arb.pointer``
-     - the same pointer
-     - -113
-   * - ``u_reconfig.tag_quota_q`` through ``func_cfg``
+   * - ``u_cpl_check.u_events.ev_kind``
+     - ``u_cpl_check.u_events.ev_cancel_slot`` and the member turn masks of ``u_cancel_pick``
+     - -129
+   * - ``u_req_splitter.u_pick.p1_nblocks``
      - ``u_req_splitter.u_pick.p1_*`` (the P1 pick registers)
-     - -91
-   * - ``u_req_splitter.u_issue.u_reissue.reissue_record``
-     - ``u_req_splitter.u_count.stream_busy_count``, ``u_issue.u_reissue.reissue_count``
-     - -80
-   * - ``u_cpl_check.chk_tag``
-     - ``u_cpl_check.u_tags.tag_quarantined``, ``tag_doomed``
-     - -71
-   * - ``u_release_seq.cur_spent`` through the grant
-     - ``u_release_seq.u_list.head_pick``
-     - -43
+     - -102
+   * - ``u_cpl_check.u_events.ev_tag``, ``ev_kind``
+     - ``u_cpl_check.u_events.sweep_reset_tag`` and the member turn masks of both sweep picks
+     - -77
+   * - ``u_scoreboard.u_flush_pick.group_any_q``
+     - ``u_scoreboard.u_flush_pick.group_q``
+     - -55
+   * - ``u_release_seq.cand_onehot``
+     - ``u_release_seq.u_pick.turn_pointer``
+     - -46
+   * - ``u_release_seq.u_credits.pending_close``
+     - ``u_release_seq.u_credits.take_result``
+     - -45
+   * - ``u_req_splitter.u_cut.p4_carry``
+     - ``u_req_splitter.u_issue.u_cut_fifo.entries``
+     - -26
 
-Before the cuts below, the run gave -159 ps, from the cancel pick's member pointers into the
-cancel function RAM, from the release list's registered grant (``pop_q_leave``) into ``grant``
-(-113 ps) and from ``u_req_splitter.u_room.st_func_q`` into the P1 registers (-111 ps). None of
-these paths is among the worst endpoints now. The checker reads the cancel function from one bank
-per member place of a pick group, addressed by the registered group, and clears a taken cancel
-from its event stage. Each release head selects its ring place by a registered one-hot, and each
-splitter stream selects its function's flags by a registered one-hot. The pick of the P1
-registers now starts at the settings compare of ``func_ok``, whose result drives every stream.
-The three group arbiters above are the round-robin of the two-level pick tree, over 32 groups in
-the checker and 64 in the scoreboard. Its grant is worked out as ``candidates & (~candidates + 1)``,
-and in the checker's run alone synthesis built that sum as a ripple of AND gates to save area.
+Before the changes below, the run gave -154 ps, with a total negative slack of -13,903 ps against
+-11,911 ps now. Its worst endpoints were the sweep pick into ``ev_tag`` and the event context
+address (-154 ps), the group pointers of the round-robin picks in the checker (-153 ps and
+-113 ps) and the scoreboard (-121 ps), and ``chk_tag`` into the tag table's quarantine bits
+(-71 ps). Four changes took these off the list:
 
-Synthesis trades spare time for area, so the list under ideal clocks moves from run to run. A run
-made after the first three cuts, before the cancel's pending bit was cleared from the event stage,
-met the estimate with 52 ps to spare and gave -163 ps under ideal clocks, from the release
-candidate (``cand_onehot``) into the turn pointer (``u_release_seq.u_pick.turn_pointer``), with a
-total negative slack of -113,643 ps against -17,924 ps before the cuts and -13,903 ps in the run
-above. In the run above the candidate's path is not among the 200 worst endpoints, which end at
--29 ps.
+- The round-robin arbiter ``gfr_rr_arb`` keeps its turn as a mask of the places at or above its
+  pointer, and grants from two prefix ORs, one over the requests inside the mask and one over all
+  requests, so the grant is log-depth in the number of requesters. The previous arbiter worked
+  out ``candidates & (~candidates + 1)``, and synthesis built that sum as a ripple chain.
+  ``make lib_rr_arb`` checks the arbiter against a plain pointer model at every width that the
+  pick trees use (1, 2, 4, 8, 16, 32 and 64) and at 3 and 5.
+- Each sweep pick of the checker loads a register, and the event stage takes the swept tag from
+  that register, so the pick no longer reaches ``ev_tag`` or the event context address.
+- The checker tests the end of a quarantined tag's late count by compare, so the subtraction no
+  longer sits in front of every tag's quarantine bit.
+- The egress writes its slot facts from its own register copy of the issue broadcast, one cycle
+  after the issue.
+
+A first version of the registered sweep also left the timer's tag out of the picks whenever the
+timer could fire. That put the completion port ``cpl_valid``, through the checker's item slot,
+in front of the whole pick, and that run gave -380 ps under ideal clocks (71 ps to spare by the
+estimate). The timer's tag is therefore not masked, and a sweep that follows a timer event of the
+same tag finds the tag quarantined and does nothing.
+
+The run still misses under ideal clocks. The checker's cancel pick and its sweep picks each do the
+decode of the tag or slot that the event stage holds, a pick over 512 requesters in two levels and
+the index select in one cycle. Synthesis met the estimate on them and, to save area, built some
+member arbiters' prefix ORs as chains of AND-OR gates again, so the RTL alone does not hold their
+depth. Closing them needs the member picks of each tree registered in a stage of their own. The
+scoreboard's flush pick is the 64-way group pick into ``group_q``. The paths of the splitter and
+the release sequencer lie inside those units.
 
 Layout
 ~~~~~~

@@ -88,7 +88,7 @@ and the checks run since are given under Measured results.
 | Layout and equivalence of the units whose RTL or port budgets changed (`gfr_req_splitter`, `gfr_buffer`, `gfr_egress`, `gfr_reconfig`, `gfr_cpl_check`, `gfr_release_seq`) | every run routed with no DRC violation and proved equal to its RTL; `gfr_req_splitter` misses setup (listed), the others pass | `make pnr UNIT=name` |
 | Layout and equivalence of the small build | routed with no DRC violation, setup met by 173 ps at the slow corner and 476 ps at the fast, hold by 52 and 9.2 ps, proved equal to its RTL | `make pnr BUILD=1` |
 | Netlist simulation of the small build | 5 of 5 checks pass | `make gls` |
-| Synthesis of the large build whole | the layout estimate meets the clock with 47 ps to spare | `make synth` |
+| Synthesis of the large build whole | the layout estimate meets the clock with 36 ps to spare | `make synth` |
 
 The other units (`gfr_irq`, `gfr_timeout`, `gfr_desc_intake`, `gfr_regs`, `gfr_stats`,
 `gfr_tag_mgr`, `gfr_buf_alloc`, `gfr_buf_writer` and `gfr_scoreboard`) have the same RTL as at
@@ -164,8 +164,8 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Grants with only two streams ready, single-grant turns, weights 1:1 and 1:3 | 1 a cycle | 1.000 on every build | `make unit_release_rate unit_release_rate_small` |
 | Grants across 64 streams (16 small) of done one-beat reads, banks always granting | 1 a cycle | 1.000 on every build | `make unit_release unit_release_small` |
 | Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9945 leaving; small 0.9911 and 0.9910 | `make tb_split_rate_func_large tb_split_rate_func_small` |
-| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 61 ps to spare, 613,042 cells, 121 macros | `make synth` |
-| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -154 ps, on the checker's sweep pick and the group pointers of its round-robin picks: missed | `make synth` |
+| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 36 ps to spare, 623,485 cells, 121 macros | `make synth` |
+| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -129 ps, on the checker's cancel and sweep picks, the splitter's P1 pick, the scoreboard's flush group pick and the release sequencer: missed | `make synth` |
 | Layout of each large-build unit and the small build whole under the port budgets between units, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | under the port budgets every run passes except `gfr_req_splitter` (setup -367.5 ps at the slow corner, -273.6 ps at the fast), missed and listed; `gfr_cpl_check` +59.0 ps and `gfr_release_seq` +73.6 ps of setup at the slow corner on their present RTL; the small build passes (setup +173 ps at the slow corner, hold +9.2 ps at the fast) on the release RTL and was not laid out again since (known issues); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the release RTL | `make gls` |
@@ -192,15 +192,16 @@ figures of each unit and build, and the netlist simulation.
   the tag manager and block pool to report a second queued entry, so that the splitter can take
   from registered flags.
 - The large build is laid out unit by unit, as planned, and not whole. Under ideal clocks its
-  synthesis shows -154 ps (`make synth`), on the checker's sweep pick and on the group pointers of
-  the round-robin picks in the checker (-153 ps, -113 ps) and the scoreboard (-121 ps), whose
-  shared arbiter builds its `~candidates + 1` as a ripple chain. The checker's cancel pick, the
-  release grant and the splitter's pick, which were the worst paths before, were cut and no longer
-  show. Between runs, paths in units that did not change moved by 60 to 80 ps, so the figure is
-  not a stable measure. The synthesis estimate of the layout, which buffers these nets, meets the
-  clock with 61 ps to spare. Each unit that takes the issue broadcast has a register copy of its
-  own, and the scoreboard decodes the slot a cycle later from its own register, but the egress
-  still decodes the slot of its copy into its per-slot done bits in the issue cycle.
+  synthesis shows -129 ps (`make synth`), on the checker's cancel pick (-129 ps) and sweep picks
+  (-77 ps), the splitter's P1 pick (-102 ps), the scoreboard's 64-way flush group pick (-55 ps)
+  and the release sequencer (-46 ps). Each of the checker's picks decodes the tag or slot held by
+  its event stage, picks over 512 requesters in two levels and selects the index in one cycle, and
+  synthesis builds some prefix ORs of the round-robin arbiter as AND-OR chains where the estimate
+  leaves it time. The sweep's former path into the event context address, the group pointers of
+  the round-robin picks and the completion check into the tag table no longer show. The synthesis
+  estimate of the layout, which buffers these nets, meets the clock with 36 ps to spare. Every
+  unit that takes the issue broadcast, the egress included, decodes its slot a cycle later from
+  its own register copy.
 - The small build was laid out and proved equal to its RTL, and its netlist simulated (`make pnr
   BUILD=1`, `make gls`), on the release RTL. The checker's cancel banks, the release list's
   one-hot heads and the splitter's headroom changes came later, and the small build was not laid
