@@ -340,7 +340,7 @@ Unit                  Target                                     Cells    Regist
 ``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       40,899   7,352      8,295   4      -92           ``u_tag_pool.queued`` to ``realloc_tag_head``
 ``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    21,809   3,858      5,357   5      40            ``sc_slot`` to ``write_progress``
 ``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        90,273   20,776     57,295  2      6.2           ``g_bank[2].u_bank.busy_q`` to ``brd_busy``
-``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     88,806   14,097     15,405  17     -76           ``u_events.ev_valid`` to ``tmo_ready``
+``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     94,051   15,351     16,274  20     2.4           ``u_events.ev_kind`` to ``tmo_ready``
 ``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        51,832   10,646     17,083  37     50            ``brd_busy`` to ``brd_addr``
 ``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   86,505   14,685     14,126  7      -119          ``u_credits.take_hit`` to ``stream_closing``
 ``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  113,679  20,687     21,045  -305   -350          ``u_issue.u_cut_fifo.read_ptr`` to ``alloc_valid``
