@@ -489,14 +489,18 @@ Layout
 
 The runs below were made under the port budgets with the target in each row, with three cores
 each (six for the small build) and two runs at a time on a machine loaded by other jobs. The runs
-of ``gfr_cpl_check``, ``gfr_release_seq`` and ``gfr_req_splitter`` were made on the RTL of this
-document, one at a time, the release sequencer's with tests and proofs sharing the machine, which
-explains its run time. The runs of ``gfr_reconfig``, ``gfr_buffer`` and ``gfr_egress`` were made
-on RTL that has not changed since. The run of the small build was made before the cuts of the
+of ``gfr_cpl_check`` and ``gfr_scoreboard`` were made on the RTL of this document, after the
+changes to the round-robin arbiter and the checker's sweep picks, with tests and proofs sharing
+the machine. The runs of ``gfr_release_seq`` and ``gfr_req_splitter`` were made after the cuts of
+the checker's cancel pick, the release heads and the splitter's function select, one at a time,
+the release sequencer's with tests and proofs sharing the machine, which explains its run time.
+The splitter and ``gfr_desc_intake`` also hold pick trees, and their runs were made with the
+previous arbiter. The runs of ``gfr_reconfig`` and ``gfr_buffer`` were made on RTL that has not
+changed since. The run of ``gfr_egress`` was made before the egress took its own register copy of
+the issue broadcast, and was not repeated. The run of the small build was made before the cuts of the
 splitter's function select, the release heads and the checker's cancel pick, and was not
-repeated. The runs of ``gfr_irq``, ``gfr_timeout``,
-``gfr_desc_intake``, ``gfr_regs``, ``gfr_stats``, ``gfr_tag_mgr``, ``gfr_buf_alloc``,
-``gfr_buf_writer`` and ``gfr_scoreboard`` were made before the last changes to other units, which
+repeated. The runs of ``gfr_irq``, ``gfr_timeout``, ``gfr_regs``, ``gfr_stats``, ``gfr_tag_mgr``,
+``gfr_buf_alloc`` and ``gfr_buf_writer`` were made before the last changes to other units, which
 left their RTL as it was. The budget of ``bwr_done`` into ``gfr_buf_writer`` was loosened after
 its run, and its layout was not run again. Cells
 include the macros and leave out fill, tap and decap cells, area is in square microns, slack is in
@@ -519,7 +523,7 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    32,516   12      7,816   54        31       137       18       0         0    proved       363     25
 ``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     105,492  12      16,736  59.0      13.4     199       7.8      0         0    proved       542     100
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
-``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    23,255   8       5,388   298       18       443       17       0         0    proved       181     36
+``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    24,734   8       5,627   346.9     8.7      444.3     13.3     0         0    proved       342     31
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,630   37      18,324  71        31       255       27       0         0    proved       891     83
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,665  4       15,241  73.6      15.4     255       14.6     0         0    proved       1,332   135
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  145,237  12      23,963  -367.5    11.6     -273.6    11.3     0         0    proved       965     208
