@@ -521,7 +521,7 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_tag_mgr``       ``make pnr UNIT=gfr_tag_mgr``       47,005   8       8,798   98        28       279       21       0         0    proved       524     63
 ``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     32,579   0       4,507   254       32       395       24       0         0    proved       323     55
 ``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    32,516   12      7,816   54        31       137       18       0         0    proved       363     25
-``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     105,492  12      16,736  59.0      13.4     199       7.8      0         0    proved       542     100
+``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     112,914  12      17,902  54.9      9.8      199.9     10.4     0         0    proved       462     60
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    24,734   8       5,627   346.9     8.7      444.3     13.3     0         0    proved       342     31
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,630   37      18,324  71        31       255       27       0         0    proved       891     83
