@@ -489,15 +489,14 @@ Layout
 
 The runs below were made under the port budgets with the target in each row, with three cores
 each (six for the small build) and two runs at a time on a machine loaded by other jobs. The runs
-of ``gfr_cpl_check`` and ``gfr_scoreboard`` were made on the RTL of this document, after the
-changes to the round-robin arbiter and the checker's sweep picks, with tests and proofs sharing
-the machine. The runs of ``gfr_release_seq`` and ``gfr_req_splitter`` were made after the cuts of
+of ``gfr_cpl_check``, ``gfr_scoreboard`` and ``gfr_egress`` were made on the RTL of this
+document, after the changes to the round-robin arbiter, the checker's sweep picks and the egress's
+issue register, with tests and proofs sharing the machine. The runs of ``gfr_release_seq`` and ``gfr_req_splitter`` were made after the cuts of
 the checker's cancel pick, the release heads and the splitter's function select, one at a time,
 the release sequencer's with tests and proofs sharing the machine, which explains its run time.
 The splitter and ``gfr_desc_intake`` also hold pick trees, and their runs were made with the
 previous arbiter. The runs of ``gfr_reconfig`` and ``gfr_buffer`` were made on RTL that has not
-changed since. The run of ``gfr_egress`` was made before the egress took its own register copy of
-the issue broadcast, and was not repeated. The run of the small build was made before the cuts of the
+changed since. The run of the small build was made before the cuts of the
 splitter's function select, the release heads and the checker's cancel pick, and was not
 repeated. The runs of ``gfr_irq``, ``gfr_timeout``, ``gfr_regs``, ``gfr_stats``, ``gfr_tag_mgr``,
 ``gfr_buf_alloc`` and ``gfr_buf_writer`` were made before the last changes to other units, which
@@ -524,14 +523,14 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     112,914  12      17,902  54.9      9.8      199.9     10.4     0         0    proved       462     60
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    24,734   8       5,627   346.9     8.7      444.3     13.3     0         0    proved       342     31
-``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,630   37      18,324  71        31       255       27       0         0    proved       891     83
+``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,348   37      18,376  76.5      32.2     267.6     15.2     0         0    proved       201     18
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,665  4       15,241  73.6      15.4     255       14.6     0         0    proved       1,332   135
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  145,237  12      23,963  -367.5    11.6     -273.6    11.3     0         0    proved       965     208
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 The worst setup path of ``gfr_buffer`` ends at ``brd_busy`` at WC and at ``bwr_done`` at BC, both
-from the bank's own registers. The runs of ``gfr_buffer``, ``gfr_egress`` and ``gfr_req_splitter``
-took longer than the others because the machine was more heavily loaded.
+from the bank's own registers. The runs of ``gfr_buffer`` and ``gfr_req_splitter`` took longer than
+the others because the machine was more heavily loaded.
 ``gfr_req_splitter`` takes its tags, slots and blocks under registered quiesce and halt flags, so
 no path from those flags is left among its misses. It misses setup at both corners on the pool
 flags into its take valids (-367.5 ps at WC and -273.6 ps at BC, from ``blk_avail`` to
