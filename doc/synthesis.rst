@@ -455,7 +455,7 @@ Before the changes below, the run gave -154 ps, with a total negative slack of -
 -11,911 ps now. Its worst endpoints were the sweep pick into ``ev_tag`` and the event context
 address (-154 ps), the group pointers of the round-robin picks in the checker (-153 ps and
 -113 ps) and the scoreboard (-121 ps), and ``chk_tag`` into the tag table's quarantine bits
-(-71 ps). Four changes took these off the list:
+(-71 ps). Three changes took these off the list:
 
 - The round-robin arbiter ``gfr_rr_arb`` keeps its turn as a mask of the places at or above its
   pointer, and grants from two prefix ORs, one over the requests inside the mask and one over all
@@ -467,8 +467,9 @@ address (-154 ps), the group pointers of the round-robin picks in the checker (-
   that register, so the pick no longer reaches ``ev_tag`` or the event context address.
 - The checker tests the end of a quarantined tag's late count by compare, so the subtraction no
   longer sits in front of every tag's quarantine bit.
-- The egress writes its slot facts from its own register copy of the issue broadcast, one cycle
-  after the issue.
+
+The egress also writes its slot facts from its own register copy of the issue broadcast, one cycle
+after the issue, as the scoreboard does.
 
 A first version of the registered sweep also left the timer's tag out of the picks whenever the
 timer could fire. That put the completion port ``cpl_valid``, through the checker's item slot,
@@ -476,7 +477,7 @@ in front of the whole pick, and that run gave -380 ps under ideal clocks (71 ps 
 estimate). The timer's tag is therefore not masked, and a sweep that follows a timer event of the
 same tag finds the tag quarantined and does nothing.
 
-The run still misses under ideal clocks. The checker's cancel pick and its sweep picks each do the
+This run still misses under ideal clocks. The checker's cancel pick and its sweep picks each do the
 decode of the tag or slot that the event stage holds, a pick over 512 requesters in two levels and
 the index select in one cycle. Synthesis met the estimate on them and, to save area, built some
 member arbiters' prefix ORs as chains of AND-OR gates again, so the RTL alone does not hold their
