@@ -790,6 +790,14 @@ module gfr_egress_fv
     return (err == ERR_NONE) ? OFF_W'(info.length) : OFF_W'(err_off);
   endfunction
 
+  // First host beat that holds no received byte
+  function automatic logic [HB_W-1:0] skip_of(input info_t info, input logic [OFF_W-1:0] received);
+    if (received == '0) begin
+      return '0;
+    end
+    return HB_W'((received + OFF_W'(info.start) + OFF_W'(DB - 1)) >> DB_W);
+  endfunction
+
   // Output beat of a read that a host beat starts, counted from the read's first output beat
   function automatic logic [OWED_W-1:0] index_of(input logic lag, input logic [HB_W-1:0] beat);
     return (lag && (beat == '0)) ? '0 : OWED_W'(beat) - OWED_W'(lag);
@@ -831,6 +839,7 @@ module gfr_egress_fv
   logic                 eg_byte_out_kept;
   logic                 eg_byte_residue_kept;
   logic                 eg_byte_fetch_kept;
+  logic                 eg_byte_token_kept;
 
   always_comb begin
     fb_on = u_eg.u_egress_props.g_track[0].byte_on;
@@ -1020,7 +1029,9 @@ module gfr_egress_fv
     end
     for (int unsigned x = 0; x < SLOTS; x++) begin
       if (slot_live[x] && slot_done[x] &&
-          (u_eg.u_intake.u_done_ram.g_flops.words[x] != {slot_err[x], slot_err_off[x]})) begin
+          ((u_eg.u_intake.u_done_ram.g_flops.words[x] != {slot_err[x], slot_err_off[x]}) ||
+           !((slot_err[x] == ERR_NONE) || (slot_err_off[x] <= slot_length[x])) ||
+           (slot_flush[x] && !((slot_err[x] == ERR_ABORT) && (slot_err_off[x] == '0))))) begin
         eg_byte_jobs_kept = 1'b0;
       end
     end
@@ -1085,6 +1096,77 @@ module gfr_egress_fv
             eg_byte_placed = 1'b0;
           end
         end
+      end
+    end
+
+    // Place the token and mix stages of the byte's read as its jobs are placed
+    if (fb_on && fb_taken && fb_live) begin
+      if (u_eg.tk_valid && !u_eg.tk.close && (u_eg.tk.slot == fb_slot) &&
+          (u_eg.tk.stream == stream) &&
+          (place_tk + fb_index != fb_place + index_of(fb_lag, u_eg.tk.beat))) begin
+        eg_byte_placed = 1'b0;
+      end
+      if (u_eg.u_pack.mx_valid && !u_eg.u_pack.mx.close && (mx_slot == fb_slot) &&
+          (u_eg.u_pack.mx.stream == stream) &&
+          (place_mx + fb_index != fb_place + index_of(fb_lag, mx_beat))) begin
+        eg_byte_placed = 1'b0;
+      end
+    end
+
+    // Build the token and mix registers from their read's stored facts and outcome. A token
+    // that reads host beats is the one that writes or emits, because a job that has nothing left
+    // makes a token that does neither.
+    eg_byte_token_kept = 1'b1;
+    if (u_eg.tk_valid && !u_eg.tk.close) begin
+      info_t info;
+      logic reads;
+      logic lag_first;
+      logic [HB_W-1:0] skip;
+      logic [BEAT_ADDR_W-1:0] x_addr;
+      logic [BEAT_ADDR_W-1:0] y_addr;
+      info = info_of(u_eg.tk.slot);
+      received = received_of(info, slot_err[u_eg.tk.slot], slot_err_off[u_eg.tk.slot]);
+      skip = skip_of(info, received);
+      reads = !u_eg.tk.is_flush && (u_eg.tk.emit || u_eg.tk.write_residue);
+      lag_first = info.desc_first && (info.desc_off != '0) && (u_eg.tk.beat == '0);
+      x_addr = address_of(info.row, u_eg.tk.beat + HB_W'(info.place));
+      y_addr = address_of(info.row, HB_W'(info.place) + HB_W'(1));
+      if (!(slot_live[u_eg.tk.slot] && slot_granted[u_eg.tk.slot] && slot_done[u_eg.tk.slot] &&
+            (slot_stream[u_eg.tk.slot] == u_eg.tk.stream) && (u_eg.tk.start == info.start) &&
+            (u_eg.tk.desc_off == info.desc_off) &&
+            (u_eg.tk.final_beat == info.host_beats - HB_W'(1)) &&
+            (u_eg.tk.final_end == final_end_of(info)) &&
+            (u_eg.tk.zero_base == received + OFF_W'(info.start)) &&
+            (u_eg.tk.err == slot_err[u_eg.tk.slot]) && (u_eg.tk.nblocks == info.nblocks) &&
+            (u_eg.tk.row == info.row) && (u_eg.tk.beat <= info.host_beats) &&
+            (!u_eg.tk.is_flush || (u_eg.tk.emit && u_eg.tk.use_residue && u_eg.tk.b_zero &&
+             !u_eg.tk.b_from_y && flush_of(info))) &&
+            (!u_eg.tk.b_from_y || (lag_first && (info.host_beats >= HB_W'(2)))) &&
+            (!reads || (u_eg.tk.beat < info.host_beats)) &&
+            (u_eg.tk.x_read == (reads && (u_eg.tk.beat < skip))) &&
+            (u_eg.tk.y_read == (u_eg.tk.b_from_y && (skip >= HB_W'(2)))) &&
+            (!u_eg.tk.x_read || (u_eg.tk.x_bank == x_addr[BANK_W-1:0])) &&
+            (!u_eg.tk.y_read || (u_eg.tk.y_bank == y_addr[BANK_W-1:0])) &&
+            (!reads || ((u_eg.tk.write_residue == (info.desc_off != '0)) &&
+             (u_eg.tk.use_residue == ((info.desc_off != '0) && !lag_first && !u_eg.tk.b_from_y)) &&
+             !u_eg.tk.b_zero &&
+             (u_eg.tk.emit == (!lag_first || u_eg.tk.b_from_y)))))) begin
+        eg_byte_token_kept = 1'b0;
+      end
+    end
+    if (u_eg.u_pack.mx_valid && !u_eg.u_pack.mx.close) begin
+      info_t info;
+      logic [HB_W-1:0] skip;
+      info = info_of(mx_slot);
+      received = received_of(info, slot_err[mx_slot], slot_err_off[mx_slot]);
+      skip = skip_of(info, received);
+      if (!(slot_live[mx_slot] && (slot_stream[mx_slot] == u_eg.u_pack.mx.stream) &&
+            (u_eg.u_pack.mx.desc_off == info.desc_off) &&
+            (u_eg.u_pack.mx.err == slot_err[mx_slot]) &&
+            (mx_beat <= info.host_beats) && (!u_eg.u_pack.mx.x_read || (mx_beat < skip)) &&
+            (!u_eg.u_pack.mx.b_from_y || (info.desc_first && (info.desc_off != '0) &&
+             (mx_beat == '0))))) begin
+        eg_byte_token_kept = 1'b0;
       end
     end
 
@@ -1181,11 +1263,12 @@ module gfr_egress_fv
           (u_eg.u_intake.lookup.slot[SLOT_W-1:0] == fb_slot) && fb_live) begin
         reader_due = 1'b1;
       end
-      if (u_eg.tk_valid && (u_eg.tk.slot == fb_slot) && (u_eg.tk.stream == stream) && fb_live &&
+      if (u_eg.tk_valid && !u_eg.tk.close && (u_eg.tk.slot == fb_slot) &&
+          (u_eg.tk.stream == stream) && fb_live &&
           ((u_eg.tk.beat == fb_beat) || (u_eg.tk.b_from_y && (fb_beat == HB_W'(1))))) begin
         reader_due = 1'b1;
       end
-      if (u_eg.u_pack.mx_valid && u_eg.u_pack.mx.write_residue &&
+      if (u_eg.u_pack.mx_valid && u_eg.u_pack.mx.write_residue && !u_eg.u_pack.mx.close &&
           (u_eg.u_pack.mx.stream == stream) && (mx_slot == fb_slot) &&
           ((mx_beat == fb_beat) || (u_eg.u_pack.mx.b_from_y && (fb_beat == HB_W'(1))))) begin
         reader_due = 1'b1;
@@ -1245,6 +1328,7 @@ module gfr_egress_fv
       eg_byte_out_kept_a : assert (eg_byte_out_kept);
       eg_byte_residue_kept_a : assert (eg_byte_residue_kept);
       eg_byte_fetch_kept_a : assert (eg_byte_fetch_kept);
+      eg_byte_token_kept_a : assert (eg_byte_token_kept);
     end
   end
 `endif
