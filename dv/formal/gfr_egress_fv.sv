@@ -986,8 +986,11 @@ module gfr_egress_fv
              ((fb_index == OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
               stream_cont[stream] && (stream_off[stream] == fb_off) && !stream_busy[stream]));
       end
-      // Once granted, the byte's beat is among the beats owed
+      // Once granted, the byte's beat is among the beats owed. The count of beats granted stops
+      // at most one grant past the byte's beat, so it never wraps.
       eg_byte_read_kept = eg_byte_read_kept &&
+          (u_eg.u_egress_props.g_track[0].byte_granted <=
+           OWED_W'(u_eg.u_egress_props.g_track[0].byte_out) + OWED_W'((1 << OUT_BEATS_W) - 1)) &&
           (u_eg.u_egress_props.g_track[0].byte_sent <=
            u_eg.u_egress_props.g_track[0].byte_ahead + fb_index) &&
           ((u_eg.u_egress_props.g_track[0].byte_granted <= fb_index) ||
@@ -1055,6 +1058,49 @@ module gfr_egress_fv
         (u_eg.u_pack.u_residue_ram.g_flops.words[u_eg.u_pack.live_stream] !=
          u_eg.u_pack.live)) begin
       eg_byte_jobs_kept = 1'b0;
+    end
+
+    // Keep the jobs of a read on the followed stream together, from the mix stage to the grant
+    // lookup, with at most a null beat cutting them short
+    begin
+      logic              open;
+      logic [SLOT_W-1:0] open_slot;
+      logic              seen;
+      seen = u_eg.u_pack.mx_valid && (u_eg.u_pack.mx.stream == stream);
+      open = seen && !u_eg.u_pack.mx.close && !(u_eg.end_valid && u_eg.end_token.read_end);
+      open_slot = mx_slot;
+      if (u_eg.tk_valid && (u_eg.tk.stream == stream)) begin
+        if (open && !u_eg.tk.close && (u_eg.tk.slot != open_slot)) begin
+          eg_byte_jobs_kept = 1'b0;
+        end
+        seen = 1'b1;
+        open = !u_eg.tk.close && !u_eg.tk.read_end;
+        open_slot = u_eg.tk.slot;
+      end
+      for (int unsigned j = 0; j < JOB_DEPTH; j++) begin
+        if ((32'(u_eg.job_count) > j) && (u_eg.job_queue[j].stream == stream)) begin
+          if (open && !u_eg.job_queue[j].close && (u_eg.job_queue[j].slot != open_slot)) begin
+            eg_byte_jobs_kept = 1'b0;
+          end
+          seen = 1'b1;
+          open = !u_eg.job_queue[j].close && !u_eg.job_queue[j].read_last;
+          open_slot = u_eg.job_queue[j].slot;
+        end
+      end
+      if (u_eg.u_intake.lookup_valid &&
+          (u_eg.u_intake.lookup.stream[STREAM_W-1:0] == stream)) begin
+        if (open && !u_eg.u_intake.lookup.close &&
+            (u_eg.u_intake.lookup.slot[SLOT_W-1:0] != open_slot)) begin
+          eg_byte_jobs_kept = 1'b0;
+        end
+        seen = 1'b1;
+        open = !u_eg.u_intake.lookup.close && !u_eg.u_intake.lookup.read_last;
+        open_slot = u_eg.u_intake.lookup.slot[SLOT_W-1:0];
+      end
+      if (seen && ((open != stream_busy[stream]) ||
+                   (open && (stream_read[stream] != open_slot)))) begin
+        eg_byte_jobs_kept = 1'b0;
+      end
     end
 
     // Place the followed byte's beat: every job and grant lookup of its read sits at the place
