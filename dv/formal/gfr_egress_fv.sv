@@ -914,6 +914,7 @@ module gfr_egress_fv
     logic [HB_W-1:0] pos;
     logic [BEAT_ADDR_W-1:0] addr;
     logic [OFF_W-1:0] received;
+    logic lag_alone;
 
     // Keep the followed byte's facts those of its read, while the read is live
     host = SPAN_W'(fb_info.start) + SPAN_W'(u_eg.u_egress_props.g_track[0].byte_off);
@@ -1021,7 +1022,8 @@ module gfr_egress_fv
         end
       end
     end
-    if (u_eg.seq_active && !((u_eg.seq_pos == u_eg.seq_beat + HB_W'(u_eg.job_queue[0].place)) &&
+    if (u_eg.seq_active && !((u_eg.seq_beat > u_eg.job_queue[0].first_beat) &&
+        (u_eg.seq_pos == u_eg.seq_beat + HB_W'(u_eg.job_queue[0].place)) &&
         (u_eg.seq_addr == address_of(u_eg.job_queue[0].row, u_eg.seq_pos)))) begin
       eg_byte_jobs_kept = 1'b0;
     end
@@ -1289,9 +1291,19 @@ module gfr_egress_fv
     // is mixed until the beat that it completes is mixed. Its host beat is read by the token
     // of the output beat before the byte's, which is still to come while a job or lookup of
     // the read holds that beat or its grant is not yet taken.
+    // The first two host beats of a read normally leave as one pair. A write that holds the
+    // second one's bank makes the sequencer take the first alone, and then a byte of it waits in
+    // the residue like any other, until host beat 1 is mixed.
+    lag_alone = (u_eg.seq_active && (u_eg.job_count != '0) && !u_eg.job_queue[0].close &&
+                 (u_eg.job_queue[0].slot == fb_slot) && (u_eg.job_queue[0].stream == stream) &&
+                 (u_eg.job_queue[0].first_beat == '0) && (u_eg.seq_beat == HB_W'(1))) ||
+        (u_eg.tk_valid && !u_eg.tk.close && (u_eg.tk.slot == fb_slot) &&
+         (u_eg.tk.stream == stream) && !u_eg.tk.b_from_y && (u_eg.tk.beat <= HB_W'(1))) ||
+        (u_eg.u_pack.mx_valid && !u_eg.u_pack.mx.close && (mx_slot == fb_slot) &&
+         (u_eg.u_pack.mx.stream == stream) && !u_eg.u_pack.mx.b_from_y && (mx_beat <= HB_W'(1)));
     eg_byte_residue_kept = 1'b1;
     if (fb_on && fb_taken && fb_high &&
-        !(fb_lag && (fb_beat == '0) && (fb_host_beats_q >= HB_W'(2))) &&
+        (!(fb_lag && (fb_beat == '0) && (fb_host_beats_q >= HB_W'(2))) || lag_alone) &&
         (fb_place >= place_mx)) begin
       logic                 reader_due;
       logic [DATA_BITS+ERR_W-1:0] residue_word;
