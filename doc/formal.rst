@@ -382,8 +382,9 @@ it.
 
 ``make formal-full`` also tries the byte check by k-induction (``egress_byte_induct``), which does
 not close yet (see `Limits`_). It assumes the egress job's invariants and ``p1_eg_*``, as that job
-proves them, and adds helper invariants in the harness (``GFR_EGRESS_BYTE_INDUCT``). The token and mix stages are left to the
-induction depth of 4, and the helpers tie the longer-lived state to the followed byte:
+proves them, and adds helper invariants in the harness (``GFR_EGRESS_BYTE_INDUCT``). The data in
+the token and mix stages is left to the induction depth of 4, and the helpers tie the rest of the
+state to the followed byte:
 
 * The byte's facts are those of its read while the read is live: slot, stream, lanes, host and
   output beat, bank and bank row, outcome and grants. While the read still has beats to be granted,
@@ -391,13 +392,21 @@ induction depth of 4, and the helpers tie the longer-lived state to the followed
   less the beats sent since. Once its beat is granted it is among the beats owed, and after its
   read has ended the byte's beat is granted and the byte sits in a mixed beat or waits in the
   residue for the next read. A byte in the first host beat of a read that pairs its first two
-  host beats leaves in a beat of its own read (``eg_byte_read_kept_a``).
+  host beats leaves in a beat of its own read. The count of the stream's beats granted from the
+  read's first grant stops at most one grant past the byte's beat (``eg_byte_read_kept_a``).
 * Every job holds the block row, start beat, addresses and outcome of its read, the sequencer's
-  position and address are the head job's, the grant lookup's outcome word is its read's, and the
-  residue RAM holds the residue written last (``eg_byte_jobs_kept_a``).
-* Every job and grant lookup of the byte's read sits at the place that its first output beat
-  gives, and a job or lookup of another read that holds the byte's place is the first of the read
-  that continues the descriptor (``eg_byte_placed_a``).
+  position and address are the head job's and lie past its first host beat, the grant lookup's
+  outcome word is its read's, and the residue RAM holds the residue written last. A done read's
+  error offset lies inside the read, and a read without blocks ends with the abort code at offset
+  0. On the followed stream the jobs of one read follow each other from the mix stage to the grant
+  lookup, with at most a null beat cutting them short, and the last of them leaves its read open
+  exactly while the release sequencer holds the stream in that read (``eg_byte_jobs_kept_a``).
+* The token and mix registers hold the stored facts, outcome and bank of their read, and a token
+  reads a host beat exactly when it writes the residue or emits a beat and the beat lies below the
+  read's received bytes (``eg_byte_token_kept_a``).
+* Every job, grant lookup, token and mix stage of the byte's read sits at the place that its first
+  output beat gives, and a job or lookup of another read that holds the byte's place is the first
+  of the read that continues the descriptor (``eg_byte_placed_a``).
 * In the mixed-beat register, the output queue and the output register the byte's beat holds the
   byte, at its host lane before the rotation and at its own lane after it, kept and with an error
   code no lower than the byte's (``eg_byte_out_kept_a``).
@@ -406,7 +415,10 @@ induction depth of 4, and the helpers tie the longer-lived state to the followed
   is between the mixed beats and that beat. Meanwhile the next token or mix stage that writes the
   stream's residue is the one that completes the byte's beat, and every job or grant lookup of
   another read at or before the byte's place is the first of the read that continues the
-  descriptor, also once the byte's read has ended (``eg_byte_residue_kept_a``).
+  descriptor, also once the byte's read has ended. A null beat never counts as a reader of the
+  byte's host beat. A byte of a read's first host beat waits in the residue as well when that
+  beat leaves without its pair, which the sequencer does when a write holds the second beat's
+  bank (``eg_byte_residue_kept_a``).
 * The token and mix registers that take the byte's host beat for its read were preceded by a
   read of the byte's buffer beat in the bank that the token names, one and two cycles earlier
   (``eg_byte_fetch_kept_a``).
@@ -1416,12 +1428,13 @@ cycles of reset under the assumptions above, and nothing beyond.
      - 11
      - 5,356 s (2,055 s of CPU), ``egress_byte_across.sby`` alone, at a load average of about 27
      - Holds to depth 11
-   * - ``egress_byte_induct``, ``eg_byte_*_a`` (6 helpers)
+   * - ``egress_byte_induct``, ``eg_byte_*_a`` (7 helpers)
      - ``p1_eg_byte_placed`` for every reachable state, with the helper invariants of the byte
        proof (see `Proofs and checks`_)
      - k-induction
      - 4
-     - 469 s of CPU in its last run, ``egress_byte_induct.sby`` with two bounded runs beside it
+     - 663 s of CPU in its last run, ``egress_byte_induct.sby`` alone, at a load average of 10
+       to 18
      - Not proved. The induction step fails on ``eg_byte_residue_kept_a`` (see `Limits`_)
    * - ``p5_head_grant_bound``
      - A done head read with credit, on a live function, at an egress that takes grants, is
@@ -1786,15 +1799,30 @@ at step 10, in the second beat of a read or the first beat of the next read. ``m
 checks to depth 11, which reaches it. Such short runs cover the first reads after reset only, with
 the output queue barely filled. Deeper runs were not tried: the run to depth 11 took 34 minutes of
 CPU, most of it in its last step. The induction of the byte check (``egress_byte_induct``) does not
-close. Sixteen runs, of 4 to 20 minutes of CPU each, failed the induction step on one helper
-invariant or another, each time from a start state that no run from reset reaches, and each failure
-was answered with a stronger helper. One of the failures came from a helper that was false: it held
-every beat of the byte's read granted once the read had ended, where only the beats up to the
-byte's own are counted, and it was corrected. The last run fails ``eg_byte_residue_kept_a``, so the
-helpers are not proved either, and ``make formal-full`` reports the job as a known failure. The
-helpers were also checked from reset by bounded runs of the same harness with smtbmc and Bitwuzla,
-outside the make targets. As they stood one run before the last they hold to depth 8 (697 s), and
-with the last helper fact added they hold to depth 7 (the run to depth 8 was stopped). Beyond depth 11
+close. Twenty-two runs, of 4 to 20 minutes of CPU each, failed the induction step on one helper
+invariant or another, each time from a start state that no run from reset reaches, and each
+failure was answered with a stronger helper. One of the failures came from a helper that was
+false: it held every beat of the byte's read granted once the read had ended, where only the beats
+up to the byte's own are counted, and it was corrected. Another showed a path that the helpers had
+not followed: a read's first host beat leaves without its pair when a write holds the second
+beat's bank, and a byte of it then waits in the residue. The failures of the sixteenth run and of
+the five runs after it were answered with the token and mix facts, the error offset bound, the
+grouping of a read's jobs, the bound on the granted count and the sequencer's position, as listed
+above.
+
+The last run (663 s of CPU) fails ``eg_byte_residue_kept_a``, so the helpers are not proved
+either, and ``make formal-full`` reports the job as a known failure. In its counterexample the
+byte waits in the residue after its read, a first read of one host beat that leaves its
+descriptor open and completes no output beat. The job behind that read on the stream belongs to
+another read, carries a lag beat, starts at host beat 6 and makes no output beat, so no placement
+helper covers it, and it sits at the byte's place. The missing fact is the order of host beats on
+a stream: the job after a read that leaves its descriptor open is a null beat or the first job of
+the read that continues the descriptor (host beat 0, no lag beat, the same offset), and every
+later job of a read starts at the host beat where the read's previous job ended. The helpers
+were also checked from reset by bounded runs of the same harness with smtbmc and Bitwuzla,
+outside the make targets, before the last six runs: they held to depth 8 (697 s), and with the
+helper fact added then they held to depth 7 (the run to depth 8 was stopped). The helpers added
+since are checked from reset only to depth 4, in the induction job's base case. Beyond depth 11
 the rotation, the residue, zero filling and error marking are checked by ``p1_eg_byte_placed`` and the
 testbench's scoreboard in simulation. The byte check also rests on assumptions that the egress proof
 does not make (see `Assumptions`_): the reads of a stream come in descriptor order, a read's outcome
