@@ -1818,8 +1818,10 @@ another read, carries a lag beat, starts at host beat 6 and makes no output beat
 helper covers it, and it sits at the byte's place. The missing fact is the order of host beats on
 a stream: the job after a read that leaves its descriptor open is a null beat or the first job of
 the read that continues the descriptor (host beat 0, no lag beat, the same offset), and every
-later job of a read starts at the host beat where the read's previous job ended. The helpers
-were also checked from reset by bounded runs of the same harness with smtbmc and Bitwuzla,
+later job of a read starts at the host beat where the read's previous job ended. A run with that
+fact added for the jobs in the queue (464 s of CPU) failed on ``eg_byte_jobs_kept_a`` in turn, so
+the fact also needs the intake's next host beat of the stream tied to the end of the read's last
+queued job, and it is not in the harness. The helpers were also checked from reset by bounded runs of the same harness with smtbmc and Bitwuzla,
 outside the make targets, before the last six runs: they held to depth 8 (697 s), and with the
 helper fact added then they held to depth 7 (the run to depth 8 was stopped). The helpers added
 since are checked from reset only to depth 4, in the induction job's base case. Beyond depth 11
