@@ -796,6 +796,14 @@ module gfr_egress_fv
     return (err == ERR_NONE) ? OFF_W'(info.length) : OFF_W'(err_off);
   endfunction
 
+  // First host beat that holds no received byte
+  function automatic logic [HB_W-1:0] skip_of(input info_t info, input logic [OFF_W-1:0] received);
+    if (received == '0) begin
+      return '0;
+    end
+    return HB_W'((received + OFF_W'(info.start) + OFF_W'(DB - 1)) >> DB_W);
+  endfunction
+
   // Output beat of a read that a host beat starts, counted from the read's first output beat
   function automatic logic [OWED_W-1:0] index_of(input logic lag, input logic [HB_W-1:0] beat);
     return (lag && (beat == '0)) ? '0 : OWED_W'(beat) - OWED_W'(lag);
@@ -837,6 +845,7 @@ module gfr_egress_fv
   logic                 eg_byte_out_kept;
   logic                 eg_byte_residue_kept;
   logic                 eg_byte_fetch_kept;
+  logic                 eg_byte_token_kept;
 
   always_comb begin
     fb_on = u_eg.u_egress_props.g_track[0].byte_on;
@@ -911,6 +920,7 @@ module gfr_egress_fv
     logic [HB_W-1:0] pos;
     logic [BEAT_ADDR_W-1:0] addr;
     logic [OFF_W-1:0] received;
+    logic lag_alone;
 
     // Keep the followed byte's facts those of its read, while the read is live
     host = SPAN_W'(fb_info.start) + SPAN_W'(u_eg.u_egress_props.g_track[0].byte_off);
@@ -983,8 +993,11 @@ module gfr_egress_fv
              ((fb_index == OWED_W'(u_eg.u_egress_props.g_track[0].byte_out)) &&
               stream_cont[stream] && (stream_off[stream] == fb_off) && !stream_busy[stream]));
       end
-      // Once granted, the byte's beat is among the beats owed
+      // Once granted, the byte's beat is among the beats owed. The count of beats granted stops
+      // at most one grant past the byte's beat, so it never wraps.
       eg_byte_read_kept = eg_byte_read_kept &&
+          (u_eg.u_egress_props.g_track[0].byte_granted <=
+           OWED_W'(u_eg.u_egress_props.g_track[0].byte_out) + OWED_W'((1 << OUT_BEATS_W) - 1)) &&
           (u_eg.u_egress_props.g_track[0].byte_sent <=
            u_eg.u_egress_props.g_track[0].byte_ahead + fb_index) &&
           ((u_eg.u_egress_props.g_track[0].byte_granted <= fb_index) ||
@@ -1015,7 +1028,8 @@ module gfr_egress_fv
         end
       end
     end
-    if (u_eg.seq_active && !((u_eg.seq_pos == u_eg.seq_beat + HB_W'(u_eg.job_queue[0].place)) &&
+    if (u_eg.seq_active && !((u_eg.seq_beat > u_eg.job_queue[0].first_beat) &&
+        (u_eg.seq_pos == u_eg.seq_beat + HB_W'(u_eg.job_queue[0].place)) &&
         (u_eg.seq_addr == address_of(u_eg.job_queue[0].row, u_eg.seq_pos)))) begin
       eg_byte_jobs_kept = 1'b0;
     end
@@ -1026,7 +1040,9 @@ module gfr_egress_fv
     end
     for (int unsigned x = 0; x < SLOTS; x++) begin
       if (slot_live[x] && slot_done[x] &&
-          (u_eg.u_intake.u_done_ram.g_flops.words[x] != {slot_err[x], slot_err_off[x]})) begin
+          ((u_eg.u_intake.u_done_ram.g_flops.words[x] != {slot_err[x], slot_err_off[x]}) ||
+           !((slot_err[x] == ERR_NONE) || (slot_err_off[x] <= slot_length[x])) ||
+           (slot_flush[x] && !((slot_err[x] == ERR_ABORT) && (slot_err_off[x] == '0))))) begin
         eg_byte_jobs_kept = 1'b0;
       end
     end
@@ -1050,6 +1066,49 @@ module gfr_egress_fv
         (u_eg.u_pack.u_residue_ram.g_flops.words[u_eg.u_pack.live_stream] !=
          u_eg.u_pack.live)) begin
       eg_byte_jobs_kept = 1'b0;
+    end
+
+    // Keep the jobs of a read on the followed stream together, from the mix stage to the grant
+    // lookup, with at most a null beat cutting them short
+    begin
+      logic              open;
+      logic [SLOT_W-1:0] open_slot;
+      logic              seen;
+      seen = u_eg.u_pack.mx_valid && (u_eg.u_pack.mx.stream == stream);
+      open = seen && !u_eg.u_pack.mx.close && !(u_eg.end_valid && u_eg.end_token.read_end);
+      open_slot = mx_slot;
+      if (u_eg.tk_valid && (u_eg.tk.stream == stream)) begin
+        if (open && !u_eg.tk.close && (u_eg.tk.slot != open_slot)) begin
+          eg_byte_jobs_kept = 1'b0;
+        end
+        seen = 1'b1;
+        open = !u_eg.tk.close && !u_eg.tk.read_end;
+        open_slot = u_eg.tk.slot;
+      end
+      for (int unsigned j = 0; j < JOB_DEPTH; j++) begin
+        if ((32'(u_eg.job_count) > j) && (u_eg.job_queue[j].stream == stream)) begin
+          if (open && !u_eg.job_queue[j].close && (u_eg.job_queue[j].slot != open_slot)) begin
+            eg_byte_jobs_kept = 1'b0;
+          end
+          seen = 1'b1;
+          open = !u_eg.job_queue[j].close && !u_eg.job_queue[j].read_last;
+          open_slot = u_eg.job_queue[j].slot;
+        end
+      end
+      if (u_eg.u_intake.lookup_valid &&
+          (u_eg.u_intake.lookup.stream[STREAM_W-1:0] == stream)) begin
+        if (open && !u_eg.u_intake.lookup.close &&
+            (u_eg.u_intake.lookup.slot[SLOT_W-1:0] != open_slot)) begin
+          eg_byte_jobs_kept = 1'b0;
+        end
+        seen = 1'b1;
+        open = !u_eg.u_intake.lookup.close && !u_eg.u_intake.lookup.read_last;
+        open_slot = u_eg.u_intake.lookup.slot[SLOT_W-1:0];
+      end
+      if (seen && ((open != stream_busy[stream]) ||
+                   (open && (stream_read[stream] != open_slot)))) begin
+        eg_byte_jobs_kept = 1'b0;
+      end
     end
 
     // Place the followed byte's beat: every job and grant lookup of its read sits at the place
@@ -1091,6 +1150,77 @@ module gfr_egress_fv
             eg_byte_placed = 1'b0;
           end
         end
+      end
+    end
+
+    // Place the token and mix stages of the byte's read as its jobs are placed
+    if (fb_on && fb_taken && fb_live) begin
+      if (u_eg.tk_valid && !u_eg.tk.close && (u_eg.tk.slot == fb_slot) &&
+          (u_eg.tk.stream == stream) &&
+          (place_tk + fb_index != fb_place + index_of(fb_lag, u_eg.tk.beat))) begin
+        eg_byte_placed = 1'b0;
+      end
+      if (u_eg.u_pack.mx_valid && !u_eg.u_pack.mx.close && (mx_slot == fb_slot) &&
+          (u_eg.u_pack.mx.stream == stream) &&
+          (place_mx + fb_index != fb_place + index_of(fb_lag, mx_beat))) begin
+        eg_byte_placed = 1'b0;
+      end
+    end
+
+    // Build the token and mix registers from their read's stored facts and outcome. A token
+    // that reads host beats is the one that writes or emits, because a job that has nothing left
+    // makes a token that does neither.
+    eg_byte_token_kept = 1'b1;
+    if (u_eg.tk_valid && !u_eg.tk.close) begin
+      info_t info;
+      logic reads;
+      logic lag_first;
+      logic [HB_W-1:0] skip;
+      logic [BEAT_ADDR_W-1:0] x_addr;
+      logic [BEAT_ADDR_W-1:0] y_addr;
+      info = info_of(u_eg.tk.slot);
+      received = received_of(info, slot_err[u_eg.tk.slot], slot_err_off[u_eg.tk.slot]);
+      skip = skip_of(info, received);
+      reads = !u_eg.tk.is_flush && (u_eg.tk.emit || u_eg.tk.write_residue);
+      lag_first = info.desc_first && (info.desc_off != '0) && (u_eg.tk.beat == '0);
+      x_addr = address_of(info.row, u_eg.tk.beat + HB_W'(info.place));
+      y_addr = address_of(info.row, HB_W'(info.place) + HB_W'(1));
+      if (!(slot_live[u_eg.tk.slot] && slot_granted[u_eg.tk.slot] && slot_done[u_eg.tk.slot] &&
+            (slot_stream[u_eg.tk.slot] == u_eg.tk.stream) && (u_eg.tk.start == info.start) &&
+            (u_eg.tk.desc_off == info.desc_off) &&
+            (u_eg.tk.final_beat == info.host_beats - HB_W'(1)) &&
+            (u_eg.tk.final_end == final_end_of(info)) &&
+            (u_eg.tk.zero_base == received + OFF_W'(info.start)) &&
+            (u_eg.tk.err == slot_err[u_eg.tk.slot]) && (u_eg.tk.nblocks == info.nblocks) &&
+            (u_eg.tk.row == info.row) && (u_eg.tk.beat <= info.host_beats) &&
+            (!u_eg.tk.is_flush || (u_eg.tk.emit && u_eg.tk.use_residue && u_eg.tk.b_zero &&
+             !u_eg.tk.b_from_y && flush_of(info))) &&
+            (!u_eg.tk.b_from_y || (lag_first && (info.host_beats >= HB_W'(2)))) &&
+            (!reads || (u_eg.tk.beat < info.host_beats)) &&
+            (u_eg.tk.x_read == (reads && (u_eg.tk.beat < skip))) &&
+            (u_eg.tk.y_read == (u_eg.tk.b_from_y && (skip >= HB_W'(2)))) &&
+            (!u_eg.tk.x_read || (u_eg.tk.x_bank == x_addr[BANK_W-1:0])) &&
+            (!u_eg.tk.y_read || (u_eg.tk.y_bank == y_addr[BANK_W-1:0])) &&
+            (!reads || ((u_eg.tk.write_residue == (info.desc_off != '0)) &&
+             (u_eg.tk.use_residue == ((info.desc_off != '0) && !lag_first && !u_eg.tk.b_from_y)) &&
+             !u_eg.tk.b_zero &&
+             (u_eg.tk.emit == (!lag_first || u_eg.tk.b_from_y)))))) begin
+        eg_byte_token_kept = 1'b0;
+      end
+    end
+    if (u_eg.u_pack.mx_valid && !u_eg.u_pack.mx.close) begin
+      info_t info;
+      logic [HB_W-1:0] skip;
+      info = info_of(mx_slot);
+      received = received_of(info, slot_err[mx_slot], slot_err_off[mx_slot]);
+      skip = skip_of(info, received);
+      if (!(slot_live[mx_slot] && (slot_stream[mx_slot] == u_eg.u_pack.mx.stream) &&
+            (u_eg.u_pack.mx.desc_off == info.desc_off) &&
+            (u_eg.u_pack.mx.err == slot_err[mx_slot]) &&
+            (mx_beat <= info.host_beats) && (!u_eg.u_pack.mx.x_read || (mx_beat < skip)) &&
+            (!u_eg.u_pack.mx.b_from_y || (info.desc_first && (info.desc_off != '0) &&
+             (mx_beat == '0))))) begin
+        eg_byte_token_kept = 1'b0;
       end
     end
 
@@ -1167,9 +1297,19 @@ module gfr_egress_fv
     // is mixed until the beat that it completes is mixed. Its host beat is read by the token
     // of the output beat before the byte's, which is still to come while a job or lookup of
     // the read holds that beat or its grant is not yet taken.
+    // The first two host beats of a read normally leave as one pair. A write that holds the
+    // second one's bank makes the sequencer take the first alone, and then a byte of it waits in
+    // the residue like any other, until host beat 1 is mixed.
+    lag_alone = (u_eg.seq_active && (u_eg.job_count != '0) && !u_eg.job_queue[0].close &&
+                 (u_eg.job_queue[0].slot == fb_slot) && (u_eg.job_queue[0].stream == stream) &&
+                 (u_eg.job_queue[0].first_beat == '0) && (u_eg.seq_beat == HB_W'(1))) ||
+        (u_eg.tk_valid && !u_eg.tk.close && (u_eg.tk.slot == fb_slot) &&
+         (u_eg.tk.stream == stream) && !u_eg.tk.b_from_y && (u_eg.tk.beat <= HB_W'(1))) ||
+        (u_eg.u_pack.mx_valid && !u_eg.u_pack.mx.close && (mx_slot == fb_slot) &&
+         (u_eg.u_pack.mx.stream == stream) && !u_eg.u_pack.mx.b_from_y && (mx_beat <= HB_W'(1)));
     eg_byte_residue_kept = 1'b1;
     if (fb_on && fb_taken && fb_high &&
-        !(fb_lag && (fb_beat == '0) && (fb_host_beats_q >= HB_W'(2))) &&
+        (!(fb_lag && (fb_beat == '0) && (fb_host_beats_q >= HB_W'(2))) || lag_alone) &&
         (fb_place >= place_mx)) begin
       logic                 reader_due;
       logic [DATA_BITS+ERR_W-1:0] residue_word;
@@ -1187,11 +1327,12 @@ module gfr_egress_fv
           (u_eg.u_intake.lookup.slot[SLOT_W-1:0] == fb_slot) && fb_live) begin
         reader_due = 1'b1;
       end
-      if (u_eg.tk_valid && (u_eg.tk.slot == fb_slot) && (u_eg.tk.stream == stream) && fb_live &&
+      if (u_eg.tk_valid && !u_eg.tk.close && (u_eg.tk.slot == fb_slot) &&
+          (u_eg.tk.stream == stream) && fb_live &&
           ((u_eg.tk.beat == fb_beat) || (u_eg.tk.b_from_y && (fb_beat == HB_W'(1))))) begin
         reader_due = 1'b1;
       end
-      if (u_eg.u_pack.mx_valid && u_eg.u_pack.mx.write_residue &&
+      if (u_eg.u_pack.mx_valid && u_eg.u_pack.mx.write_residue && !u_eg.u_pack.mx.close &&
           (u_eg.u_pack.mx.stream == stream) && (mx_slot == fb_slot) &&
           ((mx_beat == fb_beat) || (u_eg.u_pack.mx.b_from_y && (fb_beat == HB_W'(1))))) begin
         reader_due = 1'b1;
@@ -1251,6 +1392,7 @@ module gfr_egress_fv
       eg_byte_out_kept_a : assert (eg_byte_out_kept);
       eg_byte_residue_kept_a : assert (eg_byte_residue_kept);
       eg_byte_fetch_kept_a : assert (eg_byte_fetch_kept);
+      eg_byte_token_kept_a : assert (eg_byte_token_kept);
     end
   end
 `endif
