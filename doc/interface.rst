@@ -149,8 +149,8 @@ Ports
      - Stream
    * - ``m_axis_tuser``
      - out
-     - 11
-     - Error code in bits 2:0, the descriptor's user field in bits 10:3
+     - 12
+     - Error code in bits 2:0, the descriptor's user field in bits 10:3, guard failure in bit 11
    * - ``credit_valid``, ``credit_stream``, ``credit_count``
      - in
      - 1, 6, 8
@@ -195,7 +195,14 @@ order, on stream ``stream``.
    * - 112
      - ``irq_on_done``
      - Raise the function's descriptor-done interrupt when the last byte has left
-   * - 119:113
+   * - 113
+     - ``pi_check``
+     - Check the protection information of every block of the descriptor
+   * - 114
+     - ``pi_4k``
+     - Interval of the checked blocks, 4,096 data bytes when set and 512 when clear. Ignored while
+       ``pi_check`` is clear
+   * - 119:115
      - reserved
      - Ignored
    * - 127:120
@@ -291,8 +298,9 @@ last beat of a descriptor, which has TLAST and TKEEP set for its valid bytes fro
 of one descriptor are sent in order on its stream, but beats of other streams can be interleaved
 between them.
 
-TUSER bits 10:3 carry the descriptor's ``user`` field. Bits 2:0 carry the highest-priority error
-among the beat's valid bytes:
+TUSER bits 10:3 carry the descriptor's ``user`` field. Bit 11 marks a guard failure, as described
+under the protection-information guard check, and is zero on every beat of a descriptor that is not
+checked. Bits 2:0 carry the highest-priority error among the beat's valid bytes:
 
 .. list-table::
    :header-rows: 1
@@ -439,9 +447,14 @@ Errors
      - Dropped, captured, slot-return pulse still sent
      - ``DESC_MALFORMED`` (totals bank only)
      - global ``MALFORMED``
+   * - Guard failure in a checked block
+     - Data passed unchanged, TUSER bit 11 set on the beat with the block's PI field, captured
+     - ``GUARD_FAIL``
+     - function ``GUARD``
 
 A descriptor is malformed when, checked in this order, its length is zero (cause 1), its length is
-over 1 MiB (2), ``addr`` plus ``length`` exceeds 2^64 (3), its stream is out of range (4), its
+over 1 MiB (2), ``addr`` plus ``length`` exceeds 2^64 (3), ``pi_check`` is set and its length is
+not a whole number of extended blocks of its interval (8), its stream is out of range (4), its
 function is not the stream's function (5), the stream is in a function reset (7), or the stream or
 its function is disabled (6). A function reset clears the enables, so the reset is checked before
 them.
@@ -581,6 +594,98 @@ stream's later descriptors always leave after the null beat.
 
 A second ``FN_CTRL.RESET`` write while the function is in reset is ignored.
 
+Protection-information guard check
+----------------------------------
+
+The engine can check T10 protection information (PI) on the bytes of a descriptor as they leave.
+The host buffer of a checked descriptor holds extended blocks, each made of an interval of data
+bytes and an 8-byte PI field. Blocks start at descriptor offset zero, whatever the host address,
+and follow one another with no gap. Every field is big-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset in the block
+     - Bytes
+     - Field
+   * - 0 to N - 1
+     - N (512 or 4,096)
+     - Data
+   * - N, N + 1
+     - 2
+     - Guard
+   * - N + 2, N + 3
+     - 2
+     - Application tag
+   * - N + 4 to N + 7
+     - 4
+     - Reference tag
+
+An extended block is therefore 520 or 4,104 bytes long. You enable the check with the
+descriptor's ``pi_check`` bit and choose N with its ``pi_4k`` bit, so every descriptor carries its
+own format and no register write can change it in flight. The length of a checked descriptor must
+be a whole number of extended blocks. One that is not is dropped as malformed with cause 8, with
+its count, capture, interrupt and slot-return pulse, like any other malformed descriptor.
+
+The guard is the CRC-16 of the block's N data bytes, taken in descriptor order with the most
+significant bit of each byte first: polynomial 0x8BB7, initial value zero, no reflection of input
+or output, and no final inversion (CRC-16/T10-DIF). The CRC of the nine ASCII bytes "123456789" is
+0xD0DB, and the CRC of 512 bytes of 0xFF is 0xE6A1.
+
+Checking
+~~~~~~~~
+
+Every byte leaves unchanged, PI included. The engine neither strips nor inserts PI, and it never
+drops, holds or delays a beat for a check, so a checked descriptor is sent at the rate and with the
+latency given under normal operation. For each block it computes the CRC of the data bytes as they
+leave and compares it with the guard bytes that follow them. The application and reference tags
+are not compared. When the two differ and the block is not skipped (see below), the engine reports
+a guard failure:
+
+- TUSER bit 11 is set on the beat that carries the block's PI field. Because every PI field starts
+  at a descriptor offset that is a multiple of 8, it never straddles two beats on either build, and
+  a beat holds at most one PI field. The bit is set on no other beat.
+- The failure is counted in the ``GUARD_FAIL`` counter of the descriptor's function and of the
+  totals bank.
+- ``FN_IRQ_STATUS`` bit 8 (``GUARD``) of the descriptor's function is set.
+- If the guard capture is armed, the failure is captured in ``GUARD_CAP_INFO``, ``GUARD_CAP_BLOCK``
+  and ``GUARD_CAP_GUARD``, and the capture is disarmed.
+
+The count, the status bit and the capture are updated when the beat with bit 11 is transferred on
+the output, so a beat held by ``m_axis_tready`` is reported once, when it leaves.
+
+TUSER bit 11 and the error code in bits 2:0 are independent. A beat can carry bit 11 for the block
+whose PI field it holds and an error code for bytes of the next block that start in the same beat.
+
+Skipped blocks
+~~~~~~~~~~~~~~
+
+A block is skipped, which means that it never sets TUSER bit 11 and is neither counted, captured
+nor reported by an interrupt, in these cases:
+
+- Its application tag is 0xFFFF, the T10 escape.
+- Any of its bytes, data or PI, is marked with a nonzero error code by the rules under output
+  streams. This covers poisoned bytes, including bytes that only share a 32-byte lane with a
+  poisoned completion's bytes, and bytes never received because of a UR, a CA or an abort, which
+  leave as zero. Every block of a descriptor that leaves flushed after an abort is therefore
+  skipped. The consumer already sees an error code for such a block.
+- Its PI field never leaves. A descriptor that a function reset closes with a null beat ends before
+  the PI field of its last block, and that block is not checked.
+
+The check restarts at the first byte of every descriptor. A null beat, an abort or a function
+reset leaves nothing behind for the stream's next descriptor.
+
+Throughput with the check
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A checked length is rarely a multiple of the bus width, so more of its output beats are partial.
+On the large build, under the throughput conditions of normal operation and with every descriptor
+checked, the output carries at least 0.84 full beats a cycle for descriptors of 16 blocks of 520
+bytes (8,320 bytes) and for descriptors of 4 blocks of 4,104 bytes (16,416 bytes). For other
+checked lengths the output can carry at most 0.85 x F / B full beats a cycle, where F is the
+number of full output beats of a descriptor and B the number of completion beats that carry its
+bytes.
+
 Registers
 ---------
 
@@ -664,6 +769,23 @@ Global registers
      - RO
      - 0
      - The captured header (``gfr_cpl_hdr_t``, zero-extended), bits 31:0 first
+   * - 0x0060
+     - ``GUARD_CAP_INFO``
+     - RO, W1C bit 31
+     - 0
+     - Bit 31 valid, bit 24 ``pi_4k``, bits 23:16 the descriptor's ``user`` field, bits 11:8
+       function, bits 5:0 stream of the first guard failure
+   * - 0x0064
+     - ``GUARD_CAP_BLOCK``
+     - RO
+     - 0
+     - Bits 10:0 index of the failing block in its descriptor, from zero
+   * - 0x0068
+     - ``GUARD_CAP_GUARD``
+     - RO
+     - 0
+     - Bits 15:0 the guard received in the PI field, bits 31:16 the guard expected, which is the
+       CRC of the block's data bytes as they left
 
 A capture holds the first error after it was armed. Writing 1 to bit 31 of its INFO register clears
 it and arms it again.
@@ -738,7 +860,7 @@ Function ``f`` has a bank at 0x1000 + 0x80 x ``f``.
      - W1C
      - 0
      - Bit 0 UR, 1 CA, 2 poison, 3 timeout, 4 stream halted, 5 reset done, 6 descriptor done,
-       7 requester ID write refused
+       7 requester ID write refused, 8 guard failure
    * - 0x2C
      - ``FN_IRQ_ENABLE``
      - RW
@@ -858,6 +980,10 @@ function and bank 16 counts totals. Counters are 32 bits, read-only and wrap.
    * - 15
      - Descriptor done
 
+The guard failure counter (``GUARD_FAIL``) of bank ``b`` is at 0x2800 + 4 x ``b``, with the same
+banks, so function ``f`` has its counter at 0x2800 + 4 x ``f`` and the totals are at 0x2840. It is
+32 bits, read-only and wraps, and a read does not clear it, like the counters above.
+
 Interrupts
 ~~~~~~~~~~
 
@@ -916,6 +1042,9 @@ outcome is as follows.
      - A shadow write has no effect until the commit
    * - A ``FN_REQ_ID`` write while the function is enabled or has tags in use
      - Ignored and reported with ``REQ_ID_REJECT``
+   * - Guard failures of several blocks, on one stream or on several, before the capture is read
+     - Each is counted and sets its function's ``GUARD`` bit. The capture holds the first to leave
+       the output until you write 1 to ``GUARD_CAP_INFO`` bit 31
 
 Model checking
 --------------
