@@ -31,6 +31,7 @@ gfr_release_list.sv
 gfr_release_credits.sv
 gfr_release_pick.sv
 gfr_release_seq.sv
+gfr_eg_guard.sv
 gfr_egress_pack.sv
 gfr_egress_intake.sv
 gfr_egress.sv

@@ -194,6 +194,7 @@ module gfr_check_events
     issue.desc_last,
     issue.irq_on_done,
     issue.user,
+    issue.pi,
     issue.timeout_us,
     issue.row,
     issue.tag,

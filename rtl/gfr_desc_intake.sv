@@ -106,6 +106,7 @@ module gfr_desc_intake
 
   logic                  len_zero;
   logic                  len_large;
+  logic                  pi_len_bad;
   logic                  func_mismatch;
   logic                  disabled;
   logic                  in_reset;
@@ -118,6 +119,28 @@ module gfr_desc_intake
   assign func_mismatch = check_desc.func != 8'(stream_func);
   assign in_reset = stream_in_reset[check_stream];
   assign low_sum = {1'b0, check_desc.addr[LOW_W-1:0]} + {1'b0, check_desc.length[LOW_W-1:0]};
+
+  // Test a length of at most 1 MiB for whole extended blocks without a divider. Both block
+  // sizes are 8 times an odd number: 520 = 8 x 65 and 4,104 = 8 x 513. Since 64 is -1 modulo
+  // 65 and 512 is -1 modulo 513, the eighths are split into 6-bit or 9-bit digits whose
+  // alternating sum keeps the remainder.
+  function automatic logic whole_blocks(input logic [LOW_W-1:0] length, input logic long_interval);
+    logic [LOW_W-4:0] eighths;
+    logic signed [8:0] short_sum;
+    eighths = length[LOW_W-1:3];
+    short_sum = $signed({3'b000, eighths[5:0]}) - $signed({3'b000, eighths[11:6]}) +
+        $signed({3'b000, eighths[17:12]});
+    if (length[2:0] != '0) begin
+      return 1'b0;
+    end else if (long_interval) begin
+      return eighths[8:0] == eighths[17:9];
+    end
+    return (short_sum == 9'sd0) || (short_sum == 9'sd65);
+  endfunction
+
+  assign pi_len_bad = check_desc.pi.check && !whole_blocks(
+      check_desc.length[LOW_W-1:0], check_desc.pi.long_interval
+  );
 
   always_comb begin
     disabled = !stream_cfg[check_stream].enable;
@@ -135,6 +158,7 @@ module gfr_desc_intake
   logic  [STREAM_W-1:0] decide_stream;
   logic                 decide_len_zero;
   logic                 decide_len_large;
+  logic                 decide_pi_len_bad;
   logic                 decide_func_mismatch;
   logic                 decide_disabled;
   logic                 decide_in_reset;
@@ -157,6 +181,7 @@ module gfr_desc_intake
       decide_stream        <= check_stream;
       decide_len_zero      <= len_zero;
       decide_len_large     <= len_large;
+      decide_pi_len_bad    <= pi_len_bad;
       decide_func_mismatch <= func_mismatch;
       decide_disabled      <= disabled;
       decide_in_reset      <= in_reset;
@@ -186,6 +211,8 @@ module gfr_desc_intake
       cause = DCAP_LEN_LARGE;
     end else if (addr_wrap) begin
       cause = DCAP_ADDR_WRAP;
+    end else if (decide_pi_len_bad) begin
+      cause = DCAP_PI_LENGTH;
     end else if (!decide_in_range) begin
       cause = DCAP_STREAM_RANGE;
     end else if (decide_func_mismatch) begin
@@ -211,6 +238,7 @@ module gfr_desc_intake
   logic       [STREAM_W-1:0] pop_index;
 
   assign push_entry.user = decide_desc.user;
+  assign push_entry.pi = decide_desc.pi;
   assign push_entry.irq_on_done = decide_desc.irq_on_done;
   assign push_entry.length = decide_desc.length[DESC_LEN_W-1:0];
   assign push_entry.addr = decide_desc.addr;
@@ -397,6 +425,12 @@ module gfr_desc_intake
   a_pop_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> ##2 pop_rd_valid)
   else $error("gfr_desc_intake: pop data not returned two cycles later");
+
+  a_pi_whole_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push && decide_desc.pi.check |->
+      (decide_desc.length % (decide_desc.pi.long_interval ? 32'd4104 : 32'd520)) == 0)
+  else $error("gfr_desc_intake: checked length %0d is not whole blocks", decide_desc.length);
 
   a_free_func_range :
   assert property (@(posedge clk) disable iff (!rst_n)

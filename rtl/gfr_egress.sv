@@ -55,6 +55,10 @@ module gfr_egress
     output logic          [MAX_FUNC_W-1:0] desc_irq_func,
     output gfr_evt_t                       evt,
     output gfr_evt_func_t                  evt_func,
+    output logic                           guard_evt_valid,
+    output logic          [MAX_FUNC_W-1:0] guard_evt_func,
+    output logic                           guard_cap_valid,
+    output gfr_pi_cap_t                    guard_cap,
 
     // Streams part way through a descriptor on the output
     output logic [CFG.streams-1:0] stream_open
@@ -104,6 +108,7 @@ module gfr_egress
     logic [OFF_W-1:0]                   zero_base;
     logic [ERR_W-1:0]                   err;
     logic [USER_W-1:0]                  user;
+    gfr_pi_t                            pi;
     logic                               irq_on_done;
     logic [READ_BLOCKS_W-1:0]           nblocks;
     logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
@@ -138,6 +143,7 @@ module gfr_egress
     logic [OFF_W-1:0]                   zero_base;
     logic [ERR_W-1:0]                   err;
     logic [USER_W-1:0]                  user;
+    gfr_pi_t                            pi;
     logic                               irq_on_done;
     logic [FUNC_W-1:0]                  func;
     logic [SLOT_W-1:0]                  slot;
@@ -399,6 +405,7 @@ module gfr_egress
     token.zero_base = job.zero_base;
     token.err = job.err;
     token.user = job.user;
+    token.pi = job.pi;
     token.irq_on_done = job.irq_on_done;
     token.func = job.func;
     token.slot = job.slot;
@@ -431,6 +438,7 @@ module gfr_egress
           zero_base: alt.zero_base,
           err: alt.err,
           user: alt.user,
+          pi: alt.pi,
           irq_on_done: alt.irq_on_done,
           func: alt.func,
           slot: alt.slot,
@@ -497,6 +505,7 @@ module gfr_egress
       .token_zero_base    (tk.zero_base),
       .token_err          (tk.err),
       .token_user         (tk.user),
+      .token_pi           (tk.pi),
       .token_irq_on_done  (tk.irq_on_done),
       .token_func         (tk.func),
       .brd_rvalid         (brd_rvalid),
@@ -515,7 +524,11 @@ module gfr_egress
       .desc_irq_valid     (desc_irq_valid),
       .desc_irq_func      (desc_irq_func),
       .evt                (evt),
-      .evt_func           (evt_func)
+      .evt_func           (evt_func),
+      .guard_evt_valid    (guard_evt_valid),
+      .guard_evt_func     (guard_evt_func),
+      .guard_cap_valid    (guard_cap_valid),
+      .guard_cap          (guard_cap)
   );
 
   // Release the read once its last host beat is out of the buffer

@@ -55,6 +55,7 @@ module gfr_egress_intake
     logic                               desc_last;
     logic                               irq_on_done;
     logic [USER_W-1:0]                  user;
+    gfr_pi_t                            pi;
     logic [READ_BLOCKS_W-1:0]           nblocks;
     logic [PLACE_W-1:0]                 place;
     logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
@@ -97,6 +98,7 @@ module gfr_egress_intake
           desc_last: issue.desc_last,
           irq_on_done: issue.irq_on_done,
           user: issue.user,
+          pi: issue.pi,
           nblocks: issue.nblocks,
           place: issue.place[PLACE_W-1:0],
           row: row_of(issue.row)
@@ -216,6 +218,7 @@ module gfr_egress_intake
     new_job.desc_last = info.desc_last;
     new_job.err = outcome.err;
     new_job.user = info.user;
+    new_job.pi = info.pi;
     new_job.irq_on_done = info.irq_on_done;
     new_job.nblocks = info.nblocks;
     new_job.row = info.row;
@@ -239,6 +242,7 @@ module gfr_egress_intake
       new_job.desc_last = 1'b0;
       new_job.err = ERR_RESET;
       new_job.user = '0;
+      new_job.pi = '0;
       new_job.irq_on_done = 1'b0;
       new_job.nblocks = '0;
     end

@@ -20,30 +20,31 @@ module gfr_egress_pack
     input logic rst_n,
 
     // Token entering the mask stage
-    input logic                token_valid,
-    input logic [STREAM_W-1:0] token_stream,
-    input logic [    HB_W-1:0] token_beat,
-    input logic                token_use_residue,
-    input logic                token_b_from_y,
-    input logic                token_b_zero,
-    input logic                token_write_residue,
-    input logic                token_emit,
-    input logic                token_x_read,
-    input logic                token_y_read,
-    input logic [  BANK_W-1:0] token_x_bank,
-    input logic [  BANK_W-1:0] token_y_bank,
-    input logic                token_is_flush,
-    input logic                token_close,
-    input logic                token_final_host,
-    input logic [    HB_W-1:0] token_final_beat,
-    input logic [    DB_W-1:0] token_start,
-    input logic [    DB_W-1:0] token_desc_off,
-    input logic [      DB_W:0] token_final_end,
-    input logic [   OFF_W-1:0] token_zero_base,
-    input logic [   ERR_W-1:0] token_err,
-    input logic [  USER_W-1:0] token_user,
-    input logic                token_irq_on_done,
-    input logic [  FUNC_W-1:0] token_func,
+    input logic                   token_valid,
+    input logic    [STREAM_W-1:0] token_stream,
+    input logic    [    HB_W-1:0] token_beat,
+    input logic                   token_use_residue,
+    input logic                   token_b_from_y,
+    input logic                   token_b_zero,
+    input logic                   token_write_residue,
+    input logic                   token_emit,
+    input logic                   token_x_read,
+    input logic                   token_y_read,
+    input logic    [  BANK_W-1:0] token_x_bank,
+    input logic    [  BANK_W-1:0] token_y_bank,
+    input logic                   token_is_flush,
+    input logic                   token_close,
+    input logic                   token_final_host,
+    input logic    [    HB_W-1:0] token_final_beat,
+    input logic    [    DB_W-1:0] token_start,
+    input logic    [    DB_W-1:0] token_desc_off,
+    input logic    [      DB_W:0] token_final_end,
+    input logic    [   OFF_W-1:0] token_zero_base,
+    input logic    [   ERR_W-1:0] token_err,
+    input logic    [  USER_W-1:0] token_user,
+    input gfr_pi_t                token_pi,
+    input logic                   token_irq_on_done,
+    input logic    [  FUNC_W-1:0] token_func,
 
     // Buffer read data
     input logic [BANKS-1:0]                brd_rvalid,
@@ -66,7 +67,13 @@ module gfr_egress_pack
     output logic                           desc_irq_valid,
     output logic          [MAX_FUNC_W-1:0] desc_irq_func,
     output gfr_evt_t                       evt,
-    output gfr_evt_func_t                  evt_func
+    output gfr_evt_func_t                  evt_func,
+
+    // Guard failures that left
+    output logic                         guard_evt_valid,
+    output logic        [MAX_FUNC_W-1:0] guard_evt_func,
+    output logic                         guard_cap_valid,
+    output gfr_pi_cap_t                  guard_cap
 );
 
   localparam int unsigned DB = DATA_BYTES;
@@ -74,14 +81,19 @@ module gfr_egress_pack
   localparam int unsigned STREAMS = CFG.streams;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned GROUPS = DB / PI_BYTES;
 
   // Byte masks and error facts of one host beat
   typedef struct packed {
-    logic [DB-1:0]    received;
-    logic [LANES-1:0] low_lanes;
-    logic [LANES-1:0] high_lanes;
-    logic             low_missing;
-    logic             high_missing;
+    logic [DB-1:0]     received;
+    logic [LANES-1:0]  low_lanes;
+    logic [LANES-1:0]  high_lanes;
+    logic              low_missing;
+    logic              high_missing;
+    logic [KEEP_W-1:0] low;
+    logic [KEEP_W-1:0] low_end;
+    logic [KEEP_W-1:0] high_start;
+    logic [KEEP_W-1:0] high;
   } beat_view_t;
 
   // Token after mask preparation
@@ -105,6 +117,7 @@ module gfr_egress_pack
     logic [KEEP_W-1:0]   keep;
     logic                last;
     logic [USER_W-1:0]   user;
+    gfr_pi_t             pi;
     logic                irq_on_done;
     logic [FUNC_W-1:0]   func;
   } mix_t;
@@ -120,10 +133,13 @@ module gfr_egress_pack
     logic                close;
     logic                irq_on_done;
     logic [FUNC_W-1:0]   func;
+    gfr_pi_t             pi;
+    gfr_guard_verdict_t  guard;
   } side_t;
 
   // Residue of a stream, the last host beat in host alignment
   typedef struct packed {
+    logic [DB-1:0]        marked;
     logic [ERR_W-1:0]     code;
     logic [DATA_BITS-1:0] data;
   } residue_t;
@@ -176,6 +192,31 @@ module gfr_egress_pack
     return (a > b) ? a : b;
   endfunction
 
+  // Bytes in the range [first, last)
+  function automatic logic [DB-1:0] bytes_in(input logic [KEEP_W-1:0] first,
+                                             input logic [KEEP_W-1:0] last);
+    return bytes_below(last) & ~bytes_below(first);
+  endfunction
+
+  // Widen 32-byte lane flags to bytes
+  function automatic logic [DB-1:0] lane_bytes(input logic [LANES-1:0] lanes);
+    logic [DB-1:0] mask;
+    for (int unsigned j = 0; j < DB; j++) begin
+      mask[j] = lanes[j/LANE_BYTES];
+    end
+    return mask;
+  endfunction
+
+  // Bytes of a part that carry an error code: bytes never received, when the read has an error,
+  // and bytes in a poisoned lane
+  function automatic logic [DB-1:0] part_marks(
+      input logic [DB-1:0] part, input logic [DB-1:0] received, input logic [LANES-1:0] poison,
+      input logic [ERR_W-1:0] err);
+    logic [DB-1:0] missing;
+    missing = (err != ERR_NONE) ? ~received : '0;
+    return part & (missing | lane_bytes(poison));
+  endfunction
+
   // Masks of one host beat, whose bytes [low, high) split at the descriptor offset
   function automatic beat_view_t view_beat(
       input logic read, input logic [HB_W-1:0] beat, input logic [HB_W-1:0] final_beat,
@@ -207,70 +248,92 @@ module gfr_egress_pack
     view.high_lanes = lanes_in(high_start, high);
     view.low_missing = (low_end > low) && (low_end > bound);
     view.high_missing = (high > high_start) && (high > bound);
+    view.low = low;
+    view.low_end = low_end;
+    view.high_start = high_start;
+    view.high = high;
     return view;
   endfunction
 
   // Mask stage
-  mix_t                     mix_next;
+  mix_t                               mix_next;
 
   // Mix stage
-  logic                     mx_valid;
-  mix_t                     mx;
-  logic     [DATA_BITS-1:0] x_data;
-  logic     [DATA_BITS-1:0] y_data;
-  logic     [    LANES-1:0] x_poison;
-  logic     [    LANES-1:0] y_poison;
-  logic     [    ERR_W-1:0] x_low_code;
-  logic     [    ERR_W-1:0] x_high_code;
-  logic     [    ERR_W-1:0] y_low_code;
-  logic     [    ERR_W-1:0] y_high_code;
-  logic     [RESIDUE_W-1:0] residue_rdata;
-  residue_t                 residue;
-  logic                     live_valid;
-  logic     [ STREAM_W-1:0] live_stream;
-  residue_t                 live;
-  residue_t                 residue_new;
-  logic     [DATA_BITS-1:0] a_data;
-  logic     [DATA_BITS-1:0] b_data;
-  logic     [DATA_BITS-1:0] mixed;
-  logic     [    ERR_W-1:0] a_code;
-  logic     [    ERR_W-1:0] b_code;
-  side_t                    side_in;
+  logic                               mx_valid;
+  mix_t                               mx;
+  logic               [DATA_BITS-1:0] x_data;
+  logic               [DATA_BITS-1:0] y_data;
+  logic               [    LANES-1:0] x_poison;
+  logic               [    LANES-1:0] y_poison;
+  logic               [    ERR_W-1:0] x_low_code;
+  logic               [    ERR_W-1:0] x_high_code;
+  logic               [    ERR_W-1:0] y_low_code;
+  logic               [    ERR_W-1:0] y_high_code;
+  logic               [RESIDUE_W-1:0] residue_rdata;
+  residue_t                           residue;
+  logic                               live_valid;
+  logic               [ STREAM_W-1:0] live_stream;
+  residue_t                           live;
+  residue_t                           residue_new;
+  logic               [DATA_BITS-1:0] a_data;
+  logic               [DATA_BITS-1:0] b_data;
+  logic               [DATA_BITS-1:0] mixed;
+  logic               [    ERR_W-1:0] a_code;
+  logic               [    ERR_W-1:0] b_code;
+  logic               [       DB-1:0] x_low_marks;
+  logic               [       DB-1:0] x_high_marks;
+  logic               [       DB-1:0] y_low_marks;
+  logic               [       DB-1:0] y_high_marks;
+  logic               [       DB-1:0] a_marks;
+  logic               [       DB-1:0] b_marks;
+  logic               [       DB-1:0] mixed_marks;
+  side_t                              side_in;
 
   // Mixed beat
-  logic                     mb_valid;
-  logic     [DATA_BITS-1:0] mb_data;
-  logic     [     DB_W-4:0] mb_coarse;
-  side_t                    mb_side;
-  logic     [DATA_BITS-1:0] coarse_rotated;
-  logic                     bypass;
+  logic                               mb_valid;
+  logic               [DATA_BITS-1:0] mb_data;
+  logic               [     DB_W-4:0] mb_coarse;
+  side_t                              mb_side;
+  logic               [DATA_BITS-1:0] coarse_rotated;
+  logic                               bypass;
+
+  // Guard check
+  logic               [       DB-1:0] mb_marks;
+  logic               [DATA_BITS-1:0] guard_data;
+  logic               [       DB-1:0] guard_marks;
+  logic               [   GROUPS-1:0] group_marked;
+  gfr_guard_verdict_t                 verdict;
+  side_t                              mb_side_checked;
+  gfr_pi_t                            o_pi;
+  gfr_guard_verdict_t                 o_guard;
+  logic                               o_guard_fail;
 
   // Output
-  logic                     out_push;
-  logic                     out_pop;
-  logic     [DATA_BITS-1:0] out_data;
-  side_t                    out_side;
-  logic                     out_empty;
-  logic                     out_full;
-  logic     [OUT_CNT_W-1:0] out_count;
-  logic                     side_empty;
-  logic                     side_full;
-  logic     [OUT_CNT_W-1:0] side_count;
-  logic                     o_valid;
-  logic     [DATA_BITS-1:0] o_data;
-  logic     [       DB-1:0] o_keep;
-  logic                     o_last;
-  logic     [ STREAM_W-1:0] o_dest;
-  logic     [   USER_W-1:0] o_user;
-  logic     [    ERR_W-1:0] o_err;
-  logic                     o_irq;
-  logic                     o_close;
-  logic     [   FUNC_W-1:0] o_func;
-  logic                     o_load;
-  logic                     o_pop;
-  logic     [DATA_BITS-1:0] next_data;
-  side_t                    next_side;
-  logic     [DATA_BITS-1:0] fine_rotated;
+  logic                               out_push;
+  logic                               out_pop;
+  logic               [DATA_BITS-1:0] out_data;
+  side_t                              out_side;
+  logic                               out_empty;
+  logic                               out_full;
+  logic               [OUT_CNT_W-1:0] out_count;
+  logic                               side_empty;
+  logic                               side_full;
+  logic               [OUT_CNT_W-1:0] side_count;
+  logic                               o_valid;
+  logic               [DATA_BITS-1:0] o_data;
+  logic               [       DB-1:0] o_keep;
+  logic                               o_last;
+  logic               [ STREAM_W-1:0] o_dest;
+  logic               [   USER_W-1:0] o_user;
+  logic               [    ERR_W-1:0] o_err;
+  logic                               o_irq;
+  logic                               o_close;
+  logic               [   FUNC_W-1:0] o_func;
+  logic                               o_load;
+  logic                               o_pop;
+  logic               [DATA_BITS-1:0] next_data;
+  side_t                              next_side;
+  logic               [DATA_BITS-1:0] fine_rotated;
 
   // Prepare byte masks, keep and last
   always_comb begin
@@ -322,6 +385,7 @@ module gfr_egress_pack
       mix_next.last = 1'b0;
     end
     mix_next.user = token_user;
+    mix_next.pi = token_pi;
     mix_next.irq_on_done = token_irq_on_done;
     mix_next.func = token_func;
   end
@@ -370,9 +434,24 @@ module gfr_egress_pack
       mx.y_view.high_missing, |(y_poison & mx.y_view.high_lanes), mx.err
   );
 
+  // Mark bytes that carry an error code, for the guard check
+  assign x_low_marks = part_marks(
+      bytes_in(mx.x_view.low, mx.x_view.low_end), mx.x_view.received, x_poison, mx.err
+  );
+  assign x_high_marks = part_marks(
+      bytes_in(mx.x_view.high_start, mx.x_view.high), mx.x_view.received, x_poison, mx.err
+  );
+  assign y_low_marks = part_marks(
+      bytes_in(mx.y_view.low, mx.y_view.low_end), mx.y_view.received, y_poison, mx.err
+  );
+  assign y_high_marks = part_marks(
+      bytes_in(mx.y_view.high_start, mx.y_view.high), mx.y_view.received, y_poison, mx.err
+  );
+
   // Clear the residue at a null beat so the stream's next descriptor starts clean
   assign residue_new.data = mx.close ? '0 : (mx.b_from_y ? y_data : x_data);
   assign residue_new.code = mx.close ? ERR_NONE : (mx.b_from_y ? y_high_code : x_high_code);
+  assign residue_new.marked = mx.close ? '0 : (mx.b_from_y ? y_high_marks : x_high_marks);
 
   // Merge bytes at and above the offset from A with bytes below it from B. The residue is the
   // last host beat of the stream kept unrotated, so one rotation by the offset aligns both parts.
@@ -381,6 +460,9 @@ module gfr_egress_pack
   assign mixed = (a_data & bits_of(mx.high_part)) | (b_data & ~bits_of(mx.high_part));
   assign a_code = mx.use_residue ? residue.code : x_high_code;
   assign b_code = mx.b_zero ? ERR_NONE : (mx.b_from_y ? y_low_code : x_low_code);
+  assign a_marks = mx.use_residue ? residue.marked : x_high_marks;
+  assign b_marks = mx.b_zero ? '0 : (mx.b_from_y ? y_low_marks : x_low_marks);
+  assign mixed_marks = (a_marks & mx.high_part) | (b_marks & ~mx.high_part);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -409,7 +491,9 @@ module gfr_egress_pack
           err: mx.close ? ERR_RESET : max_code(a_code, b_code),
           close: mx.close,
           irq_on_done: mx.irq_on_done,
-          func: mx.func
+          func: mx.func,
+          pi: mx.close ? '0 : mx.pi,
+          guard: '0
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -428,7 +512,8 @@ module gfr_egress_pack
 
   always_ff @(posedge clk) begin
     if (mx_valid && mx.emit) begin
-      mb_data <= mixed;
+      mb_data  <= mixed;
+      mb_marks <= mixed_marks;
     end
   end
 
@@ -437,6 +522,50 @@ module gfr_egress_pack
     logic [2*DATA_BITS-1:0] doubled;
     doubled = {mb_data, mb_data};
     coarse_rotated = doubled[32'({mb_coarse, 3'b000})*8+:DATA_BITS];
+  end
+
+  // Check the guard on the beat in output lane order. The verdict is registered with the beat,
+  // in the output queue or the output register, and tested as the beat leaves, so the check
+  // adds no cycle to the beat's path.
+  always_comb begin
+    logic [2*DATA_BITS-1:0] doubled;
+    logic [2*DB-1:0] doubled_marks;
+    logic [DB_W-1:0] offset;
+    doubled = {coarse_rotated, coarse_rotated};
+    guard_data = doubled[32'(mb_side.fine)*8+:DATA_BITS];
+    offset = {mb_coarse, mb_side.fine};
+    doubled_marks = {mb_marks, mb_marks};
+    guard_marks = doubled_marks[32'(offset)+:DB];
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      group_marked[g] = |guard_marks[g*PI_BYTES+:PI_BYTES];
+    end
+  end
+
+  gfr_eg_guard #(
+      .CFG(CFG)
+  ) u_guard (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .beat_valid     (mb_valid),
+      .beat_stream    (mb_side.dest),
+      .beat_pi        (mb_side.pi),
+      .beat_last      (mb_side.last),
+      .beat_data      (guard_data),
+      .beat_marked    (group_marked),
+      .verdict        (verdict),
+      .fail_valid     (o_pop && o_guard_fail),
+      .fail_verdict   (o_guard),
+      .fail_stream    (o_dest),
+      .fail_func      (o_func),
+      .fail_user      (o_user),
+      .fail_long      (o_pi.long_interval),
+      .guard_cap_valid(guard_cap_valid),
+      .guard_cap      (guard_cap)
+  );
+
+  always_comb begin
+    mb_side_checked = mb_side;
+    mb_side_checked.guard = verdict;
   end
 
   // Queue output beats, or pass a beat straight to the output register while the queue is
@@ -467,7 +596,7 @@ module gfr_egress_pack
       .clk  (clk),
       .rst_n(rst_n),
       .push (out_push),
-      .din  (mb_side),
+      .din  (mb_side_checked),
       .pop  (out_pop),
       .dout (out_side),
       .empty(side_empty),
@@ -477,7 +606,7 @@ module gfr_egress_pack
 
   // Finish the rotation into the output register
   assign next_data = out_empty ? coarse_rotated : out_data;
-  assign next_side = out_empty ? mb_side : out_side;
+  assign next_side = out_empty ? mb_side_checked : out_side;
 
   always_comb begin
     logic [2*DATA_BITS-1:0] doubled;
@@ -503,6 +632,8 @@ module gfr_egress_pack
       o_close <= 1'b0;
       o_func  <= '0;
       o_keep  <= '0;
+      o_pi    <= '0;
+      o_guard <= '0;
     end else begin
       if (o_load) begin
         o_valid <= 1'b1;
@@ -514,6 +645,8 @@ module gfr_egress_pack
         o_close <= next_side.close;
         o_func  <= next_side.func;
         o_keep  <= bytes_below(next_side.keep);
+        o_pi    <= next_side.pi;
+        o_guard <= next_side.guard;
       end else if (o_pop) begin
         o_valid <= 1'b0;
       end
@@ -531,20 +664,25 @@ module gfr_egress_pack
   assign m_axis_tkeep  = o_keep;
   assign m_axis_tlast  = o_last;
   assign m_axis_tdest  = TDEST_W'(o_dest);
-  assign m_axis_tuser  = eg_user_t'(gfr_eg_user_t'{user: o_user, err: o_err});
+  assign o_guard_fail  = o_guard.test && (o_guard.syndrome != '0);
+  assign m_axis_tuser  = eg_user_t'(gfr_eg_user_t'{guard: o_guard_fail, user: o_user, err: o_err});
 
   // Report descriptors that left
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_irq_valid <= 1'b0;
-      desc_irq_func  <= '0;
-      evt            <= '0;
-      evt_func       <= '0;
+      desc_irq_valid  <= 1'b0;
+      desc_irq_func   <= '0;
+      evt             <= '0;
+      evt_func        <= '0;
+      guard_evt_valid <= 1'b0;
+      guard_evt_func  <= '0;
     end else begin
       desc_irq_valid          <= o_pop && o_last && o_irq;
       desc_irq_func           <= MAX_FUNC_W'(o_func);
       evt.desc_done           <= o_pop && o_last && !o_close;
       evt_func[EVT_DESC_DONE] <= MAX_FUNC_W'(o_func);
+      guard_evt_valid         <= o_pop && o_guard_fail;
+      guard_evt_func          <= MAX_FUNC_W'(o_func);
     end
   end
 
@@ -586,7 +724,13 @@ module gfr_egress_pack
       m_axis_tvalid && (m_axis_tkeep == '0) |-> o_close);
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && o_close |-> m_axis_tlast && (m_axis_tkeep == '0) && (m_axis_tdata == '0) &&
-      (o_err == ERR_RESET) && (o_user == '0));
+      (o_err == ERR_RESET) && (o_user == '0) && !o_guard_fail);
+
+  // Only a beat of a checked descriptor can carry a guard failure
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && o_guard_fail |-> o_pi.check);
+
+  // A guard failure is reported once, when its beat leaves
+  assert property (@(posedge clk) disable iff (!rst_n) guard_evt_valid |-> $past(o_pop));
 `endif
 
 endmodule

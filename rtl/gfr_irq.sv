@@ -5,8 +5,7 @@ module gfr_irq
 #(
     parameter gfr_cfg_t CFG = GFR_CFG_LARGE,
     localparam int unsigned FUNCS = CFG.funcs,
-    localparam int unsigned STREAMS = CFG.streams,
-    localparam int unsigned IRQ_W = 8
+    localparam int unsigned STREAMS = CFG.streams
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +26,8 @@ module gfr_irq
     input logic                               req_id_reject_valid,
     input logic            [  MAX_FUNC_W-1:0] req_id_reject_func,
     // verilator lint_on UNUSEDSIGNAL
+    input logic                               guard_evt_valid,
+    input logic            [  MAX_FUNC_W-1:0] guard_evt_func,
 
     // Status, enables and clears
     output logic [     FUNCS-1:0][IRQ_W-1:0] irq_func_status,
@@ -68,6 +69,7 @@ module gfr_irq
       func_set[f][FIRQ_RESET_DONE] = reset_done[f];
       func_set[f][FIRQ_DESC_DONE] = desc_irq_valid && desc_irq_func == MAX_FUNC_W'(f);
       func_set[f][FIRQ_REQ_ID_REJECT] = req_id_reject_valid && req_id_reject_func == MAX_FUNC_W'(f);
+      func_set[f][FIRQ_GUARD] = guard_evt_valid && guard_evt_func == MAX_FUNC_W'(f);
 
       func_clear[f] = (irq_func_w1c_valid && irq_func_w1c_func == MAX_FUNC_W'(f)) ?
           irq_func_w1c_mask : '0;

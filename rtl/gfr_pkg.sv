@@ -88,6 +88,15 @@ package gfr_pkg;
   localparam int unsigned ERR_W = 3;
   localparam int unsigned PAGE_BITS = 12;
 
+  // Protection information
+  localparam int unsigned PI_BYTES = 8;
+  localparam int unsigned PI_SHORT_DATA = 512;
+  localparam int unsigned PI_LONG_DATA = 4096;
+  localparam int unsigned GUARD_W = 16;
+  localparam logic [GUARD_W-1:0] GUARD_POLY = 16'h8BB7;
+  localparam logic [GUARD_W-1:0] APP_TAG_ESCAPE = 16'hFFFF;
+  localparam int unsigned PI_BLOCK_INDEX_W = 11;
+
   // Derived sizes
   function automatic int unsigned clog2_min1(int unsigned value);
     return (value <= 2) ? 1 : $clog2(value);
@@ -168,10 +177,17 @@ package gfr_pkg;
     POLICY_ABORT   = 1'b1
   } gfr_policy_e;
 
+  // Guard check of a descriptor
+  typedef struct packed {
+    logic long_interval;
+    logic check;
+  } gfr_pi_t;
+
   // Descriptor as it arrives on TDATA
   typedef struct packed {
     logic [USER_W-1:0] user;
-    logic [6:0] flags_rsvd;
+    logic [4:0] flags_rsvd;
+    gfr_pi_t pi;
     logic irq_on_done;
     logic [7:0] func;
     logic [7:0] stream;
@@ -182,6 +198,7 @@ package gfr_pkg;
   // Descriptor as kept in a stream queue
   typedef struct packed {
     logic [USER_W-1:0] user;
+    gfr_pi_t pi;
     logic irq_on_done;
     logic [DESC_LEN_W-1:0] length;
     logic [ADDR_W-1:0] addr;
@@ -209,6 +226,7 @@ package gfr_pkg;
 
   // Egress TUSER
   typedef struct packed {
+    logic              guard;
     logic [USER_W-1:0] user;
     logic [ERR_W-1:0]  err;
   } gfr_eg_user_t;
@@ -256,6 +274,7 @@ package gfr_pkg;
     logic desc_last;
     logic irq_on_done;
     logic [USER_W-1:0] user;
+    gfr_pi_t pi;
     logic [TIMEOUT_W-1:0] timeout_us;
     gfr_block_row_t row;
   } gfr_issue_t;
@@ -434,7 +453,11 @@ package gfr_pkg;
 
   // Counter bank of the totals over all functions
   localparam int unsigned CNT_GLOBAL_BANK = 16;
-  localparam int unsigned CNT_INDEX_W = MAX_FUNC_W + 1 + 4;
+  localparam int unsigned CNT_WORD_W = 5;
+  localparam int unsigned CNT_INDEX_W = MAX_FUNC_W + 1 + CNT_WORD_W;
+
+  // Counter word of the guard failures, after the event counters
+  localparam int unsigned CNT_GUARD_WORD = 16;
 
   // Descriptor capture causes
   localparam logic [3:0] DCAP_LEN_ZERO = 4'd1;
@@ -444,6 +467,7 @@ package gfr_pkg;
   localparam logic [3:0] DCAP_FUNC_MISMATCH = 4'd5;
   localparam logic [3:0] DCAP_STREAM_DISABLED = 4'd6;
   localparam logic [3:0] DCAP_STREAM_RESET = 4'd7;
+  localparam logic [3:0] DCAP_PI_LENGTH = 4'd8;
 
   // Completion capture causes
   localparam logic [3:0] CCAP_UNEXPECTED = 4'd1;
@@ -463,6 +487,8 @@ package gfr_pkg;
   localparam int unsigned FIRQ_RESET_DONE = 5;
   localparam int unsigned FIRQ_DESC_DONE = 6;
   localparam int unsigned FIRQ_REQ_ID_REJECT = 7;
+  localparam int unsigned FIRQ_GUARD = 8;
+  localparam int unsigned IRQ_W = 9;
 
   // Global interrupt status bits
   localparam int unsigned GIRQ_UNEXPECTED = 0;
@@ -475,6 +501,51 @@ package gfr_pkg;
     logic [3:0]   cause;
     logic [127:0] data;
   } gfr_capture_t;
+
+  // Guard verdict of one output beat, kept with the beat until it leaves. The syndrome is zero
+  // when the block's guard matches its data.
+  localparam int unsigned MAX_PI_GROUP_W = 4;
+
+  typedef struct packed {
+    logic                        test;
+    logic [GUARD_W-1:0]          syndrome;
+    logic [GUARD_W-1:0]          received;
+    logic [MAX_PI_GROUP_W-1:0]   group;
+    logic [PI_BLOCK_INDEX_W-1:0] block;
+  } gfr_guard_verdict_t;
+
+  // Captured guard failure
+  typedef struct packed {
+    logic                        long_interval;
+    logic [USER_W-1:0]           user;
+    logic [MAX_FUNC_W-1:0]       func;
+    logic [MAX_STREAM_W-1:0]     stream;
+    logic [PI_BLOCK_INDEX_W-1:0] block;
+    logic [GUARD_W-1:0]          expected;
+    logic [GUARD_W-1:0]          received;
+  } gfr_pi_cap_t;
+
+  // Multiply a CRC residue by x^(8 x bytes), modulo the guard polynomial
+  function automatic logic [GUARD_W-1:0] guard_shift(logic [GUARD_W-1:0] value, int unsigned bytes);
+    logic [GUARD_W-1:0] result;
+    result = value;
+    for (int unsigned k = 0; k < 8 * bytes; k++) begin
+      result = result[GUARD_W-1] ? ((result << 1) ^ GUARD_POLY) : (result << 1);
+    end
+    return result;
+  endfunction
+
+  // Multiply a CRC residue by x^-(8 x bytes). The polynomial has a constant term, so x has an
+  // inverse and each step adds the polynomial to make the value even before the halving.
+  function automatic logic [GUARD_W-1:0] guard_unshift(logic [GUARD_W-1:0] value,
+                                                       int unsigned bytes);
+    logic [GUARD_W:0] wide;
+    wide = {1'b0, value};
+    for (int unsigned k = 0; k < 8 * bytes; k++) begin
+      wide = wide[0] ? ((wide ^ {1'b1, GUARD_POLY}) >> 1) : (wide >> 1);
+    end
+    return wide[GUARD_W-1:0];
+  endfunction
 
   // Start beat of a read in its block list. The slack of a read is the unused beats of its last
   // block. The start beat is the spread value masked to the largest 2^k - 1 that fits in the

@@ -7,8 +7,7 @@ module gfr_regs
     parameter gfr_cfg_t CFG = GFR_CFG_LARGE,
     parameter int unsigned AXIL_ADDR_W = 16,
     localparam int unsigned FUNCS = CFG.funcs,
-    localparam int unsigned STREAMS = CFG.streams,
-    localparam int unsigned IRQ_W = 8
+    localparam int unsigned STREAMS = CFG.streams
 ) (
     input logic clk,
     input logic rst_n,
@@ -61,6 +60,8 @@ module gfr_regs
     input gfr_capture_t desc_cap,
     input logic         cpl_cap_valid,
     input gfr_capture_t cpl_cap,
+    input logic         guard_cap_valid,
+    input gfr_pi_cap_t  guard_cap,
 
     // Requester ID refusal
     output logic                  req_id_reject_valid,
@@ -324,10 +325,13 @@ module gfr_regs
   // Global registers
   logic desc_rearm;
   logic cpl_rearm;
+  logic guard_rearm;
 
   assign desc_rearm = write_global && write_word == WORD_DESC_CAP_INFO && write_strb_q[3] &&
       write_data_q[CAP_REARM];
   assign cpl_rearm = write_global && write_word == WORD_CPL_CAP_INFO && write_strb_q[3] &&
+      write_data_q[CAP_REARM];
+  assign guard_rearm = write_global && write_word == WORD_GUARD_CAP_INFO && write_strb_q[3] &&
       write_data_q[CAP_REARM];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -355,6 +359,8 @@ module gfr_regs
   gfr_capture_t desc_cap_q;
   logic         cpl_cap_held_q;
   gfr_capture_t cpl_cap_q;
+  logic         pi_cap_held_q;
+  gfr_pi_cap_t  pi_cap_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,6 +368,8 @@ module gfr_regs
       desc_cap_q      <= '0;
       cpl_cap_held_q  <= 1'b0;
       cpl_cap_q       <= '0;
+      pi_cap_held_q   <= 1'b0;
+      pi_cap_q        <= '0;
     end else begin
       if (desc_cap_valid && (!desc_cap_held_q || desc_rearm)) begin
         desc_cap_held_q <= 1'b1;
@@ -374,6 +382,12 @@ module gfr_regs
         cpl_cap_q      <= cpl_cap;
       end else if (cpl_rearm) begin
         cpl_cap_held_q <= 1'b0;
+      end
+      if (guard_cap_valid && (!pi_cap_held_q || guard_rearm)) begin
+        pi_cap_held_q <= 1'b1;
+        pi_cap_q      <= guard_cap;
+      end else if (guard_rearm) begin
+        pi_cap_held_q <= 1'b0;
       end
     end
   end
@@ -572,6 +586,8 @@ module gfr_regs
       .desc_cap        (desc_cap_q),
       .cpl_cap_held    (cpl_cap_held_q),
       .cpl_cap         (cpl_cap_q),
+      .guard_cap_held  (pi_cap_held_q),
+      .guard_cap       (pi_cap_q),
       .func_cfg        (func_cfg),
       .stream_cfg      (stream_cfg),
       .commit_pending  (commit_pending),
@@ -590,6 +606,12 @@ module gfr_regs
   );
 
 `ifndef SYNTHESIS
+  // A held guard capture keeps the first failure until it is re-armed
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pi_cap_held_q && !guard_rearm |=> pi_cap_held_q && $stable(
+      pi_cap_q
+  ));
+
   // Master holds address and data until ready
   a_aw_held :
   assert property (@(posedge clk) disable iff (!rst_n)

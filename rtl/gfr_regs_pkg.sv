@@ -3,6 +3,7 @@
 package gfr_regs_pkg;
 
   import gfr_pkg::CNT_GLOBAL_BANK;
+  import gfr_pkg::CNT_GUARD_WORD;
 
   localparam int unsigned WORD_W = 5;
   localparam int unsigned INDEX_W = 6;
@@ -40,6 +41,9 @@ package gfr_regs_pkg;
   localparam logic [WORD_W-1:0] WORD_CPL_CAP_INFO = 5'd16;
   localparam logic [WORD_W-1:0] WORD_CPL_CAP_FIRST = 5'd17;
   localparam logic [WORD_W-1:0] WORD_CPL_CAP_LAST = WORD_CPL_CAP_FIRST + WORD_W'(CAP_WORDS - 1);
+  localparam logic [WORD_W-1:0] WORD_GUARD_CAP_INFO = 5'd24;
+  localparam logic [WORD_W-1:0] WORD_GUARD_CAP_BLOCK = 5'd25;
+  localparam logic [WORD_W-1:0] WORD_GUARD_CAP_GUARD = 5'd26;
 
   // Function register words
   localparam logic [WORD_W-1:0] WORD_FN_CTRL = 5'd0;
@@ -89,7 +93,8 @@ package gfr_regs_pkg;
         result.region = REGION_GLOBAL;
         result.word = address[6:2];
         result.mapped = address[11:7] == '0 && (address[6:2] <= WORD_DESC_CAP_LAST ||
-            (address[6:2] >= WORD_CPL_CAP_INFO && address[6:2] <= WORD_CPL_CAP_LAST));
+            (address[6:2] >= WORD_CPL_CAP_INFO && address[6:2] <= WORD_CPL_CAP_LAST) ||
+            (address[6:2] >= WORD_GUARD_CAP_INFO && address[6:2] <= WORD_GUARD_CAP_GUARD));
       end
       BASE_FUNC: begin
         result.region = REGION_FUNC;
@@ -100,10 +105,17 @@ package gfr_regs_pkg;
       end
       BASE_COUNTER: begin
         result.region = REGION_COUNTER;
-        result.index = INDEX_W'(address[10:6]);
-        result.word = WORD_W'(address[5:2]);
-        result.mapped = !address[11] &&
-            (32'(address[10:6]) < funcs || 32'(address[10:6]) == CNT_GLOBAL_BANK);
+        if (address[11]) begin
+          // Guard failure counters, one word a bank
+          result.index = INDEX_W'(address[6:2]);
+          result.word = WORD_W'(CNT_GUARD_WORD);
+          result.mapped = address[10:7] == '0 &&
+              (32'(address[6:2]) < funcs || 32'(address[6:2]) == CNT_GLOBAL_BANK);
+        end else begin
+          result.index  = INDEX_W'(address[10:6]);
+          result.word   = WORD_W'(address[5:2]);
+          result.mapped = 32'(address[10:6]) < funcs || 32'(address[10:6]) == CNT_GLOBAL_BANK;
+        end
       end
       BASE_STREAM: begin
         result.region = REGION_STREAM;

@@ -7,8 +7,7 @@ module gfr_regs_read
     parameter gfr_cfg_t CFG = GFR_CFG_LARGE,
     parameter int unsigned AXIL_ADDR_W = 16,
     localparam int unsigned FUNCS = CFG.funcs,
-    localparam int unsigned STREAMS = CFG.streams,
-    localparam int unsigned IRQ_W = 8
+    localparam int unsigned STREAMS = CFG.streams
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,6 +36,8 @@ module gfr_regs_read
     input gfr_capture_t                               desc_cap,
     input logic                                       cpl_cap_held,
     input gfr_capture_t                               cpl_cap,
+    input logic                                       guard_cap_held,
+    input gfr_pi_cap_t                                guard_cap,
 
     // Live state
     // verilator lint_off UNUSEDSIGNAL
@@ -63,8 +64,7 @@ module gfr_regs_read
 
   localparam int unsigned FUNC_W = clog2_min1(FUNCS);
   localparam int unsigned STREAM_W = clog2_min1(STREAMS);
-  localparam int unsigned EVT_W = $clog2(EVT_COUNT);
-  localparam int unsigned BANK_W = CNT_INDEX_W - EVT_W;
+  localparam int unsigned BANK_W = CNT_INDEX_W - CNT_WORD_W;
 
   // Identification
   localparam logic [31:0] ID_VALUE = 32'h4746_5242;
@@ -167,7 +167,7 @@ module gfr_regs_read
           read_decode_q <= read_decode;
           if (read_decode.mapped && read_decode.region == REGION_COUNTER) begin
             cnt_rd_req_q   <= 1'b1;
-            cnt_rd_index_q <= {BANK_W'(read_decode.index), read_decode.word[EVT_W-1:0]};
+            cnt_rd_index_q <= {BANK_W'(read_decode.index), read_decode.word[CNT_WORD_W-1:0]};
             read_state_q   <= READ_COUNTER;
           end else begin
             read_state_q <= READ_SELECT;
@@ -228,6 +228,16 @@ module gfr_regs_read
       WORD_GLB_IRQ_ENABLE: global_word = 32'(irq_glb_enable);
       WORD_DESC_CAP_INFO: global_word = {desc_cap_held, 27'd0, desc_cap.cause};
       WORD_CPL_CAP_INFO: global_word = {cpl_cap_held, 27'd0, cpl_cap.cause};
+      WORD_GUARD_CAP_INFO: begin
+        global_word = '0;
+        global_word[31] = guard_cap_held;
+        global_word[24] = guard_cap.long_interval;
+        global_word[23:16] = guard_cap.user;
+        global_word[11:8] = guard_cap.func;
+        global_word[5:0] = guard_cap.stream;
+      end
+      WORD_GUARD_CAP_BLOCK: global_word = 32'(guard_cap.block);
+      WORD_GUARD_CAP_GUARD: global_word = {guard_cap.expected, guard_cap.received};
       default: begin
         if (read_decode_q.word >= WORD_DESC_CAP_FIRST &&
             read_decode_q.word <= WORD_DESC_CAP_LAST) begin

@@ -563,6 +563,7 @@ module gfr_release_list
       issue.desc_off,
       issue.irq_on_done,
       issue.user,
+      issue.pi,
       issue.timeout_us,
       issue.row,
       early.tag,

@@ -107,6 +107,7 @@ module gfr_req_splitter
     logic                     desc_last;
     logic                     irq_on_done;
     logic [USER_W-1:0]        user;
+    gfr_pi_t                  pi;
     logic [TIMEOUT_W-1:0]     timeout_us;
   } cut_t;
 

@@ -110,6 +110,7 @@ module gfr_scoreboard
     issue.desc_last,
     issue.irq_on_done,
     issue.user,
+    issue.pi,
     issue.timeout_us,
     issue.row,
     rpt.slot,

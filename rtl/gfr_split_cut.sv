@@ -114,6 +114,8 @@ module gfr_split_cut
   logic                                             p4_irq;
   logic       [            USER_W-1:0]              p4_user;
   logic       [         TIMEOUT_W-1:0]              p4_timeout;
+  gfr_pi_t                                          p3_pi;
+  gfr_pi_t                                          p4_pi;
 
   // Descriptor store
   // Each stream has four entries, used in turn. A stream holds at most three descriptors
@@ -201,6 +203,7 @@ module gfr_split_cut
       p3_addr    <= stored_desc.addr;
       p3_irq     <= stored_desc.irq_on_done;
       p3_user    <= stored_desc.user;
+      p3_pi      <= stored_desc.pi;
     end
   end
 
@@ -233,6 +236,7 @@ module gfr_split_cut
       p4_desc_off  <= p3_addr[DB_W-1:0];
       p4_irq       <= p3_irq;
       p4_user      <= p3_user;
+      p4_pi        <= p3_pi;
       p4_timeout   <= p3_timeout;
     end
   end
@@ -260,6 +264,7 @@ module gfr_split_cut
     push_read.desc_last = p4_last;
     push_read.irq_on_done = p4_irq;
     push_read.user = p4_user;
+    push_read.pi = p4_pi;
     push_read.timeout_us = p4_timeout;
   end
 

@@ -498,6 +498,7 @@ module gfr_split_issue
       issue_next.desc_last   = ready_head.read.desc_last;
       issue_next.irq_on_done = ready_head.read.irq_on_done;
       issue_next.user        = ready_head.read.user;
+      issue_next.pi          = ready_head.read.pi;
       issue_next.timeout_us  = ready_head.read.timeout_us;
       issue_next.row         = ready_head.row;
       req_next.tag           = WIRE_TAG_W'(TAG_BASE) + WIRE_TAG_W'(ready_head.tag);

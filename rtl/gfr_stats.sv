@@ -11,17 +11,19 @@ module gfr_stats
     // Event sources
     // verilator lint_off UNUSEDSIGNAL
     // Each source drives only the event bits it owns, the rest are ignored.
-    input gfr_evt_t      intake_evt,
-    input gfr_evt_func_t intake_evt_func,
-    input gfr_evt_t      split_evt,
-    input gfr_evt_func_t split_evt_func,
-    input gfr_evt_t      check_evt,
-    input gfr_evt_func_t check_evt_func,
-    input gfr_evt_t      rel_evt,
-    input gfr_evt_func_t rel_evt_func,
-    input gfr_evt_t      eg_evt,
-    input gfr_evt_func_t eg_evt_func,
+    input gfr_evt_t                       intake_evt,
+    input gfr_evt_func_t                  intake_evt_func,
+    input gfr_evt_t                       split_evt,
+    input gfr_evt_func_t                  split_evt_func,
+    input gfr_evt_t                       check_evt,
+    input gfr_evt_func_t                  check_evt_func,
+    input gfr_evt_t                       rel_evt,
+    input gfr_evt_func_t                  rel_evt_func,
+    input gfr_evt_t                       eg_evt,
+    input gfr_evt_func_t                  eg_evt_func,
     // verilator lint_on UNUSEDSIGNAL
+    input logic                           guard_evt_valid,
+    input logic          [MAX_FUNC_W-1:0] guard_evt_func,
 
     // Register read port
     input  logic                   cnt_rd_req,
@@ -35,7 +37,7 @@ module gfr_stats
   localparam int unsigned TOTAL_BANK = FUNCS;
   localparam int unsigned HALF_W = 16;
   localparam int unsigned EVT_W = $clog2(EVT_COUNT);
-  localparam int unsigned BANK_W = CNT_INDEX_W - EVT_W;
+  localparam int unsigned BANK_W = CNT_INDEX_W - CNT_WORD_W;
   localparam int unsigned GROUP = 4;
   localparam int unsigned GROUP_W = $clog2(GROUP);
   localparam int unsigned GROUPS = EVT_COUNT / GROUP;
@@ -144,21 +146,62 @@ module gfr_stats
     end
   end
 
+  // Guard failure counters, split like the others
+  logic [     BANKS-1:0]             guard_increment;
+  logic [     BANKS-1:0][HALF_W-1:0] guard_low_q;
+  logic [     BANKS-1:0][HALF_W-1:0] guard_high_q;
+  logic [     BANKS-1:0]             guard_carry_q;
+  logic                              guard_evt_q;
+  logic [MAX_FUNC_W-1:0]             guard_func_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_evt_q  <= 1'b0;
+      guard_func_q <= '0;
+    end else begin
+      guard_evt_q  <= guard_evt_valid;
+      guard_func_q <= guard_evt_func;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      guard_increment[b] = guard_evt_q && (b == TOTAL_BANK || guard_func_q == MAX_FUNC_W'(b));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_low_q   <= '0;
+      guard_high_q  <= '0;
+      guard_carry_q <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        guard_low_q[b]   <= guard_low_q[b] + HALF_W'(guard_increment[b]);
+        guard_carry_q[b] <= guard_increment[b] && (&guard_low_q[b]);
+        guard_high_q[b]  <= guard_high_q[b] + HALF_W'(guard_carry_q[b]);
+      end
+    end
+  end
+
   // Read request
   logic              read_q;
   logic [BANK_W-1:0] read_bank_q;
   logic [ EVT_W-1:0] read_evt_q;
+  logic              read_guard_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_q      <= 1'b0;
-      read_bank_q <= '0;
-      read_evt_q  <= '0;
+      read_q       <= 1'b0;
+      read_bank_q  <= '0;
+      read_evt_q   <= '0;
+      read_guard_q <= 1'b0;
     end else begin
       read_q <= cnt_rd_req;
       if (cnt_rd_req) begin
-        read_bank_q <= cnt_rd_index[CNT_INDEX_W-1:EVT_W];
-        read_evt_q  <= cnt_rd_index[EVT_W-1:0];
+        read_bank_q  <= cnt_rd_index[CNT_INDEX_W-1:CNT_WORD_W];
+        read_evt_q   <= cnt_rd_index[EVT_W-1:0];
+        read_guard_q <= cnt_rd_index[CNT_WORD_W-1:0] == CNT_WORD_W'(CNT_GUARD_WORD);
       end
     end
   end
@@ -181,8 +224,14 @@ module gfr_stats
     group_high  = '0;
     group_carry = '0;
     for (int b = 0; b < BANKS; b++) begin
+      if (bank_hit[b] && read_guard_q) begin
+        group_low[0] |= guard_low_q[b];
+        group_high[0] |= guard_high_q[b];
+        group_carry[0] |= guard_carry_q[b];
+      end
       for (int g = 0; g < GROUPS; g++) begin
-        if (bank_hit[b] && read_evt_q[EVT_W-1:GROUP_W] == (EVT_W - GROUP_W)'(g)) begin
+        if (bank_hit[b] && !read_guard_q &&
+            read_evt_q[EVT_W-1:GROUP_W] == (EVT_W - GROUP_W)'(g)) begin
           for (int j = 0; j < GROUP; j++) begin
             group_low[j] |= count_low_q[b][g*GROUP+j];
             group_high[j] |= count_high_q[b][g*GROUP+j];
@@ -209,7 +258,7 @@ module gfr_stats
 
   always_ff @(posedge clk) begin
     if (read_q) begin
-      select_word_q  <= read_evt_q[GROUP_W-1:0];
+      select_word_q  <= read_guard_q ? '0 : read_evt_q[GROUP_W-1:0];
       select_low_q   <= group_low;
       select_high_q  <= group_high;
       select_carry_q <= group_carry;
@@ -249,6 +298,16 @@ module gfr_stats
       ) + 1'b1);
     end
   end
+
+  // Guard failures are counted in their function's bank and the totals
+  for (genvar b = 0; b < BANKS; b++) begin : g_guard_check
+    assert property (@(posedge clk) disable iff (!rst_n) guard_carry_q[b] |-> guard_low_q[b] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        guard_increment[b] |=> guard_low_q[b] == $past(
+        guard_low_q[b]
+    ) + 1'b1);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) guard_evt_q |-> guard_increment[TOTAL_BANK]);
 
   // Every event reaches the totals
   for (genvar e = 0; e < EVT_COUNT; e++) begin : g_total_check

@@ -276,15 +276,19 @@ module gfr_top
   logic            [  CNT_INDEX_W-1:0]                  cnt_rd_index;
   logic                                                 cnt_rd_ack;
   logic            [             31:0]                  cnt_rd_data;
-  logic            [        FUNCS-1:0][            7:0] irq_func_status;
-  logic            [        FUNCS-1:0][            7:0] irq_func_enable;
-  logic            [              7:0]                  irq_glb_status;
-  logic            [              7:0]                  irq_glb_enable;
+  logic            [        FUNCS-1:0][      IRQ_W-1:0] irq_func_status;
+  logic            [        FUNCS-1:0][      IRQ_W-1:0] irq_func_enable;
+  logic            [        IRQ_W-1:0]                  irq_glb_status;
+  logic            [        IRQ_W-1:0]                  irq_glb_enable;
   logic                                                 irq_func_w1c_valid;
   logic            [   MAX_FUNC_W-1:0]                  irq_func_w1c_func;
-  logic            [              7:0]                  irq_func_w1c_mask;
+  logic            [        IRQ_W-1:0]                  irq_func_w1c_mask;
   logic                                                 irq_glb_w1c_valid;
-  logic            [              7:0]                  irq_glb_w1c_mask;
+  logic            [        IRQ_W-1:0]                  irq_glb_w1c_mask;
+  logic                                                 guard_evt_valid;
+  logic            [   MAX_FUNC_W-1:0]                  guard_evt_func;
+  logic                                                 guard_cap_valid;
+  gfr_pi_cap_t                                          guard_cap;
 
   // Descriptor intake
   gfr_desc_intake #(
@@ -602,40 +606,44 @@ module gfr_top
       .CFG      (CFG),
       .eg_user_t(eg_user_t)
   ) u_egress (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .init_done     (eg_init_done),
-      .issue_valid   (issue_valid[ISSUE_TO_EGRESS]),
-      .issue         (issue[ISSUE_TO_EGRESS]),
-      .early_valid   (early_valid),
-      .early         (early),
-      .done_valid    (done_valid),
-      .done          (done),
-      .grant_valid   (grant_valid),
-      .grant_ready   (grant_ready),
-      .grant         (grant),
-      .brd_valid     (brd_valid),
-      .brd_addr      (brd_addr),
-      .brd_gnt       (brd_gnt),
-      .brd_busy      (brd_busy),
-      .brd_rvalid    (brd_rvalid),
-      .brd_data      (brd_data),
-      .brd_poison    (brd_poison),
-      .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready (m_axis_tready),
-      .m_axis_tdata  (m_axis_tdata),
-      .m_axis_tkeep  (m_axis_tkeep),
-      .m_axis_tlast  (m_axis_tlast),
-      .m_axis_tdest  (m_axis_tdest),
-      .m_axis_tuser  (m_axis_tuser),
-      .eg_done_valid (eg_done_valid),
-      .eg_done       (eg_done),
-      .func_busy     (eg_func_busy),
-      .desc_irq_valid(desc_irq_valid),
-      .desc_irq_func (desc_irq_func),
-      .evt           (eg_evt),
-      .evt_func      (eg_evt_func),
-      .stream_open   (stream_open)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .init_done      (eg_init_done),
+      .issue_valid    (issue_valid[ISSUE_TO_EGRESS]),
+      .issue          (issue[ISSUE_TO_EGRESS]),
+      .early_valid    (early_valid),
+      .early          (early),
+      .done_valid     (done_valid),
+      .done           (done),
+      .grant_valid    (grant_valid),
+      .grant_ready    (grant_ready),
+      .grant          (grant),
+      .brd_valid      (brd_valid),
+      .brd_addr       (brd_addr),
+      .brd_gnt        (brd_gnt),
+      .brd_busy       (brd_busy),
+      .brd_rvalid     (brd_rvalid),
+      .brd_data       (brd_data),
+      .brd_poison     (brd_poison),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tkeep   (m_axis_tkeep),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tdest   (m_axis_tdest),
+      .m_axis_tuser   (m_axis_tuser),
+      .eg_done_valid  (eg_done_valid),
+      .eg_done        (eg_done),
+      .func_busy      (eg_func_busy),
+      .desc_irq_valid (desc_irq_valid),
+      .desc_irq_func  (desc_irq_func),
+      .evt            (eg_evt),
+      .evt_func       (eg_evt_func),
+      .guard_evt_valid(guard_evt_valid),
+      .guard_evt_func (guard_evt_func),
+      .guard_cap_valid(guard_cap_valid),
+      .guard_cap      (guard_cap),
+      .stream_open    (stream_open)
   );
 
   // Timer wheel
@@ -742,6 +750,8 @@ module gfr_top
       .desc_cap           (desc_cap),
       .cpl_cap_valid      (cpl_cap_valid),
       .cpl_cap            (cpl_cap),
+      .guard_cap_valid    (guard_cap_valid),
+      .guard_cap          (guard_cap),
       .req_id_reject_valid(req_id_reject_valid),
       .req_id_reject_func (req_id_reject_func),
       .cnt_rd_req         (cnt_rd_req),
@@ -775,6 +785,8 @@ module gfr_top
       .rel_evt_func   (rel_evt_func),
       .eg_evt         (eg_evt),
       .eg_evt_func    (eg_evt_func),
+      .guard_evt_valid(guard_evt_valid),
+      .guard_evt_func (guard_evt_func),
       .cnt_rd_req     (cnt_rd_req),
       .cnt_rd_index   (cnt_rd_index),
       .cnt_rd_ack     (cnt_rd_ack),
@@ -799,6 +811,8 @@ module gfr_top
       .stream_cfg         (stream_cfg),
       .req_id_reject_valid(req_id_reject_valid),
       .req_id_reject_func (req_id_reject_func),
+      .guard_evt_valid    (guard_evt_valid),
+      .guard_evt_func     (guard_evt_func),
       .irq_func_status    (irq_func_status),
       .irq_func_enable    (irq_func_enable),
       .irq_glb_status     (irq_glb_status),

@@ -472,6 +472,7 @@ module tb_egress;
         desc_last: read.last,
         irq_on_done: read.irq,
         user: USER_W'(read.user),
+        pi: '0,
         timeout_us: '0,
         row: row_of(read)
     };

@@ -1,8 +1,9 @@
 # Egress and scoreboard unit tests, in Verilator and in the simulator
 
 EGRESS_TB_DIR := dv/unit/egress
-EGRESS_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_egress_pack.sv \
-  $(RTL_DIR)/gfr_egress_intake.sv $(RTL_DIR)/gfr_egress.sv $(EGRESS_TB_DIR)/tb_egress.sv
+EGRESS_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_eg_guard.sv \
+  $(RTL_DIR)/gfr_egress_pack.sv $(RTL_DIR)/gfr_egress_intake.sv $(RTL_DIR)/gfr_egress.sv \
+  $(EGRESS_TB_DIR)/tb_egress.sv
 SCOREBOARD_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_pick_tree.sv \
   $(RTL_DIR)/gfr_scoreboard.sv $(EGRESS_TB_DIR)/tb_scoreboard.sv
 

@@ -695,6 +695,7 @@ module tb_release;
         desc_last: read.last,
         irq_on_done: read.irq,
         user: USER_W'(read.user),
+        pi: '0,
         timeout_us: '0,
         row: row_of(read)
     };
@@ -1127,6 +1128,7 @@ module tb_release;
               desc_last: 1'($urandom),
               irq_on_done: 1'($urandom),
               user: USER_W'($urandom),
+              pi: '0,
               timeout_us: '0,
               row: '0
           };

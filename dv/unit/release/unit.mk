@@ -4,8 +4,8 @@ RELEASE_TB_DIR := dv/unit/release
 RELEASE_SEQ_SOURCES := $(addprefix $(RTL_DIR)/,gfr_release_list.sv gfr_release_credits.sv \
   gfr_release_pick.sv gfr_release_seq.sv)
 RELEASE_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RELEASE_SEQ_SOURCES) \
-  $(RTL_DIR)/gfr_egress_pack.sv $(RTL_DIR)/gfr_egress_intake.sv $(RTL_DIR)/gfr_egress.sv \
-  $(RELEASE_TB_DIR)/tb_release.sv
+  $(RTL_DIR)/gfr_eg_guard.sv $(RTL_DIR)/gfr_egress_pack.sv $(RTL_DIR)/gfr_egress_intake.sv \
+  $(RTL_DIR)/gfr_egress.sv $(RELEASE_TB_DIR)/tb_release.sv
 
 # The testbench waits on clock edges inside its tasks
 RELEASE_VLT_OPTIONS := --timing -O2
