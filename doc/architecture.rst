@@ -669,11 +669,12 @@ Sequence   One token a cycle from the head job: a bank read of one host beat, of
 Mask       Masks of received bytes, error parts below and above the descriptor offset,
            TKEEP and TLAST, read the stream's residue
 Mix        Bank data arrives. Zero bytes not received, merge the residue above the offset
-           with the new beat below it, work out the error code, write the new residue,
-           register the mixed beat
+           with the new beat below it, work out the error code and the bytes that carry
+           one, write the new residue, register the mixed beat
 Queue      Rotate by whole 8-byte groups, push into the output queue (4 entries), or pass
-           the beat on while the queue is empty
-Output     Rotate by the remaining 0 to 7 bytes into the output register
+           the beat on while the queue is empty. First guard stage on the same beat
+Output     Rotate by the remaining 0 to 7 bytes into the output register. Second guard
+           stage as the beat leaves
 =========  ================================================================================
 
 ``gfr_egress_intake`` holds the take and lookup stages with the slot info and outcome RAMs,
@@ -715,6 +716,63 @@ have finished, even while beats wait in the output queue behind a low ``m_axis_t
 also counts the grants of each function from their take to the token that ends them, and the
 beats of each function from their token until they leave the port, null beats aside in both.
 Either count above zero sets the function's ``eg_func_busy``.
+
+Guard check
+~~~~~~~~~~~
+
+``gfr_eg_guard`` checks the T10 guard of checked descriptors on the beats that the egress
+releases. It is instanced in ``gfr_egress_pack`` and works on the mixed beat in the queue stage,
+so it sees every beat of a stream once and in order, whatever the output queue does.
+
+The descriptor's ``pi`` bits (check and interval) travel with the read like the user field: in
+the stream queue entry, through the splitter's cut stages into the issue broadcast, into the
+egress slot info RAM, and with the job and token into the pack. The intake tests a checked length
+for whole extended blocks without a divider. Both block sizes are 8 times an odd number
+(520 = 8 x 65, 4,104 = 8 x 513), and 64 is -1 modulo 65 and 512 is -1 modulo 513, so the length
+in eighths is split into 6-bit or 9-bit digits whose alternating sum is tested for a multiple.
+
+The mix stage marks the bytes that carry an error code, with the same parts as the error code
+itself: a byte never received, of a read that has an error, or a byte in a poisoned 32-byte lane.
+The residue keeps the marks of its bytes beside its data, which widens the residue RAM by DB bits.
+
+The first guard stage takes the mixed beat and its marks, rotated into output lane order by a
+second fine rotation beside the output path's. Because byte ``k`` of a descriptor leaves in lane
+``k mod DB`` and every extended block is a multiple of 8 bytes, each 8-byte lane group belongs to
+one block or is one PI field. Each group gives its share of the CRC as if the beat ended the
+message: bit ``b`` of lane ``j`` adds x^(8 (DB - 1 - j) + b + 16) modulo the polynomial. The CRC
+has a zero initial value, so leading zero bytes add nothing, and a group masked out needs no
+shift. The stream's state is read from flops, and its offset in the extended block places the PI
+field, if the beat has one, and with it the groups of the ending block, the PI group and the
+groups of the next block.
+
+===========  =====  ==========================================================================
+Field        Bits   Meaning
+===========  =====  ==========================================================================
+``offset``   10     Offset of the beat's first byte in its extended block, in 8-byte units
+``residue``  16     CRC of the block's data bytes so far
+``marked``   1      The block holds a byte that carries an error code
+``block``    11     Index of the block in its descriptor
+===========  =====  ==========================================================================
+
+The state is 38 bits a stream, 2,432 flops on the large build and 608 on the small one. For a beat
+with a PI field the syndrome is the residue times x^(8 DB), added to the shares of the groups
+before the PI field and to the share of the two guard bytes alone. It is zero exactly when the
+guard equals the CRC of the block's data. The shares of the groups after the PI field become the
+next block's residue, and a beat without a PI field multiplies the residue by x^(8 DB) and adds
+all its shares. Every beat with TLAST, the null beat included, writes a clear state, so each
+descriptor starts from offset zero. The verdict (test flag, syndrome, received guard, PI group
+and block index) is registered with the beat, in the output queue's sideband or the output
+register. The test flag is cleared for a block that is marked or has the escape tag.
+
+The second stage is the zero test of the syndrome as the beat sits in the output register: TUSER
+bit 11 is the test flag and the OR of the 16 syndrome bits, two gate levels ahead of the port.
+Neither stage adds a cycle to the beat's path, which the latency table below still gives. When
+the beat leaves, the failure is counted and raises ``GUARD`` one cycle later. The capture stage
+recovers the expected guard from the syndrome, multiplied by x^-(8 (DB - 8 g)) for PI group ``g``
+and added to the received guard, from a table of one 16 x 16 matrix per group.
+
+Every share and matrix is a constant of the polynomial and the bus width, computed by constant
+functions at elaboration, so no table is generated outside the RTL.
 
 Timer wheel
 ~~~~~~~~~~~

@@ -332,6 +332,55 @@ working concrete reads through the writer and the egress and by sweeping traffic
      - ``tb_throughput_mrrs128_large`` measures one-beat reads at a round trip of 300 to 900 cycles
        (0.7058 output beats a cycle, where the 504 tags open to new reads bound the rate first)
 
+Review of the guard check
+-------------------------
+
+The protection-information guard check was reviewed from the requirements and its part of the
+architecture, by working blocks through the egress stages and recomputing the stage and rate
+budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-47
+     - The guard verdict taken in one stage: 16 parities over about 512 masked bits each (9 XOR
+       levels), behind a 64-to-1 select of the stream's state and ahead of a zero test and the
+       TUSER marking, is about 1.8 to 2 ns against 1.74. The path from the finishing completion
+       to the first output beat has no cycle to spare for another stage.
+     - major
+     - The check is split in two stages that overlap the egress's own. The first works on the
+       mixed beat in the queue stage, rotated into output lane order, and reads, combines and
+       writes back the stream's state. Its verdict travels with the beat in the output queue or
+       the output register. The second tests the syndrome as the beat leaves the output register,
+       so no cycle is added and no beat is held.
+     - ``make synth-unit UNIT=gfr_egress`` and the unit layout, ``unit_guard`` and
+       ``unit_guard_small``, and the latency test with every descriptor checked inside
+       ``latency`` on both builds
+   * - DR-48
+     - A checked length is rarely a multiple of the bus width. Descriptors of 4,104 bytes give
+       0.85 x 32 / 33 = 0.824 full beats a cycle and descriptors of 520 bytes 0.68, whatever the
+       engine does.
+     - minor
+     - Throughput with the check is measured with descriptors of 16 blocks of 520 bytes and of
+       4 blocks of 4,104 bytes, and the interface specification states the bound
+       0.85 x F / B for other lengths.
+     - ``throughput_guard`` (large build)
+   * - DR-49
+     - Block 1 fails its guard, and its PI field shares a beat with bytes of block 2 that a
+       poisoned completion covers. With the guard as the lowest-priority error code the beat
+       carries poison, and the consumer cannot tell that block 1 failed.
+     - minor
+     - TUSER bit 11 carries the guard verdict beside the error code, and a block is skipped only
+       for error codes on its own bytes.
+     - ``guard_errors`` (a failure in the beat where the next block's bytes carry poison, UR or
+       abort) on both builds and the cover point ``c_guard_with_error``
+
 Faults found by tests
 ---------------------
 

@@ -315,6 +315,10 @@ Verilator and most also run in the simulator, four-state with registers starting
        turn
    * - ``unit_egress``
      - Egress packing, TKEEP, TLAST and error marking
+   * - ``unit_guard``, ``unit_guard_small``
+     - Guard check network and per-stream state against a bytewise CRC-16 in the testbench:
+       interleaved streams, both intervals, every PI lane position of the build, bad data and
+       bad guards, the escape tag, marked bytes in data and PI, and the capture's expected guard
    * - ``unit_regs``
      - Registers, statistics, interrupts and reconfiguration
 

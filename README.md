@@ -60,6 +60,11 @@ tenant functions.
   collecting blocks stops, and the function's reads still queued in the splitter are dropped at
   its head.
 - Live reconfiguration through shadow registers committed at a safe point.
+- T10 protection-information guard check, chosen per descriptor with 512- or 4,096-byte
+  intervals: the CRC-16 of each block is tested as it leaves, with no added latency and no held
+  beat, and a failure sets TUSER bit 11 on the beat with the block's PI field and is counted,
+  captured and raised as an interrupt. Blocks with the escape tag or with bytes that carry an
+  error code are skipped.
 
 The documents are in `doc/`: the interface specification (ports, registers, errors and every
 rule that verification needs), the architecture as built, synthesis, timing and layout, the
