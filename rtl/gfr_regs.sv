@@ -428,7 +428,10 @@ module gfr_regs
             WORD_FN_SH_TIMEOUT: sh_timeout_q[f] <= write_value_q.timeout;
             WORD_FN_IRQ_ENABLE: begin
               if (write_strb_q[0]) begin
-                fn_irq_enable_q[f] <= write_data_q[IRQ_W-1:0];
+                fn_irq_enable_q[f][7:0] <= write_data_q[7:0];
+              end
+              if (write_strb_q[1]) begin
+                fn_irq_enable_q[f][IRQ_W-1:8] <= write_data_q[IRQ_W-1:8];
               end
             end
             default: ;
@@ -506,14 +509,15 @@ module gfr_regs
           write_data_q[CTRL_COMMIT];
       reset_req_q <= reset_write;
       reject_q <= write_function && write_word == WORD_FN_REQ_ID && !req_id_accept;
-      func_w1c_q <= write_function && write_word == WORD_FN_IRQ_STATUS && write_strb_q[0];
+      func_w1c_q <= write_function && write_word == WORD_FN_IRQ_STATUS && (|write_strb_q[1:0]);
       glb_w1c_q <= write_global && write_word == WORD_GLB_IRQ_STATUS && write_strb_q[0];
       for (int s = 0; s < STREAMS; s++) begin
         halt_clear_q[s] <= write_stream && write_word == WORD_ST_CTRL && write_strb_q[0] &&
             write_data_q[CTRL_HALT_CLEAR] && write_stream_index == STREAM_W'(s);
       end
       pulse_func_q <= write_decode_q.index[MAX_FUNC_W-1:0];
-      w1c_mask_q <= write_data_q[IRQ_W-1:0];
+      w1c_mask_q <= write_data_q[IRQ_W-1:0] &
+          {{(IRQ_W - 8) {write_strb_q[1]}}, {8{write_strb_q[0]}}};
     end
   end
 

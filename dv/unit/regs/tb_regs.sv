@@ -33,6 +33,9 @@ module tb_regs;
   localparam int unsigned REG_DESC_CAP_DATA = 'h0024;
   localparam int unsigned REG_CPL_CAP_INFO = 'h0040;
   localparam int unsigned REG_CPL_CAP_DATA = 'h0044;
+  localparam int unsigned REG_GUARD_CAP_INFO = 'h0060;
+  localparam int unsigned REG_GUARD_CAP_BLOCK = 'h0064;
+  localparam int unsigned REG_GUARD_CAP_GUARD = 'h0068;
 
   localparam int unsigned FN_BASE = 'h1000;
   localparam int unsigned FN_STRIDE = 'h80;
@@ -58,6 +61,7 @@ module tb_regs;
   localparam int unsigned CNT_BASE = 'h2000;
   localparam int unsigned CNT_STRIDE = 'h40;
   localparam int unsigned CNT_TOTAL_BANK = 16;
+  localparam int unsigned GUARD_CNT_BASE = 'h2800;
 
   localparam int unsigned ST_BASE = 'h4000;
   localparam int unsigned ST_STRIDE = 'h20;
@@ -179,15 +183,19 @@ module tb_regs;
   logic [CNT_INDEX_W-1:0] cnt_rd_index;
   logic cnt_rd_ack;
   logic [31:0] cnt_rd_data;
-  logic [FUNCS-1:0][7:0] irq_func_status;
-  logic [FUNCS-1:0][7:0] irq_func_enable;
-  logic [7:0] irq_glb_status;
-  logic [7:0] irq_glb_enable;
+  logic [FUNCS-1:0][IRQ_W-1:0] irq_func_status;
+  logic [FUNCS-1:0][IRQ_W-1:0] irq_func_enable;
+  logic [IRQ_W-1:0] irq_glb_status;
+  logic [IRQ_W-1:0] irq_glb_enable;
   logic irq_func_w1c_valid;
   logic [MAX_FUNC_W-1:0] irq_func_w1c_func;
-  logic [7:0] irq_func_w1c_mask;
+  logic [IRQ_W-1:0] irq_func_w1c_mask;
   logic irq_glb_w1c_valid;
-  logic [7:0] irq_glb_w1c_mask;
+  logic [IRQ_W-1:0] irq_glb_w1c_mask;
+  logic guard_evt_valid = 1'b0;
+  logic [MAX_FUNC_W-1:0] guard_evt_func = '0;
+  logic guard_cap_valid = 1'b0;
+  gfr_pi_cap_t guard_cap = '0;
   logic [FUNCS-1:0] irq_func;
   logic irq_global;
   gfr_evt_t intake_evt = '0;
@@ -248,6 +256,8 @@ module tb_regs;
       .desc_cap           (desc_cap),
       .cpl_cap_valid      (cpl_cap_valid),
       .cpl_cap            (cpl_cap),
+      .guard_cap_valid    (guard_cap_valid),
+      .guard_cap          (guard_cap),
       .req_id_reject_valid(req_id_reject_valid),
       .req_id_reject_func (req_id_reject_func),
       .cnt_rd_req         (cnt_rd_req),
@@ -280,6 +290,8 @@ module tb_regs;
       .rel_evt_func   (rel_evt_func),
       .eg_evt         (eg_evt),
       .eg_evt_func    (eg_evt_func),
+      .guard_evt_valid(guard_evt_valid),
+      .guard_evt_func (guard_evt_func),
       .cnt_rd_req     (cnt_rd_req),
       .cnt_rd_index   (cnt_rd_index),
       .cnt_rd_ack     (cnt_rd_ack),
@@ -303,6 +315,8 @@ module tb_regs;
       .stream_cfg         (stream_cfg),
       .req_id_reject_valid(req_id_reject_valid),
       .req_id_reject_func (req_id_reject_func),
+      .guard_evt_valid    (guard_evt_valid),
+      .guard_evt_func     (guard_evt_func),
       .irq_func_status    (irq_func_status),
       .irq_func_enable    (irq_func_enable),
       .irq_glb_status     (irq_glb_status),
@@ -406,8 +420,8 @@ module tb_regs;
   int unsigned m_live_mrrs[FUNCS];
   int unsigned m_live_weight[FUNCS];
   int unsigned m_live_timeout[FUNCS];
-  bit [7:0] m_fn_irq[FUNCS];
-  bit [7:0] m_fn_irq_enable[FUNCS];
+  bit [IRQ_W-1:0] m_fn_irq[FUNCS];
+  bit [IRQ_W-1:0] m_fn_irq_enable[FUNCS];
   bit m_commit_pending[FUNCS];
   bit m_reset_busy[FUNCS];
   bit m_st_enable[STREAMS];
@@ -425,6 +439,9 @@ module tb_regs;
   bit [3:0] m_cpl_cap_cause;
   bit [127:0] m_cpl_cap_data;
   bit [31:0] m_count[COUNTER_BANKS][EVENTS];
+  bit [31:0] m_guard_count[COUNTER_BANKS];
+  bit m_guard_cap_held;
+  gfr_pi_cap_t m_guard_cap;
 
   function automatic void model_reset();
     m_tick = 575;
@@ -469,7 +486,10 @@ module tb_regs;
       for (int e = 0; e < EVENTS; e++) begin
         m_count[b][e] = 0;
       end
+      m_guard_count[b] = 0;
     end
+    m_guard_cap_held = 0;
+    m_guard_cap = '0;
   endfunction
 
   function automatic bit [31:0] merge(bit [31:0] current, bit [31:0] data, bit [3:0] strobe);
@@ -527,6 +547,12 @@ module tb_regs;
         REG_GLB_IRQ_ENABLE: data = 32'(m_glb_enable);
         REG_DESC_CAP_INFO: data = {m_desc_cap_held, 27'd0, m_desc_cap_cause};
         REG_CPL_CAP_INFO: data = {m_cpl_cap_held, 27'd0, m_cpl_cap_cause};
+        REG_GUARD_CAP_INFO: begin
+          data = {m_guard_cap_held, 6'd0, m_guard_cap.long_interval, m_guard_cap.user, 4'd0,
+                  m_guard_cap.func, 2'd0, m_guard_cap.stream};
+        end
+        REG_GUARD_CAP_BLOCK: data = 32'(m_guard_cap.block);
+        REG_GUARD_CAP_GUARD: data = {m_guard_cap.expected, m_guard_cap.received};
         default: begin
           if (address >= REG_DESC_CAP_DATA && address < REG_DESC_CAP_DATA + 16) begin
             data = m_desc_cap_data[32*((address-REG_DESC_CAP_DATA)/4)+:32];
@@ -563,6 +589,14 @@ module tb_regs;
         default: return 0;
       endcase
       return 1;
+    end
+    if (address >= GUARD_CNT_BASE && address < GUARD_CNT_BASE + 4 * COUNTER_BANKS) begin
+      bank = (address - GUARD_CNT_BASE) / 4;
+      if (bank < FUNCS || bank == CNT_TOTAL_BANK) begin
+        data = m_guard_count[bank];
+        return 1;
+      end
+      return 0;
     end
     if (address >= CNT_BASE && address < CNT_BASE + CNT_STRIDE * COUNTER_BANKS) begin
       bank = (address - CNT_BASE) / CNT_STRIDE;
@@ -608,6 +642,7 @@ module tb_regs;
         REG_GLB_IRQ_ENABLE: if (strobe[0]) m_glb_enable = data[3:0];
         REG_DESC_CAP_INFO: if (strobe[3] && data[31]) m_desc_cap_held = 0;
         REG_CPL_CAP_INFO: if (strobe[3] && data[31]) m_cpl_cap_held = 0;
+        REG_GUARD_CAP_INFO: if (strobe[3] && data[31]) m_guard_cap_held = 0;
         default: ;
       endcase
     end else if (address < CNT_BASE) begin
@@ -649,8 +684,14 @@ module tb_regs;
         FN_SH_MRRS: m_sh_mrrs[f] = clamp(merge(m_sh_mrrs[f], data, strobe), 0, MRRS_LARGEST);
         FN_SH_WEIGHT: m_sh_weight[f] = clamp(merge(m_sh_weight[f], data, strobe), 1, 255);
         FN_SH_TIMEOUT_US: m_sh_timeout[f] = clamp(merge(m_sh_timeout[f], data, strobe), 10, 64000);
-        FN_IRQ_STATUS: if (strobe[0]) m_fn_irq[f] &= ~data[7:0];
-        FN_IRQ_ENABLE: if (strobe[0]) m_fn_irq_enable[f] = data[7:0];
+        FN_IRQ_STATUS: begin
+          if (strobe[0]) m_fn_irq[f][7:0] &= ~data[7:0];
+          if (strobe[1]) m_fn_irq[f][IRQ_W-1:8] &= ~data[IRQ_W-1:8];
+        end
+        FN_IRQ_ENABLE: begin
+          if (strobe[0]) m_fn_irq_enable[f][7:0] = data[7:0];
+          if (strobe[1]) m_fn_irq_enable[f][IRQ_W-1:8] = data[IRQ_W-1:8];
+        end
         default: ;
       endcase
     end else if (address >= ST_BASE) begin
@@ -696,6 +737,10 @@ module tb_regs;
     gfr_capture_t cpl_cap_value;
     bit fence;
     bit [3:0] fence_func;
+    bit guard;
+    bit [3:0] guard_func;
+    bit guard_cap;
+    gfr_pi_cap_t guard_cap_value;
   } stimulus_t;
 
   stimulus_t directed[$];
@@ -726,6 +771,10 @@ module tb_regs;
     result.cpl_cap_value = '0;
     result.fence = 0;
     result.fence_func = 0;
+    result.guard = 0;
+    result.guard_func = 0;
+    result.guard_cap = 0;
+    result.guard_cap_value = '0;
     return result;
   endfunction
 
@@ -745,6 +794,10 @@ module tb_regs;
     result.desc_cap_value = {4'($urandom), $urandom, $urandom, $urandom, $urandom};
     result.cpl_cap = $urandom_range(7) == 0;
     result.cpl_cap_value = {4'($urandom), $urandom, $urandom, $urandom, $urandom};
+    result.guard = $urandom_range(99) < density;
+    result.guard_func = 4'($urandom);
+    result.guard_cap = $urandom_range(7) == 0;
+    result.guard_cap_value = {$urandom, $urandom};
     return result;
   endfunction
 
@@ -793,6 +846,17 @@ module tb_regs;
       m_cpl_cap_held  = 1;
       m_cpl_cap_cause = stimulus.cpl_cap_value.cause;
       m_cpl_cap_data  = stimulus.cpl_cap_value.data;
+    end
+    if (stimulus.guard) begin
+      m_guard_count[CNT_TOTAL_BANK]++;
+      if (stimulus.guard_func < FUNCS) begin
+        m_guard_count[stimulus.guard_func]++;
+        m_fn_irq[stimulus.guard_func][FIRQ_GUARD] = 1;
+      end
+    end
+    if (stimulus.guard_cap && !m_guard_cap_held) begin
+      m_guard_cap_held = 1;
+      m_guard_cap = stimulus.guard_cap_value;
     end
   endfunction
 
@@ -848,6 +912,10 @@ module tb_regs;
     cpl_cap = now.cpl_cap_value;
     fence_done_valid = now.fence;
     fence_done_func = now.fence_func;
+    guard_evt_valid = now.guard;
+    guard_evt_func = now.guard_func;
+    guard_cap_valid = now.guard_cap;
+    guard_cap = now.guard_cap_value;
     if (now.fence && now.fence_func < FUNCS) begin
       fence_seen[now.fence_func] = 1;
     end
