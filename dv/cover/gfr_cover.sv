@@ -233,6 +233,77 @@ module gfr_cover_reconfig #(
 
 endmodule
 
+// Guard check outcomes, with a failure in every group of eight lanes
+module gfr_cover_guard #(
+    parameter int unsigned GROUPS  = 16,
+    parameter int unsigned GROUP_W = 4
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               beat_valid,
+    input logic               check,
+    input logic               pi_here,
+    input logic [GROUP_W-1:0] pi_group,
+    input logic               marked,
+    input logic               escape,
+    input logic               failed
+);
+
+  logic pi_beat;
+  logic [15:0] fail_group;
+
+  assign pi_beat = beat_valid && check && pi_here;
+
+  always_comb begin
+    fail_group = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      fail_group[g] = failed && (pi_group == GROUP_W'(g));
+    end
+  end
+
+  c_guard_escape :
+  cover property (@(posedge clk) disable iff (!rst_n) pi_beat && escape && !marked);
+  c_guard_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) pi_beat && marked);
+  c_guard_fail_group0 :
+  cover property (@(posedge clk) disable iff (!rst_n) fail_group[0]);
+  c_guard_fail_group1 :
+  cover property (@(posedge clk) disable iff (!rst_n) fail_group[1]);
+  c_guard_fail_group2 :
+  cover property (@(posedge clk) disable iff (!rst_n) fail_group[2]);
+  c_guard_fail_group3 :
+  cover property (@(posedge clk) disable iff (!rst_n) fail_group[3]);
+
+  // Groups that only the large build has
+  if (GROUPS > 4) begin : g_wide
+    c_guard_fail_group4 :
+    cover property (@(posedge clk) disable iff (!rst_n) fail_group[4]);
+    c_guard_fail_group5 :
+    cover property (@(posedge clk) disable iff (!rst_n) fail_group[5]);
+    c_guard_fail_group6 :
+    cover property (@(posedge clk) disable iff (!rst_n) fail_group[6]);
+    c_guard_fail_group7 :
+    cover property (@(posedge clk) disable iff (!rst_n) fail_group[7]);
+    c_guard_fail_group8 :
+    cover property (@(posedge clk) disable iff (!rst_n) fail_group[8]);
+    c_guard_fail_group9 :
+    cover property (@(posedge clk) disable iff (!rst_n) fail_group[9]);
+    c_guard_fail_group10 :
+    cover property (@(posedge clk) disable iff (!rst_n) fail_group[10]);
+    c_guard_fail_group11 :
+    cover property (@(posedge clk) disable iff (!rst_n) fail_group[11]);
+    c_guard_fail_group12 :
+    cover property (@(posedge clk) disable iff (!rst_n) fail_group[12]);
+    c_guard_fail_group13 :
+    cover property (@(posedge clk) disable iff (!rst_n) fail_group[13]);
+    c_guard_fail_group14 :
+    cover property (@(posedge clk) disable iff (!rst_n) fail_group[14]);
+    c_guard_fail_group15 :
+    cover property (@(posedge clk) disable iff (!rst_n) fail_group[15]);
+  end
+
+endmodule
+
 // Output codes, credit and resets across the units
 module gfr_cover_top #(
     parameter int unsigned STREAMS = 64,
@@ -281,6 +352,11 @@ module gfr_cover_top #(
   cover property (@(posedge clk) disable iff (!rst_n) beat && (m_axis_tuser.err == ERR_ABORT));
   c_tuser_reset :
   cover property (@(posedge clk) disable iff (!rst_n) beat && (m_axis_tuser.err == ERR_RESET));
+  c_guard_set :
+  cover property (@(posedge clk) disable iff (!rst_n) beat && m_axis_tuser.guard);
+  c_guard_with_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      beat && m_axis_tuser.guard && (m_axis_tuser.err != ERR_NONE));
   c_reset_mid_desc :
   cover property (@(posedge clk) disable iff (!rst_n) (reset_req & ~reset_busy & func_open) != '0);
   c_credit_starved :
@@ -367,6 +443,21 @@ bind gfr_reconfig gfr_cover_reconfig #(
     .rst_n          (rst_n),
     .commit_pending (commit_pending),
     .split_func_busy(split_func_busy)
+);
+
+bind gfr_eg_guard gfr_cover_guard #(
+    .GROUPS (GROUPS),
+    .GROUP_W(GROUP_W)
+) u_cover_guard (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .beat_valid(beat_valid),
+    .check     (beat_pi.check),
+    .pi_here   (pi_here),
+    .pi_group  (pi_group),
+    .marked    (head_marked),
+    .escape    (escape),
+    .failed    (verdict.test && (verdict.syndrome != '0))
 );
 
 bind gfr_top gfr_cover_top #(
