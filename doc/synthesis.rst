@@ -339,10 +339,16 @@ Unit                  Target                                     Cells    Regist
 ``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    19,973   3,465      5,094   5      -87           ``u_flush_pick.u_group_arb.pointer`` to ``u_flush_pick.u_group_arb.pointer``
 ``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        90,273   20,776     57,295  2      6.2           ``g_bank[2].u_bank.busy_q`` to ``brd_busy``
 ``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     88,806   14,097     15,405  17     -76           ``u_events.ev_valid`` to ``tmo_ready``
-``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        51,032   10,440     16,971  32     34            ``brd_busy`` to ``brd_addr``
+``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        76,211   13,506     21,055  31     -329          ``brd_busy`` to ``brd_addr``
 ``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   86,505   14,685     14,126  7      -119          ``u_credits.take_hit`` to ``stream_closing``
 ``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  113,679  20,687     21,045  -305   -350          ``u_issue.u_cut_fifo.read_ptr`` to ``alloc_valid``
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
+
+The row of ``gfr_egress`` includes the guard check. Its worst path under ideal clocks runs from
+the stream of the mixed beat, through the select of the stream's guard state and the combine, to
+the state of every stream. The layout estimate, which buffers that fan-out, meets every path into
+the guard state with at least 47 ps to spare, the tightest of them from the mixed beat through the
+rotation and the CRC shares.
 
 One unit misses. For it, synthesis gives the miss in the Slack column by a timing of the netlist
 without wires, because its estimate did not hold the path. Its paths are below, with the slack
@@ -508,13 +514,14 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     105,492  12      16,736  59.0      13.4     199       7.8      0         0    proved       542     100
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    23,255   8       5,388   298       18       443       17       0         0    proved       181     36
-``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,630   37      18,324  71        31       255       27       0         0    proved       891     83
+``gfr_egress``        ``make pnr UNIT=gfr_egress``        94,087   39      22,661  44.5      34.1     234.2     28.3     0         0    proved       1,370   92
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,665  4       15,241  73.6      15.4     255       14.6     0         0    proved       1,332   135
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  145,237  12      23,963  -367.5    11.6     -273.6    11.3     0         0    proved       965     208
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 The worst setup path of ``gfr_buffer`` ends at ``brd_busy`` at WC and at ``bwr_done`` at BC, both
-from the bank's own registers. The runs of ``gfr_buffer``, ``gfr_egress`` and ``gfr_req_splitter``
+from the bank's own registers. The row of ``gfr_egress`` includes the guard check, whose per-byte
+error marks widen the residue RAM to two more macros. The runs of ``gfr_buffer``, ``gfr_egress`` and ``gfr_req_splitter``
 took longer than the others because the machine was more heavily loaded.
 ``gfr_req_splitter`` takes its tags, slots and blocks under registered quiesce and halt flags, so
 no path from those flags is left among its misses. It misses setup at both corners on the pool
