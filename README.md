@@ -187,6 +187,11 @@ figures of each unit and build, and the netlist simulation.
 
 ## Known issues
 
+- No top-level test sends checked descriptors yet, so the guard check is tested only by its unit
+  test against a bytewise CRC (`make unit_guard unit_guard_small`), and its cover points are
+  listed in `dv/known_failures.txt` as not reached. The carry of the descriptor's check bits from
+  the intake to the egress, the malformed-length rule and the guard registers at the top level
+  wait for those tests.
 - `gfr_req_splitter` misses setup in its unit layout under the port budgets between units (`make
   pnr UNIT=gfr_req_splitter`: -367.5 ps at the slow corner, -273.6 ps at the fast one). Its tag,
   slot and block takes use registered copies of the quiesce and halt flags, and its pick selects
