@@ -207,10 +207,13 @@ module gfr_stats
   end
 
   // Select bank and group of four
-  logic [BANKS-1:0]             bank_hit;
-  logic [GROUP-1:0][HALF_W-1:0] group_low;
-  logic [GROUP-1:0][HALF_W-1:0] group_high;
-  logic [GROUP-1:0]             group_carry;
+  logic [ BANKS-1:0]             bank_hit;
+  logic [ GROUP-1:0][HALF_W-1:0] group_low;
+  logic [ GROUP-1:0][HALF_W-1:0] group_high;
+  logic [ GROUP-1:0]             group_carry;
+  logic [HALF_W-1:0]             guard_low;
+  logic [HALF_W-1:0]             guard_high;
+  logic                          guard_carry;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
@@ -223,15 +226,17 @@ module gfr_stats
     group_low   = '0;
     group_high  = '0;
     group_carry = '0;
+    guard_low   = '0;
+    guard_high  = '0;
+    guard_carry = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
-      if (bank_hit[b] && read_guard_q) begin
-        group_low[0] |= guard_low_q[b];
-        group_high[0] |= guard_high_q[b];
-        group_carry[0] |= guard_carry_q[b];
+      if (bank_hit[b]) begin
+        guard_low |= guard_low_q[b];
+        guard_high |= guard_high_q[b];
+        guard_carry |= guard_carry_q[b];
       end
       for (int g = 0; g < GROUPS; g++) begin
-        if (bank_hit[b] && !read_guard_q &&
-            read_evt_q[EVT_W-1:GROUP_W] == (EVT_W - GROUP_W)'(g)) begin
+        if (bank_hit[b] && read_evt_q[EVT_W-1:GROUP_W] == (EVT_W - GROUP_W)'(g)) begin
           for (int j = 0; j < GROUP; j++) begin
             group_low[j] |= count_low_q[b][g*GROUP+j];
             group_high[j] |= count_high_q[b][g*GROUP+j];
@@ -258,10 +263,18 @@ module gfr_stats
 
   always_ff @(posedge clk) begin
     if (read_q) begin
-      select_word_q  <= read_guard_q ? '0 : read_evt_q[GROUP_W-1:0];
+      select_word_q  <= read_evt_q[GROUP_W-1:0];
       select_low_q   <= group_low;
       select_high_q  <= group_high;
       select_carry_q <= group_carry;
+
+      // Put the guard failure counter in place of the first word
+      if (read_guard_q) begin
+        select_word_q     <= '0;
+        select_low_q[0]   <= guard_low;
+        select_high_q[0]  <= guard_high;
+        select_carry_q[0] <= guard_carry;
+      end
     end
   end
 
