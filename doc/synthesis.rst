@@ -404,13 +404,13 @@ select. Area is in square microns and includes the macros, and slack is in picos
      - Run time
    * - Large
      - ``make synth``
-     - 613,042
-     - 117,030
-     - 121
-     - 164,258
-     - 61
-     - -154
-     - 1,801 s
+     - 645,199
+     - 121,044
+     - 123
+     - 169,295
+     - 86
+     - -146
+     - 538 s
    * - Small
      - ``make synth BUILD=1``
      - 236,282
@@ -422,8 +422,11 @@ select. Area is in square microns and includes the macros, and slack is in picos
      - 136 s
 
 The macros of the large build are 16 ``fakeram7_256x256`` for the buffer, 88
-``fakeregfile_128x64`` and 17 ``fakeregfile_64x64``. The large run was made on a machine loaded
-with other heavy jobs, which explains its run time. Under ideal clocks no copy of the issue
+``fakeregfile_128x64`` and 19 ``fakeregfile_64x64``. The large run was made on the RTL with the
+guard check. Its worst endpoints under ideal clocks are now the guard state of the egress
+(-146 ps), whose stream select and write back fan out to the state of every stream, and the
+layout estimate meets the clock with 86 ps to spare. The list below comes from the run before the
+guard check. Under ideal clocks no copy of the issue
 broadcast and none of the scoreboard's per-slot bits is among the worst endpoints. The worst
 endpoints, by source and endpoint net, are these:
 

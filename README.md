@@ -202,12 +202,14 @@ figures of each unit and build, and the netlist simulation.
   the tag manager and block pool to report a second queued entry, so that the splitter can take
   from registered flags.
 - The large build is laid out unit by unit, as planned, and not whole. Under ideal clocks its
-  synthesis shows -154 ps (`make synth`), on the checker's sweep pick and on the group pointers of
+  synthesis shows -146 ps (`make synth`) on the egress's guard state, whose write fans out to
+  every stream, and the estimate of the layout meets the clock with 86 ps to spare. Before the
+  guard check it showed -154 ps, on the checker's sweep pick and on the group pointers of
   the round-robin picks in the checker (-153 ps, -113 ps) and the scoreboard (-121 ps), whose
   shared arbiter builds its `~candidates + 1` as a ripple chain. The checker's cancel pick, the
   release grant and the splitter's pick, which were the worst paths before, were cut and no longer
   show. Between runs, paths in units that did not change moved by 60 to 80 ps, so the figure is
-  not a stable measure. The synthesis estimate of the layout, which buffers these nets, meets the
+  not a stable measure. The synthesis estimate of the layout, which buffers these nets, met the
   clock with 61 ps to spare. Each unit that takes the issue broadcast has a register copy of its
   own, and the scoreboard decodes the slot a cycle later from its own register, but the egress
   still decodes the slot of its copy into its per-slot done bits in the issue cycle.
