@@ -342,7 +342,7 @@ Unit                  Target                                     Cells    Regist
 ``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    21,809   3,858      5,357   5      40            ``sc_slot`` to ``write_progress``
 ``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        90,273   20,776     57,295  2      6.2           ``g_bank[2].u_bank.busy_q`` to ``brd_busy``
 ``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     94,051   15,351     16,274  20     2.4           ``u_events.ev_kind`` to ``tmo_ready``
-``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        51,832   10,646     17,083  37     50            ``brd_busy`` to ``brd_addr``
+``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        76,211   13,506     21,055  31     -329          ``brd_busy`` to ``brd_addr``
 ``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   86,505   14,685     14,126  7      -119          ``u_credits.take_hit`` to ``stream_closing``
 ``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  106,439  21,041     20,124  0      -113          ``u_issue.u_reissue.reissue_slot`` to ``ri_cancel`` (ideal clocks)
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
@@ -353,6 +353,13 @@ broadcast, now fetch from registered pool offers into two-entry prefetch queues 
 request skid, so those paths end at registers. The splitter's worst path under ideal clocks, from
 its reissue slot to the cancel port of the checker, is met by the estimate with no time to spare,
 and its layout below meets it.
+
+The row of ``gfr_egress`` includes the guard check. Its worst path under ideal clocks runs from
+the stream of the mixed beat, through the select of the stream's guard state and the combine, to
+the state of every stream. The layout estimate, which buffers that fan-out, meets every path into
+the guard state with at least 47 ps to spare, the tightest of them from the mixed beat through the
+rotation and the CRC shares. The row was measured before the
+egress decoded the issue slot a cycle later from its own register copy.
 
 Whole design
 ~~~~~~~~~~~~
@@ -396,8 +403,11 @@ select, and before the changes described below. Area is in square microns and in
 The macros of the large build are 16 ``fakeram7_256x256`` for the buffer, 88
 ``fakeregfile_128x64`` and 17 ``fakeregfile_64x64``. The large run was made with four threads on
 a machine loaded with other heavy jobs. Under ideal clocks no copy of the issue broadcast and none
-of the scoreboard's per-slot bits is among the worst endpoints. The worst endpoints, by source and
-endpoint net, are these:
+of the scoreboard's per-slot bits is among the worst endpoints. A run with the guard check, made before the
+arbiter and sweep changes, gave 645,199 cells, met the estimate by 86 ps and showed -146 ps under
+ideal clocks on the guard state of the egress, whose stream select and write back fan out to the
+state of every stream. The worst endpoints of the run in the table, by source and endpoint net,
+are these:
 
 .. list-table::
    :header-rows: 1
@@ -500,13 +510,14 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     112,914  12      17,902  54.9      9.8      199.9     10.4     0         0    proved       462     60
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    24,734   8       5,627   346.9     8.7      444.3     13.3     0         0    proved       342     31
-``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,348   37      18,376  76.5      32.2     267.6     15.2     0         0    proved       201     18
+``gfr_egress``        ``make pnr UNIT=gfr_egress``        94,087   39      22,661  44.5      34.1     234.2     28.3     0         0    proved       1,370   92
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,665  4       15,241  73.6      15.4     255       14.6     0         0    proved       1,332   135
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  128,934  12      22,055  4.4       6.3      172.6     9.3      0         0    proved       1,065   135
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 The worst setup path of ``gfr_buffer`` ends at ``brd_busy`` at WC and at ``bwr_done`` at BC, both
-from the bank's own registers. The runs of ``gfr_buffer``, ``gfr_egress`` and ``gfr_req_splitter``
+from the bank's own registers. The row of ``gfr_egress`` includes the guard check, whose per-byte
+error marks widen the residue RAM to two more macros. The runs of ``gfr_buffer``, ``gfr_egress`` and ``gfr_req_splitter``
 took longer than the others because the machine was more heavily loaded.
 ``gfr_req_splitter`` was laid out again after its take path was changed to prefetch queues,
 registered pool offers and a request skid. The run before the change missed setup at both corners

@@ -62,6 +62,11 @@ tenant functions.
   collecting blocks stops, and the function's reads still queued in the splitter are dropped at
   its head.
 - Live reconfiguration through shadow registers committed at a safe point.
+- T10 protection-information guard check, chosen per descriptor with 512- or 4,096-byte
+  intervals: the CRC-16 of each block is tested as it leaves, with no added latency and no held
+  beat, and a failure sets TUSER bit 11 on the beat with the block's PI field and is counted,
+  captured and raised as an interrupt. Blocks with the escape tag or with bytes that carry an
+  error code are skipped.
 
 The documents are in `doc/`: the interface specification (ports, registers, errors and every
 rule that verification needs), the architecture as built, synthesis, timing and layout, the
@@ -192,7 +197,9 @@ figures of each unit and build, and the netlist simulation.
   synthesis builds some prefix ORs of the round-robin arbiter as AND-OR chains where the estimate
   leaves it time. The sweep's former path into the event context address, the group pointers of
   the round-robin picks and the completion check into the tag table no longer show. The synthesis
-  estimate of the layout, which buffers these nets, meets the clock with 36 ps to spare. Every
+  estimate of the layout, which buffers these nets, meets the clock with 36 ps to spare. A run with
+  the guard check, before these changes, showed -146 ps under ideal clocks on the egress's guard
+  state, whose stream select and write back fan out to the state of every stream. Every
   unit that takes the issue broadcast, the egress included, decodes its slot a cycle later from
   its own register copy.
 - The small build was laid out and proved equal to its RTL, and its netlist simulated (`make pnr
