@@ -22,6 +22,9 @@
 #define GFR_DESC_CAP_DATA(i)        (0x0024u + 4u * (i))
 #define GFR_CPL_CAP_INFO            0x0040u
 #define GFR_CPL_CAP_DATA(i)         (0x0044u + 4u * (i))
+#define GFR_GUARD_CAP_INFO          0x0060u
+#define GFR_GUARD_CAP_BLOCK         0x0064u
+#define GFR_GUARD_CAP_GUARD         0x0068u
 
 /* BUILD fields */
 #define GFR_BUILD_DATA_BYTES(v)     ((v) & 0xFFu)
@@ -44,6 +47,16 @@
 #define GFR_DCAP_FUNC_MISMATCH      5u
 #define GFR_DCAP_STREAM_DISABLED    6u
 #define GFR_DCAP_STREAM_RESET       7u
+#define GFR_DCAP_PI_LENGTH          8u
+
+/* Guard capture fields */
+#define GFR_GCAP_STREAM(v)          ((v) & 0x3Fu)
+#define GFR_GCAP_FUNC(v)            (((v) >> 8) & 0xFu)
+#define GFR_GCAP_USER(v)            (((v) >> 16) & 0xFFu)
+#define GFR_GCAP_PI_4K              (1u << 24)
+#define GFR_GCAP_BLOCK(v)           ((v) & 0x7FFu)
+#define GFR_GCAP_RECEIVED(v)        ((v) & 0xFFFFu)
+#define GFR_GCAP_EXPECTED(v)        (((v) >> 16) & 0xFFFFu)
 
 /* Completion capture causes */
 #define GFR_CCAP_UNEXPECTED         1u
@@ -106,6 +119,7 @@
 #define GFR_FIRQ_RESET_DONE         (1u << 5)
 #define GFR_FIRQ_DESC_DONE          (1u << 6)
 #define GFR_FIRQ_REQ_ID_REJECT      (1u << 7)
+#define GFR_FIRQ_GUARD              (1u << 8)
 
 /* Statistics counters, bank 0 to 15 per function, bank 16 the totals */
 #define GFR_CNT_GLOBAL_BANK         16u
@@ -127,6 +141,9 @@
 #define GFR_EVT_STREAM_ABORT        13u
 #define GFR_EVT_READ_RELEASED       14u
 #define GFR_EVT_DESC_DONE           15u
+
+/* Guard failure counters, bank 0 to 15 per function, bank 16 the totals */
+#define GFR_GUARD_FAIL_CNT(bank)    (0x2800u + 4u * (bank))
 
 /* Per-stream registers */
 #define GFR_ST_BASE(s)              (0x4000u + 0x20u * (s))
@@ -150,6 +167,27 @@
 /* Expiry policy */
 #define GFR_POLICY_REISSUE          0u
 #define GFR_POLICY_ABORT            1u
+
+/* Descriptor bits 127:96 */
+#define GFR_DESC_W3_STREAM(s)       ((uint32_t)(s) & 0xFFu)
+#define GFR_DESC_W3_FUNC(f)         (((uint32_t)(f) & 0xFFu) << 8)
+#define GFR_DESC_W3_IRQ_ON_DONE     (1u << 16)
+#define GFR_DESC_W3_PI_CHECK        (1u << 17)
+#define GFR_DESC_W3_PI_4K           (1u << 18)
+#define GFR_DESC_W3_USER(u)         (((uint32_t)(u) & 0xFFu) << 24)
+
+/* Protection information */
+#define GFR_PI_BYTES                8u
+#define GFR_PI_BLOCK_512            520u
+#define GFR_PI_BLOCK_4K             4104u
+#define GFR_PI_GUARD_POLY           0x8BB7u
+#define GFR_PI_GUARD_CHECK          0xD0DBu
+#define GFR_PI_APP_TAG_ESCAPE       0xFFFFu
+
+/* TUSER fields */
+#define GFR_TUSER_ERR(v)            ((v) & 0x7u)
+#define GFR_TUSER_USER(v)           (((v) >> 3) & 0xFFu)
+#define GFR_TUSER_GUARD             (1u << 11)
 
 /* TUSER error codes */
 #define GFR_ERR_NONE                0u
