@@ -4,6 +4,7 @@
 #define GFR_HOST_MEM_H
 
 #include <cstdint>
+#include <unordered_map>
 
 namespace gfr_ref {
 
@@ -15,7 +16,20 @@ inline uint64_t mix64(uint64_t value) {
   return value ^ (value >> 31);
 }
 
+// Bytes written over the hashed contents, such as the PI fields of extended blocks
+inline std::unordered_map<uint64_t, uint8_t>& host_overlay() {
+  static std::unordered_map<uint64_t, uint8_t> bytes;
+  return bytes;
+}
+
+inline void host_write(uint64_t addr, uint8_t value) { host_overlay()[addr] = value; }
+
 inline uint8_t host_byte(uint64_t addr) {
+  const auto& overlay = host_overlay();
+  if (!overlay.empty()) {
+    auto found = overlay.find(addr);
+    if (found != overlay.end()) return found->second;
+  }
   return static_cast<uint8_t>(mix64(addr >> 3) >> ((addr & 7) * 8));
 }
 

@@ -44,6 +44,7 @@ unsigned RefModel::validate(const Descriptor& desc) const {
   if (desc.length == 0) return DESC_LEN_ZERO;
   if (desc.length > (1u << 20)) return DESC_LEN_LARGE;
   if (static_cast<u128>(desc.addr) + desc.length > (static_cast<u128>(1) << 64)) return DESC_ADDR_WRAP;
+  if (desc.guard && desc.length % ((desc.guard_4k ? 4096u : 512u) + 8u) != 0) return DESC_PI_LENGTH;
   if (desc.stream >= streams_) return DESC_STREAM_RANGE;
   if (desc.func != stream_func_[desc.stream]) return DESC_FUNC_MISMATCH;
   if (desc.func >= funcs_) return DESC_STREAM_DISABLED;
@@ -323,7 +324,7 @@ void RefModel::abort_stream(unsigned stream) {
   }
 }
 
-bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why) {
+bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why, std::vector<uint8_t>* codes) {
   if (queues_[stream].empty()) {
     why = "no descriptor expected on this stream";
     return false;
@@ -348,6 +349,7 @@ bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why) 
   }
 
   // Walk the bytes: correct data until the read's first marked byte, zero from there on
+  if (codes != nullptr) codes->assign(data_bytes_, ERR_NONE);
   unsigned code = ERR_NONE;
   bool marked = false;
   bool either = false;
@@ -382,6 +384,7 @@ bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why) 
             return false;
           }
           code = std::max(code, byte_code);
+          if (codes != nullptr) (*codes)[i] = static_cast<uint8_t>(byte_code);
           continue;
         }
         if (seen.err != ERR_ABORT) {
@@ -399,6 +402,7 @@ bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why) 
           }
           code = std::max(code, byte_code);
           either = true;
+          if (codes != nullptr) (*codes)[i] = static_cast<uint8_t>(byte_code);
           continue;
         }
         if (read->mark_from == NO_MARK && !check_abort_offset(stream, *read, offset, why)) {
@@ -415,6 +419,7 @@ bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why) 
         return false;
       }
       marked = true;
+      if (codes != nullptr) (*codes)[i] = ERR_ABORT;
     }
   }
   if (marked) code = ERR_ABORT;
@@ -439,10 +444,15 @@ bool RefModel::predict(unsigned stream, Beat& beat, std::string& why) const {
   beat.dest = stream;
   beat.user = entry.desc.user;
   beat.err = ERR_NONE;
+  beat.codes.assign(data_bytes_, ERR_NONE);
+  beat.guard = false;
 
   // Flushed descriptors leave as zeros marked abort
   if (entry.flushed) {
-    for (uint32_t i = 0; i < count; ++i) beat.keep[i] = 1;
+    for (uint32_t i = 0; i < count; ++i) {
+      beat.keep[i] = 1;
+      beat.codes[i] = ERR_ABORT;
+    }
     beat.err = ERR_ABORT;
     return true;
   }
@@ -456,6 +466,7 @@ bool RefModel::predict(unsigned stream, Beat& beat, std::string& why) const {
       // Bytes of an aborted descriptor that were never requested leave as zero
       if (read == nullptr && entry.aborted) {
         beat.keep[i] = 1;
+        beat.codes[i] = ERR_ABORT;
         beat.err = ERR_ABORT;
         continue;
       }
@@ -486,6 +497,7 @@ bool RefModel::predict(unsigned stream, Beat& beat, std::string& why) const {
     }
     beat.keep[i] = 1;
     beat.data[i] = value;
+    beat.codes[i] = static_cast<uint8_t>(code);
     beat.err = std::max(beat.err, code);
   }
   return true;

@@ -27,7 +27,7 @@ enum ErrCode : unsigned {
   ERR_RESET = 5
 };
 
-// Malformed descriptor causes, in checking order
+// Malformed descriptor causes
 enum DescCause : unsigned {
   DESC_OK = 0,
   DESC_LEN_ZERO = 1,
@@ -36,7 +36,8 @@ enum DescCause : unsigned {
   DESC_STREAM_RANGE = 4,
   DESC_FUNC_MISMATCH = 5,
   DESC_STREAM_DISABLED = 6,
-  DESC_STREAM_RESET = 7
+  DESC_STREAM_RESET = 7,
+  DESC_PI_LENGTH = 8
 };
 
 struct Descriptor {
@@ -46,6 +47,10 @@ struct Descriptor {
   unsigned func = 0;
   bool irq_on_done = false;
   uint8_t user = 0;
+
+  // Protection-information check and its interval (4,096 data bytes, else 512)
+  bool guard = false;
+  bool guard_4k = false;
 };
 
 // What one issue of a read delivers, as injected by the completer
@@ -102,6 +107,10 @@ struct Beat {
   unsigned dest = 0;
   unsigned err = ERR_NONE;
   unsigned user = 0;
+
+  // Error code of each valid byte, and the guard verdict
+  std::vector<uint8_t> codes;
+  bool guard = false;
 };
 
 // Request as seen on the read request port
@@ -156,7 +165,7 @@ class RefModel {
   }
   bool abort_allowed(unsigned stream) const { return abort_ok_[stream]; }
   bool abort_mode(unsigned stream) const { return abort_ok_[stream] && !null_owed_[stream]; }
-  bool match_abort(unsigned stream, const Beat& seen, std::string& why);
+  bool match_abort(unsigned stream, const Beat& seen, std::string& why, std::vector<uint8_t>* codes = nullptr);
   void deliver(ReadEntry& read, uint32_t offset, uint32_t bytes, bool ends_read, const ReadOutcome& plan);
 
   // Exact abort. Call it once the stream's reads can receive nothing more before the abort:
