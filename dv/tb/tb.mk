@@ -24,7 +24,10 @@ TB_SOURCES := \
 	dv/tb/tb_tests_stress.cpp \
 	dv/tb/tb_tests_window.cpp \
 	dv/tb/tb_tests_reserve.cpp \
-	dv/model/gfr_ref_model.cpp
+	dv/tb/tb_guard.cpp \
+	dv/tb/tb_tests_guard.cpp \
+	dv/model/gfr_ref_model.cpp \
+	dv/model/gfr_guard_model.cpp
 
 TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h) include/gfr_regs.h
 

@@ -44,6 +44,7 @@ constexpr unsigned TAG_BASE = 256;
 constexpr unsigned TDEST_STREAMS = 64;
 constexpr unsigned DESC_LEN_MAX = 1u << 20;
 constexpr unsigned NP_WINDOW = 128;
+constexpr int TUSER_GUARD_BIT = 11;
 
 }  // namespace tb
 

@@ -43,12 +43,15 @@ const char* plusarg(int argc, char** argv, const char* key) {
 }  // namespace
 
 Env::Env(int argc, char** argv, const std::string& test_name)
-    : name(test_name), ref(CFG.data_bytes, CFG.streams, CFG.funcs) {
+    : name(test_name), ref(CFG.data_bytes, CFG.streams, CFG.funcs), guard(CFG.streams, CFG.funcs) {
   context_.reset(new VerilatedContext);
   context_->commandArgs(argc, argv);
   if (const char* value = plusarg(argc, argv, "+seed=")) seed = std::strtoull(value, nullptr, 0);
   if (plusarg(argc, argv, "+no_status_faults") != nullptr) no_status_faults = true;
   if (const char* value = plusarg(argc, argv, "+report=")) report_every_ = std::strtoull(value, nullptr, 0);
+  if (const char* value = plusarg(argc, argv, "+guard_share=")) guard_mix.share = std::strtod(value, nullptr);
+  if (const char* value = plusarg(argc, argv, "+guard_damage=")) guard_mix.damage = std::strtod(value, nullptr);
+  if (const char* value = plusarg(argc, argv, "+guard_escape=")) guard_mix.escape = std::strtod(value, nullptr);
   next_report_ = report_every_;
   rng.seed(seed * 0x9E3779B97F4A7C15ull + 7);
   top = new Vgfr_top(context_.get());
@@ -78,6 +81,7 @@ Env::Env(int argc, char** argv, const std::string& test_name)
   reset_done_cycle_.assign(CFG.funcs, 0);
   reset_answer_cycle_.assign(CFG.funcs, 0);
   reset_grace_end_.assign(CFG.funcs, 0);
+  guard_marks.status.assign(CFG.funcs, 0);
   next_addr_ = 0x0000'4000'0000'0000ull + (range(0, 0xFFFF) << 24);
   controller.reset();
   completer.reset();
@@ -214,6 +218,9 @@ void Env::hold_reset(unsigned cycles) {
   producer.reset();
   regs.reset();
   ref.clear();
+  guard.clear();
+  guard_marks.capture = 0;
+  guard_marks.status.assign(CFG.funcs, 0);
   for (auto& queue : producer.pending) queue.clear();
   producer.loose.clear();
   completer.stats = CompleterStats();
@@ -275,6 +282,7 @@ void Env::observe_output() {
   const unsigned stream = out.m_axis_tdest;
   const unsigned err = static_cast<unsigned>(get_bits(out.m_axis_tuser, 0, 3));
   const unsigned user = static_cast<unsigned>(get_bits(out.m_axis_tuser, 3, 8));
+  const bool guard_bit = get_bit(out.m_axis_tuser, TUSER_GUARD_BIT);
   const bool last = out.m_axis_tlast;
   unsigned kept = 0;
   for (unsigned i = 0; i < CFG.data_bytes; ++i) kept += get_bit(out.m_axis_tkeep, i) ? 1 : 0;
@@ -297,10 +305,11 @@ void Env::observe_output() {
     last_beat_cycle[stream] = cycle;
     bool data_zero = true;
     for (unsigned i = 0; i < CFG.data_bytes; ++i) data_zero = data_zero && get_byte(out.m_axis_tdata, i) == 0;
-    if (kept != 0 || !last || user != 0 || !data_zero) {
-      error("null beat on stream %u: %u bytes kept, TLAST %u, user 0x%02x, data %s", stream, kept, last, user,
-            data_zero ? "zero" : "not zero");
+    if (kept != 0 || !last || user != 0 || !data_zero || guard_bit) {
+      error("null beat on stream %u: %u bytes kept, TLAST %u, user 0x%02x, guard %u, data %s", stream, kept, last, user,
+            guard_bit, data_zero ? "zero" : "not zero");
     }
+    guard.on_null_beat(stream);
     std::string why;
     if (!ref.take_null_beat(stream, why)) error("%s", why.c_str());
     return;
@@ -331,9 +340,15 @@ void Env::observe_output() {
       return;
     }
     const unsigned beat_index = head->next_beat;
-    if (!ref.match_abort(stream, seen, why)) {
+    std::vector<uint8_t> codes;
+    if (!ref.match_abort(stream, seen, why, &codes)) {
       error("stream %u descriptor %llu (0x%llx) beat %u: %s", stream, static_cast<unsigned long long>(head->id),
             static_cast<unsigned long long>(head->desc.addr), beat_index, why.c_str());
+    }
+    if (guard.on_beat(*head, beat_index, seen.data, codes, kept, err, cycle) != guard_bit) {
+      error("stream %u descriptor %llu (0x%llx) beat %u: guard bit %u expected %u", stream,
+            static_cast<unsigned long long>(head->id), static_cast<unsigned long long>(head->desc.addr), beat_index,
+            guard_bit, !guard_bit);
     }
     if (beat_index == 0) first_beat_cycle[stream] = cycle;
     last_beat_cycle[stream] = cycle;
@@ -353,6 +368,9 @@ void Env::observe_output() {
   const unsigned beat_index = desc->next_beat;
   const uint64_t desc_addr = desc->desc.addr;
   const uint64_t desc_id = desc->id;
+  unsigned expected_count = 0;
+  for (unsigned i = 0; i < CFG.data_bytes; ++i) expected_count += expected.keep[i] ? 1 : 0;
+  expected.guard = guard.on_beat(*desc, beat_index, expected.data, expected.codes, expected_count, expected.err, cycle);
 
   // Compare with the reference model
   std::string mismatch;
@@ -367,6 +385,10 @@ void Env::observe_output() {
   }
   if (user != expected.user) {
     std::snprintf(text, sizeof text, " user 0x%02x expected 0x%02x;", user, expected.user);
+    mismatch += text;
+  }
+  if (guard_bit != expected.guard) {
+    std::snprintf(text, sizeof text, " guard %u expected %u;", guard_bit, expected.guard);
     mismatch += text;
   }
   for (unsigned i = 0; i < CFG.data_bytes; ++i) {
@@ -787,6 +809,7 @@ bool Env::check_counters(bool exact_reads) {
     const uint32_t total = counter(bank, event);
     if (sum != total) error("counter %u of the functions adds up to %u, total reads %u", event, sum, total);
   }
+  check_guard_registers(*this);
   return ok();
 }
 
@@ -804,12 +827,14 @@ uint64_t Env::alloc_addr(uint32_t length, unsigned offset) {
 
 gfr_ref::Descriptor Env::make_desc(unsigned stream, uint32_t length, unsigned offset) {
   gfr_ref::Descriptor desc;
+  if (guard_mix.share > 0.0 && uniform() < guard_mix.share) guard_shape(*this, desc, length);
   desc.addr = alloc_addr(length, offset);
   desc.length = length;
   desc.stream = stream;
   desc.func = ref.stream_func(stream);
   desc.irq_on_done = false;
   desc.user = static_cast<uint8_t>(range(0, 255));
+  if (desc.guard) guard_write(*this, desc);
   return desc;
 }
 

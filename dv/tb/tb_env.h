@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vgfr_top.h"
+#include "gfr_guard_model.h"
 #include "gfr_ref_model.h"
 #include "tb_cfg.h"
 #include "tb_expiry.h"
@@ -350,6 +351,23 @@ struct Expect {
   bool abort_used = false;
 };
 
+// Checked descriptors mixed into make_desc, and the guard registers at the end of a test
+struct GuardMix {
+  double share = 0.0;
+  double damage = 0.0;
+  double escape = 0.0;
+};
+
+// Model failures at the last capture arm, and per function at the last clear of its GUARD bit
+struct GuardMarks {
+  size_t capture = 0;
+  std::vector<uint64_t> status;
+};
+
+void guard_shape(Env& env, gfr_ref::Descriptor& desc, uint32_t& length);
+void guard_write(Env& env, const gfr_ref::Descriptor& desc);
+bool check_guard_registers(Env& env);
+
 class Env {
  public:
   Env(int argc, char** argv, const std::string& name);
@@ -437,6 +455,9 @@ class Env {
   uint64_t init_cycle = 0;
 
   gfr_ref::RefModel ref;
+  gfr_ref::GuardModel guard;
+  GuardMix guard_mix;
+  GuardMarks guard_marks;
   Controller controller;
   Completer completer;
   Consumer consumer;

@@ -33,6 +33,8 @@ constexpr int DESC_LEN_LSB = 64;
 constexpr int DESC_STREAM_LSB = 96;
 constexpr int DESC_FUNC_LSB = 104;
 constexpr int DESC_IRQ_LSB = 112;
+constexpr int DESC_GUARD_LSB = 113;
+constexpr int DESC_GUARD_4K_LSB = 114;
 constexpr int DESC_USER_LSB = 120;
 
 // Bytes of a DW that the request did not cover
@@ -816,6 +818,8 @@ void Producer::drive(Env& env) {
   put_bits(top.s_desc_tdata, DESC_FUNC_LSB, 8, current_.func);
   put_bits(top.s_desc_tdata, DESC_IRQ_LSB, 1, current_.irq_on_done ? 1 : 0);
   put_bits(top.s_desc_tdata, DESC_USER_LSB, 8, current_.user);
+  put_bits(top.s_desc_tdata, DESC_GUARD_LSB, 1, current_.guard ? 1 : 0);
+  put_bits(top.s_desc_tdata, DESC_GUARD_4K_LSB, 1, current_.guard_4k ? 1 : 0);
 }
 
 void Producer::observe(Env& env) {

@@ -962,6 +962,15 @@ bool test_reserve_live(Env& env);
 bool test_reserve_reissue(Env& env);
 bool test_bank_bound(Env& env);
 bool test_quota_below_read(Env& env);
+bool test_guard_lanes(Env& env);
+bool test_guard_intervals(Env& env);
+bool test_guard_escape(Env& env);
+bool test_guard_errors(Env& env);
+bool test_guard_abort_reset(Env& env);
+bool test_guard_streams(Env& env);
+bool test_guard_malformed(Env& env);
+bool test_latency_guard(Env& env);
+bool test_throughput_guard(Env& env);
 
 namespace {
 
@@ -1017,6 +1026,15 @@ const Entry TESTS[] = {
     {"reserve_reissue", test_reserve_reissue},
     {"bank_bound", test_bank_bound},
     {"quota_below_read", test_quota_below_read},
+    {"guard_lanes", test_guard_lanes},
+    {"guard_intervals", test_guard_intervals},
+    {"guard_escape", test_guard_escape},
+    {"guard_errors", test_guard_errors},
+    {"guard_abort_reset", test_guard_abort_reset},
+    {"guard_streams", test_guard_streams},
+    {"guard_malformed", test_guard_malformed},
+    {"latency_guard", test_latency_guard},
+    {"throughput_guard", test_throughput_guard},
 };
 
 }  // namespace
