@@ -139,6 +139,26 @@ TB_TESTS_LARGE := throughput throughput_mrrs128
 
 TB_TESTS_SMALL := rptq_events
 
+# Protection-information guard check. guard_lanes fails a block at every 8-byte lane of the
+# output beat for both intervals. guard_intervals runs about 40 checked descriptors of 1 to 64
+# blocks and the longest of each interval. guard_errors places poison, UR and CA inside checked
+# blocks, in a PI field and in the block after a failing one (DR-49). guard_abort_reset aborts a
+# stream and resets a function part way through checked descriptors. throughput_guard runs the
+# throughput case twice with every descriptor checked, at 16 blocks of 520 bytes and at 4 of
+# 4,104 (DR-48), each with 30,000 cycles of warm-up and 200,000 measured. latency_guard times
+# checked descriptors (DR-47).
+TB_TESTS_BOTH += \
+	guard_lanes \
+	guard_intervals \
+	guard_escape \
+	guard_errors \
+	guard_abort_reset \
+	guard_streams \
+	guard_malformed \
+	latency_guard
+
+TB_TESTS_LARGE += throughput_guard
+
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
 
