@@ -97,6 +97,15 @@ bool wait_stream_empty(Env& env, unsigned stream, uint64_t limit, const char* wh
                        limit, what);
 }
 
+// Credit returns carry 1 to 255 beats each
+void give_credits(Env& env, unsigned stream, unsigned count) {
+  for (unsigned left = count; left > 0;) {
+    const unsigned chunk = std::min(left, 255u);
+    env.consumer.give(stream, chunk);
+    left -= chunk;
+  }
+}
+
 // Consumer and controller that never hold the output back
 void open_output(Env& env) {
   env.consumer.window.assign(TDEST_STREAMS, 1024);
@@ -402,7 +411,7 @@ bool test_guard_abort_reset(Env& env) {
 
   // Let the old reads out, clear the halt and send the lost read's completions late
   env.consumer.hold[stream] = false;
-  env.consumer.give(stream, 512);
+  give_credits(env, stream, 512);
   if (!wait_stream_empty(env, stream, 100000, "output of the aborted stream")) return false;
   env.reg_write(GFR_ST_CTRL(stream), GFR_ST_CTRL_ENABLE | GFR_ST_CTRL_HALT_CLEAR);
   if (!wait_halt(env, stream, false, 2000)) return false;
@@ -441,7 +450,7 @@ bool test_guard_abort_reset(Env& env) {
     if (env.ref.stream_func(s) == reset_func) env.enable_stream(s, true);
   }
   env.consumer.hold[reset_stream] = false;
-  env.consumer.give(reset_stream, 256);
+  give_credits(env, reset_stream, 256);
   BlockPlans fresh;
   fresh[0] = flip_at(513, 0x01);
   fresh[3] = flip_at(200, 0x08);
