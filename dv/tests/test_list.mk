@@ -159,6 +159,13 @@ TB_TESTS_BOTH += \
 
 TB_TESTS_LARGE += throughput_guard
 
+# A fifth of the descriptors of random and of the storms are checked, with 5 % of their blocks
+# damaged and 2 % escaped
+TB_GUARD_MIX := +guard_share=0.2 +guard_damage=0.05 +guard_escape=0.02
+TB_ARGS_random += $(TB_GUARD_MIX)
+TB_ARGS_func_reset_storm += $(TB_GUARD_MIX)
+TB_ARGS_abort_storm += $(TB_GUARD_MIX)
+
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
 
