@@ -30,6 +30,18 @@ error is also compared byte by byte with host memory. At the end of a test the h
 every stream, checks that no descriptor is left and compares the statistics counters with its own
 count of descriptors, reads, reissues and discarded completions.
 
+Checked descriptors are judged by a guard model of their own (``dv/model/gfr_guard_model.cpp``).
+It computes the CRC-16 one byte at a time from its definition and checks itself at the start of
+every guard test against the check values of the interface specification. The memory model writes
+PI into the host buffer of each checked descriptor, with a correct guard, an application tag and a
+reference tag equal to the block index, then flips the bytes a test chose, in data or in the
+guard. The guard model follows each stream's beats as the reference model predicts them, with a
+code per byte, and gives the expected TUSER bit 11 of every beat. A block is skipped when any of
+its bytes carries a code or its application tag is 0xFFFF. At the end of every test the harness
+reads ``GUARD_FAIL`` of each function and of the totals, the ``GUARD`` bit of each function's
+``FN_IRQ_STATUS`` with its interrupt line, and the guard capture, which must hold the first failure
+to leave since the capture was last armed.
+
 The completer keeps the byte count of every tag that a stream abort or a function reset has
 quarantined, starting from the bytes the read had not yet received. Each completion for such a tag
 is expected to count as late, and it takes its payload off the count only if it is well formed for
@@ -240,6 +252,42 @@ Each test runs on the large and small builds unless the table says otherwise, as
        the quota or limit is raised to every block under traffic, and at least three reads of the
        function or stream must then be open at once. The other stream of the limited stream's
        function, at its full limit, must also have three reads open at once
+   * - ``guard_lanes``
+     - Every block of checked descriptors fails, by a flipped guard byte or data byte, at host
+       offsets from 0 to 0x1F8 and with both intervals, so failures reach every 8-byte lane of the
+       output beat. The capture is then armed again and descriptors with failing odd blocks and
+       damaged application and reference tags on even blocks follow
+   * - ``guard_intervals``
+     - Checked descriptors of 1 to 64 blocks of both intervals at random offsets, MRRS and
+       completion sizes, with 30 % of their blocks damaged, and the longest checked descriptor of
+       each interval
+   * - ``guard_escape``
+     - Escaped blocks with a bad guard, bad data or no fault, which must pass, and blocks with an
+       application tag of 0xFFFE, a reference tag of all ones or a tag of 0xFFFF made by damage,
+       which must fail
+   * - ``guard_errors``
+     - Poison, UR and CA inside a damaged block and in a damaged block's PI field, which skip it,
+       and in the first bytes of the block after a failing one, where the beat must carry bit 11
+       and the fault's code together (DR-49), for both intervals
+   * - ``guard_abort_reset``
+     - A stream abort whose first missing byte follows a failing block's PI field in the same beat,
+       a checked descriptor flushed by the halt, a function reset with the output stopped part way
+       through block 2 of a checked descriptor, and on each stream a checked descriptor afterwards
+       whose failures must start afresh
+   * - ``guard_streams``
+     - Checked descriptors back to back on one stream with unchecked ones between them, then on
+       every stream at once with credit returned one beat at a time
+   * - ``guard_malformed``
+     - Checked lengths that are not whole blocks (cause 8), with their capture, count, interrupt
+       and slot return, the order of cause 8 among the other causes, and well-formed checked
+       lengths up to 2,016 blocks
+   * - ``latency_guard``
+     - First-beat latency of checked one-block descriptors at four offsets, idle and under checked
+       load (DR-47)
+   * - ``throughput_guard``
+     - Output rate under the acceptance conditions with every descriptor checked, at 16 blocks of
+       520 bytes and at 4 blocks of 4,104 bytes, each at least 0.84 full beats a cycle, and the
+       bound 0.85 x F / B printed for shorter lengths (DR-48, large build only)
 
 Where the specification leaves the reset window open, ``reset_window`` reads it as follows.
 
@@ -266,6 +314,19 @@ Where the specification leaves the reset window open, ``reset_window`` reads it 
 
 The interface specification does not give the buffer place of a read, so ``bank_bound`` cannot
 aim completions at one bank. It drives the heaviest load it can build at the ports instead.
+
+The guard tests read the specification as follows where it is silent.
+
+* A function reset clears neither the function's ``GUARD_FAIL`` counter nor its ``GUARD`` status
+  bit, as it clears no other counter or status bit.
+* The guard capture is armed when the hardware reset ends.
+
+``random``, ``func_reset_storm`` and ``abort_storm`` check a fifth of their descriptors
+(``+guard_share=0.2``), with 5 % of those descriptors' blocks damaged and 2 % escaped. On a stream
+that may abort, a byte marked abort that host memory also holds as zero is taken as data, so a
+damaged block whose PI field starts exactly at such a byte would be expected to fail although the
+engine skips it. No such case has been seen, and the directed abort case in ``guard_abort_reset``
+does not depend on it.
 
 ``smoke`` and ``random`` also run in the second simulator as ``tb_sim2_<test>_<build>``, and
 ``random_live`` on the small build, with the property modules of the formal proofs bound in.
