@@ -262,9 +262,9 @@ Each test runs on the large and small builds unless the table says otherwise, as
        completion sizes, with 30 % of their blocks damaged, and the longest checked descriptor of
        each interval
    * - ``guard_escape``
-     - Escaped blocks with a bad guard, bad data or no fault, which must pass, and blocks with an
-       application tag of 0xFFFE, a reference tag of all ones or a tag of 0xFFFF made by damage,
-       which must fail
+     - Escaped blocks with a bad guard, bad data or no fault, and a block whose application tag
+       damage turned into 0xFFFF, which must pass, and blocks with an application tag of 0xFFFE or
+       a reference tag of all ones, which must fail
    * - ``guard_errors``
      - Poison, UR and CA inside a damaged block and in a damaged block's PI field, which skip it,
        and in the first bytes of the block after a failing one, where the beat must carry bit 11
