@@ -159,13 +159,6 @@ TB_TESTS_BOTH += \
 
 TB_TESTS_LARGE += throughput_guard
 
-# A fifth of the descriptors of random and of the storms are checked, with 5 % of their blocks
-# damaged and 2 % escaped
-TB_GUARD_MIX := +guard_share=0.2 +guard_damage=0.05 +guard_escape=0.02
-TB_ARGS_random += $(TB_GUARD_MIX)
-TB_ARGS_func_reset_storm += $(TB_GUARD_MIX)
-TB_ARGS_abort_storm += $(TB_GUARD_MIX)
-
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
 
@@ -181,6 +174,16 @@ TB_SEED_reserve_live := 41
 # Extra run-time arguments
 TB_ARGS_random_init := +verilator+rand+reset+2 +verilator+seed+23
 TB_ARGS_bank_bound := +perf=10000
+
+# A fifth of the descriptors of the random, reset and storm tests are checked, with 5 % of
+# their blocks damaged and 2 % escaped
+TB_GUARD_MIX := +guard_share=0.2 +guard_damage=0.05 +guard_escape=0.02
+TB_ARGS_random += $(TB_GUARD_MIX)
+TB_ARGS_func_reset_storm += $(TB_GUARD_MIX)
+TB_ARGS_abort_storm += $(TB_GUARD_MIX)
+TB_ARGS_random_init += $(TB_GUARD_MIX)
+TB_ARGS_reset += $(TB_GUARD_MIX)
+TB_ARGS_random_live += $(TB_GUARD_MIX)
 
 # Subset also run under the second simulator
 TB_SIM2_TESTS := smoke random
