@@ -237,7 +237,8 @@ bool test_guard_escape(Env& env) {
     plans[1].escape = true;
     plans[2].escape = true;
 
-    // Not escaped: application tag 0xFFFE, reference tag all ones, tag 0xFFFF made by damage
+    // Not escaped: application tag 0xFFFE, reference tag all ones. Then a block escaped by
+    // damage that turns its application tag into 0xFFFF, and a failing data byte
     plans[3] = flip_at(interval + 1, 0x01);
     plans[3].escape = true;
     plans[3].flips.push_back(std::make_pair(interval + 3, 0x01));
@@ -738,7 +739,7 @@ bool test_throughput_guard(Env& env) {
       std::snprintf(text, sizeof text, "%s%u: %.3f", line.empty() ? "" : ", ", blocks, 0.85 * full / ingress);
       line += text;
     }
-    env.note("bound 0.85 x F / B for %u-byte blocks, by block count: %s", extended, line.c_str());
+    env.note("bound 0.85 x F / B for %u-byte blocks at aligned starts, by block count: %s", extended, line.c_str());
   }
   checked_rate(env, 16, false);
   if (env.error_limit()) return false;
