@@ -151,6 +151,9 @@ requirements or, where the requirements give none, of the architecture's budgets
 | The same with MRRS 128, every aligned read one output beat | at least 0.84 full beats a cycle | 0.7062: missed | `make tb_throughput_mrrs128_large` |
 | Latency, last completion beat to first output beat, read at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds, aligned and unaligned starts | `make tb_latency_large tb_latency_small` |
 | Latency under load (no target) | none | large: mean 16.7, worst 19 cycles; small: mean 23.3, worst 38 cycles | `make tb_latency_large tb_latency_small` |
+| Throughput with every descriptor checked, under the throughput conditions above, descriptors of 16 blocks of 520 B and of 4 blocks of 4,104 B | at least 0.84 full beats a cycle for each | 0.8500 (520 B blocks), 0.8434 (4,104 B blocks) | `make tb_throughput_guard_large` |
+| Latency of a checked one-block descriptor at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds at four starts | `make tb_latency_guard_large tb_latency_guard_small` |
+| Latency of a checked descriptor under checked load (no target) | none | large: mean 17.9, worst 30 cycles; small: mean 48.5, worst 72 cycles | `make tb_latency_guard_large tb_latency_guard_small` |
 | Latency of another stream's read during an abort sweep (256 reads large, 64 small) and during a function reset of 64 reads | at most 16 cycles | 16 cycles on both builds in both cases; the sweeps end within 306 cycles (large) and 101 (small) | `make tb_sweep_latency_large tb_sweep_latency_small` |
 | Buffer returned after a function reset with 64 reads outstanding | within 1,000 cycles | 90 cycles (large), 75 (small) | `make tb_func_reset_64_large tb_func_reset_64_small` |
 | Buffer returned after function resets at random moments under random traffic, with expiries, reissues and aborts | within 1,000 cycles | worst 269 cycles (large), 228 (small) | `make tb_func_reset_storm_large tb_func_reset_storm_small` |
