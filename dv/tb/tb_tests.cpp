@@ -971,6 +971,15 @@ bool test_skid_quota_pair(Env& env);
 bool test_skid_quota_lower(Env& env);
 bool test_skid_abort(Env& env);
 bool test_skid_np_full(Env& env);
+bool test_guard_lanes(Env& env);
+bool test_guard_intervals(Env& env);
+bool test_guard_escape(Env& env);
+bool test_guard_errors(Env& env);
+bool test_guard_abort_reset(Env& env);
+bool test_guard_streams(Env& env);
+bool test_guard_malformed(Env& env);
+bool test_latency_guard(Env& env);
+bool test_throughput_guard(Env& env);
 
 namespace {
 
@@ -1035,6 +1044,15 @@ const Entry TESTS[] = {
     {"skid_quota_lower", test_skid_quota_lower},
     {"skid_abort", test_skid_abort},
     {"skid_np_full", test_skid_np_full},
+    {"guard_lanes", test_guard_lanes},
+    {"guard_intervals", test_guard_intervals},
+    {"guard_escape", test_guard_escape},
+    {"guard_errors", test_guard_errors},
+    {"guard_abort_reset", test_guard_abort_reset},
+    {"guard_streams", test_guard_streams},
+    {"guard_malformed", test_guard_malformed},
+    {"latency_guard", test_latency_guard},
+    {"throughput_guard", test_throughput_guard},
 };
 
 }  // namespace

@@ -166,6 +166,26 @@ TB_TESTS_LARGE := throughput throughput_mrrs128
 
 TB_TESTS_SMALL := rptq_events
 
+# Protection-information guard check. guard_lanes fails a block at every 8-byte lane of the
+# output beat for both intervals. guard_intervals runs about 40 checked descriptors of 1 to 64
+# blocks and the longest of each interval. guard_errors places poison, UR and CA inside checked
+# blocks, in a PI field and in the block after a failing one (DR-49). guard_abort_reset aborts a
+# stream and resets a function part way through checked descriptors. throughput_guard runs the
+# throughput case twice with every descriptor checked, at 16 blocks of 520 bytes and at 4 of
+# 4,104 (DR-48), each with 30,000 cycles of warm-up and 200,000 measured. latency_guard times
+# checked descriptors (DR-47).
+TB_TESTS_BOTH += \
+	guard_lanes \
+	guard_intervals \
+	guard_escape \
+	guard_errors \
+	guard_abort_reset \
+	guard_streams \
+	guard_malformed \
+	latency_guard
+
+TB_TESTS_LARGE += throughput_guard
+
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
 
@@ -181,6 +201,16 @@ TB_SEED_reserve_live := 41
 # Extra run-time arguments
 TB_ARGS_random_init := +verilator+rand+reset+2 +verilator+seed+23
 TB_ARGS_bank_bound := +perf=10000
+
+# A fifth of the descriptors of the random, reset and storm tests are checked, with 5 % of
+# their blocks damaged and 2 % escaped
+TB_GUARD_MIX := +guard_share=0.2 +guard_damage=0.05 +guard_escape=0.02
+TB_ARGS_random += $(TB_GUARD_MIX)
+TB_ARGS_func_reset_storm += $(TB_GUARD_MIX)
+TB_ARGS_abort_storm += $(TB_GUARD_MIX)
+TB_ARGS_random_init += $(TB_GUARD_MIX)
+TB_ARGS_reset += $(TB_GUARD_MIX)
+TB_ARGS_random_live += $(TB_GUARD_MIX)
 
 # Subset also run under the second simulator
 TB_SIM2_TESTS := smoke random
