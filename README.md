@@ -76,7 +76,8 @@ the versions, are listed in `tools/README.rst`.
 
 ## Release 1.0
 
-Release 1.0 is the commit tagged `v1.0`. Every feature listed above runs in top-level tests on
+Release 1.0 is commit 8f52eb4 ("Mark release 1.0 with its release checks, and bring the measured
+results and known issues up to date"). Every feature listed above runs in top-level tests on
 both builds, `make ci` passes with every failure it reports listed in `dv/known_failures.txt`, and
 no data corruption or hang is known. The figures that miss their targets are listed under Known
 issues: the splitter's unit layout under the port budgets, the output rate at MRRS 128, the
@@ -85,17 +86,18 @@ buffer return after a quota shrink and the whole large build under ideal clocks.
 Two faults were found in release 1.0 after it was marked, and both are fixed on main. A function
 whose block quota, or a stream whose block limit, is below the blocks of one read at its MRRS
 stopped forever, with nothing reported (design review row DR-43), and a function could pass its
-tag quota while a read waited for its reissue's tag (DR-42). Main also holds three timing cuts and
-the tests and proofs added since. The release checks below were run on the RTL of the release,
+tag quota while a read waited for its reissue's tag (DR-42). Main also holds the timing cuts, the
+prefetch queues and request skid of the splitter, the guard check and the tests and proofs added
+since, none of them in a release yet. The release checks below were run on the RTL of the release,
 and the checks run since are given under Measured results.
 
 | Check | Result | Make target |
 | --- | --- | --- |
 | Random and stress tests over seeds 101 to 110 on both builds | 120 of 120 runs passed | `make regress` |
-| Layout and equivalence of the units whose RTL or port budgets changed (`gfr_req_splitter`, `gfr_buffer`, `gfr_egress`, `gfr_reconfig`, `gfr_cpl_check`, `gfr_release_seq`) | every run routed with no DRC violation and proved equal to its RTL; every run passes, `gfr_req_splitter` on its present RTL | `make pnr UNIT=name` |
+| Layout and equivalence of the units whose RTL or port budgets changed (`gfr_req_splitter`, `gfr_buffer`, `gfr_egress`, `gfr_reconfig`, `gfr_cpl_check`, `gfr_release_seq`) | every run routed with no DRC violation and proved equal to its RTL; `gfr_req_splitter` misses setup (listed), the others pass | `make pnr UNIT=name` |
 | Layout and equivalence of the small build | routed with no DRC violation, setup met by 173 ps at the slow corner and 476 ps at the fast, hold by 52 and 9.2 ps, proved equal to its RTL | `make pnr BUILD=1` |
 | Netlist simulation of the small build | 5 of 5 checks pass | `make gls` |
-| Synthesis of the large build whole | the layout estimate meets the clock with 36 ps to spare | `make synth` |
+| Synthesis of the large build whole | the layout estimate meets the clock with 47 ps to spare | `make synth` |
 
 The other units (`gfr_irq`, `gfr_timeout`, `gfr_desc_intake`, `gfr_regs`, `gfr_stats`,
 `gfr_tag_mgr`, `gfr_buf_alloc`, `gfr_buf_writer` and `gfr_scoreboard`) have the same RTL as at
