@@ -77,11 +77,11 @@ the versions, are listed in `tools/README.rst`.
 ## Release 1.0
 
 Release 1.0 is commit 8f52eb4 ("Mark release 1.0 with its release checks, and bring the measured
-results and known issues up to date"). Every feature listed above runs in top-level tests on
-both builds, `make ci` passes with every failure it reports listed in `dv/known_failures.txt`, and
-no data corruption or hang is known. The figures that miss their targets are listed under Known
-issues: the splitter's unit layout under the port budgets, the output rate at MRRS 128, the
-buffer return after a quota shrink and the whole large build under ideal clocks.
+results and known issues up to date"). When it was marked, every feature it had ran in top-level
+tests on both builds, `make ci` passed with every failure it reported listed, and no data
+corruption or hang was known. The figures that missed their targets were the splitter's unit
+layout under the port budgets, the output rate at MRRS 128, the buffer return after a quota
+shrink and the whole large build under ideal clocks.
 
 Two faults were found in release 1.0 after it was marked, and both are fixed on main. A function
 whose block quota, or a stream whose block limit, is below the blocks of one read at its MRRS
