@@ -388,7 +388,9 @@ void Completer::accept(Env& env, const Request& request) {
   if (!leftover) env.expiry.on_issue(env, request, view, serials, real_pieces, ends_read);
   flows_.push_back(std::move(flow));
 
-  // Keep the issue for the abort window of its stream, dropping those that can no longer expire
+  // Keep the issue for the abort window of its stream, dropping those that can no longer expire.
+  // A read taken from the skid after its descriptor ended has no descriptor left to follow.
+  if (leftover) return;
   std::vector<std::pair<uint64_t, unsigned>>& issued = issued_on_[view.desc->desc.stream];
   issued.push_back(std::make_pair(request.addr, view.read->issues));
   if (issued.size() > 2 * CFG.tags) {
