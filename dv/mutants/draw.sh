@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Draw one-line RTL faults into the mutant table
 #
-# usage: draw.sh [COUNT]
+# usage: draw.sh [COUNT [FILE...]]
 #
 # Lines are drawn with shuf from a stream keyed by the committed seed file, half in control
-# logic and half in data, over the units named in rtl/gfr.f. Rows already in the table stay,
-# and their lines are not drawn again.
+# logic and half in data, over the units named in rtl/gfr.f, or over the named unit files only,
+# such as those of a new feature. Rows already in the table stay, and their lines are not drawn
+# again.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -21,8 +22,13 @@ random_stream() {
 }
 
 # List the units
-units=$(grep -v -e '^//' -e '^[[:space:]]*$' rtl/gfr.f | grep '^gfr_' |
-  grep -v -e '^gfr_pkg.sv$' -e '^gfr_top.sv$' | sed 's#^#rtl/#')
+if [ $# -gt 1 ]; then
+  shift
+  units=$(printf '%s\n' "$@")
+else
+  units=$(grep -v -e '^//' -e '^[[:space:]]*$' rtl/gfr.f | grep '^gfr_' |
+    grep -v -e '^gfr_pkg.sv$' -e '^gfr_top.sv$' | sed 's#^#rtl/#')
+fi
 echo "draw: $(echo "$units" | wc -l) unit files"
 for file in $units; do
   if [ ! -f "$file" ]; then
