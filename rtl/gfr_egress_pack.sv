@@ -271,8 +271,7 @@ module gfr_egress_pack
   logic               [    ERR_W-1:0] y_high_code;
   logic               [RESIDUE_W-1:0] residue_rdata;
   residue_t                           residue;
-  logic                               live_valid;
-  logic               [ STREAM_W-1:0] live_stream;
+  logic                               live_hit;
   residue_t                           live;
   residue_t                           residue_new;
   logic               [DATA_BITS-1:0] a_data;
@@ -416,8 +415,9 @@ module gfr_egress_pack
       .rdata(residue_rdata)
   );
 
-  // Forward the residue written last cycle, which the RAM read missed
-  assign residue = (live_valid && (live_stream == mx.stream)) ? live : residue_t'(residue_rdata);
+  // Forward the residue written in the cycle of the RAM read, which the read missed. The match is
+  // registered with the read because its select drives every bit of the residue.
+  assign residue = live_hit ? live : residue_t'(residue_rdata);
 
   // Select and mask host beats
   assign x_poison = mx.x_read ? brd_poison[mx.x_bank] : '0;
@@ -466,11 +466,9 @@ module gfr_egress_pack
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_valid  <= 1'b0;
-      live_stream <= '0;
-    end else if (mx_valid && mx.write_residue) begin
-      live_valid  <= 1'b1;
-      live_stream <= mx.stream;
+      live_hit <= 1'b0;
+    end else begin
+      live_hit <= mx_valid && mx.write_residue && (mx.stream == token_stream);
     end
   end
 
