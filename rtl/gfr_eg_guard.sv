@@ -12,6 +12,12 @@ module gfr_eg_guard
     input logic clk,
     input logic rst_n,
 
+    // Beat in the mix stage, which is the mixed beat of the next cycle: its stream as a one-hot,
+    // whether it is of the stream of the mixed beat, and its interval
+    input logic [CFG.streams-1:0] next_select,
+    input logic                   next_same,
+    input logic                   next_long,
+
     // Beat in the mixed-beat stage, in output lane order
     input logic                    beat_valid,
     input logic    [ STREAM_W-1:0] beat_stream,
@@ -130,8 +136,48 @@ module gfr_eg_guard
     end
   end
 
-  // Locate the PI field in the beat
-  logic [OFFSET_W-1:0] pi_offset;
+  // Pending write of the state array. The write lands a cycle after its beat, from a registered
+  // one-hot select, to keep the fan-out to every stream off the combine.
+  logic                 write_now;
+  logic   [STREAMS-1:0] write_select_q;
+  state_t               write_state_q;
+
+  assign write_now = beat_valid && (beat_pi.check || beat_last);
+
+  // Select the next beat's state a cycle ahead. The beat in this stage and the pending write
+  // are not in the array yet, so they are forwarded, the newer first.
+  state_t                ahead;
+  logic   [OFFSET_W-1:0] ahead_distance;
+  logic                  ahead_pi_here;
+  logic   [ GROUP_W-1:0] ahead_group;
+  logic   [  GROUPS-1:0] ahead_head;
+  logic   [  GROUPS-1:0] ahead_pi;
+  logic   [  GROUPS-1:0] ahead_tail;
+
+  always_comb begin
+    logic [OFFSET_W-1:0] offset;
+    if (write_now && next_same) begin
+      ahead = next_state;
+    end else if (|(write_select_q & next_select)) begin
+      ahead = write_state_q;
+    end else begin
+      ahead = '0;
+      for (int s = 0; s < STREAMS; s++) begin
+        ahead |= next_select[s] ? state_q[s] : '0;
+      end
+    end
+    offset = next_long ? OFFSET_W'(LONG_GROUPS - 1) : OFFSET_W'(SHORT_GROUPS - 1);
+    ahead_distance = offset - ahead.offset;
+    ahead_pi_here = ahead_distance < OFFSET_W'(GROUPS);
+    ahead_group = ahead_distance[GROUP_W-1:0];
+    for (int g = 0; g < GROUPS; g++) begin
+      ahead_head[g] = !ahead_pi_here || (GROUP_W'(g) < ahead_group);
+      ahead_pi[g]   = ahead_pi_here && (GROUP_W'(g) == ahead_group);
+      ahead_tail[g] = ahead_pi_here && (GROUP_W'(g) > ahead_group);
+    end
+  end
+
+  // Locate the PI field in the beat, from the registered state
   logic [OFFSET_W-1:0] distance;
   logic                pi_here;
   logic [ GROUP_W-1:0] pi_group;
@@ -139,18 +185,23 @@ module gfr_eg_guard
   logic [  GROUPS-1:0] pi_groups;
   logic [  GROUPS-1:0] tail_groups;
 
-  assign current = state_q[beat_stream];
-  assign pi_offset = beat_pi.long_interval ? OFFSET_W'(LONG_GROUPS - 1) :
-      OFFSET_W'(SHORT_GROUPS - 1);
-  assign distance = pi_offset - current.offset;
-  assign pi_here = distance < OFFSET_W'(GROUPS);
-  assign pi_group = distance[GROUP_W-1:0];
-
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      head_groups[g] = !pi_here || (GROUP_W'(g) < pi_group);
-      pi_groups[g]   = pi_here && (GROUP_W'(g) == pi_group);
-      tail_groups[g] = pi_here && (GROUP_W'(g) > pi_group);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current     <= '0;
+      distance    <= '0;
+      pi_here     <= 1'b0;
+      pi_group    <= '0;
+      head_groups <= '0;
+      pi_groups   <= '0;
+      tail_groups <= '0;
+    end else begin
+      current     <= ahead;
+      distance    <= ahead_distance;
+      pi_here     <= ahead_pi_here;
+      pi_group    <= ahead_group;
+      head_groups <= ahead_head;
+      pi_groups   <= ahead_pi;
+      tail_groups <= ahead_tail;
     end
   end
 
@@ -220,11 +271,30 @@ module gfr_eg_guard
     end
   end
 
+  // Write the state back a cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_select_q <= '0;
+      write_state_q  <= '0;
+    end else begin
+      for (int s = 0; s < STREAMS; s++) begin
+        write_select_q[s] <= write_now && (beat_stream == STREAM_W'(s));
+      end
+      if (write_now) begin
+        write_state_q <= next_state;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= '0;
-    end else if (beat_valid && (beat_pi.check || beat_last)) begin
-      state_q[beat_stream] <= next_state;
+    end else begin
+      for (int s = 0; s < STREAMS; s++) begin
+        if (write_select_q[s]) begin
+          state_q[s] <= write_state_q;
+        end
+      end
     end
   end
 
@@ -260,6 +330,23 @@ module gfr_eg_guard
   end
 
 `ifndef SYNTHESIS
+  // State of the beat's stream as the array and its pending write hold it
+  state_t                stored;
+  logic   [OFFSET_W-1:0] pi_offset;
+
+  assign stored = write_select_q[beat_stream] ? write_state_q : state_q[beat_stream];
+  assign pi_offset = beat_pi.long_interval ? OFFSET_W'(LONG_GROUPS - 1) :
+      OFFSET_W'(SHORT_GROUPS - 1);
+
+  // The state selected a cycle ahead is the stored one, and its distance to the PI field is right
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> current == stored);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> distance == pi_offset - current.offset);
+
+  // At most one stream is written or selected at a time
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_select_q));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(next_select));
+
   // A checked beat starts inside its extended block
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid && beat_pi.check |-> current.offset <= pi_offset);

@@ -261,6 +261,8 @@ module gfr_egress_pack
   // Mix stage
   logic                               mx_valid;
   mix_t                               mx;
+  logic               [  STREAMS-1:0] mx_select;
+  logic                               mx_same;
   logic               [DATA_BITS-1:0] x_data;
   logic               [DATA_BITS-1:0] y_data;
   logic               [    LANES-1:0] x_poison;
@@ -398,6 +400,20 @@ module gfr_egress_pack
       if (token_valid) begin
         mx <= mix_next;
       end
+    end
+  end
+
+  // Decode the stream for the guard's state select, and compare it with the beat ahead. The
+  // stream register alone would drive the select of every state bit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mx_select <= '0;
+      mx_same   <= 1'b0;
+    end else if (token_valid) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        mx_select[s] <= token_stream == STREAM_W'(s);
+      end
+      mx_same <= mx.stream == token_stream;
     end
   end
 
@@ -544,6 +560,9 @@ module gfr_egress_pack
   ) u_guard (
       .clk            (clk),
       .rst_n          (rst_n),
+      .next_select    (mx_select),
+      .next_same      (mx_same),
+      .next_long      (side_in.pi.long_interval),
       .beat_valid     (mb_valid),
       .beat_stream    (mb_side.dest),
       .beat_pi        (mb_side.pi),

@@ -27,6 +27,9 @@ module tb_guard;
   logic                               clk;
   logic                               rst_n;
 
+  logic               [  STREAMS-1:0] next_select;
+  logic                               next_same;
+  logic                               next_long;
   logic                               beat_valid;
   logic               [ STREAM_W-1:0] beat_stream;
   gfr_pi_t                            beat_pi;
@@ -48,6 +51,9 @@ module tb_guard;
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .next_select    (next_select),
+      .next_same      (next_same),
+      .next_long      (next_long),
       .beat_valid     (beat_valid),
       .beat_stream    (beat_stream),
       .beat_pi        (beat_pi),
@@ -341,7 +347,11 @@ module tb_guard;
   initial begin
     int started;
     int finished;
+    int pending;
     rst_n = 1'b0;
+    next_select = '0;
+    next_same = 1'b0;
+    next_long = 1'b0;
     beat_valid = 1'b0;
     fail_valid = 1'b0;
     cap_pending = 1'b0;
@@ -381,14 +391,32 @@ module tb_guard;
     $display("guard unit: build %0d, %0d bytes a beat, %0d descriptors on %0d streams", BUILD, DB,
              DESCRIPTORS, ACTIVE);
 
-    // Interleave descriptors of several streams beat by beat, with idle cycles
+    // Interleave descriptors of several streams beat by beat, with idle cycles. Each beat is
+    // chosen a cycle before it is sent, because the guard selects the stream's state then.
     started  = 0;
     finished = 0;
+    pending  = -1;
     while (finished < DESCRIPTORS) begin
       int slot;
       @(negedge clk);
       beat_valid = 1'b0;
       fail_valid = 1'b0;
+
+      // Send the beat chosen last cycle
+      if (pending >= 0) begin
+        send_beat(pending);
+        if (streams_q[pending].next_beat == streams_q[pending].beats) begin
+          busy[pending] = 1'b0;
+          finished++;
+          if (finished % 100 == 0) begin
+            $display(
+                "guard unit: %0d descriptors done, %0d blocks tested, %0d skipped, %0d failures",
+                finished, tested_blocks, skipped_blocks, failures_seen);
+          end
+        end
+      end
+
+      // Start descriptors on free slots
       for (int s = 0; s < ACTIVE; s++) begin
         if (!busy[s] && started < DESCRIPTORS) begin
           streams_q[s] = make_desc(s * (STREAMS / ACTIVE) + $urandom % (STREAMS / ACTIVE));
@@ -397,17 +425,20 @@ module tb_guard;
           if (streams_q[s].check) checked_descs++;
         end
       end
-      if (chance(15)) continue;
+
+      // Choose the next beat, or leave an idle cycle with a random stream ahead
+      pending = -1;
       slot = $urandom % ACTIVE;
-      if (!busy[slot]) continue;
-      send_beat(slot);
-      if (streams_q[slot].next_beat == streams_q[slot].beats) begin
-        busy[slot] = 1'b0;
-        finished++;
-        if (finished % 100 == 0) begin
-          $display("guard unit: %0d descriptors done, %0d blocks tested, %0d skipped, %0d failures",
-                   finished, tested_blocks, skipped_blocks, failures_seen);
-        end
+      if (!chance(15) && busy[slot]) pending = slot;
+      next_select = '0;
+      if (pending >= 0) begin
+        next_select[streams_q[pending].stream] = 1'b1;
+        next_same = beat_valid && (beat_stream == STREAM_W'(streams_q[pending].stream));
+        next_long = streams_q[pending].long_interval;
+      end else begin
+        next_select[$urandom%STREAMS] = chance(50);
+        next_same = beat_valid && chance(50);
+        next_long = chance(50);
       end
     end
     @(negedge clk);
