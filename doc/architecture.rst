@@ -734,8 +734,9 @@ while another stream's one-beat job is queued.
 
 Residue forwarding covers a grant that follows one of the same stream. The residue RAM is read in
 the mask stage, one cycle ahead of the mix, and misses a residue written by the mix stage in that
-cycle, so a live register keeps the last residue written with its stream and replaces the RAM data
-on a match. ``eg_done`` leaves three cycles after the token that ends the read, when every bank read
+cycle, so a live register keeps the last residue written and replaces the RAM data on a match.
+The match of the read's stream with the stream written is registered with the read, because its
+select drives every residue bit. ``eg_done`` leaves three cycles after the token that ends the read, when every bank read
 of the read has been granted.
 
 A read without blocks (a flush read) reads nothing of the buffer, whatever its outcome says, and
@@ -777,9 +778,17 @@ second fine rotation beside the output path's. Because byte ``k`` of a descripto
 one block or is one PI field. Each group gives its share of the CRC as if the beat ended the
 message: bit ``b`` of lane ``j`` adds x^(8 (DB - 1 - j) + b + 16) modulo the polynomial. The CRC
 has a zero initial value, so leading zero bytes add nothing, and a group masked out needs no
-shift. The stream's state is read from flops, and its offset in the extended block places the PI
-field, if the beat has one, and with it the groups of the ending block, the PI group and the
-groups of the next block.
+shift. The stream's offset in the extended block places the PI field, if the beat has one, and
+with it the groups of the ending block, the PI group and the groups of the next block.
+
+The stream's state is selected a cycle ahead, while the beat is in the mix stage. The pack
+registers the beat's stream as a one-hot, and a flag that it is the stream of the beat one stage
+ahead, as the token enters the mix stage. The selected state, its distance to the PI field and
+the three group masks are registered, so the first guard stage starts from flops and only
+combines the shares with them. Two writes are not yet in the array when the state is selected:
+the beat in the first guard stage and the write it left a cycle earlier. Both are forwarded, the
+newer first. The write lands in the array a cycle after its beat, from a registered one-hot of
+the stream, so the fan-out to every stream's state is off the combine.
 
 ===========  =====  ==========================================================================
 Field        Bits   Meaning
