@@ -322,10 +322,10 @@ names the tightest path by the layout estimate, except for ``gfr_reconfig``, who
 the synthesis step of its last ``make pnr`` run and names the worst path under ideal clocks. The
 rows of ``gfr_release_seq`` were made after the cuts of the checker's cancel pick and the release
 heads, those of ``gfr_req_splitter``, ``gfr_tag_mgr``, ``gfr_buf_alloc`` and ``gfr_timeout`` after
-the change of the splitter's take path, and those of ``gfr_cpl_check``, ``gfr_scoreboard`` and
-``gfr_egress`` after the changes to the round-robin arbiter, the checker's sweep picks and
-quarantine end, and the egress's issue register (see `Whole design`_), all on a machine loaded by
-other jobs.
+the change of the splitter's take path, those of ``gfr_cpl_check`` and ``gfr_scoreboard`` after
+the changes to the round-robin arbiter, the checker's sweep picks and quarantine end, and the
+egress's issue register (see `Whole design`_), and that of ``gfr_egress`` after the guard state
+select was moved a cycle ahead, all on a machine loaded by other jobs.
 
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 Unit                  Target                                     Cells    Registers  Area    Slack  Ideal clocks  Tightest path
@@ -342,7 +342,7 @@ Unit                  Target                                     Cells    Regist
 ``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    21,809   3,858      5,357   5      40            ``sc_slot`` to ``write_progress``
 ``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        90,273   20,776     57,295  2      6.2           ``g_bank[2].u_bank.busy_q`` to ``brd_busy``
 ``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     94,051   15,351     16,274  20     2.4           ``u_events.ev_kind`` to ``tmo_ready``
-``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        76,211   13,506     21,055  31     -329          ``brd_busy`` to ``brd_addr``
+``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        77,430   13,975     21,219  27     40            ``u_pack.mb_coarse`` to ``u_pack.u_guard.current``
 ``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   86,505   14,685     14,126  7      -119          ``u_credits.take_hit`` to ``stream_closing``
 ``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  106,439  21,041     20,124  0      -113          ``u_issue.u_reissue.reissue_slot`` to ``ri_cancel`` (ideal clocks)
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
@@ -354,12 +354,22 @@ request skid, so those paths end at registers. The splitter's worst path under i
 its reissue slot to the cancel port of the checker, is met by the estimate with no time to spare,
 and its layout below meets it.
 
-The row of ``gfr_egress`` includes the guard check. Its worst path under ideal clocks runs from
-the stream of the mixed beat, through the select of the stream's guard state and the combine, to
-the state of every stream. The layout estimate, which buffers that fan-out, meets every path into
-the guard state with at least 47 ps to spare, the tightest of them from the mixed beat through the
-rotation and the CRC shares. The row was measured before the
-egress decoded the issue slot a cycle later from its own register copy.
+The row of ``gfr_egress`` includes the guard check, and the unit meets the clock under ideal
+clocks as well. Its worst path under ideal clocks (40 ps) runs from the egress's sequence
+register to the bank read address. The guard's worst path has 121 ps to spare under ideal clocks
+and 27 ps by the layout estimate, the unit's tightest. It runs from the group rotation of the
+mixed beat through the CRC shares and the combine to the state register of the next beat, which
+the forward of a back-to-back beat of one stream reaches. Two changes cleared the guard's paths.
+The stream's state is selected a cycle ahead, from a registered one-hot of the stream, together
+with its distance to the PI field and the group masks. The write back lands a cycle later from a
+registered one-hot, so the fan-out to every stream's state is no longer on the combine. Before
+them the worst guard path under ideal clocks (-295 ps) ran from the stream of the mixed beat,
+through the 64-to-1 state select and the combine, to the state of every stream.
+
+The residue forward of the mix stage had a path of its own, -341 ps under ideal clocks on the
+same RTL. The compare of the RAM read's stream with the stream written in that cycle drove the
+select of every residue bit, and through it the error code of the mixed beat. The compare is now
+registered with the RAM read.
 
 Whole design
 ~~~~~~~~~~~~
@@ -406,7 +416,8 @@ a machine loaded with other heavy jobs. Under ideal clocks no copy of the issue 
 of the scoreboard's per-slot bits is among the worst endpoints. A run with the guard check, made before the
 arbiter and sweep changes, gave 645,199 cells, met the estimate by 86 ps and showed -146 ps under
 ideal clocks on the guard state of the egress, whose stream select and write back fan out to the
-state of every stream. The worst endpoints of the run in the table, by source and endpoint net,
+state of every stream. Those guard paths have since been cut (see the unit table), and the large
+build has not been synthesized again since then. The worst endpoints of the run in the table, by source and endpoint net,
 are these:
 
 .. list-table::
