@@ -1062,9 +1062,8 @@ module gfr_egress_fv
         eg_byte_jobs_kept = 1'b0;
       end
     end
-    if (u_eg.u_pack.live_valid &&
-        (u_eg.u_pack.u_residue_ram.g_flops.words[u_eg.u_pack.live_stream] !=
-         u_eg.u_pack.live)) begin
+    if (u_eg.u_pack.live_hit &&
+        (u_eg.u_pack.u_residue_ram.g_flops.words[u_eg.u_pack.mx.stream] != u_eg.u_pack.live)) begin
       eg_byte_jobs_kept = 1'b0;
     end
 
