@@ -487,9 +487,11 @@ Layout
 
 The runs below were made under the port budgets with the target in each row, with three cores
 each (six for the small build) and two runs at a time on a machine loaded by other jobs. The runs
-of ``gfr_cpl_check``, ``gfr_scoreboard`` and ``gfr_egress`` were made on the RTL of this
-document, after the changes to the round-robin arbiter, the checker's sweep picks and the egress's
-issue register, with tests and proofs sharing the machine. The runs of ``gfr_release_seq`` and ``gfr_req_splitter`` were made after the cuts of
+of ``gfr_cpl_check`` and ``gfr_scoreboard`` were made on the RTL of this document, after the
+changes to the round-robin arbiter, the checker's sweep picks and the egress's issue register,
+with tests and proofs sharing the machine. The run of ``gfr_egress`` was made on the RTL of this
+document, after the guard state select was moved a cycle ahead, with two cores
+(``LAYOUT_CORES=2``) and tests and proofs sharing the machine. The runs of ``gfr_release_seq`` and ``gfr_req_splitter`` were made after the cuts of
 the checker's cancel pick, the release heads and the splitter's function select, one at a time,
 the release sequencer's with tests and proofs sharing the machine, which explains its run time.
 The splitter and ``gfr_desc_intake`` also hold pick trees, and their runs were made with the
@@ -521,15 +523,17 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     112,914  12      17,902  54.9      9.8      199.9     10.4     0         0    proved       462     60
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    24,734   8       5,627   346.9     8.7      444.3     13.3     0         0    proved       342     31
-``gfr_egress``        ``make pnr UNIT=gfr_egress``        94,087   39      22,661  44.5      34.1     234.2     28.3     0         0    proved       1,370   92
+``gfr_egress``        ``make pnr UNIT=gfr_egress``        96,025   39      22,856  48.2      17.7     248.4     12.8     0         0    proved       623     77
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,665  4       15,241  73.6      15.4     255       14.6     0         0    proved       1,332   135
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  128,934  12      22,055  4.4       6.3      172.6     9.3      0         0    proved       1,065   135
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 The worst setup path of ``gfr_buffer`` ends at ``brd_busy`` at WC and at ``bwr_done`` at BC, both
 from the bank's own registers. The row of ``gfr_egress`` includes the guard check, whose per-byte
-error marks widen the residue RAM to two more macros. The runs of ``gfr_buffer``, ``gfr_egress`` and ``gfr_req_splitter``
-took longer than the others because the machine was more heavily loaded.
+error marks widen the residue RAM to two more macros. Its worst setup path at WC runs from the
+job queue to the bank read address, and no guard path is among its twenty worst endpoints. The
+runs of ``gfr_buffer`` and ``gfr_req_splitter`` took longer than the others because the machine
+was more heavily loaded.
 ``gfr_req_splitter`` was laid out again after its take path was changed to prefetch queues,
 registered pool offers and a request skid. The run before the change missed setup at both corners
 on the pool flags into its take valids (-367.5 ps at WC and -273.6 ps at BC, from ``blk_avail`` to
