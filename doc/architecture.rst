@@ -736,8 +736,8 @@ Residue forwarding covers a grant that follows one of the same stream. The resid
 the mask stage, one cycle ahead of the mix, and misses a residue written by the mix stage in that
 cycle, so a live register keeps the last residue written and replaces the RAM data on a match.
 The match of the read's stream with the stream written is registered with the read, because its
-select drives every residue bit. ``eg_done`` leaves three cycles after the token that ends the read, when every bank read
-of the read has been granted.
+select drives every residue bit. ``eg_done`` leaves three cycles after the token that ends the
+read, when every bank read of the read has been granted.
 
 A read without blocks (a flush read) reads nothing of the buffer, whatever its outcome says, and
 leaves as zeros marked with the abort code. A close grant becomes a job of one null beat, taken

@@ -417,8 +417,8 @@ of the scoreboard's per-slot bits is among the worst endpoints. A run with the g
 arbiter and sweep changes, gave 645,199 cells, met the estimate by 86 ps and showed -146 ps under
 ideal clocks on the guard state of the egress, whose stream select and write back fan out to the
 state of every stream. Those guard paths have since been cut (see the unit table), and the large
-build has not been synthesized again since then. The worst endpoints of the run in the table, by source and endpoint net,
-are these:
+build has not been synthesized again since then. The worst endpoints of the run in the table, by
+source and endpoint net, are these:
 
 .. list-table::
    :header-rows: 1
@@ -491,7 +491,8 @@ of ``gfr_cpl_check`` and ``gfr_scoreboard`` were made on the RTL of this documen
 changes to the round-robin arbiter, the checker's sweep picks and the egress's issue register,
 with tests and proofs sharing the machine. The run of ``gfr_egress`` was made on the RTL of this
 document, after the guard state select was moved a cycle ahead, with two cores
-(``LAYOUT_CORES=2``) and tests and proofs sharing the machine. The runs of ``gfr_release_seq`` and ``gfr_req_splitter`` were made after the cuts of
+(``LAYOUT_CORES=2``) and tests and proofs sharing the machine. The runs of ``gfr_release_seq`` and
+``gfr_req_splitter`` were made after the cuts of
 the checker's cancel pick, the release heads and the splitter's function select, one at a time,
 the release sequencer's with tests and proofs sharing the machine, which explains its run time.
 The splitter and ``gfr_desc_intake`` also hold pick trees, and their runs were made with the
