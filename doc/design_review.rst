@@ -394,8 +394,8 @@ Both plans were reviewed by a reviewer who had only the requirements and the who
        to the first output beat has no cycle to spare for another stage.
      - major
      - The check is split in two stages that overlap the egress's own. The first works on the
-       mixed beat in the queue stage, rotated into output lane order, and reads, combines and
-       writes back the stream's state. Its verdict travels with the beat in the output queue or
+       mixed beat in the queue stage, rotated into output lane order, and combines it with the
+       stream's state, which is selected a cycle ahead and written back a cycle later. Its verdict travels with the beat in the output queue or
        the output register. The second tests the syndrome as the beat leaves the output register,
        so no cycle is added and no beat is held.
      - ``make synth-unit UNIT=gfr_egress`` and the unit layout, ``unit_guard`` and

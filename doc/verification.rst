@@ -512,7 +512,9 @@ Verilator and most also run in the simulator, four-state with registers starting
    * - ``unit_guard``, ``unit_guard_small``
      - Guard check network and per-stream state against a bytewise CRC-16 in the testbench:
        interleaved streams, both intervals, every PI lane position of the build, bad data and
-       bad guards, the escape tag, marked bytes in data and PI, and the capture's expected guard
+       bad guards, the escape tag, marked bytes in data and PI, and the capture's expected guard.
+       Each beat's stream is given a cycle ahead, and assertions check that the state selected
+       then, with its forwards, is the state of the stream when the beat arrives
    * - ``unit_regs``
      - Registers, statistics, interrupts and reconfiguration
 
