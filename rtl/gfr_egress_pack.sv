@@ -261,6 +261,8 @@ module gfr_egress_pack
   // Mix stage
   logic                               mx_valid;
   mix_t                               mx;
+  logic               [  STREAMS-1:0] mx_select;
+  logic                               mx_same;
   logic               [DATA_BITS-1:0] x_data;
   logic               [DATA_BITS-1:0] y_data;
   logic               [    LANES-1:0] x_poison;
@@ -271,8 +273,7 @@ module gfr_egress_pack
   logic               [    ERR_W-1:0] y_high_code;
   logic               [RESIDUE_W-1:0] residue_rdata;
   residue_t                           residue;
-  logic                               live_valid;
-  logic               [ STREAM_W-1:0] live_stream;
+  logic                               live_hit;
   residue_t                           live;
   residue_t                           residue_new;
   logic               [DATA_BITS-1:0] a_data;
@@ -402,6 +403,20 @@ module gfr_egress_pack
     end
   end
 
+  // Decode the stream for the guard's state select, and compare it with the beat ahead. The
+  // stream register alone would drive the select of every state bit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mx_select <= '0;
+      mx_same   <= 1'b0;
+    end else if (token_valid) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        mx_select[s] <= token_stream == STREAM_W'(s);
+      end
+      mx_same <= mx.stream == token_stream;
+    end
+  end
+
   // Fetch the stream residue one cycle ahead of the mix
   gfr_ram_1r1w #(
       .WIDTH(RESIDUE_W),
@@ -416,8 +431,9 @@ module gfr_egress_pack
       .rdata(residue_rdata)
   );
 
-  // Forward the residue written last cycle, which the RAM read missed
-  assign residue = (live_valid && (live_stream == mx.stream)) ? live : residue_t'(residue_rdata);
+  // Forward the residue written in the cycle of the RAM read, which the read missed. The match is
+  // registered with the read because its select drives every bit of the residue.
+  assign residue = live_hit ? live : residue_t'(residue_rdata);
 
   // Select and mask host beats
   assign x_poison = mx.x_read ? brd_poison[mx.x_bank] : '0;
@@ -466,11 +482,9 @@ module gfr_egress_pack
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_valid  <= 1'b0;
-      live_stream <= '0;
-    end else if (mx_valid && mx.write_residue) begin
-      live_valid  <= 1'b1;
-      live_stream <= mx.stream;
+      live_hit <= 1'b0;
+    end else begin
+      live_hit <= mx_valid && mx.write_residue && (mx.stream == token_stream);
     end
   end
 
@@ -546,6 +560,9 @@ module gfr_egress_pack
   ) u_guard (
       .clk            (clk),
       .rst_n          (rst_n),
+      .next_select    (mx_select),
+      .next_same      (mx_same),
+      .next_long      (side_in.pi.long_interval),
       .beat_valid     (mb_valid),
       .beat_stream    (mb_side.dest),
       .beat_pi        (mb_side.pi),
