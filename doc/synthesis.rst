@@ -495,13 +495,14 @@ document, after the guard state select was moved a cycle ahead, with two cores
 ``gfr_req_splitter`` were made after the cuts of
 the checker's cancel pick, the release heads and the splitter's function select, one at a time,
 the release sequencer's with tests and proofs sharing the machine, which explains its run time.
-The splitter and ``gfr_desc_intake`` also hold pick trees, and their runs were made with the
-previous arbiter. The runs of ``gfr_reconfig`` and ``gfr_buffer`` were made on RTL that has not
-changed since. The run of the small build was made before the cuts of the
-splitter's function select, the release heads and the checker's cancel pick, and was not
-repeated. The runs of ``gfr_irq``, ``gfr_timeout``, ``gfr_regs``, ``gfr_stats``, ``gfr_tag_mgr``,
-``gfr_buf_alloc`` and ``gfr_buf_writer`` were made before the last changes to other units, which
-left their RTL as it was. The budget of ``bwr_done`` into ``gfr_buf_writer`` was loosened after
+The runs of ``gfr_tag_mgr``, ``gfr_buf_alloc`` and ``gfr_timeout`` were made on their present
+RTL, after the change of the splitter's take path, and those of ``gfr_desc_intake``,
+``gfr_stats``, ``gfr_regs`` and ``gfr_irq`` on their present RTL with the guard check, three or
+four at a time with two cores each and tests sharing the machine. The runs of ``gfr_reconfig``
+and ``gfr_buffer`` were made on RTL that has not changed since. The run of the small build was
+made before the cuts of the splitter's function select, the release heads and the checker's
+cancel pick, and was not repeated. The run of ``gfr_buf_writer`` was made before the last changes
+to other units, which left its RTL as it was. The budget of ``bwr_done`` into ``gfr_buf_writer`` was loosened after
 its run, and its layout was not run again. Cells
 include the macros and leave out fill, tap and decap cells, area is in square microns, slack is in
 picoseconds, and the last two columns give the run times of the layout and the proof in seconds.
@@ -512,14 +513,14 @@ all ports of ``gfr_top``, so its budget is the same as before the port budgets.
 Top                   Target                              Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 ``gfr_top`` (small)   ``make pnr BUILD=1``                264,947  21      52,529  173       52        476       9.2      0         0    proved       1,046   173
-``gfr_irq``           ``make pnr UNIT=gfr_irq``           1,418    0       168     327       24       434       22       0         0    proved       426     8
-``gfr_timeout``       ``make pnr UNIT=gfr_timeout``       7,948    8       3,296   182       17       329       14       0         0    proved       713     36
-``gfr_desc_intake``   ``make pnr UNIT=gfr_desc_intake``   8,872    4       2,290   192       50       245       9.0      0         0    proved       734     30
+``gfr_irq``           ``make pnr UNIT=gfr_irq``           1,523    0       183     332.8     35.7     436.8     28.7     0         0    proved       121     5
+``gfr_timeout``       ``make pnr UNIT=gfr_timeout``       13,455   8       4,147   172.7     28.6     323.8     18.9     0         0    proved       221     17
+``gfr_desc_intake``   ``make pnr UNIT=gfr_desc_intake``   8,982    4       2,322   126.3     42.8     245.5     18.0     0         0    proved       222     11
 ``gfr_reconfig``      ``make pnr UNIT=gfr_reconfig``      13,508   0       1,648   14        22        67        14       0         0    proved       427     14
-``gfr_regs``          ``make pnr UNIT=gfr_regs``          23,871   0       3,031   105       34       278       22       0         0    proved       303     21
-``gfr_stats``         ``make pnr UNIT=gfr_stats``         31,128   0       5,737   351       18       444       15       0         0    proved       405     36
-``gfr_tag_mgr``       ``make pnr UNIT=gfr_tag_mgr``       47,005   8       8,798   98        28       279       21       0         0    proved       524     63
-``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     32,579   0       4,507   254       32       395       24       0         0    proved       323     55
+``gfr_regs``          ``make pnr UNIT=gfr_regs``          24,214   0       3,092   117.4     36.9     285.6     25.4     0         0    proved       322     26
+``gfr_stats``         ``make pnr UNIT=gfr_stats``         33,292   0       6,107   352.6     18.2     443.3     14.1     0         0    proved       323     36
+``gfr_tag_mgr``       ``make pnr UNIT=gfr_tag_mgr``       48,997   8       9,130   42.5      21.9     128.5     19.6     0         0    proved       382     22
+``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     32,357   0       4,458   53.1      30.0     137.1     22.2     0         0    proved       262     32
 ``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    32,516   12      7,816   54        31       137       18       0         0    proved       363     25
 ``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     112,914  12      17,902  54.9      9.8      199.9     10.4     0         0    proved       462     60
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
