@@ -271,7 +271,16 @@ The output register prefers a reissue over the ready queue. It sends into a two-
 while the skid held fewer than two reads in the last cycle and ``np_credit_limit - consumed``, with
 the limit registered one cycle, is between 1 and 128 modulo 256. The ``issue`` broadcast fires, and
 ``consumed`` counts, as the read enters the skid, so the broadcast's valid is worked out from
-registers and the controller's ready only pops the skid. The skid's head drives ``rd_req``. One
+registers and the controller's ready only pops the skid. The skid's head drives ``rd_req``.
+
+The pick spaces the reads of a function near its quotas, but the cut queue, the collector and the
+ready queue can close that gap again, for instance when two reads of the function wait behind a
+4 KiB read that collects 16 blocks. A new read loaded into the output register in the cycle in
+which a new read of the same function enters the skid therefore waits one cycle, unless the
+registered flag for two of the function's largest reads is set. Two reads of one function then
+enter the skid in consecutive cycles only while the function has room for two of its largest
+reads, counted over every read picked. Reissues are not held and do not hold the read behind them,
+because they take no new quota. One
 cycle after the controller accepts a request, the splitter reports its tag and timeout to the timer
 wheel on ``accept_valid``, which stamps the deadline.
 

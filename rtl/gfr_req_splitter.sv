@@ -181,6 +181,7 @@ module gfr_req_splitter
   logic                                                    read_go;
   logic                                                    recut_go;
   logic       [              FUNCS-1:0]                    func_ok;
+  logic       [              FUNCS-1:0]                    func_two_reads;
   logic       [            STREAMS-1:0][       FUNC_W-1:0] st_func_q;
   logic       [            STREAMS-1:0][        FUNCS-1:0] st_func_sel_q;
   logic       [            STREAMS-1:0]                    st_enable_q;
@@ -255,7 +256,8 @@ module gfr_req_splitter
       .read_fits       (read_fits),
       .timeout_q       (timeout_q),
       .func_busy       (func_busy),
-      .func_issue_busy (func_issue_busy)
+      .func_issue_busy (func_issue_busy),
+      .func_two_reads  (func_two_reads)
   );
 
   // Pick a stream
@@ -640,6 +642,7 @@ module gfr_req_splitter
       .fire_func       (fire_func),
       .reissue_busy    (reissue_busy),
       .reissue_untagged(reissue_untagged),
+      .func_two_reads  (func_two_reads),
       .ri_drop_valid   (ri_drop_valid),
       .ri_drop_stream  (ri_drop_stream),
       .func_queued     (func_queued),

@@ -97,6 +97,7 @@ module gfr_split_issue
     output logic [       FUNC_W-1:0] fire_func,
     output logic [        FUNCS-1:0] reissue_busy,
     output logic [FUNCS-1:0][QUOTA_W-1:0] reissue_untagged,
+    input  logic [        FUNCS-1:0] func_two_reads,
     output logic                     ri_drop_valid,
     output logic [     STREAM_W-1:0] ri_drop_stream,
 
@@ -488,10 +489,12 @@ module gfr_split_issue
   logic                      ready_dead;
   logic                      send_ok;
   logic    [SKID_COUNT_W-1:0] skid_count;
+  logic                      out_pace;
+  logic                      pace_load;
 
   // Send into the skid on registered credit and room only, so the controller's ready stays
   // off the broadcast
-  assign send_ok = np_ok && (skid_count < SKID_COUNT_W'(SKID_DEPTH));
+  assign send_ok = np_ok && (skid_count < SKID_COUNT_W'(SKID_DEPTH)) && !out_pace;
   assign fire = out_valid && (out_flush || send_ok);
   assign out_load = !out_valid || fire;
   assign reissue_load = out_load && ri_send_valid;
@@ -503,6 +506,13 @@ module gfr_split_issue
   assign out_kill = out_valid && !out_flush && !send_ok &&
       (func_quiesce[out_func] || (!out_reissue && stream_halted[out_stream]));
 
+  // Space reads of a function near its quotas
+  // The pick spaces them, but the cut queue, the block collect and the ready queue can close
+  // the gap again. A read loaded behind one of its function entering the skid now waits one
+  // cycle unless the function has room for two of its largest reads. Reissues take no new
+  // quota and are not held.
+  assign pace_load = ready_pop && fire && !out_flush && !out_reissue &&
+      (out_func == ready_func) && !func_two_reads[ready_func];
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid   <= 1'b0;
@@ -510,10 +520,12 @@ module gfr_split_issue
       out_reissue <= 1'b0;
       out_func    <= '0;
       out_stream  <= '0;
+      out_pace    <= 1'b0;
       np_limit_q  <= '0;
       np_consumed <= '0;
     end else begin
       np_limit_q <= np_credit_limit;
+      out_pace   <= pace_load;
       if (fire && !out_flush) begin
         np_consumed <= np_consumed + NP_CREDIT_W'(1);
       end
@@ -729,6 +741,30 @@ module gfr_split_issue
   end
 
 `ifndef SYNTHESIS
+  // Function and room of the last new read to enter the skid
+  logic              entered_read_q;
+  logic [FUNC_W-1:0] entered_func_q;
+  logic              entered_room_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entered_read_q <= 1'b0;
+      entered_func_q <= '0;
+      entered_room_q <= 1'b0;
+    end else begin
+      entered_read_q <= skid_push && !out_reissue;
+      entered_func_q <= out_func;
+      entered_room_q <= func_two_reads[out_func];
+    end
+  end
+
+  a_pace :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_push && !out_reissue && entered_read_q && (entered_func_q == out_func) |->
+      entered_room_q)
+  else $error("gfr_split_issue: function %0d entered the skid twice in a row near its quotas",
+              out_func);
+
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(

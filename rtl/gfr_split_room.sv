@@ -59,7 +59,8 @@ module gfr_split_room
     output logic [STREAMS-1:0]                read_fits,
     output logic [  FUNCS-1:0][TIMEOUT_W-1:0] timeout_q,
     output logic [  FUNCS-1:0]                func_busy,
-    output logic [  FUNCS-1:0]                func_issue_busy
+    output logic [  FUNCS-1:0]                func_issue_busy,
+    output logic [  FUNCS-1:0]                func_two_reads
 );
 
   localparam int unsigned ROOM_W = QUOTA_W + 2;
@@ -197,6 +198,8 @@ module gfr_split_room
       end
     end
   end
+
+  assign func_two_reads = two_reads_q;
 
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin

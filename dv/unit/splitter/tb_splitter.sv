@@ -388,6 +388,14 @@ module tb_splitter;
   int unsigned     dead_reissues;
   int unsigned     reads_after_halt;
 
+  // Last read to enter the skid, and whether its function then lacked room for two more
+  longint unsigned pace_cycle;
+  int unsigned     pace_func;
+  bit              pace_short;
+  longint unsigned mrrs_changed_at  [    FUNCS];
+  int unsigned     pace_short_reads;
+  int unsigned     pace_pairs;
+
   // Report a failed check
   function automatic void fail(input string msg);
     errors++;
@@ -677,6 +685,7 @@ module tb_splitter;
       end
     end else begin
       if ((s < STREAMS) && stream_halted[s]) reads_after_halt++;
+      check_pace(f);
       issued_reads++;
       issued_func[f]++;
       if (rate_on) rate_count++;
@@ -821,6 +830,40 @@ module tb_splitter;
       void'(exp_q[s].pop_front());
       exp_off[s] = 0;
     end
+  endtask
+
+  // Reads of one function enter the skid in consecutive cycles only while the function has room
+  // for two reads of the largest size at its MRRS. Room is judged against the reads already in
+  // the skid or sent and not yet freed, which the splitter can only see as more.
+  task automatic check_pace(input int unsigned f);
+    int unsigned tags;
+    int unsigned blocks;
+    int unsigned largest;
+    bit          settled;
+    tags   = 0;
+    blocks = 0;
+    foreach (outstanding[slot]) begin
+      if ((outstanding[slot].func == f) && outstanding[slot].has_tag) begin
+        tags++;
+        blocks += outstanding[slot].taken;
+      end
+    end
+    largest = bytes_of(mrrs_live[f]) / CFG.block_bytes + 1;
+    if (largest > MAX_READ_BLOCKS) largest = MAX_READ_BLOCKS;
+
+    // Skip a pair just after a commit, since the splitter reads the MRRS a cycle late
+    settled = cycle > mrrs_changed_at[f] + 4;
+    if ((pace_cycle + 1 == cycle) && (pace_func == f) && settled) begin
+      pace_pairs++;
+      if (pace_short) begin
+        fail($sformatf("function %0d entered the skid in consecutive cycles with room for fewer than two reads of %0d blocks",
+                       f, largest));
+      end
+    end
+    pace_short = (tags + 2 > func_cfg[f].tag_quota) || (blocks + 2 * largest > func_cfg[f].blk_quota);
+    if (pace_short) pace_short_reads++;
+    pace_cycle = cycle;
+    pace_func  = f;
   endtask
 
   // The start beat stays inside the slack of the last block, masked to the largest 2^k - 1
@@ -1135,6 +1178,7 @@ module tb_splitter;
         commits_done++;
         mrrs_old[f] = mrrs_live[f];
         mrrs_live[f] = commit_to[f];
+        mrrs_changed_at[f] = cycle;
         after_commit[f] = 1'b1;
         commit_to[f] = -1;
       end
@@ -1553,6 +1597,43 @@ module tb_splitter;
     check_idle();
   endtask
 
+  // Two streams of function 0 at block quota 8 and MRRS 256, whose reads take one or two blocks,
+  // beside 4 KiB reads of the other functions. A 4 KiB read collects its 16 blocks one a cycle,
+  // so reads of function 0 picked two cycles apart queue up behind it and would enter the skid
+  // back to back unless the splitter spaces them.
+  task automatic phase_pace();
+    int unsigned pairs_before;
+    int unsigned short_before;
+    start_phase("pace");
+    default_config();
+    ideal_resources();
+    open_credits();
+    lat_min = 20;
+    lat_max = 200;
+    stream_cfg[1].func = 0;
+    func_cfg[0].blk_quota = QUOTA_W'(8);
+    mrrs_live[0] = MRRS_256;
+    for (int f = 1; f < FUNCS; f++) mrrs_live[f] = MAX_CODE;
+    pairs_before = pace_pairs;
+    short_before = pace_short_reads;
+    for (int r = 0; r < 6; r++) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        gfr_desc_t d;
+        if ((s >= 2) && (r >= 2)) continue;
+        d = '0;
+        d.stream = s;
+        d.func = stream_cfg[s].func;
+        d.addr = {32'h0000_4321, 20'($urandom()), 12'h000} + 64'($urandom_range(255));
+        d.length = (s < 2) ? 8192 : 32768;
+        send_q.push_back(d);
+      end
+    end
+    drain();
+    $display("[%0d] pace: %0d reads with room for fewer than two, %0d back-to-back pairs", cycle,
+             pace_short_reads - short_before, pace_pairs - pairs_before);
+    if (pace_short_reads - short_before < 50) fail("too few reads near the block quota");
+  endtask
+
   // Test sequence
   initial begin
     int unsigned descs;
@@ -1581,7 +1662,13 @@ module tb_splitter;
     for (int f = 0; f < FUNCS; f++) begin
       issued_func[f]   = 0;
       reissued_func[f] = 0;
+      mrrs_changed_at[f] = 0;
     end
+    pace_cycle = 0;
+    pace_func = 0;
+    pace_short = 1'b0;
+    pace_short_reads = 0;
+    pace_pairs = 0;
     commit_wait_max = 0;
     commits_done = 0;
     descs = (BUILD == BUILD_FORMAL) ? 300 : 1500;
@@ -1627,6 +1714,9 @@ module tb_splitter;
     lat_max = 80;
     phase_random(descs / 2, 20000);
     drain();
+
+    // Two streams of one function near its block quota, with blocks offered in bursts
+    phase_pace();
 
     // Live MRRS changes under traffic
     start_phase("commit");
