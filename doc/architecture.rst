@@ -184,9 +184,9 @@ P1         Select the stream's pre-cut read, write the next read's blocks and la
            next descriptor
 P2         Descriptor data arrives, offset of the read in its descriptor, write the next
            read's length and the bytes after it
-P3         Add the offset to the low 21 address bits
-P4         Carry into the high bits, host beats and output beats, push into the cut queue
-           (8 entries)
+P3         Add the offset to the low 21 address bits, increment the high bits
+P4         Pick the high bits by the carry, host beats and output beats, push into the cut
+           queue (8 entries)
 =========  ================================================================================
 
 ``gfr_split_pick`` holds the pick and P1, ``gfr_req_splitter`` the per-stream progress that P1
@@ -217,7 +217,9 @@ A pick is one of three kinds:
   when the stream has room or the read is its descriptor's last.
 
 Every kind needs the design's ``init_done``, the stream enabled and its function live (enabled, not
-in reset, not held for a commit, with no quota or MRRS change in the last cycle). A stream is not
+in reset, not held for a commit in this cycle or the last). A commit changes a function's quotas and
+MRRS only while the function is held, so the extra cycle of hold keeps the pick off headroom
+worked out from the old settings without comparing the live ones. A stream is not
 picked in the cycle after its own pick, while its progress is updated, so one stream is picked at
 most every other cycle, and streams of one function can be picked in consecutive cycles. A read
 also needs a free slot and room in the cut queue, counting the reads in P1 to P4. A read of a
@@ -236,8 +238,11 @@ arithmetic. During the pick the read in P1 is not yet in the registers. A stream
 differs from the P1 function reads its headroom bit as usual. A stream of the P1 function is picked
 only on the flag for two of the largest reads, which covers the P1 read and its own without an add
 on the pick path, so a function near its quota is picked at most every other cycle. The stream in
-P1 cannot be picked, so its own limit needs no forwarding. The round-robin pointer of the pick moves one cycle
-late, from the registered pick in P1, to keep it off the pick path. A read's reservation is kept
+P1 cannot be picked, so its own limit needs no forwarding. The round-robin turn of the pick is a
+mask of the streams above the last one picked, loaded one cycle late from the registered pick in
+P1 to keep it off the pick path. The grant takes the lowest eligible stream inside the mask, or the
+lowest of all when none is inside, through prefix ORs, so its depth grows with the logarithm of the
+stream count. A read's reservation is kept
 until two cycles after it takes its slot, when the pools' counts have taken it over. A read
 cancelled at the queue head gives its reservation back two cycles later, from the registered
 cancel, which keeps the lookup of the head's function off the count adders.

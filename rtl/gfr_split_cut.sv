@@ -110,6 +110,7 @@ module gfr_split_cut
   logic       [             SUM_W-1:0]              p4_addr_low;
   logic                                             p4_carry;
   logic       [            HIGH_W-1:0]              p4_addr_high;
+  logic       [            HIGH_W-1:0]              p4_addr_high_up;
   logic       [              DB_W-1:0]              p4_desc_off;
   logic                                             p4_irq;
   logic       [            USER_W-1:0]              p4_user;
@@ -219,21 +220,22 @@ module gfr_split_cut
 
   always_ff @(posedge clk) begin
     if (p3_valid) begin
-      p4_stream    <= p3_stream;
-      p4_func      <= p3_func;
-      p4_flush     <= p3_flush;
-      p4_len       <= p3_len;
-      p4_nblocks   <= p3_nblocks;
-      p4_first     <= p3_first;
-      p4_last      <= p3_last;
-      p4_out_pos   <= p3_off[DB_W-1:0];
-      p4_addr_low  <= low_sum[SUM_W-1:0];
-      p4_carry     <= low_sum[SUM_W];
-      p4_addr_high <= p3_addr[ADDR_W-1:SUM_W];
-      p4_desc_off  <= p3_addr[DB_W-1:0];
-      p4_irq       <= p3_irq;
-      p4_user      <= p3_user;
-      p4_timeout   <= p3_timeout;
+      p4_stream       <= p3_stream;
+      p4_func         <= p3_func;
+      p4_flush        <= p3_flush;
+      p4_len          <= p3_len;
+      p4_nblocks      <= p3_nblocks;
+      p4_first        <= p3_first;
+      p4_last         <= p3_last;
+      p4_out_pos      <= p3_off[DB_W-1:0];
+      p4_addr_low     <= low_sum[SUM_W-1:0];
+      p4_carry        <= low_sum[SUM_W];
+      p4_addr_high    <= p3_addr[ADDR_W-1:SUM_W];
+      p4_addr_high_up <= p3_addr[ADDR_W-1:SUM_W] + HIGH_W'(1);
+      p4_desc_off     <= p3_addr[DB_W-1:0];
+      p4_irq          <= p3_irq;
+      p4_user         <= p3_user;
+      p4_timeout      <= p3_timeout;
     end
   end
 
@@ -249,7 +251,8 @@ module gfr_split_cut
     push_read.flush = p4_flush;
     push_read.stream[STREAM_W-1:0] = p4_stream;
     push_read.func[FUNC_W-1:0] = p4_func;
-    push_read.addr = {p4_addr_high + HIGH_W'(p4_carry), p4_addr_low};
+    // Take the high bits incremented a stage early, to keep the carry off a long add
+    push_read.addr = {p4_carry ? p4_addr_high_up : p4_addr_high, p4_addr_low};
     push_read.length = p4_len;
     push_read.nblocks = p4_flush ? '0 : p4_nblocks;
     push_read.host_beats = HOST_BEATS_W'((host_span + (READ_LEN_W + 1)'(DB - 1)) >> DB_W);

@@ -121,19 +121,31 @@ module gfr_split_pick
   logic [ STREAMS-1:0] pick_gnt;
   logic [STREAM_W-1:0] pick_idx;
   logic                pick_valid;
-  logic [STREAM_W-1:0] pick_pointer;
+  logic [ STREAMS-1:0] upper_mask;
   logic [ STREAMS-1:0] upper_eligible;
-  logic [ STREAMS-1:0] candidates;
 
-  always_comb begin
-    for (int s = 0; s < STREAMS; s++) begin
-      upper_eligible[s] = eligible[s] && (STREAM_W'(s) >= pick_pointer);
+  assign upper_eligible = eligible & upper_mask;
+
+  // Grant the lowest candidate with prefix ORs, because synthesis built the increment of the
+  // usual lowest-bit trick as a ripple chain across the streams
+  function automatic logic [STREAMS-1:0] below_or(input logic [STREAMS-1:0] bits);
+    logic [STREAMS:0] span;
+    span = {bits, 1'b0};
+    for (int unsigned step = 1; step < STREAMS; step = step * 2) begin
+      span = span | (span << step);
     end
-  end
+    return span[STREAMS-1:0];
+  endfunction
 
-  assign candidates = (|upper_eligible) ? upper_eligible : eligible;
-  assign pick_gnt   = candidates & (~candidates + STREAMS'(1));
-  assign pick_valid = |eligible;
+  logic [STREAMS-1:0] upper_below;
+  logic [STREAMS-1:0] all_below;
+  logic               upper_any;
+
+  assign upper_below = below_or(upper_eligible);
+  assign all_below   = below_or(eligible);
+  assign upper_any   = |upper_eligible;
+  assign pick_gnt    = upper_any ? (upper_eligible & ~upper_below) : (eligible & ~all_below);
+  assign pick_valid  = |eligible;
 
   // Encode the grant
   always_comb begin
@@ -146,11 +158,13 @@ module gfr_split_pick
   end
 
   // Move past the stream picked last cycle
+  // The turn is kept as a mask of the streams above it. After the last stream it is left empty,
+  // which picks as a full mask does.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_pointer <= '0;
+      upper_mask <= '1;
     end else if (p1_valid) begin
-      pick_pointer <= (p1_stream == STREAM_W'(STREAMS - 1)) ? '0 : p1_stream + STREAM_W'(1);
+      upper_mask <= below_or(p1_gnt);
     end
   end
 

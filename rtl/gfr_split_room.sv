@@ -84,16 +84,13 @@ module gfr_split_room
   // Headroom and settings
   // Headroom is registered from the next reservation counts, so it covers every read picked
   // up to the last cycle. The read in the second pick stage is not in it yet, and its charge
-  // is taken off its function's headroom below. A quota, limit or MRRS changed in the last
-  // cycle is not in the registers, so its function or stream waits for one cycle.
+  // is taken off its function's headroom below. A stream limit changed in the last cycle is
+  // not in the registers, so its stream waits for one cycle.
   logic [  FUNCS-1:0]                  func_live_q;
-  logic [  FUNCS-1:0][MRRS_CODE_W-1:0] mrrs_q;
   logic [  FUNCS-1:0]                  tag_ok_q;
   logic [  FUNCS-1:0]                  tag_ok_more_q;
   logic [  FUNCS-1:0]                  two_reads_q;
   logic [  FUNCS-1:0][      FIT_W-1:0] func_fit_q;
-  logic [  FUNCS-1:0][    QUOTA_W-1:0] tag_quota_q;
-  logic [  FUNCS-1:0][    QUOTA_W-1:0] blk_quota_q;
   logic [STREAMS-1:0][     ROOM_W-1:0] stream_room_q;
   logic [  FUNCS-1:0]                  func_empty_q;
   logic [STREAMS-1:0]                  stream_empty_q;
@@ -153,12 +150,9 @@ module gfr_split_room
       func_fit_q    <= '0;
       func_empty_q  <= '0;
       stream_empty_q <= '0;
-      tag_quota_q   <= '0;
-      blk_quota_q   <= '0;
       stream_room_q <= '0;
       limit_q       <= '0;
       func_live_q   <= '0;
-      mrrs_q        <= '0;
       st_func_q     <= '0;
       st_func_sel_q <= {STREAMS{FUNCS'(1)}};
       st_enable_q   <= '0;
@@ -178,9 +172,6 @@ module gfr_split_room
         two_reads_q[f] <= two_reads[f];
         func_empty_q[f] <= !func_charged[f] && (func_blks_used[f] == '0) &&
             (func_blk_infl_base[f] == '0);
-        tag_quota_q[f] <= func_cfg[f].tag_quota;
-        blk_quota_q[f] <= func_cfg[f].blk_quota;
-        mrrs_q[f] <= func_cfg[f].mrrs;
         func_live_q[f] <= func_cfg[f].enable && !func_quiesce[f];
         timeout_q[f] <= func_cfg[f].timeout_us;
       end
@@ -201,10 +192,24 @@ module gfr_split_room
 
   assign func_two_reads = two_reads_q;
 
+  // Hold a function for one more cycle after its hold drops
+  // A commit changes the function's quotas and MRRS only while it is held, and the hold drops
+  // in the cycle in which the new settings appear. Headroom and the MRRS flags are registered
+  // from the settings of the cycle before, so the extra cycle keeps the pick off stale values
+  // without comparing the live settings, which missed the clock on the way into the pick.
+  logic [FUNCS-1:0] func_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_hold_q <= '0;
+    end else begin
+      func_hold_q <= func_hold;
+    end
+  end
+
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
-      func_ok[f] = func_live_q[f] && !func_hold[f] && (func_cfg[f].tag_quota == tag_quota_q[f]) &&
-          (func_cfg[f].blk_quota == blk_quota_q[f]) && (func_cfg[f].mrrs == mrrs_q[f]);
+      func_ok[f] = func_live_q[f] && !func_hold[f] && !func_hold_q[f];
     end
   end
 
