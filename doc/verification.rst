@@ -426,7 +426,9 @@ Verilator and most also run in the simulator, four-state with registers starting
        and resets in mid-run
    * - ``unit_splitter``
      - Descriptor intake and request splitter: cuts, prefetched tags, slots and blocks,
-       reservations, NP credit, the request skid and reissue
+       reservations, NP credit, the request skid and reissue. Reads of one function may enter
+       the skid in consecutive cycles only while the function has room for two of its largest
+       reads, judged against the reads sent and not yet freed
    * - ``unit_intake``
      - Descriptor intake around a function reset
    * - ``unit_pools``
