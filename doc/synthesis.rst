@@ -321,8 +321,9 @@ the netlist under ideal clocks, which is pessimistic (see `Running synthesis`_).
 names the tightest path by the layout estimate, except for ``gfr_reconfig``, whose row comes from
 the synthesis step of its last ``make pnr`` run and names the worst path under ideal clocks. The
 rows of ``gfr_release_seq`` were made after the cuts of the checker's cancel pick and the release
-heads, those of ``gfr_req_splitter``, ``gfr_tag_mgr``, ``gfr_buf_alloc`` and ``gfr_timeout`` after
-the change of the splitter's take path, and those of ``gfr_cpl_check``, ``gfr_scoreboard`` and
+heads, those of ``gfr_tag_mgr``, ``gfr_buf_alloc`` and ``gfr_timeout`` after the change of the
+splitter's take path, that of ``gfr_req_splitter`` after the cuts of its pick and cut paths (see
+`Whole design`_), and those of ``gfr_cpl_check``, ``gfr_scoreboard`` and
 ``gfr_egress`` after the changes to the round-robin arbiter, the checker's sweep picks and
 quarantine end, and the egress's issue register (see `Whole design`_), all on a machine loaded by
 other jobs.
@@ -344,15 +345,15 @@ Unit                  Target                                     Cells    Regist
 ``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     94,051   15,351     16,274  20     2.4           ``u_events.ev_kind`` to ``tmo_ready``
 ``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        51,832   10,646     17,083  37     50            ``brd_busy`` to ``brd_addr``
 ``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   86,505   14,685     14,126  7      -119          ``u_credits.take_hit`` to ``stream_closing``
-``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  106,439  21,041     20,124  0      -113          ``u_issue.u_reissue.reissue_slot`` to ``ri_cancel`` (ideal clocks)
+``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  107,038  21,201     20,074  3      -113          ``u_issue.u_reissue.reissue_record`` to ``realloc_valid``
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 
 Every unit meets the clock by the layout estimate. The splitter and the tag manager, which used
 to miss on the same-cycle take from the pools and on the controller's ready into the issue
 broadcast, now fetch from registered pool offers into two-entry prefetch queues and send through a
 request skid, so those paths end at registers. The splitter's worst path under ideal clocks, from
-its reissue slot to the cancel port of the checker, is met by the estimate with no time to spare,
-and its layout below meets it.
+its reissue slot to the cancel port of the checker, is met by the estimate, and its layout below
+meets it.
 
 Whole design
 ~~~~~~~~~~~~
@@ -460,6 +461,30 @@ member arbiters' prefix ORs as chains of AND-OR gates again, so the RTL alone do
 depth. Closing them needs the member picks of each tree registered in a stage of their own. The
 scoreboard's flush pick is the 64-way group pick into ``group_q``. The paths of the splitter and
 the release sequencer lie inside those units.
+
+The two paths of the splitter in the table were cut afterwards. The P1 pick compared each
+function's live quotas and MRRS with registered copies on the way into the pick, and took the
+lowest eligible stream through a 64-bit increment. A function is now held for one more cycle after
+a commit instead, and the grant uses prefix ORs from a registered turn mask. The high address bits
+of a cut are incremented in P3, so P4 only selects them by the carry. A later ``make synth`` of the
+large build, on the RTL of this document with three threads, gave 618,764 cells, 23 ps to spare by
+the estimate and -129 ps under ideal clocks, in 470 s. Under ideal clocks the P1 pick registers
+then had 73 ps to spare and the cut queue entries 419 ps. The splitter's worst endpoints in that
+run are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Worst slack under ideal clocks (ps)
+   * - ``u_req_splitter.u_pick.p1_valid``, ``p1_stream``
+     - ``u_req_splitter.u_room.stream_room_q``, where the P1 read's blocks are added to its
+       stream's reservation and taken off the stream's limit
+     - -73
+   * - ``u_req_splitter.u_issue.u_reissue.pending``
+     - The member turn masks of ``u_reissue_pick``
+     - -70
 
 Layout
 ~~~~~~
