@@ -493,11 +493,12 @@ The runs below were made under the port budgets with the target in each row, wit
 each (six for the small build) and two runs at a time on a machine loaded by other jobs. The runs
 of ``gfr_cpl_check``, ``gfr_scoreboard`` and ``gfr_egress`` were made on the RTL of this
 document, after the changes to the round-robin arbiter, the checker's sweep picks and the egress's
-issue register, with tests and proofs sharing the machine. The runs of ``gfr_release_seq`` and ``gfr_req_splitter`` were made after the cuts of
-the checker's cancel pick, the release heads and the splitter's function select, one at a time,
-the release sequencer's with tests and proofs sharing the machine, which explains its run time.
-The splitter and ``gfr_desc_intake`` also hold pick trees, and their runs were made with the
-previous arbiter. The runs of ``gfr_reconfig`` and ``gfr_buffer`` were made on RTL that has not
+issue register, with tests and proofs sharing the machine. The run of ``gfr_release_seq`` was
+made after the cuts of the checker's cancel pick, the release heads and the splitter's function
+select, with tests and proofs sharing the machine, which explains its run time. The run of
+``gfr_req_splitter`` was made on the RTL of this document, after the cuts of the splitter's pick
+and cut paths, with other jobs sharing the machine. ``gfr_desc_intake`` also holds a pick tree,
+and its run was made with the previous arbiter. The runs of ``gfr_reconfig`` and ``gfr_buffer`` were made on RTL that has not
 changed since. The run of the small build was made before the cuts of the
 splitter's function select, the release heads and the checker's cancel pick, and was not
 repeated. The runs of ``gfr_irq``, ``gfr_timeout``, ``gfr_regs``, ``gfr_stats``, ``gfr_tag_mgr``,
@@ -527,17 +528,17 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    24,734   8       5,627   346.9     8.7      444.3     13.3     0         0    proved       342     31
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,348   37      18,376  76.5      32.2     267.6     15.2     0         0    proved       201     18
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,665  4       15,241  73.6      15.4     255       14.6     0         0    proved       1,332   135
-``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  128,934  12      22,055  4.4       6.3      172.6     9.3      0         0    proved       1,065   135
+``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  129,011  12      21,858  2.0       13.7     162.9     11.1     0         0    proved       824     108
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 The worst setup path of ``gfr_buffer`` ends at ``brd_busy`` at WC and at ``bwr_done`` at BC, both
-from the bank's own registers. The runs of ``gfr_buffer``, ``gfr_egress`` and ``gfr_req_splitter``
-took longer than the others because the machine was more heavily loaded.
-``gfr_req_splitter`` was laid out again after its take path was changed to prefetch queues,
-registered pool offers and a request skid. The run before the change missed setup at both corners
-on the pool flags into its take valids (-367.5 ps at WC and -273.6 ps at BC, from ``blk_avail`` to
-``charge_valid``) and on ``rd_req_ready`` into ``issue_valid``. Those paths are gone, and the run
-in the table meets setup and hold at both corners.
+from the bank's own registers. The runs of ``gfr_buffer`` and ``gfr_egress`` took longer than the
+others because the machine was more heavily loaded. The worst setup path of ``gfr_req_splitter``
+at WC runs from the reissue record to ``realloc_valid``. The splitter's run before the change of
+its take path to prefetch queues, registered pool offers and a request skid missed setup at both
+corners on the pool flags into its take valids (-367.5 ps at WC and -273.6 ps at BC, from
+``blk_avail`` to ``charge_valid``) and on ``rd_req_ready`` into ``issue_valid``. Those paths are
+gone, and the run in the table meets setup and hold at both corners.
 
 The runs below were made before the port budgets, when every unit port had 30 % of the period
 outside the unit, on the RTL of this document. They show how the units laid out under the earlier
