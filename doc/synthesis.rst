@@ -321,11 +321,12 @@ the netlist under ideal clocks, which is pessimistic (see `Running synthesis`_).
 names the tightest path by the layout estimate, except for ``gfr_reconfig``, whose row comes from
 the synthesis step of its last ``make pnr`` run and names the worst path under ideal clocks. The
 rows of ``gfr_release_seq`` were made after the cuts of the checker's cancel pick and the release
-heads, those of ``gfr_req_splitter``, ``gfr_tag_mgr``, ``gfr_buf_alloc`` and ``gfr_timeout`` after
-the change of the splitter's take path, those of ``gfr_cpl_check`` and ``gfr_scoreboard`` after
-the changes to the round-robin arbiter, the checker's sweep picks and quarantine end, and the
-egress's issue register (see `Whole design`_), and that of ``gfr_egress`` after the guard state
-select was moved a cycle ahead, all on a machine loaded by other jobs.
+heads, those of ``gfr_tag_mgr``, ``gfr_buf_alloc`` and ``gfr_timeout`` after the change of the
+splitter's take path, that of ``gfr_req_splitter`` after the cuts of its pick and cut paths (see
+`Whole design`_), those of ``gfr_cpl_check`` and ``gfr_scoreboard`` after the changes to the
+round-robin arbiter, the checker's sweep picks and quarantine end, and the egress's issue register
+(see `Whole design`_), and that of ``gfr_egress`` after the guard state select was moved a cycle
+ahead, all on a machine loaded by other jobs.
 
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 Unit                  Target                                     Cells    Registers  Area    Slack  Ideal clocks  Tightest path
@@ -344,15 +345,15 @@ Unit                  Target                                     Cells    Regist
 ``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     94,051   15,351     16,274  20     2.4           ``u_events.ev_kind`` to ``tmo_ready``
 ``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        77,430   13,975     21,219  27     40            ``u_pack.mb_coarse`` to ``u_pack.u_guard.current``
 ``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   86,505   14,685     14,126  7      -119          ``u_credits.take_hit`` to ``stream_closing``
-``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  106,439  21,041     20,124  0      -113          ``u_issue.u_reissue.reissue_slot`` to ``ri_cancel`` (ideal clocks)
+``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  107,038  21,201     20,074  3      -113          ``u_issue.u_reissue.reissue_record`` to ``realloc_valid``
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 
 Every unit meets the clock by the layout estimate. The splitter and the tag manager, which used
 to miss on the same-cycle take from the pools and on the controller's ready into the issue
 broadcast, now fetch from registered pool offers into two-entry prefetch queues and send through a
 request skid, so those paths end at registers. The splitter's worst path under ideal clocks, from
-its reissue slot to the cancel port of the checker, is met by the estimate with no time to spare,
-and its layout below meets it.
+its reissue slot to the cancel port of the checker, is met by the estimate, and its layout below
+meets it.
 
 The row of ``gfr_egress`` includes the guard check, and the unit meets the clock under ideal
 clocks as well. Its worst path under ideal clocks (40 ps) runs from the egress's sequence
@@ -482,6 +483,30 @@ depth. Closing them needs the member picks of each tree registered in a stage of
 scoreboard's flush pick is the 64-way group pick into ``group_q``. The paths of the splitter and
 the release sequencer lie inside those units.
 
+The two paths of the splitter in the table were cut afterwards. The P1 pick compared each
+function's live quotas and MRRS with registered copies on the way into the pick, and took the
+lowest eligible stream through a 64-bit increment. A function is now held for one more cycle after
+a commit instead, and the grant uses prefix ORs from a registered turn mask. The high address bits
+of a cut are incremented in P3, so P4 only selects them by the carry. A later ``make synth`` of the
+large build, on the RTL of this document with three threads, gave 618,764 cells, 23 ps to spare by
+the estimate and -129 ps under ideal clocks, in 470 s. Under ideal clocks the P1 pick registers
+then had 73 ps to spare and the cut queue entries 419 ps. The splitter's worst endpoints in that
+run are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Worst slack under ideal clocks (ps)
+   * - ``u_req_splitter.u_pick.p1_valid``, ``p1_stream``
+     - ``u_req_splitter.u_room.stream_room_q``, where the P1 read's blocks are added to its
+       stream's reservation and taken off the stream's limit
+     - -73
+   * - ``u_req_splitter.u_issue.u_reissue.pending``
+     - The member turn masks of ``u_reissue_pick``
+     - -70
+
 Layout
 ~~~~~~
 
@@ -491,10 +516,11 @@ of ``gfr_cpl_check`` and ``gfr_scoreboard`` were made on the RTL of this documen
 changes to the round-robin arbiter, the checker's sweep picks and the egress's issue register,
 with tests and proofs sharing the machine. The run of ``gfr_egress`` was made on the RTL of this
 document, after the guard state select was moved a cycle ahead, with two cores
-(``LAYOUT_CORES=2``) and tests and proofs sharing the machine. The runs of ``gfr_release_seq`` and
-``gfr_req_splitter`` were made after the cuts of
-the checker's cancel pick, the release heads and the splitter's function select, one at a time,
-the release sequencer's with tests and proofs sharing the machine, which explains its run time.
+(``LAYOUT_CORES=2``) and tests and proofs sharing the machine. The run of ``gfr_release_seq`` was
+made after the cuts of the checker's cancel pick, the release heads and the splitter's function
+select, with tests and proofs sharing the machine, which explains its run time. The run of
+``gfr_req_splitter`` was made on the RTL of this document, after the cuts of the splitter's pick
+and cut paths, with other jobs sharing the machine.
 The runs of ``gfr_tag_mgr``, ``gfr_buf_alloc`` and ``gfr_timeout`` were made on their present
 RTL, after the change of the splitter's take path, and those of ``gfr_desc_intake``,
 ``gfr_stats``, ``gfr_regs`` and ``gfr_irq`` on their present RTL with the guard check, three or
@@ -527,20 +553,20 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    24,734   8       5,627   346.9     8.7      444.3     13.3     0         0    proved       342     31
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        96,025   39      22,856  48.2      17.7     248.4     12.8     0         0    proved       623     77
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,665  4       15,241  73.6      15.4     255       14.6     0         0    proved       1,332   135
-``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  128,934  12      22,055  4.4       6.3      172.6     9.3      0         0    proved       1,065   135
+``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  129,011  12      21,858  2.0       13.7     162.9     11.1     0         0    proved       824     108
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 The worst setup path of ``gfr_buffer`` ends at ``brd_busy`` at WC and at ``bwr_done`` at BC, both
 from the bank's own registers. The row of ``gfr_egress`` includes the guard check, whose per-byte
 error marks widen the residue RAM to two more macros. Its worst setup path at WC runs from the
 job queue to the bank read address, and no guard path is among its twenty worst endpoints. The
-runs of ``gfr_buffer`` and ``gfr_req_splitter`` took longer than the others because the machine
-was more heavily loaded.
-``gfr_req_splitter`` was laid out again after its take path was changed to prefetch queues,
-registered pool offers and a request skid. The run before the change missed setup at both corners
-on the pool flags into its take valids (-367.5 ps at WC and -273.6 ps at BC, from ``blk_avail`` to
-``charge_valid``) and on ``rd_req_ready`` into ``issue_valid``. Those paths are gone, and the run
-in the table meets setup and hold at both corners.
+run of ``gfr_buffer`` took longer than the others because the machine was more heavily loaded.
+The worst setup path of ``gfr_req_splitter``
+at WC runs from the reissue record to ``realloc_valid``. The splitter's run before the change of
+its take path to prefetch queues, registered pool offers and a request skid missed setup at both
+corners on the pool flags into its take valids (-367.5 ps at WC and -273.6 ps at BC, from
+``blk_avail`` to ``charge_valid``) and on ``rd_req_ready`` into ``issue_valid``. Those paths are
+gone, and the run in the table meets setup and hold at both corners.
 
 The runs below were made before the port budgets, when every unit port had 30 % of the period
 outside the unit, on the RTL of this document. They show how the units laid out under the earlier
