@@ -209,11 +209,11 @@ ran at depth 1 were moved to depth 2 and passed again, at about the same CPU tim
      - ``gfr_top_fv`` from step 49, after the harness has sent the read of its own descriptor, with
        an assertion that the symbolic byte never leaves
      - Boolector's ``btormc``
-     - bounded, depth 18
+     - bounded, depth 21
    * - ``byte_read``
      - ``gfr_top_fv`` from step 49, as ``reach_read``, with ``p1_byte_once`` only
      - Boolector's ``btormc``
-     - bounded, depth 20 (69 from reset), last step only
+     - bounded, depth 23 (72 from reset), last step only
    * - ``reach_request``
      - ``gfr_top_fv`` with an assertion that no read request is sent
      - ABC ``bmc3``
@@ -1095,7 +1095,7 @@ costly to check. The byte check therefore runs from three starts.
 
 * ``byte_read`` and ``reach_read`` (``make formal``) start at step 49, once the harness itself has
   enabled the functions and streams, returned credits and sent the read request of one fixed
-  descriptor. From there the byte first leaves at step 17 (66 from reset).
+  descriptor. From there the byte first leaves at step 20 (69 from reset).
 * ``byte_enable`` and ``reach_enable`` (``make formal-full``) start at step 31, after the enables
   only. From there the byte first leaves at step 34 (65 from reset).
 * ``byte_deep`` and ``reach_deep`` (``make formal-full``) start from reset with every input free.
@@ -1148,7 +1148,7 @@ The byte check keeps a fault in a register, so the ``byte_enable`` and ``byte_re
 their last step (``skip``) and still see a fault of any earlier step. This is sound because every
 harness assumption can be met in every later step: a held valid can be held, a completion or a
 credit return can be left out, and the NP credit limit can be kept. A copy of the harness that
-expects any value but the chosen one at the byte's place fails ``byte_read`` at step 17, with a
+expects any value but the chosen one at the byte's place fails ``byte_read`` at step 17 of the run before the request skid, with a
 trace in which the completion carries the byte and its beat leaves, so the check does reach the
 output and can fail there.
 
@@ -1350,16 +1350,16 @@ cycles of reset under the assumptions above, and nothing beyond.
    * - ``reach_read``
      - The symbolic byte leaves on its stream, from step 49
      - reach
-     - 18
-     - 130 s (76 s of CPU), ``make formal-reach_read``
-     - Reached at step 17
+     - 21
+     - 58 s on a loaded machine, ``make formal-reach_read``
+     - Reached at step 20
    * - ``p1_byte_once``
      - The symbolic byte leaves once, in its place, with its value or its error marking, from
        step 49 (see `Limits`_ for what this start leaves out)
      - bounded
-     - 20, last step only
-     - 798 s (182 s of CPU), ``make formal-byte_read``
-     - Holds to depth 20, past the byte's first output at step 17
+     - 23, last step only
+     - 174 s on a loaded machine, ``make formal-byte_read``
+     - Holds to depth 23, past the byte's first output at step 20
    * - ``reach_enable`` (``make formal-full``)
      - The symbolic byte leaves on its stream, from step 31
      - reach
@@ -1975,11 +1975,11 @@ request of its own descriptor, so it covers far fewer paths than the deeper runs
   consumer has returned exactly 2 credits on stream 0, the read request is taken at once, and the
   NP credit limit is 1. After the start every input is free, but no register is written, as in
   every top-level run once the followed descriptor is offered.
-* Its depth of 20 steps covers the paths on which the byte leaves by step 19, at most two steps
-  behind the quickest, on which it leaves at step 17. A completion that comes later, or an output
-  beat that waits longer for ``m_axis_tready`` or for credits, is not covered. To depth 18, where
-  only the quickest path reaches the output, the job took 58 s of CPU, and to depth 22 it was
-  stopped undecided after 230 s of CPU.
+* Its depth of 23 steps covers the paths on which the byte leaves by step 22, at most two steps
+  behind the quickest, on which it leaves at step 20. A completion that comes later, or an output
+  beat that waits longer for ``m_axis_tready`` or for credits, is not covered. Before the request skid added three
+  steps ahead of the read request, the job took 58 s of CPU to depth 18, where only the quickest
+  path reached the output, and to depth 22 it was stopped undecided after 230 s of CPU.
 
 Where the byte check passes, it covers the first output beats of the followed descriptor only, with
 the completions, writes and grants that the depth allows, so it is no proof of byte order, and

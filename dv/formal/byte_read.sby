@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 20
+depth 23
 skip 19
 vcd_sim on
 

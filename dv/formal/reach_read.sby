@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 18
+depth 21
 vcd_sim on
 
 [engines]
