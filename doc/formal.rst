@@ -1977,9 +1977,9 @@ request of its own descriptor, so it covers far fewer paths than the deeper runs
   every top-level run once the followed descriptor is offered.
 * Its depth of 23 steps covers the paths on which the byte leaves by step 22, at most two steps
   behind the quickest, on which it leaves at step 20. A completion that comes later, or an output
-  beat that waits longer for ``m_axis_tready`` or for credits, is not covered. Before the request skid added three
-  steps ahead of the read request, the job took 58 s of CPU to depth 18, where only the quickest
-  path reached the output, and to depth 22 it was stopped undecided after 230 s of CPU.
+  beat that waits longer for ``m_axis_tready`` or for credits, is not covered. Before the request skid, when the
+  byte first left at step 17, the job took 58 s of CPU to depth 18, where only the quickest path
+  reached the output, and to depth 22 it was stopped undecided after 230 s of CPU.
 
 Where the byte check passes, it covers the first output beats of the followed descriptor only, with
 the completions, writes and grants that the depth allows, so it is no proof of byte order, and
