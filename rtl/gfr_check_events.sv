@@ -255,9 +255,10 @@ module gfr_check_events
   end
 
   // Keep each cancelled reissue until the event stage takes it
-  // A taken cancel is cleared from the event stage's registered slot and is left out of the
-  // pick in that cycle, so it waits exactly as long as before. Clearing it by the pick's own
-  // index missed the clock, because that index settles late.
+  // A taken cancel is cleared from the event stage's registered slot, a cycle after its take,
+  // because the pick's own index settles late and as a clear it missed the clock. The pick tree
+  // leaves a taken member out of its next pick by itself, so it reads the pending bits as they
+  // stand.
   assign cancel_clear   = (ev_valid && (ev_kind == EVENT_CANCEL)) ? TAGS'(1) << ev_cancel_slot : '0;
   assign cancel_waiting = cancel_pending & ~cancel_clear;
 
@@ -271,12 +272,13 @@ module gfr_check_events
   end
 
   gfr_pick_tree #(
-      .N    (TAGS),
-      .GROUP(PICK_GROUP)
+      .N           (TAGS),
+      .GROUP       (PICK_GROUP),
+      .MEMBER_STAGE(1'b1)
   ) u_cancel_pick (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (cancel_waiting),
+      .req  (cancel_pending),
       .take (cancel_take),
       .valid(cancel_valid),
       .index(cancel_slot)
@@ -331,8 +333,9 @@ module gfr_check_events
   assign sweep_abort_live = sweep_abort_req & ~sweep_busy_mask;
 
   gfr_pick_tree #(
-      .N    (TAGS),
-      .GROUP(PICK_GROUP)
+      .N           (TAGS),
+      .GROUP       (PICK_GROUP),
+      .MEMBER_STAGE(1'b1)
   ) u_sweep_reset_pick (
       .clk  (clk),
       .rst_n(rst_n),
@@ -343,8 +346,9 @@ module gfr_check_events
   );
 
   gfr_pick_tree #(
-      .N    (TAGS),
-      .GROUP(PICK_GROUP)
+      .N           (TAGS),
+      .GROUP       (PICK_GROUP),
+      .MEMBER_STAGE(1'b1)
   ) u_sweep_abort_pick (
       .clk  (clk),
       .rst_n(rst_n),
