@@ -24,7 +24,7 @@ module gfr_scoreboard
 
   localparam int unsigned SLOTS = CFG.tags;
   localparam int unsigned SLOT_W = clog2_min1(SLOTS);
-  localparam int unsigned FLUSH_GROUP = (SLOTS < 8) ? SLOTS : 8;
+  localparam int unsigned FLUSH_GROUP = (SLOTS < 16) ? SLOTS : 16;
   localparam int unsigned FUNC_W = clog2_min1(CFG.funcs);
 
   // Progress of one read
