@@ -58,34 +58,6 @@ module gfr_release_pick
     output logic [   DEF_W-1:0] offer_quantum
 );
 
-  localparam int unsigned GROUP_SIZE = (STREAMS < 8) ? STREAMS : 8;
-  localparam int unsigned GROUPS = STREAMS / GROUP_SIZE;
-  localparam int unsigned MEMBER_W = clog2_min1(GROUP_SIZE);
-  localparam int unsigned GROUP_W = clog2_min1(GROUPS);
-
-  // Lowest request of a vector, one-hot
-  function automatic logic [GROUP_SIZE-1:0] lowest_member(input logic [GROUP_SIZE-1:0] request);
-    logic [GROUP_SIZE-1:0] lowest;
-    logic seen;
-    seen = 1'b0;
-    for (int unsigned k = 0; k < GROUP_SIZE; k++) begin
-      lowest[k] = request[k] && !seen;
-      seen = seen || request[k];
-    end
-    return lowest;
-  endfunction
-
-  function automatic logic [GROUPS-1:0] lowest_group(input logic [GROUPS-1:0] request);
-    logic [GROUPS-1:0] lowest;
-    logic seen;
-    seen = 1'b0;
-    for (int unsigned k = 0; k < GROUPS; k++) begin
-      lowest[k] = request[k] && !seen;
-      seen = seen || request[k];
-    end
-    return lowest;
-  endfunction
-
   function automatic logic [STREAM_W-1:0] index_of(input logic [STREAMS-1:0] onehot);
     logic [STREAM_W-1:0] index;
     index = '0;
@@ -95,53 +67,32 @@ module gfr_release_pick
     return index;
   endfunction
 
-  // Round-robin pick over every stream, as one rotation, one-hot. The tree looks in the
-  // pointer's group at or after the pointer, then in the later groups, and else wraps to the
-  // first request. Each group needs only the OR and the lowest of its requests.
-  function automatic logic [STREAMS-1:0] pick_stream(input logic [STREAMS-1:0] request,
-                                                     input logic [STREAM_W-1:0] pointer);
-    logic [ GROUP_W-1:0] pointer_group;
-    logic [MEMBER_W-1:0] pointer_member;
-    logic [  GROUPS-1:0] group_any;
-    logic [  GROUPS-1:0] group_own;
-    logic [  GROUPS-1:0] group_later;
-    logic [  GROUPS-1:0] later_pick;
-    logic [  GROUPS-1:0] wrap_pick;
-    logic [ STREAMS-1:0] first_of_group;
-    logic [ STREAMS-1:0] own_first;
-    logic [ STREAMS-1:0] pick;
-    pointer_group  = GROUP_W'(32'(pointer) >> MEMBER_W);
-    pointer_member = MEMBER_W'(pointer);
-
-    // Summarize each group, and the pointer's group at or after the pointer
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      logic [GROUP_SIZE-1:0] own_request;
-      for (int unsigned k = 0; k < GROUP_SIZE; k++) begin
-        own_request[k] = request[g*GROUP_SIZE+k] && (32'(pointer_group) == g) &&
-            (32'(pointer_member) <= k);
-      end
-      group_any[g] = |request[g*GROUP_SIZE+:GROUP_SIZE];
-      group_own[g] = |own_request;
-      group_later[g] = group_any[g] && (32'(pointer_group) < g);
-      first_of_group[g*GROUP_SIZE+:GROUP_SIZE] = lowest_member(request[g*GROUP_SIZE+:GROUP_SIZE]);
-      own_first[g*GROUP_SIZE+:GROUP_SIZE] = lowest_member(own_request);
+  // Find the requests below each stream
+  function automatic logic [STREAMS-1:0] below_or(input logic [STREAMS-1:0] bits);
+    logic [STREAMS:0] span;
+    span = {bits, 1'b0};
+    for (int unsigned step = 1; step < STREAMS; step = step * 2) begin
+      span = span | (span << step);
     end
-    later_pick = lowest_group(group_later);
-    wrap_pick  = lowest_group(group_any);
+    return span[STREAMS-1:0];
+  endfunction
 
-    // Take the first of the three
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      if (|group_own) begin
-        pick[g*GROUP_SIZE+:GROUP_SIZE] = own_first[g*GROUP_SIZE+:GROUP_SIZE];
-      end else if (|group_later) begin
-        pick[g*GROUP_SIZE+:GROUP_SIZE] = first_of_group[g*GROUP_SIZE+:GROUP_SIZE] &
-            {GROUP_SIZE{later_pick[g]}};
-      end else begin
-        pick[g*GROUP_SIZE+:GROUP_SIZE] = first_of_group[g*GROUP_SIZE+:GROUP_SIZE] &
-            {GROUP_SIZE{wrap_pick[g]}};
-      end
-    end
-    return pick;
+  // Round-robin pick over every stream, as one rotation, one-hot, with the turn kept as a mask
+  // of the streams at or after the pointer. The pick is the first request inside the mask, else
+  // the first request. Both come from prefix ORs, so the depth grows with the log of the stream
+  // count. The second half of the result is the mask after the pick, which is empty after the
+  // last stream and then picks as a full mask does.
+  function automatic logic [2*STREAMS-1:0] pick_stream(input logic [STREAMS-1:0] request,
+                                                       input logic [STREAMS-1:0] mask);
+    logic [STREAMS-1:0] upper;
+    logic [STREAMS-1:0] upper_below;
+    logic [STREAMS-1:0] all_below;
+    logic               upper_any;
+    upper       = request & mask;
+    upper_below = below_or(upper);
+    all_below   = below_or(request);
+    upper_any   = upper_below[STREAMS-1] || upper[STREAMS-1];
+    return upper_any ? {upper_below, upper & ~upper_below} : {all_below, request & ~all_below};
   endfunction
 
   function automatic logic [DEF_W-1:0] select_quantum(input logic [STREAMS-1:0] onehot,
@@ -163,9 +114,14 @@ module gfr_release_pick
   logic [ STREAMS-1:0]            early_request;
   logic [ STREAMS-1:0]            done_waiting;
   logic [ STREAMS-1:0]            early_waiting;
-  logic [STREAM_W-1:0]            turn_pointer;
+  logic [ STREAMS-1:0]            turn_mask;
+  logic [ STREAMS-1:0]            turn_mask_q;
+  logic [ STREAMS-1:0]            turn_after_q;
+  logic                           turn_moved_q;
   logic [ STREAMS-1:0]            done_pick;
+  logic [ STREAMS-1:0]            done_after;
   logic [ STREAMS-1:0]            early_pick;
+  logic [ STREAMS-1:0]            early_after;
   logic                           done_live;
   logic                           early_live;
   logic [ STREAMS-1:0][DEF_W-1:0] stream_quantum;
@@ -254,8 +210,8 @@ module gfr_release_pick
   // no stream is served out of its turn.
   assign done_waiting = done_request & ~in_use;
   assign early_waiting = early_request & ~in_use;
-  assign done_pick = pick_stream(done_waiting, turn_pointer);
-  assign early_pick = pick_stream(early_waiting, turn_pointer);
+  assign {done_after, done_pick} = pick_stream(done_waiting, turn_mask);
+  assign {early_after, early_pick} = pick_stream(early_waiting, turn_mask);
 
   assign done_live = |(done_pick & tree_done);
   assign early_live = |(early_pick & tree_early);
@@ -272,16 +228,34 @@ module gfr_release_pick
   assign no_waiters = !(|done_waiting) && !(|early_waiting);
   assign cur_stream_quantum = select_quantum(cur_onehot, stream_quantum);
 
-  // Move the turn pointer past every stream loaded from the pick
+  // Move the turn past every stream loaded from the pick. The turn after the pick is registered
+  // in every cycle, and a flag registered from the load selects it in the next one, because the
+  // load is decided late and as an enable of the whole mask it missed the clock.
+  assign turn_mask = turn_moved_q ? turn_after_q : turn_mask_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn_pointer <= '0;
-    end else if (cand_load && offer_valid) begin
-      turn_pointer <= offer_stream + 1'b1;
+      turn_mask_q  <= '1;
+      turn_after_q <= '1;
+      turn_moved_q <= 1'b0;
+    end else begin
+      turn_mask_q  <= turn_mask;
+      turn_after_q <= offer_is_done ? done_after : early_after;
+      turn_moved_q <= cand_load && offer_valid;
     end
   end
 
 `ifndef SYNTHESIS
+  // Pointer that the turn mask stands for, the first stream inside it
+  logic [STREAM_W-1:0] turn_pointer;
+
+  assign turn_pointer = STREAM_W'(STREAMS - $countones(turn_mask));
+
+  a_turn_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) (turn_mask & ~(turn_mask << 1)) == '0 ||
+      ((turn_mask & ~(turn_mask << 1)) == STREAMS'(1) << turn_pointer))
+  else $error("gfr_release_pick: turn mask %b is not a thermometer", turn_mask);
+
   // First request in rotation from a pointer, stream by stream
   function automatic logic [STREAM_W:0] rotation_first(input logic [STREAMS-1:0] request,
                                                        input logic [STREAM_W-1:0] pointer);
@@ -325,8 +299,8 @@ module gfr_release_pick
   // A stream is loaded only when it is in no turn
   assert property (@(posedge clk) disable iff (!rst_n) offer_valid |-> !in_use[offer_stream]);
 
-  // The streams fill whole groups, so the pointer splits into group and member
-  assert property (@(posedge clk) (GROUPS * GROUP_SIZE == STREAMS) && (STREAMS == (1 << STREAM_W)));
+  // The rotation model wraps at the pointer width
+  assert property (@(posedge clk) STREAMS == (1 << STREAM_W));
 `endif
 
 endmodule

@@ -163,6 +163,8 @@ module gfr_release_seq
   logic       [CREDIT_W-1:0]               grant_credits;
   logic       [CREDIT_W-1:0]               cur_available;
   logic       [CREDIT_W-1:0]               cand_available;
+  logic       [CREDIT_W-1:0]               cur_returned;
+  logic       [CREDIT_W-1:0]               cand_returned;
   logic                                    return_valid;
   logic       [STREAM_W-1:0]               return_stream;
   logic       [CREDIT_W-1:0]               return_count;
@@ -199,14 +201,21 @@ module gfr_release_seq
   logic       [ STREAMS-1:0]               cand_onehot;
   logic       [   DEF_W-1:0]               cand_quantum;
 
+  entry_t     [ STREAMS-1:0]               list_head;
   entry_t                                  cur_head;
+  entry_t                                  cur_list;
   logic                                    cur_ready;
   logic                                    cur_close;
   sizing_t                                 cur_size;
+  sizing_t                                 cur_list_size;
+  sizing_t                                 cur_close_size;
   entry_t                                  cand_head;
+  entry_t                                  cand_list;
   logic                                    cand_ready;
   logic                                    cand_close;
   sizing_t                                 cand_size;
+  sizing_t                                 cand_list_size;
+  sizing_t                                 cand_close_size;
   logic                                    out_free;
   logic                                    out_push;
   logic                                    out_pop;
@@ -326,10 +335,26 @@ module gfr_release_seq
   // which saves a cycle of latency. The current stream starts a new quantum when its deficit is
   // spent and no other stream waits for a turn, so a lone stream never waits for the candidate
   // pipeline.
+  // Size the list head and the null beat apart, and choose between them by the stream's null-beat
+  // flag after the sizing. The flag then meets the sizing only in the last select, rather than in
+  // front of the stream select, the compares and the subtractions.
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      list_head[s] = '{
+          slot: head_slot[s],
+          beats: head_beats[s],
+          func: head_func[s],
+          done: head_done[s],
+          early: head_early[s]
+      };
+    end
+  end
+
   assign cur_head = select_entry(cur_onehot, offer);
+  assign cur_list = select_entry(cur_onehot, list_head);
   assign cur_close = |(cur_onehot & pending_close);
   assign cur_ready = |(cur_onehot & base_ok) &&
-      (cur_head.done || (done_seen && (done_slot == cur_head.slot)));
+      (cur_close || cur_list.done || (done_seen && (done_slot == cur_list.slot)));
 
   // Take the beats of the last grant off the deficit here rather than at the grant, which keeps
   // the subtraction off the sizing path
@@ -340,23 +365,21 @@ module gfr_release_seq
   // that grant was always the current stream's. The candidate never holds the stream of the last
   // grant, so it reads the credit registers alone.
   assign cur_available = take_any ? take_result : select_count(cur_onehot, credits);
-  assign cur_size = size_grant(
-      cur_head.beats,
-      cur_available,
-      (return_valid && (return_stream == cur_stream)) ? return_count : '0,
-      cur_budget
-  );
+  assign cur_returned = (return_valid && (return_stream == cur_stream)) ? return_count : '0;
+  assign cur_list_size = size_grant(cur_list.beats, cur_available, cur_returned, cur_budget);
+  assign cur_close_size = size_grant(BEATS_W'(1), cur_available, cur_returned, cur_budget);
+  assign cur_size = cur_close ? cur_close_size : cur_list_size;
+
   assign cand_head = select_entry(cand_onehot, offer);
+  assign cand_list = select_entry(cand_onehot, list_head);
   assign cand_close = |(cand_onehot & pending_close);
   assign cand_ready = |(cand_onehot & base_ok) &&
-      (cand_head.done || (done_seen && (done_slot == cand_head.slot)));
+      (cand_close || cand_list.done || (done_seen && (done_slot == cand_list.slot)));
   assign cand_available = select_count(cand_onehot, credits);
-  assign cand_size = size_grant(
-      cand_head.beats,
-      cand_available,
-      (return_valid && (return_stream == cand_stream)) ? return_count : '0,
-      cand_quantum
-  );
+  assign cand_returned = (return_valid && (return_stream == cand_stream)) ? return_count : '0;
+  assign cand_list_size = size_grant(cand_list.beats, cand_available, cand_returned, cand_quantum);
+  assign cand_close_size = size_grant(BEATS_W'(1), cand_available, cand_returned, cand_quantum);
+  assign cand_size = cand_close ? cand_close_size : cand_list_size;
 
   // Choose the grant. The two-entry output queue takes a grant whenever it is not full, so
   // the choice never waits on grant_ready.
@@ -527,7 +550,21 @@ module gfr_release_seq
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{cur_head.early, cand_head.early, eg_done, func_free_func, stream_halted};
+  assign unused_inputs = ^{
+    cur_head.beats,
+    cur_head.done,
+    cur_head.early,
+    cur_list.func,
+    cur_list.early,
+    cand_head.beats,
+    cand_head.done,
+    cand_head.early,
+    cand_list.func,
+    cand_list.early,
+    eg_done,
+    func_free_func,
+    stream_halted
+  };
 
 `ifndef SYNTHESIS
   function automatic logic [STREAMS-1:0] onehot_of(input logic [STREAM_W-1:0] stream);
