@@ -163,6 +163,7 @@ module gfr_release_list
   logic   [ BEATS_W-1:0]              pop_q_left;
   logic   [ STREAMS-1:0]              pop_q_hit;
   logic   [ STREAMS-1:0]              pop_q_leave;
+  logic   [ STREAMS-1:0]              pop_q_stay;
   logic   [ STREAMS-1:0][INDEX_W-1:0] head_pos;
   logic   [ STREAMS-1:0]              pop_leave;
   logic   [ STREAMS-1:0][ WINDOW-1:0] head_pick;
@@ -265,6 +266,7 @@ module gfr_release_list
       pop_q_left   <= '0;
       pop_q_hit    <= '0;
       pop_q_leave  <= '0;
+      pop_q_stay   <= '0;
     end else begin
       pop_q_valid  <= pop_valid && |(pop_onehot & ~kill);
       pop_q_stream <= pop_stream;
@@ -273,6 +275,7 @@ module gfr_release_list
       for (int unsigned s = 0; s < STREAMS; s++) begin
         pop_q_hit[s]   <= pop_valid && pop_onehot[s] && !kill[s];
         pop_q_leave[s] <= pop_leave[s];
+        pop_q_stay[s]  <= pop_valid && pop_onehot[s] && !kill[s] && !pop_leave[s];
       end
     end
   end
@@ -302,7 +305,7 @@ module gfr_release_list
       head_pos[s]   = pop_q_leave[s] ? head_index[s] + INDEX_W'(1) : head_index[s];
       shown         = select_place(head_pick[s], ring[s]);
       head_slot[s]  = shown.slot;
-      head_beats[s] = (pop_q_hit[s] && !pop_q_leave[s]) ? pop_q_left : shown.beats;
+      head_beats[s] = pop_q_stay[s] ? pop_q_left : shown.beats;
       head_func[s]  = shown.func;
       head_done[s]  = shown.done;
       head_early[s] = shown.early;
@@ -623,6 +626,7 @@ module gfr_release_list
       pop_q_hit == (pop_q_valid ? (STREAMS'(1) << pop_q_stream) : '0));
   assert property (@(posedge clk) disable iff (!rst_n)
       pop_q_leave == (pop_q_last ? pop_q_hit : '0));
+  assert property (@(posedge clk) disable iff (!rst_n) pop_q_stay == (pop_q_hit & ~pop_q_leave));
   for (genvar s = 0; s < STREAMS; s++) begin : g_pop_checks
     assert property (@(posedge clk) disable iff (!rst_n)
         pop_q_hit[s] |-> filled[s][head_index[s]] && (held[s] != '0));
