@@ -220,7 +220,6 @@ void Env::hold_reset(unsigned cycles) {
   ledger.clear();
   for (unsigned f = 0; f < CFG.funcs; ++f) req_id[f] = 0x100 + f;
   fence_.assign(CFG.funcs, FENCE_OPEN);
-  offered_tag_.assign(CFG.funcs, -1);
   reset_op_.assign(CFG.funcs, nullptr);
   fence_base_.assign(CFG.funcs, 0);
   for (unsigned i = 0; i < cycles; ++i) tick();
