@@ -118,13 +118,13 @@ module gfr_check_tags
   // completion verdict and the event context read off the 512 stream and function compares.
   // The tags it hits are shown doomed on both read ports in that cycle, so a completion or an
   // event in the gap sees the table as if the doom had been applied with its event. A tag
-  // issued in the request's cycle is left out, because that issue came after the doom.
+  // issued in the request's cycle is left out, because that issue came after the doom. That tag
+  // is registered decoded, because a decode behind the register drove every tag's doom bit.
   logic                reset_doom_q;
   logic [  FUNC_W-1:0] reset_doom_func_q;
   logic                abort_doom_q;
   logic [STREAM_W-1:0] abort_doom_stream_q;
-  logic                skip_valid_q;
-  logic [   TAG_W-1:0] skip_tag_q;
+  logic [    TAGS-1:0] doom_skip_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,15 +132,13 @@ module gfr_check_tags
       reset_doom_func_q   <= '0;
       abort_doom_q        <= 1'b0;
       abort_doom_stream_q <= '0;
-      skip_valid_q        <= 1'b0;
-      skip_tag_q          <= '0;
+      doom_skip_q         <= '0;
     end else begin
       reset_doom_q        <= doom_valid;
       reset_doom_func_q   <= doom_func;
       abort_doom_q        <= abort_valid;
       abort_doom_stream_q <= abort_stream;
-      skip_valid_q        <= iss_valid;
-      skip_tag_q          <= iss_tag;
+      doom_skip_q         <= iss_hit;
     end
   end
 
@@ -154,7 +152,7 @@ module gfr_check_tags
   // so that its later completions are discarded and the sweep quarantines it. A reset doom wins
   // over an abort doom, because the reset frees the read's slot and no end item may reach the
   // slot after that.
-  assign doom_skip = skip_valid_q ? TAGS'(1) << skip_tag_q : '0;
+  assign doom_skip = doom_skip_q;
   assign reset_doom = reset_match & tag_active & ~tag_received & ~doom_skip;
   assign abort_doom = abort_match & tag_active & ~tag_received & ~tag_doomed & ~reset_doom &
       ~doom_skip;
