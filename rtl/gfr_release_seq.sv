@@ -105,20 +105,22 @@ module gfr_release_seq
     logic [DEF_W-1:0]    deficit_after;
   } sizing_t;
 
-  // Size a grant as the least of remaining beats, credits and deficit. Every outcome is worked
-  // out in parallel with the comparisons, which keeps the subtractions off the select path. A
-  // zero-beat read takes no credit.
+  // Size a grant as the least of remaining beats, credits and deficit. Every outcome and both
+  // compares of the remaining beats are worked out in parallel, which keeps the subtractions and
+  // the lesser of credits and deficit off the select path. A zero-beat read takes no credit.
   function automatic sizing_t size_grant(
       input logic [BEATS_W-1:0] remaining, input logic [CREDIT_W-1:0] available,
       input logic [CREDIT_W-1:0] returned, input logic [DEF_W-1:0] deficit);
     sizing_t sizing;
     logic credits_first;
-    logic [DEF_W-1:0] budget;
+    logic fits_credits;
+    logic fits_deficit;
     logic [CREDIT_W-1:0] with_return;
     credits_first = available < CREDIT_W'(deficit);
-    budget = credits_first ? DEF_W'(available) : deficit;
+    fits_credits = DEF_W'(remaining) <= DEF_W'(available);
+    fits_deficit = DEF_W'(remaining) <= deficit;
     with_return = available + returned;
-    if (DEF_W'(remaining) <= budget) begin
+    if (credits_first ? fits_credits : fits_deficit) begin
       sizing.beats = remaining;
       sizing.last = 1'b1;
       sizing.left = '0;
