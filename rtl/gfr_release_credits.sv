@@ -51,6 +51,7 @@ module gfr_release_credits
   endfunction
 
   logic [STREAMS-1:0]               return_hit;
+  logic [CREDIT_W-1:0]              return_add;
   logic [STREAMS-1:0]               has_credit;
   logic [STREAMS-1:0][CREDIT_W-1:0] credits_next;
   logic [STREAMS-1:0]               has_credit_next;
@@ -61,18 +62,22 @@ module gfr_release_credits
   logic [STREAMS-1:0]               close_owed;
 
   // Register credit returns and their stream decode, which keeps the port off the grant decision
-  // and the decode off the credit adders
+  // and the decode off the credit adders. The count is registered twice. The copy on the port
+  // feeds only the two sizings, and the other feeds the adders of every stream, whose fan-out
+  // had put the sizing over the clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       return_valid  <= 1'b0;
       return_stream <= '0;
       return_hit    <= '0;
       return_count  <= '0;
+      return_add    <= '0;
     end else begin
       return_valid  <= credit_valid;
       return_stream <= credit_stream[STREAM_W-1:0];
       return_hit    <= credit_valid ? onehot_of(credit_stream[STREAM_W-1:0]) : '0;
       return_count  <= CREDIT_W'(credit_count);
+      return_add    <= CREDIT_W'(credit_count);
     end
   end
 
@@ -106,7 +111,7 @@ module gfr_release_credits
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
       if (return_hit[s]) begin
-        credits_next[s] = credit_now[s] + return_count;
+        credits_next[s] = credit_now[s] + return_add;
         has_credit_next[s] = 1'b1;
       end else begin
         credits_next[s] = credit_now[s];
@@ -180,6 +185,9 @@ module gfr_release_credits
   // The registered take names at most one stream
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_hit));
   assert property (@(posedge clk) disable iff (!rst_n) take_any == (take_hit != '0));
+
+  // Both copies of the returned count agree
+  assert property (@(posedge clk) disable iff (!rst_n) return_add == return_count);
 
   // Credit counters never wrap
   assert property (@(posedge clk) disable iff (!rst_n)
