@@ -108,7 +108,7 @@ large build. Their sizes and tiling are listed under `Arrays`_.
    * - ``gfr_release_seq``, ``gfr_release_pick``, ``gfr_release_credits``
      - Counts credits, grants by deficit round-robin, sends null beats, frees slots and tags
      - Credits, deficits, current turn, request bits and owed null beat per stream, candidate
-       and turn pointer (flops)
+       and turn mask (flops)
      - None
    * - ``gfr_egress``, ``gfr_egress_intake``, ``gfr_egress_pack``
      - Reads granted beats, aligns them to the descriptor, marks errors, emits, frees reads
@@ -448,9 +448,15 @@ function of its slot from the cancel function banks. These hold one bank for eac
 a pick group, and every bank is read at the picked group when the cancel is taken. The event stage
 then selects the member by the registered slot, so the member pick, which settles late, never
 reaches a RAM address or a pending bit. Cancels wait as one pending bit per slot, and a taken
-cancel's bit is cleared from the event stage's registered slot and left out of the pick in that
-cycle. Dooms and fences wait as one pending bit per function each. Cancels go ahead of the fence, so that none
-of a function in reset is left waiting at its free step. The sweep picks the doomed tags that are still active
+cancel's bit is cleared from the event stage's registered slot in the cycle after its take. The
+cancel tree and both sweep trees register each group's member pick beside the group pick, so the
+requests reach only registers and the index is a select of registers. Each group works out its
+next pick for the case in which its pick stays and for the case in which it is taken (the taken
+member left out and the turn moved past it), and a flag registered from the take selects one in
+the next cycle. A tree keeps its rate of one pick a cycle and its latency from request to pick.
+A registered pick whose request has dropped without a take is not offered. Dooms and fences
+wait as one pending bit per function each. Cancels go ahead of the fence, so that none of a
+function in reset is left waiting at its free step. The sweep picks the doomed tags that are still active
 with two two-level trees, one for reset dooms and one for abort dooms. Each tree loads its pick
 into a register when that register is empty or being taken, and the event stage takes the swept
 tag from the register, so the pick never reaches the event context address. The picks leave out
@@ -623,8 +629,8 @@ Stage        Work
 Request      Register per stream whether it is ready with a done head, and whether its head
              has an early notice
 Candidate    Pick the first requesting stream in one rotation over all streams from the
-             turn pointer, done heads first, leaving out the current stream and the
-             candidate. Load it into the candidate register with its quantum (function weight
+             turn, done heads first, leaving out the current stream and the candidate.
+             Load it into the candidate register with its quantum (function weight
              times 4 beats) if it is still ready in this cycle. When no stream waits, load
              the current stream instead as it hands over its turn
 Grant        Serve the current stream while its deficit lasts and its head is done, or else
@@ -632,17 +638,16 @@ Grant        Serve the current stream while its deficit lasts and its head is do
              beats (zero for a read that completes no beat), register ``grant``
 ===========  ==============================================================================
 
-The candidate pick is one round-robin over every stream, with one turn pointer that holds the
-stream after the last one loaded into the candidate register. It is built as a two-level tree
-over groups of eight streams for timing. The pick takes the first request at or after the
-pointer in the pointer's own group, else the first request of the first later group with one,
-and else wraps to the first request of all. Each group only needs the OR of its requests and its
-first request, so the tree is as fast as a pick among groups, and every stream gets exactly one
-turn per rotation whichever groups the ready streams fall in. A pick whose stream is no longer
-ready in the cycle of the load is dropped rather than replaced by a later stream, so no stream
-is served out of its turn. The dropped cycle is rare, because the registered requests are one
-cycle old and the streams that changed in that cycle are mostly the current stream and the
-candidate, which the pick leaves out.
+The candidate pick is one round-robin over every stream. Its turn is kept as a mask of the
+streams at or after the stream that follows the last one loaded into the candidate register. The
+pick takes the first request inside the mask, else the first request of all, and both come from
+prefix ORs over the 64 streams, so the depth grows with the log of the stream count and every
+stream gets exactly one turn per rotation. The mask after each pick is registered in every cycle,
+and a flag registered from the load selects it in the next cycle, because the load is decided late
+in the grant choice. A pick whose stream is no longer ready in the cycle of the load is dropped
+rather than replaced by a later stream, so no stream is served out of its turn. The dropped cycle
+is rare, because the registered requests are one cycle old and the streams that changed in that
+cycle are mostly the current stream and the candidate, which the pick leaves out.
 
 Credits are taken at grant. The sizing works out the credits that each grant leaves, and the granted
 stream takes them from a register in the cycle after the grant. Until then the arbiter and
@@ -658,7 +663,7 @@ only if no candidate is ready and no other stream had a done head in the last cy
 stream never waits for the candidate pipeline and a stream never takes a second quantum while
 another waits for its turn. When the candidate takes the turn and no other stream waits, the
 stream that hands over its turn is loaded as the next candidate in the same cycle, if it is still
-ready, and the turn pointer stays where it is. Two ready streams whose every turn is a single grant
+ready, and the turn stays where it is. Two ready streams whose every turn is a single grant
 are therefore granted one read a cycle (``unit_release_rate``). Without the rejoin, the pick alone,
 which leaves out both of them, gave 64 grants in 95 cycles in ``unit_release_rate_small``.
 
