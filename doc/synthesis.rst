@@ -320,12 +320,12 @@ Slack is in picoseconds by the layout estimate, and the ideal-clock column gives
 the netlist under ideal clocks, which is pessimistic (see `Running synthesis`_). The last column
 names the tightest path by the layout estimate, except for ``gfr_reconfig``, whose row comes from
 the synthesis step of its last ``make pnr`` run and names the worst path under ideal clocks. The
-rows of ``gfr_release_seq`` were made after the cuts of the checker's cancel pick and the release
-heads, those of ``gfr_req_splitter``, ``gfr_tag_mgr``, ``gfr_buf_alloc`` and ``gfr_timeout`` after
-the change of the splitter's take path, and those of ``gfr_cpl_check``, ``gfr_scoreboard`` and
-``gfr_egress`` after the changes to the round-robin arbiter, the checker's sweep picks and
-quarantine end, and the egress's issue register (see `Whole design`_), all on a machine loaded by
-other jobs.
+rows of ``gfr_cpl_check``, ``gfr_scoreboard`` and ``gfr_release_seq`` were made after the
+registered member picks of the checker, the scoreboard's flush groups of 16 and the release turn
+mask (see `Whole design`_), with two threads each. Those of ``gfr_req_splitter``,
+``gfr_tag_mgr``, ``gfr_buf_alloc`` and ``gfr_timeout`` were made after the change of the
+splitter's take path, and that of ``gfr_egress`` after the changes to the round-robin arbiter and
+the egress's issue register, all on a machine loaded by other jobs.
 
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 Unit                  Target                                     Cells    Registers  Area    Slack  Ideal clocks  Tightest path
@@ -339,15 +339,21 @@ Unit                  Target                                     Cells    Regist
 ``gfr_buf_alloc``     ``make synth-unit UNIT=gfr_buf_alloc``     28,724   4,505      4,159   16     79            ``free_nblocks`` to ``u_pool.free_map``
 ``gfr_buf_writer``    ``make synth-unit UNIT=gfr_buf_writer``    25,845   5,622      7,225   2      66            ``cw`` to ``s1_end_lane``
 ``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       42,625   7,867      8,593   9      46            ``u_tag_pool.queued`` to ``realloc_tag_head``
-``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    21,809   3,858      5,357   5      40            ``sc_slot`` to ``write_progress``
+``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    21,514   3,793      5,312   12     116           ``sc_slot`` to ``write_progress``
 ``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        90,273   20,776     57,295  2      6.2           ``g_bank[2].u_bank.busy_q`` to ``brd_busy``
-``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     94,051   15,351     16,274  20     2.4           ``u_events.ev_kind`` to ``tmo_ready``
+``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     119,610  24,589     21,482  31     -11           ``u_tags.abort_doom_stream_q`` to ``u_tags.tag_doomed``
 ``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        51,832   10,646     17,083  37     50            ``brd_busy`` to ``brd_addr``
-``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   86,505   14,685     14,126  7      -119          ``u_credits.take_hit`` to ``stream_closing``
+``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   88,230   14,872     14,348  1      -69           ``u_credits.take_close`` to ``stream_closing``
 ``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  106,439  21,041     20,124  0      -113          ``u_issue.u_reissue.reissue_slot`` to ``ri_cancel`` (ideal clocks)
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 
-Every unit meets the clock by the layout estimate. The splitter and the tag manager, which used
+Every unit meets the clock by the layout estimate. Under ideal clocks the checker's worst path
+runs from the completion tag through the progress RAM's read select and the verdict into the tag
+table's doom and quarantine bits (-11 ps). The release sequencer's worst are its
+``stream_reads_left`` port (-69 ps, a port budget) and the candidate pick into the candidate
+registers (-53 ps), which the load of the candidate enables late in the cycle. The figures of
+these two units move by tens of picoseconds from run to run, because synthesis spends the time
+that the estimate leaves on area. The splitter and the tag manager, which used
 to miss on the same-cycle take from the pools and on the controller's ready into the issue
 broadcast, now fetch from registered pool offers into two-entry prefetch queues and send through a
 request skid, so those paths end at registers. The splitter's worst path under ideal clocks, from
@@ -360,7 +366,8 @@ Whole design
 The ports of ``gfr_top`` keep the same budget under the port budgets, so both runs hold for the
 present constraints. The large run was made on the RTL of this document, and the small run on the
 RTL before the cuts of the checker's cancel pick, the release heads and the splitter's function
-select, and before the changes described below. Area is in square microns and includes the macros, and slack is in picoseconds.
+select, and before the changes described below. Area is in square microns and includes the
+macros, and slack is in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -376,13 +383,13 @@ select, and before the changes described below. Area is in square microns and in
      - Run time
    * - Large
      - ``make synth``
-     - 623,485
-     - 119,564
+     - 647,210
+     - 130,589
      - 121
-     - 166,152
-     - 36
-     - -129
-     - 1,225 s
+     - 171,220
+     - 40
+     - -134
+     - 353 s
    * - Small
      - ``make synth BUILD=1``
      - 236,282
@@ -395,9 +402,8 @@ select, and before the changes described below. Area is in square microns and in
 
 The macros of the large build are 16 ``fakeram7_256x256`` for the buffer, 88
 ``fakeregfile_128x64`` and 17 ``fakeregfile_64x64``. The large run was made with four threads on
-a machine loaded with other heavy jobs. Under ideal clocks no copy of the issue broadcast and none
-of the scoreboard's per-slot bits is among the worst endpoints. The worst endpoints, by source and
-endpoint net, are these:
+a machine loaded with other jobs. Its 200 worst endpoints under ideal clocks all lie in the
+splitter and the tag manager, at -53 ps or worse. By source and endpoint net they are these:
 
 .. list-table::
    :header-rows: 1
@@ -405,71 +411,73 @@ endpoint net, are these:
    * - From
      - To
      - Worst slack under ideal clocks (ps)
-   * - ``u_cpl_check.u_events.ev_kind``
-     - ``u_cpl_check.u_events.ev_cancel_slot`` and the member turn masks of ``u_cancel_pick``
-     - -129
-   * - ``u_req_splitter.u_pick.p1_nblocks``
-     - ``u_req_splitter.u_pick.p1_*`` (the P1 pick registers)
-     - -102
-   * - ``u_cpl_check.u_events.ev_tag``, ``ev_kind``
-     - ``u_cpl_check.u_events.sweep_reset_tag`` and the member turn masks of both sweep picks
-     - -77
-   * - ``u_scoreboard.u_flush_pick.group_any_q``
-     - ``u_scoreboard.u_flush_pick.group_q``
-     - -55
-   * - ``u_release_seq.cand_onehot``
-     - ``u_release_seq.u_pick.turn_pointer``
-     - -46
-   * - ``u_release_seq.u_credits.pending_close``
-     - ``u_release_seq.u_credits.take_result``
-     - -45
-   * - ``u_req_splitter.u_cut.p4_carry``
-     - ``u_req_splitter.u_issue.u_cut_fifo.entries``
-     - -26
+   * - ``u_req_splitter.u_cut.fin_len``
+     - ``u_req_splitter.st_next``
+     - -134
+   * - ``u_req_splitter.u_issue.u_cut_fifo.read_ptr``
+     - ``u_tag_mgr.func_tags_used``
+     - -86
+   * - ``u_req_splitter.u_pick.p1_stream``
+     - ``u_req_splitter.u_room.stream_room_q``
+     - -85
+   * - ``u_regs.st_func_q``
+     - ``u_req_splitter.st_next``
+     - -62
+   * - ``u_req_splitter.u_issue.u_reissue.pending``
+     - The member turn masks of ``u_req_splitter.u_issue.u_reissue.u_reissue_pick``
+     - -58
 
-Before the changes below, the run gave -154 ps, with a total negative slack of -13,903 ps against
--11,911 ps now. Its worst endpoints were the sweep pick into ``ev_tag`` and the event context
-address (-154 ps), the group pointers of the round-robin picks in the checker (-153 ps and
--113 ps) and the scoreboard (-121 ps), and ``chk_tag`` into the tag table's quarantine bits
-(-71 ps). Three changes took these off the list:
+The checker, the scoreboard and the release sequencer have no endpoint among them. The run before
+the changes below gave -129 ps with a total negative slack of -11,911 ps, on the checker's cancel
+pick (-129 ps) and sweep picks (-77 ps), the scoreboard's flush group pick (-55 ps) and the
+release turn pointer and credit take (-46 ps and -45 ps). Two intermediate runs of this work
+showed the tag table's doom bits behind the decode of the issued tag (-128 ps) and the credit take
+behind the returned count, whose register drove the adders of all 64 streams unbuffered (-149 ps).
+The present run gives -27,758 ps in total, nearly all of it in the splitter's paths above.
 
-- The round-robin arbiter ``gfr_rr_arb`` keeps its turn as a mask of the places at or above its
-  pointer, and grants from two prefix ORs, one over the requests inside the mask and one over all
-  requests, so the grant is log-depth in the number of requesters. The previous arbiter worked
-  out ``candidates & (~candidates + 1)``, and synthesis built that sum as a ripple chain.
-  ``make lib_rr_arb`` checks the arbiter against a plain pointer model at every width that the
-  pick trees use (1, 2, 4, 8, 16, 32 and 64) and at 3 and 5.
-- Each sweep pick of the checker loads a register, and the event stage takes the swept tag from
-  that register, so the pick no longer reaches ``ev_tag`` or the event context address.
-- The checker tests the end of a quarantined tag's late count by compare, so the subtraction no
-  longer sits in front of every tag's quarantine bit.
+- The checker's cancel tree and both sweep trees register each group's member pick beside the
+  group pick (``MEMBER_STAGE`` of ``gfr_pick_tree``). Each group works out its next pick both for a
+  cycle in which its pick stays and for one in which it is taken, and a flag registered from the
+  take selects between them, so the take drives one register per group. The requests reach only
+  registers, and the index is a select of registers. A registered pick is offered only while its
+  request still stands.
+- The scoreboard picks its flush dones in groups of 16 slots, so the group pick is over 32 groups.
+- The release sequencer keeps its turn as a mask and picks with prefix ORs over the 64 streams, as
+  the round-robin arbiter does. The mask after each pick is registered in every cycle and selected
+  by a registered load flag. The null beat is sized apart from the list head, the remaining beats
+  are compared with credits and with deficit in parallel, and the credit adders of the streams take
+  their own copy of the returned count.
+- The tag table registers the tag issued beside a doom request decoded, and the release list
+  registers the partial pop of each head apart from its leave.
 
-The egress also writes its slot facts from its own register copy of the issue broadcast, one cycle
-after the issue, as the scoreboard does.
+The round-robin arbiter ``gfr_rr_arb`` keeps its turn as a mask of the places at or above its
+pointer, and grants from two prefix ORs, one over the requests inside the mask and one over all
+requests, so the grant is log-depth in the number of requesters. ``make lib_rr_arb`` checks the
+arbiter against a plain pointer model at every width that the pick trees use (1, 2, 4, 8, 16, 32
+and 64) and at 3 and 5. Each sweep pick of the checker loads a register, and the event stage takes
+the swept tag from that register. The timer's tag is not masked from the picks, because that put
+the completion port in front of the whole pick (-380 ps in an earlier run), and a sweep that
+follows a timer event of the same tag finds the tag quarantined and does nothing. The checker
+tests the end of a quarantined tag's late count by compare. The egress writes its slot facts
+from its own register copy of the issue broadcast, one cycle after the issue, as the scoreboard
+does.
 
-A first version of the registered sweep also left the timer's tag out of the picks whenever the
-timer could fire. That put the completion port ``cpl_valid``, through the checker's item slot,
-in front of the whole pick, and that run gave -380 ps under ideal clocks (71 ps to spare by the
-estimate). The timer's tag is therefore not masked, and a sweep that follows a timer event of the
-same tag finds the tag quarantined and does nothing.
-
-This run still misses under ideal clocks. The checker's cancel pick and its sweep picks each do the
-decode of the tag or slot that the event stage holds, a pick over 512 requesters in two levels and
-the index select in one cycle. Synthesis met the estimate on them and, to save area, built some
-member arbiters' prefix ORs as chains of AND-OR gates again, so the RTL alone does not hold their
-depth. Closing them needs the member picks of each tree registered in a stage of their own. The
-scoreboard's flush pick is the 64-way group pick into ``group_q``. The paths of the splitter and
-the release sequencer lie inside those units.
+The paths that remain under ideal clocks lie in the splitter and the tag manager. Where the
+estimate leaves time, synthesis spends it on area, so the ideal-clock figure of a unit moves by
+tens of picoseconds between runs (see `Synthesis of the units`_).
 
 Layout
 ~~~~~~
 
 The runs below were made under the port budgets with the target in each row, with three cores
-each (six for the small build) and two runs at a time on a machine loaded by other jobs. The runs
-of ``gfr_cpl_check``, ``gfr_scoreboard`` and ``gfr_egress`` were made on the RTL of this
-document, after the changes to the round-robin arbiter, the checker's sweep picks and the egress's
-issue register, with tests and proofs sharing the machine. The runs of ``gfr_release_seq`` and ``gfr_req_splitter`` were made after the cuts of
-the checker's cancel pick, the release heads and the splitter's function select, one at a time,
+each (six for the small build) and two runs at a time on a machine loaded by other jobs. The run
+of ``gfr_egress`` was made on the RTL of this document, after the changes to the round-robin
+arbiter and the egress's issue register, and those of ``gfr_cpl_check`` and ``gfr_scoreboard``
+after the same changes but before the registered member picks of the checker and the
+scoreboard's flush groups of 16 (see `Whole design`_), with tests and proofs sharing the machine.
+The runs of ``gfr_release_seq`` and ``gfr_req_splitter`` were made after the cuts of the
+checker's cancel pick, the release heads and the splitter's function select, and before the
+release turn mask, one at a time,
 the release sequencer's with tests and proofs sharing the machine, which explains its run time.
 The splitter and ``gfr_desc_intake`` also hold pick trees, and their runs were made with the
 previous arbiter. The runs of ``gfr_reconfig`` and ``gfr_buffer`` were made on RTL that has not

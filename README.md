@@ -166,8 +166,8 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Grants with only two streams ready, single-grant turns, weights 1:1 and 1:3 | 1 a cycle | 1.000 on every build | `make unit_release_rate unit_release_rate_small` |
 | Grants across 64 streams (16 small) of done one-beat reads, banks always granting | 1 a cycle | 1.000 on every build | `make unit_release unit_release_small` |
 | Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9945 leaving; small 0.9911 and 0.9910 | `make tb_split_rate_func_large tb_split_rate_func_small` |
-| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 36 ps to spare, 623,485 cells, 121 macros | `make synth` |
-| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -129 ps, on the checker's cancel and sweep picks, the splitter's P1 pick, the scoreboard's flush group pick and the release sequencer: missed | `make synth` |
+| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 40 ps to spare, 647,210 cells, 121 macros | `make synth` |
+| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -134 ps, every one of the 200 worst endpoints in the splitter and the tag manager: missed | `make synth` |
 | Layout of each large-build unit and the small build whole under the port budgets between units, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | under the port budgets every run passes; `gfr_req_splitter` on its present RTL, with prefetch queues and a request skid, has setup +4.4 ps and hold +6.3 ps at the slow corner and setup +172.6 ps and hold +9.3 ps at the fast; `gfr_cpl_check` +54.9 ps, `gfr_scoreboard` +346.9 ps, `gfr_egress` +76.5 ps and `gfr_release_seq` +73.6 ps of setup at the slow corner on their present RTL; the small build passes (setup +173 ps at the slow corner, hold +9.2 ps at the fast) on the release RTL and was not laid out again since (known issues); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the release RTL | `make gls` |
@@ -185,16 +185,18 @@ figures of each unit and build, and the netlist simulation.
 ## Known issues
 
 - The large build is laid out unit by unit, as planned, and not whole. Under ideal clocks its
-  synthesis shows -129 ps (`make synth`), on the checker's cancel pick (-129 ps) and sweep picks
-  (-77 ps), the splitter's P1 pick (-102 ps), the scoreboard's 64-way flush group pick (-55 ps)
-  and the release sequencer (-46 ps). Each of the checker's picks decodes the tag or slot held by
-  its event stage, picks over 512 requesters in two levels and selects the index in one cycle, and
-  synthesis builds some prefix ORs of the round-robin arbiter as AND-OR chains where the estimate
-  leaves it time. The sweep's former path into the event context address, the group pointers of
-  the round-robin picks and the completion check into the tag table no longer show. The synthesis
-  estimate of the layout, which buffers these nets, meets the clock with 36 ps to spare. Every
-  unit that takes the issue broadcast, the egress included, decodes its slot a cycle later from
-  its own register copy.
+  synthesis shows -134 ps (`make synth`), and the 200 worst endpoints all lie in the splitter
+  (its cut length into the stream state, -134 ps, its P1 pick into the stream room, -85 ps, and
+  the member turn masks of its reissue pick, -58 ps) and in the tag manager's function counts
+  from the splitter's cut FIFO (-86 ps). The checker's cancel and sweep picks, the scoreboard's
+  flush pick and the release sequencer no longer show, because the checker's trees register
+  their member picks, the scoreboard picks among 32 groups and the release turn is a mask picked
+  by prefix ORs. In unit runs the checker (-11 ps, completion tag into the tag table) and the
+  release sequencer (-69 ps at a port under its budget, -53 ps at the candidate registers) still
+  miss under ideal clocks by amounts that change from run to run (`make synth-unit`). The
+  synthesis estimate of the layout, which buffers these nets, meets the clock with 40 ps to spare.
+  Every unit that takes the issue broadcast, the egress included, decodes its slot a cycle later
+  from its own register copy.
 - The small build was laid out and proved equal to its RTL, and its netlist simulated (`make pnr
   BUILD=1`, `make gls`), on the release RTL. The checker's cancel banks, the release list's
   one-hot heads and the splitter's headroom changes came later, and the small build was not laid
