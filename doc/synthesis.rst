@@ -472,9 +472,10 @@ Layout
 The runs below were made under the port budgets with the target in each row, with three cores
 each (six for the small build) and two runs at a time on a machine loaded by other jobs. The run
 of ``gfr_egress`` was made on the RTL of this document, after the changes to the round-robin
-arbiter and the egress's issue register, and those of ``gfr_cpl_check`` and ``gfr_scoreboard``
-after the same changes but before the registered member picks of the checker and the
-scoreboard's flush groups of 16 (see `Whole design`_), with tests and proofs sharing the machine.
+arbiter and the egress's issue register, and that of ``gfr_scoreboard`` after the same changes
+but before its flush groups of 16, with tests and proofs sharing the machine. The run of
+``gfr_cpl_check`` was made on the RTL of this document, with the registered member picks (see
+`Whole design`_), with tests and syntheses sharing the machine.
 The runs of ``gfr_release_seq`` and ``gfr_req_splitter`` were made after the cuts of the
 checker's cancel pick, the release heads and the splitter's function select, and before the
 release turn mask, one at a time,
@@ -505,7 +506,7 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_tag_mgr``       ``make pnr UNIT=gfr_tag_mgr``       47,005   8       8,798   98        28       279       21       0         0    proved       524     63
 ``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     32,579   0       4,507   254       32       395       24       0         0    proved       323     55
 ``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    32,516   12      7,816   54        31       137       18       0         0    proved       363     25
-``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     112,914  12      17,902  54.9      9.8      199.9     10.4     0         0    proved       462     60
+``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     141,744  12      23,396  106.1     16.7     220.0     15.0     0         0    proved       461     100
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    24,734   8       5,627   346.9     8.7      444.3     13.3     0         0    proved       342     31
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,348   37      18,376  76.5      32.2     267.6     15.2     0         0    proved       201     18
