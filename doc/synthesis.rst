@@ -430,9 +430,10 @@ splitter and the tag manager, at -53 ps or worse. By source and endpoint net the
 The checker, the scoreboard and the release sequencer have no endpoint among them. The run before
 the changes below gave -129 ps with a total negative slack of -11,911 ps, on the checker's cancel
 pick (-129 ps) and sweep picks (-77 ps), the scoreboard's flush group pick (-55 ps) and the
-release turn pointer and credit take (-46 ps and -45 ps). Two intermediate runs of this work
-showed the tag table's doom bits behind the decode of the issued tag (-128 ps) and the credit take
-behind the returned count, whose register drove the adders of all 64 streams unbuffered (-149 ps).
+release turn pointer and credit take (-46 ps and -45 ps). Runs made part way through the changes
+also showed the tag table's doom bits behind the decode of the issued tag (-128 ps) and the credit
+take behind the returned count, whose register drove the adders of all 64 streams unbuffered
+(-149 ps).
 The present run gives -27,758 ps in total, nearly all of it in the splitter's paths above.
 
 - The checker's cancel tree and both sweep trees register each group's member pick beside the
