@@ -343,15 +343,15 @@ Unit                  Target                                     Cells    Regist
 ``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        90,273   20,776     57,295  2      6.2           ``g_bank[2].u_bank.busy_q`` to ``brd_busy``
 ``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     119,610  24,589     21,482  31     -11           ``u_tags.abort_doom_stream_q`` to ``u_tags.tag_doomed``
 ``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        51,832   10,646     17,083  37     50            ``brd_busy`` to ``brd_addr``
-``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   88,230   14,872     14,348  1      -69           ``u_credits.take_close`` to ``stream_closing``
+``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   88,745   14,880     14,346  4      -57           ``u_credits.take_hit`` to ``stream_closing``
 ``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  106,439  21,041     20,124  0      -113          ``u_issue.u_reissue.reissue_slot`` to ``ri_cancel`` (ideal clocks)
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 
 Every unit meets the clock by the layout estimate. Under ideal clocks the checker's worst path
 runs from the completion tag through the progress RAM's read select and the verdict into the tag
 table's doom and quarantine bits (-11 ps). The release sequencer's worst are its
-``stream_reads_left`` port (-69 ps, a port budget) and the candidate pick into the candidate
-registers (-53 ps), which the load of the candidate enables late in the cycle. The figures of
+``stream_reads_left`` port (-57 ps, a port budget) and the candidate pick into the candidate
+registers (-55 ps), which the load of the candidate enables late in the cycle. The figures of
 these two units move by tens of picoseconds from run to run, because synthesis spends the time
 that the estimate leaves on area. The splitter and the tag manager, which used
 to miss on the same-cycle take from the pools and on the controller's ready into the issue

@@ -192,7 +192,7 @@ figures of each unit and build, and the netlist simulation.
   flush pick and the release sequencer no longer show, because the checker's trees register
   their member picks, the scoreboard picks among 32 groups and the release turn is a mask picked
   by prefix ORs. In unit runs the checker (-11 ps, completion tag into the tag table) and the
-  release sequencer (-69 ps at a port under its budget, -53 ps at the candidate registers) still
+  release sequencer (-57 ps at a port under its budget, -55 ps at the candidate registers) still
   miss under ideal clocks by amounts that change from run to run (`make synth-unit`). The
   synthesis estimate of the layout, which buffers these nets, meets the clock with 40 ps to spare.
   Every unit that takes the issue broadcast, the egress included, decodes its slot a cycle later
