@@ -427,7 +427,31 @@ splitter and the tag manager, at -53 ps or worse. By source and endpoint net the
      - The member turn masks of ``u_req_splitter.u_issue.u_reissue.u_reissue_pick``
      - -58
 
-The checker, the scoreboard and the release sequencer have no endpoint among them. The run before
+The checker, the scoreboard and the release sequencer have no endpoint among them. A longer list
+of the same netlist's endpoints gives their worst under ideal clocks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Worst slack under ideal clocks (ps)
+   * - ``u_cpl_check.u_events.ev_tag``
+     - The member pick registers of ``u_sweep_abort_pick`` and ``u_sweep_reset_pick``
+     - -48
+   * - ``u_cpl_check.u_progress_ram.g_macros.last_read_row``
+     - ``u_cpl_check.u_tags.tag_doomed``
+     - -16
+   * - ``u_scoreboard.sc_slot``
+     - The member turn masks of ``u_scoreboard.u_flush_pick``
+     - -11
+   * - ``u_release_seq.cand_valid``
+     - ``u_release_seq.cand_valid``
+     - -7
+
+The sweep picks still decode the tags held by the event stage and both sweep registers into the
+mask of busy tags in front of every member pick, and these decodes drive 512 loads each, which
+the ideal clocks do not buffer. The run before
 the changes below gave -129 ps with a total negative slack of -11,911 ps, on the checker's cancel
 pick (-129 ps) and sweep picks (-77 ps), the scoreboard's flush group pick (-55 ps) and the
 release turn pointer and credit take (-46 ps and -45 ps). Runs made part way through the changes
@@ -463,7 +487,7 @@ tests the end of a quarantined tag's late count by compare. The egress writes it
 from its own register copy of the issue broadcast, one cycle after the issue, as the scoreboard
 does.
 
-The paths that remain under ideal clocks lie in the splitter and the tag manager. Where the
+The worst paths that remain under ideal clocks lie in the splitter and the tag manager. Where the
 estimate leaves time, synthesis spends it on area, so the ideal-clock figure of a unit moves by
 tens of picoseconds between runs (see `Synthesis of the units`_).
 

@@ -188,10 +188,11 @@ figures of each unit and build, and the netlist simulation.
   synthesis shows -134 ps (`make synth`), and the 200 worst endpoints all lie in the splitter
   (its cut length into the stream state, -134 ps, its P1 pick into the stream room, -85 ps, and
   the member turn masks of its reissue pick, -58 ps) and in the tag manager's function counts
-  from the splitter's cut FIFO (-86 ps). The checker's cancel and sweep picks, the scoreboard's
-  flush pick and the release sequencer no longer show, because the checker's trees register
-  their member picks, the scoreboard picks among 32 groups and the release turn is a mask picked
-  by prefix ORs. In unit runs the checker (-11 ps, completion tag into the tag table) and the
+  from the splitter's cut FIFO (-86 ps). The checker's cancel pick and the release turn pointer
+  no longer miss, because the checker's trees register their member picks and the release turn is
+  a mask picked by prefix ORs. In the same netlist the checker's sweep picks still miss by 48 ps
+  (the busy-tag decodes in front of the member picks), its tag table by 16 ps, the scoreboard's
+  flush member picks by 11 ps and the release candidate by 7 ps. In unit runs the checker (-11 ps, completion tag into the tag table) and the
   release sequencer (-57 ps at a port under its budget, -55 ps at the candidate registers) still
   miss under ideal clocks by amounts that change from run to run (`make synth-unit`). The
   synthesis estimate of the layout, which buffers these nets, meets the clock with 40 ps to spare.
