@@ -380,7 +380,8 @@ cycle across streams and at least one every two cycles from a single stream. Rea
 enter the skid in consecutive cycles only while the function has room for two reads of the largest
 size at its MRRS: two tags under its tag quota, and 2 x (MRRS / 256 + 1) blocks under its block
 quota. A function with less room than that issues at most one read every two cycles until its use
-falls.
+falls. The rule spaces new reads only. A reissue takes no new room under the quotas, so it enters
+the skid as soon as its tag is there, also in the cycle after a read of its function.
 
 The engine keeps up to two tags, two request slots and two buffer blocks taken ahead from its
 pools, so that a read never waits for a pool search. These prefetched entries belong to no function
@@ -694,6 +695,9 @@ a guard failure:
 
 The count, the status bit and the capture are updated when the beat with bit 11 is transferred on
 the output, so a beat held by ``m_axis_tready`` is reported once, when it leaves.
+
+A function reset clears neither the function's ``GUARD_FAIL`` counter nor its ``GUARD`` status
+bit. The guard capture is armed when the hardware reset ends.
 
 TUSER bit 11 and the error code in bits 2:0 are independent. A beat can carry bit 11 for the block
 whose PI field it holds and an error code for bytes of the next block that start in the same beat.
