@@ -260,6 +260,7 @@ module gfr_egress_fv
     logic                               desc_last;
     logic                               irq_on_done;
     logic [USER_W-1:0]                  user;
+    gfr_pi_t                            pi;
     logic [READ_BLOCKS_W-1:0]           nblocks;
     logic [PLACE_W-1:0]                 place;
     logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
