@@ -436,7 +436,12 @@ The egress proof closes by induction in one step with the following invariants, 
 same job:
 
 * The stored facts of every live read have the shape that the splitter gives them, and agree with
-  the release sequencer's output beats and the property module's record (``eg_info_kept_a``).
+  the release sequencer's output beats and the property module's record. The intake writes a
+  read's facts a cycle after its issue, from a register copy of the broadcast, so while that write
+  is pending the facts are taken from the copy, and the read is not yet done or granted
+  (``eg_info_kept_a``). The harness reads the stored word field by field in the intake's own
+  layout, guard check bits included. The guard bits themselves are left free, because the egress
+  job checks framing and beat counts, not TUSER.
 * An open read in the harness is live and granted and has beats left (``eg_reads_kept_a``).
 * Every read ends once, after its last grant, and no job of it follows its end in the grant
   lookup, the job queue, the token register, the release stage or ``eg_done``
