@@ -266,7 +266,7 @@ figures of each unit and build, and the netlist simulation.
   are not compared word for word. The proofs of the front, reissue and cut order groups close with
   Bitwuzla and not with Yices.
 - Mutant M07 survives every test, including the share test, and is waived (see
-  `dv/known_failures.txt`). The other 29 rows are killed by their tests.
+  `dv/known_failures.txt`). The other 35 rows are killed by their tests.
 - The writer's report-queue hold (47 entries) is reached only in the writer's unit test, whose
   hold run pauses inside completions. No top-level test reaches it, because the checker gives
   event items only the report slots that no completion needs.
@@ -300,13 +300,27 @@ figures of each unit and build, and the netlist simulation.
   check, and in their harness the slot of a read dropped by a null beat is never issued again.
   The splitter's rules on a read's shape that they also assume are now proved at the splitter,
   except each read's descriptor offset (`p1_cut_desc_off`), which is bounded to depth 19.
-- A read that its function's reset kills before it has collected its blocks is broadcast as a
-  flush whose block row names block 0 twice. The egress never ends such a read, because the reset
-  frees the function's reads itself, so no block is freed twice in any test, but an egress end of
-  it would free a block that another read holds. `flush_row` resets a function while its read
-  collects, with another function holding all other blocks, and checks every byte after it. The
-  block numbers are not visible at the ports, so the test cannot show that the other function
-  holds block 0 itself.
+- `flush_row` resets a function while its read collects blocks, with another function holding
+  every other block, and checks every byte after it. The block numbers are not visible at the
+  ports, so the test cannot show that the other function holds block 0 itself. The block pool's
+  rule that a freed block is in use and owned by the freeing function is proved (`make
+  formal-blocks`) and asserted in every simulation.
+- At a function reset, a read of the function that holds a tag, slot or blocks but has not entered
+  the request skid is turned into a flush that sends no request, and its tag, slot and blocks go
+  back with the function's free step, not at once. Its tag is never quarantined, and the free step
+  waits until the splitter holds no such read.
+- A reissue takes its tag straight from the tag pool through a registered offer, not from the
+  prefetch queue. The pool's reserve for reissues can fall below two tags (or a sixty-fourth of the
+  tags) when a reissue takes from it while two tags sit in the prefetch queue. New reads never take
+  from the reserve.
+- The interface specification does not say whether a read takes its tag and blocks while NP
+  credit is at its limit. The engine does not, so the cancel of such a read at a function reset is
+  not reached at the top level (`skid_reset_np` reports it). Nor does it say whether a quota commit
+  waits for the function's reads in the request skid, so the quota tests do not judge reads for 64
+  cycles after a lowering commit.
+- The top-level testbench takes an abort-marked zero byte that equals the host byte as data, so a
+  damaged guard block whose PI field starts at such a byte would be expected to fail. No test has
+  met this case.
 - A completion that meets an expiry, a stream abort or a function reset within the window that
   the specification leaves open may count as accepted or late. The top-level tests check every
   counter against the completions of known class and these, and print how many were sure of
