@@ -126,9 +126,10 @@ branches. The large build counts cover points only, and `make coverage-large-onl
 and branches that only the large build's tests reach (none, on its last run). The tests start
 longest first.
 
-The top-level tests run on the large and small builds, except the two throughput tests (large
+The top-level tests run on the large and small builds, except the three throughput tests (large
 only) and the report-queue test (small only). Every top-level test fails a read that expires
-although its completions were all sent well before its deadline. The function reset and stream
+although its completions were all sent well before its deadline, and compares every completion
+counter exactly with the classes that the reference model gives the completions it sent. The function reset and stream
 abort storms mix resets, aborts, `HALT_CLEAR` writes, expiries, reissues and withheld credits at
 random moments under random traffic, judged byte for byte by the reference model, and compare the
 model's view of a reset still in progress at a status read, and the function reset storm reaches a
@@ -142,9 +143,14 @@ raised tag and block quotas, stream limits and MRRS under traffic with dropped a
 completions, expiries, reissues and aborts, and check the use registers and every new read at the
 request port against the committed values. Another runs a function and a stream whose block quota
 and limit are below one read, and another offers a completion beat in every cycle while the
-output reads continuously and checks that the completion ready never drops. A probe bound into
-the top-level
-builds prints where output cycles go when a test is run with `+perf=N` (see the verification
+output reads continuously and checks that the completion ready never drops. The skid tests hold
+the controller's ready low past two timeouts, reset functions and abort streams while reads wait
+in the request skid or ahead of it, fill the skid against the NP limit, and judge every read of a
+function near its quotas at the port. The guard tests write extended blocks with correct guards
+into host memory, damage chosen data, guard and tag bytes at every PI lane position and both
+intervals, mix in poison, UR, CA, aborts and resets, and check the guard bit of every beat and
+the counters, capture and interrupt, and the random and storm tests check a fifth of their
+descriptors. A probe bound into the top-level builds prints where output cycles go when a test is run with `+perf=N` (see the verification
 plan). The smoke test also runs on the formal configuration (8 tags, 2 streams), and smoke, random
 and random_live (small) also run in the second simulator with the formal property modules bound
 in.
