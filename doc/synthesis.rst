@@ -400,13 +400,13 @@ macros, and slack is in picoseconds.
      - Run time
    * - Large
      - ``make synth``
-     - 647,210
-     - 130,589
-     - 121
-     - 171,220
-     - 40
-     - -134
-     - 353 s
+     - 673,107
+     - 134,375
+     - 123
+     - 175,632
+     - 28
+     - -137
+     - 443 s
    * - Small
      - ``make synth BUILD=1``
      - 236,282
@@ -418,9 +418,42 @@ macros, and slack is in picoseconds.
      - 136 s
 
 The macros of the large build are 16 ``fakeram7_256x256`` for the buffer, 88
-``fakeregfile_128x64`` and 17 ``fakeregfile_64x64``. The large run was made with four threads on
-a machine loaded with other jobs. Its 200 worst endpoints under ideal clocks all lie in the
-splitter and the tag manager, at -53 ps or worse. By source and endpoint net they are these:
+``fakeregfile_128x64`` and 19 ``fakeregfile_64x64``. The large run was made with four threads on
+a machine loaded with other jobs, with the guard check, the splitter's take path and the cuts of
+the pick paths of the checker, scoreboard, release sequencer and splitter. Its worst endpoints
+under ideal clocks, by source and endpoint net, are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Worst slack under ideal clocks (ps)
+   * - ``u_req_splitter.u_pick.p1_valid``
+     - ``u_req_splitter.u_room.stream_room_q``
+     - -137
+   * - ``u_cpl_check.chk_hdr``
+     - ``u_cpl_check.u_tags.tag_doomed``, ``tag_active`` and ``tag_quarantined``
+     - -98
+   * - ``u_tag_mgr.quar_q_tag``
+     - ``u_tag_mgr.tag_avail``
+     - -71
+   * - ``u_release_seq.u_list.pop_q_stay``
+     - ``u_release_seq.u_list.head_pick``
+     - -60
+   * - ``u_tag_mgr.return_tag``
+     - ``u_tag_mgr.func_tags_used``
+     - -42
+   * - ``u_reconfig.blk_quota_q``
+     - ``u_req_splitter.u_room.two_reads_q``
+     - -41
+
+The guard check's state, which was the worst endpoint of a run before its state select was moved
+a cycle ahead (-146 ps), is no longer among them, and its tightest path by the estimate meets the
+clock with 28 ps to spare. Paths move by tens of picoseconds between runs of unchanged units, so
+the ideal-clock figure is not a stable measure. The runs below were made on the way to this one.
+
+A run before the splitter's pick and cut paths were cut gave these worst endpoints:
 
 .. list-table::
    :header-rows: 1

@@ -182,8 +182,8 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Grants with only two streams ready, single-grant turns, weights 1:1 and 1:3 | 1 a cycle | 1.000 on every build | `make unit_release_rate unit_release_rate_small` |
 | Grants across 64 streams (16 small) of done one-beat reads, banks always granting | 1 a cycle | 1.000 on every build | `make unit_release unit_release_small` |
 | Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9945 leaving; small 0.9911 and 0.9910 | `make tb_split_rate_func_large tb_split_rate_func_small` |
-| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 40 ps to spare, 647,210 cells, 121 macros | `make synth` |
-| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -134 ps, every one of the 200 worst endpoints in the splitter and the tag manager: missed | `make synth` |
+| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 28 ps to spare, 673,107 cells, 123 macros | `make synth` |
+| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -137 ps, on the splitter's P1 pick into its stream room registers; -154 ps before the two attempts of this release cycle: missed | `make synth` |
 | Layout of each large-build unit and the small build whole under the port budgets between units, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | under the port budgets every run passes; `gfr_req_splitter` on its present RTL, with prefetch queues and a request skid, has setup +4.4 ps and hold +6.3 ps at the slow corner and setup +172.6 ps and hold +9.3 ps at the fast; `gfr_cpl_check` +106.1 ps and `gfr_egress` +76.5 ps of setup at the slow corner on their present RTL, `gfr_scoreboard` +346.9 ps and `gfr_release_seq` +73.6 ps before their last pick changes; the small build passes (setup +173 ps at the slow corner, hold +9.2 ps at the fast) on the release RTL and was not laid out again since (known issues); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the release RTL | `make gls` |
@@ -201,19 +201,15 @@ figures of each unit and build, and the netlist simulation.
 ## Known issues
 
 - The large build is laid out unit by unit, as planned, and not whole. Under ideal clocks its
-  synthesis shows -134 ps (`make synth`), and the 200 worst endpoints all lie in the splitter
-  (its cut length into the stream state, -134 ps, its P1 pick into the stream room, -85 ps, and
-  the member turn masks of its reissue pick, -58 ps) and in the tag manager's function counts
-  from the splitter's cut FIFO (-86 ps). The checker's cancel pick and the release turn pointer
-  no longer miss, because the checker's trees register their member picks and the release turn is
-  a mask picked by prefix ORs. In the same netlist the checker's sweep picks still miss by 48 ps
-  (the busy-tag decodes in front of the member picks), its tag table by 16 ps, the scoreboard's
-  flush member picks by 11 ps and the release candidate by 7 ps. In unit runs the checker (-11 ps, completion tag into the tag table) and the
-  release sequencer (-57 ps at a port under its budget, -55 ps at the candidate registers) still
-  miss under ideal clocks by amounts that change from run to run (`make synth-unit`). The
-  synthesis estimate of the layout, which buffers these nets, meets the clock with 40 ps to spare.
-  Every unit that takes the issue broadcast, the egress included, decodes its slot a cycle later
-  from its own register copy.
+  synthesis shows -137 ps (`make synth`), against -154 ps before two attempts at the figure: the
+  round-robin arbiter was rewritten as prefix ORs from a registered turn mask, the checker's sweep,
+  cancel and flush picks and the release turn were cut, the splitter's P1 pick, pick grant and cut
+  FIFO were cut, and the guard state is selected a cycle ahead. The worst endpoints are now the
+  splitter's stream room registers behind its P1 pick (-137 ps), the checker's tag table behind
+  the completion header (-98 ps), the tag manager's pool flags (-71 ps) and the release list's
+  head pick (-60 ps). Paths of unchanged units move by tens of picoseconds between runs. The
+  synthesis estimate of the layout, which buffers these nets, meets the clock with 28 ps to spare,
+  and every unit's layout meets setup and hold at both corners.
 - The small build was laid out and proved equal to its RTL, and its netlist simulated (`make pnr
   BUILD=1`, `make gls`), on the release RTL. The checker's cancel banks, the release list's
   one-hot heads and the splitter's headroom changes came later, and the small build was not laid
