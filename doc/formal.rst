@@ -431,6 +431,16 @@ state to the followed byte:
 * The token and mix registers that take the byte's host beat for its read were preceded by a
   read of the byte's buffer beat in the bank that the token names, one and two cycles earlier
   (``eg_byte_fetch_kept_a``).
+* On the followed stream, from the mix stage to the grant lookup, a job of a read starts at the
+  host beat where the read's previous job ended, and a grant lookup that follows an open read is
+  not its first. After a read's end or a null beat, the next job starts at host beat 0 and its
+  lookup is the read's first, of a read that starts a descriptor or continues the one that the
+  ended read left open, at the same offset. The descriptor left open by the newest read that
+  ended is the one that the harness records for the stream, and a null beat leaves none
+  (``eg_byte_order_kept_a``).
+* The intake's next host beat of every stream is the end of the stream's newest queued job, or
+  0 when that job ends its read or is a null beat. It is also 0 when the stream's last grant
+  ended its read or closed the stream (``eg_byte_intake_kept_a``).
 
 The egress proof closes by induction in one step with the following invariants, proved in the
 same job:
@@ -1449,13 +1459,13 @@ cycles of reset under the assumptions above, and nothing beyond.
      - 11
      - 5,356 s (2,055 s of CPU), ``egress_byte_across.sby`` alone, at a load average of about 27
      - Holds to depth 11
-   * - ``egress_byte_induct``, ``eg_byte_*_a`` (7 helpers)
+   * - ``egress_byte_induct``, ``eg_byte_*_a`` (9 helpers)
      - ``p1_eg_byte_placed`` for every reachable state, with the helper invariants of the byte
        proof (see `Proofs and checks`_)
      - k-induction
      - 4
-     - 663 s of CPU in its last run, ``egress_byte_induct.sby`` alone, at a load average of 10
-       to 18
+     - 751 s of CPU in its last run, ``egress_byte_induct.sby`` alone, at a load average of 12
+       to 17
      - Not proved. The induction step fails on ``eg_byte_residue_kept_a`` (see `Limits`_)
    * - ``p5_head_grant_bound``
      - A done head read with credit, on a live function, at an egress that takes grants, is
@@ -1820,7 +1830,7 @@ at step 10, in the second beat of a read or the first beat of the next read. ``m
 checks to depth 11, which reaches it. Such short runs cover the first reads after reset only, with
 the output queue barely filled. Deeper runs were not tried: the run to depth 11 took 34 minutes of
 CPU, most of it in its last step. The induction of the byte check (``egress_byte_induct``) does not
-close. Twenty-two runs, of 4 to 20 minutes of CPU each, failed the induction step on one helper
+close. Twenty-five runs, of 2 to 20 minutes of CPU each, failed the induction step on one helper
 invariant or another, each time from a start state that no run from reset reaches, and each
 failure was answered with a stronger helper. One of the failures came from a helper that was
 false: it held every beat of the byte's read granted once the read had ended, where only the beats
@@ -1831,21 +1841,27 @@ the five runs after it were answered with the token and mix facts, the error off
 grouping of a read's jobs, the bound on the granted count and the sequencer's position, as listed
 above.
 
-The last run (663 s of CPU) fails ``eg_byte_residue_kept_a``, so the helpers are not proved
-either, and ``make formal-full`` reports the job as a known failure. In its counterexample the
-byte waits in the residue after its read, a first read of one host beat that leaves its
-descriptor open and completes no output beat. The job behind that read on the stream belongs to
-another read, carries a lag beat, starts at host beat 6 and makes no output beat, so no placement
-helper covers it, and it sits at the byte's place. The missing fact is the order of host beats on
-a stream: the job after a read that leaves its descriptor open is a null beat or the first job of
-the read that continues the descriptor (host beat 0, no lag beat, the same offset), and every
-later job of a read starts at the host beat where the read's previous job ended. A run with that
-fact added for the jobs in the queue (464 s of CPU) failed on ``eg_byte_jobs_kept_a`` in turn, so
-the fact also needs the intake's next host beat of the stream tied to the end of the read's last
-queued job, and it is not in the harness. The helpers were also checked from reset by bounded runs of the same harness with smtbmc and Bitwuzla,
-outside the make targets, before the last six runs: they held to depth 8 (697 s), and with the
-helper fact added then they held to depth 7 (the run to depth 8 was stopped). The helpers added
-since are checked from reset only to depth 4, in the induction job's base case. Beyond depth 11
+The run before the host beat order was added (663 s of CPU) failed ``eg_byte_residue_kept_a``. A
+job of another read, with a lag beat, starting at host beat 6 and making no output beat, sat
+behind the byte's read at the byte's place, and no placement helper covers a job without output
+beats. The order of host beats on the stream (``eg_byte_order_kept_a``) and the tie of the
+intake's next host beat (``eg_byte_intake_kept_a``) were added for it. The first run with them
+failed the order helper after 141 s of CPU, from a start in which the harness still recorded an
+open descriptor for the stream after a read that had ended its own, so the record was tied to
+the newest read that ended. The last run (751 s of CPU) fails ``eg_byte_residue_kept_a`` again,
+so the helpers are not proved either, and ``make formal-full`` reports the job as a known
+failure. In its counterexample the byte's read (16 host beats, a lag beat, offset 31) leaves its
+descriptor open, and the byte waits for the first beat of the next read. The job behind it on
+the stream is the first job of a read that starts a new descriptor. It has a lag beat and one
+host beat, so it makes no output beat and no placement helper covers it. No run from reset
+reaches that state, because the property module drops the byte when a new descriptor or a null
+beat is granted on the stream before the byte's beat. The missing fact is that drop: while the
+byte's beat is not yet granted, every job and grant lookup of the stream behind the byte's read
+continues the descriptor, and none is a null beat. The helpers were also checked from reset by bounded runs of the same harness with smtbmc and Bitwuzla,
+outside the make targets, before the token and mix facts were added: they held to depth 8 (697 s), and with the
+helper fact added then they held to depth 7 (the run to depth 8 was stopped). A run of that kind with
+all nine helpers, before the order helper was tied to the recorded descriptor, held to depth 8
+(781 s of CPU). That tie is checked from reset only to depth 4, in the induction job's base case. Beyond depth 11
 the rotation, the residue, zero filling and error marking are checked by ``p1_eg_byte_placed`` and the
 testbench's scoreboard in simulation. The byte check also rests on assumptions that the egress proof
 does not make (see `Assumptions`_): the reads of a stream come in descriptor order, a read's outcome

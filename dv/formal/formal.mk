@@ -209,7 +209,8 @@ FORMAL_CUT_CHECKS := $(foreach job,$(FORMAL_CUT_PARTS),$(lastword $(subst :, ,$(
 
 FORMAL_OUTER := p1_byte_once
 FORMAL_EGRESS_BYTE_INDUCT := eg_byte_read_kept_a eg_byte_jobs_kept_a eg_byte_placed_a \
-  eg_byte_out_kept_a eg_byte_residue_kept_a eg_byte_fetch_kept_a eg_byte_token_kept_a
+  eg_byte_out_kept_a eg_byte_residue_kept_a eg_byte_fetch_kept_a eg_byte_token_kept_a \
+  eg_byte_order_kept_a eg_byte_intake_kept_a
 FORMAL_FULL_CHECKS := formal_reach_cut formal_p1_cut_address \
   formal_reach_eg_byte_across formal_egress_byte_across formal_egress_byte_induct \
   formal_init_state_planted formal_reach_enable formal_byte_enable formal_reach_deep formal_byte_deep \

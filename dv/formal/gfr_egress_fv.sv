@@ -846,6 +846,8 @@ module gfr_egress_fv
   logic                 eg_byte_residue_kept;
   logic                 eg_byte_fetch_kept;
   logic                 eg_byte_token_kept;
+  logic                 eg_byte_order_kept;
+  logic                 eg_byte_intake_kept;
 
   always_comb begin
     fb_on = u_eg.u_egress_props.g_track[0].byte_on;
@@ -1108,6 +1110,107 @@ module gfr_egress_fv
       if (seen && ((open != stream_busy[stream]) ||
                    (open && (stream_read[stream] != open_slot)))) begin
         eg_byte_jobs_kept = 1'b0;
+      end
+    end
+
+    // Keep the host beats of the followed stream in order. A job of a read starts where the
+    // read's previous job ended, and after a read's end or a null beat the next job starts at
+    // host beat 0, of a read that starts a descriptor or continues the one left open.
+    eg_byte_order_kept = 1'b1;
+    begin
+      logic              seen;
+      logic              ended;
+      logic              closed;
+      logic [SLOT_W-1:0] last_slot;
+      logic              end_known;
+      logic [  HB_W-1:0] end_beat;
+      seen = u_eg.u_pack.mx_valid && (u_eg.u_pack.mx.stream == stream);
+      closed = u_eg.u_pack.mx.close;
+      ended = u_eg.end_valid && u_eg.end_token.read_end;
+      last_slot = mx_slot;
+      end_known = 1'b0;
+      end_beat = '0;
+      if (u_eg.tk_valid && (u_eg.tk.stream == stream)) begin
+        seen = 1'b1;
+        closed = u_eg.tk.close;
+        ended = u_eg.tk.read_end;
+        last_slot = u_eg.tk.slot;
+      end
+      for (int unsigned j = 0; j < JOB_DEPTH; j++) begin
+        if ((32'(u_eg.job_count) > j) && (u_eg.job_queue[j].stream == stream)) begin
+          if (seen && !u_eg.job_queue[j].close) begin
+            if (!closed && !ended && end_known &&
+                (u_eg.job_queue[j].first_beat != end_beat)) begin
+              eg_byte_order_kept = 1'b0;
+            end
+            if ((closed || ended) && !((u_eg.job_queue[j].first_beat == '0) &&
+                (slot_first[u_eg.job_queue[j].slot] || (ended && !closed &&
+                 !slot_last[last_slot] &&
+                 (slot_off[u_eg.job_queue[j].slot] == slot_off[last_slot]))))) begin
+              eg_byte_order_kept = 1'b0;
+            end
+          end
+          seen = 1'b1;
+          closed = u_eg.job_queue[j].close;
+          ended = u_eg.job_queue[j].read_last;
+          last_slot = u_eg.job_queue[j].slot;
+          end_known = 1'b1;
+          end_beat = u_eg.job_queue[j].end_beat;
+        end
+      end
+      if (seen && u_eg.u_intake.lookup_valid && !u_eg.u_intake.lookup.close &&
+          (u_eg.u_intake.lookup.stream[STREAM_W-1:0] == stream)) begin
+        if (!closed && !ended && u_eg.u_intake.lookup.read_first) begin
+          eg_byte_order_kept = 1'b0;
+        end
+        if ((closed || ended) && !(u_eg.u_intake.lookup.read_first &&
+            (slot_first[u_eg.u_intake.lookup.slot[SLOT_W-1:0]] || (ended && !closed &&
+             !slot_last[last_slot] &&
+             (slot_off[u_eg.u_intake.lookup.slot[SLOT_W-1:0]] == slot_off[last_slot]))))) begin
+          eg_byte_order_kept = 1'b0;
+        end
+      end
+      if (u_eg.u_intake.lookup_valid && (u_eg.u_intake.lookup.stream[STREAM_W-1:0] == stream)) begin
+        seen = 1'b1;
+        closed = u_eg.u_intake.lookup.close;
+        ended = u_eg.u_intake.lookup.read_last;
+        last_slot = u_eg.u_intake.lookup.slot[SLOT_W-1:0];
+      end
+
+      // Keep the open descriptor of the newest read that ended, and none after a null beat
+      if (seen && closed && stream_cont[stream]) begin
+        eg_byte_order_kept = 1'b0;
+      end
+      if (seen && !closed && ended && !((stream_cont[stream] == !slot_last[last_slot]) &&
+          (stream_off[stream] == slot_off[last_slot]))) begin
+        eg_byte_order_kept = 1'b0;
+      end
+    end
+
+    // Tie the intake's next host beat of every stream to the end of its newest queued job, and
+    // to zero when the stream's last grant ended its read or closed the stream
+    eg_byte_intake_kept = 1'b1;
+    for (int unsigned t = 0; t < STREAMS; t++) begin
+      logic queued;
+      logic [HB_W-1:0] next_want;
+      logic here;
+      queued = 1'b0;
+      next_want = '0;
+      for (int unsigned j = 0; j < JOB_DEPTH; j++) begin
+        if ((32'(u_eg.job_count) > j) && (u_eg.job_queue[j].stream == STREAM_W'(t))) begin
+          queued = 1'b1;
+          next_want = (u_eg.job_queue[j].close || u_eg.job_queue[j].read_last) ? '0 :
+              u_eg.job_queue[j].end_beat;
+        end
+      end
+      here = u_eg.u_intake.lookup_valid &&
+          (u_eg.u_intake.lookup.stream[STREAM_W-1:0] == STREAM_W'(t));
+      if (queued && (u_eg.u_intake.next_beat[t] != next_want)) begin
+        eg_byte_intake_kept = 1'b0;
+      end
+      if (((here && !u_eg.u_intake.lookup.close && u_eg.u_intake.lookup.read_first) ||
+           (!here && !stream_busy[t])) && (u_eg.u_intake.next_beat[t] != '0)) begin
+        eg_byte_intake_kept = 1'b0;
       end
     end
 
@@ -1393,6 +1496,8 @@ module gfr_egress_fv
       eg_byte_residue_kept_a : assert (eg_byte_residue_kept);
       eg_byte_fetch_kept_a : assert (eg_byte_fetch_kept);
       eg_byte_token_kept_a : assert (eg_byte_token_kept);
+      eg_byte_order_kept_a : assert (eg_byte_order_kept);
+      eg_byte_intake_kept_a : assert (eg_byte_intake_kept);
     end
   end
 `endif
