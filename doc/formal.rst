@@ -436,8 +436,9 @@ state to the followed byte:
   not its first. After a read's end or a null beat, the next job starts at host beat 0 and its
   lookup is the read's first, of a read that starts a descriptor or continues the one that the
   ended read left open, at the same offset. The descriptor left open by the newest read that
-  ended is the one that the harness records for the stream, and a null beat leaves none
-  (``eg_byte_order_kept_a``).
+  ended is the one that the harness records for the stream, and a null beat leaves none. While
+  the byte's beat is not yet granted, no job or grant lookup behind the byte's read is a null beat
+  or starts a descriptor, because either would have dropped the byte (``eg_byte_order_kept_a``).
 * The intake's next host beat of every stream is the end of the stream's newest queued job, or
   0 when that job ends its read or is a null beat. It is also 0 when the stream's last grant
   ended its read or closed the stream (``eg_byte_intake_kept_a``).
@@ -1464,8 +1465,8 @@ cycles of reset under the assumptions above, and nothing beyond.
        proof (see `Proofs and checks`_)
      - k-induction
      - 4
-     - 751 s of CPU in its last run, ``egress_byte_induct.sby`` alone, at a load average of 12
-       to 17
+     - 1,073 s of CPU in its last run, ``egress_byte_induct.sby`` alone, at a load average of
+       12 to 17
      - Not proved. The induction step fails on ``eg_byte_residue_kept_a`` (see `Limits`_)
    * - ``p5_head_grant_bound``
      - A done head read with credit, on a live function, at an egress that takes grants, is
@@ -1830,7 +1831,7 @@ at step 10, in the second beat of a read or the first beat of the next read. ``m
 checks to depth 11, which reaches it. Such short runs cover the first reads after reset only, with
 the output queue barely filled. Deeper runs were not tried: the run to depth 11 took 34 minutes of
 CPU, most of it in its last step. The induction of the byte check (``egress_byte_induct``) does not
-close. Twenty-five runs, of 2 to 20 minutes of CPU each, failed the induction step on one helper
+close. Twenty-six runs, of 2 to 20 minutes of CPU each, failed the induction step on one helper
 invariant or another, each time from a start state that no run from reset reaches, and each
 failure was answered with a stronger helper. One of the failures came from a helper that was
 false: it held every beat of the byte's read granted once the read had ended, where only the beats
@@ -1848,20 +1849,26 @@ beats. The order of host beats on the stream (``eg_byte_order_kept_a``) and the 
 intake's next host beat (``eg_byte_intake_kept_a``) were added for it. The first run with them
 failed the order helper after 141 s of CPU, from a start in which the harness still recorded an
 open descriptor for the stream after a read that had ended its own, so the record was tied to
-the newest read that ended. The last run (751 s of CPU) fails ``eg_byte_residue_kept_a`` again,
-so the helpers are not proved either, and ``make formal-full`` reports the job as a known
-failure. In its counterexample the byte's read (16 host beats, a lag beat, offset 31) leaves its
-descriptor open, and the byte waits for the first beat of the next read. The job behind it on
-the stream is the first job of a read that starts a new descriptor. It has a lag beat and one
-host beat, so it makes no output beat and no placement helper covers it. No run from reset
-reaches that state, because the property module drops the byte when a new descriptor or a null
-beat is granted on the stream before the byte's beat. The missing fact is that drop: while the
-byte's beat is not yet granted, every job and grant lookup of the stream behind the byte's read
-continues the descriptor, and none is a null beat. The helpers were also checked from reset by bounded runs of the same harness with smtbmc and Bitwuzla,
+the newest read that ended. The next run (751 s of CPU) failed ``eg_byte_residue_kept_a`` again. In its counterexample
+the byte's read (16 host beats, a lag beat, offset 31) leaves its descriptor open, and the byte
+waits for the first beat of the next read. The job behind it on the stream is the first job of a
+read that starts a new descriptor, with a lag beat and one host beat, so it makes no output beat
+and no placement helper covers it. No run from reset reaches that state, because the property
+module drops the byte when a new descriptor or a null beat is granted on the stream before the
+byte's beat. That drop was added to the order helper for the jobs and grant lookups behind the
+byte's read while the byte's beat is not yet granted. The last run (1,073 s of CPU) fails
+``eg_byte_residue_kept_a`` once more, so the helpers are not proved either, and ``make
+formal-full`` reports the job as a known failure. Its byte lies in a read of one host beat with
+a lag beat, which makes no output beat, and the byte's beat is already counted as granted. Behind
+that read are the first job of a read that starts a new descriptor, again without output beats,
+and a job that continues the new descriptor, both at the byte's place. The missing fact is the
+same drop for every job and grant lookup behind the byte's read up to the byte's place, also
+once the byte's beat is counted as granted. The helpers were also checked from reset by bounded runs of the same harness with smtbmc and Bitwuzla,
 outside the make targets, before the token and mix facts were added: they held to depth 8 (697 s), and with the
-helper fact added then they held to depth 7 (the run to depth 8 was stopped). A run of that kind with
-all nine helpers, before the order helper was tied to the recorded descriptor, held to depth 8
-(781 s of CPU). That tie is checked from reset only to depth 4, in the induction job's base case. Beyond depth 11
+helper fact added then they held to depth 7 (the run to depth 8 was stopped). Runs of that kind with
+all nine helpers held to depth 8, before the order helper was tied to the recorded descriptor
+(781 s of CPU) and after it (708 s). The drop of the byte in the order helper is checked from
+reset only to depth 4, in the induction job's base case. Beyond depth 11
 the rotation, the residue, zero filling and error marking are checked by ``p1_eg_byte_placed`` and the
 testbench's scoreboard in simulation. The byte check also rests on assumptions that the egress proof
 does not make (see `Assumptions`_): the reads of a stream come in descriptor order, a read's outcome
