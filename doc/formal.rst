@@ -1867,8 +1867,7 @@ once the byte's beat is counted as granted. The helpers were also checked from r
 outside the make targets, before the token and mix facts were added: they held to depth 8 (697 s), and with the
 helper fact added then they held to depth 7 (the run to depth 8 was stopped). Runs of that kind with
 all nine helpers held to depth 8, before the order helper was tied to the recorded descriptor
-(781 s of CPU) and after it (708 s). The drop of the byte in the order helper is checked from
-reset only to depth 4, in the induction job's base case. Beyond depth 11
+(781 s of CPU), after it (708 s), and with the drop of the byte in the order helper (780 s). Beyond depth 11
 the rotation, the residue, zero filling and error marking are checked by ``p1_eg_byte_placed`` and the
 testbench's scoreboard in simulation. The byte check also rests on assumptions that the egress proof
 does not make (see `Assumptions`_): the reads of a stream come in descriptor order, a read's outcome
