@@ -437,8 +437,9 @@ state to the followed byte:
   lookup is the read's first, of a read that starts a descriptor or continues the one that the
   ended read left open, at the same offset. The descriptor left open by the newest read that
   ended is the one that the harness records for the stream, and a null beat leaves none. While
-  the byte's beat is not yet granted, no job or grant lookup behind the byte's read is a null beat
-  or starts a descriptor, because either would have dropped the byte (``eg_byte_order_kept_a``).
+  the byte's beat is not yet granted, and up to the byte's place once it is, no job or grant
+  lookup behind the byte's read is a null beat or starts a descriptor, because either would have
+  dropped the byte (``eg_byte_order_kept_a``).
 * The intake's next host beat of every stream is the end of the stream's newest queued job, or
   0 when that job ends its read or is a null beat. It is also 0 when the stream's last grant
   ended its read or closed the stream (``eg_byte_intake_kept_a``).
@@ -1465,8 +1466,8 @@ cycles of reset under the assumptions above, and nothing beyond.
        proof (see `Proofs and checks`_)
      - k-induction
      - 4
-     - 1,073 s of CPU in its last run, ``egress_byte_induct.sby`` alone, at a load average of
-       12 to 17
+     - 1,428 s of CPU in its last run, ``egress_byte_induct.sby`` alone, at a load average of
+       9 to 13
      - Not proved. The induction step fails on ``eg_byte_residue_kept_a`` (see `Limits`_)
    * - ``p5_head_grant_bound``
      - A done head read with credit, on a live function, at an egress that takes grants, is
@@ -1831,7 +1832,7 @@ at step 10, in the second beat of a read or the first beat of the next read. ``m
 checks to depth 11, which reaches it. Such short runs cover the first reads after reset only, with
 the output queue barely filled. Deeper runs were not tried: the run to depth 11 took 34 minutes of
 CPU, most of it in its last step. The induction of the byte check (``egress_byte_induct``) does not
-close. Twenty-six runs, of 2 to 20 minutes of CPU each, failed the induction step on one helper
+close. Twenty-seven runs, of 2 to 24 minutes of CPU each, failed the induction step on one helper
 invariant or another, each time from a start state that no run from reset reaches, and each
 failure was answered with a stronger helper. One of the failures came from a helper that was
 false: it held every beat of the byte's read granted once the read had ended, where only the beats
@@ -1856,18 +1857,18 @@ read that starts a new descriptor, with a lag beat and one host beat, so it make
 and no placement helper covers it. No run from reset reaches that state, because the property
 module drops the byte when a new descriptor or a null beat is granted on the stream before the
 byte's beat. That drop was added to the order helper for the jobs and grant lookups behind the
-byte's read while the byte's beat is not yet granted. The last run (1,073 s of CPU) fails
-``eg_byte_residue_kept_a`` once more, so the helpers are not proved either, and ``make
-formal-full`` reports the job as a known failure. Its byte lies in a read of one host beat with
-a lag beat, which makes no output beat, and the byte's beat is already counted as granted. Behind
-that read are the first job of a read that starts a new descriptor, again without output beats,
-and a job that continues the new descriptor, both at the byte's place. The missing fact is the
-same drop for every job and grant lookup behind the byte's read up to the byte's place, also
-once the byte's beat is counted as granted. The helpers were also checked from reset by bounded runs of the same harness with smtbmc and Bitwuzla,
+byte's read while the byte's beat is not yet granted. The next run (1,073 s of CPU) failed ``eg_byte_residue_kept_a`` with a byte whose beat was
+already counted as granted, behind whose read sat the first job of a new descriptor without output
+beats, so the drop was extended to every job and grant lookup up to the byte's place. The last
+run (1,428 s of CPU) fails ``eg_byte_residue_kept_a`` once more, so the helpers are not proved
+either, and ``make formal-full`` reports the job as a known failure. Its byte lies in the first
+host beat of a read of two host beats with a lag beat, which left without its pair, and the
+read's last token, which completes the byte's beat from the residue, is in the token stage with a
+null beat queued behind the read. That counterexample has not been worked out further. The helpers were also checked from reset by bounded runs of the same harness with smtbmc and Bitwuzla,
 outside the make targets, before the token and mix facts were added: they held to depth 8 (697 s), and with the
 helper fact added then they held to depth 7 (the run to depth 8 was stopped). Runs of that kind with
 all nine helpers held to depth 8, before the order helper was tied to the recorded descriptor
-(781 s of CPU), after it (708 s), and with the drop of the byte in the order helper (780 s). Beyond depth 11
+(781 s of CPU), after it (708 s), and with the drop of the byte in the order helper in both of its forms (780 s and 817 s). Beyond depth 11
 the rotation, the residue, zero filling and error marking are checked by ``p1_eg_byte_placed`` and the
 testbench's scoreboard in simulation. The byte check also rests on assumptions that the egress proof
 does not make (see `Assumptions`_): the reads of a stream come in descriptor order, a read's outcome

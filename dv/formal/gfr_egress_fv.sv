@@ -1187,11 +1187,12 @@ module gfr_egress_fv
       end
     end
 
-    // Keep the followed byte's descriptor open behind its read until the byte's beat is granted,
-    // because a null beat or a new descriptor granted before then drops the byte
-    if (fb_on && fb_taken &&
-        (u_eg.u_egress_props.g_track[0].byte_granted <= fb_index)) begin
+    // Keep the followed byte's descriptor open behind its read up to the grant of the byte's
+    // beat, because a null beat or a new descriptor granted before then drops the byte
+    if (fb_on && fb_taken) begin
       logic behind;
+      logic due;
+      due = u_eg.u_egress_props.g_track[0].byte_granted <= fb_index;
       behind = 1'b1;
       for (int unsigned j = 0; j < JOB_DEPTH; j++) begin
         if ((32'(u_eg.job_count) > j) && (u_eg.job_queue[j].stream == stream) &&
@@ -1208,13 +1209,13 @@ module gfr_egress_fv
         if ((32'(u_eg.job_count) > j) && (u_eg.job_queue[j].stream == stream)) begin
           if (!u_eg.job_queue[j].close && (u_eg.job_queue[j].slot == fb_slot) && fb_live) begin
             behind = 1'b1;
-          end else if (behind && (u_eg.job_queue[j].close ||
-                                  slot_first[u_eg.job_queue[j].slot])) begin
+          end else if (behind && (due || (place_job[j] <= fb_place)) &&
+                       (u_eg.job_queue[j].close || slot_first[u_eg.job_queue[j].slot])) begin
             eg_byte_order_kept = 1'b0;
           end
         end
       end
-      if (behind && u_eg.u_intake.lookup_valid &&
+      if (behind && (due || (place_lookup <= fb_place)) && u_eg.u_intake.lookup_valid &&
           (u_eg.u_intake.lookup.stream[STREAM_W-1:0] == stream) &&
           !(!u_eg.u_intake.lookup.close && (u_eg.u_intake.lookup.slot[SLOT_W-1:0] == fb_slot) &&
             fb_live) &&
