@@ -240,8 +240,9 @@ figures of each unit and build, and the netlist simulation.
   cycles (small), against 1,000 (`tb_quota_shrink_large`, `tb_quota_shrink_small`, listed). The
   commit waits for the reads already picked, and the reads in flight at the write need a round
   trip of up to 900 cycles. Two attempts have not brought the figure under the target.
-- Formal proofs are partial (`make formal`, 115 checks, Formal proofs document). Full proofs by
-  k-induction on the formal build: ownership and queue bound of the free pools, the bank
+- Formal proofs are partial (`make formal`, 119 checks, Formal proofs document). Full proofs by
+  k-induction on the formal build: ownership and queue bound of the free pools, that a freed block
+  is in use and owned by the freeing function, the bank
   write-queue bound, the tag lifecycle on the tag manager and the checker's tag table, that an
   accepted completion writes inside its read in the checker's verdict stage, that the completion
   ready stays high once initialization ends, the splitter's reservation (the blocks charged and
@@ -254,9 +255,10 @@ figures of each unit and build, and the netlist simulation.
   address and 2,700 s more with it, and `make formal` checks it to depth 19. Bounded only: the
   grant bound to depth 20, the link rules between units at the top to depth 40, the bytes inside
   an egress beat to depth 10 in `make formal` and 11 in `make formal-full` (their induction does
-  not close, `formal_egress_byte_induct`, listed), and byte-once at the top. `make formal` follows
+  not close after twenty-seven runs and nine helper invariants, `formal_egress_byte_induct`,
+  listed), and byte-once at the top. `make formal` follows
   the byte from the state after one fixed descriptor's read request (step 49, proved by
-  `init_read`) to depth 20, where the byte leaves at step 17: one descriptor of 40 bytes on one
+  `init_read`) to depth 23, where the byte leaves at step 20 behind the request skid: one descriptor of 40 bytes on one
   stream, with no other traffic before the start. From the state after the enables the byte first
   leaves at step 34, and the check to depth 35 was not decided in 68 minutes
   (`formal_byte_enable`, listed). From reset (`byte_deep`, depth 53) the check has not been run
