@@ -568,23 +568,12 @@ run are these:
 Layout
 ~~~~~~
 
-The runs below were made under the port budgets with the target in each row, with three cores
-each (six for the small build) and two runs at a time on a machine loaded by other jobs. The run
-of ``gfr_cpl_check`` was made on the RTL of this document, with the registered member picks (see
-`Whole design`_), and that of ``gfr_scoreboard`` before its flush groups of 16. The run of
-``gfr_egress`` was made after the guard state select was moved a cycle ahead, with two cores
-(``LAYOUT_CORES=2``). The run of ``gfr_req_splitter`` was made after the cuts of the splitter's
-pick and cut paths, before the guard check's descriptor bits reached it. The run of
-``gfr_release_seq`` was made before the release turn mask, which explains its run time. The
-runs of ``gfr_tag_mgr``, ``gfr_buf_alloc`` and ``gfr_timeout`` were made on their present RTL,
-after the change of the splitter's take path, and those of ``gfr_desc_intake``, ``gfr_stats``,
-``gfr_regs`` and ``gfr_irq`` with the guard check, three or four at a time with two cores each.
-Tests and proofs shared the machine in every run. The runs of ``gfr_reconfig`` and ``gfr_buffer``
-were made on RTL that has not changed since. The run of the small build was made before the cuts
-of the splitter's function select, the release heads and the checker's cancel pick, and was not
-repeated. The run of ``gfr_buf_writer`` was made before the last changes to other units, which
-left its RTL as it was. The budget of ``bwr_done`` into ``gfr_buf_writer`` was loosened after
-its run, and its layout was not run again. Cells
+The runs below were made under the port budgets with the target in each row, on the RTL of this
+document, two to four at a time with two cores each (four for the small build) on a machine
+loaded by tests and proofs. The runs of ``gfr_reconfig`` and ``gfr_buffer`` were made earlier on
+RTL that has not changed since. The run of ``gfr_buf_writer`` was also made on its present RTL,
+but the budget of ``bwr_done`` into it was loosened after its run, and its layout was not run
+again. Cells
 include the macros and leave out fill, tap and decap cells, area is in square microns, slack is in
 picoseconds, and the last two columns give the run times of the layout and the proof in seconds.
 Each run laid out a netlist synthesized under the same budgets. The ports of the small build are
@@ -593,7 +582,7 @@ all ports of ``gfr_top``, so its budget is the same as before the port budgets.
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 Top                   Target                              Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
-``gfr_top`` (small)   ``make pnr BUILD=1``                264,947  21      52,529  173       52        476       9.2      0         0    proved       1,046   173
+``gfr_top`` (small)   ``make pnr BUILD=1``                286,850  22      56,307  115.5     58.3     448.2     13.6     0         0    proved       1,006   155
 ``gfr_irq``           ``make pnr UNIT=gfr_irq``           1,523    0       183     332.8     35.7     436.8     28.7     0         0    proved       121     5
 ``gfr_timeout``       ``make pnr UNIT=gfr_timeout``       13,455   8       4,147   172.7     28.6     323.8     18.9     0         0    proved       221     17
 ``gfr_desc_intake``   ``make pnr UNIT=gfr_desc_intake``   8,982    4       2,322   126.3     42.8     245.5     18.0     0         0    proved       222     11
@@ -603,12 +592,12 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_tag_mgr``       ``make pnr UNIT=gfr_tag_mgr``       48,997   8       9,130   42.5      21.9     128.5     19.6     0         0    proved       382     22
 ``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     32,357   0       4,458   53.1      30.0     137.1     22.2     0         0    proved       262     32
 ``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    32,516   12      7,816   54        31       137       18       0         0    proved       363     25
-``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     141,744  12      23,396  106.1     16.7     220.0     15.0     0         0    proved       461     100
+``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     140,364  12      23,262  80.0      11.9     212.6     13.9     0         0    proved       886     114
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
-``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    24,734   8       5,627   346.9     8.7      444.3     13.3     0         0    proved       342     31
+``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    24,803   8       5,619   274.4     16.8     428.4     12.8     0         0    proved       180     10
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        96,025   39      22,856  48.2      17.7     248.4     12.8     0         0    proved       623     77
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,665  4       15,241  73.6      15.4     255       14.6     0         0    proved       1,332   135
-``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  129,011  12      21,858  2.0       13.7     162.9     11.1     0         0    proved       824     108
+``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  128,879  12      21,873  21.5      13.6     157.4     11.4     0         0    proved       1,247   162
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 The worst setup path of ``gfr_buffer`` ends at ``brd_busy`` at WC and at ``bwr_done`` at BC, both
