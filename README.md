@@ -184,7 +184,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9945 leaving; small 0.9911 and 0.9910 | `make tb_split_rate_func_large tb_split_rate_func_small` |
 | Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 28 ps to spare, 673,107 cells, 123 macros | `make synth` |
 | Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -137 ps, on the splitter's P1 pick into its stream room registers; -154 ps before the two attempts of this release cycle: missed | `make synth` |
-| Layout of each large-build unit and the small build whole under the port budgets between units, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | under the port budgets every run passes; `gfr_req_splitter` on its present RTL, with prefetch queues and a request skid, has setup +4.4 ps and hold +6.3 ps at the slow corner and setup +172.6 ps and hold +9.3 ps at the fast; `gfr_cpl_check` +106.1 ps and `gfr_egress` +76.5 ps of setup at the slow corner on their present RTL, `gfr_scoreboard` +346.9 ps and `gfr_release_seq` +73.6 ps before their last pick changes; the small build passes (setup +173 ps at the slow corner, hold +9.2 ps at the fast) on the release RTL and was not laid out again since (known issues); figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
+| Layout of each large-build unit and the small build whole under the port budgets between units, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_req_splitter` (+21.5 ps) and the tightest hold `gfr_cpl_check` (+11.9 ps at the slow corner); the small build has setup +115.5 ps at the slow corner and hold +13.6 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the release RTL | `make gls` |
 | Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 % (3,920 of 3,930), branches 99.1 % (1,145 of 1,155) | `make coverage` |
@@ -210,16 +210,11 @@ figures of each unit and build, and the netlist simulation.
   head pick (-60 ps). Paths of unchanged units move by tens of picoseconds between runs. The
   synthesis estimate of the layout, which buffers these nets, meets the clock with 28 ps to spare,
   and every unit's layout meets setup and hold at both corners.
-- The small build was laid out and proved equal to its RTL, and its netlist simulated (`make pnr
-  BUILD=1`, `make gls`), on the release RTL. The checker's cancel banks, the release list's
-  one-hot heads and the splitter's headroom changes came later, and the small build was not laid
-  out or simulated as a netlist again. `gfr_cpl_check` and `gfr_release_seq` were laid out again
-  on their present RTL and pass.
 - The interface specification lets an exact duplicate of a well-formed completion for a
   quarantined tag count twice against the tag's expected bytes, so such a duplicate can end a
   quarantine early. The engine relies on the completer never sending a completion twice.
-- The fast-corner hold slack of the small build's layout is 9.2 ps (`make pnr BUILD=1`), and the
-  macro placer does not keep the 2 um halo between macros. Every run still routes with no
+- The fast-corner hold slack of the small build's layout is 13.6 ps (`make pnr BUILD=1`), and
+  the macro placer does not keep the 2 um halo between macros. Every run still routes with no
   violation.
 - The equivalence proofs take X values in the reference as don't-care. The proof of the top also
   runs with the control rule off, so glitches on its clears are not checked. The split of the
