@@ -184,7 +184,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9945 leaving; small 0.9911 and 0.9910 | `make tb_split_rate_func_large tb_split_rate_func_small` |
 | Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 28 ps to spare, 673,107 cells, 123 macros | `make synth` |
 | Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -137 ps, on the splitter's P1 pick into its stream room registers; -154 ps before the two attempts of this release cycle: missed | `make synth` |
-| Layout of each large-build unit and the small build whole under the port budgets between units, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_req_splitter` (+21.5 ps) and the tightest hold `gfr_cpl_check` (+11.9 ps at the slow corner); the small build has setup +115.5 ps at the slow corner and hold +13.6 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
+| Layout of each large-build unit and the small build whole under the port budgets between units, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_reconfig` (+14 ps, RTL unchanged since its run) and then `gfr_req_splitter` (+21.5 ps), and the tightest hold `gfr_req_splitter` (+11.4 ps at the fast corner); the small build has setup +115.5 ps at the slow corner and hold +13.6 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the release RTL | `make gls` |
 | Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 % (3,920 of 3,930), branches 99.1 % (1,145 of 1,155) | `make coverage` |
