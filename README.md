@@ -186,9 +186,9 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -137 ps, on the splitter's P1 pick into its stream room registers; -154 ps before the two attempts of this release cycle: missed | `make synth` |
 | Layout of each large-build unit and the small build whole under the port budgets between units, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_reconfig` (+14 ps, RTL unchanged since its run) and then `gfr_req_splitter` (+21.5 ps), and the tightest hold `gfr_req_splitter` (+11.4 ps at the fast corner); the small build has setup +115.5 ps at the slow corner and hold +13.6 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
-| Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the release RTL | `make gls` |
-| Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 % (3,920 of 3,930), branches 99.1 % (1,145 of 1,155) | `make coverage` |
-| Cover points of the verification plan | every point hit | 34 of 35 hit; the report-queue hold is not reached (known issues) | `make coverage` |
+| Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the present RTL | `make gls` |
+| Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 % (4,327 of 4,340), branches 99.2 % (1,268 of 1,278) | `make coverage` |
+| Cover points of the verification plan | every point hit | 55 of 55 hit | `make coverage` |
 | Mutants | every mutant killed, at most two waived | 29 of 30 killed, M07 waived | `make mutants` |
 | Formal proofs on the formal build | every property proved | 115 of 115 checks pass: full proofs by k-induction and bounded runs at stated depths (see Known issues); of byte order, the writer's placement, the splitter's reservation and read lanes and the release and egress order and framing are proved, the splitter's cut order is proved outside CI (`make formal-full`) and bounded in it, the bytes inside an egress beat and byte-once at the top are bounded | `make formal`, `make formal-full` |
 | Random and stress tests over ten seeds other than CI's (random, random_init, random_live, func_reset_storm, abort_storm, reset_corners, both builds) | every run passes | seeds 201 to 210: 119 of 120 runs passed; `random_live` small, seed 209, failed on a testbench fault (its completer sent a copy that was a well-formed final completion), which was fixed, and the run then passed. The RTL changed after the sweep, in the splitter's quota headroom and the three timing cuts of the checker, release sequencer and splitter, and the sweep was not run again | `make regress` |
