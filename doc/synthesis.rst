@@ -585,7 +585,7 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_top`` (small)   ``make pnr BUILD=1``                286,850  22      56,307  115.5     58.3     448.2     13.6     0         0    proved       1,006   155
 ``gfr_irq``           ``make pnr UNIT=gfr_irq``           1,523    0       183     332.8     35.7     436.8     28.7     0         0    proved       121     5
 ``gfr_timeout``       ``make pnr UNIT=gfr_timeout``       13,455   8       4,147   172.7     28.6     323.8     18.9     0         0    proved       221     17
-``gfr_desc_intake``   ``make pnr UNIT=gfr_desc_intake``   8,982    4       2,322   126.3     42.8     245.5     18.0     0         0    proved       222     11
+``gfr_desc_intake``   ``make pnr UNIT=gfr_desc_intake``   8,982    4       2,322   126.3     42.8     245.5     18.0     0         0    proved       121     3
 ``gfr_reconfig``      ``make pnr UNIT=gfr_reconfig``      13,508   0       1,648   14        22        67        14       0         0    proved       427     14
 ``gfr_regs``          ``make pnr UNIT=gfr_regs``          24,214   0       3,092   117.4     36.9     285.6     25.4     0         0    proved       322     26
 ``gfr_stats``         ``make pnr UNIT=gfr_stats``         33,292   0       6,107   352.6     18.2     443.3     14.1     0         0    proved       323     36
@@ -596,7 +596,7 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
 ``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    24,803   8       5,619   274.4     16.8     428.4     12.8     0         0    proved       180     10
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        96,025   39      22,856  48.2      17.7     248.4     12.8     0         0    proved       623     77
-``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   100,665  4       15,241  73.6      15.4     255       14.6     0         0    proved       1,332   135
+``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   102,866  4       15,498  71.7      22.4     259.9     14.8     0         0    proved       542     60
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  128,879  12      21,873  21.5      13.6     157.4     11.4     0         0    proved       1,247   162
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
