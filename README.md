@@ -162,18 +162,18 @@ requirements or, where the requirements give none, of the architecture's budgets
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Throughput, large build, 64 streams, 512 B MRRS, 128 B completions, round trip 300 to 900 cycles, completions offered at 0.85 beats a cycle, 200,000 cycles | at least 0.84 full beats a cycle | 0.8497 | `make tb_throughput_large` |
+| Throughput, large build, 64 streams, 512 B MRRS, 128 B completions, round trip 300 to 900 cycles, completions offered at 0.85 beats a cycle, 200,000 cycles | at least 0.84 full beats a cycle | 0.8503 | `make tb_throughput_large` |
 | The same with MRRS 128, every aligned read one output beat | at least 0.84 full beats a cycle | 0.7062: missed | `make tb_throughput_mrrs128_large` |
 | Latency, last completion beat to first output beat, read at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds, aligned and unaligned starts | `make tb_latency_large tb_latency_small` |
-| Latency under load (no target) | none | large: mean 16.7, worst 19 cycles; small: mean 23.3, worst 38 cycles | `make tb_latency_large tb_latency_small` |
-| Throughput with every descriptor checked, under the throughput conditions above, descriptors of 16 blocks of 520 B and of 4 blocks of 4,104 B | at least 0.84 full beats a cycle for each | 0.8500 (520 B blocks), 0.8434 (4,104 B blocks) | `make tb_throughput_guard_large` |
+| Latency under load (no target) | none | large: mean 16.5, worst 18 cycles; small: mean 29.2, worst 52 cycles | `make tb_latency_large tb_latency_small` |
+| Throughput with every descriptor checked, under the throughput conditions above, descriptors of 16 blocks of 520 B and of 4 blocks of 4,104 B | at least 0.84 full beats a cycle for each | 0.8500 (520 B blocks), 0.8432 (4,104 B blocks) | `make tb_throughput_guard_large` |
 | Latency of a checked one-block descriptor at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds at four starts | `make tb_latency_guard_large tb_latency_guard_small` |
-| Latency of a checked descriptor under checked load (no target) | none | large: mean 17.9, worst 30 cycles; small: mean 48.5, worst 72 cycles | `make tb_latency_guard_large tb_latency_guard_small` |
+| Latency of a checked descriptor under checked load (no target) | none | large: mean 22.5, worst 36 cycles; small: mean 45.1, worst 72 cycles | `make tb_latency_guard_large tb_latency_guard_small` |
 | Latency of another stream's read during an abort sweep (256 reads large, 64 small) and during a function reset of 64 reads | at most 16 cycles | 16 cycles on both builds in both cases; the sweeps end within 306 cycles (large) and 101 (small) | `make tb_sweep_latency_large tb_sweep_latency_small` |
-| Buffer returned after a function reset with 64 reads outstanding | within 1,000 cycles | 90 cycles (large), 75 (small) | `make tb_func_reset_64_large tb_func_reset_64_small` |
-| Buffer returned after function resets at random moments under random traffic, with expiries, reissues and aborts | within 1,000 cycles | worst 269 cycles (large), 228 (small) | `make tb_func_reset_storm_large tb_func_reset_storm_small` |
-| Other streams' egress rate across a function reset, against an equal window before | within 5 % | worst stream 1.1 % (large), 1.1 % (small), over 16,000 cycles each side | `make tb_func_reset_64_large tb_func_reset_64_small` |
-| Other streams' egress rate across a quota change and a function reset, paced credits | within 5 % | quota change 0.03 % (large), 0.10 % (small); reset 0.03 % (large), 0.10 % (small) | `make tb_live_change_rate_large tb_live_change_rate_small` |
+| Buffer returned after a function reset with 64 reads outstanding | within 1,000 cycles | 80 cycles (large), 85 (small) | `make tb_func_reset_64_large tb_func_reset_64_small` |
+| Buffer returned after function resets at random moments under random traffic, with expiries, reissues and aborts | within 1,000 cycles | worst 249 cycles (large), 238 (small) | `make tb_func_reset_storm_large tb_func_reset_storm_small` |
+| Other streams' egress rate across a function reset, against an equal window before | within 5 % | worst stream 1.1 % (large), 2.4 % (small), over 16,000 cycles each side | `make tb_func_reset_64_large tb_func_reset_64_small` |
+| Other streams' egress rate across a quota change and a function reset, paced credits | within 5 % | quota change 0.07 % (large), 0.10 % (small); reset 0.10 % (large), 0.10 % (small) | `make tb_live_change_rate_large tb_live_change_rate_small` |
 | Buffer back under a shrunk quota under full load | within 1,000 cycles | 1,273 cycles (large), 1,370 cycles (small): missed | `make tb_quota_shrink_large tb_quota_shrink_small` |
 | Function shares of a saturated output, weights 1, 2, 4, 8, then changed under traffic, then a stream out of credit | within 2 quanta of the function's share over the window, as the specification states | every function within 9.7 beats of its share (large) and 7.7 (small), against limits of 16 to 128 | `make tb_drr_weights_large tb_drr_weights_small` |
 | Read issue, every stream on one function, one-beat reads (splitter alone) | 1 read a cycle | 1.000 on both builds | `make unit_splitter unit_splitter_small` |
@@ -181,7 +181,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Grants to one stream of done one-beat reads | 1 a cycle | 1.000 output beats a cycle on both builds | `make tb_grant_rate_single_large tb_grant_rate_single_small` |
 | Grants with only two streams ready, single-grant turns, weights 1:1 and 1:3 | 1 a cycle | 1.000 on every build | `make unit_release_rate unit_release_rate_small` |
 | Grants across 64 streams (16 small) of done one-beat reads, banks always granting | 1 a cycle | 1.000 on every build | `make unit_release unit_release_small` |
-| Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9945 leaving; small 0.9911 and 0.9910 | `make tb_split_rate_func_large tb_split_rate_func_small` |
+| Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9950 leaving; small 0.9925 and 0.9922 | `make tb_split_rate_func_large tb_split_rate_func_small` |
 | Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 28 ps to spare, 673,107 cells, 123 macros | `make synth` |
 | Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -137 ps, on the splitter's P1 pick into its stream room registers; -154 ps before the two attempts of this release cycle: missed | `make synth` |
 | Layout of each large-build unit and the small build whole under the port budgets between units, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_reconfig` (+14 ps, RTL unchanged since its run) and then `gfr_req_splitter` (+21.5 ps), and the tightest hold `gfr_req_splitter` (+11.4 ps at the fast corner); the small build has setup +115.5 ps at the slow corner and hold +13.6 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
@@ -222,7 +222,8 @@ figures of each unit and build, and the netlist simulation.
   RTL to the same netlist and by the unit and top-level tests. An RTL-to-RTL equivalence run ran
   out of its budget, and the routed netlists of both units are proved equal to the new RTL.
 - With every stream busy on one-beat reads the top level requests 1.0000 reads a cycle and sends
-  0.9945 output beats a cycle on the large build, and 0.9910 on the small one. The test passes
+  0.9950 output beats a cycle on the large build, and requests 0.9925 and sends 0.9922 on the
+  small one. The test passes
   above 0.99, but the output is under one a cycle. Before the bank's busy flag was registered,
   the loss was traced to a bank that held two writes when a third arrived, with no one-beat read
   of another stream queued behind the head. It has not been traced again since. This was the
