@@ -210,6 +210,9 @@ figures of each unit and build, and the netlist simulation.
   head pick (-60 ps). Paths of unchanged units move by tens of picoseconds between runs. The
   synthesis estimate of the layout, which buffers these nets, meets the clock with 28 ps to spare,
   and every unit's layout meets setup and hold at both corners.
+- `make ci` was not timed on 2 cores for the present commit. Its test step took 991 s on 8 cores
+  shared with layouts, against 661 s on a free machine before the skid, guard and flush tests were
+  added, so the 2-core time, 71 minutes before them, may now pass the 90 minutes of its target.
 - The interface specification lets an exact duplicate of a well-formed completion for a
   quarantined tag count twice against the tag's expected bytes, so such a duplicate can end a
   quarantine early. The engine relies on the completer never sending a completion twice.
