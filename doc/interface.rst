@@ -540,9 +540,11 @@ function are ended one a cycle whatever the completions do, because they make no
 
 While the stream is halted, its queued descriptors and any that arrive are still accepted. They are
 cut at the function's MRRS into flush reads, which take a request slot but no tag, no buffer block,
-no NP credit and no request. Each descriptor leaves at its full length as zero bytes with every
-beat marked abort (code 4) and TLAST on its last beat, against consumer credits as usual. At most
-two flush reads of a halted stream are held at a time, so a stalled consumer keeps at most two
+no NP credit and no request. Flush reads follow the live MRRS like other reads, so once a commit
+that changes it has taken effect, every flush read cut from then on uses the new value, also in a
+descriptor already part way through. Each descriptor leaves at its full length as zero bytes with
+every beat marked abort (code 4) and TLAST on its last beat, against consumer credits as usual. At
+most two flush reads of a halted stream are held at a time, so a stalled consumer keeps at most two
 request slots.
 
 The stream stays halted (``ST_STATUS`` bit 0) until you write ``HALT_CLEAR``. The clear takes effect
@@ -630,9 +632,11 @@ A stream of the function that was part way through a descriptor on the output (a
 without TLAST) is closed with one null beat once the function's resources are freed: TKEEP all
 zero, TLAST, TDEST the stream, error code 5, user field zero and data zero. The null beat waits for
 one consumer credit and takes it, but it never waits behind another stream, and ``RESET_DONE``
-does not wait for it. Until it has been granted and taken by the output stage, the stream stays
-disabled even after you enable it again, and its descriptors are dropped with cause 6. Beats of the
-stream's later descriptors always leave after the null beat.
+does not wait for it. The stream stays disabled, even after you enable it again, until the output
+stage has taken the null beat, which happens before the beat is transferred on the output. A
+descriptor for the stream whose handshake comes in or after the cycle of that transfer, with the
+stream and its function enabled, is taken. One that comes earlier may be taken or dropped with
+cause 6. Beats of the stream's later descriptors always leave after the null beat.
 
 A second ``FN_CTRL.RESET`` write while the function is in reset is ignored.
 
@@ -737,10 +741,13 @@ Registers
 The control port is AXI4-Lite with a 16-bit byte address and 32-bit data. Write strobes are
 honoured, and clamping applies to the value after the strobes have been merged. A read of an
 unmapped address returns zero with SLVERR, a write to one is ignored with SLVERR, and a write to a
-read-only register, or a refused write, is ignored with OKAY. One read and one write are taken at
-a time. A read answers four cycles after its address handshake (about six for a counter), and a
-write four cycles after its address and data. Register offsets are defined in
-the C header ``include/gfr_regs.h``, which is the reference for software.
+read-only register, or a refused write, is ignored with OKAY. The map has room for 16 functions and
+64 streams. On a build with fewer, the banks of the missing functions and streams are unmapped, and
+so are the counter banks and guard failure counters of banks from the build's number of functions
+up to 15. The totals stay in bank 16 on every build. One read and one write are taken at a time. A
+read answers four cycles after its address handshake (about six for a counter), and a write four
+cycles after its address and data. Register offsets are defined in the C header
+``include/gfr_regs.h``, which is the reference for software.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -987,10 +994,22 @@ Statistics counters
 Counter ``e`` of bank ``b`` is at 0x2000 + 0x40 x ``b`` + 4 x ``e``. Banks 0 to 15 count per
 function and bank 16 counts totals. Counters are 32 bits, read-only and wrap.
 
+Every descriptor taken at the intake counts in exactly one of counters 0 and 1 of the totals bank.
+A malformed descriptor counts only in counter 1, and every other descriptor counts in counter 0 of
+its function and of the totals.
+
 Each completion counts in exactly one of counters 4 to 10: in the counter of the first
 completion check under Errors that it fails, or in counter 4 when it passes them all. A poisoned
 completion with status SC passes, so it counts in counter 4 and also in counter 11. A UR or CA
 completion for an active tag counts only in counter 9 or 10.
+
+Counter 14 counts a read when the output stage has finished with it and frees its blocks, slot and
+tag, which can be a few cycles before its last bytes are transferred. Every read that the output
+stage finishes counts, flush reads and reads ended by an abort before they entered the request
+skid included. A done read whose last bytes wait in a partial beat also counts, even if a function
+reset then discards those bytes. A read that a function reset cancels, or drops at its free step,
+does not count. Counter 15 counts a descriptor when its beat with TLAST is transferred, flushed
+descriptors included. A null beat counts in neither counter.
 
 .. list-table::
    :header-rows: 1
@@ -1026,9 +1045,9 @@ completion for an active tag counts only in counter 9 or 10.
    * - 13
      - Stream abort
    * - 14
-     - Read released
+     - Read released by the output stage
    * - 15
-     - Descriptor done
+     - Descriptor done, its TLAST beat transferred
 
 The guard failure counter (``GUARD_FAIL``) of bank ``b`` is at 0x2800 + 4 x ``b``, with the same
 banks, so function ``f`` has its counter at 0x2800 + 4 x ``f`` and the totals are at 0x2840. It is
@@ -1041,6 +1060,12 @@ Interrupts
 ``FN_IRQ_ENABLE``, and ``irq_global`` is the OR of the enabled ``GLB_IRQ_STATUS`` bits. Both are
 level signals. A descriptor-done interrupt is raised only for descriptors with ``irq_on_done`` set,
 when their last beat has left.
+
+Both lines are registered, so each follows its status and enable bits one cycle late. Take the
+response of a write as the first cycle of ``s_axil_bvalid``. After the response to a write of
+``FN_IRQ_ENABLE`` or ``GLB_IRQ_ENABLE``, the line has its new value from the next cycle on. A W1C
+write clears its status bits in the cycle after its response, and the line falls two cycles after
+the response, so it can stay high in the cycle of the response and the one that follows.
 
 Requests that meet
 ------------------

@@ -73,7 +73,7 @@
 #define GFR_GIRQ_MISSIZED           (1u << 2)
 #define GFR_GIRQ_MALFORMED          (1u << 3)
 
-/* Per-function registers */
+/* Per-function registers, unmapped for functions the build lacks */
 #define GFR_FN_BASE(f)              (0x1000u + 0x80u * (f))
 #define GFR_FN_CTRL(f)              (GFR_FN_BASE(f) + 0x00u)
 #define GFR_FN_STATUS(f)            (GFR_FN_BASE(f) + 0x04u)
@@ -121,7 +121,7 @@
 #define GFR_FIRQ_REQ_ID_REJECT      (1u << 7)
 #define GFR_FIRQ_GUARD              (1u << 8)
 
-/* Statistics counters, bank 0 to 15 per function, bank 16 the totals */
+/* Statistics counters, bank f for function f, bank 16 the totals on every build */
 #define GFR_CNT_GLOBAL_BANK         16u
 #define GFR_CNT(bank, evt)          (0x2000u + 0x40u * (bank) + 4u * (evt))
 
@@ -142,10 +142,10 @@
 #define GFR_EVT_READ_RELEASED       14u
 #define GFR_EVT_DESC_DONE           15u
 
-/* Guard failure counters, bank 0 to 15 per function, bank 16 the totals */
+/* Guard failure counters, banked as the statistics counters */
 #define GFR_GUARD_FAIL_CNT(bank)    (0x2800u + 4u * (bank))
 
-/* Per-stream registers */
+/* Per-stream registers, unmapped for streams the build lacks */
 #define GFR_ST_BASE(s)              (0x4000u + 0x20u * (s))
 #define GFR_ST_CTRL(s)              (GFR_ST_BASE(s) + 0x00u)
 #define GFR_ST_FUNC(s)              (GFR_ST_BASE(s) + 0x04u)
