@@ -387,8 +387,10 @@ The engine keeps up to two tags, two request slots and two buffer blocks taken a
 pools, so that a read never waits for a pool search. These prefetched entries belong to no function
 until a read takes them. They are not counted in any function's ``FN_TAGS_USED`` or
 ``FN_BLKS_USED``, nor in any stream's blocks used, and no quota or limit is charged for them. A
-prefetched tag is never one of the reissue reserve below. A read takes its tag and slot when it
-starts and counts in ``FN_TAGS_USED`` from then on. Its function and stream are charged for all its
+prefetched tag is never one of the reissue reserve below. It is free to the completion checks,
+like the tag of a read that has not yet entered the request skid, so a completion that carries
+either is unexpected (cause 1). A read takes its tag and slot when it starts and
+counts in ``FN_TAGS_USED`` from then on. Its function and stream are charged for all its
 blocks in that cycle, and ``FN_BLKS_USED`` and the stream's blocks used count them from then on,
 although the read then collects them one a cycle. A function reset and a quota commit leave the
 prefetched entries where they are. The hardware reset empties the prefetch queues, and
@@ -516,15 +518,19 @@ When a read's deadline expires and bytes are still expected, the stream's policy
 
 - Reissue (policy 0). A read that has not been reissued gets a new tag, taken from a reserve of
   max(2, tags / 64) tags that new reads never use, and is sent again ahead of new reads. It keeps
-  its slot and buffer blocks. The old tag is quarantined. From the expiry until its new tag is
+  its slot and buffer blocks. The old tag is quarantined. The reissue's completions write the
+  read's bytes again together with the poison bits of their lanes, so poison received on the
+  expired tag does not survive clean data from the reissue. From the expiry until its new tag is
   taken, the read still counts against its function's tag quota, so no new read of a function at
   its quota is issued in that gap, although ``FN_TAGS_USED`` counts the new tag only once it is
   taken.
 - Abort (policy 1), or a second expiry. The stream halts, the function's ``HALTED`` interrupt is
-  raised and ``STREAM_ABORT`` counts. The expired read and every other read of the stream that
-  still expects bytes end with the abort code from their received offset (the bytes that the
-  read's current tag has received in address order), and their tags are
-  quarantined, so completions for them are discarded and counted late. A read whose last
+  raised and ``STREAM_ABORT`` counts. The expired read ends at the expiry itself, and every other
+  read of the stream that still expects bytes ends in the sweep described below. Each ends with
+  the abort code from its received offset, which is the number of bytes that the read's current
+  tag has received in address order. An expiry that reissues a read starts this count again, so a
+  read whose reissue still waits for its new tag ends from offset zero. The tags of these reads
+  are quarantined, so completions for them are discarded and counted late. A read whose last
   completion was accepted before the abort leaves unmarked. Reissues of the stream not yet
   in the request skid are cancelled and end the same way. Reads that were cut but have not entered
   the skid leave as zero bytes marked abort from their first byte. A read or reissue already in the
@@ -594,8 +600,10 @@ of each of its streams, are written to shadow registers. They take effect when y
 ``FN_CTRL.COMMIT``. While the commit is pending, the splitter starts no new read of the function,
 and reads it has already started drain. The engine copies the settings into the live registers in
 the first cycle in which the splitter holds no read of that function, and then clears the
-commit-pending bit. Reissues are not held. Other functions are not paused. A quota lowered below the
-function's current use blocks its new reads until its use falls below the quota. Nothing is evicted.
+commit-pending bit. Reads in the request skid are not counted as held, so up to two reads cut under
+the old settings can still be presented after the commit. Reissues are not held. Other functions
+are not paused. A quota lowered below the function's current use blocks its new reads until its
+use falls below the quota. Nothing is evicted.
 
 Writing 1 to ``FN_CTRL.RESET`` resets one function under traffic. Other functions and their
 streams are not paused. The reset runs these steps, as seen at the ports.
@@ -987,6 +995,17 @@ Stream ``s`` has a bank at 0x4000 + 0x20 x ``s``.
      - Consumer credits held, bits 15:0
 
 A stream's shadow limit and policy are committed by the commit bit of its function.
+
+Clearing ``ST_CTRL.ENABLE``, or ``FN_CTRL.ENABLE`` of the stream's function, pauses the stream and
+drops nothing that it already holds. The splitter cuts no further read or flush read for it, part
+way through a descriptor if need be, and its queued descriptors stay queued. Reads that the
+splitter has already started are still sent, and every read already out completes, times out, is
+reissued and is released as usual. While either enable is clear, new descriptors for the stream
+are dropped with cause 6. When both are set again, the stream goes on where it stopped.
+
+Before you write ``ST_FUNC``, let the stream drain, so that every descriptor it has accepted has
+left the output. The outcome for descriptors of the old function still queued or part way through
+at the write is not specified.
 
 Statistics counters
 ~~~~~~~~~~~~~~~~~~~
