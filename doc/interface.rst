@@ -574,9 +574,9 @@ if the completion is well formed for its read. That is the case when all of thes
 - The payload passes the length checks of capture causes 5 and 6.
 
 These checks do not depend on the bytes counted so far, so the read's completions may arrive in any
-order. A malformed completion, a UR and a CA leave the count unchanged, so they never shorten a
-quarantine. The same rule applies to completions for a read that an abort or a function reset has
-ended before its tag is quarantined.
+order. A completion that fails them, a UR and a CA leave the count unchanged, so they never
+shorten a quarantine. The same rule applies to completions for a read that an abort or a function
+reset has ended before its tag is quarantined.
 
 The tag returns to the pool when the count reaches zero or when its quarantine deadline expires. The
 quarantine deadline is the larger of the function's timeout and ``GFR_QUAR_TIME_US`` after the
@@ -591,6 +591,12 @@ duplicate, is subtracted again. It can take the count to zero while one of the r
 completions is still on its way, and that completion can then be accepted as the data of a new
 read that reuses the tag. The deadline does not help in this case, because the count has already
 ended the quarantine. The engine relies on the completer never to send a completion twice.
+
+The checks also pass a late completion whose byte count is larger than the true one by a multiple
+of 128, up to the read's length, when its lower address is the true one, because the lower address
+is compared modulo 128. Its payload is subtracted as if it were genuine, so such a malformed
+completion can shorten the quarantine in the same way as a duplicate. Every other malformed late
+completion leaves the count unchanged.
 
 Live reconfiguration and function reset
 ---------------------------------------

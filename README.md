@@ -38,8 +38,10 @@ tenant functions.
   two-entry request skid, so no decision waits on a pool or on the controller's ready. A read's
   deadline starts when the controller accepts it.
 - Completion checks for unexpected, wrong-requester, mis-sized and out-of-order completions, UR
-  and CA with error offsets, and poison, with counters, captures and interrupts. A malformed late
-  completion never shortens the quarantine of its tag.
+  and CA with error offsets, and poison, with counters, captures and interrupts. A late
+  completion shortens the quarantine of its tag only if it passes the late checks of the interface
+  specification. A malformed one fails them, unless its byte count is too large by a multiple of
+  128 and its lower address is the true one.
 - Rotation of completion data by lower address, carry merge of bus beats and lane-masked writes
   into a banked buffer of ASAP7 SRAM macros, with a write queue per bank. Each read is placed at a
   start beat inside its blocks, so reads of one bus beat spread over every bank. An output read
@@ -277,10 +279,10 @@ figures of each unit and build, and the netlist simulation.
   the case of the hang that DR-35 removes. Reads of the reset function queued behind that read
   are not visible at the ports, and no cover point shows one dropped after the free step, so the
   test cannot show that such a read was queued.
-- The interface specification does not say at which port event the output stage has taken a null
-  beat (so the storms do not feed a stream between that and the beat leaving the port), nor at
-  which cycle a read's received offset is taken for the abort code (the abort check allows any
-  offset received within 64 cycles before the stream's earliest possible abort).
+- The interface specification leaves free whether a descriptor that reaches a stream before its
+  null beat is transferred is taken or dropped, so the storms do not feed a stream in that time. It
+  does not say at which cycle a read's received offset is taken for the abort code (the abort
+  check allows any offset received within 64 cycles before the stream's earliest possible abort).
 - While an abort or reset sweep runs under continuous completions, a sweep item is forced into a
   report slot after 8 cycles without a free one, and that can delay the reports behind it by one
   cycle.
@@ -318,9 +320,9 @@ figures of each unit and build, and the netlist simulation.
   from the reserve.
 - The interface specification does not say whether a read takes its tag and blocks while NP
   credit is at its limit. The engine does not, so the cancel of such a read at a function reset is
-  not reached at the top level (`skid_reset_np` reports it). Nor does it say whether a quota commit
-  waits for the function's reads in the request skid, so the quota tests do not judge reads for 64
-  cycles after a lowering commit.
+  not reached at the top level (`skid_reset_np` reports it). A quota commit does not wait for the
+  function's reads in the request skid, and the quota tests do not judge reads for 64 cycles after
+  a lowering commit.
 - The top-level testbench takes an abort-marked zero byte that equals the host byte as data, so a
   damaged guard block whose PI field starts at such a byte would be expected to fail. No test has
   met this case.
