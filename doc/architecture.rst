@@ -1275,10 +1275,10 @@ not halted is dropped. The free step of a function reset ends the halts of its s
 Known limits
 ------------
 
-A quota shrink under full load returns the function's buffer in 1,218 cycles on the large build and
-1,316 on the small one, against a target of 1,000
-(``make tb_quota_shrink_large tb_quota_shrink_small``, listed in ``dv/known_failures.txt``). The
-reads in flight when the commit is written still need a round trip and their share of the link.
+A quota shrink under full load returns the function's buffer later than the target of 1,000
+cycles (``make tb_quota_shrink_large tb_quota_shrink_small``, listed in ``dv/known_failures.txt``),
+and the README gives the measured figures under Measured results. The reads in flight when the
+commit is written still need a round trip and their share of the link.
 
 One-beat reads are bounded by blocks, not banks, when the round trip is long. Such a read holds
 a 256-byte block from its issue until the egress has read it, so with a round trip of 300 to 900

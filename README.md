@@ -165,7 +165,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Throughput, large build, 64 streams, 512 B MRRS, 128 B completions, round trip 300 to 900 cycles, completions offered at 0.85 beats a cycle, 200,000 cycles | at least 0.84 full beats a cycle | 0.8503 | `make tb_throughput_large` |
-| The same with MRRS 128, every aligned read one output beat | at least 0.84 full beats a cycle | 0.7062: missed | `make tb_throughput_mrrs128_large` |
+| The same with MRRS 128, every aligned read one output beat; the run sends descriptors of 16,384 B at 4 KiB-aligned addresses, with 2,048 beats of consumer credit a stream and 30,000 cycles of warm-up | at least 0.84 full beats a cycle | about 0.70: 0.7046 in this run, and 0.700 to 0.705 in other runs, of 16 KiB descriptors and of 2 to 8 KiB descriptors over 24,000 cycles: missed | `make tb_throughput_mrrs128_large` |
 | Latency, last completion beat to first output beat, read at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds, aligned and unaligned starts | `make tb_latency_large tb_latency_small` |
 | Latency under load (no target) | none | large: mean 16.5, worst 18 cycles; small: mean 29.2, worst 52 cycles | `make tb_latency_large tb_latency_small` |
 | Throughput with every descriptor checked, under the throughput conditions above, descriptors of 16 blocks of 520 B and of 4 blocks of 4,104 B | at least 0.84 full beats a cycle for each | 0.8500 (520 B blocks), 0.8432 (4,104 B blocks) | `make tb_throughput_guard_large` |
@@ -176,7 +176,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Buffer returned after function resets at random moments under random traffic, with expiries, reissues and aborts | within 1,000 cycles | worst 249 cycles (large), 238 (small) | `make tb_func_reset_storm_large tb_func_reset_storm_small` |
 | Other streams' egress rate across a function reset, against an equal window before | within 5 % | worst stream 1.1 % (large), 2.4 % (small), over 16,000 cycles each side | `make tb_func_reset_64_large tb_func_reset_64_small` |
 | Other streams' egress rate across a quota change and a function reset, paced credits | within 5 % | quota change 0.07 % (large), 0.10 % (small); reset 0.10 % (large), 0.10 % (small) | `make tb_live_change_rate_large tb_live_change_rate_small` |
-| Buffer back under a shrunk quota under full load | within 1,000 cycles | 1,273 cycles (large), 1,370 cycles (small): missed | `make tb_quota_shrink_large tb_quota_shrink_small` |
+| Buffer back under a shrunk quota under full load | within 1,000 cycles | 1,208 cycles (large), 1,403 cycles (small): missed | `make tb_quota_shrink_large tb_quota_shrink_small` |
 | Function shares of a saturated output, weights 1, 2, 4, 8, then changed under traffic, then a stream out of credit | within 2 quanta of the function's share over the window, as the specification states | every function within 9.7 beats of its share (large) and 7.7 (small), against limits of 16 to 128 | `make tb_drr_weights_large tb_drr_weights_small` |
 | Read issue, every stream on one function, one-beat reads (splitter alone) | 1 read a cycle | 1.000 on both builds | `make unit_splitter unit_splitter_small` |
 | Read issue, one stream of 512 B single-read descriptors | 1 read every 2 cycles | 0.500 on both builds | `make tb_split_rate_single_large tb_split_rate_single_small` |
@@ -233,11 +233,11 @@ figures of each unit and build, and the netlist simulation.
   the loss was traced to a bank that held two writes when a third arrived, with no one-beat read
   of another stream queued behind the head. It has not been traced again since. This was the
   second attempt at the figure.
-- With MRRS 128 under the throughput test's conditions the output reaches 0.7062 beats a cycle
-  against 0.84 (`tb_throughput_mrrs128_large`, listed in `dv/known_failures.txt`). About 500 of
-  the 512 tags are in flight, each held about 700 cycles, so at the 600-cycle mean round trip the
-  tag count bounds the rate whatever the bank rule (design review row DR-32).
-- A quota shrink under full load returns the function's buffer in 1,273 cycles (large) and 1,370
+- With MRRS 128 under the throughput conditions the output reaches about 0.70 beats a cycle
+  against 0.84 (0.7046 in `tb_throughput_mrrs128_large`, listed in `dv/known_failures.txt`).
+  About 500 of the 512 tags are in flight, each held about 700 cycles, so at the 600-cycle mean
+  round trip the tag count bounds the rate whatever the bank rule (design review row DR-32).
+- A quota shrink under full load returns the function's buffer in 1,208 cycles (large) and 1,403
   cycles (small), against 1,000 (`tb_quota_shrink_large`, `tb_quota_shrink_small`, listed). The
   commit waits for the reads already picked, and the reads in flight at the write need a round
   trip of up to 900 cycles. Two attempts have not brought the figure under the target.
