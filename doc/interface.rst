@@ -1029,7 +1029,7 @@ completion with status SC passes, so it counts in counter 4 and also in counter 
 completion for an active tag counts only in counter 9 or 10.
 
 Counter 14 counts a read when the output stage has finished with it and frees its blocks, slot and
-tag, which can be a few cycles before its last bytes are transferred. Every read that the output
+tag, which can come before its last bytes are transferred. Every read that the output
 stage finishes counts, flush reads and reads ended by an abort before they entered the request
 skid included. A done read whose last bytes wait in a partial beat also counts, even if a function
 reset then discards those bytes. A read that a function reset cancels, or drops at its free step,
