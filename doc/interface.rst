@@ -387,8 +387,10 @@ The engine keeps up to two tags, two request slots and two buffer blocks taken a
 pools, so that a read never waits for a pool search. These prefetched entries belong to no function
 until a read takes them. They are not counted in any function's ``FN_TAGS_USED`` or
 ``FN_BLKS_USED``, nor in any stream's blocks used, and no quota or limit is charged for them. A
-prefetched tag is never one of the reissue reserve below. A read takes its tag and slot when it
-starts and counts in ``FN_TAGS_USED`` from then on. Its function and stream are charged for all its
+prefetched tag is never one of the reissue reserve below. It is free to the completion checks,
+like the tag of a read that has not yet entered the request skid, so a completion that carries
+either is unexpected (cause 1). A read takes its tag and slot when it starts and
+counts in ``FN_TAGS_USED`` from then on. Its function and stream are charged for all its
 blocks in that cycle, and ``FN_BLKS_USED`` and the stream's blocks used count them from then on,
 although the read then collects them one a cycle. A function reset and a quota commit leave the
 prefetched entries where they are. The hardware reset empties the prefetch queues, and
@@ -516,15 +518,19 @@ When a read's deadline expires and bytes are still expected, the stream's policy
 
 - Reissue (policy 0). A read that has not been reissued gets a new tag, taken from a reserve of
   max(2, tags / 64) tags that new reads never use, and is sent again ahead of new reads. It keeps
-  its slot and buffer blocks. The old tag is quarantined. From the expiry until its new tag is
+  its slot and buffer blocks. The old tag is quarantined. The reissue's completions write the
+  read's bytes again together with the poison bits of their lanes, so poison received on the
+  expired tag does not survive clean data from the reissue. From the expiry until its new tag is
   taken, the read still counts against its function's tag quota, so no new read of a function at
   its quota is issued in that gap, although ``FN_TAGS_USED`` counts the new tag only once it is
   taken.
 - Abort (policy 1), or a second expiry. The stream halts, the function's ``HALTED`` interrupt is
-  raised and ``STREAM_ABORT`` counts. The expired read and every other read of the stream that
-  still expects bytes end with the abort code from their received offset (the bytes that the
-  read's current tag has received in address order), and their tags are
-  quarantined, so completions for them are discarded and counted late. A read whose last
+  raised and ``STREAM_ABORT`` counts. The expired read ends at the expiry itself, and every other
+  read of the stream that still expects bytes ends in the sweep described below. Each ends with
+  the abort code from its received offset, which is the number of bytes that the read's current
+  tag has received in address order. An expiry that reissues a read starts this count again, so a
+  read whose reissue still waits for its new tag ends from offset zero. The tags of these reads
+  are quarantined, so completions for them are discarded and counted late. A read whose last
   completion was accepted before the abort leaves unmarked. Reissues of the stream not yet
   in the request skid are cancelled and end the same way. Reads that were cut but have not entered
   the skid leave as zero bytes marked abort from their first byte. A read or reissue already in the
@@ -540,9 +546,11 @@ function are ended one a cycle whatever the completions do, because they make no
 
 While the stream is halted, its queued descriptors and any that arrive are still accepted. They are
 cut at the function's MRRS into flush reads, which take a request slot but no tag, no buffer block,
-no NP credit and no request. Each descriptor leaves at its full length as zero bytes with every
-beat marked abort (code 4) and TLAST on its last beat, against consumer credits as usual. At most
-two flush reads of a halted stream are held at a time, so a stalled consumer keeps at most two
+no NP credit and no request. Flush reads follow the live MRRS like other reads, so once a commit
+that changes it has taken effect, every flush read cut from then on uses the new value, also in a
+descriptor already part way through. Each descriptor leaves at its full length as zero bytes with
+every beat marked abort (code 4) and TLAST on its last beat, against consumer credits as usual. At
+most two flush reads of a halted stream are held at a time, so a stalled consumer keeps at most two
 request slots.
 
 The stream stays halted (``ST_STATUS`` bit 0) until you write ``HALT_CLEAR``. The clear takes effect
@@ -566,9 +574,9 @@ if the completion is well formed for its read. That is the case when all of thes
 - The payload passes the length checks of capture causes 5 and 6.
 
 These checks do not depend on the bytes counted so far, so the read's completions may arrive in any
-order. A malformed completion, a UR and a CA leave the count unchanged, so they never shorten a
-quarantine. The same rule applies to completions for a read that an abort or a function reset has
-ended before its tag is quarantined.
+order. A completion that fails them, a UR and a CA leave the count unchanged, so they never
+shorten a quarantine. The same rule applies to completions for a read that an abort or a function
+reset has ended before its tag is quarantined.
 
 The tag returns to the pool when the count reaches zero or when its quarantine deadline expires. The
 quarantine deadline is the larger of the function's timeout and ``GFR_QUAR_TIME_US`` after the
@@ -584,6 +592,12 @@ completions is still on its way, and that completion can then be accepted as the
 read that reuses the tag. The deadline does not help in this case, because the count has already
 ended the quarantine. The engine relies on the completer never to send a completion twice.
 
+The checks also pass a late completion whose byte count is larger than the true one by a multiple
+of 128, up to the read's length, when its lower address is the true one, because the lower address
+is compared modulo 128. Its payload is subtracted as if it were genuine, so such a malformed
+completion can shorten the quarantine in the same way as a duplicate. Every other malformed late
+completion leaves the count unchanged.
+
 Live reconfiguration and function reset
 ---------------------------------------
 
@@ -592,8 +606,10 @@ of each of its streams, are written to shadow registers. They take effect when y
 ``FN_CTRL.COMMIT``. While the commit is pending, the splitter starts no new read of the function,
 and reads it has already started drain. The engine copies the settings into the live registers in
 the first cycle in which the splitter holds no read of that function, and then clears the
-commit-pending bit. Reissues are not held. Other functions are not paused. A quota lowered below the
-function's current use blocks its new reads until its use falls below the quota. Nothing is evicted.
+commit-pending bit. Reads in the request skid are not counted as held, so up to two reads cut under
+the old settings can still be presented after the commit. Reissues are not held. Other functions
+are not paused. A quota lowered below the function's current use blocks its new reads until its
+use falls below the quota. Nothing is evicted.
 
 Writing 1 to ``FN_CTRL.RESET`` resets one function under traffic. Other functions and their
 streams are not paused. The reset runs these steps, as seen at the ports.
@@ -630,9 +646,11 @@ A stream of the function that was part way through a descriptor on the output (a
 without TLAST) is closed with one null beat once the function's resources are freed: TKEEP all
 zero, TLAST, TDEST the stream, error code 5, user field zero and data zero. The null beat waits for
 one consumer credit and takes it, but it never waits behind another stream, and ``RESET_DONE``
-does not wait for it. Until it has been granted and taken by the output stage, the stream stays
-disabled even after you enable it again, and its descriptors are dropped with cause 6. Beats of the
-stream's later descriptors always leave after the null beat.
+does not wait for it. The stream stays disabled, even after you enable it again, until the output
+stage has taken the null beat, which happens before the beat is transferred on the output. A
+descriptor for the stream whose handshake comes in or after the cycle of that transfer, with the
+stream and its function enabled, is taken. One that comes earlier may be taken or dropped with
+cause 6. Beats of the stream's later descriptors always leave after the null beat.
 
 A second ``FN_CTRL.RESET`` write while the function is in reset is ignored.
 
@@ -737,10 +755,13 @@ Registers
 The control port is AXI4-Lite with a 16-bit byte address and 32-bit data. Write strobes are
 honoured, and clamping applies to the value after the strobes have been merged. A read of an
 unmapped address returns zero with SLVERR, a write to one is ignored with SLVERR, and a write to a
-read-only register, or a refused write, is ignored with OKAY. One read and one write are taken at
-a time. A read answers four cycles after its address handshake (about six for a counter), and a
-write four cycles after its address and data. Register offsets are defined in
-the C header ``include/gfr_regs.h``, which is the reference for software.
+read-only register, or a refused write, is ignored with OKAY. The map has room for 16 functions and
+64 streams. On a build with fewer, the banks of the missing functions and streams are unmapped, and
+so are the counter banks and guard failure counters of banks from the build's number of functions
+up to 15. The totals stay in bank 16 on every build. One read and one write are taken at a time. A
+read answers four cycles after its address handshake (about six for a counter), and a write four
+cycles after its address and data. Register offsets are defined in the C header
+``include/gfr_regs.h``, which is the reference for software.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -981,16 +1002,39 @@ Stream ``s`` has a bank at 0x4000 + 0x20 x ``s``.
 
 A stream's shadow limit and policy are committed by the commit bit of its function.
 
+Clearing ``ST_CTRL.ENABLE``, or ``FN_CTRL.ENABLE`` of the stream's function, pauses the stream and
+drops nothing that it already holds. The splitter cuts no further read or flush read for it, part
+way through a descriptor if need be, and its queued descriptors stay queued. Reads that the
+splitter has already started are still sent, and every read already out completes, times out, is
+reissued and is released as usual. While either enable is clear, new descriptors for the stream
+are dropped with cause 6. When both are set again, the stream goes on where it stopped.
+
+Before you write ``ST_FUNC``, let the stream drain, so that every descriptor it has accepted has
+left the output. The outcome for descriptors of the old function still queued or part way through
+at the write is not specified.
+
 Statistics counters
 ~~~~~~~~~~~~~~~~~~~
 
 Counter ``e`` of bank ``b`` is at 0x2000 + 0x40 x ``b`` + 4 x ``e``. Banks 0 to 15 count per
 function and bank 16 counts totals. Counters are 32 bits, read-only and wrap.
 
+Every descriptor taken at the intake counts in exactly one of counters 0 and 1 of the totals bank.
+A malformed descriptor counts only in counter 1, and every other descriptor counts in counter 0 of
+its function and of the totals.
+
 Each completion counts in exactly one of counters 4 to 10: in the counter of the first
 completion check under Errors that it fails, or in counter 4 when it passes them all. A poisoned
 completion with status SC passes, so it counts in counter 4 and also in counter 11. A UR or CA
 completion for an active tag counts only in counter 9 or 10.
+
+Counter 14 counts a read when the output stage has finished with it and frees its blocks, slot and
+tag, which can come before its last bytes are transferred. Every read that the output
+stage finishes counts, flush reads and reads ended by an abort before they entered the request
+skid included. A done read whose last bytes wait in a partial beat also counts, even if a function
+reset then discards those bytes. A read that a function reset cancels, or drops at its free step,
+does not count. Counter 15 counts a descriptor when its beat with TLAST is transferred, flushed
+descriptors included. A null beat counts in neither counter.
 
 .. list-table::
    :header-rows: 1
@@ -1026,9 +1070,9 @@ completion for an active tag counts only in counter 9 or 10.
    * - 13
      - Stream abort
    * - 14
-     - Read released
+     - Read released by the output stage
    * - 15
-     - Descriptor done
+     - Descriptor done, its TLAST beat transferred
 
 The guard failure counter (``GUARD_FAIL``) of bank ``b`` is at 0x2800 + 4 x ``b``, with the same
 banks, so function ``f`` has its counter at 0x2800 + 4 x ``f`` and the totals are at 0x2840. It is
@@ -1041,6 +1085,12 @@ Interrupts
 ``FN_IRQ_ENABLE``, and ``irq_global`` is the OR of the enabled ``GLB_IRQ_STATUS`` bits. Both are
 level signals. A descriptor-done interrupt is raised only for descriptors with ``irq_on_done`` set,
 when their last beat has left.
+
+Both lines are registered, so each follows its status and enable bits one cycle late. Take the
+response of a write as the first cycle of ``s_axil_bvalid``. After the response to a write of
+``FN_IRQ_ENABLE`` or ``GLB_IRQ_ENABLE``, the line has its new value from the next cycle on. A W1C
+write clears its status bits in the cycle after its response, and the line falls two cycles after
+the response, so it can stay high in the cycle of the response and the one that follows.
 
 Requests that meet
 ------------------
