@@ -165,7 +165,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Throughput, large build, 64 streams, 512 B MRRS, 128 B completions, round trip 300 to 900 cycles, completions offered at 0.85 beats a cycle, 200,000 cycles | at least 0.84 full beats a cycle | 0.8503 | `make tb_throughput_large` |
-| The same with MRRS 128, every aligned read one output beat; the run sends descriptors of 16,384 B at 4 KiB-aligned addresses, with 2,048 beats of consumer credit a stream and 30,000 cycles of warm-up | at least 0.84 full beats a cycle | about 0.70: 0.7046 in this run, and 0.700 to 0.705 in other runs, of 16 KiB descriptors and of 2 to 8 KiB descriptors over 24,000 cycles: missed | `make tb_throughput_mrrs128_large` |
+| The same with MRRS 128, every aligned read one output beat; the run sends descriptors of 16,384 B at 4 KiB-aligned addresses, with 2,048 beats of consumer credit a stream and 30,000 cycles of warm-up | at least 0.84 full beats a cycle | 0.7046: missed | `make tb_throughput_mrrs128_large` |
 | Latency, last completion beat to first output beat, read at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds, aligned and unaligned starts | `make tb_latency_large tb_latency_small` |
 | Latency under load (no target) | none | large: mean 16.5, worst 18 cycles; small: mean 29.2, worst 52 cycles | `make tb_latency_large tb_latency_small` |
 | Throughput with every descriptor checked, under the throughput conditions above, descriptors of 16 blocks of 520 B and of 4 blocks of 4,104 B | at least 0.84 full beats a cycle for each | 0.8500 (520 B blocks), 0.8432 (4,104 B blocks) | `make tb_throughput_guard_large` |
