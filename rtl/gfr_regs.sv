@@ -263,6 +263,7 @@ module gfr_regs
     logic [MAX_FUNC_W-1:0]  func;
     logic                   func_valid;
     logic [QUOTA_W-1:0]     limit;
+    logic                   policy;
   } write_value_t;
 
   write_value_t write_value;
@@ -299,6 +300,13 @@ module gfr_regs
     write_value.limit = QUOTA_W
         '(clamp_range(merge_bytes(32'(sh_limit_q[write_stream_index]), write_data_q, write_strb_q),
                       32'd1, BLOCKS));
+    write_value.policy = 1'(clamp_range(
+      merge_bytes(
+        32'(sh_policy_q[write_stream_index]), write_data_q, write_strb_q
+      ),
+      32'(POLICY_REISSUE),
+      32'(POLICY_ABORT)
+    ));
   end
 
   always_ff @(posedge clk) begin
@@ -468,11 +476,7 @@ module gfr_regs
               end
             end
             WORD_ST_SH_LIMIT: sh_limit_q[s] <= write_value_q.limit;
-            WORD_ST_SH_POLICY: begin
-              if (write_strb_q[0]) begin
-                sh_policy_q[s] <= write_data_q[0];
-              end
-            end
+            WORD_ST_SH_POLICY: sh_policy_q[s] <= write_value_q.policy;
             default: ;
           endcase
         end

@@ -716,7 +716,7 @@ module tb_regs;
           end
         end
         ST_SH_LIMIT: m_sh_limit[s] = clamp(merge(m_sh_limit[s], data, strobe), 1, BLOCKS);
-        ST_SH_POLICY: if (strobe[0]) m_sh_policy[s] = data[0];
+        ST_SH_POLICY: m_sh_policy[s] = clamp(merge(m_sh_policy[s], data, strobe), 0, 1) != 0;
         default: ;
       endcase
     end
@@ -1358,6 +1358,8 @@ module tb_regs;
   task automatic test_clamps();
     int unsigned f = 0;
     int unsigned s = STREAMS - 1;
+    bit [31:0] policy_writes[4] = '{32'h2, 32'h3, 32'h100, 32'hFFFF_FFFE};
+    bit [31:0] value;
     $display("tb_regs: clamping");
     write_reg(fn_reg(f, FN_SH_TAG_QUOTA), 0);
     read_check(fn_reg(f, FN_SH_TAG_QUOTA));
@@ -1383,6 +1385,24 @@ module tb_regs;
     read_check(st_reg(s, ST_SH_LIMIT));
     check(m_sh_timeout[f] == 64000 && m_sh_weight[f] == 255 && m_sh_limit[s] == BLOCKS,
           "clamped values in the model");
+
+    // Any policy above 1 is clamped to abort, whatever its bit 0
+    foreach (policy_writes[i]) begin
+      write_reg(st_reg(s, ST_SH_POLICY), 0);
+      write_reg(st_reg(s, ST_SH_POLICY), policy_writes[i]);
+      read_value(st_reg(s, ST_SH_POLICY), value);
+      check(value == 1, $sformatf("policy write of 0x%08x read back as %0d, expected 1",
+                                  policy_writes[i], value));
+      check(sh_stream_cfg[s].policy == POLICY_ABORT, $sformatf(
+            "policy write of 0x%08x gives shadow policy %0d", policy_writes[i],
+            sh_stream_cfg[s].policy));
+    end
+    write_reg(st_reg(s, ST_SH_POLICY), 32'h0000_0100, 4'b0001);
+    read_check(st_reg(s, ST_SH_POLICY));
+    write_reg(st_reg(s, ST_SH_POLICY), 32'h0000_0100, 4'b0010);
+    read_check(st_reg(s, ST_SH_POLICY));
+    write_reg(st_reg(s, ST_SH_POLICY), 0);
+    read_check(st_reg(s, ST_SH_POLICY));
   endtask
 
   task automatic test_commit();
