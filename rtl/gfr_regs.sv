@@ -319,8 +319,15 @@ module gfr_regs
   logic req_id_accept;
   logic func_accept;
   logic reset_write;
+  logic reset_prepare;
 
   assign reset_write = write_function && write_word == WORD_FN_CTRL && write_strb_q[0] &&
+      write_data_q[CTRL_RESET];
+
+  // Decode the reset a cycle early, so that reset busy rises with the cleared enables. The intake
+  // ranks the reset above a disabled stream and must never see the enables clear first.
+  assign reset_prepare = write_state_q == WRITE_PREPARE && write_decode_q.mapped &&
+      write_decode_q.region == REGION_FUNC && write_word == WORD_FN_CTRL && write_strb_q[0] &&
       write_data_q[CTRL_RESET];
 
   always_comb begin
@@ -511,7 +518,7 @@ module gfr_regs
     end else begin
       commit_req_q <= write_function && write_word == WORD_FN_CTRL && write_strb_q[0] &&
           write_data_q[CTRL_COMMIT];
-      reset_req_q <= reset_write;
+      reset_req_q <= reset_prepare;
       reject_q <= write_function && write_word == WORD_FN_REQ_ID && !req_id_accept;
       func_w1c_q <= write_function && write_word == WORD_FN_IRQ_STATUS && (|write_strb_q[1:0]);
       glb_w1c_q <= write_global && write_word == WORD_GLB_IRQ_STATUS && write_strb_q[0];
@@ -692,6 +699,11 @@ module gfr_regs
     a_reset_disables :
     assert property (@(posedge clk) disable iff (!rst_n)
         reset_write && write_func == FUNC_W'(f) || reset_busy[f] |=> !fn_enable_q[f]);
+
+    // The reset is requested in the cycle that clears the enables
+    a_reset_with_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reset_write && write_func == FUNC_W'(f) |-> reset_req[f]);
 
     // The requester ID never changes while the function is enabled or holds tags
     a_req_id_rule :

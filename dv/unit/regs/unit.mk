@@ -33,3 +33,17 @@ unit_intake:
 
 unit_intake_small:
 	@$(call vlt_test,$@,tb_intake,$(UNIT_INTAKE_SOURCES),,-GBUILD=1)
+
+# Register file, reconfiguration and intake together, for the order in which the intake sees a
+# function reset and the enables it clears
+UNIT_RESET_INTAKE_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_regs_pkg.sv \
+  $(RTL_DIR)/gfr_regs_read.sv $(RTL_DIR)/gfr_regs.sv $(RTL_DIR)/gfr_reconfig.sv \
+  $(RTL_DIR)/gfr_pick_tree.sv $(RTL_DIR)/gfr_desc_intake.sv dv/unit/regs/tb_reset_intake.sv
+
+TESTS += unit_reset_intake unit_reset_intake_small
+
+unit_reset_intake:
+	@$(call vlt_test,$@,tb_reset_intake,$(UNIT_RESET_INTAKE_SOURCES),,$(UNIT_REGS_OPTIONS) -GBUILD=0)
+
+unit_reset_intake_small:
+	@$(call vlt_test,$@,tb_reset_intake,$(UNIT_RESET_INTAKE_SOURCES),,$(UNIT_REGS_OPTIONS) -GBUILD=1)
