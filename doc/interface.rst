@@ -618,7 +618,9 @@ streams are not paused. The reset runs these steps, as seen at the ports.
    streams, and ``FN_STATUS`` bit 1 (reset busy) reads 1 until the reset ends. While the reset
    runs, these enables read zero and writes to them are ignored.
 #. Descriptors for the function's streams are dropped as malformed (cause 7), each with its
-   slot-return pulse. The function's streams are no longer cut or granted. Reads of the function
+   slot-return pulse, from the third cycle after the write's address and data handshake on, one
+   cycle before the write is answered. A descriptor taken earlier is queued and then discarded
+   with the function's queued descriptors, and none is dropped as disabled (cause 6). The function's streams are no longer cut or granted. Reads of the function
    that have already entered the request skid, at most two, stay there and are presented until
    accepted. Every other read of the function is cancelled, including a read that
    already holds a tag, a slot or blocks and a reissue that waits for NP credit. A cancelled read's

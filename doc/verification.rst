@@ -492,6 +492,10 @@ Verilator and most also run in the simulator, four-state with registers starting
        reads, judged against the reads sent and not yet freed
    * - ``unit_intake``
      - Descriptor intake around a function reset
+   * - ``unit_reset_intake``
+     - Register file, reconfiguration controller and intake together: a descriptor taken 0 to 8
+       cycles after a function reset write is queued or dropped with cause 7, never 6, and from
+       the end of the reset it is dropped with cause 6 until both enables are written again
    * - ``unit_pools``
      - Tag manager, block allocator and timer wheel: prefetch, quotas, quarantine, expiry, and
        requests held in the skid past their timeout
