@@ -23,6 +23,10 @@ module tb_egress;
   localparam int unsigned MRRS = (MAX_MRRS < 512) ? MAX_MRRS : 512;
   localparam int unsigned ACTIVE_STREAMS = (STREAMS < 6) ? STREAMS : 6;
 
+  // Cycles from a taken grant to its first beat on an idle egress, one for each register stage
+  // from take to output (lookup, sequence, mask, mix, queue, output)
+  localparam int EGRESS_FIRST_BEAT = 6;
+
   // Kinds of read
   localparam int KIND_DATA = 0;
   localparam int KIND_ERROR = 1;
@@ -184,6 +188,10 @@ module tb_egress;
   int grant_stream;
   int desc_done_expect[$];
   int irq_expect[$];
+  bit time_first;
+  longint first_grant_cycle[STREAMS];
+  bit first_pending[STREAMS];
+  int first_latency[STREAMS][$];
 
   // Buffer model
   logic [DATA_BITS-1:0] bmem[BUF_BEATS];
@@ -618,6 +626,10 @@ module tb_egress;
         exp_q[s].push_back(beat);
         open_model[s] = !beat.last;
       end
+      if (time_first && !live[slot].granted_any && beats != 0 && !first_pending[s]) begin
+        first_grant_cycle[s] = cycle;
+        first_pending[s] = 1'b1;
+      end
       live[slot].granted_any = 1'b1;
       live[slot].beats_left -= beats;
       live[slot].grant_cycle = cycle;
@@ -648,6 +660,10 @@ module tb_egress;
     end
     expect_beat = exp_q[stream].pop_front();
     beats_out++;
+    if (first_pending[stream] && !expect_beat.null_beat) begin
+      first_latency[stream].push_back(int'(cycle - first_grant_cycle[stream]));
+      first_pending[stream] = 1'b0;
+    end
     if (m_axis_tuser.err == ERR_ABORT) cov_abort_beats++;
     if (m_axis_tuser.err == ERR_POISON) cov_poison_beats++;
     for (int j = 0; j < DB; j++) begin
@@ -1073,6 +1089,62 @@ module tb_egress;
     wait_idle("abort", 20000);
   endtask
 
+  // Time the first beat of a descriptor from the grant of its first read with a beat, one
+  // descriptor at a time on an idle egress. Reads of one host beat at a nonzero offset must be
+  // as quick as aligned ones, whether the beat ends the descriptor or not.
+  task automatic first_beat_case();
+    int stream;
+    int lengths[$];
+    int offsets[$];
+    int worst;
+    int shapes;
+    stream = 4 % STREAMS;
+    $display("phase first beat: latency from the grant on an idle egress");
+    lengths = '{1, 5, 16, 31, DB / 2};
+    offsets = '{0, 1, 2, 3, 8, DB / 2};
+    worst = 0;
+    shapes = 0;
+    time_first = 1'b1;
+    foreach (offsets[o]) begin
+      foreach (lengths[l]) begin
+        if (offsets[o] + lengths[l] <= DB) begin
+          first_beat_time(stream, 64'hB_0000_0000 + 64'(shapes * 64'h1000 + offsets[o]),
+                          lengths[l], worst);
+          shapes++;
+        end
+      end
+    end
+
+    // Shapes that span two host beats, and a first read of one host beat that ends short of
+    // the descriptor, so that its bytes leave with the next read
+    first_beat_time(stream, 64'hB_0010_0004, 128, worst);
+    first_beat_time(stream, 64'hB_0011_0013, 400, worst);
+    first_beat_time(stream, 64'hB_0012_0000 + 64'(MRRS - DB / 4), DB, worst);
+    first_beat_time(stream, 64'hB_0013_0000 + 64'(MRRS - 3), 2 * DB, worst);
+    time_first = 1'b0;
+    $display("first beat: %0d shapes, worst %0d cycles from the grant, at most %0d allowed",
+             shapes + 4, worst, EGRESS_FIRST_BEAT);
+  endtask
+
+  task automatic first_beat_time(input int stream, input longint address, input int length,
+                                 inout int worst);
+    int latency;
+    add_desc(stream, address, length, 99, 1'b0, 0, 0, -1);
+    wait_idle("first beat", 2000);
+    if (first_latency[stream].size() != 1) begin
+      fail($sformatf("first beat of %0d bytes at 0x%0h: %0d timings, expected one", length,
+                     address, first_latency[stream].size()));
+      first_latency[stream].delete();
+      return;
+    end
+    latency = first_latency[stream].pop_front();
+    if (latency > worst) worst = latency;
+    if (latency > EGRESS_FIRST_BEAT) begin
+      fail($sformatf("first beat of %0d bytes at 0x%0h (offset %0d) after %0d cycles, limit %0d",
+                     length, address, int'(address % DB), latency, EGRESS_FIRST_BEAT));
+    end
+  endtask
+
   // Random traffic with errors, flush reads, halts and resets on several streams
   task automatic random_case(input string name, input int descs);
     $display("phase %s: %0d descriptors", name, descs);
@@ -1120,6 +1192,7 @@ module tb_egress;
     rst_n = 1'b0;
     cycle = 0;
     errors = 0;
+    time_first = 1'b0;
     issue = '0;
     early = '0;
     early_valid = 1'b0;
@@ -1159,6 +1232,7 @@ module tb_egress;
       open_out[s] = 1'b0;
       close_pending[s] = 1'b0;
       close_inflight[s] = 0;
+      first_pending[s] = 1'b0;
     end
     $display("tb_egress: build %0d, %0d-byte beats, %0d streams, %0d slots, MRRS %0d", BUILD, DB,
              STREAMS, SLOTS, MRRS);
@@ -1167,6 +1241,7 @@ module tb_egress;
     repeat (10) @(negedge clk);
     if (!init_done) fail("init_done low after reset");
 
+    first_beat_case();
     null_beat_case();
     place_case();
     flush_case();
