@@ -101,6 +101,7 @@ module gfr_egress
     logic [DB_W-1:0]                    desc_off;
     logic [KEEP_W-1:0]                  final_end;
     logic                               lag;
+    logic                               lone_beat;
     logic                               read_flush;
     logic                               flush;
     logic                               close;
@@ -383,16 +384,16 @@ module gfr_egress
     residue_used = job.desc_off != '0;
     token.stream = job.stream;
     token.beat = cur_beat;
-    token.use_residue = (take_single && residue_used && !lag_beat) || take_flush;
+    token.use_residue = (take_single && residue_used && !lag_beat && !job.lone_beat) || take_flush;
     token.b_from_y = take_pair;
-    token.b_zero = take_flush || take_close;
+    token.b_zero = take_flush || take_close || job.lone_beat;
     token.write_residue = ((take_pair || take_single) && residue_used) || take_close;
     token.emit = take_pair || (take_single && !lag_beat) || take_flush || take_close;
     token.x_read = (take_pair || take_single) && x_need;
     token.y_read = take_pair && y_need;
     token.x_bank = x_bank;
     token.y_bank = y_bank;
-    token.is_flush = take_flush;
+    token.is_flush = take_flush || job.lone_beat;
     token.close = take_close;
     token.final_host = job.desc_last && !job.read_flush &&
         ((take_pair ? HB_W'(1) : cur_beat) == job.final_beat);
@@ -417,16 +418,16 @@ module gfr_egress
       token = '{
           stream: alt.stream,
           beat: alt.first_beat,
-          use_residue: alt.desc_off != '0,
+          use_residue: (alt.desc_off != '0) && !alt.lone_beat,
           b_from_y: 1'b0,
-          b_zero: 1'b0,
+          b_zero: alt.lone_beat,
           write_residue: alt.desc_off != '0,
           emit: 1'b1,
           x_read: alt_need,
           y_read: 1'b0,
           x_bank: alt_bank,
           y_bank: '0,
-          is_flush: 1'b0,
+          is_flush: alt.lone_beat,
           close: 1'b0,
           final_host: alt.desc_last && !alt.read_flush && (alt.first_beat == alt.final_beat),
           job_end: 1'b1,
@@ -655,6 +656,14 @@ module gfr_egress
         brd_valid[b] |-> (brd_gnt[b] == !brd_busy[b]));
   end
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_out) <= OUT_DEPTH + 1);
+
+  // A lone beat is the whole read, taken in one token that emits the flush
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !job_empty && job.lone_beat |->
+      (job.first_beat == '0) && (job.end_beat == HB_W'(1)) && job.read_last && job.read_flush &&
+      !job.lag && !job.flush && !job.close);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_take && job.lone_beat |-> take_single && token_job_end && token.emit);
 
   // No job is left with nothing to send
   assert property (@(posedge clk) disable iff (!rst_n) token_take |-> !take_none);

@@ -185,6 +185,7 @@ module gfr_egress_intake
     logic [OFF_W-1:0] received;
     logic [KEEP_W-1:0] final_end;
     logic lag;
+    logic lone;
     logic [HB_W-1:0] first_beat;
     logic [HB_W-1:0] first_pos;
     stream = lookup.stream[STREAM_W-1:0];
@@ -216,10 +217,16 @@ module gfr_egress_intake
     new_job.start = info.start;
     new_job.desc_off = info.desc_off;
     new_job.final_end = final_end;
-    new_job.lag = lag;
     new_job.read_flush = info.desc_last && (info.desc_off != '0) &&
         (final_end > KEEP_W'(info.desc_off));
-    new_job.flush = lookup.read_last && new_job.read_flush;
+
+    // Send the one host beat of an unaligned descriptor as its flush, in one token. Taken as a
+    // lag beat, it would leave a cycle later from the residue.
+    lone = lag && lookup.read_first && lookup.read_last && new_job.read_flush &&
+        (info.host_beats == HB_W'(1));
+    new_job.lag = lag && !lone;
+    new_job.flush = lookup.read_last && new_job.read_flush && !lone;
+    new_job.lone_beat = lone;
     new_job.close = 1'b0;
     new_job.desc_last = info.desc_last;
     new_job.err = outcome.err;
@@ -242,6 +249,7 @@ module gfr_egress_intake
       new_job.start = '0;
       new_job.desc_off = '0;
       new_job.lag = 1'b0;
+      new_job.lone_beat = 1'b0;
       new_job.read_flush = 1'b0;
       new_job.flush = 1'b0;
       new_job.close = 1'b1;

@@ -292,6 +292,14 @@ module gfr_egress_fv
     return (out_end == '0) ? KEEP_W'(DB) : KEEP_W'(out_end);
   endfunction
 
+  // A read of one host beat that starts and ends its unaligned descriptor leaves as one job
+  // whose single token emits the flush
+  function automatic logic lone_of(input info_t info, input logic read_last,
+                                   input logic [HB_W-1:0] first_beat);
+    return read_last && (first_beat == '0) && info.desc_first && (info.desc_off != '0) &&
+        flush_of(info) && (info.host_beats == HB_W'(1));
+  endfunction
+
   // Output beats a job still has to make from a host beat on
   function automatic logic [OWED_W-1:0] job_beats(input logic close, input logic lag,
                                                   input logic flush, input logic [HB_W-1:0] from,
@@ -459,10 +467,13 @@ module gfr_egress_fv
          (u_eg.seq_beat != '0) && (u_eg.seq_beat <= u_eg.job_queue[0].end_beat)));
     for (int unsigned j = 0; j < JOB_DEPTH; j++) begin
       info_t info;
+      logic  lone;
       info = info_of(u_eg.job_queue[j].slot);
+      lone = lone_of(info, u_eg.job_queue[j].read_last, u_eg.job_queue[j].first_beat);
       if ((32'(u_eg.job_count) > j) && u_eg.job_queue[j].close) begin
         if (u_eg.job_queue[j].read_last || u_eg.job_queue[j].flush ||
-            (u_eg.job_queue[j].first_beat != '0) || (u_eg.job_queue[j].end_beat != '0)) begin
+            u_eg.job_queue[j].lone_beat || (u_eg.job_queue[j].first_beat != '0) ||
+            (u_eg.job_queue[j].end_beat != '0)) begin
           eg_jobs_kept = 1'b0;
         end
       end else if (32'(u_eg.job_count) > j) begin
@@ -472,14 +483,15 @@ module gfr_egress_fv
             (u_eg.job_queue[j].desc_off == info.desc_off) &&
             (u_eg.job_queue[j].desc_last == info.desc_last) &&
             (u_eg.job_queue[j].final_beat == info.host_beats - HB_W'(1)) &&
-            (u_eg.job_queue[j].lag == (info.desc_first && (info.desc_off != '0))) &&
+            (u_eg.job_queue[j].lone_beat == lone) &&
+            (u_eg.job_queue[j].lag == (info.desc_first && (info.desc_off != '0) && !lone)) &&
             (u_eg.job_queue[j].final_end == final_end_of(
                 info
             )) && (u_eg.job_queue[j].read_flush == flush_of(
                 info
             )) && (u_eg.job_queue[j].flush == (u_eg.job_queue[j].read_last && flush_of(
                 info
-            ))) && (u_eg.job_queue[j].first_beat <= u_eg.job_queue[j].end_beat) &&
+            ) && !lone)) && (u_eg.job_queue[j].first_beat <= u_eg.job_queue[j].end_beat) &&
                 (!(u_eg.job_queue[j].lag && (u_eg.job_queue[j].first_beat == '0)) ||
                  (u_eg.job_queue[j].end_beat != '0)) &&
                 (u_eg.job_queue[j].read_last ? (u_eg.job_queue[j].end_beat == info.host_beats) :
@@ -627,8 +639,9 @@ module gfr_egress_fv
                  (u_eg.job_queue[j].read_last && u_eg.job_queue[j].desc_last)) &&
                 (u_eg.u_egress_props.g_track[0].want_bytes ==
                  ((u_eg.job_queue[j].read_last && u_eg.job_queue[j].desc_last) ?
-                  job_keep(u_eg.job_queue[j].flush, u_eg.job_queue[j].desc_off,
-                           u_eg.job_queue[j].final_end) : KEEP_W'(DB)));
+                  job_keep(u_eg.job_queue[j].flush || u_eg.job_queue[j].lone_beat,
+                           u_eg.job_queue[j].desc_off, u_eg.job_queue[j].final_end) :
+                  KEEP_W'(DB)));
           end
         end
         place = place + beats;
@@ -1321,7 +1334,8 @@ module gfr_egress_fv
       info = info_of(u_eg.tk.slot);
       received = received_of(info, slot_err[u_eg.tk.slot], slot_err_off[u_eg.tk.slot]);
       skip = skip_of(info, received);
-      reads = !u_eg.tk.is_flush && (u_eg.tk.emit || u_eg.tk.write_residue);
+      reads = !(u_eg.tk.is_flush && u_eg.tk.use_residue) &&
+          (u_eg.tk.emit || u_eg.tk.write_residue);
       lag_first = info.desc_first && (info.desc_off != '0) && (u_eg.tk.beat == '0);
       x_addr = address_of(info.row, u_eg.tk.beat + HB_W'(info.place));
       y_addr = address_of(info.row, HB_W'(info.place) + HB_W'(1));
@@ -1333,8 +1347,9 @@ module gfr_egress_fv
             (u_eg.tk.zero_base == received + OFF_W'(info.start)) &&
             (u_eg.tk.err == slot_err[u_eg.tk.slot]) && (u_eg.tk.nblocks == info.nblocks) &&
             (u_eg.tk.row == info.row) && (u_eg.tk.beat <= info.host_beats) &&
-            (!u_eg.tk.is_flush || (u_eg.tk.emit && u_eg.tk.use_residue && u_eg.tk.b_zero &&
-             !u_eg.tk.b_from_y && flush_of(info))) &&
+            (!u_eg.tk.is_flush || (u_eg.tk.emit && u_eg.tk.b_zero && !u_eg.tk.b_from_y &&
+             flush_of(info) && (u_eg.tk.use_residue ||
+             (lag_first && (info.host_beats == HB_W'(1)))))) &&
             (!u_eg.tk.b_from_y || (lag_first && (info.host_beats >= HB_W'(2)))) &&
             (!reads || (u_eg.tk.beat < info.host_beats)) &&
             (u_eg.tk.x_read == (reads && (u_eg.tk.beat < skip))) &&
@@ -1343,8 +1358,8 @@ module gfr_egress_fv
             (!u_eg.tk.y_read || (u_eg.tk.y_bank == y_addr[BANK_W-1:0])) &&
             (!reads || ((u_eg.tk.write_residue == (info.desc_off != '0)) &&
              (u_eg.tk.use_residue == ((info.desc_off != '0) && !lag_first && !u_eg.tk.b_from_y)) &&
-             !u_eg.tk.b_zero &&
-             (u_eg.tk.emit == (!lag_first || u_eg.tk.b_from_y)))))) begin
+             (u_eg.tk.b_zero == u_eg.tk.is_flush) &&
+             (u_eg.tk.emit == (!lag_first || u_eg.tk.b_from_y || u_eg.tk.is_flush)))))) begin
         eg_byte_token_kept = 1'b0;
       end
     end
