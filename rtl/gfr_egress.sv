@@ -346,11 +346,12 @@ module gfr_egress
 
   // Let the second job go first while a write holds the bank of the head's next host beat. Only
   // a job of another stream that leaves in one token qualifies, so the order within a stream is
-  // kept and the head's sequencer state is left alone.
+  // kept and the head's sequencer state is left alone. A lone beat waits its turn, because its
+  // token fields would hang more loads on the late bank request.
   assign head_blocked = x_request && brd_busy[x_bank];
   assign alt_need = alt.first_beat < alt.skip_beat;
   assign alt_bank = alt.first_addr[BANK_W-1:0];
-  assign alt_single = alt_valid && !alt.close && !alt.flush && (alt.nblocks != '0)
+  assign alt_single = alt_valid && !alt.close && !alt.flush && !alt.lone_beat && (alt.nblocks != '0)
       && (alt.end_beat == alt.first_beat + HB_W'(1)) && !(alt.lag && (alt.first_beat == '0))
       && (alt.stream != job.stream);
   assign alt_request = head_blocked && alt_single && space_ok && alt_need && !brd_busy[alt_bank];
@@ -418,16 +419,16 @@ module gfr_egress
       token = '{
           stream: alt.stream,
           beat: alt.first_beat,
-          use_residue: (alt.desc_off != '0) && !alt.lone_beat,
+          use_residue: alt.desc_off != '0,
           b_from_y: 1'b0,
-          b_zero: alt.lone_beat,
+          b_zero: 1'b0,
           write_residue: alt.desc_off != '0,
           emit: 1'b1,
           x_read: alt_need,
           y_read: 1'b0,
           x_bank: alt_bank,
           y_bank: '0,
-          is_flush: alt.lone_beat,
+          is_flush: 1'b0,
           close: 1'b0,
           final_host: alt.desc_last && !alt.read_flush && (alt.first_beat == alt.final_beat),
           job_end: 1'b1,
