@@ -101,6 +101,7 @@ module gfr_egress
     logic [DB_W-1:0]                    desc_off;
     logic [KEEP_W-1:0]                  final_end;
     logic                               lag;
+    logic                               lone_beat;
     logic                               read_flush;
     logic                               flush;
     logic                               close;
@@ -345,11 +346,12 @@ module gfr_egress
 
   // Let the second job go first while a write holds the bank of the head's next host beat. Only
   // a job of another stream that leaves in one token qualifies, so the order within a stream is
-  // kept and the head's sequencer state is left alone.
+  // kept and the head's sequencer state is left alone. A lone beat waits its turn, because its
+  // token fields would hang more loads on the late bank request.
   assign head_blocked = x_request && brd_busy[x_bank];
   assign alt_need = alt.first_beat < alt.skip_beat;
   assign alt_bank = alt.first_addr[BANK_W-1:0];
-  assign alt_single = alt_valid && !alt.close && !alt.flush && (alt.nblocks != '0)
+  assign alt_single = alt_valid && !alt.close && !alt.flush && !alt.lone_beat && (alt.nblocks != '0)
       && (alt.end_beat == alt.first_beat + HB_W'(1)) && !(alt.lag && (alt.first_beat == '0))
       && (alt.stream != job.stream);
   assign alt_request = head_blocked && alt_single && space_ok && alt_need && !brd_busy[alt_bank];
@@ -383,16 +385,16 @@ module gfr_egress
     residue_used = job.desc_off != '0;
     token.stream = job.stream;
     token.beat = cur_beat;
-    token.use_residue = (take_single && residue_used && !lag_beat) || take_flush;
+    token.use_residue = (take_single && residue_used && !lag_beat && !job.lone_beat) || take_flush;
     token.b_from_y = take_pair;
-    token.b_zero = take_flush || take_close;
+    token.b_zero = take_flush || take_close || job.lone_beat;
     token.write_residue = ((take_pair || take_single) && residue_used) || take_close;
     token.emit = take_pair || (take_single && !lag_beat) || take_flush || take_close;
     token.x_read = (take_pair || take_single) && x_need;
     token.y_read = take_pair && y_need;
     token.x_bank = x_bank;
     token.y_bank = y_bank;
-    token.is_flush = take_flush;
+    token.is_flush = take_flush || job.lone_beat;
     token.close = take_close;
     token.final_host = job.desc_last && !job.read_flush &&
         ((take_pair ? HB_W'(1) : cur_beat) == job.final_beat);
@@ -655,6 +657,14 @@ module gfr_egress
         brd_valid[b] |-> (brd_gnt[b] == !brd_busy[b]));
   end
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_out) <= OUT_DEPTH + 1);
+
+  // A lone beat is the whole read, taken in one token that emits the flush
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !job_empty && job.lone_beat |->
+      (job.first_beat == '0) && (job.end_beat == HB_W'(1)) && job.read_last && job.read_flush &&
+      !job.lag && !job.flush && !job.close);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_take && job.lone_beat |-> take_single && token_job_end && token.emit);
 
   // No job is left with nothing to send
   assert property (@(posedge clk) disable iff (!rst_n) token_take |-> !take_none);
