@@ -709,11 +709,12 @@ Egress packer
 Stage      Work
 =========  ================================================================================
 Take       Accept the grant while the job queue has room, read slot info and outcome
-Lookup     Build the job (host beats to read, received byte bound, lag and residue flags),
-           push it into the job queue (4 entries)
+Lookup     Build the job (host beats to read, received byte bound, lag, lone-beat and
+           residue flags), push it into the job queue (4 entries)
 Sequence   One token a cycle from the head job: a bank read of one host beat, of host beats
            0 and 1 together for an unaligned first read, or a residue flush at descriptor
-           end. The token waits for its bank grants and for output room. While a write
+           end. An unaligned descriptor of one host beat leaves in one token that reads
+           the beat and flushes it. The token waits for its bank grants and for output room. While a write
            holds the head's bank, a one-token job second in the queue can go instead
 Mask       Masks of received bytes, error parts below and above the descriptor offset,
            TKEEP and TLAST, read the stream's residue
@@ -746,7 +747,7 @@ its issue, so no grant reads a slot in its issue cycle or the cycle after
 The job queue is a shift register, so that its second job can leave ahead of the head. When a
 write holds the bank of the head's next host beat (``brd_busy``), the sequencer takes the second
 job instead, provided it belongs to another stream, leaves in a single token that reads one host
-beat, its own bank is free and the output has room. The head keeps its sequencer state and goes on
+beat, is not the lone beat of a one-beat unaligned descriptor, its own bank is free and the output has room. The head keeps its sequencer state and goes on
 in a later cycle. Jobs of one stream never pass each other, so the residue, the open flags and the
 output order of each stream are unchanged, and a bank conflict no longer costs an output cycle
 while another stream's one-beat job is queued.

@@ -514,7 +514,8 @@ Verilator and most also run in the simulator, four-state with registers starting
        grant, at weights 1 and 1 and at 1 and 3, where the second stream must take three grants a
        turn
    * - ``unit_egress``
-     - Egress packing, TKEEP, TLAST and error marking
+     - Egress packing, TKEEP, TLAST and error marking, and the first beat within 6 cycles of its
+       grant on an idle egress for reads of one and two host beats at aligned and unaligned starts
    * - ``unit_guard``, ``unit_guard_small``
      - Guard check network and per-stream state against a bytewise CRC-16 in the testbench:
        interleaved streams, both intervals, every PI lane position of the build, bad data and
