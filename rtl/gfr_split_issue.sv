@@ -421,6 +421,8 @@ module gfr_split_issue
   logic                     fire;
   logic                     out_reissue;
   logic [       FUNC_W-1:0] out_func;
+  logic                     ri_room;
+  logic                     ri_claim;
 
   assign record_func = ri_func[FUNC_W-1:0];
 
@@ -429,8 +431,8 @@ module gfr_split_issue
   ) u_reissue (
       .clk             (clk),
       .rst_n           (rst_n),
-      .func_quiesce_q  (func_quiesce_q),
-      .stream_halted_q (stream_halted_q),
+      .func_quiesce    (func_quiesce),
+      .stream_halted   (stream_halted),
       .reissue_valid   (reissue_valid),
       .reissue         (reissue),
       .record_we       (start_valid),
@@ -440,6 +442,8 @@ module gfr_split_issue
       .record_timeout  (head_read.timeout_us),
       .record_stream   (head_read.stream),
       .record_func     (head_read.func),
+      .send_room       (ri_room),
+      .send_claim      (ri_claim),
       .realloc_avail   (realloc_avail),
       .realloc_tag_head(realloc_tag_head),
       .realloc_valid   (realloc_valid),
@@ -498,13 +502,34 @@ module gfr_split_issue
   assign fire = out_valid && (out_flush || send_ok);
   assign out_load = !out_valid || fire;
   assign reissue_load = out_load && ri_send_valid;
-  assign ready_pop = out_load && !reissue_load && !ready_empty;
+  assign ready_pop = out_load && !reissue_load && !ri_claim && !ready_empty;
   assign ready_func = ready_head.read.func[FUNC_W-1:0];
   assign ready_stream = ready_head.read.stream[STREAM_W-1:0];
   assign ready_halted = stream_halted[ready_stream];
   assign ready_dead = ready_head.read.flush || ready_halted || func_quiesce[ready_func];
   assign out_kill = out_valid && !out_flush && !send_ok &&
       (func_quiesce[out_func] || (!out_reissue && stream_halted[out_stream]));
+
+  // Keep credit and skid room for a reissue about to take its tag
+  // A reissue that takes its tag in cycle t is loaded in t+1 and enters the skid in t+2. No new
+  // read is loaded from one cycle before the take on, so only the read now in the output
+  // register can enter the skid ahead of it. Room for both is judged now, ignoring pops and
+  // credit returns, which only add room.
+  logic out_sends;
+  logic ri_room_next;
+
+  assign out_sends = out_valid && !out_flush;
+  assign ri_room_next = ri_claim && (int'(np_room) <= NP_WINDOW) &&
+      (out_sends ? ((np_room > NP_CREDIT_W'(1)) && (skid_count == '0)) :
+                   ((np_room != '0) && (skid_count < SKID_COUNT_W'(SKID_DEPTH))));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ri_room <= 1'b0;
+    end else begin
+      ri_room <= ri_room_next;
+    end
+  end
 
   // Space reads of a function near its quotas
   // The pick spaces them, but the cut queue, the block collect and the ready queue can close
@@ -821,6 +846,12 @@ module gfr_split_issue
   assert property (@(posedge clk) disable iff (!rst_n)
       skid_push |-> !func_quiesce_q[out_func] && (out_reissue || !stream_halted_q[out_stream]))
   else $error("gfr_split_issue: read of a function in reset or a halted stream sent");
+
+  // A reissue holds its new tag for two cycles only, and never waits for room with it
+  a_reissue_sends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ri_send_valid |-> reissue_load) and (out_valid && out_reissue |-> fire))
+  else $error("gfr_split_issue: reissue of slot %0d waits while holding its tag", ri_slot);
 
   a_skid_room :
   assert property (@(posedge clk) disable iff (!rst_n)

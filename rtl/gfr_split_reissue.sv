@@ -13,9 +13,9 @@ module gfr_split_reissue
     input logic clk,
     input logic rst_n,
 
-    // Function and stream state, registered by the splitter
-    input logic [  FUNCS-1:0] func_quiesce_q,
-    input logic [STREAMS-1:0] stream_halted_q,
+    // Function and stream state
+    input logic [  FUNCS-1:0] func_quiesce,
+    input logic [STREAMS-1:0] stream_halted,
 
     // Requests from the checker
     // The stream of a reissue is taken from the slot's record.
@@ -32,6 +32,10 @@ module gfr_split_reissue
     input logic [   TIMEOUT_W-1:0] record_timeout,
     input logic [MAX_STREAM_W-1:0] record_stream,
     input logic [  MAX_FUNC_W-1:0] record_func,
+
+    // Room for the reissue to reach the skid, and new reads held back for it
+    input  logic send_room,
+    output logic send_claim,
 
     // New tag
     input  logic                     realloc_avail,
@@ -55,7 +59,7 @@ module gfr_split_reissue
     input logic              sent_valid,
     input logic [FUNC_W-1:0] sent_func,
 
-    // Reissue dropped at its tag step
+    // Reissue dropped before it takes a tag
     output logic                        drop_valid,
     output logic         [STREAM_W-1:0] drop_stream,
     output logic                        ri_cancel_valid,
@@ -144,15 +148,55 @@ module gfr_split_reissue
   assign reissue_func = reissue_record.func[FUNC_W-1:0];
   assign reissue_stream = reissue_record.stream[STREAM_W-1:0];
 
+  // Follow the reset and halt of the reissue's function and stream
+  // Each flag is loaded from the unregistered inputs with the function and stream that the
+  // reissue holds in the next cycle, so it equals the splitter's registered copy at that entry
+  // and the drop below reads no 64-way select.
+  record_t                    read_record;
+  logic    [  MAX_FUNC_W-1:0] next_func;
+  logic    [MAX_STREAM_W-1:0] next_stream;
+  logic                       reissue_quiesced;
+  logic                       reissue_halted;
+
+  assign read_record = record_t'(record_rdata);
+
+  always_comb begin
+    if (reissue_state == RI_READ) begin
+      next_func   = read_record.func;
+      next_stream = read_record.stream;
+    end else begin
+      next_func   = reissue_record.func;
+      next_stream = reissue_record.stream;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reissue_quiesced <= 1'b0;
+      reissue_halted   <= 1'b0;
+    end else begin
+      reissue_quiesced <= func_quiesce[next_func[FUNC_W-1:0]];
+      reissue_halted   <= stream_halted[next_stream[STREAM_W-1:0]];
+    end
+  end
+
+  // Take the new tag only when the reissue can go on into the skid
+  // A tag once taken can go back to the pool only through the read's release or a function
+  // free, so a reissue that waited with its tag could not be cancelled when its stream halts.
+  // The reissue therefore waits at its tag step, holding nothing, until the issue stages report
+  // NP credit and skid room kept for it, and then enters the skid two cycles after the take.
+  // New reads are held back from the output register from the record read on, so that room
+  // stays free.
+  assign send_claim = (reissue_state == RI_READ) || (reissue_state == RI_TAG);
+
   // Drop a reissue at its tag step when its function is reset or its stream halted
   // A halted stream's reissue is handed back to the checker, which ends the read with the
   // abort code. A reset frees the slot itself, so nothing is sent for it.
-  assign reset_drop = (reissue_state == RI_TAG) && func_quiesce_q[reissue_func];
-  assign halt_drop = (reissue_state == RI_TAG) && !func_quiesce_q[reissue_func] &&
-      stream_halted_q[reissue_stream];
+  assign reset_drop = (reissue_state == RI_TAG) && reissue_quiesced;
+  assign halt_drop = (reissue_state == RI_TAG) && !reissue_quiesced && reissue_halted;
   assign drop_valid = reset_drop || halt_drop;
   assign drop_stream = reissue_stream;
-  assign realloc_valid = (reissue_state == RI_TAG) && !drop_valid && realloc_avail;
+  assign realloc_valid = (reissue_state == RI_TAG) && !drop_valid && send_room && realloc_avail;
   assign realloc_func = reissue_record.func;
   always_comb begin
     realloc_slot = '0;
@@ -205,7 +249,7 @@ module gfr_split_reissue
       reissue_slot <= pending_pick;
     end
     if (reissue_state == RI_READ) begin
-      reissue_record <= record_t'(record_rdata);
+      reissue_record <= read_record;
     end
     if (realloc_valid) begin
       reissue_tag <= realloc_tag_head;
@@ -289,6 +333,30 @@ module gfr_split_reissue
   a_cancel_no_tag :
   assert property (@(posedge clk) disable iff (!rst_n) ri_cancel_valid |-> !realloc_valid)
   else $error("gfr_split_reissue: cancelled reissue of slot %0d took a tag", ri_cancel.slot);
+
+  // The drop flags equal the registered reset and halt of the reissue's function and stream
+  logic [  FUNCS-1:0] quiesce_seen;
+  logic [STREAMS-1:0] halted_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_seen <= '0;
+      halted_seen  <= '0;
+    end else begin
+      quiesce_seen <= func_quiesce;
+      halted_seen  <= stream_halted;
+    end
+  end
+
+  a_drop_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reissue_state == RI_TAG) |-> (reissue_quiesced == quiesce_seen[reissue_func]) &&
+      (reissue_halted == halted_seen[reissue_stream]))
+  else $error("gfr_split_reissue: reissue of slot %0d sees a stale reset or halt", reissue_slot);
+
+  a_take_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) realloc_valid |-> send_room && send_claim)
+  else $error("gfr_split_reissue: reissue of slot %0d took a tag without room", reissue_slot);
 
   for (genvar f = 0; f < FUNCS; f++) begin : g_func_check
     a_count_bounded :

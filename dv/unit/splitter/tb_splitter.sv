@@ -1542,8 +1542,8 @@ module tb_splitter;
   task automatic phase_dead();
     int unsigned asked;
     int unsigned dead_before;
-    longint unsigned slot_asked;
-    start_phase("dead reissue");
+    int unsigned reissued_before;
+    start_phase("reissue in a reset");
     default_config();
     ideal_resources();
     np_window = 4;
@@ -1558,20 +1558,27 @@ module tb_splitter;
     @(negedge clk);
     asked = ask_reissues(0, 1);
     repeat (50) @(posedge clk);
-    // One credit lets the waiting read go, and the reissue takes its place
+    // One credit lets the waiting read go, and the reissue waits for the next without a tag
     @(negedge clk);
     np_limit = np_limit + 1;
     repeat (20) @(posedge clk);
     dead_before   = dead_reissues;
+    reissued_before = issued_reissue;
     reset_flushed = 0;
+    if (realloc_tag.size() != 0) fail("reissue took its tag with no credit left");
     quiesce_function(stream_cfg[0].func);
     repeat (20) @(posedge clk);
     $display("[%0d] %0d reads of the function holding a tag broadcast as flush in the reset",
              cycle, reset_flushed);
     if (reset_flushed == 0) fail("no waiting read was broadcast as flush in the reset");
-    $display("[%0d] %0d dead reissue broadcast in the reset (expected %0d)", cycle,
-             dead_reissues - dead_before, asked);
-    if ((asked != 1) || (dead_reissues - dead_before != 1)) fail("no dead reissue in the reset");
+    $display("[%0d] %0d reissues sent and %0d broadcast dead in the reset, %0d new tags taken",
+             cycle, issued_reissue - reissued_before, dead_reissues - dead_before,
+             realloc_tag.size());
+    if (asked != 1) fail("no reissue was asked before the reset");
+    if ((issued_reissue != reissued_before) || (dead_reissues != dead_before) ||
+        (realloc_tag.size() != 0)) begin
+      fail("reissue waiting for credit in the reset was not dropped before its tag");
+    end
     @(negedge clk);
     np_return_at.delete();
     np_limit = np_limit + np_window;
@@ -1839,7 +1846,7 @@ module tb_splitter;
     // Reads of a halted stream waiting for credit leave as flush broadcasts
     phase_convert();
 
-    // A reissue waiting for credit in a reset leaves as a dead reissue
+    // A reissue waiting for credit in a reset is dropped before it takes a tag
     phase_dead();
 
     // Function reset: quiesce, wait for the safe point, free the queues
