@@ -25,6 +25,8 @@ module tb_splitter;
   localparam int unsigned STALL_WAIT = 600;
   localparam int unsigned ABORT_WAIT = 400;
   localparam int unsigned FLUSH_WAIT = 20_000;
+  // A reissue that takes its tag in the cycle in which its stream halts still enters the skid
+  localparam int unsigned HALT_GRACE = 2;
 
   // A held function drains within 12 reads of 17 cycles each while the pools and the
   // controller keep up. A commit under random backpressure must still leave most of the
@@ -356,6 +358,8 @@ module tb_splitter;
   bit              gated_tb         [  STREAMS];
   bit              dropping         [  STREAMS];
   bit              halt_seen        [  STREAMS];
+  bit              halt_prev        [  STREAMS];
+  longint unsigned halt_since       [  STREAMS];
   bit              fence_on;
   int unsigned     fence_func;
   bit              fence_grace;
@@ -386,6 +390,7 @@ module tb_splitter;
   int unsigned     converted_count  [  STREAMS];
   int unsigned     cancel_count     [  STREAMS];
   int unsigned     dead_reissues;
+  int unsigned     late_reissues;
   int unsigned     reads_after_halt;
 
   // Last read to enter the skid, and whether its function then lacked room for two more
@@ -645,6 +650,11 @@ module tb_splitter;
           fail($sformatf("dead reissue of slot %0d outside a reset", issue.slot));
       end else begin
         gfr_rd_req_t req;
+        if ((s < STREAMS) && stream_halted[s] && (cycle > halt_since[s] + HALT_GRACE)) begin
+          late_reissues++;
+          fail($sformatf("reissue of slot %0d sent %0d cycles after stream %0d halted",
+                         issue.slot, cycle - halt_since[s], s));
+        end
         req = '0;
         req.tag = TAG_BASE + issue.tag;
         req.addr = o.addr;
@@ -939,6 +949,8 @@ module tb_splitter;
   task automatic sample ();
     for (int s = 0; s < STREAMS; s++) begin
       if (stream_halted[s]) halt_seen[s] = 1'b1;
+      if (stream_halted[s] && !halt_prev[s]) halt_since[s] = cycle;
+      halt_prev[s] = stream_halted[s];
     end
 
     // Descriptor handshake
@@ -1604,6 +1616,95 @@ module tb_splitter;
     check_idle();
   endtask
 
+  // Reissues of stream 0 wait for NP credit, or for room in a skid held full by stream 1, when
+  // stream 0 halts. The waiting reissue must be handed back without a tag and never sent, and
+  // every tag must come back once traffic drains.
+  task automatic phase_halt_reissue(input bit skid_full);
+    int unsigned asked;
+    int unsigned cancelled_before;
+    int unsigned reissued_before;
+    int unsigned late_before;
+    int unsigned tags_now;
+    start_phase(skid_full ? "halted reissue, skid full" : "halted reissue, no credit");
+    default_config();
+    ideal_resources();
+    if (!skid_full) np_window = 4;
+    open_credits();
+    lat_min = 3000;
+    lat_max = 4000;
+    for (int f = 0; f < FUNCS; f++) mrrs_live[f] = MRRS_128;
+
+    // Let four reads of stream 0 be accepted and stay outstanding
+    if (!skid_full) np_delay = 1_000_000;
+    stream_traffic(0, 2, 256);
+    repeat (200) @(posedge clk);
+    if (req_exp_q.size() != 0) fail("reads of stream 0 not all accepted");
+
+    // Fill the skid with reads of stream 1 that the controller does not take
+    if (skid_full) begin
+      @(negedge clk);
+      ready_gate = 0;
+      stream_traffic(1, 2, 256);
+      repeat (200) @(posedge clk);
+      if (req_exp_q.size() != SKID_DEPTH) begin
+        fail($sformatf("skid holds %0d reads of stream 1, expected %0d", req_exp_q.size(),
+                       SKID_DEPTH));
+      end
+    end
+    if (!skid_full && rd_req_valid) fail("request offered with no credit left");
+
+    // Ask two reissues. Without credit one credit lets the first go and the second waits.
+    @(negedge clk);
+    cancelled_before = cancel_count[0];
+    reissued_before = issued_reissue;
+    late_before = late_reissues;
+    asked = ask_reissues(0, 2);
+    repeat (50) @(posedge clk);
+    if (!skid_full) begin
+      @(negedge clk);
+      np_limit = np_limit + 1;
+      repeat (50) @(posedge clk);
+    end
+    $display("[%0d] %0d reissues of stream 0 asked, %0d sent before the halt", cycle, asked,
+             issued_reissue - reissued_before);
+    if (asked != 2) fail("two reissues of stream 0 were not asked");
+    if (issued_reissue - reissued_before != (skid_full ? 0 : 1)) begin
+      fail($sformatf("%0d reissues sent before the halt, expected %0d",
+                     issued_reissue - reissued_before, skid_full ? 0 : 1));
+    end
+
+    // Halt stream 0, then give back room and credit
+    @(negedge clk);
+    stream_halted[0] = 1'b1;
+    repeat (ABORT_WAIT) @(posedge clk);
+    @(negedge clk);
+    ready_gate = 100;
+    if (!skid_full) begin
+      np_return_at.delete();
+      np_limit = np_limit + np_window;
+      np_delay = 24;
+    end
+    repeat (ABORT_WAIT) @(posedge clk);
+    $display("[%0d] %0d waiting reissues of the halted stream cancelled, %0d sent after the halt",
+             cycle, cancel_count[0] - cancelled_before, late_reissues - late_before);
+    if (cancel_count[0] - cancelled_before != (skid_full ? 2 : 1)) begin
+      fail($sformatf("%0d waiting reissues of the halted stream cancelled, expected %0d",
+                     cancel_count[0] - cancelled_before, skid_full ? 2 : 1));
+    end
+    if (late_reissues != late_before) fail("reissue of the halted stream sent after the halt");
+    clear_halt(0);
+    drain();
+    check_idle();
+
+    // Every tag is back in the pool or prefetched
+    tags_now = tag_free.size() + tag_pf_q.size();
+    $display("[%0d] %0d of %0d tags free after the halt", cycle, tags_now, TAGS);
+    if ((tags_now != TAGS) || (realloc_tag.size() != 0)) begin
+      fail($sformatf("%0d of %0d tags free after the halt, %0d new tags held", tags_now, TAGS,
+                     realloc_tag.size()));
+    end
+  endtask
+
   // Two streams of function 0 at block quota 8 and MRRS 256, whose reads take one or two blocks,
   // beside 4 KiB reads of the other functions. A 4 KiB read collects its 16 blocks one a cycle,
   // so reads of function 0 picked two cycles apart queue up behind it and would enter the skid
@@ -1665,6 +1766,8 @@ module tb_splitter;
       converted_count[s] = 0;
       cancel_count[s] = 0;
       flush_held[s] = 0;
+      halt_prev[s] = 1'b0;
+      halt_since[s] = 0;
     end
     for (int f = 0; f < FUNCS; f++) begin
       issued_func[f]   = 0;
@@ -1678,6 +1781,7 @@ module tb_splitter;
     pace_pairs = 0;
     commit_wait_max = 0;
     commits_done = 0;
+    late_reissues = 0;
     descs = (BUILD == BUILD_FORMAL) ? 300 : 1500;
 
     rst_n = 1'b0;
@@ -1848,6 +1952,12 @@ module tb_splitter;
 
     // A reissue waiting for credit in a reset is dropped before it takes a tag
     phase_dead();
+
+    // A reissue of a halted stream waiting for credit or for skid room is cancelled
+    if (STREAMS > 1) begin
+      phase_halt_reissue(1'b0);
+      phase_halt_reissue(1'b1);
+    end
 
     // Function reset: quiesce, wait for the safe point, free the queues
     start_phase("reset");
