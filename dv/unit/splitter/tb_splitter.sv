@@ -1634,9 +1634,10 @@ module tb_splitter;
     lat_max = 4000;
     for (int f = 0; f < FUNCS; f++) mrrs_live[f] = MRRS_128;
 
-    // Let four reads of stream 0 be accepted and stay outstanding
+    // Let reads of stream 0 be accepted and stay outstanding, four of them to use up the credit.
+    // The formal build's eight tags leave room for only two beside the reads of stream 1.
     if (!skid_full) np_delay = 1_000_000;
-    stream_traffic(0, 2, 256);
+    stream_traffic(0, (skid_full && (BUILD == BUILD_FORMAL)) ? 1 : 2, 256);
     repeat (200) @(posedge clk);
     if (req_exp_q.size() != 0) fail("reads of stream 0 not all accepted");
 
@@ -1644,7 +1645,7 @@ module tb_splitter;
     if (skid_full) begin
       @(negedge clk);
       ready_gate = 0;
-      stream_traffic(1, 2, 256);
+      stream_traffic(1, (BUILD == BUILD_FORMAL) ? 1 : 2, 256);
       repeat (200) @(posedge clk);
       if (req_exp_q.size() != SKID_DEPTH) begin
         fail($sformatf("skid holds %0d reads of stream 1, expected %0d", req_exp_q.size(),
