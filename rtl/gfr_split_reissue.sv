@@ -152,21 +152,21 @@ module gfr_split_reissue
   // Each flag is loaded from the unregistered inputs with the function and stream that the
   // reissue holds in the next cycle, so it equals the splitter's registered copy at that entry
   // and the drop below reads no 64-way select.
-  record_t                    read_record;
-  logic    [  MAX_FUNC_W-1:0] next_func;
-  logic    [MAX_STREAM_W-1:0] next_stream;
-  logic                       reissue_quiesced;
-  logic                       reissue_halted;
+  record_t                read_record;
+  logic    [  FUNC_W-1:0] next_func;
+  logic    [STREAM_W-1:0] next_stream;
+  logic                   reissue_quiesced;
+  logic                   reissue_halted;
 
   assign read_record = record_t'(record_rdata);
 
   always_comb begin
     if (reissue_state == RI_READ) begin
-      next_func   = read_record.func;
-      next_stream = read_record.stream;
+      next_func   = read_record.func[FUNC_W-1:0];
+      next_stream = read_record.stream[STREAM_W-1:0];
     end else begin
-      next_func   = reissue_record.func;
-      next_stream = reissue_record.stream;
+      next_func   = reissue_func;
+      next_stream = reissue_stream;
     end
   end
 
@@ -175,8 +175,8 @@ module gfr_split_reissue
       reissue_quiesced <= 1'b0;
       reissue_halted   <= 1'b0;
     end else begin
-      reissue_quiesced <= func_quiesce[next_func[FUNC_W-1:0]];
-      reissue_halted   <= stream_halted[next_stream[STREAM_W-1:0]];
+      reissue_quiesced <= func_quiesce[next_func];
+      reissue_halted   <= stream_halted[next_stream];
     end
   end
 
