@@ -313,12 +313,16 @@ across the die. They carry the ``keep`` attribute, so synthesis does not merge t
 fields of a copy are kept too.
 
 Reissues are kept in ``gfr_split_reissue`` as one pending bit per slot, picked by a two-level tree
-with groups of 16, and take these steps: read the record (two cycles), take any free tag
-(``realloc_valid``), wait for the output register, send. At the tag step a reissue whose function is
+with groups of 16, and take these steps: read the record (two cycles), wait at the tag step until
+NP credit and skid room are kept for it, take any free tag (``realloc_valid``), load the output
+register and enter the skid two cycles after the take. New reads are held out of the output
+register from the record read on, so a waiting reissue goes ahead of them. At the tag step a reissue whose function is
 in reset is dropped, because the reset frees its slot. A reissue whose stream is halted is dropped
 too and handed back to the checker on ``ri_cancel``, which ends the read with the abort code. A
-reissue that has taken its tag before its stream halts is still sent, and the checker dooms it at
-issue.
+reissue takes its tag only when it can go on into the skid, so only one that took its tag by the
+first cycle of the halt is sent, and the checker dooms it at issue. A halted stream's reissue never
+waits while it holds a new tag, because the tag manager has no path to take back a tag that no
+request carried outside a function reset.
 
 The drop at the queue head and the drop at the reissue tag step read copies of ``func_quiesce`` and
 ``stream_halted`` registered at the splitter's input. The live flags come from the reconfiguration
@@ -1178,8 +1182,8 @@ the free never meets a tag still on its way to quarantine.
 From the quiesce to the report the function is quiesced. The intake drops its descriptors with cause
 7, each with its slot return. The splitter drops the descriptors its streams hold and picks none of
 them. A read of the function at the head of the cut queue is cancelled, a read in the collector
-stops taking blocks, and a read or reissue that reaches the output register, or waits there for
-NP credit or skid room, leaves as a converted cut or a dead reissue. Its tag needs no quarantine,
+stops taking blocks, and a read that reaches the output register, or waits there for NP credit or skid room, leaves as
+a converted cut, and a reissue loaded in the first cycle of the reset leaves as a dead reissue. Its tag needs no quarantine,
 because no request carried it, and the free step returns its tag, slot and blocks. The collector must not wait
 for blocks here, because the function's own blocks come back only at the free step, and until then
 the blocks it lacks can come only from other functions' reads leaving the output. For the same

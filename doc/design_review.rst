@@ -144,7 +144,7 @@ Second review
      - A function reset cancels the function's queued reissues and unsent cuts before its reset
        event. A stream abort does the same for the stream.
      - Murphi message model (``make model``, tag_lifecycle with its RESET_CANCELS_REISSUE variant),
-       splitter testbench ``unit_splitter`` (dead reissue) and top-level test ``tb_reset_reissue``
+       splitter testbench ``unit_splitter`` (reissue in a reset) and top-level test ``tb_reset_reissue``
        (both builds)
    * - DR-16
      - A UR arrives while an earlier completion's write still waits in its bank queue. The read is
@@ -374,7 +374,7 @@ Both plans were reviewed by a reviewer who had only the requirements and the who
        waits until the splitter holds no such read. A read stopped while collecting counts only
        the blocks it took.
      - top-level tests ``skid_reset`` and ``skid_reset_np`` on both builds, and the reset and
-       dead reissue phases of ``unit_splitter`` and ``unit_splitter_small``
+       reissue in a reset phases of ``unit_splitter`` and ``unit_splitter_small``
    * - DR-46
      - Streams A and B of function F, tag quota 8, 7 held. A is picked at cycle t. B's
        eligibility at t+1 needs A's charge, which exists only as a register then. Exact counts

@@ -380,8 +380,10 @@ cycle across streams and at least one every two cycles from a single stream. Rea
 enter the skid in consecutive cycles only while the function has room for two reads of the largest
 size at its MRRS: two tags under its tag quota, and 2 x (MRRS / 256 + 1) blocks under its block
 quota. A function with less room than that issues at most one read every two cycles until its use
-falls. The rule spaces new reads only. A reissue takes no new room under the quotas, so it enters
-the skid as soon as its tag is there, also in the cycle after a read of its function.
+falls. The rule spaces new reads only. A reissue takes no new room under the quotas. It takes its
+new tag only when NP credit and skid room are left for it, and enters the skid two cycles later,
+also in the cycle after a read of its function. No new read is presented ahead of a waiting
+reissue.
 
 The engine keeps up to two tags, two request slots and two buffer blocks taken ahead from its
 pools, so that a read never waits for a pool search. These prefetched entries belong to no function
@@ -531,8 +533,10 @@ When a read's deadline expires and bytes are still expected, the stream's policy
   tag has received in address order. An expiry that reissues a read starts this count again, so a
   read whose reissue still waits for its new tag ends from offset zero. The tags of these reads
   are quarantined, so completions for them are discarded and counted late. A read whose last
-  completion was accepted before the abort leaves unmarked. Reissues of the stream not yet
-  in the request skid are cancelled and end the same way. Reads that were cut but have not entered
+  completion was accepted before the abort leaves unmarked. Reissues of the stream that have not
+  taken their new tag are cancelled and end the same way, and their old tags stay quarantined. A
+  reissue takes its new tag only when it can enter the skid two cycles later, so one that took it
+  by the first cycle of the halt is presented. Reads that were cut but have not entered
   the skid leave as zero bytes marked abort from their first byte. A read or reissue already in the
   skid is presented and accepted as usual, and its completions are discarded and counted late.
 
