@@ -945,8 +945,9 @@ Function ``f`` has a bank at 0x1000 + 0x80 x ``f``.
      - as shadow
      - Live values
 
-A shadow write outside its range is clamped into it (a weight of zero becomes one, and a weight
-above 255 becomes 255). ``GFR_TICK_CYCLES`` and ``GFR_QUAR_TIME_US`` keep their low 16 bits and are
+A shadow write outside its range is clamped into it, the merged value compared as an unsigned
+32-bit number (a weight of zero becomes one, a weight above 255 such as 0xFFFFFFFF becomes 255, and
+a policy above 1 becomes 1). ``GFR_TICK_CYCLES`` and ``GFR_QUAR_TIME_US`` keep their low 16 bits and are
 not clamped. While a function reset is in progress, ``FN_CTRL.ENABLE`` of the function and
 ``ST_CTRL.ENABLE`` of its streams read as zero and writes to them are ignored. A write with both
 ``RESET`` and ``ENABLE`` set starts the reset and leaves the function disabled.
@@ -1033,6 +1034,9 @@ Each completion counts in exactly one of counters 4 to 10: in the counter of the
 completion check under Errors that it fails, or in counter 4 when it passes them all. A poisoned
 completion with status SC passes, so it counts in counter 4 and also in counter 11. A UR or CA
 completion for an active tag counts only in counter 9 or 10.
+
+Counters 2 and 3 count a read and a reissue when its request enters the request skid, so a read or
+reissue cancelled before the skid counts in neither.
 
 Counter 14 counts a read when the output stage has finished with it and frees its blocks, slot and
 tag, which can come before its last bytes are transferred. Every read that the output
