@@ -153,6 +153,26 @@ foreach {budget ports} [array get output_groups] {
     hold $hold ps, on $clock from $edge"
 }
 
+# Leave hold unchecked from a port between units straight to another. Every unit tree lies within
+# the skew allowance of every other, so the output hold of the unit that launches such a path
+# already covers the unit that captures it, and the unit in between needs no delay of its own.
+# Checked in that unit alone, the path would pay the allowance twice.
+set unit_inputs {}
+foreach {budget ports} [array get input_groups] {
+  if {[lindex $budget 0] eq "unit"} {
+    lappend unit_inputs {*}$ports
+  }
+}
+set unit_outputs {}
+foreach {budget ports} [array get output_groups] {
+  if {[lindex $budget 0] eq "unit"} {
+    lappend unit_outputs {*}$ports
+  }
+}
+if {[llength $unit_inputs] > 0 && [llength $unit_outputs] > 0} {
+  set_false_path -hold -from $unit_inputs -to $unit_outputs
+}
+
 # Add the uncertainty to every clock, the virtual one included
 set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
 set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
