@@ -57,13 +57,6 @@ ifeq ($(DESIGN_NAME),gfr_req_splitter)
 export SETUP_SLACK_MARGIN = 20
 endif
 
-# Repair the buffer writer's setup to 20 ps past zero as well. Its bank writes leave registers
-# with 12 % of the period for the clock to output, the port inverter and buffer, and repair to
-# zero left one bit 2 ps short after the detailed route.
-ifeq ($(DESIGN_NAME),gfr_buf_writer)
-export SETUP_SLACK_MARGIN = 20
-endif
-
 # Time the reset tree once placement has buffered it
 export PRE_CTS_TCL = $(PROJECT_DIR)/pnr/reset_timing.tcl
 
