@@ -22,15 +22,15 @@ set unit_top_ports(gfr_timeout) {}
 
 # Port, then the launching and capturing shares of its net
 set unit_port_shares(gfr_buf_alloc) {stream_cfg {0.34 0.64} blk_avail {0.12 0.85} blk_head {0.12 0.85} blk_fetch {0.30 0.67} blk_take {0.40 0.57} blk_take_func {0.40 0.57} blk_take_idx {0.40 0.57} charge_valid {0.40 0.57} charge_func {0.40 0.57} charge_stream {0.40 0.57} charge_count {0.40 0.57}}
-set unit_port_shares(gfr_buf_writer) {bwr_valid {0.12 0.85} bwr {0.12 0.85} bwr_done {0.15 0.82}}
-set unit_port_shares(gfr_buffer) {bwr_valid {0.12 0.85} bwr {0.12 0.85} bwr_done {0.15 0.82} brd_valid {0.45 0.52} brd_addr {0.45 0.52} brd_gnt {0.70 0.27} brd_busy {0.17 0.80}}
+set unit_port_shares(gfr_buf_writer) {bwr_valid {0.14 0.83} bwr {0.14 0.83} bwr_done {0.15 0.82}}
+set unit_port_shares(gfr_buffer) {bwr_valid {0.14 0.83} bwr {0.14 0.83} bwr_done {0.15 0.82} brd_valid {0.45 0.52} brd_addr {0.45 0.52} brd_gnt {0.70 0.27} brd_busy {0.17 0.80}}
 set unit_port_shares(gfr_cpl_check) {func_cfg {0.34 0.64} stream_cfg {0.34 0.64} tmo_ready {0.60 0.30} tmo {0.25 0.70}}
 set unit_port_shares(gfr_desc_intake) {func_cfg {0.34 0.64} stream_cfg {0.34 0.64} stream_in_reset {0.50 0.45}}
 set unit_port_shares(gfr_egress) {brd_valid {0.45 0.52} brd_addr {0.45 0.52} brd_gnt {0.70 0.27} brd_busy {0.17 0.80}}
 set unit_port_shares(gfr_irq) {stream_cfg {0.34 0.64}}
-set unit_port_shares(gfr_reconfig) {sh_func_cfg {0.25 0.73} sh_stream_cfg {0.25 0.73} func_cfg {0.34 0.64} stream_cfg {0.34 0.64} stream_in_reset {0.50 0.45} stream_closing {0.25 0.73}}
-set unit_port_shares(gfr_regs) {sh_func_cfg {0.25 0.73} sh_stream_cfg {0.25 0.73} func_cfg {0.34 0.64} stream_cfg {0.34 0.64}}
-set unit_port_shares(gfr_release_seq) {func_cfg {0.34 0.64} stream_cfg {0.34 0.64} stream_closing {0.25 0.73}}
+set unit_port_shares(gfr_reconfig) {sh_func_cfg {0.25 0.73} sh_stream_cfg {0.22 0.76} func_cfg {0.34 0.64} stream_cfg {0.34 0.64} stream_in_reset {0.50 0.45} stream_closing {0.24 0.74}}
+set unit_port_shares(gfr_regs) {sh_func_cfg {0.25 0.73} sh_stream_cfg {0.22 0.76} func_cfg {0.34 0.64} stream_cfg {0.34 0.64}}
+set unit_port_shares(gfr_release_seq) {func_cfg {0.34 0.64} stream_cfg {0.34 0.64} stream_closing {0.24 0.74}}
 set unit_port_shares(gfr_req_splitter) {func_cfg {0.34 0.64} stream_cfg {0.34 0.64} tag_avail {0.12 0.85} slot_avail {0.12 0.85} tag_head {0.12 0.85} slot_head {0.12 0.85} tag_fetch {0.30 0.67} slot_fetch {0.30 0.67} alloc_valid {0.40 0.57} alloc_func {0.40 0.57} alloc_tag_idx {0.40 0.57} alloc_slot_idx {0.40 0.57} realloc_avail {0.12 0.85} realloc_tag_head {0.22 0.75} blk_avail {0.12 0.85} blk_head {0.12 0.85} blk_fetch {0.30 0.67} blk_take {0.40 0.57} blk_take_func {0.40 0.57} blk_take_idx {0.40 0.57} charge_valid {0.40 0.57} charge_func {0.40 0.57} charge_stream {0.40 0.57} charge_count {0.40 0.57} alloc_tag {0.40 0.57}}
 set unit_port_shares(gfr_tag_mgr) {tag_avail {0.12 0.85} slot_avail {0.12 0.85} tag_head {0.12 0.85} slot_head {0.12 0.85} tag_fetch {0.30 0.67} slot_fetch {0.30 0.67} alloc_valid {0.40 0.57} alloc_func {0.40 0.57} alloc_tag_idx {0.40 0.57} alloc_slot_idx {0.40 0.57} realloc_avail {0.12 0.85} realloc_tag_head {0.22 0.75} alloc_tag {0.40 0.57}}
 set unit_port_shares(gfr_timeout) {tmo_ready {0.60 0.30} tmo {0.25 0.70}}
