@@ -124,14 +124,42 @@ The constraints define one clock, ``clk``, and give every data port a maximum an
      - Value
    * - Clock period
      - 1,739 ps
+   * - Clock uncertainty
+     - 30 ps for setup and 10 ps for hold
    * - Input drive and output load
      - ``BUFx2_ASAP7_75t_R`` and 4 fF
    * - Top's ports, input delay
-     - 30 % of the period (maximum) and 5 % (minimum)
+     - 30 % of the period (maximum) and 5 % (minimum), from the ideal edge
    * - Top's ports, output delay
-     - 30 % of the period (maximum) and -20 ps, an external hold time of 20 ps (minimum)
+     - 30 % of the period (maximum) and -20 ps, an external hold time of 20 ps (minimum), from
+       the ideal edge
    * - Ports between units
      - See `Port budgets`_
+   * - Memory macros
+     - Delays and setup checks derated by 1.50 late, delays by 0.71 early
+
+The block runs on one clock that it shares with the controller interface. This is read as a clock
+whose edge reaches the controller and the rest of the chip at the block's clock port, so the top's
+ports are timed from the ideal edge, and the block's own clock tree counts inside its budget. A
+unit that carries top ports keeps the ideal edge at those ports when it is laid out alone, just
+as the small build does when it is laid out whole.
+
+The setup uncertainty covers the period jitter of the clock, about 1.7 % of the period, and the
+error of the extracted wires. The hold uncertainty covers variation between two clock pins that
+the tree model does not show, and it leaves out jitter because both ends of a hold check see the
+same edge.
+
+The memory macros have one Liberty file each, characterized at the typical corner, and the same
+file is read at both corners. To time them at the slow and fast corners, their delays and setup
+checks are derated late by 1.50, and their delays early by 0.71. The factors are the ratios of the
+clock-to-output delay of ``DFFHQNx1_ASAP7_75t_R`` in the kit's SS and FF libraries to the same
+delay in its TT library, at an input slew of 20 ps and a load of 2.88 fF (1.497 and 0.713), rounded
+away from one. Inverters, buffers and simple gates of the same libraries gave 1.31 to 1.45 and
+0.72 to 0.79 at the same points, so the flip-flop's ratios are the widest. The router cannot limit a
+derate to one corner, so both factors apply at both corners. The late factor at the fast corner
+makes only its setup checks more pessimistic, and the early factor at the slow corner only its
+hold checks. The macros' hold time, a flat 50 ps in their Liberty files, is not scaled. Under the
+late factor a ``fakeram7`` read takes 327 ps from the clock instead of 218 ps.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -166,8 +194,14 @@ Most unit outputs leave a register or a shallow decode, so the capturing unit ta
 share. In the synthesis runs below, an output took from about 130 ps (a register alone, with its
 port buffer) to 470 ps (a register behind a decode) of the launching share.
 
-For hold, an output between units guarantees the same 20 ps as a top output, and the input at the
-other end is timed as changing 20 ps after the edge. No minimum wire delay is counted.
+For hold, an output between units is held 40 ps past the launching unit's own tree edge, and the
+input at the other end is timed as changing 10 ps after the capturing unit's own tree edge. The
+30 ps between the two is the allowance for skew between unit trees: a capturing tree up to 30 ps
+later than the launching one still sees its hold met. Each unit builds its own tree, and the top
+can balance the unit trees against one another only to within its own skew target, which is some
+tens of picoseconds for trees of 50 ps to 500 ps of insertion delay. No minimum wire delay is
+counted. A setup path between two units meets the setup uncertainty in both runs, so it keeps
+30 ps more than a path inside one unit, which covers the same skew.
 
 Nets on which one side is known to be long get a split of their own. They are listed in
 ``syn/net_budgets.txt`` with the reason for each, and every row adds up to one period. A row with a
@@ -180,12 +214,20 @@ in front of a port.
    * - Nets
      - Launch, wire, capture
      - Reason
-   * - ``sh_func_cfg``, ``sh_stream_cfg``, ``stream_closing``
+   * - ``sh_func_cfg``
      - 25 %, 2 %, 73 %
      - Launched from registers and passed through the reconfiguration controller into
        ``func_cfg`` and ``stream_cfg``, with at most one gate on the way. The controller lies on
        the route from the drivers to the readers, so the two legs share one wire allowance and the
        controller keeps 7 % between them.
+   * - ``sh_stream_cfg``
+     - 22 %, 2 %, 76 %
+     - As ``sh_func_cfg``, but each bit passes an inverter and a gate with its stream's close flag,
+       so the controller keeps 10 %. The register file launches from registers and gives up the
+       difference.
+   * - ``stream_closing``
+     - 24 %, 2 %, 74 %
+     - As ``sh_stream_cfg``, through the gate alone, so the controller keeps 8 %
    * - ``func_cfg``, ``stream_cfg``
      - 34 %, 2 %, 64 %
      - The second leg of the same routes
@@ -201,8 +243,10 @@ in front of a port.
      - The checker's ready is worked out in the cycle from its pending event picks, and the timer
        wheel only steps its output queue on it.
    * - ``bwr_valid``, ``bwr``
-     - 12 %, 3 %, 85 %
-     - Bank writes leave registers of the buffer writer.
+     - 14 %, 3 %, 83 %
+     - Bank writes leave registers of the buffer writer. Each bit leaves a flip-flop with
+       asynchronous reset, which the kit has in one size only, through an inverter and the port
+       buffer, about 185 ps at WC.
    * - ``brd_busy``
      - 17 %, 3 %, 80 %
      - Each bank's busy flag leaves a register, and the egress turns the flags into its read
@@ -256,13 +300,23 @@ Exceptions
      - The synchronized reset net is not yet buffered, so its recovery time would only measure the
        missing tree. ``pnr/reset_timing.tcl`` lifts the exception before clock tree synthesis, so
        recovery and removal are timed from then on.
-   * - A unit's port delays are given from the clock at one of its own flip-flops
-       (``-reference_pin``). The ports of ``gfr_top`` keep the ideal edge.
+   * - The delays of a unit's ports between units are given from the clock at one of its own
+       flip-flops (``-reference_pin``). Its ports that are ports of ``gfr_top`` keep the ideal
+       edge.
      - A unit laid out alone clocks its registers through its own tree, about 500 ps after the
        ideal edge, while its neighbours in the whole design sit on the same balanced tree and
-       launch and capture its ports as late as its own registers. Synthesis estimates the tree
-       itself and reads no reference pin, so the synthesis script asks for the same delays on a
-       virtual clock of the same period, which it times from the edge at the registers.
+       launch and capture its ports as late as its own registers. The top's ports meet the
+       controller at the ideal edge. Synthesis estimates the tree itself and reads no reference
+       pin, so the synthesis script asks for the delays between units on a virtual clock of the
+       same period, which it times from the edge at the registers, and keeps the top's ports on
+       ``clk``. The log of every run lists each port group with its clock and edge.
+   * - Hold is not checked on a path from a port between units straight to another port
+       between units.
+     - Every unit tree lies within the skew allowance of every other, so the output hold of the
+       unit that launches such a path already covers the unit that captures it, and the unit in
+       between needs no delay of its own. Checked in that unit alone, the path would pay the
+       allowance twice. In ``gfr_reconfig`` this forced hold buffers into the pass-through from
+       ``sh_stream_cfg`` to ``stream_cfg``, and that path then missed setup.
    * - ``gfr_req_splitter`` repairs setup to 20 ps past zero (``SETUP_SLACK_MARGIN``).
      - Repair to zero left its paths from ``func_cfg`` into the P1 registers a few picoseconds
        short once the wires were routed.
@@ -277,9 +331,12 @@ Layout settings
      - Value
      - Reason
    * - Corners
-     - WC (SS, 0.63 V, 100 C) for the flow's own steps, WC and BC (FF, 0.77 V, 25 C) for repair
+     - WC (SS, 0.63 V, 100 C) for the flow's own steps, WC and BC (FF, 0.77 V, 0 C) for repair
        and sign-off
-     - The macros have one Liberty file each, which is read at both corners.
+     - The standard cell libraries give these operating conditions (``PVT_0P63V_100C`` and
+       ``PVT_0P77V_0C``). The macros have one Liberty file each, characterized at 0.7 V and 25 C
+       (operating conditions ``tt_1.0_25.0``), which is read at both corners and derated (see
+       `Constraints`_).
    * - Core
      - 40 % utilization, square, 2 um margin
      - Leaves room for buffers, the clock tree and hold repair
@@ -314,51 +371,47 @@ Results
 Synthesis of the units
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit of the large build was synthesized alone under the port budgets, on the RTL of this
-document, with the target named in its row. Area is in square microns and includes the macros.
-Slack is in picoseconds by the layout estimate, and the ideal-clock column gives the worst slack of
-the netlist under ideal clocks, which is pessimistic (see `Running synthesis`_). The last column
-names the tightest path by the layout estimate, except for ``gfr_reconfig``, whose row comes from
-the synthesis step of its last ``make pnr`` run and names the worst path under ideal clocks. The
-rows of ``gfr_cpl_check``, ``gfr_scoreboard`` and ``gfr_release_seq`` were made after the
-registered member picks of the checker, the scoreboard's flush groups of 16 and the release turn
-mask (see `Whole design`_), with two threads each. Those of ``gfr_tag_mgr``, ``gfr_buf_alloc``
-and ``gfr_timeout`` were made after the change of the splitter's take path, that of
-``gfr_req_splitter`` after the cuts of its pick and cut paths, and that of ``gfr_egress`` after
-the guard state select was moved a cycle ahead, all on a machine loaded by other jobs.
+Each unit of the large build was synthesized alone under the present constraints, on the RTL of
+this document, with the target named in its row. For every unit but ``gfr_regs`` that run was the
+synthesis step of the unit's ``make pnr`` in `Layout`_. Area is in square microns and includes the
+macros. Slack is in picoseconds by the layout estimate and counts the clock uncertainty, and the
+ideal-clock column gives the worst slack of the netlist under ideal clocks, which is pessimistic
+(see `Running synthesis`_). The last column names the tightest path by the layout estimate. The
+rows of ``gfr_cpl_check``, ``gfr_egress`` and ``gfr_req_splitter`` were made under the constraints
+before the clock uncertainty and the macro derates, and have not been repeated, because their RTL
+is changing.
 
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 Unit                  Target                                     Cells    Registers  Area    Slack  Ideal clocks  Tightest path
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
-``gfr_irq``           ``make synth-unit UNIT=gfr_irq``           774      149        121     266    278           ``abort_stream`` to ``func_status_q``
-``gfr_timeout``       ``make synth-unit UNIT=gfr_timeout``       11,183   2,224      3,937   37     51            ``tmo_ready`` to ``out_event``
-``gfr_desc_intake``   ``make synth-unit UNIT=gfr_desc_intake``   7,111    1,220      2,136   8      -12           ``decide_high_ones`` to ``evt``
-``gfr_reconfig``      ``make synth-unit UNIT=gfr_reconfig``      8,661    1,706      1,275   1      11            ``reset_state_q`` to ``func_quiesce``
-``gfr_regs``          ``make synth-unit UNIT=gfr_regs``          15,876   3,049      2,433   31     119           ``reset_busy`` to ``st_func_q``
-``gfr_stats``         ``make synth-unit UNIT=gfr_stats``         28,471   8,170      5,497   322    383           ``cnt_rd_data`` to ``cnt_rd_data``
-``gfr_buf_alloc``     ``make synth-unit UNIT=gfr_buf_alloc``     28,724   4,505      4,159   16     79            ``free_nblocks`` to ``u_pool.free_map``
-``gfr_buf_writer``    ``make synth-unit UNIT=gfr_buf_writer``    25,845   5,622      7,225   2      66            ``cw`` to ``s1_end_lane``
-``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       42,625   7,867      8,593   9      46            ``u_tag_pool.queued`` to ``realloc_tag_head``
-``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    21,514   3,793      5,312   12     116           ``sc_slot`` to ``write_progress``
-``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        90,273   20,776     57,295  2      6.2           ``g_bank[2].u_bank.busy_q`` to ``brd_busy``
+``gfr_irq``           ``make synth-unit UNIT=gfr_irq``           842      165        133     263    278           ``abort_stream`` to ``func_status_q``
+``gfr_timeout``       ``make synth-unit UNIT=gfr_timeout``       11,192   2,224      3,938   6      -0.4          ``accept_tag`` to ``write_accept_span``
+``gfr_desc_intake``   ``make synth-unit UNIT=gfr_desc_intake``   7,216    1,266      2,167   9      44            ``pop_rd_stream`` to ``pop_rd_desc``
+``gfr_reconfig``      ``make synth-unit UNIT=gfr_reconfig``      8,930    1,706      1,288   0      -1.4          ``stream_closing`` to ``stream_cfg``
+``gfr_regs``          ``make synth-unit UNIT=gfr_regs``          16,145   3,132      2,486   26     65            ``st_func_q`` to ``sh_stream_cfg``
+``gfr_stats``         ``make synth-unit UNIT=gfr_stats``         30,613   8,737      5,879   243    343           ``read_q`` to ``select_high_q``
+``gfr_buf_alloc``     ``make synth-unit UNIT=gfr_buf_alloc``     28,638   4,505      4,160   4      49            ``u_pool.queue`` to ``blk_head``
+``gfr_buf_writer``    ``make synth-unit UNIT=gfr_buf_writer``    25,829   5,622      7,224   5      67            ``cw`` to ``s1_end_lane``
+``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       42,796   7,867      8,606   -11    -39           ``u_tag_pool.queued`` to ``realloc_tag_head``
+``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    21,610   3,793      5,329   33     109           ``sc_slot`` to ``write_progress``
+``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        91,032   20,776     57,272  15     -12           ``brd_valid`` to ``g_bank[1].u_bank.queue_data[1]``
 ``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     119,610  24,589     21,482  31     -11           ``u_tags.abort_doom_stream_q`` to ``u_tags.tag_doomed``
 ``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        77,430   13,975     21,219  27     40            ``u_pack.mb_coarse`` to ``u_pack.u_guard.current``
-``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   88,745   14,880     14,346  4      -57           ``u_credits.take_hit`` to ``stream_closing``
+``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   88,503   14,880     14,365  -7     -45           ``u_credits.take_hit`` to ``stream_closing``
 ``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  107,038  21,201     20,074  3      -113          ``u_issue.u_reissue.reissue_record`` to ``realloc_valid``
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 
-Every unit meets the clock by the layout estimate. Under ideal clocks the checker's worst path
-runs from the completion tag through the progress RAM's read select and the verdict into the tag
-table's doom and quarantine bits (-11 ps). The release sequencer's worst are its
-``stream_reads_left`` port (-57 ps, a port budget) and the candidate pick into the candidate
-registers (-55 ps), which the load of the candidate enables late in the cycle. The figures of
-these two units move by tens of picoseconds from run to run, because synthesis spends the time
-that the estimate leaves on area. The splitter and the tag manager, which used
-to miss on the same-cycle take from the pools and on the controller's ready into the issue
-broadcast, now fetch from registered pool offers into two-entry prefetch queues and send through a
-request skid, so those paths end at registers. The splitter's worst path under ideal clocks, from
-its reissue slot to the cancel port of the checker, is met by the estimate, and its layout below
-meets it.
+Two units miss the clock by the layout estimate under the present constraints: ``gfr_tag_mgr`` by
+11 ps, from its tag pool's queue to the ``realloc_tag_head`` port, and ``gfr_release_seq`` by 7 ps,
+from the credit take to the ``stream_closing`` port, whose launching share is now 24 %. Their
+synthesis runs end with ``FAIL synth``, and their layouts in `Layout`_ meet setup and hold at both
+corners. The figures of these units move by tens of picoseconds from run to run, because
+synthesis spends the time that the estimate leaves on area. Under ideal clocks the checker's worst
+path, in its run under the earlier constraints, runs from the completion tag through the progress
+RAM's read select and the verdict into the tag table's doom and quarantine bits (-11 ps). The
+splitter and the tag manager, which used to miss on the same-cycle take from the pools and on the
+controller's ready into the issue broadcast, fetch from registered pool offers into two-entry
+prefetch queues and send through a request skid, so those paths end at registers.
 
 The row of ``gfr_egress`` includes the guard check, and the unit meets the clock under ideal
 clocks as well. Its worst path under ideal clocks (40 ps) runs from the egress's sequence
@@ -380,8 +433,8 @@ registered with the RAM read.
 Whole design
 ~~~~~~~~~~~~
 
-The ports of ``gfr_top`` keep the same budget under the port budgets, so both runs hold for the
-present constraints. The large run was made on the RTL of this document, and the small run on the
+Both runs were made before the clock uncertainty and the macro derates were added, and have not
+been repeated under them. The large run was made on the RTL of this document, and the small run on the
 RTL before the cuts of the checker's cancel pick, the release heads and the splitter's function
 select, and before the changes described below. Area is in square microns and includes the
 macros, and slack is in picoseconds.
@@ -568,63 +621,68 @@ run are these:
 Layout
 ~~~~~~
 
-The runs below were made under the port budgets with the target in each row, on the RTL of this
-document, two to four at a time with two cores each (four for the small build) on a machine
-loaded by tests and proofs. The runs of ``gfr_reconfig`` and ``gfr_buffer`` were made earlier on
-RTL that has not changed since. The run of ``gfr_buf_writer`` was also made on its present RTL,
-but the budget of ``bwr_done`` into it was loosened after its run, and its layout was not run
-again. Cells
-include the macros and leave out fill, tap and decap cells, area is in square microns, slack is in
-picoseconds, and the last two columns give the run times of the layout and the proof in seconds.
-Each run laid out a netlist synthesized under the same budgets. The ports of the small build are
-all ports of ``gfr_top``, so its budget is the same as before the port budgets.
+The runs below were made under the present constraints, with the target in each row, on the RTL of
+this document, two at a time with three cores each. Each run laid out a netlist synthesized under
+the same constraints. Cells include the macros and leave out fill, tap and decap cells, area is in
+square microns, slack is in picoseconds and counts the clock uncertainty, and the last two columns
+give the run times of the layout and the proof in seconds. The runs of ``gfr_irq``,
+``gfr_scoreboard``, ``gfr_timeout``, ``gfr_desc_intake``, ``gfr_tag_mgr``, ``gfr_stats`` and
+``gfr_buf_alloc`` were made before the rows of ``bwr``, ``sh_stream_cfg`` and ``stream_closing``
+changed and before hold was left unchecked from one port between units to another. Neither change
+reaches them, because none of their ports is on those nets and a timing run of their netlists
+finds no path from a port between units to another.
+
+====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+Top                   Target                              Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
+====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+``gfr_irq``           ``make pnr UNIT=gfr_irq``           1,530    0       185     300.3     26.9     404.5     9.6      0         0    proved       40      1
+``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    24,665   8       5,631   284.0     24.4     396.6     9.1      0         0    proved       60      8
+``gfr_timeout``       ``make pnr UNIT=gfr_timeout``       13,557   8       4,151   159.3     35.4     292.5     14.4     0         0    proved       81      5
+``gfr_desc_intake``   ``make pnr UNIT=gfr_desc_intake``   9,332    4       2,350   107.7     25.5     135.9     10.9     0         0    proved       100     5
+``gfr_reconfig``      ``make pnr UNIT=gfr_reconfig``      15,150   0       1,778   16.2      22.2     62.9      7.9      0         0    proved       61      4
+``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    35,821   12      8,072   41.5      28.4     134.4     9.8      0         0    proved       141     9
+``gfr_tag_mgr``       ``make pnr UNIT=gfr_tag_mgr``       49,262   8       9,146   6.1       25.1     94.2      11.2     0         0    proved       200     12
+``gfr_stats``         ``make pnr UNIT=gfr_stats``         33,481   0       6,126   294.5     23.5     399.9     8.3      0         0    proved       81      7
+``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     33,415   0       4,552   29.7      18.9     110.7     6.4      0         0    proved       80      14
+``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        129,969  16      61,257  30.4      24.7     131.1     9.7      0         0    proved       421     18
+``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   102,727  4       15,462  34.0      27.5     218.1     11.0     0         0    proved       220     41
+====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+
+Every unit in the table meets setup and hold at both corners, with every net routed, no router
+DRC violation and its proof. The worst setup paths at WC end at output ports: ``slot_head`` of
+``gfr_tag_mgr`` (6.1 ps), ``stream_cfg`` of ``gfr_reconfig`` (16.2 ps), and ``blk_head`` of
+``gfr_buf_alloc``, ``brd_busy`` of ``gfr_buffer`` and ``stream_reads_left`` of
+``gfr_release_seq`` (about 30 ps each). The top input ``credit_count`` of ``gfr_release_seq`` is
+now timed from the ideal edge. At BC its earliest change (87 ps after the edge) comes 54 ps before
+the clock reaches its registers through the unit's tree, and layout put about 185 ps of hold
+buffers on it. A ``fakeram7`` or ``fakeregfile`` read takes 327 ps from the clock at WC under the
+macro derate.
+
+Two units first missed under these constraints. ``gfr_reconfig`` missed setup by 45.6 ps at WC and
+hold by 18.1 ps at BC on the pass-through from ``sh_stream_cfg`` and ``stream_closing`` to
+``stream_cfg``, which had to meet the skew allowance on both sides and got hold buffers that cost
+its setup. With hold left unchecked on that pass-through it still missed setup by 33.1 ps, and the
+rows of ``sh_stream_cfg`` and ``stream_closing`` then gave the controller 10 % and 8 % of the
+period. ``gfr_buf_writer`` missed setup by 2.2 ps at WC on ``bwr[13]``. A setup repair margin of
+20 ps left it 7.6 ps short, because the path is a flip-flop, an inverter and a port buffer with no
+size left to change, and the row of ``bwr`` then gave the writer 14 % of the period.
+
+The rows below were laid out under the constraints before the clock uncertainty, the skew
+allowance and the macro derates, when the top's ports of a unit were timed from the unit's own tree.
+They have not been laid out again under the present constraints, because their RTL is changing.
+The row of ``gfr_egress`` includes the guard check, whose per-byte error marks widen the residue
+RAM to two more macros. Its worst setup path at WC runs from the job queue to the bank read
+address. The worst setup path of ``gfr_req_splitter`` at WC runs from the reissue record to
+``realloc_valid``.
 
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 Top                   Target                              Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 ``gfr_top`` (small)   ``make pnr BUILD=1``                286,850  22      56,307  115.5     58.3     448.2     13.6     0         0    proved       1,006   155
-``gfr_irq``           ``make pnr UNIT=gfr_irq``           1,523    0       183     332.8     35.7     436.8     28.7     0         0    proved       121     5
-``gfr_timeout``       ``make pnr UNIT=gfr_timeout``       13,455   8       4,147   172.7     28.6     323.8     18.9     0         0    proved       221     17
-``gfr_desc_intake``   ``make pnr UNIT=gfr_desc_intake``   8,982    4       2,322   126.3     42.8     245.5     18.0     0         0    proved       121     3
-``gfr_reconfig``      ``make pnr UNIT=gfr_reconfig``      13,508   0       1,648   14        22        67        14       0         0    proved       427     14
 ``gfr_regs``          ``make pnr UNIT=gfr_regs``          24,214   0       3,092   117.4     36.9     285.6     25.4     0         0    proved       322     26
-``gfr_stats``         ``make pnr UNIT=gfr_stats``         33,292   0       6,107   352.6     18.2     443.3     14.1     0         0    proved       323     36
-``gfr_tag_mgr``       ``make pnr UNIT=gfr_tag_mgr``       48,997   8       9,130   42.5      21.9     128.5     19.6     0         0    proved       382     22
-``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     32,357   0       4,458   53.1      30.0     137.1     22.2     0         0    proved       262     32
-``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    32,516   12      7,816   54        31       137       18       0         0    proved       363     25
 ``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     140,364  12      23,262  80.0      11.9     212.6     13.9     0         0    proved       886     114
-``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        121,718  16      60,494  68        47       166       19       0         0    proved       1,290   96
-``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    24,803   8       5,619   274.4     16.8     428.4     12.8     0         0    proved       180     10
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        96,025   39      22,856  48.2      17.7     248.4     12.8     0         0    proved       623     77
-``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   102,866  4       15,498  71.7      22.4     259.9     14.8     0         0    proved       542     60
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  128,879  12      21,873  21.5      13.6     157.4     11.4     0         0    proved       1,247   162
-====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
-
-The worst setup path of ``gfr_buffer`` ends at ``brd_busy`` at WC and at ``bwr_done`` at BC, both
-from the bank's own registers. The row of ``gfr_egress`` includes the guard check, whose per-byte
-error marks widen the residue RAM to two more macros. Its worst setup path at WC runs from the
-job queue to the bank read address, and no guard path is among its twenty worst endpoints. The
-run of ``gfr_buffer`` took longer than the others because the machine was more heavily loaded.
-The worst setup path of ``gfr_req_splitter``
-at WC runs from the reissue record to ``realloc_valid``. The splitter's run before the change of
-its take path to prefetch queues, registered pool offers and a request skid missed setup at both
-corners on the pool flags into its take valids (-367.5 ps at WC and -273.6 ps at BC, from
-``blk_avail`` to ``charge_valid``) and on ``rd_req_ready`` into ``issue_valid``. Those paths are
-gone, and the run in the table meets setup and hold at both corners.
-
-The runs below were made before the port budgets, when every unit port had 30 % of the period
-outside the unit, on the RTL of this document. They show how the units laid out under the earlier
-budget and say nothing of the present one. ``gfr_req_splitter`` met setup only with its setup
-margin, and missed it at WC by 5.7 ps without it, from ``func_cfg`` into ``p1_nblocks``.
-
-====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
-Top                   Target                              Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
-====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
-``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    22,673   8       5,343   317       72       831       36       0         0    proved       181     17
-``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        103,978  16      58,929  162       72       413       10       0         0    proved       742     43
-``gfr_egress``        ``make pnr UNIT=gfr_egress``        66,162   37      18,293  216       50       463       34       0         0    proved       422     66
-``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   101,939  4       15,303  160       60       732       21       0         0    proved       623     103
-``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  131,133  12      21,962  42        42       388       20       0         0    proved       1,546   263
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 Netlist simulation
