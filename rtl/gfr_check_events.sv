@@ -173,6 +173,7 @@ module gfr_check_events
   // Event stage
   logic                      ev_valid;
   event_kind_e               ev_kind;
+  logic                      ev_has_tag;
   event_ctx_t                ev_ctx;
   logic        [ SLOT_W-1:0] ev_cancel_slot;
   logic                      ev_sweep_item;
@@ -327,7 +328,7 @@ module gfr_check_events
   // The tags in both registers and in the event stage are left out of both picks. The timer can
   // still take a tag in the cycle in which it is loaded, and the event stage then finds it no longer
   // active when the sweep comes.
-  assign sweep_busy_mask = (ev_valid ? TAGS'(1) << ev_tag : '0) |
+  assign sweep_busy_mask = (ev_has_tag ? TAGS'(1) << ev_tag : '0) |
       (sweep_reset_valid ? TAGS'(1) << sweep_reset_tag : '0) |
       (sweep_abort_valid ? TAGS'(1) << sweep_abort_tag : '0);
   assign sweep_reset_live = sweep_reset_req & ~sweep_busy_mask;
@@ -449,6 +450,7 @@ module gfr_check_events
     if (!rst_n) begin
       ev_valid       <= 1'b0;
       ev_kind        <= EVENT_EXPIRE;
+      ev_has_tag     <= 1'b0;
       ev_tag         <= '0;
       ev_cancel_slot <= '0;
       ev_sweep_item  <= 1'b0;
@@ -465,6 +467,7 @@ module gfr_check_events
       free_func      <= '0;
     end else begin
       ev_valid   <= doom_take || cancel_take || fence_take || sweep_take || tmo_fire;
+      ev_has_tag <= sweep_take || tmo_fire;
       iss_valid  <= issue_take;
       rel_valid  <= tag_release_valid;
       free_valid <= func_free_valid;
@@ -688,7 +691,7 @@ module gfr_check_events
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_take && !(sweep_reset_take ? reset_raced : abort_raced) |->
       (sweep_reset_req[sweep_tag] || (sweep_abort_take && sweep_abort_req[sweep_tag])) &&
-      !(ev_valid && (ev_kind != EVENT_QUAR_END) && (ev_tag == sweep_tag)))
+      !(ev_has_tag && (ev_kind != EVENT_QUAR_END) && (ev_tag == sweep_tag)))
   else $error("gfr_check_events: sweep of tag %0d that is not waiting", sweep_tag);
 
   a_sweep_held_once :
