@@ -150,7 +150,8 @@ module gfr_check_verdict
   // A late completion counts against its tag only when well formed. Its byte count is held to the
   // read's length, not to the bytes still expected, because a read's completions come in any order.
   assign late_counts = status_sc && req_id_ok && (chk_hdr.lower_addr == expect_lower) &&
-                       (chk_hdr.byte_count <= ctx_length) && !too_long && has_data;
+                       (chk_hdr.byte_count <= ctx_length) && !too_long && has_data &&
+                       (is_final || ends_aligned);
 
   // Check in the order of the error table
   always_comb begin

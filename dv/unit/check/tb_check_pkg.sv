@@ -318,7 +318,8 @@ package tb_check_pkg;
       len  = c.hdr.length_dw;
       need = (la % 4 + bc + 3) / 4;
       return c.hdr.status == CPL_SC && c.hdr.req_id == req_id[t.func] &&
-          la == (t.addr_lo + t.length - bc) % 128 && bc <= t.length && len <= need && len != 0;
+          la == (t.addr_lo + t.length - bc) % 128 && bc <= t.length && len <= need && len != 0 &&
+          (len == need || (((la / 4) * 4 + len * 4) % 64) == 0);
     endfunction
 
     // Completion header seen at the port in this cycle
