@@ -48,6 +48,10 @@ module tb_check;
   localparam int unsigned RACE_ROUNDS = 6;
   localparam int unsigned RACE_FILLERS = SHARE_CYCLES + 2;
 
+  // An end item waits at the checker's output for a report gap, and the random traffic leaves
+  // one well within this many cycles
+  localparam int unsigned END_WAIT_LIMIT = 2000;
+
   // Stream halts last this long before the environment clears them
   localparam int unsigned HALT_MIN = 100;
   localparam int unsigned HALT_SPAN = 500;
@@ -275,6 +279,10 @@ module tb_check;
   report_c    writer_q               [$];
   report_c    open_report;
   int         slot_length            [int];
+
+  // End items expected on the event port, in order, and whether a function reset may drop them
+  outcome_c   exp_ends               [$];
+  bit         exp_end_droppable      [$];
 
   // Writer items seen on the checker's output, per slot and per function
   int         seen_items_slot        [int];
@@ -732,7 +740,15 @@ module tb_check;
     bit       want_abort;
     bit       cw_event;
     int       seen;
-    cw_event = cwe_valid;
+    cw_event = cwe_valid && (cwe.kind != CW_END);
+
+    // A cancel shows only its end item, which may wait for a report gap
+    while (model.exp_outcome.size() > 0 && model.exp_outcome[0].kind == D_CANCEL &&
+           model.exp_outcome[0].cycle <= cycle) begin
+      d = model.exp_outcome.pop_front();
+      exp_ends.push_back(d);
+      exp_end_droppable.push_back(1'b0);
+    end
     if (!(cw_event || quar_valid || reissue_valid || abort_valid || qend_from_event ||
           (arm_valid && arm.kind == ARM_QUARANTINE))) begin
       return;
@@ -756,7 +772,7 @@ module tb_check;
            d.cycle
            ));
     end
-    want_cw = (d.kind == D_REISSUE) || (d.kind == D_FENCE) || d.end_item;
+    want_cw = (d.kind == D_REISSUE) || (d.kind == D_FENCE);
     want_arm = (d.kind == D_REISSUE) || (d.kind == D_ABORT) || (d.kind == D_QUARANTINE);
     want_reissue = (d.kind == D_REISSUE);
     want_abort = (d.kind == D_ABORT);
@@ -812,26 +828,10 @@ module tb_check;
              ));
       end
     end
+    // The end item leaves in this cycle or later, in a report gap
     if (d.end_item) begin
-      if (cwe.kind != CW_END || int'(cwe.slot) != d.slot || int'(cwe.func) != d.func ||
-          cwe.err != ERR_ABORT || !cwe.first || !cwe.last) begin
-        fail($sformatf(
-             "end item %p of %s, expected slot %0d func %0d with the abort code",
-             cwe,
-             d.kind.name(),
-             d.slot,
-             d.func
-             ));
-      end
-      seen = seen_items_slot.exists(d.slot) ? seen_items_slot[d.slot] : 0;
-      if (seen != d.items_before) begin
-        fail($sformatf(
-             "abort end of slot %0d after %0d of its completions, expected %0d",
-             d.slot,
-             seen,
-             d.items_before
-             ));
-      end
+      exp_ends.push_back(d);
+      exp_end_droppable.push_back(1'b0);
     end
     if (want_abort && int'(abort_stream) != d.stream) begin
       fail($sformatf("abort of stream %0d, expected %0d", abort_stream, d.stream));
@@ -852,6 +852,52 @@ module tb_check;
              d.items_before
              ));
       end
+    end
+  endfunction
+
+  // Match each end item on the event port to the oldest expected one. An end still waiting when
+  // its function's reset doom is taken may be dropped, because the reset frees its slot.
+  function automatic void check_end_item();
+    outcome_c d;
+    int       seen;
+    if (exp_ends.size() > 0 && !exp_end_droppable[0] && cycle - exp_ends[0].cycle > END_WAIT_LIMIT)
+        begin
+      fail($sformatf("end item of slot %0d waited since cycle %0d", exp_ends[0].slot,
+                     exp_ends[0].cycle));
+      void'(exp_ends.pop_front());
+      void'(exp_end_droppable.pop_front());
+    end
+    if (!(cwe_valid && cwe.kind == CW_END)) begin
+      return;
+    end
+    while (exp_ends.size() > 0 && exp_end_droppable[0] && int'(cwe.slot) != exp_ends[0].slot) begin
+      void'(exp_ends.pop_front());
+      void'(exp_end_droppable.pop_front());
+    end
+    if (exp_ends.size() == 0) begin
+      fail($sformatf("end item %p with none expected", cwe));
+      return;
+    end
+    d = exp_ends.pop_front();
+    void'(exp_end_droppable.pop_front());
+    if (int'(cwe.slot) != d.slot || int'(cwe.func) != d.func || cwe.err != ERR_ABORT ||
+        !cwe.first || !cwe.last) begin
+      fail($sformatf(
+           "end item %p of %s, expected slot %0d func %0d with the abort code",
+           cwe,
+           d.kind.name(),
+           d.slot,
+           d.func
+           ));
+    end
+    seen = seen_items_slot.exists(d.slot) ? seen_items_slot[d.slot] : 0;
+    if (seen != d.items_before) begin
+      fail($sformatf(
+           "abort end of slot %0d after %0d of its completions, expected %0d",
+           d.slot,
+           seen,
+           d.items_before
+           ));
     end
   endfunction
 
@@ -974,6 +1020,7 @@ module tb_check;
       end
     end
     check_outcome(qend_from_event);
+    check_end_item();
 
     // Environment reactions to the event outputs
     if (arm_valid && arm.kind == ARM_QUARANTINE) begin
@@ -1319,6 +1366,11 @@ module tb_check;
     if (u_cpl_check.u_events.doom_take) begin
       reset_takes++;
       model.func_reset(int'(u_cpl_check.u_events.reset_pick_func), cycle);
+      foreach (exp_ends[i]) begin
+        if (exp_ends[i].func == int'(u_cpl_check.u_events.reset_pick_func)) begin
+          exp_end_droppable[i] = 1'b1;
+        end
+      end
     end
     if (u_cpl_check.u_events.fence_take) begin
       fence_takes++;
@@ -1498,7 +1550,7 @@ module tb_check;
     while (cycle - start < DRAIN_LIMIT) begin
       if (reads.size() == 0 && sending == null && writer_q.size() == 0 && cancel_q.size() == 0 &&
           release_q.size() == 0 && reissue_q.size() == 0 && !tmo_busy &&
-          model.exp_outcome.size() == 0 && model.exp_items.size() == 0 &&
+          model.exp_outcome.size() == 0 && model.exp_items.size() == 0 && exp_ends.size() == 0 &&
           free_tags.size() == TAGS && model.exp_done.size() == 0) begin
         break;
       end

@@ -28,6 +28,21 @@ module tb_check_cases;
   localparam int unsigned CANCEL_DOOMED = (TAGS >= 512) ? 40 : 8;
   localparam int unsigned SETTLE_CYCLES = 80;
 
+  // Report gap case: aborted reads in one pick group, a ring of short reads whose completions
+  // fill the port, every GAP_EVERY-th of them two beats long, and the writer's fixed delay from
+  // a completion's last beat to its report
+  localparam int unsigned GAP_ABORTED = 8;
+  localparam int unsigned GAP_RING = 16;
+  localparam int unsigned GAP_EVERY = 6;
+  localparam int unsigned GAP_CYCLES = 160;
+  localparam int unsigned WRITE_DELAY = 4;
+
+  // Ends of an aborted stream come at least this often while completions fill the port
+  localparam int unsigned SWEEP_SPACING = 9;
+
+  // Stale event tag case: offsets of the second function's reset event
+  localparam int unsigned STALE_OFFSETS = 14;
+
   // Functions and streams of the cases, stream s belongs to function s mod FUNCS
   localparam int unsigned FUNC_RESET = 0;
   localparam int unsigned FUNC_ABORT = 1;
@@ -226,6 +241,81 @@ module tb_check_cases;
         end
       end
       busy_prev <= sweep_busy;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Report queue of the writer
+  // ---------------------------------------------------------------------------------------------
+
+  // Queue each writer item as the writer does: a completion's report at its first beat, closed
+  // at its last and ready a fixed delay later, and an event's report behind the completion item
+  // of its cycle, ready at once. The head leaves when ready, with a reset or fence behind it.
+  // With a fixed write delay a completion's report leaves exactly when it is ready, unless an
+  // event report ahead of it takes the head's cycle.
+  typedef struct {
+    bit is_event;
+    bit pairs;
+    bit closed;
+    bit finishing;
+    int ready;
+  } report_rec_t;
+
+  bit          report_model_on;
+  report_rec_t report_q            [$];
+  int          report_open;
+  int          reports_done;
+  int          reports_late;
+  int          finishing_done;
+  int          finishing_late;
+
+  always @(posedge clk) begin
+    if (rst_n && report_model_on) begin
+      report_rec_t entry;
+      if (cw_valid) begin
+        if (cw.kind == CW_DATA && !cw.first) begin
+          if (cw.last && report_open >= 0) begin
+            report_q[report_open].closed = 1'b1;
+            report_q[report_open].ready  = cycle + WRITE_DELAY;
+            report_open = -1;
+          end
+        end else begin
+          entry = '{is_event: 1'b0, pairs: 1'b0, closed: cw.last, finishing: early_valid,
+                    ready: cycle + WRITE_DELAY};
+          report_q.push_back(entry);
+          report_open = cw.last ? -1 : report_q.size() - 1;
+        end
+      end
+      if (cwe_valid) begin
+        entry = '{is_event: 1'b1, pairs: (cwe.kind != CW_END), closed: 1'b1, finishing: 1'b0,
+                  ready: cycle + 1};
+        report_q.push_back(entry);
+      end
+
+      // Release the head, and a reset or fence behind it
+      if (report_q.size() > 0 && report_q[0].closed && report_q[0].ready <= cycle) begin
+        entry = report_q.pop_front();
+        if (report_open >= 0) begin
+          report_open--;
+        end
+        if (!entry.is_event) begin
+          reports_done++;
+          finishing_done += int'(entry.finishing);
+          if (entry.ready < cycle) begin
+            reports_late++;
+            finishing_late += int'(entry.finishing);
+            $display("[%0d] completion report %0d cycles late behind an end item", cycle,
+                     cycle - entry.ready);
+          end
+        end
+        if (report_q.size() > 0 && report_q[0].is_event && report_q[0].pairs &&
+            report_q[0].ready <= cycle) begin
+          void'(report_q.pop_front());
+          if (report_open >= 0) begin
+            report_open--;
+          end
+        end
+      end
     end
   end
 
@@ -1013,6 +1103,283 @@ module tb_check_cases;
     free_func(FUNC_RESET);
   endtask
 
+  // An aborted stream's reads are swept while completions arrive in every cycle and the writer's
+  // report queue is not nearly empty, so each end item takes a forced slot. Every completion's
+  // report, the finishing ones included, must still leave the writer as soon as its writes are
+  // done, and the ends must keep coming. One completion in GAP_EVERY is two beats long, which
+  // leaves the report stream a gap, so the ends have somewhere to go.
+  task automatic case_end_report_gap(input int first_tag, input int ring_tag);
+    int stream;
+    int filler_stream;
+    int start;
+    int issued;
+    int ready_tags[$];
+    int ready_at[$];
+    int release_tags[$];
+    int release_at[$];
+    int reissue_tags[$];
+    int reissue_at[$];
+    int lengths[int];
+    int cur_tag;
+    int cur_beat;
+    int cur_beats;
+    int beats_sent;
+    int quar_times[$];
+    gfr_cpl_hdr_t cur_hdr;
+    stream = stream_of(FUNC_ABORT, 2);
+    filler_stream = stream_of(FUNC_RACE, 3);
+    stream_cfg[stream].policy = POLICY_ABORT;
+    stream_cfg[filler_stream].policy = POLICY_REISSUE;
+    $display("[%0d] case: abort sweep of %0d reads under back-to-back completion beats", cycle,
+             GAP_ABORTED);
+    for (int i = 0; i < GAP_ABORTED; i++) begin
+      issue_read(first_tag + i, FUNC_ABORT, stream);
+    end
+
+    // Issue the ring of short reads
+    issued = 0;
+    for (int i = 0; i < GAP_RING; i++) begin
+      lengths[ring_tag + i] = (issued % GAP_EVERY == 0) ? 2 * CFG.data_bytes : READ_BYTES;
+      issue_read_at(ring_tag + i, FUNC_RACE, filler_stream, 0, lengths[ring_tag + i]);
+      ready_tags.push_back(ring_tag + i);
+      ready_at.push_back(cycle + 2);
+      issued++;
+    end
+    run(4);
+
+    // Fill the port, and expire the first read of the aborted stream after a few cycles
+    rpt_low = 1'b0;
+    report_q.delete();
+    report_open = -1;
+    reports_done = 0;
+    reports_late = 0;
+    finishing_done = 0;
+    finishing_late = 0;
+    report_model_on = 1'b1;
+    start = cycle;
+    cur_tag = -1;
+    cur_beat = 0;
+    cur_beats = 0;
+    beats_sent = 0;
+    for (int c = 0; c < GAP_CYCLES; c++) begin
+      if (c == 10) begin
+        present_expiry(first_tag);
+      end
+
+      // Next beat of the current completion, or the first of the next ready read's
+      if (cur_tag < 0) begin
+        check(ready_tags.size() > 0 && ready_at[0] <= cycle, "no short read ready for the port");
+        if (ready_tags.size() > 0) begin
+          cur_tag = ready_tags.pop_front();
+          void'(ready_at.pop_front());
+          cur_hdr = read_header(cur_tag, FUNC_RACE, 0, lengths[cur_tag], 0, lengths[cur_tag]);
+          cur_beats = (lengths[cur_tag] + CFG.data_bytes - 1) / CFG.data_bytes;
+          cur_beat = 0;
+        end
+      end
+      if (cur_tag >= 0) begin
+        cpl_valid = 1'b1;
+        cpl_hdr   = cur_hdr;
+        cpl_data  = {(DATA_BITS / 32) {$urandom()}};
+        cpl_last  = (cur_beat == cur_beats - 1);
+        beats_sent++;
+        if (cpl_last) begin
+          release_tags.push_back(cur_tag);
+          release_at.push_back(cycle + 3);
+          cur_tag = -1;
+        end else begin
+          cur_beat++;
+        end
+      end
+
+      // Release a completed read's tag, and issue it again later
+      if (release_tags.size() > 0 && release_at[0] <= cycle) begin
+        tag_release_valid = 1'b1;
+        tag_release_tag   = MAX_TAG_IDX_W'(release_tags[0]);
+        reissue_tags.push_back(release_tags.pop_front());
+        reissue_at.push_back(cycle + 1);
+        void'(release_at.pop_front());
+      end
+      if (reissue_tags.size() > 0 && reissue_at[0] <= cycle) begin
+        int tag;
+        tag = reissue_tags.pop_front();
+        void'(reissue_at.pop_front());
+        lengths[tag]     = (issued % GAP_EVERY == 0) ? 2 * CFG.data_bytes : READ_BYTES;
+        issue_valid      = 1'b1;
+        issue            = '0;
+        issue.has_tag    = 1'b1;
+        issue.tag        = MAX_TAG_IDX_W'(tag);
+        issue.slot       = MAX_SLOT_W'(tag);
+        issue.func       = MAX_FUNC_W'(FUNC_RACE);
+        issue.stream     = MAX_STREAM_W'(filler_stream);
+        issue.length     = READ_LEN_W'(lengths[tag]);
+        issue.timeout_us = TIMEOUT_W'(1000);
+        issue.desc_first = 1'b1;
+        issue.desc_last  = 1'b1;
+        ready_tags.push_back(tag);
+        ready_at.push_back(cycle + 3);
+        issued++;
+      end
+      step();
+    end
+    check(beats_sent == GAP_CYCLES, $sformatf("%0d beats sent in %0d cycles", beats_sent,
+                                              GAP_CYCLES));
+    run(SETTLE_CYCLES);
+    report_model_on = 1'b0;
+    rpt_low = 1'b1;
+
+    // No completion report waited behind an end item
+    $display("[%0d] %0d completion reports, %0d finishing, %0d late (%0d finishing)", cycle,
+             reports_done, finishing_done, reports_late, finishing_late);
+    check(finishing_done > 0, "no finishing completion reported");
+    check(finishing_late == 0, $sformatf(
+          "%0d reports of finishing completions delayed by an end item", finishing_late));
+    check(reports_late == 0, $sformatf(
+          "%0d completion reports delayed by an end item", reports_late));
+
+    // Every read of the stream ended once, the ends no further apart than the sweep's bound
+    for (int i = 0; i < GAP_ABORTED; i++) begin
+      check(quar_count(first_tag + i, start) == 1, $sformatf(
+            "aborted tag %0d quarantined %0d times", first_tag + i,
+            quar_count(first_tag + i, start)));
+      check(end_count(first_tag + i, start) == 1, $sformatf(
+            "aborted tag %0d ended %0d times", first_tag + i, end_count(first_tag + i, start)));
+    end
+    foreach (quars[i]) begin
+      if (quars[i].cycle >= start && quars[i].tag >= first_tag &&
+          quars[i].tag < first_tag + GAP_ABORTED) begin
+        quar_times.push_back(quars[i].cycle);
+      end
+    end
+    quar_times.sort();
+    for (int i = 1; i < quar_times.size(); i++) begin
+      check(quar_times[i] - quar_times[i-1] <= SWEEP_SPACING, $sformatf(
+            "aborted reads ended in cycles %0d and %0d, more than %0d apart", quar_times[i-1],
+            quar_times[i], SWEEP_SPACING));
+    end
+    $display("[%0d] %0d aborted reads ended from cycle %0d to %0d", cycle, quar_times.size(),
+             (quar_times.size() > 0) ? quar_times[0] : -1,
+             (quar_times.size() > 0) ? quar_times[$] : -1);
+
+    // Let the ring's reads go
+    for (int i = 0; i < GAP_RING; i++) begin
+      tag_release_valid = 1'b1;
+      tag_release_tag   = MAX_TAG_IDX_W'(ring_tag + i);
+      step();
+    end
+    clear_halt(stream);
+  endtask
+
+  // A read of 512 bytes expires, and two copies of its completions that stop 4 bytes short of
+  // their 64-byte boundary arrive late ahead of the real ones. The copies break the boundary rule,
+  // so they leave the tag's count alone, and its quarantine lasts until the real last completion.
+  task automatic case_late_short_of_boundary(input int tag);
+    localparam int unsigned LENGTH = 512;
+    localparam int unsigned HALF = LENGTH / 2;
+    int           stream;
+    int           start;
+    int           late_before;
+    gfr_cpl_hdr_t copy;
+    stream = stream_of(FUNC_LATE, 3);
+    stream_cfg[stream].policy = POLICY_REISSUE;
+    start = cycle;
+    $display("[%0d] case: late copies of tag %0d stop 4 bytes short of their boundary", cycle, tag);
+    issue_read_at(tag, FUNC_LATE, stream, 0, LENGTH);
+    run(4);
+    present_expiry(tag);
+    wait_expiry_taken();
+    run(SETTLE_CYCLES);
+    check(quar_count(tag, start) == 1, $sformatf("expired tag %0d not quarantined", tag));
+    late_before = late_count;
+
+    // Send the two short copies, each one DW short of the real completion
+    for (int part = 0; part < 2; part++) begin
+      copy = read_header(tag, FUNC_LATE, 0, LENGTH, part * HALF, (part + 1) * HALF);
+      copy.length_dw = copy.length_dw - LEN_DW_W'(1);
+      send_completion(copy);
+      run(4);
+    end
+    run(SETTLE_CYCLES);
+    check(late_count == late_before + 2, $sformatf(
+          "%0d of 2 short copies counted late", late_count - late_before));
+    check(qend_count(tag, start) == 0, $sformatf(
+          "short copies ended the quarantine of tag %0d", tag));
+
+    // The real completions, with other reads in between
+    send_completion(read_header(tag, FUNC_LATE, 0, LENGTH, 0, HALF));
+    run(SETTLE_CYCLES);
+    check(qend_count(tag, start) == 0, $sformatf(
+          "tag %0d left quarantine with %0d bytes still due", tag, HALF));
+    send_completion(read_header(tag, FUNC_LATE, 0, LENGTH, HALF, LENGTH));
+    run(SETTLE_CYCLES);
+    check(qend_count(tag, start) == 1, $sformatf(
+          "tag %0d left quarantine %0d times after its last completion", tag,
+          qend_count(tag, start)));
+    check(late_count == late_before + 4, $sformatf(
+          "%0d late completions counted, 4 sent", late_count - late_before));
+  endtask
+
+  // A stale quarantine end of an active tag leaves that tag in the event stage's tag register.
+  // The tag's function is then reset, and a second function's reset a few cycles later puts its
+  // doom and fence into the event stage, which do not load the tag register, while the stale
+  // tag is swept. The sweep must go ahead as usual.
+  task automatic case_stale_event_tag(input int offset, input int first_tag);
+    int stream_reset;
+    int stream_other;
+    int start;
+    int fences;
+    stream_reset = stream_of(FUNC_RESET, 2);
+    stream_other = stream_of(FUNC_CANCEL, 2);
+    start = cycle;
+    issue_read(first_tag, FUNC_RESET, stream_reset);
+    issue_read(first_tag + 1, FUNC_CANCEL, stream_other);
+    run(4);
+
+    // Load the event stage's tag with a quarantine end that finds the tag active
+    tmo_valid = 1'b1;
+    tmo.kind  = TMO_QUAR_END;
+    tmo.tag   = MAX_TAG_IDX_W'(first_tag);
+    wait_expiry_taken();
+
+    // Reset the tag's function, and the other function after the offset
+    reset_evt_valid = 1'b1;
+    reset_evt_func  = MAX_FUNC_W'(FUNC_RESET);
+    step();
+    run(offset);
+    reset_evt_valid = 1'b1;
+    reset_evt_func  = MAX_FUNC_W'(FUNC_CANCEL);
+    step();
+    run(SETTLE_CYCLES);
+    fences = 0;
+    foreach (event_items[i]) begin
+      if (event_items[i].cycle >= start && event_items[i].item.kind == CW_FENCE) begin
+        fences++;
+      end
+    end
+    $display("[%0d] case: stale event tag %0d swept, second reset %0d cycles later: %0d fences",
+             cycle, first_tag, offset, fences);
+    check(fences == 2, $sformatf("%0d fences for two function resets", fences));
+    check(quar_count(first_tag, start) == 1, $sformatf(
+          "tag %0d of the reset function quarantined %0d times", first_tag,
+          quar_count(first_tag, start)));
+    check(quar_count(first_tag + 1, start) == 1, $sformatf(
+          "tag %0d of the second function quarantined %0d times", first_tag + 1,
+          quar_count(first_tag + 1, start)));
+    free_func(FUNC_RESET);
+    free_func(FUNC_CANCEL);
+
+    // End both quarantines, so that the next round can take the tags again
+    for (int i = 0; i < 2; i++) begin
+      tmo_valid = 1'b1;
+      tmo.kind  = TMO_QUAR_END;
+      tmo.tag   = MAX_TAG_IDX_W'(first_tag + i);
+      wait_expiry_taken();
+    end
+    run(4);
+    check(qend_count(first_tag, start) == 1 && qend_count(first_tag + 1, start) == 1,
+          "quarantine ends of the swept tags not taken");
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------------------------
@@ -1029,6 +1396,8 @@ module tb_check_cases;
     accepted_count = 0;
     tmo_taken_cycle = -1;
     busy_prev = '0;
+    report_model_on = 1'b0;
+    report_open = -1;
     foreach (busy_fall[f]) begin
       busy_fall[f] = -1;
     end
@@ -1079,6 +1448,17 @@ module tb_check_cases;
     case_late_reverse(next_tag);
     next_tag++;
     case_reset_doom_without_slot(next_tag);
+    next_tag += 3;
+    case_late_short_of_boundary(next_tag);
+    next_tag++;
+
+    // The gap case needs its aborted reads in one pick group of 16 tags
+    next_tag = (next_tag + 15) / 16 * 16;
+    case_end_report_gap(next_tag, next_tag + GAP_ABORTED);
+    next_tag += GAP_ABORTED + GAP_RING;
+    for (int offset = 0; offset < STALE_OFFSETS; offset++) begin
+      case_stale_event_tag(offset, next_tag);
+    end
 
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
     if (errors != 0) begin
