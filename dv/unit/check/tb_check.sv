@@ -481,7 +481,11 @@ module tb_check;
       2: c.hdr.req_id = c.hdr.req_id ^ REQ_ID_W'(1 + urand(255));
       3: c.hdr.byte_count = c.hdr.byte_count + BYTE_COUNT_W'(chance(50) ? 1 : 4);
       4: c.hdr.lower_addr = c.hdr.lower_addr + LOWER_ADDR_W'(4 + 4 * urand(8));
-      5: c.hdr.length_dw = c.hdr.length_dw + LEN_DW_W'(1 + urand(3));
+      // Run past the byte count, so that a non-final copy is too long as well
+      5: begin
+        c.hdr.length_dw = LEN_DW_W'((int'(c.hdr.lower_addr) % 4 + int'(c.hdr.byte_count) + 3) / 4 +
+                                    1 + urand(3));
+      end
       6: c.hdr.length_dw = '0;
       default: begin
         if (c.hdr.length_dw > LEN_DW_W'(1)) begin
