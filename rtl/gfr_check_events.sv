@@ -69,7 +69,7 @@ module gfr_check_events
     output logic [  FUNC_W-1:0] free_func,
 
     // Functions whose reset doom has been taken and which are not yet freed
-    output logic [   FUNCS-1:0] reset_taken,
+    output logic [FUNCS-1:0] reset_taken,
 
     // Completion beat accepted in the input stage
     input logic cpl_accept,

@@ -201,21 +201,6 @@ module gfr_cpl_check
   logic     [    FUNC_W-1:0] ev_evt_func;
   gfr_cw_t                   event_cw;
 
-  // End items waiting for a report gap
-  logic                                 report_gap;
-  logic                                 end_direct;
-  logic                                 end_hold;
-  logic                                 hold_any;
-  logic                                 hold_release;
-  logic     [HOLD_DEPTH-1:0]             hold_valid;
-  logic     [HOLD_DEPTH-1:0]             hold_live;
-  logic     [HOLD_DEPTH-1:0][SLOT_W-1:0] hold_slot;
-  logic     [HOLD_DEPTH-1:0][FUNC_W-1:0] hold_func;
-  logic     [HOLD_DEPTH-1:0]             hold_valid_next;
-  logic     [HOLD_DEPTH-1:0][SLOT_W-1:0] hold_slot_next;
-  logic     [HOLD_DEPTH-1:0][FUNC_W-1:0] hold_func_next;
-  gfr_cw_t                              hold_cw;
-
   // Fields this unit does not read
   logic                      unused_fields;
 
@@ -525,6 +510,21 @@ module gfr_cpl_check
     end
   end
 
+  // End items waiting for a report gap
+  logic                                 report_gap;
+  logic                                 end_direct;
+  logic                                 end_hold;
+  logic                                 hold_any;
+  logic                                 hold_release;
+  logic    [HOLD_DEPTH-1:0]             hold_valid;
+  logic    [HOLD_DEPTH-1:0]             hold_live;
+  logic    [HOLD_DEPTH-1:0][SLOT_W-1:0] hold_slot;
+  logic    [HOLD_DEPTH-1:0][FUNC_W-1:0] hold_func;
+  logic    [HOLD_DEPTH-1:0]             hold_valid_next;
+  logic    [HOLD_DEPTH-1:0][SLOT_W-1:0] hold_slot_next;
+  logic    [HOLD_DEPTH-1:0][FUNC_W-1:0] hold_func_next;
+  gfr_cw_t                              hold_cw;
+
   // Find a report gap
   // An item on the event port queues in the writer right behind this cycle's completion item. An
   // end item there holds the report head for a cycle of its own, so it is sent only where the
@@ -538,7 +538,7 @@ module gfr_cpl_check
   // Resets and fences leave at once, because they share the report head's cycle. A waiting end
   // of a function whose reset doom has been taken is dropped, as a cancel of such a function is,
   // so that it can never follow the function's fence.
-  assign hold_any     = |hold_valid;
+  assign hold_any = |hold_valid;
   always_comb begin
     for (int i = 0; i < HOLD_DEPTH; i++) begin
       hold_live[i] = hold_valid[i] && !reset_taken[hold_func[i]];
@@ -799,13 +799,11 @@ module gfr_cpl_check
   else $error("gfr_cpl_check: end item sent outside a report gap");
 
   a_hold_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      end_hold |-> !(&hold_live) || hold_release)
+  assert property (@(posedge clk) disable iff (!rst_n) end_hold |-> !(&hold_live) || hold_release)
   else $error("gfr_cpl_check: end item with no room to wait");
 
   a_hold_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !hold_valid[0] |-> !hold_valid[1])
+  assert property (@(posedge clk) disable iff (!rst_n) !hold_valid[0] |-> !hold_valid[1])
   else $error("gfr_cpl_check: second end item waiting without a first");
 `endif
 
