@@ -421,6 +421,22 @@ module gfr_cpl_check
   // Events
   // ---------------------------------------------------------------------------------------------
 
+  // End items waiting for a report gap
+  logic                                 report_gap;
+  logic                                 end_direct;
+  logic                                 end_hold;
+  logic                                 hold_any;
+  logic                                 hold_release;
+  logic    [HOLD_DEPTH-1:0]             hold_valid;
+  logic    [HOLD_DEPTH-1:0]             hold_live;
+  logic    [HOLD_DEPTH-1:0][SLOT_W-1:0] hold_slot;
+  logic    [HOLD_DEPTH-1:0][FUNC_W-1:0] hold_func;
+  logic    [HOLD_DEPTH-1:0]             hold_valid_next;
+  logic    [HOLD_DEPTH-1:0][SLOT_W-1:0] hold_slot_next;
+  logic    [HOLD_DEPTH-1:0][FUNC_W-1:0] hold_func_next;
+  gfr_cw_t                              hold_cw;
+
+
   // Timer events, sweeps, cancels, function resets, releases and issues, ordered behind this
   // cycle's completion. Their writer items leave on their own port, in the same cycle as that
   // completion's item.
@@ -509,21 +525,6 @@ module gfr_cpl_check
       event_cw.err   = ERR_ABORT;
     end
   end
-
-  // End items waiting for a report gap
-  logic                                 report_gap;
-  logic                                 end_direct;
-  logic                                 end_hold;
-  logic                                 hold_any;
-  logic                                 hold_release;
-  logic    [HOLD_DEPTH-1:0]             hold_valid;
-  logic    [HOLD_DEPTH-1:0]             hold_live;
-  logic    [HOLD_DEPTH-1:0][SLOT_W-1:0] hold_slot;
-  logic    [HOLD_DEPTH-1:0][FUNC_W-1:0] hold_func;
-  logic    [HOLD_DEPTH-1:0]             hold_valid_next;
-  logic    [HOLD_DEPTH-1:0][SLOT_W-1:0] hold_slot_next;
-  logic    [HOLD_DEPTH-1:0][FUNC_W-1:0] hold_func_next;
-  gfr_cw_t                              hold_cw;
 
   // Find a report gap
   // An item on the event port queues in the writer right behind this cycle's completion item. An
