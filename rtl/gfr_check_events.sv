@@ -18,6 +18,9 @@ module gfr_check_events
     input logic rpt_hold,
     input logic rpt_low,
 
+    // End items wait for a report gap, take no item event
+    input logic item_busy,
+
     // Live settings and halts
     input gfr_func_cfg_t   [  FUNCS-1:0] func_cfg,
     input gfr_stream_cfg_t [STREAMS-1:0] stream_cfg,
@@ -64,6 +67,9 @@ module gfr_check_events
     output logic                iss_reset_doom,
     output logic                free_valid,
     output logic [  FUNC_W-1:0] free_func,
+
+    // Functions whose reset doom has been taken and which are not yet freed
+    output logic [FUNCS-1:0] reset_taken,
 
     // Completion beat accepted in the input stage
     input logic cpl_accept,
@@ -151,9 +157,6 @@ module gfr_check_events
   logic        [ SLOT_W-1:0] cancel_slot;
   logic        [ FUNC_W-1:0] cancel_func;
 
-  // Functions whose reset doom has been taken and which are not yet freed
-  logic        [  FUNCS-1:0] reset_taken;
-
   // Sweep of doomed tags
   logic        [   TAGS-1:0] sweep_busy_mask;
   logic        [   TAGS-1:0] sweep_reset_live;
@@ -173,6 +176,7 @@ module gfr_check_events
   // Event stage
   logic                      ev_valid;
   event_kind_e               ev_kind;
+  logic                      ev_has_tag;
   event_ctx_t                ev_ctx;
   logic        [ SLOT_W-1:0] ev_cancel_slot;
   logic                      ev_sweep_item;
@@ -327,7 +331,7 @@ module gfr_check_events
   // The tags in both registers and in the event stage are left out of both picks. The timer can
   // still take a tag in the cycle in which it is loaded, and the event stage then finds it no longer
   // active when the sweep comes.
-  assign sweep_busy_mask = (ev_valid ? TAGS'(1) << ev_tag : '0) |
+  assign sweep_busy_mask = (ev_has_tag ? TAGS'(1) << ev_tag : '0) |
       (sweep_reset_valid ? TAGS'(1) << sweep_reset_tag : '0) |
       (sweep_abort_valid ? TAGS'(1) << sweep_abort_tag : '0);
   assign sweep_reset_live = sweep_reset_req & ~sweep_busy_mask;
@@ -386,9 +390,10 @@ module gfr_check_events
   end
 
   // Give events that make a writer item a slot only in a cycle without a completion beat and
-  // with the report queue nearly empty. Such an item then takes the head in the place of the
-  // missing completion and never delays a later completion's report. A slot is forced after
-  // SHARE_CYCLES cycles without one, so a sweep still ends under continuous completions.
+  // with the report queue nearly empty. A slot is forced after SHARE_CYCLES cycles without one,
+  // so a sweep still ends under continuous completions. Either way an end item leaves only in a
+  // report gap, and waits at the output for one, so it never delays a completion's report. No
+  // item event is taken while an end item waits.
   assign item_free  = rpt_low && !cpl_accept;
   assign item_share = (slot_wait == SHARE_W'(SHARE_CYCLES));
   assign item_slot  = item_free || item_share;
@@ -412,7 +417,7 @@ module gfr_check_events
   assign reset_waiting = (reset_pending != '0);
   assign fence_waiting = (fence_pending != '0);
   assign doom_take = ready && reset_waiting;
-  assign item_ok = ready && !rpt_hold && item_slot && !doom_take;
+  assign item_ok = ready && !rpt_hold && item_slot && !doom_take && !item_busy;
   assign item_ahead = item_ok && (cancel_valid || fence_waiting);
   assign cancel_take = item_ok && cancel_valid;
   assign fence_take = item_ok && !cancel_valid && fence_waiting;
@@ -449,6 +454,7 @@ module gfr_check_events
     if (!rst_n) begin
       ev_valid       <= 1'b0;
       ev_kind        <= EVENT_EXPIRE;
+      ev_has_tag     <= 1'b0;
       ev_tag         <= '0;
       ev_cancel_slot <= '0;
       ev_sweep_item  <= 1'b0;
@@ -465,6 +471,7 @@ module gfr_check_events
       free_func      <= '0;
     end else begin
       ev_valid   <= doom_take || cancel_take || fence_take || sweep_take || tmo_fire;
+      ev_has_tag <= sweep_take || tmo_fire;
       iss_valid  <= issue_take;
       rel_valid  <= tag_release_valid;
       free_valid <= func_free_valid;
@@ -688,7 +695,7 @@ module gfr_check_events
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_take && !(sweep_reset_take ? reset_raced : abort_raced) |->
       (sweep_reset_req[sweep_tag] || (sweep_abort_take && sweep_abort_req[sweep_tag])) &&
-      !(ev_valid && (ev_kind != EVENT_QUAR_END) && (ev_tag == sweep_tag)))
+      !(ev_has_tag && (ev_kind != EVENT_QUAR_END) && (ev_tag == sweep_tag)))
   else $error("gfr_check_events: sweep of tag %0d that is not waiting", sweep_tag);
 
   a_sweep_held_once :
@@ -756,7 +763,7 @@ module gfr_check_events
       item_wait <= '0;
     end else if (!item_wanted || item_take) begin
       item_wait <= '0;
-    end else if (ready && !rpt_hold && !doom_take) begin
+    end else if (ready && !rpt_hold && !doom_take && !item_busy) begin
       item_wait <= item_wait + 1'b1;
     end
   end

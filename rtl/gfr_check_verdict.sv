@@ -51,6 +51,7 @@ module gfr_check_verdict
     output logic           cpl_quar_end,
     output logic           cpl_cw_valid,
     output gfr_cw_t        cpl_cw,
+    output logic           cpl_open,
     output gfr_evt_t       cpl_evt,
     output logic     [3:0] miss_cause,
 
@@ -150,7 +151,8 @@ module gfr_check_verdict
   // A late completion counts against its tag only when well formed. Its byte count is held to the
   // read's length, not to the bytes still expected, because a read's completions come in any order.
   assign late_counts = status_sc && req_id_ok && (chk_hdr.lower_addr == expect_lower) &&
-                       (chk_hdr.byte_count <= ctx_length) && !too_long && has_data;
+                       (chk_hdr.byte_count <= ctx_length) && !too_long && has_data &&
+                       (is_final || ends_aligned);
 
   // Check in the order of the error table
   always_comb begin
@@ -261,6 +263,8 @@ module gfr_check_verdict
       cpl_cw.last  = chk_last;
     end
   end
+
+  assign cpl_open = pkt_open;
 
   // Hold the item for the remaining beats of an accepted completion
   always_ff @(posedge clk or negedge rst_n) begin
