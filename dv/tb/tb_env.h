@@ -235,6 +235,11 @@ class Completer {
   void inject_unexpected(Env& env, unsigned tag, uint64_t when);
   void watch_stream(Env& env, unsigned stream);
   bool retime(uint64_t read_addr, unsigned issue, uint64_t ready, bool prompt = false);
+
+  // Send one held completion of a read in a flow of its own from cycle ready. With change, a
+  // changed copy is sent and the held completion stays where it is.
+  bool send_held(uint64_t read_addr, unsigned issue, size_t index, uint64_t ready,
+                 const std::function<void(Packet&)>& change = nullptr);
   void drive(Env& env);
   void observe(Env& env);
   size_t pending() const;

@@ -456,7 +456,11 @@ uint32_t Completer::late_credit(const Env& env, const Packet& packet, const Flow
   if (packet.lower_addr != implied) return 0;
   const uint32_t offset = packet.lower_addr & 3;
   if (packet.length_dw > (offset + packet.byte_count + 3) / 4) return 0;
-  return std::min(packet.length_dw * 4 - offset, packet.byte_count);
+  const uint32_t payload = packet.length_dw * 4 - offset;
+
+  // A completion short of its byte count must end on a 64-byte boundary (capture cause 7)
+  if (payload < packet.byte_count && (packet.lower_addr + payload) % 64 != 0) return 0;
+  return std::min(payload, packet.byte_count);
 }
 
 // Take a late completion's bytes off its tag's count. Returns whether the count had already run
@@ -490,6 +494,37 @@ bool Completer::retime(uint64_t read_addr, unsigned issue, uint64_t ready, bool 
       }
       return true;
     }
+  }
+  return false;
+}
+
+bool Completer::send_held(uint64_t read_addr, unsigned issue, size_t index, uint64_t ready,
+                          const std::function<void(Packet&)>& change) {
+  for (auto& flow : flows_) {
+    if (flow->read_addr != read_addr || flow->issue != issue || index >= flow->packets.size()) continue;
+    std::unique_ptr<Flow> single(new Flow);
+    single->serial = next_serial_++;
+    single->tag = flow->tag;
+    single->read_addr = flow->read_addr;
+    single->issue = flow->issue;
+    single->issue_cycle = flow->issue_cycle;
+    single->length = flow->length;
+    single->func = flow->func;
+    single->ready = ready;
+    single->credit_returned = true;
+    single->records = false;
+
+    // Keep the packet's serial, so the expiry check still follows a moved completion
+    Packet packet = flow->packets[index];
+    if (change) {
+      change(packet);
+      if (packet.tag < tag_pending_.size()) tag_pending_[packet.tag]++;
+    } else {
+      flow->packets.erase(flow->packets.begin() + static_cast<long>(index));
+    }
+    single->packets.push_back(packet);
+    flows_.push_back(std::move(single));
+    return true;
   }
   return false;
 }
