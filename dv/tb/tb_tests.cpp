@@ -980,6 +980,9 @@ bool test_guard_streams(Env& env);
 bool test_guard_malformed(Env& env);
 bool test_latency_guard(Env& env);
 bool test_throughput_guard(Env& env);
+bool test_latency_shapes(Env& env);
+bool test_sweep_cpl_latency(Env& env);
+bool test_late_short_copy(Env& env);
 
 namespace {
 
@@ -1053,6 +1056,9 @@ const Entry TESTS[] = {
     {"guard_malformed", test_guard_malformed},
     {"latency_guard", test_latency_guard},
     {"throughput_guard", test_throughput_guard},
+    {"latency_shapes", test_latency_shapes},
+    {"sweep_cpl_latency", test_sweep_cpl_latency},
+    {"late_short_copy", test_late_short_copy},
 };
 
 }  // namespace

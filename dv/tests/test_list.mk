@@ -186,6 +186,21 @@ TB_TESTS_BOTH += \
 
 TB_TESTS_LARGE += throughput_guard
 
+# Latency and quarantine at the ports. latency_shapes times the first beat of about 330
+# descriptor shapes (1 byte to a bus beat and more, at offsets across the beat, single-read,
+# multi-read and checked one-block descriptors), each alone at its stream's head with its last
+# read held until the bytes ahead of it have left. sweep_cpl_latency times 12 probe reads in
+# each of 8 rounds (12 small) while an abort sweep of 32 reads (20 small) and a function reset
+# with 64 reads outstanding (16 small) run under a completion beat in every cycle.
+# late_short_copy sends copies one DW short ahead of an expired read's late completions, cycles
+# the tag pool, then holds a 32-byte read on every free tag before the last late completion
+# comes, and runs 240 random descriptors (160 small) with a fifth of the first issues late
+# behind a short copy.
+TB_TESTS_BOTH += \
+	latency_shapes \
+	sweep_cpl_latency \
+	late_short_copy
+
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
 
