@@ -126,6 +126,7 @@ void Env::tick() {
   consumer.drive(*this);
   producer.drive(*this);
   regs.drive(*this);
+  top->s_axil_wstrb = write_strobe_;
 
   top->clk = 0;
   top->eval();
@@ -498,6 +499,12 @@ void Env::reg_write(uint32_t addr, uint32_t data, unsigned* resp) {
     std::fprintf(port_log_, "%llu write 0x%04x = 0x%08x resp %u\n", static_cast<unsigned long long>(cycle), addr, data,
                  op->resp);
   }
+}
+
+void Env::reg_write_strobe(uint32_t addr, uint32_t data, unsigned strobe, unsigned* resp) {
+  write_strobe_ = strobe & 0xF;
+  reg_write(addr, data, resp);
+  write_strobe_ = 0xF;
 }
 
 bool Env::configure(bool enable_all) {

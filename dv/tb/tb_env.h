@@ -408,6 +408,9 @@ class Env {
   // Registers
   uint32_t reg_read(uint32_t addr, unsigned* resp = nullptr);
   void reg_write(uint32_t addr, uint32_t data, unsigned* resp = nullptr);
+
+  // Write with byte strobes other than all four
+  void reg_write_strobe(uint32_t addr, uint32_t data, unsigned strobe, unsigned* resp = nullptr);
   bool configure(bool enable_all = true);
   void enable_stream(unsigned stream, bool on);
   void enable_func(unsigned func, bool on);
@@ -536,6 +539,7 @@ class Env {
   uint64_t reset_release_ = 0;
   unsigned reset_cycles_ = 0;
   bool out_hold_ = false;
+  unsigned write_strobe_ = 0xF;
   std::vector<uint32_t> out_hold_data_;
   bool req_hold_ = false;
   uint64_t req_hold_addr_ = 0;
