@@ -29,6 +29,7 @@ TB_SOURCES := \
 	dv/tb/tb_tests_skid.cpp \
 	dv/tb/tb_guard.cpp \
 	dv/tb/tb_tests_guard.cpp \
+	dv/tb/tb_tests_ports_control.cpp \
 	dv/model/gfr_ref_model.cpp \
 	dv/model/gfr_guard_model.cpp
 

@@ -980,6 +980,10 @@ bool test_guard_streams(Env& env);
 bool test_guard_malformed(Env& env);
 bool test_latency_guard(Env& env);
 bool test_throughput_guard(Env& env);
+bool test_abort_reissue_wait(Env& env);
+bool test_policy_clamp(Env& env);
+bool test_reset_write_desc(Env& env);
+bool test_reset_traffic_asserts(Env& env);
 
 namespace {
 
@@ -1053,6 +1057,10 @@ const Entry TESTS[] = {
     {"guard_malformed", test_guard_malformed},
     {"latency_guard", test_latency_guard},
     {"throughput_guard", test_throughput_guard},
+    {"abort_reissue_wait", test_abort_reissue_wait},
+    {"policy_clamp", test_policy_clamp},
+    {"reset_write_desc", test_reset_write_desc},
+    {"reset_traffic_asserts", test_reset_traffic_asserts},
 };
 
 }  // namespace

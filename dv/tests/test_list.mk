@@ -186,6 +186,23 @@ TB_TESTS_BOTH += \
 
 TB_TESTS_LARGE += throughput_guard
 
+# Control at the ports. abort_reissue_wait aborts a stream while the reissue of its second read
+# waits, once for the only NP credit and once for room in a skid that another function's two
+# requests fill, about 14 timeouts each. policy_clamp writes every ranged shadow register of two
+# functions and two streams below, at, inside and above its range, in full and with byte
+# strobes, commits them, then halts a stream whose policy was written as 2. reset_write_desc
+# sends one descriptor of a function per reset, from 7 cycles before the reset write's
+# handshake to 12 after it, from 12 cycles before the end of a reset held open by the output to
+# 3 after it, and around the enable write that follows, 45 resets in all. reset_traffic_asserts
+# runs 40 rounds (large) or 60 (small) from a hardware reset, each resetting a function whose
+# first reads hold the lowest tags while the other functions' traffic goes on, with a share of
+# its reads dropped or slowed past their expiry.
+TB_TESTS_BOTH += \
+	abort_reissue_wait \
+	policy_clamp \
+	reset_write_desc \
+	reset_traffic_asserts
+
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
 
