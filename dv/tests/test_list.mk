@@ -214,6 +214,7 @@ TB_SEED_reset := 5
 TB_SEED_dr1_race := 7
 TB_SEED_random_live := 31
 TB_SEED_reserve_live := 41
+TB_SEED_reset_traffic_asserts := 2
 
 # Extra run-time arguments
 TB_ARGS_random_init := +verilator+rand+reset+2 +verilator+seed+23
