@@ -983,6 +983,10 @@ bool test_throughput_guard(Env& env);
 bool test_latency_shapes(Env& env);
 bool test_sweep_cpl_latency(Env& env);
 bool test_late_short_copy(Env& env);
+bool test_abort_reissue_wait(Env& env);
+bool test_policy_clamp(Env& env);
+bool test_reset_write_desc(Env& env);
+bool test_reset_traffic_asserts(Env& env);
 
 namespace {
 
@@ -1059,6 +1063,10 @@ const Entry TESTS[] = {
     {"latency_shapes", test_latency_shapes},
     {"sweep_cpl_latency", test_sweep_cpl_latency},
     {"late_short_copy", test_late_short_copy},
+    {"abort_reissue_wait", test_abort_reissue_wait},
+    {"policy_clamp", test_policy_clamp},
+    {"reset_write_desc", test_reset_write_desc},
+    {"reset_traffic_asserts", test_reset_traffic_asserts},
 };
 
 }  // namespace
