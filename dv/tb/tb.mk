@@ -31,6 +31,7 @@ TB_SOURCES := \
 	dv/tb/tb_tests_guard.cpp \
 	dv/tb/tb_tests_ports_latency.cpp \
 	dv/tb/tb_tests_ports_control.cpp \
+	dv/tb/tb_tests_ports_saturated.cpp \
 	dv/model/gfr_ref_model.cpp \
 	dv/model/gfr_guard_model.cpp
 

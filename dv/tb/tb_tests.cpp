@@ -987,6 +987,7 @@ bool test_abort_reissue_wait(Env& env);
 bool test_policy_clamp(Env& env);
 bool test_reset_write_desc(Env& env);
 bool test_reset_traffic_asserts(Env& env);
+bool test_sweep_saturated(Env& env);
 
 namespace {
 
@@ -1067,6 +1068,7 @@ const Entry TESTS[] = {
     {"policy_clamp", test_policy_clamp},
     {"reset_write_desc", test_reset_write_desc},
     {"reset_traffic_asserts", test_reset_traffic_asserts},
+    {"sweep_saturated", test_sweep_saturated},
 };
 
 }  // namespace

@@ -218,6 +218,15 @@ TB_TESTS_BOTH += \
 	reset_write_desc \
 	reset_traffic_asserts
 
+# Saturated completion port. sweep_saturated takes a whole one-beat completion of a live read in
+# every cycle of windows of a few thousand cycles (512-byte reads in four 128-byte completions on
+# the large build, 64-byte reads from offset 32 in two 32-byte completions on the small one).
+# Inside each window a stream with 128 or 136 reads outstanding (16 to 24 small) aborts on an
+# expiry, another function with 64 reads outstanding is reset, a third stream's read expires and is
+# reissued, and four probe reads of a fourth stream are timed against the latency target. Two
+# rounds of about 17,000 cycles on the large build and three of 6,000 on the small one.
+TB_TESTS_BOTH += sweep_saturated
+
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
 
