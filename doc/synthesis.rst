@@ -388,7 +388,7 @@ Unit                  Target                                     Cells    Regist
 ``gfr_timeout``       ``make synth-unit UNIT=gfr_timeout``       11,192   2,224      3,938   6      -0.4          ``accept_tag`` to ``write_accept_span``
 ``gfr_desc_intake``   ``make synth-unit UNIT=gfr_desc_intake``   7,216    1,266      2,167   9      44            ``pop_rd_stream`` to ``pop_rd_desc``
 ``gfr_reconfig``      ``make synth-unit UNIT=gfr_reconfig``      8,930    1,706      1,288   0      -1.4          ``stream_closing`` to ``stream_cfg``
-``gfr_regs``          ``make synth-unit UNIT=gfr_regs``          16,145   3,132      2,486   26     65            ``st_func_q`` to ``sh_stream_cfg``
+``gfr_regs``          ``make synth-unit UNIT=gfr_regs``          16,245   3,133      2,495   15     48            ``st_func_q`` to ``sh_stream_cfg``
 ``gfr_stats``         ``make synth-unit UNIT=gfr_stats``         30,613   8,737      5,879   243    343           ``read_q`` to ``select_high_q``
 ``gfr_buf_alloc``     ``make synth-unit UNIT=gfr_buf_alloc``     28,638   4,505      4,160   4      49            ``u_pool.queue`` to ``blk_head``
 ``gfr_buf_writer``    ``make synth-unit UNIT=gfr_buf_writer``    25,829   5,622      7,224   5      67            ``cw`` to ``s1_end_lane``
@@ -396,9 +396,9 @@ Unit                  Target                                     Cells    Regist
 ``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    21,610   3,793      5,329   33     109           ``sc_slot`` to ``write_progress``
 ``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        91,032   20,776     57,272  15     -12           ``brd_valid`` to ``g_bank[1].u_bank.queue_data[1]``
 ``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     119,610  24,589     21,482  31     -11           ``u_tags.abort_doom_stream_q`` to ``u_tags.tag_doomed``
-``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        77,430   13,975     21,219  27     40            ``u_pack.mb_coarse`` to ``u_pack.u_guard.current``
+``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        77,525   13,979     21,248  2      -114          ``brd_busy`` to ``brd_addr``
 ``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   88,503   14,880     14,365  -7     -45           ``u_credits.take_hit`` to ``stream_closing``
-``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  107,038  21,201     20,074  3      -113          ``u_issue.u_reissue.reissue_record`` to ``realloc_valid``
+``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  107,663  21,180     20,154  -60    -209          ``slot_avail`` to ``slot_fetch``
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 
 Two units miss the clock by the layout estimate under the present constraints: ``gfr_tag_mgr`` by
@@ -646,6 +646,9 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     33,415   0       4,552   29.7      18.9     110.7     6.4      0         0    proved       80      14
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        129,969  16      61,257  30.4      24.7     131.1     9.7      0         0    proved       421     18
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   102,727  4       15,462  34.0      27.5     218.1     11.0     0         0    proved       220     41
+``gfr_regs``          ``make pnr UNIT=gfr_regs``          24,950   0       3,166   72.1      23.0     217.4     7.7      0         0    proved       80      5
+``gfr_egress``        ``make pnr UNIT=gfr_egress``        97,511   39      22,982  49.8      23.2     231.8     9.8      0         0    proved       241     34
+``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  133,349  12      22,346  51.7      31.7     156.4     8.6      0         0    proved       281     146
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 Every unit in the table meets setup and hold at both corners, with every net routed, no router
@@ -679,10 +682,7 @@ address. The worst setup path of ``gfr_req_splitter`` at WC runs from the reissu
 Top                   Target                              Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 ``gfr_top`` (small)   ``make pnr BUILD=1``                286,850  22      56,307  115.5     58.3     448.2     13.6     0         0    proved       1,006   155
-``gfr_regs``          ``make pnr UNIT=gfr_regs``          24,214   0       3,092   117.4     36.9     285.6     25.4     0         0    proved       322     26
 ``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     140,364  12      23,262  80.0      11.9     212.6     13.9     0         0    proved       886     114
-``gfr_egress``        ``make pnr UNIT=gfr_egress``        96,025   39      22,856  48.2      17.7     248.4     12.8     0         0    proved       623     77
-``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  128,879  12      21,873  21.5      13.6     157.4     11.4     0         0    proved       1,247   162
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 Netlist simulation
