@@ -524,8 +524,20 @@ sweep ends reads one a cycle while no completions arrive. When no slot has been 
 (``SHARE_CYCLES``), the next cycle is a slot anyway, so an item event waits at most 8 cycles in
 which the queue is not held, which ``a_item_share`` checks. ``a_slot_takes_no_item`` checks that no
 item event is taken outside a slot, and ``a_item_beside_completion`` that an event item leaves
-beside a completion item only from a forced slot. A forced item can delay the reports behind it by
-one cycle, until a cycle without a completion beat gives the head back.
+beside a completion item only from a forced slot.
+
+An end item (``CW_END``) holds the report head for a cycle of its own, so it leaves only in a
+report gap (``report_gap``): the check stage carries no beat of an accepted completion and none is
+open, or it carries the last beat of one and the next completion has not started or takes more
+than one beat. Otherwise up to two end items wait at the checker's output (``hold_valid``), in
+order, and no event that makes a writer item is taken while one waits (``item_busy``). Reset and
+fence items share the report head's cycle and leave at once, and a waiting end of a function whose
+reset doom has been taken is dropped, so that it never follows the function's fence.
+``a_end_in_gap`` checks that no end item leaves outside a gap. The rule assumes that the
+completions around the gap see the same write delay, so a bank read that holds one of their
+writes can still move a report into the gap. Under a one-beat accepted completion in every cycle
+there is no gap, and the ends, with the cancels, fences and expiries behind them, wait for the
+first one.
 
 The checker keeps its own copy of the halt bits. A bit is set by the checker's abort in the cycle
 it is decided and drops when ``gfr_reconfig`` clears the halt. A read with a tag that is issued for

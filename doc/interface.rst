@@ -427,10 +427,11 @@ Latency. With a read at its stream's head, credit available and no other grant a
 first beat of the read leaves within 16 cycles of the last beat of the completion that finishes it.
 
 The latency target also holds while a stream abort or a function reset ends the reads of another
-stream. The engine ends those reads only in cycles in which no completion beat is accepted, one a
-cycle, so a sweep adds no delay to completions. When completion beats are accepted in 8
-consecutive cycles, the engine ends one read in the next cycle anyway. Such a forced end can delay
-the completion reports behind it by one cycle, until a cycle without a completion beat.
+stream. The engine ends those reads in cycles in which no completion beat is accepted, one a cycle,
+or after 8 consecutive cycles of accepted beats, and it reports the end of an aborted read only in
+a gap of the completion reports, so an end never delays a completion. A gap is left by a cycle
+without a beat of an accepted completion, by a discarded completion and by an accepted completion
+of more than one beat.
 
 Throughput. On the large build, with 64 streams, 512-byte MRRS, completions of 128 bytes, a round
 trip uniform over 300 to 900 cycles and completions offered at 0.85 beats a cycle, the output
@@ -541,8 +542,11 @@ When a read's deadline expires and bytes are still expected, the stream's policy
   skid is presented and accepted as usual, and its completions are discarded and counted late.
 
 The reads of an aborted stream are ended one a cycle in cycles without a completion beat. While
-reads of the stream wait to be ended, at least one is ended in every 9 cycles, even when completion
-beats arrive in every cycle. An abort that ends n reads (the reads that still expect bytes and the
+reads of the stream wait to be ended, at least one is ended in every 9 cycles as long as the
+completion reports leave a gap in every 9 cycles. While up to two ended reads wait for a gap, the
+engine takes no cancel, reset fence, abort end or expiry. Under an accepted one-beat completion in
+every cycle, which the payload rate of a PCIe link cannot sustain, the stream's ends, and the
+function resets and expiries behind them, therefore wait for the first gap. An abort that ends n reads (the reads that still expect bytes and the
 cancelled reissues) therefore takes at most 9 x n cycles of ending, plus a few cycles each time the
 engine's pick of waiting reads moves to another group of 16 tags, as long as no function reset is
 ending reads at the same time, because a function reset's reads go first. The reads of a reset
@@ -576,6 +580,7 @@ if the completion is well formed for its read. That is the case when all of thes
 - The lower address equals the read's start address plus its length minus the byte count, modulo
   128.
 - The payload passes the length checks of capture causes 5 and 6.
+- A completion that is not final ends on a 64-byte boundary (capture cause 7).
 
 These checks do not depend on the bytes counted so far, so the read's completions may arrive in any
 order. A completion that fails them, a UR and a CA leave the count unchanged, so they never
