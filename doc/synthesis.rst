@@ -376,10 +376,7 @@ this document, with the target named in its row. For every unit but ``gfr_regs``
 synthesis step of the unit's ``make pnr`` in `Layout`_. Area is in square microns and includes the
 macros. Slack is in picoseconds by the layout estimate and counts the clock uncertainty, and the
 ideal-clock column gives the worst slack of the netlist under ideal clocks, which is pessimistic
-(see `Running synthesis`_). The last column names the tightest path by the layout estimate. The
-rows of ``gfr_cpl_check``, ``gfr_egress`` and ``gfr_req_splitter`` were made under the constraints
-before the clock uncertainty and the macro derates, and have not been repeated, because their RTL
-is changing.
+(see `Running synthesis`_). The last column names the tightest path by the layout estimate.
 
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 Unit                  Target                                     Cells    Registers  Area    Slack  Ideal clocks  Tightest path
@@ -395,35 +392,29 @@ Unit                  Target                                     Cells    Regist
 ``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       42,796   7,867      8,606   -11    -39           ``u_tag_pool.queued`` to ``realloc_tag_head``
 ``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    21,610   3,793      5,329   33     109           ``sc_slot`` to ``write_progress``
 ``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        91,032   20,776     57,272  15     -12           ``brd_valid`` to ``g_bank[1].u_bank.queue_data[1]``
-``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     119,610  24,589     21,482  31     -11           ``u_tags.abort_doom_stream_q`` to ``u_tags.tag_doomed``
+``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     119,688  24,618     21,555  56     -18           ``rpt_low`` to ``tmo_ready``
 ``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        77,525   13,979     21,248  2      -114          ``brd_busy`` to ``brd_addr``
 ``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   88,503   14,880     14,365  -7     -45           ``u_credits.take_hit`` to ``stream_closing``
 ``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  107,663  21,180     20,154  -60    -209          ``slot_avail`` to ``slot_fetch``
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 
-Two units miss the clock by the layout estimate under the present constraints: ``gfr_tag_mgr`` by
-11 ps, from its tag pool's queue to the ``realloc_tag_head`` port, and ``gfr_release_seq`` by 7 ps,
-from the credit take to the ``stream_closing`` port, whose launching share is now 24 %. Their
-synthesis runs end with ``FAIL synth``, and their layouts in `Layout`_ meet setup and hold at both
-corners. The figures of these units move by tens of picoseconds from run to run, because
-synthesis spends the time that the estimate leaves on area. Under ideal clocks the checker's worst
-path, in its run under the earlier constraints, runs from the completion tag through the progress
-RAM's read select and the verdict into the tag table's doom and quarantine bits (-11 ps). The
-splitter and the tag manager, which used to miss on the same-cycle take from the pools and on the
-controller's ready into the issue broadcast, fetch from registered pool offers into two-entry
-prefetch queues and send through a request skid, so those paths end at registers.
+Three units miss the clock by the layout estimate: ``gfr_tag_mgr`` by 11 ps, from its tag pool's
+queue to the ``realloc_tag_head`` port, ``gfr_release_seq`` by 7 ps, from the credit take to the
+``stream_closing`` port, whose launching share is 24 %, and ``gfr_req_splitter`` by 60 ps, on the
+path from the ``slot_avail`` input through its fetch gate to the ``slot_fetch`` output, which the
+estimate charges with both port budgets. Their synthesis runs end with ``FAIL synth``, and their
+layouts in `Layout`_ meet setup and hold at both corners. The figures of these units move by tens
+of picoseconds from run to run, because synthesis spends the time that the estimate leaves on
+area. Under ideal clocks the worst path of ``gfr_egress`` (-114 ps) runs from its sequence
+register to the ``brd_addr`` output, and that of ``gfr_req_splitter`` (-209 ps) from its cut queue's
+read pointer to the ``charge_func`` output.
 
-The row of ``gfr_egress`` includes the guard check, and the unit meets the clock under ideal
-clocks as well. Its worst path under ideal clocks (40 ps) runs from the egress's sequence
-register to the bank read address. The guard's worst path has 121 ps to spare under ideal clocks
-and 27 ps by the layout estimate, the unit's tightest. It runs from the group rotation of the
-mixed beat through the CRC shares and the combine to the state register of the next beat, which
-the forward of a back-to-back beat of one stream reaches. Two changes cleared the guard's paths.
-The stream's state is selected a cycle ahead, from a registered one-hot of the stream, together
-with its distance to the PI field and the group masks. The write back lands a cycle later from a
-registered one-hot, so the fan-out to every stream's state is no longer on the combine. Before
-them the worst guard path under ideal clocks (-295 ps) ran from the stream of the mixed beat,
-through the 64-to-1 state select and the combine, to the state of every stream.
+The row of ``gfr_egress`` includes the guard check. The guard's paths run from the group rotation
+of the mixed beat through the CRC shares and the combine to the state register of the next beat,
+which the forward of a back-to-back beat of one stream reaches. The stream's state is selected a
+cycle ahead, from a registered one-hot of the stream, together with its distance to the PI field
+and the group masks, and the write back lands a cycle later from a registered one-hot, so the
+fan-out to every stream's state is not on the combine.
 
 The residue forward of the mix stage had a path of its own, -341 ps under ideal clocks on the
 same RTL. The compare of the RAM read's stream with the stream written in that cycle drove the
@@ -622,7 +613,7 @@ Layout
 ~~~~~~
 
 The runs below were made under the present constraints, with the target in each row, on the RTL of
-this document, two at a time with three cores each. Each run laid out a netlist synthesized under
+this document, two or three at a time with two or three cores each. Each run laid out a netlist synthesized under
 the same constraints. Cells include the macros and leave out fill, tap and decap cells, area is in
 square microns, slack is in picoseconds and counts the clock uncertainty, and the last two columns
 give the run times of the layout and the proof in seconds. The runs of ``gfr_irq``,
@@ -649,6 +640,8 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_regs``          ``make pnr UNIT=gfr_regs``          24,950   0       3,166   72.1      23.0     217.4     7.7      0         0    proved       80      5
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        97,511   39      22,982  49.8      23.2     231.8     9.8      0         0    proved       241     34
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  133,349  12      22,346  51.7      31.7     156.4     8.6      0         0    proved       281     146
+``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     155,985  12      24,730  48.3      29.5     180.9     10.6     0         0    proved       402     76
+``gfr_top`` (small)   ``make pnr BUILD=1``                288,628  22      56,501  87.8      36.2     389.9     12.3     0         0    proved       481     81
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 Every unit in the table meets setup and hold at both corners, with every net routed, no router
@@ -661,29 +654,17 @@ the clock reaches its registers through the unit's tree, and layout put about 18
 buffers on it. A ``fakeram7`` or ``fakeregfile`` read takes 327 ps from the clock at WC under the
 macro derate.
 
-Two units first missed under these constraints. ``gfr_reconfig`` missed setup by 45.6 ps at WC and
-hold by 18.1 ps at BC on the pass-through from ``sh_stream_cfg`` and ``stream_closing`` to
-``stream_cfg``, which had to meet the skew allowance on both sides and got hold buffers that cost
-its setup. With hold left unchecked on that pass-through it still missed setup by 33.1 ps, and the
-rows of ``sh_stream_cfg`` and ``stream_closing`` then gave the controller 10 % and 8 % of the
-period. ``gfr_buf_writer`` missed setup by 2.2 ps at WC on ``bwr[13]``. A setup repair margin of
-20 ps left it 7.6 ps short, because the path is a flip-flop, an inverter and a port buffer with no
-size left to change, and the row of ``bwr`` then gave the writer 14 % of the period.
+Two settings follow from the pass-throughs of ``gfr_reconfig``. Hold is not checked from a port
+between units straight to another, because such a path would pay the skew allowance twice, once
+at each end, and the launching unit's output hold and the capturing unit's input minimum already
+cover it. The rows of ``sh_stream_cfg`` and ``stream_closing`` give the controller 10 % and 8 %
+of the period between its inputs and ``stream_cfg``. The row of ``bwr`` gives ``gfr_buf_writer``
+14 % of the period, because its path to that port is a flip-flop, an inverter and a port buffer
+with no size left to change.
 
-The rows below were laid out under the constraints before the clock uncertainty, the skew
-allowance and the macro derates, when the top's ports of a unit were timed from the unit's own tree.
-They have not been laid out again under the present constraints, because their RTL is changing.
-The row of ``gfr_egress`` includes the guard check, whose per-byte error marks widen the residue
-RAM to two more macros. Its worst setup path at WC runs from the job queue to the bank read
-address. The worst setup path of ``gfr_req_splitter`` at WC runs from the reissue record to
-``realloc_valid``.
-
-====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
-Top                   Target                              Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
-====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
-``gfr_top`` (small)   ``make pnr BUILD=1``                286,850  22      56,307  115.5     58.3     448.2     13.6     0         0    proved       1,006   155
-``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     140,364  12      23,262  80.0      11.9     212.6     13.9     0         0    proved       886     114
-====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
+The worst setup path of ``gfr_egress`` at WC runs from the ``brd_busy`` input to the bank read
+address, and that of ``gfr_req_splitter`` from the ``func_tags_used`` input to its registered
+headroom flags.
 
 Netlist simulation
 ------------------
