@@ -166,18 +166,20 @@ requirements or, where the requirements give none, of the architecture's budgets
 | --- | --- | --- | --- |
 | Throughput, large build, 64 streams, 512 B MRRS, 128 B completions, round trip 300 to 900 cycles, completions offered at 0.85 beats a cycle, 200,000 cycles | at least 0.84 full beats a cycle | 0.8503 | `make tb_throughput_large` |
 | The same with MRRS 128, every aligned read one output beat; the run sends descriptors of 16,384 B at 4 KiB-aligned addresses, with 2,048 beats of consumer credit a stream and 30,000 cycles of warm-up | at least 0.84 full beats a cycle | 0.7046: missed | `make tb_throughput_mrrs128_large` |
-| Latency, last completion beat to first output beat, read at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds, aligned and unaligned starts | `make tb_latency_large tb_latency_small` |
+| Latency, last completion beat to first output beat, read at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds, aligned and unaligned starts, and over 328 descriptor shapes (large) and 286 (small) of 1 byte to more than a bus beat at offsets across the beat | `make tb_latency_large tb_latency_small tb_latency_shapes_large tb_latency_shapes_small` |
 | Latency under load (no target) | none | large: mean 16.5, worst 18 cycles; small: mean 29.2, worst 52 cycles | `make tb_latency_large tb_latency_small` |
 | Throughput with every descriptor checked, under the throughput conditions above, descriptors of 16 blocks of 520 B and of 4 blocks of 4,104 B | at least 0.84 full beats a cycle for each | 0.8500 (520 B blocks), 0.8432 (4,104 B blocks) | `make tb_throughput_guard_large` |
 | Latency of a checked one-block descriptor at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds at four starts | `make tb_latency_guard_large tb_latency_guard_small` |
 | Latency of a checked descriptor under checked load (no target) | none | large: mean 22.5, worst 36 cycles; small: mean 45.1, worst 72 cycles | `make tb_latency_guard_large tb_latency_guard_small` |
 | Latency of another stream's read during an abort sweep (256 reads large, 64 small) and during a function reset of 64 reads | at most 16 cycles | 16 cycles on both builds in both cases; the sweeps end within 306 cycles (large) and 101 (small) | `make tb_sweep_latency_large tb_sweep_latency_small` |
+| The same with a completion beat in every cycle of the sweeps, completions of one and more beats | at most 16 cycles | 16 cycles over 92 probes inside the sweeps (large) and 46 (small); the sweeps end within 300 cycles (large) and 140 (small) | `make tb_sweep_cpl_latency_large tb_sweep_cpl_latency_small` |
+| Abort sweep, function reset, expiry and probe latency under an accepted one-beat completion in every cycle | sweep at most 9 cycles a read, buffer back within 1,000 cycles, expiry at most two ticks late, latency at most 16 cycles | each waits for the first cycle without such a completion (8,795, 8,663 and 7,021 cycles on the large build); probe latency 18 cycles (large) and up to 19 (small): missed | `make tb_sweep_saturated_large tb_sweep_saturated_small` |
 | Buffer returned after a function reset with 64 reads outstanding | within 1,000 cycles | 80 cycles (large), 85 (small) | `make tb_func_reset_64_large tb_func_reset_64_small` |
-| Buffer returned after function resets at random moments under random traffic, with expiries, reissues and aborts | within 1,000 cycles | worst 249 cycles (large), 238 (small) | `make tb_func_reset_storm_large tb_func_reset_storm_small` |
+| Buffer returned after function resets at random moments under random traffic, with expiries, reissues and aborts | within 1,000 cycles | worst 252 cycles (large), 238 (small) | `make tb_func_reset_storm_large tb_func_reset_storm_small` |
 | Other streams' egress rate across a function reset, against an equal window before | within 5 % | worst stream 1.1 % (large), 2.4 % (small), over 16,000 cycles each side | `make tb_func_reset_64_large tb_func_reset_64_small` |
 | Other streams' egress rate across a quota change and a function reset, paced credits | within 5 % | quota change 0.07 % (large), 0.10 % (small); reset 0.10 % (large), 0.10 % (small) | `make tb_live_change_rate_large tb_live_change_rate_small` |
 | Buffer back under a shrunk quota under full load | within 1,000 cycles | 1,208 cycles (large), 1,403 cycles (small): missed | `make tb_quota_shrink_large tb_quota_shrink_small` |
-| Function shares of a saturated output, weights 1, 2, 4, 8, then changed under traffic, then a stream out of credit | within 2 quanta of the function's share over the window, as the specification states | every function within 9.7 beats of its share (large) and 7.7 (small), against limits of 16 to 128 | `make tb_drr_weights_large tb_drr_weights_small` |
+| Function shares of a saturated output, weights 1, 2, 4, 8, then changed under traffic, then a stream out of credit | within 2 quanta of the function's share over the window, as the specification states | every function within 9.7 beats of its share on both builds, against limits of 16 to 128 | `make tb_drr_weights_large tb_drr_weights_small` |
 | Read issue, every stream on one function, one-beat reads (splitter alone) | 1 read a cycle | 1.000 on both builds | `make unit_splitter unit_splitter_small` |
 | Read issue, one stream of 512 B single-read descriptors | 1 read every 2 cycles | 0.500 on both builds | `make tb_split_rate_single_large tb_split_rate_single_small` |
 | Grants to one stream of done one-beat reads | 1 a cycle | 1.000 output beats a cycle on both builds | `make tb_grant_rate_single_large tb_grant_rate_single_small` |
