@@ -220,7 +220,7 @@ figures of each unit and build, and the netlist simulation.
 - The interface specification lets an exact duplicate of a well-formed completion for a
   quarantined tag count twice against the tag's expected bytes, so such a duplicate can end a
   quarantine early. The engine relies on the completer never sending a completion twice.
-- The fast-corner hold slack of the small build's layout is 13.6 ps (`make pnr BUILD=1`), and
+- The fast-corner hold slack of the small build's layout is 12.3 ps (`make pnr BUILD=1`), and
   the macro placer does not keep the 2 um halo between macros. Every run still routes with no
   violation.
 - The equivalence proofs take X values in the reference as don't-care. The proof of the top also
@@ -285,9 +285,35 @@ figures of each unit and build, and the netlist simulation.
   null beat is transferred is taken or dropped, so the storms do not feed a stream in that time. It
   does not say at which cycle a read's received offset is taken for the abort code (the abort
   check allows any offset received within 64 cycles before the stream's earliest possible abort).
-- While an abort or reset sweep runs under continuous completions, a sweep item is forced into a
-  report slot after 8 cycles without a free one, and that can delay the reports behind it by one
-  cycle.
+- Under an accepted one-beat completion in every cycle (`tb_sweep_saturated_large`,
+  `tb_sweep_saturated_small`, listed) the engine misses four figures until the first cycle without
+  such a completion. The checker sends the end report of an aborted read only in a gap of the
+  completion reports, so that it never delays a completion, and while up to two ends wait it takes
+  no cancel, reset fence or expiry, so the sweep, a function reset's buffer return and an expiry
+  all wait. The writer's report queue also releases one completion report a cycle, so reports
+  that bank reads held up earlier stay queued, and a probe read's first beat takes 17 to 19 cycles.
+  A PCIe Gen5 x16 link carries at most about 0.86 beats a cycle of payload into the large build's
+  1024-bit port at 575 MHz, so such a flood can only be a burst from the controller's own buffer.
+  Two attempts were made: the one on main, and one that parked ends per slot and let every other
+  event go on, which met the sweep's neighbours but delayed a probe in `tb_sweep_cpl_latency_large`
+  to 17 cycles and was not taken. Meeting both needs the scoreboard to take an end beside a
+  completion report in one cycle, with a second done port into the release sequencer and egress.
+- The checker finds a report gap on the assumption that the completions on either side of it see
+  the same write delay. A bank read that holds one of their writes can move a report into the gap
+  and delay it by a cycle behind an end. No test has shown it on main.
+- The unit layouts assume that the clock trees of the units are balanced within the 30 ps skew
+  allowance of the constraints, which only a layout of the whole large build could check. The
+  30 ps of setup uncertainty is a chosen figure, not a measured jitter. The macro derates (1.50
+  late, 0.71 early, from the kit's flip-flop delays at the slow and fast corners against typical)
+  apply at both corners, because the router has no derate for one corner, and they scale the
+  macros' delays and setup checks but not their hold checks.
+- A function reset write that arrives in the last cycle of a reset of the same function is
+  ignored, as a second reset write is, although its response comes after reset busy reads zero.
+  The specification does not say what a write with both `COMMIT` and `RESET` set does. The reset
+  then starts a cycle before the commit is pending.
+- A halted stream's reissue that took its new tag in the first cycle of the halt is still sent.
+  That it enters the request skid within two cycles of the halt is checked in the splitter's unit
+  testbench only, not by a proof.
 - The release sequencer keeps four reads of every stream in flops for one grant a cycle, which
   doubled its size (`make synth-unit UNIT=gfr_release_seq`).
 - The idle latency meets its target of 16 cycles with no slack.
