@@ -416,19 +416,17 @@ cycle ahead, from a registered one-hot of the stream, together with its distance
 and the group masks, and the write back lands a cycle later from a registered one-hot, so the
 fan-out to every stream's state is not on the combine.
 
-The residue forward of the mix stage had a path of its own, -341 ps under ideal clocks on the
-same RTL. The compare of the RAM read's stream with the stream written in that cycle drove the
-select of every residue bit, and through it the error code of the mixed beat. The compare is now
-registered with the RAM read.
+The residue forward of the mix stage registers the compare of the RAM read's stream with the stream
+written in that cycle together with the RAM read, because its select drives every residue bit and,
+through it, the error code of the mixed beat.
 
 Whole design
 ~~~~~~~~~~~~
 
-Both runs were made before the clock uncertainty and the macro derates were added, and have not
-been repeated under them. The large run was made on the RTL of this document, and the small run on the
-RTL before the cuts of the checker's cancel pick, the release heads and the splitter's function
-select, and before the changes described below. Area is in square microns and includes the
-macros, and slack is in picoseconds.
+Both runs were made under the present constraints on the RTL of this document, the large one with
+four threads and the small one with three, each on a machine loaded with other jobs. Area is in
+square microns and includes the macros, and slack is in picoseconds, with the clock uncertainty
+counted.
 
 .. list-table::
    :header-rows: 1
@@ -444,170 +442,31 @@ macros, and slack is in picoseconds.
      - Run time
    * - Large
      - ``make synth``
-     - 673,107
-     - 134,375
+     - 675,846
+     - 134,348
      - 123
-     - 175,632
-     - 28
-     - -137
-     - 443 s
+     - 175,842
+     - 35
+     - -171
+     - 119 s
    * - Small
      - ``make synth BUILD=1``
-     - 236,282
-     - 54,813
-     - 21
-     - 49,822
-     - 7
-     - -118
-     - 136 s
+     - 254,604
+     - 60,165
+     - 22
+     - 53,299
+     - 51
+     - -357
+     - 57 s
 
 The macros of the large build are 16 ``fakeram7_256x256`` for the buffer, 88
-``fakeregfile_128x64`` and 19 ``fakeregfile_64x64``. The large run was made with four threads on
-a machine loaded with other jobs, with the guard check, the splitter's take path and the cuts of
-the pick paths of the checker, scoreboard, release sequencer and splitter. Its worst endpoints
-under ideal clocks, by source and endpoint net, are these:
-
-.. list-table::
-   :header-rows: 1
-
-   * - From
-     - To
-     - Worst slack under ideal clocks (ps)
-   * - ``u_req_splitter.u_pick.p1_valid``
-     - ``u_req_splitter.u_room.stream_room_q``
-     - -137
-   * - ``u_cpl_check.chk_hdr``
-     - ``u_cpl_check.u_tags.tag_doomed``, ``tag_active`` and ``tag_quarantined``
-     - -98
-   * - ``u_tag_mgr.quar_q_tag``
-     - ``u_tag_mgr.tag_avail``
-     - -71
-   * - ``u_release_seq.u_list.pop_q_stay``
-     - ``u_release_seq.u_list.head_pick``
-     - -60
-   * - ``u_tag_mgr.return_tag``
-     - ``u_tag_mgr.func_tags_used``
-     - -42
-   * - ``u_reconfig.blk_quota_q``
-     - ``u_req_splitter.u_room.two_reads_q``
-     - -41
-
-The guard check's state, which was the worst endpoint of a run before its state select was moved
-a cycle ahead (-146 ps), is no longer among them, and its tightest path by the estimate meets the
-clock with 28 ps to spare. Paths move by tens of picoseconds between runs of unchanged units, so
-the ideal-clock figure is not a stable measure. The runs below were made on the way to this one.
-
-A run before the splitter's pick and cut paths were cut gave these worst endpoints:
-
-.. list-table::
-   :header-rows: 1
-
-   * - From
-     - To
-     - Worst slack under ideal clocks (ps)
-   * - ``u_req_splitter.u_cut.fin_len``
-     - ``u_req_splitter.st_next``
-     - -134
-   * - ``u_req_splitter.u_issue.u_cut_fifo.read_ptr``
-     - ``u_tag_mgr.func_tags_used``
-     - -86
-   * - ``u_req_splitter.u_pick.p1_stream``
-     - ``u_req_splitter.u_room.stream_room_q``
-     - -85
-   * - ``u_regs.st_func_q``
-     - ``u_req_splitter.st_next``
-     - -62
-   * - ``u_req_splitter.u_issue.u_reissue.pending``
-     - The member turn masks of ``u_req_splitter.u_issue.u_reissue.u_reissue_pick``
-     - -58
-
-The checker, the scoreboard and the release sequencer have no endpoint among them. A longer list
-of the same netlist's endpoints gives their worst under ideal clocks:
-
-.. list-table::
-   :header-rows: 1
-
-   * - From
-     - To
-     - Worst slack under ideal clocks (ps)
-   * - ``u_cpl_check.u_events.ev_tag``
-     - The member pick registers of ``u_sweep_abort_pick`` and ``u_sweep_reset_pick``
-     - -48
-   * - ``u_cpl_check.u_progress_ram.g_macros.last_read_row``
-     - ``u_cpl_check.u_tags.tag_doomed``
-     - -16
-   * - ``u_scoreboard.sc_slot``
-     - The member turn masks of ``u_scoreboard.u_flush_pick``
-     - -11
-   * - ``u_release_seq.cand_valid``
-     - ``u_release_seq.cand_valid``
-     - -7
-
-The sweep picks still decode the tags held by the event stage and both sweep registers into the
-mask of busy tags in front of every member pick, and these decodes drive 512 loads each, which
-the ideal clocks do not buffer. The run before
-the changes below gave -129 ps with a total negative slack of -11,911 ps, on the checker's cancel
-pick (-129 ps) and sweep picks (-77 ps), the scoreboard's flush group pick (-55 ps) and the
-release turn pointer and credit take (-46 ps and -45 ps). Runs made part way through the changes
-also showed the tag table's doom bits behind the decode of the issued tag (-128 ps) and the credit
-take behind the returned count, whose register drove the adders of all 64 streams unbuffered
-(-149 ps).
-The present run gives -27,758 ps in total, nearly all of it in the splitter's paths above.
-
-- The checker's cancel tree and both sweep trees register each group's member pick beside the
-  group pick (``MEMBER_STAGE`` of ``gfr_pick_tree``). Each group works out its next pick both for a
-  cycle in which its pick stays and for one in which it is taken, and a flag registered from the
-  take selects between them, so the take drives one register per group. The requests reach only
-  registers, and the index is a select of registers. A registered pick is offered only while its
-  request still stands.
-- The scoreboard picks its flush dones in groups of 16 slots, so the group pick is over 32 groups.
-- The release sequencer keeps its turn as a mask and picks with prefix ORs over the 64 streams, as
-  the round-robin arbiter does. The mask after each pick is registered in every cycle and selected
-  by a registered load flag. The null beat is sized apart from the list head, the remaining beats
-  are compared with credits and with deficit in parallel, and the credit adders of the streams take
-  their own copy of the returned count.
-- The tag table registers the tag issued beside a doom request decoded, and the release list
-  registers the partial pop of each head apart from its leave.
-
-The round-robin arbiter ``gfr_rr_arb`` keeps its turn as a mask of the places at or above its
-pointer, and grants from two prefix ORs, one over the requests inside the mask and one over all
-requests, so the grant is log-depth in the number of requesters. ``make lib_rr_arb`` checks the
-arbiter against a plain pointer model at every width that the pick trees use (1, 2, 4, 8, 16, 32
-and 64) and at 3 and 5. Each sweep pick of the checker loads a register, and the event stage takes
-the swept tag from that register. The timer's tag is not masked from the picks, because that put
-the completion port in front of the whole pick (-380 ps in an earlier run), and a sweep that
-follows a timer event of the same tag finds the tag quarantined and does nothing. The checker
-tests the end of a quarantined tag's late count by compare. The egress writes its slot facts
-from its own register copy of the issue broadcast, one cycle after the issue, as the scoreboard
-does.
-
-The worst paths that remain under ideal clocks lie in the splitter and the tag manager. Where the
-estimate leaves time, synthesis spends it on area, so the ideal-clock figure of a unit moves by
-tens of picoseconds between runs (see `Synthesis of the units`_).
-
-The two paths of the splitter in the table were cut afterwards. The P1 pick compared each
-function's live quotas and MRRS with registered copies on the way into the pick, and took the
-lowest eligible stream through a 64-bit increment. A function is now held for one more cycle after
-a commit instead, and the grant uses prefix ORs from a registered turn mask. The high address bits
-of a cut are incremented in P3, so P4 only selects them by the carry. A later ``make synth`` of the
-large build, on the RTL of this document with three threads, gave 618,764 cells, 23 ps to spare by
-the estimate and -129 ps under ideal clocks, in 470 s. Under ideal clocks the P1 pick registers
-then had 73 ps to spare and the cut queue entries 419 ps. The splitter's worst endpoints in that
-run are these:
-
-.. list-table::
-   :header-rows: 1
-
-   * - From
-     - To
-     - Worst slack under ideal clocks (ps)
-   * - ``u_req_splitter.u_pick.p1_valid``, ``p1_stream``
-     - ``u_req_splitter.u_room.stream_room_q``, where the P1 read's blocks are added to its
-       stream's reservation and taken off the stream's limit
-     - -73
-   * - ``u_req_splitter.u_issue.u_reissue.pending``
-     - The member turn masks of ``u_reissue_pick``
-     - -70
+``fakeregfile_128x64`` and 19 ``fakeregfile_64x64``, and those of the small build 4
+``fakeram7_256x256``, 7 ``fakeregfile_128x64``, 7 ``fakeregfile_32x46`` and 4
+``fakeregfile_64x64``. Under ideal clocks every one of the large run's 200 worst endpoints lies in
+the checker's tag table, on the path from the completion's tag through the progress read and the
+verdict into the doom, quarantine, active and received bits of every tag (-171 ps to -117 ps). The
+estimate, which buffers that fan-out, meets the clock. Paths of unchanged units move by tens of
+picoseconds between runs, so the ideal-clock figure is not a stable measure.
 
 Layout
 ~~~~~~
