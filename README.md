@@ -90,7 +90,12 @@ whose block quota, or a stream whose block limit, is below the blocks of one rea
 stopped forever, with nothing reported (design review row DR-43), and a function could pass its
 tag quota while a read waited for its reissue's tag (DR-42). Main also holds the timing cuts, the
 prefetch queues and request skid of the splitter, the guard check and the tests and proofs added
-since, none of them in a release yet. The release checks below were run on the RTL of the release,
+since, none of them in a release yet. Faults found at the ports since are also fixed on main: a one-beat read at
+an unaligned start took 17 cycles to its first beat, an abort sweep's forced end delayed the
+completion reports behind it, a late completion that broke the 64-byte rule shortened its tag's
+quarantine, a halted stream's reissue that waited for NP credit or skid room was still sent, a
+design assertion fired during function resets, the expiry policy was not clamped, and a descriptor
+that met a function reset write was dropped as disabled. The release checks below were run on the RTL of the release,
 and the checks run since are given under Measured results.
 
 | Check | Result | Make target |
