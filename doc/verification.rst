@@ -397,6 +397,44 @@ Each test runs on the large and small builds unless the table says otherwise, as
      - Output rate under the acceptance conditions with every descriptor checked, at 16 blocks of
        520 bytes and at 4 blocks of 4,104 bytes, each at least 0.84 full beats a cycle, and the
        bound 0.85 x F / B printed for shorter lengths (DR-48, large build only)
+   * - ``latency_shapes``
+     - First-beat latency of about 300 descriptor shapes, each alone at its stream's head with
+       credit on an idle completion port: 1 byte to more than a bus beat at offsets across the
+       beat, single-read and multi-read descriptors (timing the last read) and checked one-block
+       descriptors, every shape at most 16 cycles
+   * - ``sweep_cpl_latency``
+     - First-beat latency of probe reads while an abort sweep and a function reset of 64 reads run
+       with a completion beat offered in every cycle, at most 16 cycles; the test fails if fewer
+       than 16 probes land inside the sweeps or completion beats fill under 90 % of their cycles
+   * - ``late_short_copy``
+     - Copies one DW short of an expired read's non-final late completions arrive before the
+       genuine ones, the tag pool is cycled, and a 32-byte read is held on every free tag when the
+       last genuine completion comes: the copies are mis-sized and leave the quarantine count
+       unchanged, so the last completion counts late and no new read takes its bytes. Then random
+       traffic with a fifth of the first issues late behind a short copy
+   * - ``abort_reissue_wait``
+     - A stream aborts while its second read's reissue waits, once for the only NP credit and once
+       behind a request skid that another function fills: no request of the stream is taken after
+       the abort, both reads leave marked abort, and the counters match
+   * - ``policy_clamp``
+     - Every ranged shadow register of two functions and two streams written below, at, inside and
+       above its range, in full and with byte strobes, read back clamped, committed and read live;
+       a policy written as 2 halts its stream at the first expiry
+   * - ``reset_write_desc``
+     - One descriptor of a function per reset, from 7 cycles before the reset write's handshake to
+       12 after it, around the end of a reset held open by the output and around the enable write
+       that follows: it is taken or dropped with cause 7 while the reset runs, never 6, and with
+       cause 6 after the reset until the enables are written
+   * - ``reset_traffic_asserts``
+     - Short rounds from a hardware reset, each resetting a function whose first reads hold the
+       lowest tags while other functions' traffic goes on, with reads dropped or slowed past their
+       expiry; its seed made a design assertion fire at the sweep of a doomed tag
+   * - ``sweep_saturated``
+     - An accepted one-beat completion in every cycle for thousands of cycles while a stream
+       aborts, another function is reset, a third stream's read expires and probe reads of a
+       fourth stream are timed: the sweep bound, the buffer return within 1,000 cycles, the
+       reissue within two ticks of its deadline and the 16-cycle latency (listed as a known
+       failure)
 
 Where the specification leaves the reset window open, ``reset_window`` reads it as follows.
 
