@@ -569,3 +569,69 @@ The faults below were found by failing tests rather than by a review.
        whatever its size, so it runs one read at a time above its quota or limit. The interface
        specification states the rule.
      - ``tb_quota_below_read_large`` and ``tb_quota_below_read_small``
+   * - DR-50
+     - A descriptor of 1 to 31 bytes at host offset 1, alone at its stream's head with credit and
+       an idle output, sends its only beat 17 cycles after the completion that finishes it. The
+       first host beat of an unaligned read was taken by a token that wrote only the residue, so
+       a read of one host beat left from the residue a cycle later.
+     - major
+     - The egress marks the lone host beat of a one-beat unaligned descriptor and reads, zero-fills
+       and frames it in one token.
+     - ``tb_latency_shapes_large``, ``tb_latency_shapes_small`` and the first-beat phase of
+       ``unit_egress`` and ``unit_egress_small``
+   * - DR-51
+     - A stream aborts and another function is reset while completion beats arrive in every
+       cycle. The checker forced a sweep item into a report slot after 8 cycles without a free
+       one, which delayed the completion reports behind it, and a read at another stream's head
+       sent its first beat 17 cycles after its finishing completion.
+     - major
+     - An abort's end item leaves only in a gap of the completion reports and waits at the
+       checker's output for one. Under an accepted one-beat completion in every cycle there is no
+       gap, and the sweep waits (listed in the README's known issues).
+     - ``tb_sweep_cpl_latency_large``, ``tb_sweep_cpl_latency_small`` and the report-gap cases
+       of ``unit_check``; ``tb_sweep_saturated_large`` and ``tb_sweep_saturated_small`` fail
+       and are listed
+   * - DR-52
+     - Two copies of an expired read's late completions, each one DW short of its 64-byte
+       boundary, arrive before the genuine ones. Each copy was subtracted from the quarantined
+       tag's count, the tag returned to the pool before its last completion, and that completion
+       could be accepted as the data of the tag's next read.
+     - critical
+     - A late completion counts only if a non-final one ends on a 64-byte boundary, and the
+       interface specification's late test states the rule.
+     - ``tb_late_short_copy_large``, ``tb_late_short_copy_small`` and the late short copy case
+       of ``unit_check``
+   * - DR-53
+     - With one NP credit, a stream's second reissue takes its new tag but waits for credit while
+       the stream aborts. It was presented about a thousand cycles after the abort, spending a
+       tag, a credit and a request whose completions were discarded.
+     - major
+     - A reissue takes its new tag only when NP credit and skid room are kept for it, and enters
+       the skid two cycles later, so a halted stream's waiting reissue holds no tag and is
+       cancelled at the tag step with the abort code.
+     - ``tb_abort_reissue_wait_large``, ``tb_abort_reissue_wait_small`` and the halted reissue
+       phases of ``unit_splitter``, ``unit_splitter_small`` and ``unit_splitter_formal``
+   * - DR-54
+     - A function reset under traffic with low tags outstanding stopped the simulation on
+       ``a_sweep_doomed``: the event stage held a fence whose stale tag field matched the swept
+       tag. The same compare withheld a tag from the sweep pick for a cycle.
+     - minor
+     - The event stage keeps a flag for events that carry a tag, and the assertion and the pick
+       mask compare the tag only for those.
+     - ``tb_reset_traffic_asserts_large`` and ``tb_reset_traffic_asserts_small`` (seed 2), and
+       the stale fence tag case of ``unit_check``
+   * - DR-55
+     - Writes of 2, 3, 0x100 and 0xFFFFFFFE to ``ST_SH_POLICY`` read back 0, 1, 0 and 0, so a
+       driver that writes any nonzero value for abort gets reissue for even values.
+     - major
+     - The policy is stored from the merged write clamped to its range, as every other shadow is.
+     - ``tb_policy_clamp_large``, ``tb_policy_clamp_small``, ``unit_regs`` and
+       ``unit_regs_small``
+   * - DR-56
+     - A descriptor for a function's stream taken 3 cycles after a ``FN_CTRL`` reset write's
+       handshake was dropped as disabled (cause 6) instead of malformed (cause 7), because the
+       write cleared the enables before reset busy reached the intake.
+     - minor
+     - Reset busy is raised in the cycle in which the write clears the enables.
+     - ``tb_reset_write_desc_large``, ``tb_reset_write_desc_small``, ``unit_reset_intake`` and
+       ``unit_reset_intake_small``
