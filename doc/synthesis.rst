@@ -569,30 +569,24 @@ The control outputs are ``s_desc_tready``, ``desc_ret_valid``, ``rd_req_valid``,
 ``s_desc_tready``, the three AXI4-Lite readies, ``rd_req_valid`` and ``m_axis_tvalid`` low. You can
 pick other top-level tests with ``GLS_TESTS``, such as ``make gls GLS_TESTS=smoke``.
 
-The figures below come from ``make gls`` on the RTL of this document, after ``make synth BUILD=1
-SYN_THREADS=6`` had written the netlist (236,282 cells, 54,813 of them registers, the clock met with
-7 ps to spare by the layout estimate). The run times were taken on a machine loaded by other jobs.
+The figures below come from ``make gls`` on the RTL of this document, on the netlist that the
+synthesis step of ``make pnr BUILD=1`` wrote (254,604 cells, 60,165 of them registers). The checks
+ran side by side and their run times were not kept.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Result
-     - Run time
    * - ``gls_smoke``
      - Pass, 1 descriptor, 8 reads
-     - 2 s
    * - ``gls_random``
-     - Pass, 18,459 reads, 169 reissues
-     - 6 min 22 s
+     - Pass, 400 descriptors, 2,534 reads, 18 reissues, a fifth of the descriptors checked
    * - ``gls_reset_x``
      - Pass
-     - 4 s
    * - ``gls_reset_x_rtl``
      - Pass
-     - 1 s
    * - ``gls_reset_x_broken``
      - Pass, the bench failed and named ``s_axil_bvalid``
-     - 4 s
 
 The large build and the routed netlists are not simulated, and no delays are back-annotated.
