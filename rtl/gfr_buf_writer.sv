@@ -102,6 +102,11 @@ module gfr_buf_writer
   localparam int unsigned HOLD_MARGIN = EVENT_FLIGHT + CPL_FLIGHT + WRITE_WAIT + 1;
   localparam int unsigned HOLD_LEVEL = REPORT_DEPTH - HOLD_MARGIN;
   localparam int unsigned LOW_LEVEL = 2;
+
+  // Abort ends wait beside the report queue for a cycle in which no report leaves its head. Once
+  // END_HOLD_LEVEL of them wait, rpt_hold rises, and EVENT_FLIGHT more can still arrive.
+  localparam int unsigned END_HOLD_LEVEL = 4;
+  localparam int unsigned END_DEPTH = END_HOLD_LEVEL + EVENT_FLIGHT;
   localparam int unsigned TRACK_DEPTH = 4;
   localparam int unsigned TRACK_IDX_W = $clog2(TRACK_DEPTH);
 
@@ -202,6 +207,27 @@ module gfr_buf_writer
   logic                             second_event;
   logic                             second_fence;
   logic                             second_ready;
+  logic          [             1:0] report_leave;
+
+  // Abort ends
+  logic                             event_push;
+  logic                             end_push;
+  logic                             fence_push;
+  logic                             end_send;
+  logic                             end_pop;
+  logic                             end_taken;
+  logic          [   END_DEPTH-1:0] end_valid;
+  logic          [   END_DEPTH-1:0] end_drop;
+  logic          [  MAX_SLOT_W-1:0] end_slot          [   END_DEPTH];
+  logic          [  MAX_FUNC_W-1:0] end_func          [   END_DEPTH];
+  logic          [       ERR_W-1:0] end_err           [   END_DEPTH];
+  logic          [  REPORT_IDX_W:0] end_ahead         [   END_DEPTH];
+  logic          [   END_DEPTH-1:0] end_valid_next;
+  logic          [   END_DEPTH-1:0] end_drop_next;
+  logic          [  MAX_SLOT_W-1:0] end_slot_next     [   END_DEPTH];
+  logic          [  MAX_FUNC_W-1:0] end_func_next     [   END_DEPTH];
+  logic          [       ERR_W-1:0] end_err_next      [   END_DEPTH];
+  logic          [  REPORT_IDX_W:0] end_ahead_next    [   END_DEPTH];
 
   // Write tracking
   logic          [       BANKS-1:0] track_push;
@@ -419,27 +445,24 @@ module gfr_buf_writer
     endcase
   end
 
-  // Queue the event of the same cycle behind the completion's entry. An end item of a stream
-  // abort carries no bytes, because the scoreboard ends the read at its own count.
+  // Queue a reset or fence of the same cycle behind the completion's entry. An abort end goes to
+  // the end queue below instead.
+  assign end_push   = s1_event_valid && (s1_event_kind == CW_END);
+  assign fence_push = s1_event_valid && (s1_event_kind == CW_FENCE);
+  assign event_push = s1_event_valid && !end_push;
+
   always_comb begin
     event_entry      = '0;
     event_entry.slot = MAX_SLOT_W'(s1_event_slot);
     event_entry.func = MAX_FUNC_W'(s1_event_func);
-    case (s1_event_kind)
-      CW_END: begin
-        event_entry.kind = RPT_END;
-        event_entry.err  = s1_event_err;
-      end
-      CW_FENCE: event_entry.kind = RPT_FENCE;
-      default:  event_entry.kind = RPT_RESET;
-    endcase
+    event_entry.kind = (s1_event_kind == CW_FENCE) ? RPT_FENCE : RPT_RESET;
   end
 
   // Select the entries from the tail register alone, to keep the push decision off the decode
   assign tail_hit      = REPORT_DEPTH'(1) << report_tail;
   assign tail_next_hit = REPORT_DEPTH'(1) << (report_tail + REPORT_IDX_W'(1));
   assign push_hit      = report_push ? tail_hit : '0;
-  assign event_hit     = !s1_event_valid ? '0 : (report_push ? tail_next_hit : tail_hit);
+  assign event_hit     = !event_push ? '0 : (report_push ? tail_next_hit : tail_hit);
   assign event_id      = report_push ? report_tail + REPORT_IDX_W'(1) : report_tail;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -463,7 +486,7 @@ module gfr_buf_writer
       if (!report_push && s1_valid) begin
         report_closed[open_id] <= s1_item.last;
       end
-      report_tail <= event_id + REPORT_IDX_W'(s1_event_valid);
+      report_tail <= event_id + REPORT_IDX_W'(event_push);
       if (s1_data && s1_item.first) begin
         open_id <= report_tail;
       end
@@ -525,9 +548,9 @@ module gfr_buf_writer
   assign second_ready = head_ready && (report_count > (REPORT_IDX_W + 1)'(1)) && second_event
       && !(head_fence && second_fence);
 
+  assign report_leave = 2'(head_ready) + 2'(second_ready);
   assign report_count_next = report_count + (REPORT_IDX_W + 1)'(report_push)
-      + (REPORT_IDX_W + 1)'(s1_event_valid) - (REPORT_IDX_W + 1)'(head_ready)
-      - (REPORT_IDX_W + 1)'(second_ready);
+      + (REPORT_IDX_W + 1)'(event_push) - (REPORT_IDX_W + 1)'(report_leave);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -536,6 +559,77 @@ module gfr_buf_writer
     end else begin
       report_head  <= report_head + REPORT_IDX_W'(head_ready) + REPORT_IDX_W'(second_ready);
       report_count <= report_count_next;
+    end
+  end
+
+  // Send an abort end in a cycle in which the head sends nothing
+  // An end needs order only against the reports of its own read, which are all older than it, so
+  // it waits until every entry older than it has left and then lets younger reports pass. An end
+  // of a function whose fence has entered the queue is dropped, so that it never follows the
+  // fence. The function's free step clears the read's slot in its place.
+  assign end_send = end_valid[0] && !end_drop[0] && (end_ahead[0] == '0) && !head_ready;
+  assign end_pop  = end_valid[0] && (end_drop[0] || end_send);
+
+  always_comb begin
+    for (int i = 0; i < END_DEPTH; i++) begin
+      end_valid_next[i] = end_valid[i];
+      end_drop_next[i] = end_drop[i] || (fence_push && (end_func[i] == MAX_FUNC_W'(s1_event_func)));
+      end_slot_next[i] = end_slot[i];
+      end_func_next[i] = end_func[i];
+      end_err_next[i] = end_err[i];
+      end_ahead_next[i] = (end_ahead[i] > (REPORT_IDX_W + 1)'(report_leave)) ?
+          end_ahead[i] - (REPORT_IDX_W + 1)'(report_leave) : '0;
+    end
+
+    // Shift out the front
+    if (end_pop) begin
+      for (int i = 0; i < END_DEPTH - 1; i++) begin
+        end_valid_next[i] = end_valid_next[i+1];
+        end_drop_next[i]  = end_drop_next[i+1];
+        end_slot_next[i]  = end_slot_next[i+1];
+        end_func_next[i]  = end_func_next[i+1];
+        end_err_next[i]   = end_err_next[i+1];
+        end_ahead_next[i] = end_ahead_next[i+1];
+      end
+      end_valid_next[END_DEPTH-1] = 1'b0;
+    end
+
+    // Append a new end behind every entry of the report queue
+    end_taken = 1'b0;
+    if (end_push) begin
+      for (int i = 0; i < END_DEPTH; i++) begin
+        if (!end_valid_next[i] && !end_taken) begin
+          end_taken         = 1'b1;
+          end_valid_next[i] = 1'b1;
+          end_drop_next[i]  = 1'b0;
+          end_slot_next[i]  = MAX_SLOT_W'(s1_event_slot);
+          end_func_next[i]  = MAX_FUNC_W'(s1_event_func);
+          end_err_next[i]   = s1_event_err;
+          end_ahead_next[i] = report_count_next;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_valid <= '0;
+      end_drop  <= '0;
+      for (int i = 0; i < END_DEPTH; i++) begin
+        end_slot[i]  <= '0;
+        end_func[i]  <= '0;
+        end_err[i]   <= '0;
+        end_ahead[i] <= '0;
+      end
+    end else begin
+      end_valid <= end_valid_next;
+      end_drop  <= end_drop_next;
+      for (int i = 0; i < END_DEPTH; i++) begin
+        end_slot[i]  <= end_slot_next[i];
+        end_func[i]  <= end_func_next[i];
+        end_err[i]   <= end_err_next[i];
+        end_ahead[i] <= end_ahead_next[i];
+      end
     end
   end
 
@@ -549,7 +643,7 @@ module gfr_buf_writer
       fence_done_valid <= 1'b0;
       fence_done_func  <= '0;
     end else begin
-      rpt_valid        <= head_ready;
+      rpt_valid        <= head_ready || end_send;
       rpte_valid       <= second_ready;
       fence_done_valid <= (head_ready && head_fence) || (second_ready && second_fence);
       if (head_ready) begin
@@ -559,6 +653,14 @@ module gfr_buf_writer
         rpt.bytes    <= head_entry.bytes;
         rpt.poisoned <= head_entry.poisoned;
         rpt.err      <= head_entry.err;
+        rpt.err_off  <= '0;
+      end else if (end_send) begin
+        rpt.kind     <= RPT_END;
+        rpt.slot     <= end_slot[0];
+        rpt.func     <= end_func[0];
+        rpt.bytes    <= '0;
+        rpt.poisoned <= 1'b0;
+        rpt.err      <= end_err[0];
         rpt.err_off  <= '0;
       end
       if (second_ready) begin
@@ -574,13 +676,14 @@ module gfr_buf_writer
     end
   end
 
-  // Hold events near full and admit them nearly empty, from the count of the next cycle
+  // Hold events near full or behind a waiting end, and admit them nearly empty, from the counts
+  // of the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rpt_hold <= 1'b0;
       rpt_low  <= 1'b1;
     end else begin
-      rpt_hold <= (int'(report_count_next) >= HOLD_LEVEL);
+      rpt_hold <= (int'(report_count_next) >= HOLD_LEVEL) || end_valid_next[END_HOLD_LEVEL-1];
       rpt_low  <= (int'(report_count_next) <= LOW_LEVEL);
     end
   end
@@ -659,13 +762,23 @@ module gfr_buf_writer
 
   a_report_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (int'(report_count) + int'(report_push) + int'(s1_event_valid) - int'(head_ready)
+      (int'(report_count) + int'(report_push) + int'(event_push) - int'(head_ready)
       - int'(second_ready)) <= REPORT_DEPTH)
   else $error("gfr_buf_writer: report queue overflow");
 
   a_report_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(report_count) <= REPORT_DEPTH)
   else $error("gfr_buf_writer: report queue holds %0d entries", report_count);
+
+  a_end_room :
+  assert property (@(posedge clk) disable iff (!rst_n) end_push |-> !end_valid[END_DEPTH-1] || end_pop)
+  else $error("gfr_buf_writer: abort end queue overflow");
+
+  for (genvar i = 0; i + 1 < END_DEPTH; i++) begin : g_end_checks
+    a_end_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n) !end_valid[i] |-> !end_valid[i+1])
+    else $error("gfr_buf_writer: abort end queue has a hole at %0d", i);
+  end
 
   initial begin
     a_hold_level :
