@@ -33,10 +33,12 @@ module tb_writer;
   localparam int unsigned REPORT_BOUND = CPL_BEATS + 2 * (WAIT_LIMIT + 2) + 1;
 
   // Report queue count at or below which rpt_low admits event items, and at or above which
-  // rpt_hold holds them, in a queue of 64 entries
+  // rpt_hold holds them, in a queue of 64 entries. Waiting abort ends also raise rpt_hold from
+  // END_HOLD_ENTRIES on.
   localparam int unsigned LOW_ENTRIES = 2;
   localparam int unsigned HOLD_ENTRIES = 47;
   localparam int unsigned REPORT_DEPTH = 64;
+  localparam int unsigned END_HOLD_ENTRIES = 4;
 
   // Pauses between the beats of every other completion of a hold run, which keep its report
   // at the head long enough for the events behind it to reach the hold level on any bus
@@ -97,6 +99,8 @@ module tb_writer;
     bit                poisoned;
     int                err;
     int                item_cycle;
+    int                order;
+    bit                droppable;
     completion_c       cpl;
   endclass
 
@@ -151,6 +155,12 @@ module tb_writer;
   int                                             directed_place      [    $];
   completion_c                                    sending;
   expect_c                                        sending_expect;
+
+  // Abort ends from the event port, which younger reports may pass
+  expect_c                                        ends                [    $];
+  int                                             next_order;
+  int                                             n_end_passed;
+  int                                             n_end_dropped;
 
   // Hold run: whole reads, one completion each, and an event offered in every cycle
   bit                                             hold_mode;
@@ -514,6 +524,7 @@ module tb_writer;
       item.kind = CW_FENCE;
       e.kind = RPT_FENCE;
     end
+    e.order = next_order++;
     expected.push_back(e);
     cw_valid <= 1'b1;
     cw <= item;
@@ -536,7 +547,9 @@ module tb_writer;
     e.cpl = null;
     item.slot = MAX_SLOT_W'(e.slot);
     item.func = MAX_FUNC_W'(e.func);
-    if (hold_mode && rand_pct() < 40) begin
+    // Waiting abort ends raise rpt_hold on their own, so the second half of the hold run sends
+    // none and fills the report queue to its hold level
+    if (hold_mode && cycle < total_cycles / 2 && rand_pct() < 40) begin
       item.kind = CW_END;
       item.err = ERR_ABORT;
       e.kind = RPT_END;
@@ -548,7 +561,19 @@ module tb_writer;
       item.kind = CW_FENCE;
       e.kind = RPT_FENCE;
     end
-    expected.push_back(e);
+    e.order = next_order++;
+    if (item.kind == CW_FENCE) begin
+      foreach (ends[i]) begin
+        if (ends[i].func == e.func) begin
+          ends[i].droppable = 1'b1;
+        end
+      end
+    end
+    if (item.kind == CW_END) begin
+      ends.push_back(e);
+    end else begin
+      expected.push_back(e);
+    end
     cwe_valid <= 1'b1;
     cwe <= item;
     n_side_events++;
@@ -622,6 +647,7 @@ module tb_writer;
     sending_expect.poisoned = sending.poisoned;
     sending_expect.err = 0;
     sending_expect.cpl = sending;
+    sending_expect.order = next_order++;
     expected.push_back(sending_expect);
     send_data_beat();
   endfunction
@@ -719,16 +745,56 @@ module tb_writer;
     end
   endfunction
 
-  // Match one report against the oldest expected one
+  // Match one report against the oldest expected one. An abort end from the event port leaves
+  // after every older report, and younger ones may pass it. A fence on the event port may drop
+  // the abort ends of its function queued before it, and none of them may follow it.
   function automatic void check_one(input gfr_sb_rpt_t report, input bit event_lane);
     expect_c e;
     int latency;
+    int match;
     n_reports++;
-    if (expected.size() == 0) begin
-      fail($sformatf("report kind %0d slot %0d with none expected", report.kind, report.slot));
-      return;
+    match = -1;
+    if (report.kind == RPT_END && !event_lane) begin
+      foreach (ends[i]) begin
+        if (match < 0 && int'(report.slot) == ends[i].slot && int'(report.func) == ends[i].func) begin
+          match = i;
+        end
+        if (match < 0 && !ends[i].droppable) begin
+          break;
+        end
+      end
     end
-    e = expected.pop_front();
+    for (int i = 0; i < match; i++) begin
+      void'(ends.pop_front());
+      n_end_dropped++;
+    end
+    if (report.kind == RPT_END && !event_lane && ends.size() != 0
+        && (expected.size() == 0 || ends[0].order < expected[0].order)
+        && int'(report.slot) == ends[0].slot && int'(report.func) == ends[0].func) begin
+      e = ends.pop_front();
+      if (expected.size() != 0 && expected[0].order < e.order) begin
+        fail("abort end before an older report");
+      end
+    end else begin
+      if (expected.size() == 0) begin
+        fail($sformatf("report kind %0d slot %0d with none expected", report.kind, report.slot));
+        return;
+      end
+      e = expected.pop_front();
+      if (ends.size() != 0 && ends[0].order < e.order) begin
+        n_end_passed++;
+      end
+    end
+
+    // A fence drops the waiting abort ends of its function, which must never follow it
+    if (e.kind == RPT_FENCE) begin
+      for (int i = ends.size() - 1; i >= 0; i--) begin
+        if (ends[i].droppable && ends[i].func == e.func && ends[i].order < e.order) begin
+          ends.delete(i);
+          n_end_dropped++;
+        end
+      end
+    end
     if (report.kind != e.kind || int'(report.slot) != e.slot || int'(report.func) != e.func
         || int'(report.bytes) != e.bytes || report.poisoned != e.poisoned || int'(report.err) != e.err
         || report.err_off != '0) begin
@@ -1019,6 +1085,7 @@ module tb_writer;
     active.delete();
     owner.delete();
     expected.delete();
+    ends.delete();
     free_slots.delete();
     free_blocks.delete();
     for (int s = 0; s < int'(CFG.tags); s++) begin
@@ -1244,8 +1311,13 @@ module tb_writer;
       end
 
       // Check the hold level and the depth
-      if (rpt_hold != (int'(u_buf_writer.report_count) >= int'(HOLD_ENTRIES))) begin
-        fail($sformatf("rpt_hold %0d with %0d entries queued", rpt_hold, u_buf_writer.report_count
+      if (rpt_hold != ((int'(u_buf_writer.report_count) >= int'(HOLD_ENTRIES))
+          || u_buf_writer.end_valid[END_HOLD_ENTRIES-1])) begin
+        fail($sformatf(
+             "rpt_hold %0d with %0d entries queued, abort ends %b",
+             rpt_hold,
+             u_buf_writer.report_count,
+             u_buf_writer.end_valid
              ));
       end
       if (int'(u_buf_writer.report_count) > int'(REPORT_DEPTH)) begin
@@ -1356,11 +1428,15 @@ module tb_writer;
     defer_checks = 1'b0;
     drain_start = cycle;
     $display("cycle %0d: traffic stopped, draining %0d reads", cycle, reads.size());
-    wait (reads.size() == 0 && expected.size() == 0 || cycle > drain_start + int'(DRAIN_LIMIT));
+    wait (reads.size() == 0 && expected.size() == 0 && ends.size() == 0
+          || cycle > drain_start + int'(DRAIN_LIMIT));
     repeat (10) @(posedge clk);
-    if (reads.size() != 0 || expected.size() != 0) begin
+    if (reads.size() != 0 || expected.size() != 0 || ends.size() != 0) begin
       fail($sformatf(
-           "drain stuck with %0d reads and %0d reports outstanding", reads.size(), expected.size()
+           "drain stuck with %0d reads, %0d reports and %0d abort ends outstanding",
+           reads.size(),
+           expected.size(),
+           ends.size()
            ));
     end
 
@@ -1399,6 +1475,8 @@ module tb_writer;
     if (hold_mode) begin
       $display("hold run: %0d whole completions, %0d events taken, %0d sent, %0d cycles held",
                n_data_reports, n_hold_taken, n_hold_sent, n_hold_cycles);
+      $display("hold run: %0d reports passed a waiting abort end, %0d ends dropped by a fence",
+               n_end_passed, n_end_dropped);
       $display(
           "hold run: %0d pauses inside completions, rpt_hold high in %0d cycles, %0d reports %s",
           n_hold_gaps, n_hold_high, n_hold_reports, "checked while it was high");
