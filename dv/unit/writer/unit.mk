@@ -48,3 +48,24 @@ unit_writer_hold:
 
 unit_writer_hold_small:
 	@$(call vlt_test,$@,tb_writer,$(WRITER_TEST_SOURCES) $(COVERAGE_SOURCES) $(WRITER_TB),+hold,-GBUILD=1,unit_writer_small)
+
+# An abort end offered in each cycle around back-to-back completions whose first write a bank read
+# holds, checked against the same completions without the end
+WRITER_END_TB := $(WRITER_TB_DIR)/tb_writer_end.sv
+TESTS += unit_writer_end unit_writer_end_small
+TESTS += unit_writer_end_sim unit_writer_end_small_sim unit_writer_end_formal_sim
+
+unit_writer_end:
+	@$(call vlt_test,$@,tb_writer_end,$(WRITER_TEST_SOURCES) $(WRITER_END_TB),,-GBUILD=0)
+
+unit_writer_end_small:
+	@$(call vlt_test,$@,tb_writer_end,$(WRITER_TEST_SOURCES) $(WRITER_END_TB),,-GBUILD=1)
+
+unit_writer_end_sim:
+	@$(call sim_test,$@,tb_writer_end,-GBUILD=0 $(WRITER_TEST_SOURCES) $(WRITER_END_TB))
+
+unit_writer_end_small_sim:
+	@$(call sim_test,$@,tb_writer_end,-GBUILD=1 $(WRITER_TEST_SOURCES) $(WRITER_END_TB))
+
+unit_writer_end_formal_sim:
+	@$(call sim_test,$@,tb_writer_end,-GBUILD=2 $(WRITER_TEST_SOURCES) $(WRITER_END_TB))
