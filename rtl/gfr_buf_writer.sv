@@ -208,13 +208,21 @@ module gfr_buf_writer
   logic                             second_fence;
   logic                             second_ready;
   logic          [             1:0] report_leave;
+  logic          [             1:0] report_left;
 
   // Abort ends
   logic                             event_push;
   logic                             end_push;
   logic                             fence_push;
   logic                             end_send;
+  logic                             end_sent;
   logic                             end_pop;
+  logic                             end_next_valid;
+  logic                             end_next_drop;
+  logic          [  MAX_SLOT_W-1:0] end_next_slot;
+  logic          [  MAX_FUNC_W-1:0] end_next_func;
+  logic          [       ERR_W-1:0] end_next_err;
+  logic          [  REPORT_IDX_W:0] end_next_ahead;
   logic                             end_taken;
   logic          [   END_DEPTH-1:0] end_valid;
   logic          [   END_DEPTH-1:0] end_drop;
@@ -566,9 +574,21 @@ module gfr_buf_writer
   // An end needs order only against the reports of its own read, which are all older than it, so
   // it waits until every entry older than it has left and then lets younger reports pass. An end
   // of a function whose fence has entered the queue is dropped, so that it never follows the
-  // fence. The function's free step clears the read's slot in its place.
-  assign end_send = end_valid[0] && !end_drop[0] && (end_ahead[0] == '0) && !head_ready;
-  assign end_pop  = end_valid[0] && (end_drop[0] || end_send);
+  // fence. The function's free step clears the read's slot in its place. Each end counts the
+  // entries ahead of it less those that left in the cycle before (report_left), and a sent end
+  // leaves the queue a cycle later (end_sent), which keeps both off the head's decision.
+  always_comb begin
+    end_next_valid = end_sent ? end_valid[1] : end_valid[0];
+    end_next_drop  = end_sent ? end_drop[1] : end_drop[0];
+    end_next_slot  = end_sent ? end_slot[1] : end_slot[0];
+    end_next_func  = end_sent ? end_func[1] : end_func[0];
+    end_next_err   = end_sent ? end_err[1] : end_err[0];
+    end_next_ahead = end_sent ? end_ahead[1] : end_ahead[0];
+  end
+
+  assign end_send = end_next_valid && !end_next_drop
+      && (end_next_ahead <= (REPORT_IDX_W + 1)'(report_left)) && !head_ready;
+  assign end_pop = end_sent || (end_valid[0] && end_drop[0]);
 
   always_comb begin
     for (int i = 0; i < END_DEPTH; i++) begin
@@ -577,8 +597,8 @@ module gfr_buf_writer
       end_slot_next[i] = end_slot[i];
       end_func_next[i] = end_func[i];
       end_err_next[i] = end_err[i];
-      end_ahead_next[i] = (end_ahead[i] > (REPORT_IDX_W + 1)'(report_leave)) ?
-          end_ahead[i] - (REPORT_IDX_W + 1)'(report_leave) : '0;
+      end_ahead_next[i] = (end_ahead[i] > (REPORT_IDX_W + 1)'(report_left)) ?
+          end_ahead[i] - (REPORT_IDX_W + 1)'(report_left) : '0;
     end
 
     // Shift out the front
@@ -605,7 +625,7 @@ module gfr_buf_writer
           end_slot_next[i]  = MAX_SLOT_W'(s1_event_slot);
           end_func_next[i]  = MAX_FUNC_W'(s1_event_func);
           end_err_next[i]   = s1_event_err;
-          end_ahead_next[i] = report_count_next;
+          end_ahead_next[i] = report_count + (REPORT_IDX_W + 1)'(report_push);
         end
       end
     end
@@ -613,8 +633,10 @@ module gfr_buf_writer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      report_left <= '0;
+      end_sent <= 1'b0;
       end_valid <= '0;
-      end_drop  <= '0;
+      end_drop <= '0;
       for (int i = 0; i < END_DEPTH; i++) begin
         end_slot[i]  <= '0;
         end_func[i]  <= '0;
@@ -622,8 +644,10 @@ module gfr_buf_writer
         end_ahead[i] <= '0;
       end
     end else begin
+      report_left <= report_leave;
+      end_sent <= end_send;
       end_valid <= end_valid_next;
-      end_drop  <= end_drop_next;
+      end_drop <= end_drop_next;
       for (int i = 0; i < END_DEPTH; i++) begin
         end_slot[i]  <= end_slot_next[i];
         end_func[i]  <= end_func_next[i];
@@ -656,11 +680,11 @@ module gfr_buf_writer
         rpt.err_off  <= '0;
       end else if (end_send) begin
         rpt.kind     <= RPT_END;
-        rpt.slot     <= end_slot[0];
-        rpt.func     <= end_func[0];
+        rpt.slot     <= end_next_slot;
+        rpt.func     <= end_next_func;
         rpt.bytes    <= '0;
         rpt.poisoned <= 1'b0;
-        rpt.err      <= end_err[0];
+        rpt.err      <= end_next_err;
         rpt.err_off  <= '0;
       end
       if (second_ready) begin
