@@ -548,8 +548,9 @@ module tb_writer;
     item.slot = MAX_SLOT_W'(e.slot);
     item.func = MAX_FUNC_W'(e.func);
     // Waiting abort ends raise rpt_hold on their own, so the second half of the hold run sends
-    // none and fills the report queue to its hold level
-    if (hold_mode && cycle < total_cycles / 2 && rand_pct() < 40) begin
+    // none and fills the report queue to its hold level. As from the checker, an end comes only
+    // beside the last beat of a completion or with none open.
+    if (hold_mode && cycle < total_cycles / 2 && sending == null && rand_pct() < 40) begin
       item.kind = CW_END;
       item.err = ERR_ABORT;
       e.kind = RPT_END;
@@ -1261,6 +1262,9 @@ module tb_writer;
   // reaches cwe two cycles later.
   function automatic void drive_hold();
     after_reset = 1'b0;
+
+    // Split reads into completions in the first half, where abort ends are sent
+    whole_reads = cycle >= total_cycles / 2;
     if (traffic_on && active.size() < 2) begin
       void'(new_read());
     end
@@ -1473,7 +1477,7 @@ module tb_writer;
     // The hold run must have filled the queue to the hold level, and every report checked in
     // order there, and still handled every event
     if (hold_mode) begin
-      $display("hold run: %0d whole completions, %0d events taken, %0d sent, %0d cycles held",
+      $display("hold run: %0d completions, %0d events taken, %0d sent, %0d cycles held",
                n_data_reports, n_hold_taken, n_hold_sent, n_hold_cycles);
       $display("hold run: %0d reports passed a waiting abort end, %0d ends dropped by a fence",
                n_end_passed, n_end_dropped);
