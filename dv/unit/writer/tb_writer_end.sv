@@ -22,11 +22,12 @@ module tb_writer_end;
   localparam int unsigned END_SLOT = 2;
   localparam int unsigned FUNC = 0;
 
-  // A bank read on the first completion's bank from its write on holds that write to the bank's
-  // age limit, so the first two reports leave late and meet the last two
+  // A bank read on the first completion's bank holds its write, so the first two reports leave
+  // late and meet the last two. The read ends before the third write reaches that bank, which is
+  // the first bank again on a build with two banks.
   localparam int unsigned HELD_BANK = 0;
   localparam int HOLD_FROM = 6;
-  localparam int HOLD_TO = 24;
+  localparam int HOLD_TO = 13;
 
   // Every end must leave within this many cycles of the last completion report
   localparam int unsigned END_WAIT = 4;
