@@ -527,11 +527,11 @@ module gfr_cpl_check
   end
 
   // Find a report gap
-  // An item on the event port queues in the writer right behind this cycle's completion item. An
-  // end item there holds the report head for a cycle of its own, so it is sent only where the
-  // completion reports around it close at least two cycles apart: the check stage carries no
-  // beat of an accepted completion and none is open, or it carries the last beat of one and the
-  // next completion has not started or takes more than one beat.
+  // An end item needs a report cycle of its own, so it is sent only where the completion reports
+  // around it close at least two cycles apart: the check stage carries no beat of an accepted
+  // completion and none is open, or it carries the last beat of one and the next completion has
+  // not started or takes more than one beat. The gap only paces the ends. A bank read can still
+  // move a report into it, and the writer then lets that report pass the waiting end.
   assign report_gap = cpl_cw_valid ? (chk_last && (!cpl_fire || (first_beat && !cpl_last))) :
                                      (chk_valid || !cpl_open);
 
