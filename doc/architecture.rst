@@ -526,16 +526,19 @@ which the queue is not held, which ``a_item_share`` checks. ``a_slot_takes_no_it
 item event is taken outside a slot, and ``a_item_beside_completion`` that an event item leaves
 beside a completion item only from a forced slot.
 
-An end item (``CW_END``) holds the report head for a cycle of its own, so it leaves only in a
-report gap (``report_gap``): the check stage carries no beat of an accepted completion and none is
+An end item (``CW_END``) needs a report cycle of its own, so the checker sends it only in a report
+gap (``report_gap``): the check stage carries no beat of an accepted completion and none is
 open, or it carries the last beat of one and the next completion has not started or takes more
 than one beat. Otherwise up to two end items wait at the checker's output (``hold_valid``), in
 order, and no event that makes a writer item is taken while one waits (``item_busy``). Reset and
 fence items share the report head's cycle and leave at once, and a waiting end of a function whose
 reset doom has been taken is dropped, so that it never follows the function's fence.
-``a_end_in_gap`` checks that no end item leaves outside a gap. The rule assumes that the
-completions around the gap see the same write delay, so a bank read that holds one of their
-writes can still move a report into the gap. Under a one-beat accepted completion in every cycle
+``a_end_in_gap`` checks that no end item leaves outside a gap. The gap only paces the ends,
+because a bank read that holds a completion's write can still move a report into it. The writer
+keeps abort end items out of its report queue, in the end queue described under the buffer writer.
+An end leaves on ``rpt`` once every entry queued before it has left, in a cycle in which the report
+head sends nothing, so later completion reports pass it and never wait for it. An end whose
+function's fence enters the report queue first is dropped. Under a one-beat accepted completion in every cycle
 there is no gap, and the ends, with the cancels, fences and expiries behind them, wait for the
 first one.
 
@@ -564,15 +567,17 @@ The block map copy holds the start beat beside each row. On a completion's first
 adds it to the host beat from ``host_off``, and later beats take the next position from a register.
 The spill is written only with a completion's last beat. Each write is recorded with the id of its
 report entry in a four-entry tracking queue of its bank. The report queue holds 64 entries in
-checker order, and takes the ``cw`` item and the ``cwe`` event item of one cycle, the event behind.
-An abort end item carries no bytes, because the scoreboard ends the read at its own count. The head
+checker order, and takes the ``cw`` item and a ``cwe`` reset or fence item of one cycle, the event
+behind. An abort end item from ``cwe`` waits in an end queue of seven entries beside the report
+queue instead, and carries no bytes, because the scoreboard ends the read at its own count. The head
 leaves as ``rpt`` when it is closed and no bank still holds a write of it, counting a write
 performed in the same cycle. When the entry behind the head is an event report (a reset or a fence),
 it leaves in the same cycle on the event lane ``rpte``, which is younger than ``rpt``. At most one
 fence leaves a cycle, and each fence that leaves is reported on ``fence_done``.
 
 The writer raises ``rpt_hold`` while the next cycle's count is at or above 47 entries, 17 below
-the depth. The margin covers what still arrives once the hold is up:
+the depth, or while four abort ends wait in the end queue, whose seven entries cover the 3 events
+still on their way. The margin covers what still arrives once the hold is up:
 
 - 3 events taken before the hold, in the checker's event stage, on ``cwe`` and in the rotate
   stage.

@@ -429,9 +429,9 @@ first beat of the read leaves within 16 cycles of the last beat of the completio
 The latency target also holds while a stream abort or a function reset ends the reads of another
 stream. The engine ends those reads in cycles in which no completion beat is accepted, one a cycle,
 or after 8 consecutive cycles of accepted beats, and it reports the end of an aborted read only in
-a gap of the completion reports, so an end never delays a completion. A gap is left by a cycle
-without a beat of an accepted completion, by a discarded completion and by an accepted completion
-of more than one beat.
+a gap of the completion reports, in a cycle in which no completion report is ready to leave, so an
+end never delays a completion. A gap is left by a cycle without a beat of an accepted completion,
+by a discarded completion and by an accepted completion of more than one beat.
 
 Throughput. On the large build, with 64 streams, 512-byte MRRS, completions of 128 bytes, a round
 trip uniform over 300 to 900 cycles and completions offered at 0.85 beats a cycle, the output
@@ -543,8 +543,8 @@ When a read's deadline expires and bytes are still expected, the stream's policy
 
 The reads of an aborted stream are ended one a cycle in cycles without a completion beat. While
 reads of the stream wait to be ended, at least one is ended in every 9 cycles as long as the
-completion reports leave a gap in every 9 cycles. While up to two ended reads wait for a gap, the
-engine takes no cancel, reset fence, abort end or expiry. Under an accepted one-beat completion in
+completion reports leave a gap in every 9 cycles. While up to two ended reads wait for a gap, or four
+wait to be reported, the engine takes no cancel, reset fence, abort end or expiry. Under an accepted one-beat completion in
 every cycle, which the payload rate of a PCIe link cannot sustain, the stream's ends, and the
 function resets and expiries behind them, therefore wait for the first gap. An abort that ends n reads (the reads that still expect bytes and the
 cancelled reissues) therefore takes at most 9 x n cycles of ending, plus a few cycles each time the

@@ -541,8 +541,10 @@ Verilator and most also run in the simulator, four-state with registers starting
      - Completion checker and scoreboard under random completions, and directed cases of reset
        and abort. In six rounds of ``unit_check`` an expiry is taken in the cycle of its tag's last
        late completion, from the forced item slot after 8 cycles of completion beats
-   * - ``unit_writer``, ``unit_writer_hold``, ``unit_buffer``
-     - Buffer writer and banked buffer: rotation, merging, bank conflicts and the report queue hold
+   * - ``unit_writer``, ``unit_writer_hold``, ``unit_writer_end``, ``unit_buffer``
+     - Buffer writer and banked buffer: rotation, merging, bank conflicts and the report queue
+       hold, and an abort end offered in each cycle around back-to-back completion reports while a
+       bank read holds a write, with every report leaving in the cycle it would without the end
    * - ``unit_scoreboard``
      - Scoreboard byte counting and done order
    * - ``unit_release``, ``unit_release_close``

@@ -303,9 +303,6 @@ figures of each unit and build, and the netlist simulation.
   event go on, which met the sweep's neighbours but delayed a probe in `tb_sweep_cpl_latency_large`
   to 17 cycles and was not taken. Meeting both needs the scoreboard to take an end beside a
   completion report in one cycle, with a second done port into the release sequencer and egress.
-- The checker finds a report gap on the assumption that the completions on either side of it see
-  the same write delay. A bank read that holds one of their writes can move a report into the gap
-  and delay it by a cycle behind an end. No test has shown it on main.
 - The unit layouts assume that the clock trees of the units are balanced within the 30 ps skew
   allowance of the constraints, which only a layout of the whole large build could check. The
   30 ps of setup uncertainty is a chosen figure, not a measured jitter. The macro derates (1.50
