@@ -585,11 +585,12 @@ The faults below were found by failing tests rather than by a review.
        one, which delayed the completion reports behind it, and a read at another stream's head
        sent its first beat 17 cycles after its finishing completion.
      - major
-     - An abort's end item leaves only in a gap of the completion reports and waits at the
-       checker's output for one. Under an accepted one-beat completion in every cycle there is no
-       gap, and the sweep waits (listed in the README's known issues).
-     - ``tb_sweep_cpl_latency_large``, ``tb_sweep_cpl_latency_small`` and the report-gap cases
-       of ``unit_check``; ``tb_sweep_saturated_large`` and ``tb_sweep_saturated_small`` fail
+     - An abort's end item leaves the checker only in a gap of the completion reports, and the
+       writer reports it only in a cycle in which no completion report leaves. Under an accepted
+       one-beat completion in every cycle there is no gap, and the sweep waits (listed in the
+       README's known issues).
+     - ``tb_sweep_cpl_latency_large``, ``tb_sweep_cpl_latency_small``, the report-gap cases of
+       ``unit_check`` and ``unit_writer_end``; ``tb_sweep_saturated_large`` and ``tb_sweep_saturated_small`` fail
        and are listed
    * - DR-52
      - Two copies of an expired read's late completions, each one DW short of its 64-byte
