@@ -388,7 +388,7 @@ Unit                  Target                                     Cells    Regist
 ``gfr_regs``          ``make synth-unit UNIT=gfr_regs``          16,245   3,133      2,495   15     48            ``st_func_q`` to ``sh_stream_cfg``
 ``gfr_stats``         ``make synth-unit UNIT=gfr_stats``         30,613   8,737      5,879   243    343           ``read_q`` to ``select_high_q``
 ``gfr_buf_alloc``     ``make synth-unit UNIT=gfr_buf_alloc``     28,638   4,505      4,160   4      49            ``u_pool.queue`` to ``blk_head``
-``gfr_buf_writer``    ``make synth-unit UNIT=gfr_buf_writer``    25,829   5,622      7,224   5      67            ``cw`` to ``s1_end_lane``
+``gfr_buf_writer``    ``make synth-unit UNIT=gfr_buf_writer``    26,360   5,800      7,331   3      -15           ``cw`` to ``s1_end_lane``
 ``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       42,796   7,867      8,606   -11    -39           ``u_tag_pool.queued`` to ``realloc_tag_head``
 ``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    21,610   3,793      5,329   33     109           ``sc_slot`` to ``write_progress``
 ``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        91,032   20,776     57,272  15     -12           ``brd_valid`` to ``g_bank[1].u_bank.queue_data[1]``
@@ -490,7 +490,7 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_timeout``       ``make pnr UNIT=gfr_timeout``       13,557   8       4,151   159.3     35.4     292.5     14.4     0         0    proved       81      5
 ``gfr_desc_intake``   ``make pnr UNIT=gfr_desc_intake``   9,332    4       2,350   107.7     25.5     135.9     10.9     0         0    proved       100     5
 ``gfr_reconfig``      ``make pnr UNIT=gfr_reconfig``      15,150   0       1,778   16.2      22.2     62.9      7.9      0         0    proved       61      4
-``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    35,821   12      8,072   41.5      28.4     134.4     9.8      0         0    proved       141     9
+``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    36,202   12      8,181   37.5      20.7     130.7     6.1      0         0    proved       120     9
 ``gfr_tag_mgr``       ``make pnr UNIT=gfr_tag_mgr``       49,262   8       9,146   6.1       25.1     94.2      11.2     0         0    proved       200     12
 ``gfr_stats``         ``make pnr UNIT=gfr_stats``         33,481   0       6,126   294.5     23.5     399.9     8.3      0         0    proved       81      7
 ``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     33,415   0       4,552   29.7      18.9     110.7     6.4      0         0    proved       80      14

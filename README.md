@@ -193,7 +193,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9950 leaving; small 0.9925 and 0.9922 | `make tb_split_rate_func_large tb_split_rate_func_small` |
 | Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 35 ps to spare, 675,846 cells, 123 macros | `make synth` |
 | Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -171 ps with the clock uncertainty counted, on the checker's tag table behind the completion's tag: missed | `make synth` |
-| Layout of each large-build unit and the small build whole under the port budgets between units, with 30 ps of setup and 10 ps of hold uncertainty, a 30 ps skew allowance between unit trees and derated macros, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_tag_mgr` (+6.1 ps) and the tightest hold `gfr_buf_alloc` (+6.4 ps at the fast corner); the small build has setup +87.8 ps at the slow corner and hold +12.3 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
+| Layout of each large-build unit and the small build whole under the port budgets between units, with 30 ps of setup and 10 ps of hold uncertainty, a 30 ps skew allowance between unit trees and derated macros, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_tag_mgr` (+6.1 ps) and the tightest hold `gfr_buf_writer` (+6.1 ps at the fast corner); the small build has setup +87.8 ps at the slow corner and hold +12.3 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the present RTL | `make gls` |
 | Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 % (4,327 of 4,340), branches 99.2 % (1,268 of 1,278) | `make coverage` |
