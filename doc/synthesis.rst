@@ -480,7 +480,8 @@ give the run times of the layout and the proof in seconds. The runs of ``gfr_irq
 ``gfr_buf_alloc`` were made before the rows of ``bwr``, ``sh_stream_cfg`` and ``stream_closing``
 changed and before hold was left unchecked from one port between units to another. Neither change
 reaches them, because none of their ports is on those nets and a timing run of their netlists
-finds no path from a port between units to another.
+finds no path from a port between units to another. The runs of ``gfr_cpl_check`` and its unit synthesis were
+made on RTL that differs from that of this document in one comment only.
 
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 Top                   Target                              Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
