@@ -423,8 +423,7 @@ through it, the error code of the mixed beat.
 Whole design
 ~~~~~~~~~~~~
 
-Both runs were made under the present constraints on the RTL of this document, the large one with
-four threads and the small one with three, each on a machine loaded with other jobs. Area is in
+Both runs were made under the present constraints on the RTL of this document with three threads, each on a machine loaded with other jobs. Area is in
 square microns and includes the macros, and slack is in picoseconds, with the clock uncertainty
 counted.
 
@@ -442,31 +441,61 @@ counted.
      - Run time
    * - Large
      - ``make synth``
-     - 675,846
-     - 134,348
+     - 672,059
+     - 134,448
      - 123
-     - 175,842
-     - 35
-     - -171
-     - 119 s
+     - 175,715
+     - 31
+     - -100
+     - 149 s
    * - Small
      - ``make synth BUILD=1``
-     - 254,604
-     - 60,165
+     - 254,978
+     - 60,237
      - 22
-     - 53,299
-     - 51
-     - -357
-     - 57 s
+     - 53,305
+     - 12
+     - -252
+     - 44 s
 
 The macros of the large build are 16 ``fakeram7_256x256`` for the buffer, 88
 ``fakeregfile_128x64`` and 19 ``fakeregfile_64x64``, and those of the small build 4
 ``fakeram7_256x256``, 7 ``fakeregfile_128x64``, 7 ``fakeregfile_32x46`` and 4
-``fakeregfile_64x64``. Under ideal clocks every one of the large run's 200 worst endpoints lies in
-the checker's tag table, on the path from the completion's tag through the progress read and the
-verdict into the doom, quarantine, active and received bits of every tag (-171 ps to -117 ps). The
-estimate, which buffers that fan-out, meets the clock. Paths of unchanged units move by tens of
-picoseconds between runs, so the ideal-clock figure is not a stable measure.
+``fakeregfile_64x64``. The large run's worst endpoints under ideal clocks, by source and endpoint
+net, are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Worst slack under ideal clocks (ps)
+   * - ``u_regs.st_func_q``
+     - ``u_req_splitter.u_room.mrrs_ok_q``
+     - -100
+   * - ``u_scoreboard.sc_slot``
+     - ``u_scoreboard.u_flush_pick`` member registers
+     - -82
+   * - ``u_timeout.write_now``
+     - rows of ``u_timeout.u_quar_deadline`` and ``u_active_deadline``
+     - -79
+   * - ``u_req_splitter.u_issue.u_cut_fifo.read_ptr``
+     - ``u_tag_mgr.func_tags_used``
+     - -67
+   * - ``u_tag_mgr.quar_q_tag``
+     - ``u_tag_mgr.tag_avail``
+     - -66
+   * - ``u_req_splitter.u_pick.p1_stream``
+     - ``u_req_splitter.u_room.stream_room_q``
+     - -64
+   * - ``u_cpl_check.chk_tag``
+     - ``u_cpl_check.u_tags.tag_doomed`` and ``tag_quarantined``
+     - -53
+
+The estimate, which buffers these nets, meets the clock. Paths move by tens of picoseconds between
+runs of the same RTL (an earlier run of this RTL less the writer's end queue gave -171 ps, every one
+of its worst endpoints in the checker's tag table), so the ideal-clock figure is not a stable
+measure.
 
 Layout
 ~~~~~~
@@ -501,7 +530,7 @@ Top                   Target                              Cells    Macros  Area 
 ``gfr_egress``        ``make pnr UNIT=gfr_egress``        97,511   39      22,982  49.8      23.2     231.8     9.8      0         0    proved       241     34
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  133,349  12      22,346  51.7      31.7     156.4     8.6      0         0    proved       281     146
 ``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     155,985  12      24,730  48.3      29.5     180.9     10.6     0         0    proved       402     76
-``gfr_top`` (small)   ``make pnr BUILD=1``                288,628  22      56,501  87.8      36.2     389.9     12.3     0         0    proved       481     81
+``gfr_top`` (small)   ``make pnr BUILD=1``                287,400  22      56,386  126.7     48.1     466.1     8.8      0         0    proved       321     73
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 Every unit in the table meets setup and hold at both corners, with every net routed, no router
@@ -571,7 +600,7 @@ The control outputs are ``s_desc_tready``, ``desc_ret_valid``, ``rd_req_valid``,
 pick other top-level tests with ``GLS_TESTS``, such as ``make gls GLS_TESTS=smoke``.
 
 The figures below come from ``make gls`` on the RTL of this document, on the netlist that the
-synthesis step of ``make pnr BUILD=1`` wrote (254,604 cells, 60,165 of them registers). The checks
+synthesis step of ``make pnr BUILD=1`` wrote (254,978 cells, 60,237 of them registers). The checks
 ran side by side and their run times were not kept.
 
 .. list-table::

@@ -191,9 +191,9 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Grants with only two streams ready, single-grant turns, weights 1:1 and 1:3 | 1 a cycle | 1.000 on every build | `make unit_release_rate unit_release_rate_small` |
 | Grants across 64 streams (16 small) of done one-beat reads, banks always granting | 1 a cycle | 1.000 on every build | `make unit_release unit_release_small` |
 | Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9950 leaving; small 0.9925 and 0.9922 | `make tb_split_rate_func_large tb_split_rate_func_small` |
-| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 35 ps to spare, 675,846 cells, 123 macros | `make synth` |
-| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -171 ps with the clock uncertainty counted, on the checker's tag table behind the completion's tag: missed | `make synth` |
-| Layout of each large-build unit and the small build whole under the port budgets between units, with 30 ps of setup and 10 ps of hold uncertainty, a 30 ps skew allowance between unit trees and derated macros, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_tag_mgr` (+6.1 ps) and the tightest hold `gfr_buf_writer` (+6.1 ps at the fast corner); the small build has setup +87.8 ps at the slow corner and hold +12.3 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
+| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 31 ps to spare, 672,059 cells, 123 macros | `make synth` |
+| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -100 ps with the clock uncertainty counted, from the register file's stream functions into the splitter's MRRS flags: missed | `make synth` |
+| Layout of each large-build unit and the small build whole under the port budgets between units, with 30 ps of setup and 10 ps of hold uncertainty, a 30 ps skew allowance between unit trees and derated macros, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_tag_mgr` (+6.1 ps) and the tightest hold `gfr_buf_writer` (+6.1 ps at the fast corner); the small build has setup +126.7 ps at the slow corner and hold +8.8 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the present RTL | `make gls` |
 | Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 % (4,327 of 4,340), branches 99.2 % (1,268 of 1,278) | `make coverage` |
@@ -210,14 +210,15 @@ figures of each unit and build, and the netlist simulation.
 ## Known issues
 
 - The large build is laid out unit by unit, as planned, and not whole. Under ideal clocks its
-  synthesis shows -171 ps with the 30 ps of clock uncertainty counted (`make synth`), every one of
-  its 200 worst endpoints in the checker's tag table behind the completion's tag. Two attempts at
+  synthesis shows -100 ps with the 30 ps of clock uncertainty counted (`make synth`), from the
+  register file's stream functions into the splitter's MRRS flags, and -171 ps in an earlier run
+  of nearly the same RTL, on the checker's tag table behind the completion's tag. Two attempts at
   the figure were made before the uncertainty was added, which took it from -154 ps to -137 ps:
   the round-robin arbiter was rewritten as prefix ORs from a registered turn mask, the checker's
   sweep, cancel and flush picks and the release turn were cut, the splitter's P1 pick, pick grant
   and cut FIFO were cut, and the guard state is selected a cycle ahead. Paths of unchanged units
   move by tens of picoseconds between runs. The synthesis estimate of the layout, which buffers
-  these nets, meets the clock with 35 ps to spare, and every unit's layout meets setup and hold
+  these nets, meets the clock with 31 ps to spare, and every unit's layout meets setup and hold
   at both corners.
 - `make ci` was not timed on 2 cores for the present commit. Its test step took 991 s on 8 cores
   shared with layouts, against 661 s on a free machine before the skid, guard and flush tests were
@@ -225,7 +226,7 @@ figures of each unit and build, and the netlist simulation.
 - The interface specification lets an exact duplicate of a well-formed completion for a
   quarantined tag count twice against the tag's expected bytes, so such a duplicate can end a
   quarantine early. The engine relies on the completer never sending a completion twice.
-- The fast-corner hold slack of the small build's layout is 12.3 ps (`make pnr BUILD=1`), and
+- The fast-corner hold slack of the small build's layout is 8.8 ps (`make pnr BUILD=1`), and
   the macro placer does not keep the 2 um halo between macros. Every run still routes with no
   violation.
 - The equivalence proofs take X values in the reference as don't-care. The proof of the top also
