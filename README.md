@@ -196,12 +196,12 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Layout of each large-build unit and the small build whole under the port budgets between units, with 30 ps of setup and 10 ps of hold uncertainty, a 30 ps skew allowance between unit trees and derated macros, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_tag_mgr` (+6.1 ps) and the tightest hold `gfr_buf_writer` (+6.1 ps at the fast corner); the small build has setup +126.7 ps at the slow corner and hold +8.8 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the present RTL | `make gls` |
-| Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 % (4,327 of 4,340), branches 99.2 % (1,268 of 1,278) | `make coverage` |
+| Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 % (4,464 of 4,477), branches 99.2 % (1,308 of 1,319) | `make coverage` |
 | Cover points of the verification plan | every point hit | 55 of 55 hit | `make coverage` |
 | Mutants | every mutant killed, at most two waived | 35 of 36 killed, M07 waived; M32 to M37 are drawn over the guard check's unit | `make mutants` |
 | Formal proofs on the formal build | every property proved | 119 of 119 checks pass: full proofs by k-induction and bounded runs at stated depths (see Known issues); of byte order, the writer's placement, the splitter's reservation and read lanes and the release and egress order and framing are proved, the splitter's cut order is proved outside CI (`make formal-full`) and bounded in it, the bytes inside an egress beat and byte-once at the top are bounded | `make formal`, `make formal-full` |
 | Random and stress tests over seeds other than CI's | every run passes | on the present RTL, seeds 501 to 505 of `random`, `random_init`, `random_live`, `func_reset_storm`, `abort_storm`, `reset_corners`, `reset_traffic_asserts`, `late_short_copy` and `sweep_cpl_latency` on both builds: 90 of 90 runs passed; on the RTL before the writer's end queue, seeds 401 to 405 of the first eight: 80 of 80. These sweeps ran without the guard check's share of descriptors, which the CI seeds of `random`, the storms and `random_live` have. A full sweep of ten seeds has not been run on the present RTL | `make regress REGRESS_SEEDS=...` |
-| `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | 23.7 minutes on 8 cores (commit 2a54213, whose later commits change documents, the coverage exclusions and the known-failures list only: test 991 s, formal 378 s, mutants 21 s; exit status 0, 421 passed, 4 failed, all listed), with layouts and a seed sweep sharing the machine; not measured on 2 cores for this commit. The release RTL took 23.1 minutes on 8 cores (commit 381637b) and 66 minutes on 2 cores (commit 8f52eb4) | `.ci/run` |
+| `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | 13.6 minutes on 8 cores (commit 168c36c, whose later commits change documents only: test 516 s, formal 268 s, mutants 11 s; exit status 0, 442 passed, 6 failed, all listed), on a free machine; 38.6 minutes on 2 cores (commit 7e5fc92, before the writer's end queue and its unit test; the run was held to two cores while layouts and tests used the other six; 437 passed, 6 failed, all listed) | `.ci/run` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
 synthesis and timing document gives the port budgets between units, the synthesis and layout
