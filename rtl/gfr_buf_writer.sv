@@ -37,11 +37,9 @@ module gfr_buf_writer
     output logic     [      1:0][DATA_BITS-1:0] bwr_data,
     input  logic     [BANKS-1:0]                bwr_done,
 
-    // Reports to the scoreboard, the event lane younger in each cycle
-    output logic                  rpt_valid,
-    output rpt_t                  rpt,
-    output logic                  rpte_valid,
-    output rpt_t                  rpte,
+    // Reports to the scoreboard, lane 1 younger in each cycle
+    output logic [          1:0]  rpt_valid,
+    output rpt_t [          1:0]  rpt,
     output logic                  fence_done_valid,
     output logic [MAX_FUNC_W-1:0] fence_done_func,
 
@@ -124,6 +122,15 @@ module gfr_buf_writer
     logic                  poisoned;
     logic [ERR_W-1:0]      err;
   } report_entry_t;
+
+  // Report lanes
+  logic rpt0_valid;
+  rpt_t rpt0;
+  logic rpt1_valid;
+  rpt_t rpt1;
+
+  assign rpt_valid = {rpt1_valid, rpt0_valid};
+  assign rpt = {rpt1, rpt0};
 
   // Block map copy
   logic                             map_we;
@@ -660,37 +667,37 @@ module gfr_buf_writer
   // Send the head on rpt and the event behind it on rpte
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rpt_valid        <= 1'b0;
-      rpt              <= '0;
-      rpte_valid       <= 1'b0;
-      rpte             <= '0;
+      rpt0_valid        <= 1'b0;
+      rpt0              <= '0;
+      rpt1_valid       <= 1'b0;
+      rpt1             <= '0;
       fence_done_valid <= 1'b0;
       fence_done_func  <= '0;
     end else begin
-      rpt_valid        <= head_ready || end_send;
-      rpte_valid       <= second_ready;
+      rpt0_valid        <= head_ready || end_send;
+      rpt1_valid       <= second_ready;
       fence_done_valid <= (head_ready && head_fence) || (second_ready && second_fence);
       if (head_ready) begin
-        rpt.kind     <= head_entry.kind;
-        rpt.slot     <= head_entry.slot;
-        rpt.func     <= head_entry.func;
-        rpt.bytes    <= head_entry.bytes;
-        rpt.poisoned <= head_entry.poisoned;
-        rpt.err      <= head_entry.err;
-        rpt.err_off  <= '0;
+        rpt0.kind     <= head_entry.kind;
+        rpt0.slot     <= head_entry.slot;
+        rpt0.func     <= head_entry.func;
+        rpt0.bytes    <= head_entry.bytes;
+        rpt0.poisoned <= head_entry.poisoned;
+        rpt0.err      <= head_entry.err;
+        rpt0.err_off  <= '0;
       end else if (end_send) begin
-        rpt.kind     <= RPT_END;
-        rpt.slot     <= end_next_slot;
-        rpt.func     <= end_next_func;
-        rpt.bytes    <= '0;
-        rpt.poisoned <= 1'b0;
-        rpt.err      <= end_next_err;
-        rpt.err_off  <= '0;
+        rpt0.kind     <= RPT_END;
+        rpt0.slot     <= end_next_slot;
+        rpt0.func     <= end_next_func;
+        rpt0.bytes    <= '0;
+        rpt0.poisoned <= 1'b0;
+        rpt0.err      <= end_next_err;
+        rpt0.err_off  <= '0;
       end
       if (second_ready) begin
-        rpte.kind <= second_kind;
-        rpte.slot <= second_slot;
-        rpte.func <= second_func;
+        rpt1.kind <= second_kind;
+        rpt1.slot <= second_slot;
+        rpt1.func <= second_func;
       end
       if (head_ready && head_fence) begin
         fence_done_func <= head_entry.func;
@@ -812,12 +819,12 @@ module gfr_buf_writer
 
   a_event_lane_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rpte_valid |-> (rpt_valid && ((rpte.kind == RPT_RESET) || (rpte.kind == RPT_FENCE))))
-  else $error("gfr_buf_writer: event lane report of kind %0d", rpte.kind);
+      rpt1_valid |-> (rpt0_valid && ((rpt1.kind == RPT_RESET) || (rpt1.kind == RPT_FENCE))))
+  else $error("gfr_buf_writer: event lane report of kind %0d", rpt1.kind);
 
   a_one_fence :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rpte_valid |-> !((rpt.kind == RPT_FENCE) && (rpte.kind == RPT_FENCE)))
+      rpt1_valid |-> !((rpt0.kind == RPT_FENCE) && (rpt1.kind == RPT_FENCE)))
   else $error("gfr_buf_writer: two fences in one cycle");
 
   a_event_kind :
@@ -826,17 +833,17 @@ module gfr_buf_writer
   else $error("gfr_buf_writer: event port item of kind %0d", cwe.kind);
 
   a_report_known :
-  assert property (@(posedge clk) disable iff (!rst_n) rpt_valid |-> !$isunknown(rpt))
+  assert property (@(posedge clk) disable iff (!rst_n) rpt0_valid |-> !$isunknown(rpt0))
   else $error("gfr_buf_writer: report with unknown fields");
 
   a_event_report_known :
-  assert property (@(posedge clk) disable iff (!rst_n) rpte_valid |-> !$isunknown(rpte))
+  assert property (@(posedge clk) disable iff (!rst_n) rpt1_valid |-> !$isunknown(rpt1))
   else $error("gfr_buf_writer: event report with unknown fields");
 
   a_fence_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fence_done_valid |-> ((rpt_valid && (rpt.kind == RPT_FENCE))
-      || (rpte_valid && (rpte.kind == RPT_FENCE))))
+      fence_done_valid |-> ((rpt0_valid && (rpt0.kind == RPT_FENCE))
+      || (rpt1_valid && (rpt1.kind == RPT_FENCE))))
   else $error("gfr_buf_writer: fence done without its report");
 
   for (genvar b = 0; b < BANKS; b++) begin : g_track_checks

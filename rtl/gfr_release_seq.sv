@@ -22,8 +22,8 @@ module gfr_release_seq
     input gfr_issue_t issue,
     input logic       early_valid,
     input gfr_early_t early,
-    input logic       done_valid,
-    input gfr_done_t  done,
+    input logic      [1:0] done_valid,
+    input gfr_done_t [1:0] done,
 
     // Consumer credits
     input  logic                                  credit_valid,
@@ -239,6 +239,11 @@ module gfr_release_seq
   logic       [ BEATS_W-1:0]               grant_beats;
   logic                                    grant_last;
 
+  // Done lane 1, not taken yet
+  logic unused_done_lane1;
+
+  assign unused_done_lane1 = ^{done_valid[1], done[1]};
+
   // Initialization
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,8 +276,8 @@ module gfr_release_seq
       .issue            (issue),
       .early_valid      (early_valid),
       .early            (early),
-      .done_valid       (done_valid),
-      .done             (done),
+      .done_valid       (done_valid[0]),
+      .done             (done[0]),
       .done_seen        (done_seen),
       .done_slot        (done_slot),
       .head_valid       (head_valid),
@@ -651,6 +656,11 @@ module gfr_release_seq
 
   // The output queue never overflows
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> !spare_valid);
+
+  // Lane 1 is not taken yet
+  a_done_lane1_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !done_valid[1])
+  else $error("gfr_release_seq: done on lane 1");
 `endif
 
 endmodule

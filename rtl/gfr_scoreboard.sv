@@ -10,12 +10,10 @@ module gfr_scoreboard
     output logic        init_done,
     input  logic        issue_valid,
     input  gfr_issue_t  issue,
-    input  logic        rpt_valid,
-    input  gfr_sb_rpt_t rpt,
-    input  logic        rpte_valid,
-    input  gfr_sb_rpt_t rpte,
-    output logic        done_valid,
-    output gfr_done_t   done,
+    input  logic        [1:0] rpt_valid,
+    input  gfr_sb_rpt_t [1:0] rpt,
+    output logic        [1:0] done_valid,
+    output gfr_done_t   [1:0] done,
 
     // Function reset free step
     input logic                  func_free_valid,
@@ -38,6 +36,21 @@ module gfr_scoreboard
     to_slot = '0;
     to_slot[SLOT_W-1:0] = value;
   endfunction
+
+  // Report lanes, lane 1 younger, and done lanes
+  logic        rpt0_valid;
+  gfr_sb_rpt_t rpt0;
+  logic        rpt1_valid;
+  gfr_sb_rpt_t rpt1;
+  logic        done0_valid;
+  gfr_done_t   done0;
+
+  assign rpt0_valid = rpt_valid[0];
+  assign rpt0 = rpt[0];
+  assign rpt1_valid = rpt_valid[1];
+  assign rpt1 = rpt[1];
+  assign done_valid = {1'b0, done0_valid};
+  assign done = {gfr_done_t'('0), done0};
 
   // Per-slot state
   logic        [     SLOTS-1:0]             slot_fresh;
@@ -113,14 +126,14 @@ module gfr_scoreboard
     issue.pi,
     issue.timeout_us,
     issue.row,
-    rpt.slot,
-    rpt.func,
-    rpte.slot,
-    rpte.func,
-    rpte.bytes,
-    rpte.poisoned,
-    rpte.err,
-    rpte.err_off,
+    rpt0.slot,
+    rpt0.func,
+    rpt1.slot,
+    rpt1.func,
+    rpt1.bytes,
+    rpt1.poisoned,
+    rpt1.err,
+    rpt1.err_off,
     sc_rpt.slot,
     sc_rpt.func,
     sc_rpt.err_off
@@ -163,7 +176,7 @@ module gfr_scoreboard
     end
   end
 
-  assign rpt_slot = rpt.slot[SLOT_W-1:0];
+  assign rpt_slot = rpt0.slot[SLOT_W-1:0];
 
   // Read length, written only at issue
   gfr_ram_1r1w #(
@@ -174,7 +187,7 @@ module gfr_scoreboard
       .we   (iss_take),
       .waddr(iss_slot),
       .wdata(iss_length),
-      .re   (rpt_valid),
+      .re   (rpt0_valid),
       .raddr(rpt_slot),
       .rdata(length_rdata)
   );
@@ -188,7 +201,7 @@ module gfr_scoreboard
       .we   (write_valid),
       .waddr(write_slot),
       .wdata(write_progress),
-      .re   (rpt_valid),
+      .re   (rpt0_valid),
       .raddr(rpt_slot),
       .rdata(progress_rdata)
   );
@@ -202,9 +215,9 @@ module gfr_scoreboard
       sc_fwd_write <= 1'b0;
       sc_fwd_past  <= 1'b0;
     end else begin
-      sc_valid <= rpt_valid;
-      if (rpt_valid) begin
-        sc_rpt       <= rpt;
+      sc_valid <= rpt0_valid;
+      if (rpt0_valid) begin
+        sc_rpt       <= rpt0;
         sc_slot      <= rpt_slot;
         sc_fwd_write <= (rpt_slot == sc_slot);
         sc_fwd_past  <= (rpt_slot == write_slot);
@@ -218,9 +231,9 @@ module gfr_scoreboard
       sce_restart <= 1'b0;
       sce_slot    <= '0;
     end else begin
-      sce_restart <= rpte_valid && (rpte.kind == RPT_RESET);
-      if (rpte_valid) begin
-        sce_slot <= rpte.slot[SLOT_W-1:0];
+      sce_restart <= rpt1_valid && (rpt1.kind == RPT_RESET);
+      if (rpt1_valid) begin
+        sce_slot <= rpt1.slot[SLOT_W-1:0];
       end
     end
   end
@@ -395,17 +408,17 @@ module gfr_scoreboard
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_valid <= 1'b0;
-      done       <= '0;
+      done0_valid <= 1'b0;
+      done0       <= '0;
     end else begin
-      done_valid <= sc_done || flush_pop;
+      done0_valid <= sc_done || flush_pop;
       if (sc_done) begin
-        done <= sc_done_msg;
+        done0 <= sc_done_msg;
       end else begin
-        done.slot     <= to_slot(flush_pick);
-        done.err      <= ERR_ABORT;
-        done.err_off  <= '0;
-        done.poisoned <= 1'b0;
+        done0.slot     <= to_slot(flush_pick);
+        done0.err      <= ERR_ABORT;
+        done0.err_off  <= '0;
+        done0.poisoned <= 1'b0;
       end
     end
   end
@@ -428,8 +441,8 @@ module gfr_scoreboard
       slot_flush <= '0;
       slot_owner <= '0;
     end else begin
-      if (done_valid) begin
-        slot_open[done.slot[SLOT_W-1:0]] <= 1'b0;
+      if (done0_valid) begin
+        slot_open[done0.slot[SLOT_W-1:0]] <= 1'b0;
       end
       if (func_free_valid) begin
         for (int unsigned t = 0; t < SLOTS; t++) begin
@@ -459,73 +472,73 @@ module gfr_scoreboard
   // (four cycles at least) keep the first report several cycles clear of this rule.
   a_report_after_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rpt_valid && (rpt.kind != RPT_FENCE)) |->
+      (rpt0_valid && (rpt0.kind != RPT_FENCE)) |->
       !(issue_valid && !issue.reissue && (issue.slot[SLOT_W-1:0] == rpt_slot)) &&
       !(iss_new && (iss_slot == rpt_slot)))
-  else $error("gfr_scoreboard: report for slot %0d within a cycle of its issue", rpt.slot);
+  else $error("gfr_scoreboard: report for slot %0d within a cycle of its issue", rpt0.slot);
 
   a_reset_after_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rpte_valid && (rpte.kind == RPT_RESET)) |->
-      !(issue_valid && !issue.reissue && (issue.slot == rpte.slot)) &&
-      !(iss_new && (iss_slot == rpte.slot[SLOT_W-1:0])))
-  else $error("gfr_scoreboard: reset for slot %0d within a cycle of its issue", rpte.slot);
+      (rpt1_valid && (rpt1.kind == RPT_RESET)) |->
+      !(issue_valid && !issue.reissue && (issue.slot == rpt1.slot)) &&
+      !(iss_new && (iss_slot == rpt1.slot[SLOT_W-1:0])))
+  else $error("gfr_scoreboard: reset for slot %0d within a cycle of its issue", rpt1.slot);
 
   a_report_open_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rpt_valid && (rpt.kind != RPT_FENCE)) |-> slot_open[rpt_slot])
-  else $error("gfr_scoreboard: report for slot %0d that is not waiting", rpt.slot);
+      (rpt0_valid && (rpt0.kind != RPT_FENCE)) |-> slot_open[rpt_slot])
+  else $error("gfr_scoreboard: report for slot %0d that is not waiting", rpt0.slot);
 
   // Reports beside a done of the same slot, in the score stage, come after it
   a_report_after_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rpt_valid && (rpt.kind != RPT_FENCE)) |->
-      !(done_valid && (done.slot[SLOT_W-1:0] == rpt_slot)) &&
+      (rpt0_valid && (rpt0.kind != RPT_FENCE)) |->
+      !(done0_valid && (done0.slot[SLOT_W-1:0] == rpt_slot)) &&
       !(sc_valid && sc_done && (sc_slot == rpt_slot)))
-  else $error("gfr_scoreboard: report for slot %0d after its done", rpt.slot);
+  else $error("gfr_scoreboard: report for slot %0d after its done0", rpt0.slot);
 
   // A flush read expects no bytes, so no report ever names it
   a_report_not_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rpt_valid && (rpt.kind != RPT_FENCE)) |-> !slot_flush[rpt_slot])
-  else $error("gfr_scoreboard: report for flush read in slot %0d", rpt.slot);
+      (rpt0_valid && (rpt0.kind != RPT_FENCE)) |-> !slot_flush[rpt_slot])
+  else $error("gfr_scoreboard: report for flush read in slot %0d", rpt0.slot);
 
   // A slot is issued again only after its flush done has left
   a_flush_before_reissue :
   assert property (@(posedge clk) disable iff (!rst_n)
       (issue_valid && !issue.reissue) |-> !flush_pending[issue.slot[SLOT_W-1:0]])
-  else $error("gfr_scoreboard: slot %0d issued with a flush done pending", issue.slot);
+  else $error("gfr_scoreboard: slot %0d issued with a flush done0 pending", issue.slot);
 
   a_event_lane_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rpte_valid |-> ((rpte.kind == RPT_RESET) || (rpte.kind == RPT_FENCE)))
-  else $error("gfr_scoreboard: event lane report of kind %0d", rpte.kind);
+      rpt1_valid |-> ((rpt1.kind == RPT_RESET) || (rpt1.kind == RPT_FENCE)))
+  else $error("gfr_scoreboard: event lane report of kind %0d", rpt1.kind);
 
   a_event_lane_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) rpte_valid |-> rpt_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rpt1_valid |-> rpt0_valid)
   else $error("gfr_scoreboard: event lane report without a report before it");
 
   a_reset_open_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rpte_valid && (rpte.kind == RPT_RESET)) |-> slot_open[rpte.slot[SLOT_W-1:0]])
-  else $error("gfr_scoreboard: reset for slot %0d that is not waiting", rpte.slot);
+      (rpt1_valid && (rpt1.kind == RPT_RESET)) |-> slot_open[rpt1.slot[SLOT_W-1:0]])
+  else $error("gfr_scoreboard: reset for slot %0d that is not waiting", rpt1.slot);
 
   // A read that the report beside a reset finishes is never reset, since the checker drops an
   // expiry once the tag has all its bytes
   a_reset_not_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       (sc_done && sce_restart) |-> (sce_slot != sc_slot))
-  else $error("gfr_scoreboard: slot %0d reset in the cycle it is done", sc_slot);
+  else $error("gfr_scoreboard: slot %0d reset in the cycle it is done0", sc_slot);
 
   a_done_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sc_done |-> (slot_open[sc_slot] && !(done_valid && (done.slot[SLOT_W-1:0] == sc_slot))))
-  else $error("gfr_scoreboard: slot %0d done twice", sc_slot);
+      sc_done |-> (slot_open[sc_slot] && !(done0_valid && (done0.slot[SLOT_W-1:0] == sc_slot))))
+  else $error("gfr_scoreboard: slot %0d done0 twice", sc_slot);
 
   a_done_open_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> slot_open[done.slot[SLOT_W-1:0]])
-  else $error("gfr_scoreboard: second done for slot %0d", done.slot);
+      done0_valid |-> slot_open[done0.slot[SLOT_W-1:0]])
+  else $error("gfr_scoreboard: second done0 for slot %0d", done0.slot);
 
   a_bytes_within_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -542,9 +555,9 @@ module gfr_scoreboard
   // Flush dones carry the abort code from offset 0
   a_flush_done_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (done_valid && slot_flush[done.slot[SLOT_W-1:0]]) |->
-      ((done.err == ERR_ABORT) && (done.err_off == '0)))
-  else $error("gfr_scoreboard: flush read in slot %0d done with code %0d", done.slot, done.err);
+      (done0_valid && slot_flush[done0.slot[SLOT_W-1:0]]) |->
+      ((done0.err == ERR_ABORT) && (done0.err_off == '0)))
+  else $error("gfr_scoreboard: flush read in slot %0d done0 with code %0d", done0.slot, done0.err);
 `endif
 
 endmodule

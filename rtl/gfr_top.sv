@@ -247,12 +247,10 @@ module gfr_top
   logic            [        BANKS-1:0][      LANES-1:0] brd_poison;
 
   // Scoreboard
-  logic                                                 rpt_valid;
-  gfr_sb_rpt_t                                          rpt;
-  logic                                                 rpte_valid;
-  gfr_sb_rpt_t                                          rpte;
-  logic                                                 done_valid;
-  gfr_done_t                                            done;
+  logic            [            1:0]                      rpt_valid;
+  gfr_sb_rpt_t     [            1:0]                      rpt;
+  logic            [            1:0]                      done_valid;
+  gfr_done_t       [            1:0]                      done;
 
   // Release and egress
   logic                                                 grant_valid;
@@ -541,8 +539,6 @@ module gfr_top
       .bwr_done        (bwr_done),
       .rpt_valid       (rpt_valid),
       .rpt             (rpt),
-      .rpte_valid      (rpte_valid),
-      .rpte            (rpte),
       .fence_done_valid(fence_done_valid),
       .fence_done_func (fence_done_func),
       .rpt_hold        (rpt_hold),
@@ -579,8 +575,6 @@ module gfr_top
       .issue          (issue[ISSUE_TO_SCOREBOARD]),
       .rpt_valid      (rpt_valid),
       .rpt            (rpt),
-      .rpte_valid     (rpte_valid),
-      .rpte           (rpte),
       .done_valid     (done_valid),
       .done           (done),
       .func_free_valid(func_free_valid),

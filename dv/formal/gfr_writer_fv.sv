@@ -91,8 +91,6 @@ module gfr_writer_fv
       .bwr_done        (bwr_done),
       .rpt_valid       (),
       .rpt             (),
-      .rpte_valid      (),
-      .rpte            (),
       .fence_done_valid(),
       .fence_done_func (),
       .rpt_hold        (),

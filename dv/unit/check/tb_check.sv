@@ -165,6 +165,12 @@ module tb_check;
   gfr_sb_rpt_t                         rpte;
   logic                                done_valid;
   gfr_done_t                           done;
+  logic        [1:0] done_lane_valid;
+  gfr_done_t   [1:0] done_lane;
+
+  assign done_valid = done_lane_valid[0];
+  assign done = done_lane[0];
+
 
   gfr_cpl_check #(
       .CFG      (CFG),
@@ -230,12 +236,10 @@ module tb_check;
       .init_done      (sb_init_done),
       .issue_valid    (issue_valid),
       .issue          (issue),
-      .rpt_valid      (rpt_valid),
-      .rpt            (rpt),
-      .rpte_valid     (rpte_valid),
-      .rpte           (rpte),
-      .done_valid     (done_valid),
-      .done           (done),
+      .rpt_valid      ({rpte_valid, rpt_valid}),
+      .rpt            ({rpte, rpt}),
+      .done_valid     (done_lane_valid),
+      .done           (done_lane),
       .func_free_valid(func_free_valid),
       .func_free_func (func_free_func)
   );

@@ -46,6 +46,12 @@ module tb_scoreboard;
   gfr_sb_rpt_t                  rpte;
   logic                         done_valid;
   gfr_done_t                    done;
+  logic        [1:0] done_lane_valid;
+  gfr_done_t   [1:0] done_lane;
+
+  assign done_valid = done_lane_valid[0];
+  assign done = done_lane[0];
+
   logic                         func_free_valid;
   logic        [MAX_FUNC_W-1:0] func_free_func;
 
@@ -57,12 +63,10 @@ module tb_scoreboard;
       .init_done      (init_done),
       .issue_valid    (issue_valid),
       .issue          (issue),
-      .rpt_valid      (rpt_valid),
-      .rpt            (rpt),
-      .rpte_valid     (rpte_valid),
-      .rpte           (rpte),
-      .done_valid     (done_valid),
-      .done           (done),
+      .rpt_valid      ({rpte_valid, rpt_valid}),
+      .rpt            ({rpte, rpt}),
+      .done_valid     (done_lane_valid),
+      .done           (done_lane),
       .func_free_valid(func_free_valid),
       .func_free_func (func_free_func)
   );

@@ -122,6 +122,14 @@ module tb_writer;
   gfr_sb_rpt_t                                    rpt;
   logic                                           rpte_valid;
   gfr_sb_rpt_t                                    rpte;
+  logic        [1:0] rpt_lane_valid;
+  gfr_sb_rpt_t [1:0] rpt_lane;
+
+  assign rpt_valid = rpt_lane_valid[0];
+  assign rpt = rpt_lane[0];
+  assign rpte_valid = rpt_lane_valid[1];
+  assign rpte = rpt_lane[1];
+
   logic                                           fence_done_valid;
   logic         [MAX_FUNC_W-1:0]                  fence_done_func;
   logic                                           rpt_hold;
@@ -251,10 +259,8 @@ module tb_writer;
       .bwr             (bwr),
       .bwr_data        (bwr_data),
       .bwr_done        (bwr_done),
-      .rpt_valid       (rpt_valid),
-      .rpt             (rpt),
-      .rpte_valid      (rpte_valid),
-      .rpte            (rpte),
+      .rpt_valid       (rpt_lane_valid),
+      .rpt             (rpt_lane),
       .fence_done_valid(fence_done_valid),
       .fence_done_func (fence_done_func),
       .rpt_hold        (rpt_hold),
