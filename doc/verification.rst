@@ -402,6 +402,12 @@ Each test runs on the large and small builds unless the table says otherwise, as
        credit on an idle completion port: 1 byte to more than a bus beat at offsets across the
        beat, single-read and multi-read descriptors (timing the last read) and checked one-block
        descriptors, every shape at most 16 cycles
+   * - ``latency_late_first``
+     - First-beat latency of descriptors whose first beat holds bytes of two reads, the first of
+       them ending in the last host beat below an MRRS boundary, timed from the later of the two
+       completions: the first read's completion sent 150 cycles after the others and again in
+       issue order, and random unaligned descriptors with their completions last read first, every
+       shape at most 16 cycles
    * - ``sweep_cpl_latency``
      - First-beat latency of probe reads while an abort sweep and a function reset of 64 reads run
        with a completion beat offered in every cycle, at most 16 cycles; the test fails if fewer

@@ -983,6 +983,7 @@ bool test_throughput_guard(Env& env);
 bool test_latency_shapes(Env& env);
 bool test_sweep_cpl_latency(Env& env);
 bool test_late_short_copy(Env& env);
+bool test_latency_late_first(Env& env);
 bool test_abort_reissue_wait(Env& env);
 bool test_policy_clamp(Env& env);
 bool test_reset_write_desc(Env& env);
@@ -1064,6 +1065,7 @@ const Entry TESTS[] = {
     {"latency_shapes", test_latency_shapes},
     {"sweep_cpl_latency", test_sweep_cpl_latency},
     {"late_short_copy", test_late_short_copy},
+    {"latency_late_first", test_latency_late_first},
     {"abort_reissue_wait", test_abort_reissue_wait},
     {"policy_clamp", test_policy_clamp},
     {"reset_write_desc", test_reset_write_desc},

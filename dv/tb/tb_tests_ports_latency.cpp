@@ -738,6 +738,231 @@ bool late_round_random(Env& env) {
   return env.check_counters(true);
 }
 
+//
+// First beat that holds bytes of a late first read
+//
+
+// Cycles between the earlier completions and the one that finishes the timed beat
+constexpr uint64_t LATE_GAP = 150;
+
+enum class CplOrder { ISSUE, FIRST_LAST, REVERSED };
+
+const char* order_name(CplOrder order) {
+  switch (order) {
+    case CplOrder::ISSUE:
+      return "issue";
+    case CplOrder::FIRST_LAST:
+      return "first-last";
+    default:
+      return "reversed";
+  }
+}
+
+struct OrderShape {
+  const char* group = "";
+  uint32_t length = 0;
+
+  // Offset in its 4 KiB page
+  unsigned offset = 0;
+  CplOrder order = CplOrder::ISSUE;
+};
+
+struct OrderResult {
+  OrderShape shape;
+  unsigned reads = 0;
+  unsigned first_reads = 0;
+  unsigned timed_read = 0;
+  uint64_t latency = 0;
+};
+
+// Start addresses of a descriptor's reads at the default MRRS
+std::vector<uint64_t> read_starts(const Descriptor& desc) {
+  std::vector<uint64_t> starts;
+  const uint64_t end = desc.addr + desc.length;
+  for (uint64_t addr = desc.addr; addr < end; addr = (addr & ~static_cast<uint64_t>(DEFAULT_MRRS - 1)) + DEFAULT_MRRS) {
+    starts.push_back(addr);
+  }
+  return starts;
+}
+
+// Send one descriptor with every read held, then send the reads' completions one at a time in the
+// shape's order, each after the one before has been taken, with LATE_GAP cycles before the
+// completion that should finish the first output beat. The first beat is timed from the finish of
+// the latest read whose bytes it holds.
+bool time_order(Env& env, const OrderShape& shape, unsigned stream, OrderResult& result) {
+  const Descriptor desc = env.make_desc(stream, shape.length, shape.offset);
+  const std::vector<uint64_t> starts = read_starts(desc);
+  const uint64_t first_end = desc.addr + std::min<uint32_t>(desc.length, CFG.data_bytes);
+  result.shape = shape;
+  result.reads = static_cast<unsigned>(starts.size());
+  result.first_reads = 0;
+  while (result.first_reads < starts.size() && starts[result.first_reads] < first_end) result.first_reads++;
+
+  // Release order, and cycles to wait after the finish of the read before
+  std::vector<size_t> order;
+  std::vector<uint64_t> gaps;
+  const size_t count = starts.size();
+  switch (shape.order) {
+    case CplOrder::ISSUE:
+      for (size_t i = 0; i < count; ++i) {
+        order.push_back(i);
+        gaps.push_back(i == 1 ? LATE_GAP : 0);
+      }
+      break;
+    case CplOrder::FIRST_LAST:
+      for (size_t i = 1; i < count; ++i) {
+        order.push_back(i);
+        gaps.push_back(0);
+      }
+      order.push_back(0);
+      gaps.push_back(LATE_GAP);
+      break;
+    case CplOrder::REVERSED:
+      for (size_t i = count; i-- > 1;) {
+        order.push_back(i);
+        gaps.push_back(env.range(0, 40));
+      }
+      order.push_back(0);
+      gaps.push_back(LATE_GAP);
+      break;
+  }
+
+  // Hold every read of the descriptor until all of them are issued
+  const std::set<uint64_t> own(starts.begin(), starts.end());
+  size_t held = 0;
+  env.completer.policy = [&](const Request& request, const gfr_ref::RequestView&) {
+    FaultPlan plan;
+    if (!own.count(request.addr)) {
+      env.error("read 0x%llx outside the timed descriptor", static_cast<unsigned long long>(request.addr));
+      return plan;
+    }
+    plan.delay = HOLD_DELAY;
+    held++;
+    return plan;
+  };
+  const uint64_t base = env.stream_beats[stream];
+  env.queue_desc(desc);
+  if (!env.run_until([&] { return held == count; }, 20000, "issue of the held reads")) return false;
+  env.run(QUIET_CYCLES);
+  if (env.stream_beats[stream] != base) {
+    env.error("stream %u sent a beat of descriptor 0x%llx before any completion", stream,
+              static_cast<unsigned long long>(desc.addr));
+    return false;
+  }
+  if (env.consumer.available(stream) < static_cast<int64_t>(beats_of(desc.length))) {
+    env.error("stream %u has %lld credits for the timed descriptor", stream,
+              static_cast<long long>(env.consumer.available(stream)));
+  }
+
+  // Send the completions in order and catch the first beat
+  size_t next = 0;
+  uint64_t beat_cycle = 0;
+  env.on_tick = [&] {
+    if (next >= order.size()) return;
+    if (next > 0) {
+      auto found = env.completer.finished_at.find(starts[order[next - 1]]);
+      if (found == env.completer.finished_at.end() || env.cycle < found->second + gaps[next]) return;
+    }
+    if (!env.completer.retime(starts[order[next]], 1, env.cycle)) {
+      env.error("no held completion of read 0x%llx", static_cast<unsigned long long>(starts[order[next]]));
+    }
+    next++;
+  };
+  env.on_observe = [&] {
+    if (beat_cycle == 0 && env.stream_beats[stream] > base) beat_cycle = env.cycle;
+  };
+  const bool seen = env.run_until([&] { return beat_cycle != 0; }, 20000, "first beat of the descriptor");
+  const bool left = seen && env.run_until([&] { return env.ref.head(stream) == nullptr && env.completer.idle(); },
+                                          20000, "rest of the descriptor");
+  env.on_tick = nullptr;
+  env.on_observe = nullptr;
+  env.completer.policy = nullptr;
+  if (!left) return false;
+
+  // Check the order the completions were taken in
+  uint64_t previous = 0;
+  for (size_t i = 0; i < order.size(); ++i) {
+    auto found = env.completer.finished_at.find(starts[order[i]]);
+    if (found == env.completer.finished_at.end() || found->second <= previous) {
+      env.error("read %zu of descriptor 0x%llx not finished in its place in the %s order", order[i],
+                static_cast<unsigned long long>(desc.addr), order_name(shape.order));
+      return false;
+    }
+    previous = found->second;
+  }
+
+  // Time from the latest read in the first beat
+  uint64_t finish = 0;
+  for (unsigned i = 0; i < result.first_reads; ++i) {
+    const uint64_t at = env.completer.finished_at[starts[i]];
+    if (at >= beat_cycle) {
+      env.error("first beat of descriptor 0x%llx left before read %u finished",
+                static_cast<unsigned long long>(desc.addr), i);
+      return false;
+    }
+    if (at > finish) {
+      finish = at;
+      result.timed_read = i;
+    }
+  }
+  result.latency = beat_cycle - finish;
+  env.run(QUIET_CYCLES);
+  return true;
+}
+
+// Descriptors whose first read sits in the last host beat below an MRRS boundary, with the
+// given shapes first, then a sweep of offsets and lengths, each in both orders
+std::vector<OrderShape> order_shapes(Env& env) {
+  const unsigned db = CFG.data_bytes;
+  const bool large = CFG.build == 0;
+  std::vector<OrderShape> shapes;
+  auto both = [&](const char* group, uint32_t length, unsigned offset) {
+    shapes.push_back(OrderShape{group, length, offset, CplOrder::FIRST_LAST});
+    shapes.push_back(OrderShape{group, length, offset, CplOrder::ISSUE});
+  };
+
+  // Shapes seen to miss the target
+  if (large) {
+    for (uint32_t length : {128u, 145u, 600u}) both("given", length, 385);
+    for (uint32_t length : {65u, 128u}) both("given", length, 448);
+  } else {
+    for (uint32_t length : {32u, 49u, 600u}) both("given", length, 481);
+    for (uint32_t length : {17u, 32u, 49u}) both("given", length, 496);
+  }
+
+  // Offsets across the last host beat below the boundary, in blocks across the page
+  std::vector<unsigned> steps = {1, 2, 3, 4, 7, 8, 13, db / 2 - 1, db / 2, db / 2 + 1, db - 4, db - 1};
+  if (large) {
+    for (unsigned step : {31u, 33u, 96u}) steps.push_back(step);
+  }
+  std::sort(steps.begin(), steps.end());
+  steps.erase(std::unique(steps.begin(), steps.end()), steps.end());
+  const uint32_t tails[] = {1, 2, 5, db / 2, db - 1, db, db + 1, DEFAULT_MRRS, DEFAULT_MRRS + 3,
+                            2 * DEFAULT_MRRS + db + 7};
+  unsigned block = 0;
+  for (unsigned step : steps) {
+    const unsigned head = db - step;
+    for (uint32_t tail : tails) {
+      const unsigned offset = (block++ % (4096 / DEFAULT_MRRS)) * DEFAULT_MRRS + DEFAULT_MRRS - head;
+      both("sweep", head + tail, offset);
+    }
+  }
+
+  // Random unaligned descriptors of two reads or more, completions last read first
+  shapes.push_back(OrderShape{"random", 289, 0x5ca, CplOrder::REVERSED});
+  shapes.push_back(OrderShape{"random", 16, 0x3f6, CplOrder::REVERSED});
+  for (unsigned i = 0; i < 16; ++i) {
+    unsigned offset = 0;
+    do {
+      offset = static_cast<unsigned>(env.range(0, 4095));
+    } while (offset % db == 0);
+    const uint32_t to_boundary = DEFAULT_MRRS - offset % DEFAULT_MRRS;
+    const uint32_t length = to_boundary + static_cast<uint32_t>(env.range(1, 3 * DEFAULT_MRRS));
+    shapes.push_back(OrderShape{"random", length, offset, CplOrder::REVERSED});
+  }
+  return shapes;
+}
+
 }  // namespace
 
 // First-beat latency of descriptor shapes, each alone at its stream's head with credit and an
@@ -810,6 +1035,78 @@ bool test_late_short_copy(Env& env) {
   const bool reuse = !env.error_limit() && late_round_reuse(env);
   const bool random = !env.error_limit() && late_round_random(env);
   return counts && reuse && random;
+}
+
+// First-beat latency of descriptors whose first beat holds the first read's bytes and the next
+// read's, with the first read's completion sent last, in issue order, and reversed for random
+// descriptors
+bool test_latency_late_first(Env& env) {
+  env.completer.cfg.rcb = DEFAULT_MRRS;
+  env.completer.cfg.in_order = true;
+  env.completer.cfg.delay_min = 40;
+  env.completer.cfg.delay_max = 40;
+  env.controller.ready_prob = 1.0;
+  env.consumer.window.assign(TDEST_STREAMS, 256);
+  env.consumer.ready_prob = 1.0;
+  if (!start(env)) return false;
+  for (unsigned f = 0; f < CFG.funcs; ++f) {
+    if (env.ref.func_mrrs(f) != DEFAULT_MRRS) env.error("function %u starts at MRRS %u", f, env.ref.func_mrrs(f));
+  }
+  const std::vector<OrderShape> shapes = order_shapes(env);
+  env.note("timing %zu shapes, one completion per read", shapes.size());
+  std::printf("[%s] %-6s %6s %6s %-10s %5s %5s %5s %7s\n", env.name.c_str(), "group", "length", "offset", "order",
+              "reads", "first", "timed", "latency");
+  std::vector<OrderResult> results;
+  for (size_t i = 0; i < shapes.size(); ++i) {
+    OrderResult result;
+    if (!time_order(env, shapes[i], static_cast<unsigned>(i % CFG.streams), result)) return false;
+    std::printf("[%s] %-6s %6u %#6x %-10s %5u %5u %5u %7llu%s\n", env.name.c_str(), result.shape.group,
+                result.shape.length, result.shape.offset, order_name(result.shape.order), result.reads,
+                result.first_reads, result.timed_read, static_cast<unsigned long long>(result.latency),
+                result.latency > LATENCY_TARGET ? "  over" : "");
+    results.push_back(result);
+  }
+
+  // Summarize by group and order
+  for (const char* group : {"given", "sweep", "random"}) {
+    for (CplOrder order : {CplOrder::FIRST_LAST, CplOrder::ISSUE, CplOrder::REVERSED}) {
+      size_t count = 0;
+      size_t shared = 0;
+      size_t over = 0;
+      uint64_t worst = 0;
+      for (const auto& result : results) {
+        if (result.shape.group != std::string(group) || result.shape.order != order) continue;
+        count++;
+        if (result.first_reads > 1) shared++;
+        if (result.latency > LATENCY_TARGET) over++;
+        worst = std::max(worst, result.latency);
+      }
+      if (count == 0) continue;
+      std::printf("[%s] %s shapes, %s order: %zu run, %zu with two reads in the first beat, worst %llu cycles, %zu "
+                  "over\n",
+                  env.name.c_str(), group, order_name(order), count, shared, static_cast<unsigned long long>(worst),
+                  over);
+    }
+  }
+  uint64_t worst = 0;
+  size_t over = 0;
+  for (const auto& result : results) {
+    worst = std::max(worst, result.latency);
+    if (result.latency > LATENCY_TARGET) over++;
+  }
+  std::printf("[%s] figure: first-beat latency over %zu shapes, worst %llu cycles, %zu over the target (target 16)\n",
+              env.name.c_str(), results.size(), static_cast<unsigned long long>(worst), over);
+
+  // Check the counters before the latency errors, which can pass the error limit
+  const bool counted = env.drain(100000) && env.check_counters(true);
+  for (const auto& result : results) {
+    if (result.latency <= LATENCY_TARGET) continue;
+    env.error("%u bytes at page offset %#x (%s order, %u reads, %u in the first beat): first beat %llu cycles after "
+              "read %u finished",
+              result.shape.length, result.shape.offset, order_name(result.shape.order), result.reads,
+              result.first_reads, static_cast<unsigned long long>(result.latency), result.timed_read);
+  }
+  return counted && over == 0;
 }
 
 }  // namespace tb

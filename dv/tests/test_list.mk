@@ -195,11 +195,16 @@ TB_TESTS_LARGE += throughput_guard
 # late_short_copy sends copies one DW short ahead of an expired read's late completions, cycles
 # the tag pool, then holds a 32-byte read on every free tag before the last late completion
 # comes, and runs 240 random descriptors (160 small) with a fifth of the first issues late
-# behind a short copy.
+# behind a short copy. latency_late_first times descriptors whose first beat holds the bytes of
+# the first read, which ends in the last host beat below an MRRS boundary, and of the next one,
+# one completion a read: 155 shapes (large) and 126 (small), each with the first read's
+# completion sent 150 cycles after the others and again in issue order, and 18 random unaligned
+# descriptors with their completions last read first.
 TB_TESTS_BOTH += \
 	latency_shapes \
 	sweep_cpl_latency \
-	late_short_copy
+	late_short_copy \
+	latency_late_first
 
 # Control at the ports. abort_reissue_wait aborts a stream while the reissue of its second read
 # waits, once for the only NP credit and once for room in a skid that another function's two
