@@ -988,6 +988,8 @@ bool test_policy_clamp(Env& env);
 bool test_reset_write_desc(Env& env);
 bool test_reset_traffic_asserts(Env& env);
 bool test_sweep_saturated(Env& env);
+bool test_flood_reset_expiry(Env& env);
+bool test_flood_short_reads(Env& env);
 
 namespace {
 
@@ -1069,6 +1071,8 @@ const Entry TESTS[] = {
     {"reset_write_desc", test_reset_write_desc},
     {"reset_traffic_asserts", test_reset_traffic_asserts},
     {"sweep_saturated", test_sweep_saturated},
+    {"flood_reset_expiry", test_flood_reset_expiry},
+    {"flood_short_reads", test_flood_short_reads},
 };
 
 }  // namespace

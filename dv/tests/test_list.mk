@@ -227,6 +227,22 @@ TB_TESTS_BOTH += \
 # rounds of about 17,000 cycles on the large build and three of 6,000 on the small one.
 TB_TESTS_BOTH += sweep_saturated
 
+# Completion floods at the ports. flood_reset_expiry keeps seven streams of two functions busy with
+# aligned 4 KiB descriptors (64-byte reads from offset 32 on the small build), so that a one-beat
+# completion is accepted in every cycle, at a tick of 128 cycles. Inside the flood a stream with
+# 32 lost reads of 512 bytes (16 of 128 small) aborts on a 16 us expiry, a function with 64 reads
+# outstanding is reset at once, a read of the aborting function is reissued about 300 cycles
+# later, and probe reads of one bus beat are timed before the halt and during the sweep (after the
+# sweep, reset and reissue on the small build, whose flood cannot absorb a probe's output pause).
+# Descriptors stop 3,000 cycles after the reset write (2,000 small). flood_short_reads does the
+# same with reads of one completion beat that each finish a read (128 bytes at MRRS 128, 32-byte
+# descriptors on the small build), 32 lost reads (16 small), 64 reads at the reset (16 small) and a
+# tick as long as the tag count. Each runs 9,000 to 12,000 cycles on the large build and about
+# 5,000 on the small one.
+TB_TESTS_BOTH += \
+	flood_reset_expiry \
+	flood_short_reads
+
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
 
