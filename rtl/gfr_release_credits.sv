@@ -50,16 +50,15 @@ module gfr_release_credits
     return onehot;
   endfunction
 
-  logic [STREAMS-1:0]               return_hit;
-  logic [CREDIT_W-1:0]              return_add;
-  logic [STREAMS-1:0]               has_credit;
-  logic [STREAMS-1:0][CREDIT_W-1:0] credits_next;
-  logic [STREAMS-1:0]               has_credit_next;
-  logic [STREAMS-1:0]               take_hit;
-  logic                             take_left;
-  logic                             take_close;
-  logic [STREAMS-1:0]               close_queued;
-  logic [STREAMS-1:0]               close_owed;
+  logic [ STREAMS-1:0]               return_hit;
+  logic [CREDIT_W-1:0]               return_add;
+  logic [ STREAMS-1:0]               has_credit;
+  logic [ STREAMS-1:0][CREDIT_W-1:0] credits_next;
+  logic [ STREAMS-1:0]               has_credit_next;
+  logic [ STREAMS-1:0]               take_hit;
+  logic                              take_left;
+  logic [ STREAMS-1:0]               close_queued;
+  logic [ STREAMS-1:0]               close_owed;
 
   // Register credit returns and their stream decode, which keeps the port off the grant decision
   // and the decode off the credit adders. The count is registered twice. The copy on the port
@@ -90,12 +89,12 @@ module gfr_release_credits
       take_hit    <= '0;
       take_any    <= 1'b0;
       take_result <= '0;
-      take_close  <= 1'b0;
+      close_taken <= '0;
     end else begin
       take_hit    <= grant_fire ? grant_onehot : '0;
       take_any    <= grant_fire;
       take_result <= grant_credits;
-      take_close  <= grant_fire && grant_close;
+      close_taken <= (grant_fire && grant_close) ? grant_onehot : '0;
     end
   end
 
@@ -134,10 +133,11 @@ module gfr_release_credits
   // stream open, so a second reset in that time must not owe it another null beat. The flags
   // move one cycle after the grant, from the registered take, which keeps the grant decision
   // off the per-stream registers. In that cycle the stream is neither the current one nor the
-  // candidate, so only the candidate pick must skip it.
-  assign close_taken = take_close ? take_hit : '0;
-  assign close_owed  = pending_close & ~close_taken;
-  assign close_held  = close_queued | close_taken;
+  // candidate, so only the candidate pick must skip it. The take of a null beat has a register
+  // of its own beside take_hit, because the fan-out of take_hit to the credit counts put
+  // stream_closing over its output budget.
+  assign close_owed = pending_close & ~close_taken;
+  assign close_held = close_queued | close_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,9 +182,10 @@ module gfr_release_credits
     assert property (@(posedge clk) disable iff (!rst_n) !(close_owed[s] && close_held[s]));
   end
 
-  // The registered take names at most one stream
+  // The registered take names at most one stream, and a null beat's take is among them
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take_hit));
   assert property (@(posedge clk) disable iff (!rst_n) take_any == (take_hit != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) (close_taken & ~take_hit) == '0);
 
   // Both copies of the returned count agree
   assert property (@(posedge clk) disable iff (!rst_n) return_add == return_count);
