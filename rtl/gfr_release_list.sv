@@ -16,16 +16,12 @@ module gfr_release_list
     input logic rst_n,
 
     // Read life cycle
-    input logic       issue_valid,
-    input gfr_issue_t issue,
-    input logic       early_valid,
-    input gfr_early_t early,
-    input logic       done_valid,
-    input gfr_done_t  done,
-
-    // Registered done, for the grant bypass
-    output logic              done_seen,
-    output logic [SLOT_W-1:0] done_slot,
+    input logic             issue_valid,
+    input gfr_issue_t       issue,
+    input logic             early_valid,
+    input gfr_early_t       early,
+    input logic       [1:0] done_valid,
+    input gfr_done_t  [1:0] done,
 
     // Head of every stream list
     output logic [STREAMS-1:0]              head_valid,
@@ -33,6 +29,7 @@ module gfr_release_list
     output logic [STREAMS-1:0][BEATS_W-1:0] head_beats,
     output logic [STREAMS-1:0][ FUNC_W-1:0] head_func,
     output logic [STREAMS-1:0]              head_done,
+    output logic [STREAMS-1:0]              head_done_seen,
     output logic [STREAMS-1:0]              head_early,
     output logic [STREAMS-1:0]              head_first,
 
@@ -63,6 +60,8 @@ module gfr_release_list
   localparam int unsigned HELD_W = 3;
   localparam int unsigned COUNT_W = SLOT_W + 1;
   localparam int unsigned SPAN_W = READ_LEN_W + 1;
+  localparam int unsigned SEEN_GROUP = 8;
+  localparam int unsigned SEEN_COPIES = (STREAMS + SEEN_GROUP - 1) / SEEN_GROUP;
 
   // Read waiting in a stream window, beats count what is left to grant
   typedef struct packed {
@@ -137,13 +136,24 @@ module gfr_release_list
   logic   [ STREAMS-1:0][COUNT_W-1:0] normal_more;
   logic   [ STREAMS-1:0][COUNT_W-1:0] normal_less;
 
+  // Registered dones and their matches in the windows
+  logic   [         1:0]              done_seen;
+  logic   [         1:0][ SLOT_W-1:0] done_slot;
+  logic   [         1:0]              done_abort;
+  logic   [ STREAMS-1:0][ WINDOW-1:0] window_seen;
+
+  // Copies of the registered dones, one for each group of eight streams. A single register
+  // drove the slot compares of every window place, and its fan-out put the grant over the clock.
+  // Keep stops synthesis from merging the copies back into one.
+  (* keep *)logic   [         1:0]              seen_copy_valid   [SEEN_COPIES];
+  (* keep *)logic   [         1:0][ SLOT_W-1:0] seen_copy_slot    [SEEN_COPIES];
+
   // Per-slot flags
   logic   [   SLOTS-1:0]              slot_done;
   logic   [   SLOTS-1:0]              slot_early;
   logic   [   SLOTS-1:0]              slot_flush;
   logic   [   SLOTS-1:0]              slot_has_tag;
   logic   [   SLOTS-1:0]              slot_abort;
-  logic                               done_abort;
 
   // Appends, registered from the issue
   logic                               issue_append;
@@ -184,16 +194,54 @@ module gfr_release_list
   logic                               fetch_ret_done;
   logic                               fetch_ret_early;
 
-  // Register done, which keeps the port off the grant decision
+  // Match a slot against the registered dones of both lanes
+  function automatic logic done_hit(input logic [1:0] seen, input logic [1:0][SLOT_W-1:0] slots,
+                                    input logic [SLOT_W-1:0] slot);
+    return (seen[0] && (slots[0] == slot)) || (seen[1] && (slots[1] == slot));
+  endfunction
+
+  // Register both done lanes, which keeps the port off the grant decision
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_seen  <= 1'b0;
+      done_seen  <= '0;
       done_slot  <= '0;
-      done_abort <= 1'b0;
+      done_abort <= '0;
     end else begin
-      done_seen  <= done_valid;
-      done_slot  <= done.slot[SLOT_W-1:0];
-      done_abort <= done.err == ERR_W'(ERR_ABORT);
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        done_seen[lane]  <= done_valid[lane];
+        done_slot[lane]  <= done[lane].slot[SLOT_W-1:0];
+        done_abort[lane] <= done[lane].err == ERR_W'(ERR_ABORT);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < SEEN_COPIES; c++) begin
+        seen_copy_valid[c] <= '0;
+        seen_copy_slot[c]  <= '0;
+      end
+    end else begin
+      for (int unsigned c = 0; c < SEEN_COPIES; c++) begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          seen_copy_valid[c][lane] <= done_valid[lane];
+          seen_copy_slot[c][lane]  <= done[lane].slot[SLOT_W-1:0];
+        end
+      end
+    end
+  end
+
+  // Match the registered dones against every window place. The window takes the match as its
+  // done mark in the next cycle, and the grant takes it at once through head_done_seen. Matching
+  // per place and selecting one bit by the head place keeps the two slot compares ahead of the
+  // stream select of the grant, where a compare after that select missed the clock.
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      for (int unsigned k = 0; k < WINDOW; k++) begin
+        window_seen[s][k] =
+            done_hit(seen_copy_valid[s/SEEN_GROUP], seen_copy_slot[s/SEEN_GROUP], ring[s][k].slot);
+      end
+      head_done_seen[s] = |(head_pick[s] & window_seen[s]);
     end
   end
 
@@ -239,9 +287,11 @@ module gfr_release_list
         slot_has_tag[append_slot] <= append_has_tag;
         slot_abort[append_slot]   <= 1'b0;
       end
-      if (done_seen) begin
-        slot_done[done_slot]  <= 1'b1;
-        slot_abort[done_slot] <= done_abort;
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (done_seen[lane]) begin
+          slot_done[done_slot[lane]]  <= 1'b1;
+          slot_abort[done_slot[lane]] <= done_abort[lane];
+        end
       end
       if (early_valid) begin
         slot_early[early.slot[SLOT_W-1:0]] <= 1'b1;
@@ -368,7 +418,9 @@ module gfr_release_list
     end
   end
 
-  assign fetch_ret_done = slot_done[fetch_ret.slot] || (done_seen && (done_slot == fetch_ret.slot));
+  assign fetch_ret_done = slot_done[fetch_ret.slot] || done_hit(
+      done_seen, done_slot, fetch_ret.slot
+  );
   assign fetch_ret_early = slot_early[fetch_ret.slot] ||
       (early_valid && (early.slot[SLOT_W-1:0] == fetch_ret.slot));
 
@@ -400,7 +452,7 @@ module gfr_release_list
 
       // Mark done and early reads in the window
       for (int unsigned k = 0; k < WINDOW; k++) begin
-        if (done_seen && (done_slot == ring[s][k].slot)) begin
+        if (window_seen[s][k]) begin
           ring_next[s][k].done = 1'b1;
         end
         if (early_valid && (early.slot[SLOT_W-1:0] == ring[s][k].slot)) begin
@@ -570,8 +622,10 @@ module gfr_release_list
       issue.timeout_us,
       issue.row,
       early.tag,
-      done.err_off,
-      done.poisoned,
+      done[0].err_off,
+      done[0].poisoned,
+      done[1].err_off,
+      done[1].poisoned,
       eg_done.nblocks,
       eg_done.row
   };
@@ -584,7 +638,9 @@ module gfr_release_list
       pop_valid |-> pop_onehot == (STREAMS'(1) << pop_stream));
   assert property (@(posedge clk) disable iff (!rst_n)
       pop_valid |-> slot_done[head_slot[pop_stream]] ||
-          (done_seen && (done_slot == head_slot[pop_stream])));
+          done_hit(
+      done_seen, done_slot, head_slot[pop_stream]
+  ));
 
   // The link of a fetch is in the window or on the fetch return
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -619,8 +675,19 @@ module gfr_release_list
       append |-> behind[append_stream] != '1 && normal_reads[append_stream] != '1);
 
   // A done never arrives in the cycle its slot is appended, one cycle after the issue
+  assert property (@(posedge clk) disable iff (!rst_n) append |-> !done_hit(
+      done_seen, done_slot, append_slot
+  ));
+
+  // Every copy of the registered dones agrees with the register
+  for (genvar c = 0; c < SEEN_COPIES; c++) begin : g_seen_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seen_copy_valid[c] == done_seen && seen_copy_slot[c] == done_slot);
+  end
+
+  // The two dones of one cycle name different slots
   assert property (@(posedge clk) disable iff (!rst_n)
-      append && done_seen |-> done_slot != append_slot);
+      done_valid == 2'b11 |-> done[0].slot != done[1].slot);
 
   // The registered grant names one stream, and it applies to that stream's filled head
   assert property (@(posedge clk) disable iff (!rst_n)

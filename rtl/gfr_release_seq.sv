@@ -18,12 +18,12 @@ module gfr_release_seq
     input logic            [STREAMS-1:0] stream_halted,
 
     // Read life cycle
-    input logic       issue_valid,
-    input gfr_issue_t issue,
-    input logic       early_valid,
-    input gfr_early_t early,
-    input logic      [1:0] done_valid,
-    input gfr_done_t [1:0] done,
+    input logic             issue_valid,
+    input gfr_issue_t       issue,
+    input logic             early_valid,
+    input gfr_early_t       early,
+    input logic       [1:0] done_valid,
+    input gfr_done_t  [1:0] done,
 
     // Consumer credits
     input  logic                                  credit_valid,
@@ -117,9 +117,9 @@ module gfr_release_seq
     logic fits_deficit;
     logic [CREDIT_W-1:0] with_return;
     credits_first = available < CREDIT_W'(deficit);
-    fits_credits = DEF_W'(remaining) <= DEF_W'(available);
-    fits_deficit = DEF_W'(remaining) <= deficit;
-    with_return = available + returned;
+    fits_credits  = DEF_W'(remaining) <= DEF_W'(available);
+    fits_deficit  = DEF_W'(remaining) <= deficit;
+    with_return   = available + returned;
     if (credits_first ? fits_credits : fits_deficit) begin
       sizing.beats = remaining;
       sizing.last = 1'b1;
@@ -150,8 +150,8 @@ module gfr_release_seq
   logic       [ STREAMS-1:0]               head_done;
   logic       [ STREAMS-1:0]               head_early;
   logic       [ STREAMS-1:0]               head_first;
-  logic                                    done_seen;
-  logic       [  SLOT_W-1:0]               done_slot;
+  logic       [ STREAMS-1:0]               head_done_seen;
+  logic       [ STREAMS-1:0]               head_ready;
   logic                                    pop_valid;
   logic       [ STREAMS-1:0]               pop_onehot;
   logic       [ BEATS_W-1:0]               pop_left;
@@ -239,11 +239,6 @@ module gfr_release_seq
   logic       [ BEATS_W-1:0]               grant_beats;
   logic                                    grant_last;
 
-  // Done lane 1, not taken yet
-  logic unused_done_lane1;
-
-  assign unused_done_lane1 = ^{done_valid[1], done[1]};
-
   // Initialization
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,15 +271,14 @@ module gfr_release_seq
       .issue            (issue),
       .early_valid      (early_valid),
       .early            (early),
-      .done_valid       (done_valid[0]),
-      .done             (done[0]),
-      .done_seen        (done_seen),
-      .done_slot        (done_slot),
+      .done_valid       (done_valid),
+      .done             (done),
       .head_valid       (head_valid),
       .head_slot        (head_slot),
       .head_beats       (head_beats),
       .head_func        (head_func),
       .head_done        (head_done),
+      .head_done_seen   (head_done_seen),
       .head_early       (head_early),
       .head_first       (head_first),
       .pop_valid        (pop_valid),
@@ -357,11 +351,14 @@ module gfr_release_seq
     end
   end
 
+  // Count a head as done with a done registered in this cycle, on either lane. Readiness is
+  // selected as one bit per stream, with no slot compare after the stream select.
+  assign head_ready = head_done | head_done_seen;
+
   assign cur_head = select_entry(cur_onehot, offer);
   assign cur_list = select_entry(cur_onehot, list_head);
   assign cur_close = |(cur_onehot & pending_close);
-  assign cur_ready = |(cur_onehot & base_ok) &&
-      (cur_close || cur_list.done || (done_seen && (done_slot == cur_list.slot)));
+  assign cur_ready = |(cur_onehot & base_ok & (pending_close | head_ready));
 
   // Take the beats of the last grant off the deficit here rather than at the grant, which keeps
   // the subtraction off the sizing path
@@ -380,8 +377,7 @@ module gfr_release_seq
   assign cand_head = select_entry(cand_onehot, offer);
   assign cand_list = select_entry(cand_onehot, list_head);
   assign cand_close = |(cand_onehot & pending_close);
-  assign cand_ready = |(cand_onehot & base_ok) &&
-      (cand_close || cand_list.done || (done_seen && (done_slot == cand_list.slot)));
+  assign cand_ready = |(cand_onehot & base_ok & (pending_close | head_ready));
   assign cand_available = select_count(cand_onehot, credits);
   assign cand_returned = (return_valid && (return_stream == cand_stream)) ? return_count : '0;
   assign cand_list_size = size_grant(cand_list.beats, cand_available, cand_returned, cand_quantum);
@@ -561,12 +557,16 @@ module gfr_release_seq
     cur_head.beats,
     cur_head.done,
     cur_head.early,
+    cur_list.slot,
     cur_list.func,
+    cur_list.done,
     cur_list.early,
     cand_head.beats,
     cand_head.done,
     cand_head.early,
+    cand_list.slot,
     cand_list.func,
+    cand_list.done,
     cand_list.early,
     eg_done,
     func_free_func,
@@ -656,11 +656,6 @@ module gfr_release_seq
 
   // The output queue never overflows
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> !spare_valid);
-
-  // Lane 1 is not taken yet
-  a_done_lane1_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !done_valid[1])
-  else $error("gfr_release_seq: done on lane 1");
 `endif
 
 endmodule
