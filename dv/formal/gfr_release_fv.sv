@@ -33,9 +33,9 @@ module gfr_release_fv
     input logic                   issue_first,
     input logic                   early_valid,
     input logic [     SLOT_W-1:0] early_slot,
-    input logic                   done_valid,
-    input logic [     SLOT_W-1:0] done_slot,
-    input logic [      ERR_W-1:0] done_err,
+    input logic [            1:0]            done_valid,
+    input logic [            1:0][SLOT_W-1:0] done_slot,
+    input logic [            1:0][ ERR_W-1:0] done_err,
 
     // Consumer and egress
     input logic                    credit_valid,
@@ -118,7 +118,7 @@ module gfr_release_fv
   gfr_stream_cfg_t [STREAMS-1:0] stream_cfg;
   gfr_issue_t                    issue;
   gfr_early_t                    early;
-  gfr_done_t                     done;
+  gfr_done_t       [        1:0] done;
   gfr_eg_done_t                  eg_done;
 
   always_comb begin
@@ -146,9 +146,11 @@ module gfr_release_fv
     early      = '0;
     early.slot = MAX_SLOT_W'(early_slot);
 
-    done      = '0;
-    done.slot = MAX_SLOT_W'(done_slot);
-    done.err  = done_err;
+    done = '0;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      done[lane].slot = MAX_SLOT_W'(done_slot[lane]);
+      done[lane].err  = done_err[lane];
+    end
 
     eg_done      = '0;
     eg_done.slot = MAX_SLOT_W'(eg_done_slot);
@@ -168,8 +170,8 @@ module gfr_release_fv
       .issue            (issue),
       .early_valid      (early_valid),
       .early            (early),
-      .done_valid       ({1'b0, done_valid}),
-      .done             ({gfr_done_t'('0), done}),
+      .done_valid       (done_valid),
+      .done             (done),
       .credit_valid     (credit_valid),
       .credit_stream    (TDEST_W'(credit_stream)),
       .credit_count     (credit_count),

@@ -3,37 +3,37 @@
 module gfr_release_props
   import gfr_pkg::*;
 #(
-    parameter int unsigned STREAMS    = 2,
-    parameter int unsigned SLOTS      = 8,
-    parameter int unsigned FUNCS      = 2,
-    parameter int unsigned GRANT_WAIT = 14,
-    localparam int unsigned STREAM_W  = clog2_min1(STREAMS),
-    localparam int unsigned SLOT_W    = clog2_min1(SLOTS),
-    localparam int unsigned FUNC_W    = clog2_min1(FUNCS)
+    parameter  int unsigned STREAMS    = 2,
+    parameter  int unsigned SLOTS      = 8,
+    parameter  int unsigned FUNCS      = 2,
+    parameter  int unsigned GRANT_WAIT = 14,
+    localparam int unsigned STREAM_W   = clog2_min1(STREAMS),
+    localparam int unsigned SLOT_W     = clog2_min1(SLOTS),
+    localparam int unsigned FUNC_W     = clog2_min1(FUNCS)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Neighbour ports of the sequencer
-    input gfr_stream_cfg_t [STREAMS-1:0]               stream_cfg,
-    input logic            [  FUNCS-1:0]               func_quiesce,
-    input logic                                        issue_valid,
-    input gfr_issue_t                                  issue,
-    input logic                                        early_valid,
-    input gfr_early_t                                  early,
-    input logic                                        done_valid,
-    input gfr_done_t                                   done,
-    input logic                                        credit_valid,
-    input logic            [      TDEST_W-1:0]         credit_stream,
-    input logic            [ CREDIT_RET_W-1:0]         credit_count,
-    input logic            [      STREAMS-1:0][CREDIT_W-1:0] stream_credits,
-    input logic                                        grant_valid,
-    input logic                                        grant_ready,
-    input gfr_grant_t                                  grant,
-    input logic                                        eg_done_valid,
-    input gfr_eg_done_t                                eg_done,
-    input logic                                        func_free_valid,
-    input logic            [   MAX_FUNC_W-1:0]         func_free_func,
+    input gfr_stream_cfg_t [     STREAMS-1:0]               stream_cfg,
+    input logic            [       FUNCS-1:0]               func_quiesce,
+    input logic                                             issue_valid,
+    input gfr_issue_t                                       issue,
+    input logic                                             early_valid,
+    input gfr_early_t                                       early,
+    input logic            [             1:0]               done_valid,
+    input gfr_done_t       [             1:0]               done,
+    input logic                                             credit_valid,
+    input logic            [     TDEST_W-1:0]               credit_stream,
+    input logic            [CREDIT_RET_W-1:0]               credit_count,
+    input logic            [     STREAMS-1:0][CREDIT_W-1:0] stream_credits,
+    input logic                                             grant_valid,
+    input logic                                             grant_ready,
+    input gfr_grant_t                                       grant,
+    input logic                                             eg_done_valid,
+    input gfr_eg_done_t                                     eg_done,
+    input logic                                             func_free_valid,
+    input logic            [  MAX_FUNC_W-1:0]               func_free_func,
 
     // Stream heads and grants as they are pushed to the output queue
     input logic       [STREAMS-1:0] head_valid,
@@ -65,13 +65,14 @@ module gfr_release_props
   // Decode the events of this cycle
   logic append;
   logic [SLOT_W-1:0] issue_slot;
-  logic [SLOT_W-1:0] done_slot;
+  logic [1:0][SLOT_W-1:0] done_slot;
   logic [SLOT_W-1:0] early_slot;
   logic [SLOT_W-1:0] eg_done_slot;
 
   assign append = issue_valid && !issue.reissue;
   assign issue_slot = issue.slot[SLOT_W-1:0];
-  assign done_slot = done.slot[SLOT_W-1:0];
+  assign done_slot[0] = done[0].slot[SLOT_W-1:0];
+  assign done_slot[1] = done[1].slot[SLOT_W-1:0];
   assign early_slot = early.slot[SLOT_W-1:0];
   assign eg_done_slot = eg_done.slot[SLOT_W-1:0];
 
@@ -83,10 +84,10 @@ module gfr_release_props
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live        <= '0;
-      slot_done   <= '0;
-      last_granted  <= '0;
-      slot_stream <= '0;
+      live         <= '0;
+      slot_done    <= '0;
+      last_granted <= '0;
+      slot_stream  <= '0;
     end else begin
       for (int unsigned k = 0; k < SLOTS; k++) begin
         if (kill[slot_stream[k]]) begin
@@ -99,14 +100,16 @@ module gfr_release_props
       if (grant_fire && !grant_new.close && grant_new.read_last) begin
         last_granted[grant_new.slot[SLOT_W-1:0]] <= 1'b1;
       end
-      if (done_valid) begin
-        slot_done[done_slot] <= 1'b1;
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (done_valid[lane]) begin
+          slot_done[done_slot[lane]] <= 1'b1;
+        end
       end
       if (append) begin
-        live[issue_slot]        <= 1'b1;
-        slot_done[issue_slot]   <= 1'b0;
-        last_granted[issue_slot]  <= 1'b0;
-        slot_stream[issue_slot] <= issue.stream[STREAM_W-1:0];
+        live[issue_slot]         <= 1'b1;
+        slot_done[issue_slot]    <= 1'b0;
+        last_granted[issue_slot] <= 1'b0;
+        slot_stream[issue_slot]  <= issue.stream[STREAM_W-1:0];
       end
     end
   end
@@ -155,8 +158,13 @@ module gfr_release_props
     logic [CREDIT_W:0] credit_total;
     issue_ok = !append || ((32'(issue.slot) < SLOTS) && (32'(issue.stream) < STREAMS) &&
         !live[issue_slot] && !kill[issue.stream[STREAM_W-1:0]]);
-    done_ok = !done_valid || ((32'(done.slot) < SLOTS) && live[done_slot] &&
-        !slot_done[done_slot] && !(append && (issue_slot == done_slot)));
+    done_ok = !(&done_valid) || (done[0].slot != done[1].slot);
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (done_valid[lane] && !((32'(done[lane].slot) < SLOTS) && live[done_slot[lane]] &&
+          !slot_done[done_slot[lane]] && !(append && (issue_slot == done_slot[lane])))) begin
+        done_ok = 1'b0;
+      end
+    end
     zero_ok = !append || (issue.out_beats != '0) ||
         (issue.desc_first && !issue.desc_last && !zero_last[issue.stream[STREAM_W-1:0]]);
     early_ok = !early_valid || ((32'(early.slot) < SLOTS) && live[early_slot]);
@@ -241,13 +249,13 @@ module gfr_release_props
 
   // Follow one grant through the two-entry output queue, with the grants queued ahead of it. The
   // proof picks freely, and simulation follows every grant in turn.
-  logic       queue_pick;
-  logic [1:0] queued;
-  logic       queue_pop;
-  logic       queue_following;
-  logic [1:0] queue_ahead;
-  gfr_grant_t queue_grant;
-  logic       queue_kept;
+  logic             queue_pick;
+  logic       [1:0] queued;
+  logic             queue_pop;
+  logic             queue_following;
+  logic       [1:0] queue_ahead;
+  gfr_grant_t       queue_grant;
+  logic             queue_kept;
 
 `ifndef FORMAL
   assign queue_pick = 1'b1;
@@ -362,12 +370,15 @@ module gfr_release_props
 
   p5_release_zero_first :
   assert property (@(posedge clk) disable iff (!rst_n) zero_ok)
-  else $error("zero-beat read on stream %0d that is not a first read ahead of one with beats",
-              issue.stream);
+  else
+    $error(
+        "zero-beat read on stream %0d that is not a first read ahead of one with beats",
+        issue.stream
+    );
 
   p5_release_done_live :
   assert property (@(posedge clk) disable iff (!rst_n) done_ok)
-  else $error("done for a slot that is not listed or is already done");
+  else $error("done for a slot that is not listed or is already done, or two for one slot");
 
   p5_release_early_live :
   assert property (@(posedge clk) disable iff (!rst_n) early_ok)
@@ -387,8 +398,12 @@ module gfr_release_props
 
   p1_read_beats_once :
   assert property (@(posedge clk) disable iff (!rst_n) beats_once)
-  else $error("grant of slot %0d on stream %0d outside its remaining beats", grant_new.slot,
-              grant_new.stream);
+  else
+    $error(
+        "grant of slot %0d on stream %0d outside its remaining beats",
+        grant_new.slot,
+        grant_new.stream
+    );
 
   p1_read_order :
   assert property (@(posedge clk) disable iff (!rst_n) read_order)
