@@ -8,6 +8,8 @@ module tb_release;
   // Pass null beats to an egress that sends them, check them on the output and take the open
   // streams from the egress
   parameter bit CLOSE_TO_EGRESS = 1'b0;
+  // Read-done messages sent in one cycle, on either lane
+  parameter int unsigned DONE_LANES = 2;
 
   localparam gfr_cfg_t CFG = build_cfg(BUILD);
   localparam int unsigned DB = CFG.data_bytes;
@@ -93,8 +95,8 @@ module tb_release;
   gfr_issue_t                                          issue;
   logic                                                early_valid;
   gfr_early_t                                          early;
-  logic                                                done_valid;
-  gfr_done_t                                           done;
+  logic            [             1:0]                  done_valid;
+  gfr_done_t       [             1:0]                  done;
   logic                                                credit_valid;
   logic            [     TDEST_W-1:0]                  credit_stream;
   logic            [CREDIT_RET_W-1:0]                  credit_count;
@@ -152,8 +154,8 @@ module tb_release;
       .issue            (issue),
       .early_valid      (early_valid),
       .early            (early),
-      .done_valid       ({1'b0, done_valid}),
-      .done             ({gfr_done_t'('0), done}),
+      .done_valid       (done_valid),
+      .done             (done),
       .credit_valid     (credit_valid),
       .credit_stream    (credit_stream),
       .credit_count     (credit_count),
@@ -197,8 +199,8 @@ module tb_release;
       .issue         (issue),
       .early_valid   (early_valid),
       .early         (early),
-      .done_valid    ({1'b0, done_valid}),
-      .done          ({gfr_done_t'('0), done}),
+      .done_valid    (done_valid),
+      .done          (done),
       .grant_valid   (eg_grant_valid),
       .grant_ready   (eg_grant_ready),
       .grant         (grant),
@@ -324,6 +326,7 @@ module tb_release;
   int cov_converted;
   int cov_tagless;
   int cov_flush_only;
+  int cov_two_dones;
   int last_grant_stream;
   longint last_grant_cycle;
   bit last_job_end;
@@ -823,7 +826,7 @@ module tb_release;
     if (!rst_n) begin
       issue_valid  <= 1'b0;
       early_valid  <= 1'b0;
-      done_valid   <= 1'b0;
+      done_valid   <= '0;
       credit_valid <= 1'b0;
       brd_rvalid   <= '0;
     end else begin
@@ -960,8 +963,10 @@ module tb_release;
         if (issue_valid) begin
           $display("%0d issue slot %0d stream %0d", cycle, issue.slot, issue.stream);
         end
-        if (done_valid) begin
-          $display("%0d done slot %0d", cycle, done.slot);
+        for (int lane = 0; lane < 2; lane++) begin
+          if (done_valid[lane]) begin
+            $display("%0d done slot %0d on lane %0d", cycle, done[lane].slot, lane);
+          end
         end
         if (grant_valid && grant_ready) begin
           $display("%0d grant slot %0d beats %0d", cycle, grant.slot, grant.beats);
@@ -1135,16 +1140,18 @@ module tb_release;
         end
       end
 
-      // Send one early notice and one done
+      // Send one early notice and up to two dones. A lone done goes on either lane.
       early_valid <= 1'b0;
-      done_valid  <= 1'b0;
+      done_valid  <= '0;
       begin
         int start;
         bit early_taken;
-        bit done_taken;
+        int dones_taken;
+        int lane;
         start = $urandom % SLOTS;
         early_taken = 1'b0;
-        done_taken = 1'b0;
+        dones_taken = 0;
+        lane = (DONE_LANES > 1) ? int'($urandom % 2) : 0;
         for (int k = 0; k < SLOTS; k++) begin
           int t;
           t = (start + k) % SLOTS;
@@ -1155,19 +1162,22 @@ module tb_release;
               live[t].early_sent = 1'b1;
               early_valid <= 1'b1;
               early <= '{slot: MAX_SLOT_W'(t), tag: MAX_TAG_IDX_W'(t)};
-            end else if (!done_taken && !live[t].done_sent && live[t].done_cycle <= cycle) begin
-              done_taken = 1'b1;
+            end else if (dones_taken < DONE_LANES && !live[t].done_sent &&
+                         live[t].done_cycle <= cycle) begin
+              dones_taken++;
               live[t].done_sent = 1'b1;
               if (!live[t].flush) begin
                 write_buffer(live[t]);
               end
-              done_valid <= 1'b1;
-              done <= '{
+              done_valid[lane] <= 1'b1;
+              done[lane] <= '{
                   slot: MAX_SLOT_W'(t),
                   err: ERR_W'(live[t].err),
                   err_off: READ_LEN_W'(live[t].received),
                   poisoned: live[t].poisoned
               };
+              if (dones_taken == 2) cov_two_dones++;
+              lane = 1 - lane;
               if (t == latency_slot) begin
                 latency_done_cycle = cycle + 1;
               end
@@ -2033,7 +2043,7 @@ module tb_release;
     rst_n = 1'b0;
     issue_valid = 1'b0;
     early_valid = 1'b0;
-    done_valid = 1'b0;
+    done_valid = '0;
     credit_valid = 1'b0;
     func_free_valid = 1'b0;
     func_free_func = '0;
@@ -2062,6 +2072,7 @@ module tb_release;
     for (int s = 0; s < STREAMS; s++) granted_beats[s] = 0;
     cov_close_in_egress = 0;
     cov_close_in_queue  = 0;
+    cov_two_dones = 0;
     for (int f = 0; f < FUNCS; f++) begin
       func_cfg[f] = '0;
       func_cfg[f].enable = 1'b1;
@@ -2184,12 +2195,14 @@ module tb_release;
     $display(
         "cover: abort ends %0d, converted cuts %0d, tagless flush reads %0d, flush-only lists %0d",
         cov_abort_end, cov_converted, cov_tagless, cov_flush_only);
+    $display("cover: cycles with two dones %0d", cov_two_dones);
     if (cov_b2b_grants == 0 || cov_unaligned_b2b == 0 || cov_cross_job_forward == 0 ||
         cov_pair == 0 || cov_refused == 0 || cov_zero_grant == 0 || cov_partial_grant == 0 ||
         cov_ur_beats == 0 || cov_ca_beats == 0 || cov_abort_beats == 0 ||
         cov_poison_beats == 0 || cov_backpressure == 0 || cov_one_byte == 0 ||
         cov_reset_mid_read == 0 || closes_seen == 0 || cov_abort_end == 0 ||
-        cov_converted == 0 || cov_tagless == 0 || cov_flush_only == 0) begin
+        cov_converted == 0 || cov_tagless == 0 || cov_flush_only == 0 ||
+        (DONE_LANES > 1 && cov_two_dones == 0)) begin
       fail("a cover point was never reached");
     end
     $display("%s: %0d reads released, %0d descriptors, %0d beats, %0d errors", test_name,

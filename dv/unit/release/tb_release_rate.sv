@@ -34,8 +34,8 @@ module tb_release_rate;
   gfr_issue_t                                       issue;
   logic                                             early_valid;
   gfr_early_t                                       early;
-  logic                                             done_valid;
-  gfr_done_t                                        done;
+  logic            [             1:0]               done_valid;
+  gfr_done_t       [             1:0]               done;
   logic                                             credit_valid;
   logic            [     TDEST_W-1:0]               credit_stream;
   logic            [CREDIT_RET_W-1:0]               credit_count;
@@ -70,8 +70,8 @@ module tb_release_rate;
       .issue            (issue),
       .early_valid      (early_valid),
       .early            (early),
-      .done_valid       ({1'b0, done_valid}),
-      .done             ({gfr_done_t'('0), done}),
+      .done_valid       (done_valid),
+      .done             (done),
       .credit_valid     (credit_valid),
       .credit_stream    (credit_stream),
       .credit_count     (credit_count),
@@ -174,8 +174,8 @@ module tb_release_rate;
   // Load both streams with done reads while their functions are quiesced, then release them and
   // time the grants from the first to the last
   task automatic run_case(input string name, input int weight);
-    int base_slot;
-    int cycles;
+    int  base_slot;
+    int  cycles;
     real rate;
     $display("phase %s: streams %0d and %0d, %0d reads of %0d beats each, weights 1 and %0d", name,
              STREAM_A, STREAM_B, READS_PER_STREAM, READ_BEATS, weight);
@@ -187,12 +187,18 @@ module tb_release_rate;
       issue_read(STREAM_A);
       issue_read(STREAM_B);
     end
-    for (int k = base_slot; k < next_slot; k++) begin
+    // Finish the first read on lane 1 alone, then the others two a cycle
+    for (int k = base_slot - 1; k < next_slot; k += 2) begin
       done = '0;
-      done.slot = MAX_SLOT_W'(k);
-      done_valid = 1'b1;
+      done_valid = '0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (k + lane >= base_slot && k + lane < next_slot) begin
+          done[lane].slot  = MAX_SLOT_W'(k + lane);
+          done_valid[lane] = 1'b1;
+        end
+      end
       @(negedge clk);
-      done_valid = 1'b0;
+      done_valid = '0;
     end
     return_credits(STREAM_A, READS_PER_STREAM * READ_BEATS);
     return_credits(STREAM_B, READS_PER_STREAM * READ_BEATS);
@@ -216,9 +222,9 @@ module tb_release_rate;
     end
     repeat (5) @(negedge clk);
     cycles = int'(last_grant - first_grant + 1);
-    rate = real'(grants) / real'(cycles);
-    $display("%s: %0d grants in %0d cycles, %0.3f grants a cycle against 1", name, grants,
-             cycles, rate);
+    rate   = real'(grants) / real'(cycles);
+    $display("%s: %0d grants in %0d cycles, %0.3f grants a cycle against 1", name, grants, cycles,
+             rate);
     if (grants != 2 * READS_PER_STREAM) begin
       $display("ERROR %s: %0d grants of %0d reads", name, grants, 2 * READS_PER_STREAM);
       errors++;
@@ -259,7 +265,7 @@ module tb_release_rate;
     end
     for (int s = 0; s < STREAMS; s++) begin
       stream_cfg[s].enable = 1'b1;
-      stream_cfg[s].func = MAX_FUNC_W'(s % FUNCS);
+      stream_cfg[s].func   = MAX_FUNC_W'(s % FUNCS);
     end
     func_quiesce = '0;
     stream_halted = '0;
@@ -267,7 +273,7 @@ module tb_release_rate;
     issue = '0;
     early_valid = 1'b0;
     early = '0;
-    done_valid = 1'b0;
+    done_valid = '0;
     done = '0;
     credit_valid = 1'b0;
     credit_stream = '0;

@@ -56,3 +56,23 @@ unit_release_rate_formal:
 
 unit_release_rate_small_sim:
 	@$(call sim_test,$@,tb_release_rate,-G BUILD=1 $(RELEASE_RATE_SOURCES))
+
+# Both done lanes into the sequencer alone: directed races and random traffic, with the release
+# properties bound
+RELEASE_LANES_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RELEASE_SEQ_SOURCES) \
+  dv/formal/gfr_release_props.sv $(RELEASE_TB_DIR)/tb_release_lanes.sv
+
+TESTS += unit_release_lanes unit_release_lanes_small unit_release_lanes_formal
+TESTS += unit_release_lanes_small_sim
+
+unit_release_lanes:
+	@$(call vlt_test,$@,tb_release_lanes,$(RELEASE_TB_DIR)/tb_release.vlt $(RELEASE_LANES_SOURCES),,$(RELEASE_VLT_OPTIONS) -GBUILD=0)
+
+unit_release_lanes_small:
+	@$(call vlt_test,$@,tb_release_lanes,$(RELEASE_TB_DIR)/tb_release.vlt $(RELEASE_LANES_SOURCES),,$(RELEASE_VLT_OPTIONS) -GBUILD=1)
+
+unit_release_lanes_formal:
+	@$(call vlt_test,$@,tb_release_lanes,$(RELEASE_TB_DIR)/tb_release.vlt $(RELEASE_LANES_SOURCES),,$(RELEASE_VLT_OPTIONS) -GBUILD=2)
+
+unit_release_lanes_small_sim:
+	@$(call sim_test,$@,tb_release_lanes,-G BUILD=1 $(RELEASE_LANES_SOURCES))
