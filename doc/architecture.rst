@@ -637,6 +637,17 @@ ring entry, and ``stream_reads_left`` already counts the registered append, so n
 extra cycle. A done cannot arrive in that cycle, because it follows a completion of the read. A read
 issued in the cycle of its function's reset is dropped with the rest of the list.
 
+The scoreboard sends up to two ``done`` messages a cycle, on two lanes, and the two of one cycle
+always name different slots. Both lanes are registered before they reach the lists, and each sets
+the done and abort bits of its own slot. Every ring place compares its slot with both registered
+dones. The match marks the place done in the next cycle, and the match at the place that the head
+shows goes to the grant as ``head_done_seen``, so a read whose done was registered in this cycle is
+granted at once, whichever lane carried it. The grant selects one ready bit per stream after these
+compares, so the second lane adds no compare behind the stream select. The registered dones are
+kept in one copy for each group of eight streams, because one register that fed the compares of
+all 256 ring places put the grant over the clock. A read that lands from the link RAM is marked
+done from its slot's done bit or from a registered done of that cycle on either lane.
+
 The grant is registered before it reaches the rings, because applying it to every stream in the
 cycle of the decision is too slow for the clock. The rings and counts take the grant one cycle
 later, and the head outputs and ``stream_reads_left`` already show it in that cycle. The granted

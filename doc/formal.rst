@@ -302,6 +302,10 @@ depth 11, with a reach job that finds a byte carried to the next read at step 10
 and the grant order are
 checked on the release sequencer alone instead.
 
+The release harness drives both done lanes freely, with any error code on either lane. Its
+assumptions take only that each done names a listed slot that is not yet done, that the two dones
+of one cycle name different slots, and that no done arrives in its slot's issue cycle.
+
 The release proof follows a symbolic stream and two symbolic slots, which are chosen freely at the
 start and held. When the first slot is appended on the stream, its output beats are recorded, and
 a second slot appended on the same stream while the first is open is recorded as well. Each grant

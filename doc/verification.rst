@@ -554,7 +554,14 @@ Verilator and most also run in the simulator, four-state with registers starting
    * - ``unit_scoreboard``
      - Scoreboard byte counting and done order
    * - ``unit_release``, ``unit_release_close``
-     - Release sequencer and egress: DRR order, credits, null beats and grant rate
+     - Release sequencer and egress: DRR order, credits, null beats and grant rate, with up to two
+       dones a cycle on either lane
+   * - ``unit_release_lanes``
+     - Release sequencer alone with both done lanes and the release properties bound: a head done
+       on either lane granted two cycles after its done, two dones of one stream window, the
+       heads of two streams, a head and a read behind another head, a lone lane 1, and the dones
+       of fetched reads from the cycle of their link RAM read to after their landing, then random
+       traffic with any error code on either lane
    * - ``unit_release_rate``
      - Release sequencer alone: one grant a cycle with two streams ready and every turn a single
        grant, at weights 1 and 1 and at 1 and 3, where the second stream must take three grants a
