@@ -943,6 +943,7 @@ int Env::finish() {
   on_tick = nullptr;
   on_observe = nullptr;
   completer.policy = nullptr;
+  completer.defer = nullptr;
   expiry.finish(*this);
   report_faults();
   if (errors_ == 0) {

@@ -81,6 +81,10 @@ struct FaultPlan {
 
   // Pieces from this one on are held like late ones until the test retimes them
   int hold_from = -1;
+
+  // Completion boundary and largest payload of this read, or the completer's own when zero
+  unsigned rcb = 0;
+  unsigned max_payload = 0;
 };
 
 struct CompleterCfg {
@@ -91,6 +95,11 @@ struct CompleterCfg {
   double rate = 1.0;
   double gap_prob = 0.0;
   bool in_order = false;
+
+  // Order of the ready flows. With runs, the flow served last goes on while it has completions
+  // ready. With rotation, the flows take turns in issue order, among the oldest ready ones only.
+  bool runs = false;
+  unsigned rotation = 0;
 };
 
 struct Packet {
@@ -222,6 +231,9 @@ class Completer {
   CompleterCfg cfg;
   CompleterStats stats;
   std::function<FaultPlan(const Request&, const gfr_ref::RequestView&)> policy;
+
+  // Reads whose completions wait, while it returns true, even when they are ready
+  std::function<bool(uint64_t read_addr)> defer;
   uint64_t last_finish = 0;
   uint64_t last_finish_serial = 0;
   std::map<uint64_t, uint64_t> issued_at;
@@ -243,6 +255,9 @@ class Completer {
   void drive(Env& env);
   void observe(Env& env);
   size_t pending() const;
+
+  // Completion beats of the flows that are ready to send
+  size_t ready_beats(uint64_t now) const;
   bool idle() const { return pending() == 0 && !active_; }
   std::string describe() const;
 
@@ -277,6 +292,7 @@ class Completer {
   uint64_t start_cycle_ = 0;
   bool valid_ = false;
   Flow* active_flow_ = nullptr;
+  uint64_t last_serial_ = 0;
 };
 
 // Credit consumer on the output stream

@@ -157,11 +157,23 @@ void Completer::reset() {
   active_ = false;
   valid_ = false;
   active_flow_ = nullptr;
+  last_serial_ = 0;
 }
 
 size_t Completer::pending() const {
   size_t total = 0;
   for (const auto& flow : flows_) total += flow->packets.size() + 1;
+  return total;
+}
+
+size_t Completer::ready_beats(uint64_t now) const {
+  size_t total = 0;
+  for (const auto& flow : flows_) {
+    if (flow->ready > now) continue;
+    for (const auto& packet : flow->packets) {
+      total += std::max<size_t>(1, (packet.length_dw * 4 + CFG.data_bytes - 1) / CFG.data_bytes);
+    }
+  }
   return total;
 }
 
@@ -232,13 +244,15 @@ void Completer::accept(Env& env, const Request& request) {
 
   // Cut at the read completion boundary
   std::vector<Packet> pieces;
+  const unsigned rcb = plan.rcb > 0 ? plan.rcb : cfg.rcb;
+  const unsigned max_payload = plan.max_payload > 0 ? plan.max_payload : cfg.max_payload;
   const u128 end = static_cast<u128>(request.addr) + request.length;
   u128 start = request.addr;
   while (start < end) {
-    u128 piece_end = std::min<u128>((start / cfg.rcb + 1) * cfg.rcb, end);
-    if (cfg.max_payload > cfg.rcb) {
-      const unsigned extra = static_cast<unsigned>(env.range(0, cfg.max_payload / cfg.rcb - 1));
-      piece_end = std::min<u128>(piece_end + static_cast<u128>(extra) * cfg.rcb, end);
+    u128 piece_end = std::min<u128>((start / rcb + 1) * rcb, end);
+    if (max_payload > rcb) {
+      const unsigned extra = static_cast<unsigned>(env.range(0, max_payload / rcb - 1));
+      piece_end = std::min<u128>(piece_end + static_cast<u128>(extra) * rcb, end);
     }
     Packet packet;
     packet.tag = request.tag;
@@ -586,13 +600,30 @@ void Completer::start_packet(Env& env) {
   } else {
     std::vector<Flow*> eligible;
     for (auto& flow : flows_) {
-      if (flow->ready <= env.cycle && !flow->packets.empty()) eligible.push_back(flow.get());
+      if (flow->ready > env.cycle || flow->packets.empty()) continue;
+      if (defer && defer(flow->read_addr)) continue;
+      eligible.push_back(flow.get());
     }
     if (eligible.empty()) return;
-    if (cfg.in_order) {
+    if (cfg.runs) {
+      for (Flow* flow : eligible) {
+        if (flow->serial == last_serial_) chosen = flow;
+      }
+    }
+    if (chosen == nullptr && cfg.rotation > 0) {
+      std::sort(eligible.begin(), eligible.end(), [](const Flow* a, const Flow* b) { return a->serial < b->serial; });
+      if (eligible.size() > cfg.rotation) eligible.resize(cfg.rotation);
+      chosen = eligible.front();
+      for (Flow* flow : eligible) {
+        if (flow->serial > last_serial_) {
+          chosen = flow;
+          break;
+        }
+      }
+    } else if (chosen == nullptr && cfg.in_order) {
       chosen = *std::min_element(eligible.begin(), eligible.end(),
                                  [](const Flow* a, const Flow* b) { return a->serial < b->serial; });
-    } else {
+    } else if (chosen == nullptr) {
       chosen = eligible[env.range(0, eligible.size() - 1)];
     }
   }
@@ -603,6 +634,7 @@ void Completer::start_packet(Env& env) {
   if (chosen != prompt_flow && next_prompt != UINT64_MAX && env.cycle + next_beats > next_prompt) return;
   packet_ = chosen->packets.front();
   chosen->packets.pop_front();
+  last_serial_ = chosen->serial;
   active_flow_ = chosen;
   active_ = true;
   beat_ = 0;
