@@ -32,6 +32,7 @@ TB_SOURCES := \
 	dv/tb/tb_tests_ports_latency.cpp \
 	dv/tb/tb_tests_ports_control.cpp \
 	dv/tb/tb_tests_ports_saturated.cpp \
+	dv/tb/tb_tests_flood.cpp \
 	dv/model/gfr_ref_model.cpp \
 	dv/model/gfr_guard_model.cpp
 

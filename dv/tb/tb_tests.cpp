@@ -988,6 +988,7 @@ bool test_policy_clamp(Env& env);
 bool test_reset_write_desc(Env& env);
 bool test_reset_traffic_asserts(Env& env);
 bool test_sweep_saturated(Env& env);
+bool test_cpl_flood_orders(Env& env);
 
 namespace {
 
@@ -1069,6 +1070,7 @@ const Entry TESTS[] = {
     {"reset_write_desc", test_reset_write_desc},
     {"reset_traffic_asserts", test_reset_traffic_asserts},
     {"sweep_saturated", test_sweep_saturated},
+    {"cpl_flood_orders", test_cpl_flood_orders},
 };
 
 }  // namespace

@@ -227,6 +227,15 @@ TB_TESTS_BOTH += \
 # rounds of about 17,000 cycles on the large build and three of 6,000 on the small one.
 TB_TESTS_BOTH += sweep_saturated
 
+# Completion floods. cpl_flood_orders takes a completion beat in nearly every cycle through 8 rounds
+# of at least 12,000 cycles (large) or 14 of 3,500 (small). Its phases alternate runs of one read's
+# one-beat completions with rotations over 8 to 32 reads, and feed one-completion reads, one-beat
+# runs and multi-beat completions in changing shares. Each round has UR and CA at every completion
+# in turn, poison, final completions first, first issues held until their reissue, an abort and its
+# HALT_CLEAR, a function reset, credit held on a few streams, and five probe reads timed with every
+# other stream's credit held, about 100,000 cycles (large) and 65,000 (small) in all.
+TB_TESTS_BOTH += cpl_flood_orders
+
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
 
@@ -239,6 +248,7 @@ TB_SEED_dr1_race := 7
 TB_SEED_random_live := 31
 TB_SEED_reserve_live := 41
 TB_SEED_reset_traffic_asserts := 2
+TB_SEED_cpl_flood_orders := 3
 
 # Extra run-time arguments
 TB_ARGS_random_init := +verilator+rand+reset+2 +verilator+seed+23
