@@ -435,6 +435,16 @@ Each test runs on the large and small builds unless the table says otherwise, as
        fourth stream are timed: the sweep bound, the buffer return within 1,000 cycles, the
        reissue within two ticks of its deadline and the 16-cycle latency (listed as a known
        failure)
+   * - ``cpl_flood_orders``
+     - A completion beat in nearly every cycle, in phases that alternate runs of one read's
+       one-beat completions with rotations over 8 to 32 reads, and feed one-completion reads,
+       one-beat runs and multi-beat completions. Each round has UR and CA at every completion in
+       turn, poison, final completions first, first issues held until their reissue, an abort, a
+       function reset and credit held on a few streams, all judged by the reference model and the
+       counters. Probe reads, sent with every other stream's credit held and no completion for a
+       stream that still has credit, must leave within 16 cycles. The test fails if completion
+       beats fill under 90 % of the cycles outside the probes, or if a UR or a CA never came at
+       some completion of reads of the sizes it covers
 
 Where the specification leaves the reset window open, ``reset_window`` reads it as follows.
 
@@ -774,7 +784,9 @@ seeds that CI does not use (101 to 110), ``REGRESS_JOBS`` runs at a time (by def
 processors), with the testbench builds of ``make test``. Each run prints its result as it ends and
 leaves its log in ``build/regress``. The sweep ends with ``N passed, M failed`` and lists each
 failed run with the command that repeats it alone. A run that crashes or passes
-``REGRESS_TIMEOUT`` seconds (3,600 by default) fails.
+``REGRESS_TIMEOUT`` seconds (3,600 by default) fails. To sweep other tests, name them in
+``REGRESS_TESTS``, for example
+``make regress REGRESS_TESTS=cpl_flood_orders REGRESS_SEEDS="$(seq -s ' ' 101 150)"``.
 
 The sweep was last run over seeds 201 to 210 with
 ``make regress REGRESS_SEEDS="201 202 203 204 205 206 207 208 209 210" REGRESS_JOBS=3``, which took
