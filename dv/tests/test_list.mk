@@ -247,6 +247,7 @@ TB_TESTS_BOTH += sweep_saturated
 TB_TESTS_BOTH += \
 	flood_reset_expiry \
 	flood_short_reads
+
 # Completion floods. cpl_flood_orders takes a completion beat in nearly every cycle through 8 rounds
 # of at least 12,000 cycles (large) or 14 of 3,500 (small). Its phases alternate runs of one read's
 # one-beat completions with rotations over 8 to 32 reads, and feed one-completion reads, one-beat
