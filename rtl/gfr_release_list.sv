@@ -215,6 +215,7 @@ module gfr_release_list
     end
   end
 
+  // Load every copy from the port, as the register above
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned c = 0; c < SEEN_COPIES; c++) begin
