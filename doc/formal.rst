@@ -480,7 +480,10 @@ count is not zero, its function is not quiesced and ``grant_ready`` is asserted,
 count on a grant of the stream at the output or when any of these ends. The count must stay below
 14 cycles. This is the longest turn that the other stream can hold at a weight of 1 (a quantum of
 4 beats), which is 8 grants when each one-beat grant follows a read of zero output beats, plus the
-cycles in which the turn is handed over.
+cycles in which the turn is handed over. The head read counts as done from the dones that the
+property module has seen on either lane, from the cycle after the done, in which the sequencer's
+own mark would appear. A done that the sequencer loses therefore holds its head past the bound.
+With lane 1 left out of the sequencer's done compares, ``release_wait`` fails at step 18.
 
 The tag proof joins the tag manager, with its tag and slot pools, to the checker's tag table, and
 proves that a tag that is active or quarantined in the table is in use in the tag pool

@@ -97,7 +97,7 @@ bind gfr_release_seq gfr_release_props #(
     .func_free_valid(func_free_valid),
     .func_free_func (func_free_func),
     .head_valid     (head_valid),
-    .head_done      (head_done),
+    .head_slot      (head_slot),
     .kill           (kill),
     .grant_fire     (grant_fire),
     .grant_new      (grant_new)

@@ -36,11 +36,11 @@ module gfr_release_props
     input logic            [  MAX_FUNC_W-1:0]               func_free_func,
 
     // Stream heads and grants as they are pushed to the output queue
-    input logic       [STREAMS-1:0] head_valid,
-    input logic       [STREAMS-1:0] head_done,
-    input logic       [STREAMS-1:0] kill,
-    input logic                     grant_fire,
-    input gfr_grant_t               grant_new
+    input logic       [STREAMS-1:0]             head_valid,
+    input logic       [STREAMS-1:0][SLOT_W-1:0] head_slot,
+    input logic       [STREAMS-1:0]             kill,
+    input logic                                 grant_fire,
+    input gfr_grant_t                           grant_new
 );
 
   // Symbolic stream and slots, chosen freely and held
@@ -290,9 +290,20 @@ module gfr_release_props
       (grant == queue_grant);
 
   // Count the cycles that a done head with credit, on a live function, waits at an egress that
-  // takes grants
+  // takes grants. The head counts as done from the dones seen on the ports, not from the
+  // sequencer's own marks, so a done lost on either lane holds its head past the bound. It counts
+  // from one cycle after the done, when the sequencer's mark would appear.
+  logic [  SLOTS-1:0]      slot_done_late;
   logic [STREAMS-1:0][5:0] waited;
   logic                    grant_in_time;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_done_late <= '0;
+    end else begin
+      slot_done_late <= slot_done;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,7 +311,7 @@ module gfr_release_props
     end else begin
       for (int unsigned s = 0; s < STREAMS; s++) begin
         logic waiting;
-        waiting = head_valid[s] && head_done[s] && (stream_credits[s] != '0) &&
+        waiting = head_valid[s] && slot_done_late[head_slot[s]] && (stream_credits[s] != '0) &&
             !func_quiesce[stream_cfg[s].func[FUNC_W-1:0]] && grant_ready;
         if (!waiting || (grant_valid && (grant.stream[STREAM_W-1:0] == STREAM_W'(s)))) begin
           waited[s] <= '0;
