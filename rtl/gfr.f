@@ -6,6 +6,7 @@ lib/gfr_rr_arb.sv
 lib/gfr_rst_sync.sv
 lib/gfr_ram_sp.sv
 lib/gfr_ram_1r1w.sv
+lib/gfr_ram_2r2w.sv
 gfr_free_pool.sv
 gfr_pick_tree.sv
 gfr_bank.sv

@@ -2,9 +2,11 @@
 
 LIB_TB_DIR := dv/unit/lib
 LIB_TEST_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST)
+LIB_2R2W_SOURCES := $(LIB_TEST_SOURCES) $(RTL_DIR)/lib/gfr_ram_2r2w.sv $(LIB_TB_DIR)/ram_2r2w_case.sv \
+  $(LIB_TB_DIR)/tb_ram_2r2w.sv
 
-TESTS += lib_fifo lib_ram_sp lib_ram_1r1w lib_rr_arb
-TESTS += lib_fifo_sim lib_ram_sp_sim lib_ram_1r1w_sim lib_rr_arb_sim
+TESTS += lib_fifo lib_ram_sp lib_ram_1r1w lib_ram_2r2w lib_rr_arb
+TESTS += lib_fifo_sim lib_ram_sp_sim lib_ram_1r1w_sim lib_ram_2r2w_sim lib_rr_arb_sim
 
 lib_fifo:
 	@$(call vlt_test,$@,tb_fifo,$(LIB_TEST_SOURCES) $(LIB_TB_DIR)/tb_fifo.sv)
@@ -15,6 +17,9 @@ lib_ram_sp:
 lib_ram_1r1w:
 	@$(call vlt_test,$@,tb_ram_1r1w,$(LIB_TEST_SOURCES) $(LIB_TB_DIR)/ram_1r1w_case.sv $(LIB_TB_DIR)/tb_ram_1r1w.sv)
 
+lib_ram_2r2w:
+	@$(call vlt_test,$@,tb_ram_2r2w,$(LIB_2R2W_SOURCES))
+
 lib_fifo_sim:
 	@$(call sim_test,$@,tb_fifo,$(LIB_TEST_SOURCES) $(LIB_TB_DIR)/tb_fifo.sv)
 
@@ -23,6 +28,9 @@ lib_ram_sp_sim:
 
 lib_ram_1r1w_sim:
 	@$(call sim_test,$@,tb_ram_1r1w,$(LIB_TEST_SOURCES) $(LIB_TB_DIR)/ram_1r1w_case.sv $(LIB_TB_DIR)/tb_ram_1r1w.sv)
+
+lib_ram_2r2w_sim:
+	@$(call sim_test,$@,tb_ram_2r2w,$(LIB_2R2W_SOURCES))
 
 lib_rr_arb:
 	@$(call vlt_test,$@,tb_rr_arb,$(LIB_TEST_SOURCES) $(LIB_TB_DIR)/rr_arb_case.sv $(LIB_TB_DIR)/tb_rr_arb.sv)
