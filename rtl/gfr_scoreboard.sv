@@ -5,11 +5,11 @@ module gfr_scoreboard
 #(
     parameter gfr_cfg_t CFG = GFR_CFG_LARGE
 ) (
-    input  logic        clk,
-    input  logic        rst_n,
-    output logic        init_done,
-    input  logic        issue_valid,
-    input  gfr_issue_t  issue,
+    input  logic              clk,
+    input  logic              rst_n,
+    output logic              init_done,
+    input  logic              issue_valid,
+    input  gfr_issue_t        issue,
     input  logic        [1:0] rpt_valid,
     input  gfr_sb_rpt_t [1:0] rpt,
     output logic        [1:0] done_valid,
@@ -24,6 +24,7 @@ module gfr_scoreboard
   localparam int unsigned SLOT_W = clog2_min1(SLOTS);
   localparam int unsigned FLUSH_GROUP = (SLOTS < 16) ? SLOTS : 16;
   localparam int unsigned FUNC_W = clog2_min1(CFG.funcs);
+  localparam int unsigned LANES = 2;
 
   // Progress of one read
   typedef struct packed {
@@ -31,80 +32,80 @@ module gfr_scoreboard
     logic                  poisoned;
   } progress_t;
 
+  // Sources of a report's progress that the RAM read did not see
+  typedef struct packed {
+    logic [LANES-1:0] write;
+    logic [LANES-1:0] past;
+    logic             ram;
+  } forward_t;
+
   // Widen a local slot index to a message field
   function automatic logic [MAX_SLOT_W-1:0] to_slot(input logic [SLOT_W-1:0] value);
     to_slot = '0;
     to_slot[SLOT_W-1:0] = value;
   endfunction
 
-  // Report lanes, lane 1 younger, and done lanes
-  logic        rpt0_valid;
-  gfr_sb_rpt_t rpt0;
-  logic        rpt1_valid;
-  gfr_sb_rpt_t rpt1;
-  logic        done0_valid;
-  gfr_done_t   done0;
-
-  assign rpt0_valid = rpt_valid[0];
-  assign rpt0 = rpt[0];
-  assign rpt1_valid = rpt_valid[1];
-  assign rpt1 = rpt[1];
-  assign done_valid = {1'b0, done0_valid};
-  assign done = {gfr_done_t'('0), done0};
-
   // Per-slot state
-  logic        [     SLOTS-1:0]             slot_fresh;
-  logic        [     SLOTS-1:0]             fresh_next;
+  logic        [     SLOTS-1:0]                 slot_fresh;
+  logic        [     SLOTS-1:0]                 fresh_next;
 
   // Function of each slot
-  logic        [     SLOTS-1:0][FUNC_W-1:0] slot_func;
-  logic        [     SLOTS-1:0]             func_freed;
+  logic        [     SLOTS-1:0][    FUNC_W-1:0] slot_func;
+  logic        [     SLOTS-1:0]                 func_freed;
 
   // Issue, registered
-  logic                                     iss_new;
-  logic                                     iss_take;
-  logic                                     iss_flush;
-  logic        [    SLOT_W-1:0]             iss_slot;
-  logic        [    FUNC_W-1:0]             iss_func;
-  logic        [READ_LEN_W-1:0]             iss_length;
-  logic                                     iss_freed;
+  logic                                         iss_new;
+  logic                                         iss_take;
+  logic                                         iss_flush;
+  logic        [    SLOT_W-1:0]                 iss_slot;
+  logic        [    FUNC_W-1:0]                 iss_func;
+  logic        [READ_LEN_W-1:0]                 iss_length;
+  logic                                         iss_freed;
 
   // Input stage
-  logic        [    SLOT_W-1:0]             rpt_slot;
+  logic        [     LANES-1:0][    SLOT_W-1:0] rpt_slot;
+  forward_t    [     LANES-1:0]                 rpt_forward;
 
   // Score stage
-  logic                                     sc_valid;
-  gfr_sb_rpt_t                              sc_rpt;
-  logic        [    SLOT_W-1:0]             sc_slot;
-  logic                                     sc_fwd_write;
-  logic                                     sc_fwd_past;
-  logic        [READ_LEN_W-1:0]             length_rdata;
-  progress_t                                progress_rdata;
-  progress_t                                prior;
-  progress_t                                base;
-  progress_t                                upd;
-  logic                                     upd_valid;
-  logic                                     sc_restart;
-  logic                                     sc_done;
-  gfr_done_t                                sc_done_msg;
-  logic                                     sce_restart;
-  logic        [    SLOT_W-1:0]             sce_slot;
+  logic        [     LANES-1:0]                 sc_valid;
+  gfr_sb_rpt_t [     LANES-1:0]                 sc_rpt;
+  logic        [     LANES-1:0][    SLOT_W-1:0] sc_slot;
+  forward_t    [     LANES-1:0]                 sc_forward;
+  logic        [     LANES-1:0][READ_LEN_W-1:0] length_rdata;
+  progress_t   [     LANES-1:0]                 progress_rdata;
+  progress_t   [     LANES-1:0]                 prior;
+  logic        [     LANES-1:0]                 sc_fresh;
+  logic        [     LANES-1:0][READ_LEN_W-1:0] left_fresh;
+  logic        [     LANES-1:0][READ_LEN_W-1:0] left_prior;
+  logic        [     LANES-1:0]                 last_bytes;
+  logic        [     LANES-1:0][READ_LEN_W-1:0] received;
+  logic        [     LANES-1:0]                 base_poisoned;
+  progress_t   [     LANES-1:0]                 upd;
+  logic        [     LANES-1:0]                 upd_valid;
+  logic        [     LANES-1:0]                 sc_restart;
+  logic        [     LANES-1:0]                 sc_done;
+  gfr_done_t   [     LANES-1:0]                 sc_done_msg;
 
-  // Progress write and forwarding
-  logic                                     write_valid;
-  logic        [    SLOT_W-1:0]             write_slot;
-  progress_t                                write_progress;
-  logic                                     past_valid;
-  progress_t                                past_progress;
+  // Progress writes and forwarding, one of each per lane
+  logic        [     LANES-1:0]                 write_valid;
+  logic        [     LANES-1:0][    SLOT_W-1:0] write_slot;
+  progress_t   [     LANES-1:0]                 write_progress;
+  progress_t   [     LANES-1:0]                 past_progress;
 
   // Flush reads
-  logic        [     SLOTS-1:0]             flush_pending;
-  logic                                     flush_pick_valid;
-  logic        [    SLOT_W-1:0]             flush_pick;
-  logic                                     flush_pop;
+  logic        [     SLOTS-1:0]                 flush_pending;
+  logic                                         flush_pick_valid;
+  logic        [    SLOT_W-1:0]                 flush_pick;
+  logic                                         flush_pop;
+  logic        [     LANES-1:0]                 flush_lane;
+  gfr_done_t                                    flush_msg;
+
+  // Done lanes
+  logic        [     LANES-1:0]                 done_q_valid;
+  gfr_done_t   [     LANES-1:0]                 done_q;
 
   // Fields this unit does not read
-  logic                                     unused_fields;
+  logic                                         unused_fields;
 
   assign unused_fields = ^{
     issue.has_tag,
@@ -126,17 +127,18 @@ module gfr_scoreboard
     issue.pi,
     issue.timeout_us,
     issue.row,
-    rpt0.slot,
-    rpt0.func,
-    rpt1.slot,
-    rpt1.func,
-    rpt1.bytes,
-    rpt1.poisoned,
-    rpt1.err,
-    rpt1.err_off,
-    sc_rpt.slot,
-    sc_rpt.func,
-    sc_rpt.err_off
+    rpt[0].slot,
+    rpt[0].func,
+    rpt[0].err_off,
+    rpt[1].slot,
+    rpt[1].func,
+    rpt[1].err_off,
+    sc_rpt[0].slot,
+    sc_rpt[0].func,
+    sc_rpt[0].err_off,
+    sc_rpt[1].slot,
+    sc_rpt[1].func,
+    sc_rpt[1].err_off
   };
 
   // Initialization
@@ -176,24 +178,41 @@ module gfr_scoreboard
     end
   end
 
-  assign rpt_slot = rpt0.slot[SLOT_W-1:0];
+  // Find the in-flight updates that each report's RAM read misses: the score stage's, which
+  // reach the write registers next, and the write registers', which the RAM takes at this edge.
+  // The two lanes of one cycle name different slots, so at most one lane of each hits.
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      rpt_slot[i] = rpt[i].slot[SLOT_W-1:0];
+      for (int k = 0; k < LANES; k++) begin
+        rpt_forward[i].write[k] = upd_valid[k] && (rpt_slot[i] == sc_slot[k]);
+        rpt_forward[i].past[k]  = write_valid[k] && (rpt_slot[i] == write_slot[k]);
+      end
+      if (|rpt_forward[i].write) begin
+        rpt_forward[i].past = '0;
+      end
+      rpt_forward[i].ram = !(|rpt_forward[i].write) && !(|rpt_forward[i].past);
+    end
+  end
 
-  // Read length, written only at issue
-  gfr_ram_1r1w #(
-      .WIDTH(READ_LEN_W),
-      .DEPTH(SLOTS)
-  ) u_length_ram (
-      .clk  (clk),
-      .we   (iss_take),
-      .waddr(iss_slot),
-      .wdata(iss_length),
-      .re   (rpt0_valid),
-      .raddr(rpt_slot),
-      .rdata(length_rdata)
-  );
+  // Read length, written only at issue, one copy per lane
+  for (genvar i = 0; i < LANES; i++) begin : g_length
+    gfr_ram_1r1w #(
+        .WIDTH(READ_LEN_W),
+        .DEPTH(SLOTS)
+    ) u_length_ram (
+        .clk  (clk),
+        .we   (iss_take),
+        .waddr(iss_slot),
+        .wdata(iss_length),
+        .re   (rpt_valid[i]),
+        .raddr(rpt_slot[i]),
+        .rdata(length_rdata[i])
+    );
+  end
 
   // Remaining bytes and poison, written only by reports
-  gfr_ram_1r1w #(
+  gfr_ram_2r2w #(
       .WIDTH($bits(progress_t)),
       .DEPTH(SLOTS)
   ) u_progress_ram (
@@ -201,39 +220,26 @@ module gfr_scoreboard
       .we   (write_valid),
       .waddr(write_slot),
       .wdata(write_progress),
-      .re   (rpt0_valid),
+      .re   (rpt_valid),
       .raddr(rpt_slot),
       .rdata(progress_rdata)
   );
 
-  // Register the report for the score stage
+  // Register the reports for the score stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sc_valid     <= 1'b0;
-      sc_rpt       <= '0;
-      sc_slot      <= '0;
-      sc_fwd_write <= 1'b0;
-      sc_fwd_past  <= 1'b0;
+      sc_valid   <= '0;
+      sc_rpt     <= '0;
+      sc_slot    <= '0;
+      sc_forward <= '0;
     end else begin
-      sc_valid <= rpt0_valid;
-      if (rpt0_valid) begin
-        sc_rpt       <= rpt0;
-        sc_slot      <= rpt_slot;
-        sc_fwd_write <= (rpt_slot == sc_slot);
-        sc_fwd_past  <= (rpt_slot == write_slot);
-      end
-    end
-  end
-
-  // Register the event lane beside it. A fence changes no slot, and a reset needs no RAM read.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sce_restart <= 1'b0;
-      sce_slot    <= '0;
-    end else begin
-      sce_restart <= rpt1_valid && (rpt1.kind == RPT_RESET);
-      if (rpt1_valid) begin
-        sce_slot <= rpt1.slot[SLOT_W-1:0];
+      sc_valid <= rpt_valid;
+      for (int i = 0; i < LANES; i++) begin
+        if (rpt_valid[i]) begin
+          sc_rpt[i]     <= rpt[i];
+          sc_slot[i]    <= rpt_slot[i];
+          sc_forward[i] <= rpt_forward[i];
+        end
       end
     end
   end
@@ -243,94 +249,105 @@ module gfr_scoreboard
   // ---------------------------------------------------------------------------------------------
 
   // The RAM read data is used here without a register. The register-file macros answer in about
-  // 0.22 ns, and a register here would cost a cycle of the completion-to-done latency.
+  // 0.22 ns, and a register here would cost a cycle of the completion-to-done latency. The fresh
+  // bit takes longer to look up than the RAM answers, so both results are worked out and the bit
+  // picks one at the end.
 
   // Forward updates that the RAM read did not see
   always_comb begin
-    if (sc_fwd_write && write_valid) begin
-      prior = write_progress;
-    end else if (sc_fwd_past && past_valid) begin
-      prior = past_progress;
-    end else begin
-      prior = progress_rdata;
+    for (int i = 0; i < LANES; i++) begin
+      prior[i] = sc_forward[i].ram ? progress_rdata[i] : '0;
+      for (int k = 0; k < LANES; k++) begin
+        if (sc_forward[i].write[k]) begin
+          prior[i] = prior[i] | write_progress[k];
+        end
+        if (sc_forward[i].past[k]) begin
+          prior[i] = prior[i] | past_progress[k];
+        end
+      end
     end
   end
 
-  // Start from the read length while the slot is fresh
+  // Count from the read length while the slot is fresh, else from the prior progress
   always_comb begin
-    base = prior;
-    if (slot_fresh[sc_slot]) begin
-      base.remaining = length_rdata;
-      base.poisoned  = 1'b0;
+    for (int i = 0; i < LANES; i++) begin
+      sc_fresh[i] = slot_fresh[sc_slot[i]];
+      left_fresh[i] = length_rdata[i] - sc_rpt[i].bytes;
+      left_prior[i] = prior[i].remaining - sc_rpt[i].bytes;
+      last_bytes[i]    = sc_fresh[i] ? (length_rdata[i] == sc_rpt[i].bytes) :
+                                       (prior[i].remaining == sc_rpt[i].bytes);
+      received[i] = sc_fresh[i] ? '0 : (length_rdata[i] - prior[i].remaining);
+      base_poisoned[i] = !sc_fresh[i] && prior[i].poisoned;
     end
   end
 
-  // Apply the report
+  // Apply the reports
   always_comb begin
-    upd_valid            = 1'b0;
-    upd.remaining        = base.remaining - sc_rpt.bytes;
-    upd.poisoned         = base.poisoned | sc_rpt.poisoned;
-    sc_restart           = 1'b0;
-    sc_done              = 1'b0;
-    sc_done_msg          = '0;
-    sc_done_msg.slot     = to_slot(sc_slot);
-    sc_done_msg.err      = ERR_NONE;
-    sc_done_msg.poisoned = upd.poisoned;
-    if (sc_valid) begin
-      case (sc_rpt.kind)
-        RPT_BYTES: begin
-          upd_valid = 1'b1;
-          sc_done   = (base.remaining == sc_rpt.bytes);
-        end
-        RPT_END: begin
-          sc_done              = 1'b1;
-          sc_done_msg.err      = sc_rpt.err;
-          sc_done_msg.err_off  = length_rdata - base.remaining;
-          sc_done_msg.poisoned = base.poisoned;
-        end
-        RPT_RESET: begin
-          sc_restart = 1'b1;
-        end
-        default: begin
-        end
-      endcase
+    for (int i = 0; i < LANES; i++) begin
+      upd_valid[i]            = 1'b0;
+      upd[i].remaining        = sc_fresh[i] ? left_fresh[i] : left_prior[i];
+      upd[i].poisoned         = base_poisoned[i] | sc_rpt[i].poisoned;
+      sc_restart[i]           = 1'b0;
+      sc_done[i]              = 1'b0;
+      sc_done_msg[i]          = '0;
+      sc_done_msg[i].slot     = to_slot(sc_slot[i]);
+      sc_done_msg[i].err      = ERR_NONE;
+      sc_done_msg[i].poisoned = upd[i].poisoned;
+      if (sc_valid[i]) begin
+        case (sc_rpt[i].kind)
+          RPT_BYTES: begin
+            upd_valid[i] = 1'b1;
+            sc_done[i]   = last_bytes[i];
+          end
+          RPT_END: begin
+            sc_done[i]              = 1'b1;
+            sc_done_msg[i].err      = sc_rpt[i].err;
+            sc_done_msg[i].err_off  = received[i];
+            sc_done_msg[i].poisoned = base_poisoned[i];
+          end
+          RPT_RESET: begin
+            sc_restart[i] = 1'b1;
+          end
+          default: begin
+          end
+        endcase
+      end
     end
   end
 
-  // Register the progress write and the one before it
+  // Register each lane's progress write and the one before it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_valid    <= 1'b0;
+      write_valid    <= '0;
       write_slot     <= '0;
       write_progress <= '0;
-      past_valid     <= 1'b0;
       past_progress  <= '0;
     end else begin
       write_valid <= upd_valid;
-      if (upd_valid) begin
-        write_slot     <= sc_slot;
-        write_progress <= upd;
+      for (int i = 0; i < LANES; i++) begin
+        if (upd_valid[i]) begin
+          write_slot[i]     <= sc_slot[i];
+          write_progress[i] <= upd[i];
+        end
       end
-      past_valid    <= write_valid;
       past_progress <= write_progress;
     end
   end
 
   // Mark fresh slots. An issue and a report never meet on one slot, because a slot is issued
   // again only after its done and its first report comes at least two cycles after its issue. The
-  // event lane's reset is younger than the report beside it, so it is applied last and the slot
-  // stays fresh over that report's update. The fresh bit then hides every older update, in the
-  // forwarding registers or the RAM, from the reports after the reset.
+  // two lanes of one cycle name different slots, so their order does not matter here. The fresh
+  // bit hides every older update, in the forwarding registers or the RAM, from the reports after
+  // a reset.
   always_comb begin
     fresh_next = slot_fresh;
-    if (upd_valid) begin
-      fresh_next[sc_slot] = 1'b0;
-    end
-    if (sc_restart) begin
-      fresh_next[sc_slot] = 1'b1;
-    end
-    if (sce_restart) begin
-      fresh_next[sce_slot] = 1'b1;
+    for (int i = 0; i < LANES; i++) begin
+      if (upd_valid[i]) begin
+        fresh_next[sc_slot[i]] = 1'b0;
+      end
+      if (sc_restart[i]) begin
+        fresh_next[sc_slot[i]] = 1'b1;
+      end
     end
     if (iss_take) begin
       fresh_next[iss_slot] = 1'b1;
@@ -371,9 +388,9 @@ module gfr_scoreboard
     end
   end
 
-  // Keep one pending bit per slot for flush reads, so the wait for a cycle without a scored done
-  // can never overflow, however many streams are halted. The free step drops the pending dones
-  // of its function, because the slot can be issued again to another function before a late
+  // Keep one pending bit per slot for flush reads, so the wait for a done lane without a scored
+  // done can never overflow, however many streams are halted. The free step drops the pending
+  // dones of its function, because the slot can be issued again to another function before a late
   // done would leave. A flush read still in the issue register is dropped by the same step.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,36 +419,44 @@ module gfr_scoreboard
       .index(flush_pick)
   );
 
-  // Hold every flush done in the cycle of a free step, which keeps the pick of a dropped slot
-  // from leaving
-  assign flush_pop = flush_pick_valid && !sc_done && !func_free_valid;
+  // Send a flush done on lane 0 unless a scored done holds it, else on lane 1. Every flush done
+  // is held in the cycle of a free step, which keeps the pick of a dropped slot from leaving.
+  assign flush_pop = flush_pick_valid && !(&sc_done) && !func_free_valid;
+  assign flush_lane[0] = flush_pop && !sc_done[0];
+  assign flush_lane[1] = flush_pop && sc_done[0];
+
+  always_comb begin
+    flush_msg          = '0;
+    flush_msg.slot     = to_slot(flush_pick);
+    flush_msg.err      = ERR_ABORT;
+    flush_msg.err_off  = '0;
+    flush_msg.poisoned = 1'b0;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done0_valid <= 1'b0;
-      done0       <= '0;
+      done_q_valid <= '0;
+      done_q       <= '0;
     end else begin
-      done0_valid <= sc_done || flush_pop;
-      if (sc_done) begin
-        done0 <= sc_done_msg;
-      end else begin
-        done0.slot     <= to_slot(flush_pick);
-        done0.err      <= ERR_ABORT;
-        done0.err_off  <= '0;
-        done0.poisoned <= 1'b0;
+      for (int i = 0; i < LANES; i++) begin
+        done_q_valid[i] <= sc_done[i] || flush_lane[i];
+        done_q[i]       <= sc_done[i] ? sc_done_msg[i] : flush_msg;
       end
     end
   end
+
+  assign done_valid = done_q_valid;
+  assign done = done_q;
 
   // ---------------------------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------------------------
 
-
 `ifndef SYNTHESIS
   logic [SLOTS-1:0] slot_open;
   logic [SLOTS-1:0] slot_flush;
   logic [SLOTS-1:0][MAX_FUNC_W-1:0] slot_owner;
+  logic [LANES-1:0][READ_LEN_W-1:0] base_remaining;
 
   // Track which slots wait for their done. The free step of a function reset closes the slots
   // of its function without a done, so no report or done of that function may follow it.
@@ -441,8 +466,10 @@ module gfr_scoreboard
       slot_flush <= '0;
       slot_owner <= '0;
     end else begin
-      if (done0_valid) begin
-        slot_open[done0.slot[SLOT_W-1:0]] <= 1'b0;
+      for (int i = 0; i < LANES; i++) begin
+        if (done_q_valid[i]) begin
+          slot_open[done_q[i].slot[SLOT_W-1:0]] <= 1'b0;
+        end
       end
       if (func_free_valid) begin
         for (int unsigned t = 0; t < SLOTS; t++) begin
@@ -459,105 +486,139 @@ module gfr_scoreboard
     end
   end
 
+  // Remaining bytes before each report
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      base_remaining[i] = sc_fresh[i] ? length_rdata[i] : prior[i].remaining;
+    end
+  end
+
   // The free step never meets an issue of its own function
   a_free_not_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
       (func_free_valid && issue_valid && !issue.reissue) |-> (issue.func != func_free_func))
   else $error("gfr_scoreboard: function %0d issued at its free step", func_free_func);
 
-  // A report never names a slot in its issue cycle or the next, while the issue is still in the
-  // registers above. Every report comes from the buffer writer after the completion checker has
-  // taken a completion or an expiry, abort or reset event for the read's tag, and the checker
-  // learns of the tag from the same broadcast. The checker's two stages and the writer's path
-  // (four cycles at least) keep the first report several cycles clear of this rule.
-  a_report_after_issue :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rpt0_valid && (rpt0.kind != RPT_FENCE)) |->
-      !(issue_valid && !issue.reissue && (issue.slot[SLOT_W-1:0] == rpt_slot)) &&
-      !(iss_new && (iss_slot == rpt_slot)))
-  else $error("gfr_scoreboard: report for slot %0d within a cycle of its issue", rpt0.slot);
+  // Lane 1 is younger and carries a report only beside one on lane 0
+  a_lane1_with_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n) rpt_valid[1] |-> rpt_valid[0])
+  else $error("gfr_scoreboard: report on lane 1 without one on lane 0");
 
-  a_reset_after_issue :
+  // The two lanes of one cycle never name one slot. A fence names none.
+  a_lanes_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rpt1_valid && (rpt1.kind == RPT_RESET)) |->
-      !(issue_valid && !issue.reissue && (issue.slot == rpt1.slot)) &&
-      !(iss_new && (iss_slot == rpt1.slot[SLOT_W-1:0])))
-  else $error("gfr_scoreboard: reset for slot %0d within a cycle of its issue", rpt1.slot);
+      (&rpt_valid && (rpt[0].kind != RPT_FENCE) && (rpt[1].kind != RPT_FENCE)) |->
+      (rpt_slot[0] != rpt_slot[1]))
+  else $error("gfr_scoreboard: both report lanes name slot %0d", rpt[0].slot);
 
-  a_report_open_slot :
+  // The score stage keeps the lanes apart, which the progress RAM's two writes rely on
+  a_score_lanes_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rpt0_valid && (rpt0.kind != RPT_FENCE)) |-> slot_open[rpt_slot])
-  else $error("gfr_scoreboard: report for slot %0d that is not waiting", rpt0.slot);
+      (&sc_valid && (sc_rpt[0].kind != RPT_FENCE) && (sc_rpt[1].kind != RPT_FENCE)) |->
+      (sc_slot[0] != sc_slot[1]))
+  else $error("gfr_scoreboard: both score lanes act on slot %0d", sc_slot[0]);
 
-  // Reports beside a done of the same slot, in the score stage, come after it
-  a_report_after_done :
+  // The two dones of one cycle never name one slot
+  a_dones_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rpt0_valid && (rpt0.kind != RPT_FENCE)) |->
-      !(done0_valid && (done0.slot[SLOT_W-1:0] == rpt_slot)) &&
-      !(sc_valid && sc_done && (sc_slot == rpt_slot)))
-  else $error("gfr_scoreboard: report for slot %0d after its done0", rpt0.slot);
+      (&done_q_valid) |-> (done_q[0].slot != done_q[1].slot))
+  else $error("gfr_scoreboard: both done lanes name slot %0d", done_q[0].slot);
 
-  // A flush read expects no bytes, so no report ever names it
-  a_report_not_flush :
+  // A flush done takes lane 1 only while a scored done holds lane 0
+  a_flush_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rpt0_valid && (rpt0.kind != RPT_FENCE)) |-> !slot_flush[rpt_slot])
-  else $error("gfr_scoreboard: report for flush read in slot %0d", rpt0.slot);
+      (done_q_valid[1] && slot_flush[done_q[1].slot[SLOT_W-1:0]]) |->
+      (done_q_valid[0] && !slot_flush[done_q[0].slot[SLOT_W-1:0]]))
+  else $error("gfr_scoreboard: flush done of slot %0d on lane 1 with lane 0 free", done_q[1].slot);
 
   // A slot is issued again only after its flush done has left
   a_flush_before_reissue :
   assert property (@(posedge clk) disable iff (!rst_n)
       (issue_valid && !issue.reissue) |-> !flush_pending[issue.slot[SLOT_W-1:0]])
-  else $error("gfr_scoreboard: slot %0d issued with a flush done0 pending", issue.slot);
+  else $error("gfr_scoreboard: slot %0d issued with a flush done pending", issue.slot);
 
-  a_event_lane_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rpt1_valid |-> ((rpt1.kind == RPT_RESET) || (rpt1.kind == RPT_FENCE)))
-  else $error("gfr_scoreboard: event lane report of kind %0d", rpt1.kind);
+  for (genvar i = 0; i < LANES; i++) begin : g_lane_checks
+    // A report never names a slot in its issue cycle or the next, while the issue is still in
+    // the registers above. Every report comes from the buffer writer after the completion checker
+    // has taken a completion or an expiry, abort or reset event for the read's tag, and the
+    // checker learns of the tag from the same broadcast. The checker's two stages and the
+    // writer's path (four cycles at least) keep the first report several cycles clear of this
+    // rule.
+    a_report_after_issue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (rpt_valid[i] && (rpt[i].kind != RPT_FENCE)) |->
+        !(issue_valid && !issue.reissue && (issue.slot[SLOT_W-1:0] == rpt_slot[i])) &&
+        !(iss_new && (iss_slot == rpt_slot[i])))
+    else
+      $error(
+          "gfr_scoreboard: lane %0d report for slot %0d within a cycle of its issue", i, rpt[i].slot
+      );
 
-  a_event_lane_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) rpt1_valid |-> rpt0_valid)
-  else $error("gfr_scoreboard: event lane report without a report before it");
+    a_report_open_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (rpt_valid[i] && (rpt[i].kind != RPT_FENCE)) |-> slot_open[rpt_slot[i]])
+    else $error("gfr_scoreboard: lane %0d report for slot %0d that is not waiting", i, rpt[i].slot);
 
-  a_reset_open_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rpt1_valid && (rpt1.kind == RPT_RESET)) |-> slot_open[rpt1.slot[SLOT_W-1:0]])
-  else $error("gfr_scoreboard: reset for slot %0d that is not waiting", rpt1.slot);
+    // Reports beside a done of the same slot, on either lane or in the score stage, come after it
+    a_report_after_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (rpt_valid[i] && (rpt[i].kind != RPT_FENCE)) |->
+        !(done_q_valid[0] && (done_q[0].slot[SLOT_W-1:0] == rpt_slot[i])) &&
+        !(done_q_valid[1] && (done_q[1].slot[SLOT_W-1:0] == rpt_slot[i])) &&
+        !(sc_done[0] && (sc_slot[0] == rpt_slot[i])) &&
+        !(sc_done[1] && (sc_slot[1] == rpt_slot[i])))
+    else $error("gfr_scoreboard: lane %0d report for slot %0d after its done", i, rpt[i].slot);
 
-  // A read that the report beside a reset finishes is never reset, since the checker drops an
-  // expiry once the tag has all its bytes
-  a_reset_not_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (sc_done && sce_restart) |-> (sce_slot != sc_slot))
-  else $error("gfr_scoreboard: slot %0d reset in the cycle it is done0", sc_slot);
+    // A flush read expects no bytes, so no report ever names it
+    a_report_not_flush :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (rpt_valid[i] && (rpt[i].kind != RPT_FENCE)) |-> !slot_flush[rpt_slot[i]])
+    else $error("gfr_scoreboard: lane %0d report for flush read in slot %0d", i, rpt[i].slot);
 
-  a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sc_done |-> (slot_open[sc_slot] && !(done0_valid && (done0.slot[SLOT_W-1:0] == sc_slot))))
-  else $error("gfr_scoreboard: slot %0d done0 twice", sc_slot);
+    // A slot is done once, while it waits, and never again from the other lane
+    a_done_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sc_done[i] |-> (slot_open[sc_slot[i]] &&
+        !(done_q_valid[0] && (done_q[0].slot[SLOT_W-1:0] == sc_slot[i])) &&
+        !(done_q_valid[1] && (done_q[1].slot[SLOT_W-1:0] == sc_slot[i]))))
+    else $error("gfr_scoreboard: slot %0d done twice, lane %0d", sc_slot[i], i);
 
-  a_done_open_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done0_valid |-> slot_open[done0.slot[SLOT_W-1:0]])
-  else $error("gfr_scoreboard: second done0 for slot %0d", done0.slot);
+    a_done_open_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        done_q_valid[i] |-> slot_open[done_q[i].slot[SLOT_W-1:0]])
+    else $error("gfr_scoreboard: second done for slot %0d, lane %0d", done_q[i].slot, i);
 
-  a_bytes_within_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (sc_valid && (sc_rpt.kind == RPT_BYTES)) |->
-      ((sc_rpt.bytes != '0) && (sc_rpt.bytes <= base.remaining)))
-  else
-    $error(
-        "gfr_scoreboard: report of %0d bytes for slot %0d with %0d left",
-        sc_rpt.bytes,
-        sc_slot,
-        base.remaining
-    );
+    a_bytes_within_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (sc_valid[i] && (sc_rpt[i].kind == RPT_BYTES)) |->
+        ((sc_rpt[i].bytes != '0) && (sc_rpt[i].bytes <= base_remaining[i])))
+    else
+      $error(
+          "gfr_scoreboard: lane %0d report of %0d bytes for slot %0d with %0d left",
+          i,
+          sc_rpt[i].bytes,
+          sc_slot[i],
+          base_remaining[i]
+      );
 
-  // Flush dones carry the abort code from offset 0
-  a_flush_done_abort :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (done0_valid && slot_flush[done0.slot[SLOT_W-1:0]]) |->
-      ((done0.err == ERR_ABORT) && (done0.err_off == '0)))
-  else $error("gfr_scoreboard: flush read in slot %0d done0 with code %0d", done0.slot, done0.err);
+    // At most one in-flight update of a slot is forwarded, the youngest
+    a_forward_one :
+    assert property (@(posedge clk) disable iff (!rst_n) sc_valid[i] |-> $onehot(sc_forward[i]))
+    else $error("gfr_scoreboard: lane %0d forwards from %b", i, sc_forward[i]);
+
+    // Flush dones carry the abort code from offset 0
+    a_flush_done_abort :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (done_q_valid[i] && slot_flush[done_q[i].slot[SLOT_W-1:0]]) |->
+        ((done_q[i].err == ERR_ABORT) && (done_q[i].err_off == '0)))
+    else
+      $error(
+          "gfr_scoreboard: flush read in slot %0d done with code %0d, lane %0d",
+          done_q[i].slot,
+          done_q[i].err,
+          i
+      );
+  end
 `endif
 
 endmodule

@@ -4,7 +4,7 @@
 CHECK_TB_DIR := dv/unit/check
 CHECK_TEST_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) \
   $(RTL_DIR)/gfr_pick_tree.sv $(RTL_DIR)/gfr_check_tags.sv $(RTL_DIR)/gfr_check_events.sv \
-  $(RTL_DIR)/gfr_check_verdict.sv $(RTL_DIR)/gfr_cpl_check.sv \
+  $(RTL_DIR)/gfr_check_verdict.sv $(RTL_DIR)/gfr_cpl_check.sv $(RTL_DIR)/lib/gfr_ram_2r2w.sv \
   $(RTL_DIR)/gfr_scoreboard.sv $(CHECK_TB_DIR)/tb_check_pkg.sv $(CHECK_TB_DIR)/tb_check.sv
 
 CHECK_CASES_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) \

@@ -5,7 +5,7 @@ EGRESS_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_eg_guard.sv \
   $(RTL_DIR)/gfr_egress_pack.sv $(RTL_DIR)/gfr_egress_intake.sv $(RTL_DIR)/gfr_egress.sv \
   $(EGRESS_TB_DIR)/tb_egress.sv
 SCOREBOARD_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_pick_tree.sv \
-  $(RTL_DIR)/gfr_scoreboard.sv $(EGRESS_TB_DIR)/tb_scoreboard.sv
+  $(RTL_DIR)/lib/gfr_ram_2r2w.sv $(RTL_DIR)/gfr_scoreboard.sv $(EGRESS_TB_DIR)/tb_scoreboard.sv
 
 # The testbenches wait on clock edges inside their tasks
 EGRESS_VLT_OPTIONS := --timing -O2 $(EGRESS_TB_DIR)/tb_egress.vlt
