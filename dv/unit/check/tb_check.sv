@@ -159,18 +159,10 @@ module tb_check;
 
   // Scoreboard ports
   logic                                sb_init_done;
-  logic                                rpt_valid;
-  gfr_sb_rpt_t                         rpt;
-  logic                                rpte_valid;
-  gfr_sb_rpt_t                         rpte;
-  logic                                done_valid;
-  gfr_done_t                           done;
-  logic        [1:0] done_lane_valid;
-  gfr_done_t   [1:0] done_lane;
-
-  assign done_valid = done_lane_valid[0];
-  assign done = done_lane[0];
-
+  logic            [              1:0] rpt_valid;
+  gfr_sb_rpt_t     [              1:0] rpt;
+  logic            [              1:0] done_valid;
+  gfr_done_t       [              1:0] done;
 
   gfr_cpl_check #(
       .CFG      (CFG),
@@ -236,10 +228,10 @@ module tb_check;
       .init_done      (sb_init_done),
       .issue_valid    (issue_valid),
       .issue          (issue),
-      .rpt_valid      ({rpte_valid, rpt_valid}),
-      .rpt            ({rpte, rpt}),
-      .done_valid     (done_lane_valid),
-      .done           (done_lane),
+      .rpt_valid      (rpt_valid),
+      .rpt            (rpt),
+      .done_valid     (done_valid),
+      .done           (done),
       .func_free_valid(func_free_valid),
       .func_free_func (func_free_func)
   );
@@ -333,9 +325,11 @@ module tb_check;
   int         race_swaps;
   bit         race_met;
   int         race_rounds_met;
-  int         lane_events;
-  int         lane_fences;
-  int         meet_same;
+  int         lane_pairs             [4]   [4];
+  int         merged_bytes;
+  int         split_pairs;
+  int         split_resets;
+  int         two_dones;
   int         meet_hold_slot;
   int         meet_hold_limit;
   int         meet_before;
@@ -1109,35 +1103,41 @@ module tb_check;
       model.exp_evt_func.delete(cycle);
     end
 
-    // Done from the scoreboard
-    if (done_valid) begin
-      int slot;
-      slot = int'(done.slot);
-      if (!model.exp_done.exists(slot)) begin
-        fail($sformatf("unexpected done %p", done));
-      end else begin
-        d = model.exp_done[slot];
-        if (int'(done.err) != d.err || int'(done.err_off) != d.err_off ||
-            done.poisoned != d.poisoned) begin
-          fail($sformatf(
-               "done %p, expected err %0d offset %0d poisoned %0b",
-               done,
-               d.err,
-               d.err_off,
-               d.poisoned
-               ));
-        end
-        model.exp_done.delete(slot);
-      end
-      if (reads.exists(slot)) begin
-        reads[slot].state = R_DONE;
-        p = new();
-        p.ready = cycle + urand(20);
-        p.slot = slot;
-        if (reads[slot].func == held_func) begin
-          held_q.push_back(p);
+    // Dones from the scoreboard, on either lane
+    if (&done_valid) begin
+      two_dones++;
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (done_valid[lane]) begin
+        int slot;
+        slot = int'(done[lane].slot);
+        if (!model.exp_done.exists(slot)) begin
+          fail($sformatf("unexpected done on lane %0d %p", lane, done[lane]));
         end else begin
-          release_q.push_back(p);
+          d = model.exp_done[slot];
+          if (int'(done[lane].err) != d.err || int'(done[lane].err_off) != d.err_off ||
+            done[lane].poisoned != d.poisoned) begin
+            fail($sformatf(
+                 "done on lane %0d %p, expected err %0d offset %0d poisoned %0b",
+                 lane,
+                 done[lane],
+                 d.err,
+                 d.err_off,
+                 d.poisoned
+                 ));
+          end
+          model.exp_done.delete(slot);
+        end
+        if (reads.exists(slot)) begin
+          reads[slot].state = R_DONE;
+          p = new();
+          p.ready = cycle + urand(20);
+          p.slot = slot;
+          if (reads[slot].func == held_func) begin
+            held_q.push_back(p);
+          end else begin
+            release_q.push_back(p);
+          end
         end
       end
     end
@@ -1288,11 +1288,12 @@ module tb_check;
       end
     end
 
-    // Writer reports in checker order, the head on rpt and an event right behind it on rpte
-    rpt_valid = 1'b0;
+    // Writer reports in checker order, up to two a cycle: the head on lane 0 and the entry behind
+    // it on lane 1, each once closed and ready. Two byte reports of one slot leave as one report
+    // on lane 0, any other pair of one slot leaves one a cycle, and two fences never leave
+    // together.
+    rpt_valid = '0;
     rpt = '0;
-    rpte_valid = 1'b0;
-    rpte = '0;
     while (writer_q.size() > 0 && writer_q[0].ready <= cycle && !writer_q[0].to_scoreboard) begin
       rp = writer_q.pop_front();
       free_read(rp.free_read);
@@ -1303,21 +1304,32 @@ module tb_check;
     if (meet_hold_slot < 0 && writer_q.size() > 0 && writer_q[0].closed
         && writer_q[0].ready <= cycle) begin
       rp = writer_q.pop_front();
-      rpt_valid = 1'b1;
-      rpt = rp.rpt;
+      rpt_valid[0] = 1'b1;
+      rpt[0] = rp.rpt;
       if (rp.rpt.kind == RPT_FENCE) begin
         free_reset_slots(int'(rp.rpt.func));
       end
-      if (writer_q.size() > 0 && writer_q[0].to_scoreboard && writer_q[0].ready <= cycle
-          && (writer_q[0].rpt.kind == RPT_RESET
-          || (writer_q[0].rpt.kind == RPT_FENCE && rpt.kind != RPT_FENCE))) begin
-        rp = writer_q.pop_front();
-        rpte_valid = 1'b1;
-        rpte = rp.rpt;
-        lane_events++;
-        if (rp.rpt.kind == RPT_FENCE) begin
-          lane_fences++;
-          free_reset_slots(int'(rp.rpt.func));
+      if (writer_q.size() > 0 && writer_q[0].to_scoreboard && writer_q[0].closed
+          && writer_q[0].ready <= cycle) begin
+        if (writer_q[0].rpt.kind != RPT_FENCE && rpt[0].kind != RPT_FENCE
+            && writer_q[0].rpt.slot == rpt[0].slot) begin
+          if (writer_q[0].rpt.kind == RPT_BYTES && rpt[0].kind == RPT_BYTES) begin
+            rp = writer_q.pop_front();
+            rpt[0].bytes = rpt[0].bytes + rp.rpt.bytes;
+            rpt[0].poisoned = rpt[0].poisoned | rp.rpt.poisoned;
+            merged_bytes++;
+          end else begin
+            split_pairs++;
+            if (writer_q[0].rpt.kind == RPT_RESET) split_resets++;
+          end
+        end else if (!(writer_q[0].rpt.kind == RPT_FENCE && rpt[0].kind == RPT_FENCE)) begin
+          rp = writer_q.pop_front();
+          rpt_valid[1] = 1'b1;
+          rpt[1] = rp.rpt;
+          lane_pairs[rpt[0].kind][rpt[1].kind]++;
+          if (rp.rpt.kind == RPT_FENCE) begin
+            free_reset_slots(int'(rp.rpt.func));
+          end
         end
       end
     end
@@ -1477,29 +1489,29 @@ module tb_check;
     return 1'b0;
   endfunction
 
-  // Count resets on the event lane that meet a counting report of their slot in the same cycle
-  // or within MEET_WINDOW cycles before or after it
+  // Count resets that meet a counting report of their slot within MEET_WINDOW cycles before or
+  // after it. The two lanes of one cycle never name one slot.
   function automatic void note_meetings();
     int slot;
-    if (rpt_valid && (rpt.kind == RPT_BYTES || rpt.kind == RPT_END)) begin
-      slot = int'(rpt.slot);
-      count_slot_hist[cycle][slot] = 1;
-      for (int d = 1; d <= int'(MEET_WINDOW); d++) begin
-        if (reset_slot_hist.exists(cycle - d) && reset_slot_hist[cycle-d].exists(slot)) begin
-          meet_after++;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rpt_valid[lane] && (rpt[lane].kind == RPT_BYTES || rpt[lane].kind == RPT_END)) begin
+        slot = int'(rpt[lane].slot);
+        count_slot_hist[cycle][slot] = 1;
+        for (int d = 1; d <= int'(MEET_WINDOW); d++) begin
+          if (reset_slot_hist.exists(cycle - d) && reset_slot_hist[cycle-d].exists(slot)) begin
+            meet_after++;
+          end
         end
       end
     end
-    if (rpte_valid && rpte.kind == RPT_RESET) begin
-      slot = int'(rpte.slot);
-      reset_slot_hist[cycle][slot] = 1;
-      if (rpt_valid && (rpt.kind == RPT_BYTES || rpt.kind == RPT_END) && int'(rpt.slot) == slot)
-      begin
-        meet_same++;
-      end
-      for (int d = 1; d <= int'(MEET_WINDOW); d++) begin
-        if (count_slot_hist.exists(cycle - d) && count_slot_hist[cycle-d].exists(slot)) begin
-          meet_before++;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rpt_valid[lane] && rpt[lane].kind == RPT_RESET) begin
+        slot = int'(rpt[lane].slot);
+        reset_slot_hist[cycle][slot] = 1;
+        for (int d = 1; d <= int'(MEET_WINDOW); d++) begin
+          if (count_slot_hist.exists(cycle - d) && count_slot_hist[cycle-d].exists(slot)) begin
+            meet_before++;
+          end
         end
       end
     end
@@ -2394,7 +2406,7 @@ module tb_check;
 
     send_percent = 100;
     busy_window  = 1'b1;
-    // Reset two functions, so that a fence meets a completion report on the event lane
+    // Reset two functions, so that a fence meets a completion report
     run_cycles(BUSY_CYCLES / 3);
     reset_busiest_func();
     run_cycles(BUSY_CYCLES / 3);
@@ -2486,10 +2498,8 @@ module tb_check;
     tmo = '0;
     reset_evt_valid = 1'b0;
     reset_evt_func = '0;
-    rpt_valid = 1'b0;
+    rpt_valid = '0;
     rpt = '0;
-    rpte_valid = 1'b0;
-    rpte = '0;
     ri_cancel_valid = 1'b0;
     ri_cancel = '0;
     rpt_hold = 1'b0;
@@ -2556,6 +2566,18 @@ module tb_check;
     end
   endfunction
 
+  // Count the cycles with two reports, or those with a byte or end report on lane 1
+  function automatic int pair_count(bit counting_only);
+    int total;
+    total = 0;
+    for (int k0 = 0; k0 < 4; k0++) begin
+      for (int k1 = 0; k1 < 4; k1++) begin
+        if (!counting_only || k1 == RPT_BYTES || k1 == RPT_END) total += lane_pairs[k0][k1];
+      end
+    end
+    return total;
+  endfunction
+
   function automatic void report();
     $display(
         "verdicts: accepted %0d, unexpected %0d, late %0d, wrong requester %0d, mis-sized %0d, ended %0d",
@@ -2584,9 +2606,14 @@ module tb_check;
     $display("late completions lined up with a quarantine end of another tag %0d", held_races);
     $display("last late completions meeting their own tag's expiry %0d, quarantine end %0d",
              model.late_met_expiry, model.late_met_quar_end);
-    $display("event lane: %0d reports, %0d fences; resets meeting their slot's report %s %0d, %s",
-             lane_events, lane_fences, "in the same cycle", meet_same,
-             $sformatf("%0d before, %0d after", meet_before, meet_after));
+    $display(
+        "report lanes: %0d pairs, %0d with a byte or end report on lane 1, %0d fences on %s",
+        pair_count(0), pair_count(1), lane_pairs[RPT_BYTES][RPT_FENCE] +
+        lane_pairs[RPT_END][RPT_FENCE] + lane_pairs[RPT_RESET][RPT_FENCE], "lane 1");
+    $display("same-slot pairs: %0d byte reports merged, %0d left one a cycle (%0d resets)",
+             merged_bytes, split_pairs, split_resets);
+    $display("resets meeting a report of their slot: %0d before, %0d after; two dones a cycle %0d",
+             meet_before, meet_after, two_dones);
     need(model.verdicts[V_ACCEPT] > 0, "accepted completion");
     need(model.verdicts[V_UNEXPECTED] > 0, "unexpected completion");
     need(model.verdicts[V_LATE] > 0, "late completion");
@@ -2622,10 +2649,14 @@ module tb_check;
     need(busy_reissues > 0, "reissue while the completion port is busy");
     need(busy_qends > 0, "quarantine end while the completion port is busy");
     need(busy_fences > 0, "function reset while the completion port is busy");
-    need(lane_events > 0 && lane_fences > 0, "resets and fences on the event lane");
-    need(meet_same > 0, "a reset on the event lane beside a report of its slot");
-    need(meet_before > 0, "a reset on the event lane just after a report of its slot");
-    need(meet_after > 0, "a reset on the event lane just before a report of its slot");
+    need(pair_count(1) > 0, "a byte or end report on lane 1");
+    need(lane_pairs[RPT_BYTES][RPT_RESET] + lane_pairs[RPT_END][RPT_RESET] > 0,
+         "a reset on lane 1 beside a report of another slot");
+    need(merged_bytes > 0, "two byte reports of one slot merged into one");
+    need(split_resets > 0, "a reset held a cycle behind a report of its slot");
+    need(meet_before > 0, "a reset just after a report of its slot");
+    need(meet_after > 0, "a reset just before a report of its slot");
+    need(two_dones > 0, "two dones in one cycle");
     if (model.exp_items.size() != 0 || model.exp_outcome.size() != 0 ||
         model.exp_done.size() != 0 || model.exp_early.size() != 0 ||
         model.exp_qend.size() != 0 || model.exp_cap.size() != 0) begin
