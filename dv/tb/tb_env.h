@@ -81,6 +81,9 @@ struct FaultPlan {
 
   // Pieces from this one on are held like late ones until the test retimes them
   int hold_from = -1;
+
+  // Also cut the read's completions at this address (0 for none), a 64-byte boundary inside it
+  uint64_t cut_at = 0;
 };
 
 struct CompleterCfg {

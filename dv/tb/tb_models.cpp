@@ -240,6 +240,7 @@ void Completer::accept(Env& env, const Request& request) {
       const unsigned extra = static_cast<unsigned>(env.range(0, cfg.max_payload / cfg.rcb - 1));
       piece_end = std::min<u128>(piece_end + static_cast<u128>(extra) * cfg.rcb, end);
     }
+    if (plan.cut_at > start && plan.cut_at < piece_end) piece_end = plan.cut_at;
     Packet packet;
     packet.tag = request.tag;
     packet.req_id = request.req_id;
