@@ -33,6 +33,7 @@ TB_SOURCES := \
 	dv/tb/tb_tests_ports_control.cpp \
 	dv/tb/tb_tests_ports_saturated.cpp \
 	dv/tb/tb_tests_ports_flood.cpp \
+	dv/tb/tb_tests_ports_orders.cpp \
 	dv/model/gfr_ref_model.cpp \
 	dv/model/gfr_guard_model.cpp
 

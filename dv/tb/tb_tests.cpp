@@ -991,6 +991,7 @@ bool test_reset_traffic_asserts(Env& env);
 bool test_sweep_saturated(Env& env);
 bool test_flood_reset_expiry(Env& env);
 bool test_flood_short_reads(Env& env);
+bool test_latency_orders(Env& env);
 
 namespace {
 
@@ -1075,6 +1076,7 @@ const Entry TESTS[] = {
     {"sweep_saturated", test_sweep_saturated},
     {"flood_reset_expiry", test_flood_reset_expiry},
     {"flood_short_reads", test_flood_short_reads},
+    {"latency_orders", test_latency_orders},
 };
 
 }  // namespace

@@ -248,6 +248,14 @@ TB_TESTS_BOTH += \
 	flood_reset_expiry \
 	flood_short_reads
 
+# Completion orders. latency_orders times descriptors of two to four reads at MRRS 128, 256 and
+# 512, with first and last reads of 1 byte, inside one host beat, of one host beat and at offsets
+# across it, some ending in the last read's first beat and some with reads split in two
+# completions at 64 or 128 bytes, each alone at its stream's head in every order of its
+# completions (about 1,500 orders, 100 to 150 cycles apart). It times the first beat and every
+# later beat that waited for a read from the finish of the latest read whose bytes it holds.
+TB_TESTS_BOTH += latency_orders
+
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
 
