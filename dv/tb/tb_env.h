@@ -85,6 +85,8 @@ struct FaultPlan {
   // Completion boundary and largest payload of this read, or the completer's own when zero
   unsigned rcb = 0;
   unsigned max_payload = 0;
+  // Also cut the read's completions at this address (0 for none), a 64-byte boundary inside it
+  uint64_t cut_at = 0;
 };
 
 struct CompleterCfg {
