@@ -992,6 +992,7 @@ bool test_sweep_saturated(Env& env);
 bool test_flood_reset_expiry(Env& env);
 bool test_flood_short_reads(Env& env);
 bool test_cpl_flood_orders(Env& env);
+bool test_latency_orders(Env& env);
 
 namespace {
 
@@ -1077,6 +1078,7 @@ const Entry TESTS[] = {
     {"flood_reset_expiry", test_flood_reset_expiry},
     {"flood_short_reads", test_flood_short_reads},
     {"cpl_flood_orders", test_cpl_flood_orders},
+    {"latency_orders", test_latency_orders},
 };
 
 }  // namespace
