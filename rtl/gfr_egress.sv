@@ -165,10 +165,28 @@ module gfr_egress
   // Grant intake
   logic                                 lookup_valid;
   job_t                                 new_job;
+  logic                                 new_lag_only;
+  logic                                 new_first_single;
+  logic                                 new_first_read;
+  logic                                 new_first_ends;
   logic                                 grant_take;
+
+  // First token taken in the lookup cycle
+  logic                                 early_lag;
+  logic                                 early_join;
+  logic                                 early_request;
+  logic                                 take_early;
+  logic   [BEAT_ADDR_W-1:0]             early_addr;
+  logic   [     BANK_W-1:0]             early_bank;
+  token_t                               early_token;
+  logic                                 join_valid;
+  logic   [   STREAM_W-1:0]             join_stream;
+  job_t                                 push_job;
 
   // Job queue
   job_t                                 job_queue         [JOB_DEPTH];
+  logic   [  JOB_DEPTH-1:0]             job_single;
+  logic                                 push_single;
   logic                                 job_push;
   logic                                 job_pop;
   job_t                                 job;
@@ -246,22 +264,82 @@ module gfr_egress
       .job_t    (job_t),
       .JOB_DEPTH(JOB_DEPTH)
   ) u_intake (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .issue_valid (issue_valid),
-      .issue       (issue),
-      .done_valid  (done_valid),
-      .done        (done),
-      .grant_valid (grant_valid),
-      .grant_ready (grant_ready),
-      .grant       (grant),
-      .grant_take  (grant_take),
-      .job_count   (job_count),
-      .lookup_valid(lookup_valid),
-      .new_job     (new_job)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .issue_valid     (issue_valid),
+      .issue           (issue),
+      .done_valid      (done_valid),
+      .done            (done),
+      .grant_valid     (grant_valid),
+      .grant_ready     (grant_ready),
+      .grant           (grant),
+      .grant_take      (grant_take),
+      .job_count       (job_count),
+      .lookup_valid    (lookup_valid),
+      .new_job         (new_job),
+      .new_lag_only    (new_lag_only),
+      .new_first_single(new_first_single),
+      .new_first_read  (new_first_read),
+      .new_first_ends  (new_first_ends)
   );
 
-  assign job_push = lookup_valid;
+  // Take the first token of a new job in its lookup cycle while the job queue is empty, in two
+  // cases. A first read that holds only the descriptor's first host beat goes as its lag token,
+  // and the next grant of the stream then goes with host beat 0, which emits the descriptor's
+  // first beat. Through the queue, the second grant of a pair that the release sequencer sends
+  // back to back would leave a cycle late. Host beat 0 of a first read sits at the start beat of
+  // the read's first block, so its address comes straight from the slot info.
+  assign early_lag = lookup_valid && job_empty && new_lag_only;
+  assign early_join = lookup_valid && job_empty && join_valid && (new_job.stream == join_stream) &&
+      new_first_single && space_ok;
+  assign early_addr = {new_job.row[0], new_job.place};
+  assign early_bank = early_addr[BANK_W-1:0];
+  assign early_request = (early_lag || early_join) && new_first_read;
+  assign take_early = (early_lag || early_join) && (!new_first_read || !brd_busy[early_bank]);
+
+  // Keep the stream of a lag token taken early until the next grant is looked up
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_valid  <= 1'b0;
+      join_stream <= '0;
+    end else if (lookup_valid) begin
+      join_valid  <= take_early && early_lag;
+      join_stream <= new_job.stream;
+    end
+  end
+
+  // Queue the rest of a job whose first token was taken early
+  always_comb begin
+    push_job = new_job;
+    if (take_early) begin
+      push_job.first_beat = HB_W'(1);
+      push_job.first_pos  = HB_W'(new_job.place) + HB_W'(1);
+      push_job.first_addr = new_job.pair_addr;
+    end
+  end
+
+  assign job_push = lookup_valid && !(take_early && new_first_ends);
+
+  // Mark a job that leaves in one token reading one host beat as it is pushed, so that the take of
+  // the second job compares nothing on its late path
+  function automatic logic single_of(
+      input logic close, input logic flush, input logic lone_beat, input logic blocks,
+      input logic lag, input logic [HB_W-1:0] first_beat, input logic [HB_W-1:0] end_beat,
+      input logic [HB_W-1:0] skip_beat);
+    return !close && !flush && !lone_beat && blocks && (end_beat == first_beat + HB_W'(1)) &&
+        !(lag && (first_beat == '0)) && (first_beat < skip_beat);
+  endfunction
+
+  assign push_single = single_of(
+      push_job.close,
+      push_job.flush,
+      push_job.lone_beat,
+      push_job.nblocks != '0,
+      push_job.lag,
+      push_job.first_beat,
+      push_job.end_beat,
+      push_job.skip_beat
+  );
 
   // Keep jobs in a shift queue, so that the second one can leave ahead of the head
   assign job = job_queue[0];
@@ -283,9 +361,11 @@ module gfr_egress
   always_ff @(posedge clk) begin
     for (int i = 0; i < JOB_DEPTH; i++) begin
       if (job_push && (job_fill == JOB_CNT_W'(i))) begin
-        job_queue[i] <= new_job;
+        job_queue[i]  <= push_job;
+        job_single[i] <= push_single;
       end else if (job_remove && (i >= int'(remove_second)) && (i + 1 < JOB_DEPTH)) begin
-        job_queue[i] <= job_queue[(i+1)%JOB_DEPTH];
+        job_queue[i]  <= job_queue[(i+1)%JOB_DEPTH];
+        job_single[i] <= job_single[(i+1)%JOB_DEPTH];
       end
     end
   end
@@ -328,19 +408,36 @@ module gfr_egress
   assign x_request = !job_empty && x_need && (lag_beat || space_ok);
   assign y_request = !job_empty && y_need && space_ok;
 
+  // Address banks beyond the one read, because only the valid bits select. Every bank not read by
+  // the head job has the address of host beat 0 of the job in lookup, so a read taken in the
+  // lookup cycle waits only for its valid bit. The second job's read gives every bank its
+  // address, which leaves the late decision to take it as the last select.
   always_comb begin
     brd_valid = '0;
-    brd_addr  = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      brd_addr[b] = early_addr[BEAT_ADDR_W-1:BANK_W];
+    end
+    if (early_request) begin
+      brd_valid[early_bank] = 1'b1;
+    end
     if (alt_request) begin
       brd_valid[alt_bank] = 1'b1;
-      brd_addr[alt_bank]  = alt.first_addr[BEAT_ADDR_W-1:BANK_W];
     end else if (x_request) begin
       brd_valid[x_bank] = 1'b1;
-      brd_addr[x_bank]  = x_addr[BEAT_ADDR_W-1:BANK_W];
     end
     if (y_request && !alt_request) begin
       brd_valid[y_bank] = 1'b1;
-      brd_addr[y_bank]  = y_addr[BEAT_ADDR_W-1:BANK_W];
+    end
+    if (x_request) begin
+      brd_addr[x_bank] = x_addr[BEAT_ADDR_W-1:BANK_W];
+    end
+    if (y_request) begin
+      brd_addr[y_bank] = y_addr[BEAT_ADDR_W-1:BANK_W];
+    end
+    if (alt_request) begin
+      for (int b = 0; b < BANKS; b++) begin
+        brd_addr[b] = alt.first_addr[BEAT_ADDR_W-1:BANK_W];
+      end
     end
   end
 
@@ -351,10 +448,8 @@ module gfr_egress
   assign head_blocked = x_request && brd_busy[x_bank];
   assign alt_need = alt.first_beat < alt.skip_beat;
   assign alt_bank = alt.first_addr[BANK_W-1:0];
-  assign alt_single = alt_valid && !alt.close && !alt.flush && !alt.lone_beat && (alt.nblocks != '0)
-      && (alt.end_beat == alt.first_beat + HB_W'(1)) && !(alt.lag && (alt.first_beat == '0))
-      && (alt.stream != job.stream);
-  assign alt_request = head_blocked && alt_single && space_ok && alt_need && !brd_busy[alt_bank];
+  assign alt_single = alt_valid && job_single[1] && (alt.stream != job.stream);
+  assign alt_request = head_blocked && alt_single && space_ok && !brd_busy[alt_bank];
 
   // Take the second job on the busy flags alone. A bank grants every read while it is not busy,
   // and leaving the grant out keeps it off the enables of the job queue.
@@ -448,7 +543,43 @@ module gfr_egress
           row: alt.row
       };
     end
+    if (take_early) begin
+      token = early_token;
+    end
   end
+
+  // Build the single token of host beat 0 of the job in lookup
+  assign early_token = '{
+          stream: new_job.stream,
+          beat: '0,
+          use_residue: !new_job.lag && (new_job.desc_off != '0),
+          b_from_y: 1'b0,
+          b_zero: 1'b0,
+          write_residue: new_job.desc_off != '0,
+          emit: !new_job.lag,
+          x_read: new_first_read,
+          y_read: 1'b0,
+          x_bank: early_bank,
+          y_bank: '0,
+          is_flush: 1'b0,
+          close: 1'b0,
+          final_host: new_job.desc_last && !new_job.read_flush && (new_job.final_beat == '0),
+          job_end: new_first_ends,
+          read_end: new_first_ends && new_job.read_last,
+          final_beat: new_job.final_beat,
+          start: new_job.start,
+          desc_off: new_job.desc_off,
+          final_end: new_job.final_end,
+          zero_base: new_job.zero_base,
+          err: new_job.err,
+          user: new_job.user,
+          pi: new_job.pi,
+          irq_on_done: new_job.irq_on_done,
+          func: new_job.func,
+          slot: new_job.slot,
+          nblocks: new_job.nblocks,
+          row: new_job.row
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,10 +597,10 @@ module gfr_egress
         seq_pos    <= cur_pos + (take_pair ? HB_W'(2) : HB_W'(1));
         seq_addr   <= take_pair ? pair_after_addr : single_after_addr;
       end
-      pending_out <= pending_out + PEND_W'((token_take || take_alt) && token.emit)
+      pending_out <= pending_out + PEND_W'((token_take || take_alt || take_early) && token.emit)
           - PEND_W'(beat_sent);
-      tk_valid <= token_take || take_alt;
-      if (token_take || take_alt) begin
+      tk_valid <= token_take || take_alt || take_early;
+      if (token_take || take_alt || take_early) begin
         tk <= token;
       end
     end
@@ -591,7 +722,7 @@ module gfr_egress
       for (int unsigned f = 0; f < FUNCS; f++) begin
         logic add;
         logic sub;
-        add = (token_take || take_alt) && token.emit && !token.close &&
+        add = (token_take || take_alt || take_early) && token.emit && !token.close &&
             (token.func == FUNC_W'(f));
         sub = beat_sent && !beat_close && (beat_func == FUNC_W'(f));
         beats_left[f] <= beats_left[f] + PEND_W'(add) - PEND_W'(sub);
@@ -666,6 +797,31 @@ module gfr_egress
   assert property (@(posedge clk) disable iff (!rst_n)
       token_take && job.lone_beat |-> take_single && token_job_end && token.emit);
 
+  // A token taken in the lookup cycle is the only token of its cycle. The grant that joins an
+  // early lag token is the next read of its descriptor, and its job never reaches the queue
+  // with host beat 0 left.
+  assert property (@(posedge clk) disable iff (!rst_n) take_early |-> !token_take && !take_alt);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      early_join |-> (new_job.desc_off != '0) && !new_job.lag && !new_job.lone_beat);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_early && job_push |-> !early_lag && (push_job.first_beat <= push_job.end_beat) &&
+      ((push_job.first_beat < push_job.end_beat) || push_job.flush));
+
+  // Every queued job's single flag is its own
+  for (genvar j = 0; j < JOB_DEPTH; j++) begin : g_single_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(job_count) > j |-> job_single[j] == single_of(
+        job_queue[j].close,
+        job_queue[j].flush,
+        job_queue[j].lone_beat,
+        job_queue[j].nblocks != '0,
+        job_queue[j].lag,
+        job_queue[j].first_beat,
+        job_queue[j].end_beat,
+        job_queue[j].skip_beat
+    ));
+  end
+
   // No job is left with nothing to send
   assert property (@(posedge clk) disable iff (!rst_n) token_take |-> !take_none);
 
@@ -682,6 +838,9 @@ module gfr_egress
   assert property (@(posedge clk) disable iff (!rst_n)
       y_request |->
       (y_addr == {job.row[ROW_INDEX_W'(y_check_pos >> BPB_W)], y_check_pos[BPB_W-1:0]}));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      early_request |-> (early_addr == new_job.first_addr));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       alt_request |-> (alt.first_addr ==

@@ -26,7 +26,11 @@ module gfr_egress_intake
     // Job queue
     input  logic [JOB_CNT_W-1:0] job_count,
     output logic                 lookup_valid,
-    output job_t                 new_job
+    output job_t                 new_job,
+    output logic                 new_lag_only,
+    output logic                 new_first_single,
+    output logic                 new_first_read,
+    output logic                 new_first_ends
 );
 
   localparam int unsigned DB = CFG.data_bytes;
@@ -59,12 +63,17 @@ module gfr_egress_intake
     logic [READ_BLOCKS_W-1:0]           nblocks;
     logic [PLACE_W-1:0]                 place;
     logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
+    logic                               lag;
+    logic                               lag_only;
+    logic                               has_blocks;
+    logic                               one_token;
   } slot_info_t;
 
   // Outcome of a read
   typedef struct packed {
     logic [ERR_W-1:0]      err;
     logic [READ_LEN_W-1:0] err_off;
+    logic                  none;
   } done_info_t;
 
   localparam int unsigned INFO_W = $bits(slot_info_t);
@@ -75,6 +84,8 @@ module gfr_egress_intake
   slot_info_t                         info;
   done_info_t                         outcome;
   slot_info_t                         issue_info;
+  logic                               issue_lag;
+  logic       [ KEEP_W-1:0]           issue_end;
   done_info_t                         done_info;
   gfr_grant_t                         lookup;
   logic       [STREAMS-1:0][HB_W-1:0] next_beat;
@@ -91,6 +102,12 @@ module gfr_egress_intake
     return row;
   endfunction
 
+  // Keep the facts that take a first token in the lookup cycle as single bits, because the bank
+  // request is worked out from them in that cycle
+  assign issue_lag = issue.desc_first && (issue.desc_off[DB_W-1:0] != '0);
+  assign issue_end = KEEP_W'((KEEP_W'(issue.addr_lo[DB_W-1:0]) + KEEP_W'(issue.length - 1'b1))
+      & KEEP_W'(DB - 1)) + 1'b1;
+
   assign issue_info = '{
           start: issue.addr_lo[DB_W-1:0],
           desc_off: issue.desc_off[DB_W-1:0],
@@ -103,7 +120,21 @@ module gfr_egress_intake
           pi: issue.pi,
           nblocks: issue.nblocks,
           place: issue.place[PLACE_W-1:0],
-          row: row_of(issue.row)
+          row: row_of(issue.row),
+          lag: issue_lag,
+          lag_only: issue_lag && !issue.desc_last && (issue.host_beats == HB_W'(1)),
+          has_blocks: issue.nblocks != '0,
+          one_token:
+          (
+          issue.host_beats == HB_W'(1)
+          ) && !(
+          issue.desc_last
+          && (
+          issue.desc_off[DB_W-1:0] != '0
+          ) && (
+          issue_end > KEEP_W'(issue.desc_off[DB_W-1:0])
+          )
+          )
       };
 
   // Register the issue, and write its facts a cycle later
@@ -137,7 +168,11 @@ module gfr_egress_intake
   );
 
   // Record read outcomes
-  assign done_info = '{err: done.err, err_off: done.err_off};
+  assign done_info = '{
+          err: done.err,
+          err_off: done.err_off,
+          none: (done.err != ERR_NONE) && (done.err_off == '0)
+      };
 
   gfr_ram_1r1w #(
       .WIDTH(DONE_W),
@@ -200,7 +235,7 @@ module gfr_egress_intake
     end
     final_end = KEEP_W'((DB_W + 1)'(info.start) + (DB_W + 1)'(info.length - 1'b1)
         & (DB_W + 1)'(DB - 1)) + 1'b1;
-    lag = info.desc_first && (info.desc_off != '0);
+    lag = info.lag;
     first_beat = lookup.read_first ? '0 : next_beat[stream];
     first_pos = first_beat + HB_W'(info.place);
 
@@ -239,6 +274,15 @@ module gfr_egress_intake
     new_job.first_pos = first_pos;
     new_job.first_addr = beat_address(info.row, first_pos);
     new_job.pair_addr = beat_address(info.row, HB_W'(info.place) + HB_W'(1));
+
+    // Classify the job's first token for a take in the lookup cycle. A lag read of one host beat
+    // that the descriptor's next read follows is its single lag token, and a grant that is not a
+    // lag read starts with a single token of host beat 0.
+    new_lag_only = !lookup.close && lookup.read_first && lookup.read_last && info.lag_only;
+    new_first_single = !lookup.close && lookup.read_first && !info.lag &&
+        (lookup.read_last || (lookup.beats != '0));
+    new_first_read = info.has_blocks && !outcome.none;
+    new_first_ends = lookup.read_last ? info.one_token : (lookup.beats == OUT_BEATS_W'(1));
 
     // Turn a close grant into a job of one null beat
     if (lookup.close) begin
@@ -321,6 +365,31 @@ module gfr_egress_intake
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_valid && !lookup.close |->
       (outcome.err == ERR_NONE) || (outcome.err_off <= info.length));
+
+  // The bits kept for the lookup cycle agree with the facts they stand for
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && !lookup.close |->
+      (info.lag == (info.desc_first && (info.desc_off != '0))) &&
+      (info.lag_only == (info.lag && !info.desc_last && (info.host_beats == HB_W'(1)))) &&
+      (info.has_blocks == (info.nblocks != '0)) && (new_first_read == (new_job.skip_beat != '0)) &&
+      (info.one_token == ((info.host_beats == HB_W'(1)) && !new_job.read_flush)));
+
+  // A job that starts single ends with its first token exactly when its first host beat is its
+  // last and needs no flush
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && new_first_single |->
+      new_first_ends == ((new_job.end_beat == HB_W'(1)) && !new_job.flush));
+
+  // A lag-only job is one lag token that ends its read, and a job that starts single has host
+  // beat 0 left to send
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && new_lag_only |->
+      new_job.lag && (new_job.first_beat == '0) && (new_job.end_beat == HB_W'(1)) &&
+      new_job.read_last && !new_job.flush && !new_job.lone_beat && !new_job.desc_last);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && new_first_single |->
+      !new_job.lag && !new_job.lone_beat && (new_job.first_beat == '0) &&
+      (new_job.end_beat != '0));
 
   // The last host beat of a read stays inside its blocks
   assert property (@(posedge clk) disable iff (!rst_n)
