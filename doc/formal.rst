@@ -453,7 +453,9 @@ same job:
   is pending the facts are taken from the copy, and the read is not yet done or granted
   (``eg_info_kept_a``). The harness reads the stored word field by field in the intake's own
   layout, guard check bits included. The guard bits themselves are left free, because the egress
-  job checks framing and beat counts, not TUSER.
+  job checks framing and beat counts, not TUSER. The bits kept for a token taken in the lookup
+  cycle (lag read, lag read of one host beat that does not end its descriptor, read with blocks)
+  agree with the facts they stand for.
 * An open read in the harness is live and granted and has beats left (``eg_reads_kept_a``).
 * Every read ends once, after its last grant, and no job of it follows its end in the grant
   lookup, the job queue, the token register, the release stage or ``eg_done``

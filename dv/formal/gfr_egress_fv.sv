@@ -264,6 +264,10 @@ module gfr_egress_fv
     logic [READ_BLOCKS_W-1:0]           nblocks;
     logic [PLACE_W-1:0]                 place;
     logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row;
+    logic                               lag;
+    logic                               lag_only;
+    logic                               has_blocks;
+    logic                               one_token;
   } info_t;
 
   // Bytes of the last host beat, and whether the bytes past the offset need a beat of their own
@@ -398,6 +402,10 @@ module gfr_egress_fv
           ) && (out_beats_of(
               info.desc_first, info.desc_last, info.desc_off, info.length
           ) == slot_out[x]) && (u_eg.u_egress_props.slot_desc_last[x] == info.desc_last) &&
+              (info.lag == (info.desc_first && (info.desc_off != '0))) &&
+              (info.lag_only == (info.lag && !info.desc_last && (info.host_beats == HB_W'(1)))) &&
+              (info.has_blocks == (info.nblocks != '0)) &&
+              (info.one_token == ((info.host_beats == HB_W'(1)) && !flush_of(info))) &&
               (u_eg.u_egress_props.slot_final[x] == final_bytes_of(
               info
           )))) begin
@@ -473,7 +481,7 @@ module gfr_egress_fv
       if ((32'(u_eg.job_count) > j) && u_eg.job_queue[j].close) begin
         if (u_eg.job_queue[j].read_last || u_eg.job_queue[j].flush ||
             u_eg.job_queue[j].lone_beat || (u_eg.job_queue[j].first_beat != '0) ||
-            (u_eg.job_queue[j].end_beat != '0)) begin
+            (u_eg.job_queue[j].end_beat != '0) || u_eg.job_single[j]) begin
           eg_jobs_kept = 1'b0;
         end
       end else if (32'(u_eg.job_count) > j) begin
@@ -483,6 +491,11 @@ module gfr_egress_fv
             (u_eg.job_queue[j].desc_off == info.desc_off) &&
             (u_eg.job_queue[j].desc_last == info.desc_last) &&
             (u_eg.job_queue[j].final_beat == info.host_beats - HB_W'(1)) &&
+            (u_eg.job_single[j] == (!u_eg.job_queue[j].flush && !u_eg.job_queue[j].lone_beat &&
+             (u_eg.job_queue[j].nblocks != '0) &&
+             (u_eg.job_queue[j].end_beat == u_eg.job_queue[j].first_beat + HB_W'(1)) &&
+             !(u_eg.job_queue[j].lag && (u_eg.job_queue[j].first_beat == '0)) &&
+             (u_eg.job_queue[j].first_beat < u_eg.job_queue[j].skip_beat))) &&
             (u_eg.job_queue[j].lone_beat == lone) &&
             (u_eg.job_queue[j].lag == (info.desc_first && (info.desc_off != '0) && !lone)) &&
             (u_eg.job_queue[j].final_end == final_end_of(
@@ -1056,7 +1069,8 @@ module gfr_egress_fv
     end
     for (int unsigned x = 0; x < SLOTS; x++) begin
       if (slot_live[x] && slot_done[x] &&
-          ((u_eg.u_intake.u_done_ram.g_flops.words[x] != {slot_err[x], slot_err_off[x]}) ||
+          ((u_eg.u_intake.u_done_ram.g_flops.words[x] != {slot_err[x], slot_err_off[x],
+            (slot_err[x] != ERR_NONE) && (slot_err_off[x] == '0)}) ||
            !((slot_err[x] == ERR_NONE) || (slot_err_off[x] <= slot_length[x])) ||
            (slot_flush[x] && !((slot_err[x] == ERR_ABORT) && (slot_err_off[x] == '0))))) begin
         eg_byte_jobs_kept = 1'b0;
