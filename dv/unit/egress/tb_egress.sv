@@ -192,6 +192,8 @@ module tb_egress;
   longint first_grant_cycle[STREAMS];
   bit first_pending[STREAMS];
   int first_latency[STREAMS][$];
+  bit hold_first;
+  int held_slot;
 
   // Buffer model
   logic [DATA_BITS-1:0] bmem[BUF_BEATS];
@@ -226,6 +228,10 @@ module tb_egress;
   int cov_crossing_reads;
   int cov_crossing_pairs;
   int cov_done_passed;
+  int cov_early_lag;
+  int cov_early_join;
+  int cov_late_same_bank;
+  int cov_early_blocked;
   int beats_out;
 
   // Report a failure
@@ -454,6 +460,10 @@ module tb_egress;
       end
     end
     read.done_cycle = cycle + 1 + ($urandom % knob_max_delay);
+    if (hold_first && read.first) begin
+      read.done_cycle = cycle + WATCHDOG_CYCLES;
+      held_slot = read.slot;
+    end
     live[read.slot] = read;
     live_valid[read.slot] = 1'b1;
     list_q[stream].push_back(read.slot);
@@ -630,6 +640,10 @@ module tb_egress;
         first_grant_cycle[s] = cycle;
         first_pending[s] = 1'b1;
       end
+      if (hold_first && slot == held_slot && !live[slot].granted_any) begin
+        first_grant_cycle[s] = cycle;
+        first_pending[s] = 1'b1;
+      end
       live[slot].granted_any = 1'b1;
       live[slot].beats_left -= beats;
       live[slot].grant_cycle = cycle;
@@ -730,6 +744,15 @@ module tb_egress;
         fail($sformatf("watchdog: still running after %0d cycles", WATCHDOG_CYCLES));
         $display("FAIL %s", test_name);
         $fatal(1, "%s: watchdog", test_name);
+      end
+
+      // First tokens taken in the lookup cycle
+      if (u_egress.take_early) begin
+        if (u_egress.early_lag) cov_early_lag++;
+        if (u_egress.early_join) cov_early_join++;
+      end else if (u_egress.early_lag || u_egress.lookup_valid && u_egress.job_empty &&
+                   u_egress.join_valid && u_egress.new_job.stream == u_egress.join_stream) begin
+        cov_early_blocked++;
       end
 
       // Output stream
@@ -1145,6 +1168,91 @@ module tb_egress;
     end
   endtask
 
+  // Time the first beat of a descriptor whose first read holds only its first host beat, at an
+  // offset, and finishes after the next read. The two grants come back to back, and the beat must
+  // leave as soon after the first grant as an aligned read's beat after its own.
+  task automatic late_first_case();
+    int stream;
+    int offsets[$];
+    int lengths[$];
+    int worst;
+    int shapes;
+    stream = 5 % STREAMS;
+    $display("phase late first read: latency from the grant of a first read done last");
+    offsets = '{MRRS - DB + 1, MRRS - DB + 1, MRRS - DB + 1, MRRS - DB / 2, MRRS - DB / 2,
+                MRRS - DB / 2, 12'h3f6, 12'h5ca};
+    lengths = '{DB, DB + 17, 600, DB / 2 + 1, DB, DB + DB / 2 + 1, 16, 289};
+    worst = 0;
+    shapes = 0;
+    foreach (offsets[i]) begin
+      for (int round = 0; round < 8; round++) begin
+        late_first_time(stream, 64'hC_0000_0000 + 64'(shapes * 64'h1000 + offsets[i]), lengths[i],
+                        worst);
+        shapes++;
+      end
+    end
+    $display("late first read: %0d descriptors, worst %0d cycles from the first grant, %0d allowed",
+             shapes, worst, EGRESS_FIRST_BEAT);
+    $display("late first read: %0d early lag tokens, %0d joined, %0d with both beats in one bank",
+             cov_early_lag, cov_early_join, cov_late_same_bank);
+
+    // The same shapes with errors, poison, flush reads, refused bank reads and a slow consumer.
+    // The output checks judge these, not the latency.
+    $display("phase late first read under pressure");
+    knob_refuse_pct = 30;
+    knob_ready_pct  = 60;
+    for (int i = 0; i < 96; i++) begin
+      int pick;
+      pick = $urandom % offsets.size();
+      late_first_send(stream, 64'hC_1000_0000 + 64'(i * 64'h1000 + offsets[pick]), lengths[pick],
+                      chance(15) ? 0 : 99, 40, 20);
+      first_latency[stream].delete();
+    end
+    knob_refuse_pct = 0;
+    knob_ready_pct  = 100;
+    $display("late first read: %0d early tokens taken, %0d held back by a busy bank or output",
+             cov_early_lag + cov_early_join, cov_early_blocked);
+  endtask
+
+  // Send a descriptor and hold its first read's done until the second read's done has been sent
+  task automatic late_first_send(input int stream, input longint address, input int length,
+                                 input int normal_reads, input int err_pct, input int poison_pct);
+    int second;
+    bit same_bank;
+    hold_first = 1'b1;
+    add_desc(stream, address, length, normal_reads, 1'b0, err_pct, poison_pct, -1);
+    while (list_q[stream].size() < 2 || !live[list_q[stream][1]].done_sent) begin
+      @(negedge clk);
+    end
+    second = list_q[stream][1];
+    same_bank = beat_of(live[held_slot], 0) % BANKS == beat_of(live[second], 0) % BANKS;
+    if (live[held_slot].host_beats == 1 && live[second].nblocks != 0 && same_bank) begin
+      cov_late_same_bank++;
+    end
+    repeat (10) @(negedge clk);
+    live[held_slot].done_cycle = cycle;
+    wait_idle("late first", 4000);
+    hold_first = 1'b0;
+  endtask
+
+  task automatic late_first_time(input int stream, input longint address, input int length,
+                                 inout int worst);
+    int latency;
+    late_first_send(stream, address, length, 99, 0, 0);
+    if (first_latency[stream].size() != 1) begin
+      fail($sformatf("late first read, %0d bytes at 0x%0h: %0d timings, expected one", length,
+                     address, first_latency[stream].size()));
+      first_latency[stream].delete();
+      return;
+    end
+    latency = first_latency[stream].pop_front();
+    if (latency > worst) worst = latency;
+    if (latency > EGRESS_FIRST_BEAT) begin
+      fail($sformatf("late first read, %0d bytes at 0x%0h (offset %0d): %0d cycles, limit %0d",
+                     length, address, int'(address % DB), latency, EGRESS_FIRST_BEAT));
+    end
+  endtask
+
   // Random traffic with errors, flush reads, halts and resets on several streams
   task automatic random_case(input string name, input int descs);
     $display("phase %s: %0d descriptors", name, descs);
@@ -1193,6 +1301,12 @@ module tb_egress;
     cycle = 0;
     errors = 0;
     time_first = 1'b0;
+    hold_first = 1'b0;
+    held_slot = -1;
+    cov_early_lag = 0;
+    cov_early_join = 0;
+    cov_late_same_bank = 0;
+    cov_early_blocked = 0;
     issue = '0;
     early = '0;
     early_valid = 1'b0;
@@ -1242,6 +1356,7 @@ module tb_egress;
     if (!init_done) fail("init_done low after reset");
 
     first_beat_case();
+    late_first_case();
     null_beat_case();
     place_case();
     flush_case();
@@ -1264,10 +1379,13 @@ module tb_egress;
     $display("cover: reads with beats 0 and 1 in two blocks %0d, pair reads across blocks %0d",
              cov_crossing_reads, cov_crossing_pairs);
     $display("cover: reads released ahead of an older read of another stream %0d", cov_done_passed);
+    $display("cover: early lag tokens %0d, joined %0d, held back %0d, one bank %0d", cov_early_lag,
+             cov_early_join, cov_early_blocked, cov_late_same_bank);
     if (cov_null_beats < 3 || cov_flush_reads == 0 || cov_cut_reads == 0 ||
         cov_abort_beats == 0 || cov_poison_beats == 0 || cov_backpressure == 0 ||
         cov_open_checks == 0 || cov_open_held == 0 || cov_crossing_reads < 10 ||
-        cov_crossing_pairs < 4 || cov_done_passed < 10) begin
+        cov_crossing_pairs < 4 || cov_done_passed < 10 || cov_early_lag == 0 ||
+        cov_early_join == 0 || cov_late_same_bank == 0 || cov_early_blocked == 0) begin
       fail("a cover point was never reached");
     end
     $display("%s: %0d descriptors, %0d beats, %0d errors", test_name, desc_count, beats_out,
