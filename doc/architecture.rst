@@ -731,7 +731,8 @@ Stage      Work
 =========  ================================================================================
 Take       Accept the grant while the job queue has room, read slot info and outcome
 Lookup     Build the job (host beats to read, received byte bound, lag, lone-beat and
-           residue flags), push it into the job queue (4 entries)
+           residue flags), push it into the job queue (4 entries). While the queue is
+           empty, the job's first token can be taken here instead
 Sequence   One token a cycle from the head job: a bank read of one host beat, of host beats
            0 and 1 together for an unaligned first read, or a residue flush at descriptor
            end. An unaligned descriptor of one host beat leaves in one token that reads
@@ -765,13 +766,31 @@ the broadcast. This is safe because a slot is granted only after its done, sever
 its issue, so no grant reads a slot in its issue cycle or the cycle after
 (``a_grant_after_issue``).
 
-The job queue is a shift register, so that its second job can leave ahead of the head. When a
-write holds the bank of the head's next host beat (``brd_busy``), the sequencer takes the second
-job instead, provided it belongs to another stream, leaves in a single token that reads one host
-beat, is not the lone beat of a one-beat unaligned descriptor, its own bank is free and the output has room. The head keeps its sequencer state and goes on
-in a later cycle. Jobs of one stream never pass each other, so the residue, the open flags and the
-output order of each stream are unchanged, and a bank conflict no longer costs an output cycle
-while another stream's one-beat job is queued.
+The job queue is a shift register, so that its second job can leave ahead of the head. Beside each
+job it keeps a flag, worked out as the job is pushed, that the job leaves in a single token that
+reads one host beat and is not the lone beat of a one-beat unaligned descriptor. When a write holds
+the bank of the head's next host beat (``brd_busy``), the sequencer takes the second job instead,
+provided its flag is set, it belongs to another stream, its own bank is free and the output has
+room. The flag keeps the compares of host beats off that late decision. The head keeps its sequencer
+state and goes on in a later cycle. Jobs of one stream never pass each other, so the residue, the
+open flags and the output order of each stream are unchanged, and a bank conflict no longer costs an
+output cycle while another stream's one-beat job is queued.
+
+A job's first token is taken in its lookup cycle, while the job queue is empty, in two cases. A
+first read that holds only the first host beat of its descriptor, at a nonzero offset, and that
+another read of the descriptor follows, leaves as its single lag token, which writes the residue.
+The next grant looked up, if it is of the same stream, then leaves host beat 0 as a single token
+that emits the descriptor's first beat, and the rest of its job is queued from host beat 1. When
+the first read finishes after the second, the release sequencer grants the two in consecutive
+cycles, and through the queue the second grant's token would follow the lag token a cycle later
+and miss the latency target by that cycle. Host beat 0 of a first read sits at the start beat of
+the read's first block, so its bank address is taken from the slot info without the lookup's
+arithmetic. Because the bank request and the push are decided in the lookup cycle, the intake
+keeps the facts they need as single bits: the slot info marks a lag read, a lag read of one host
+beat that does not end its descriptor, a read with blocks and a read of one host beat that needs
+no flush, and the read outcome marks a read that received nothing. Every bank that the head job
+does not read carries the address of the lookup's host beat 0, so only the valid bits wait for the
+decision.
 
 Residue forwarding covers a grant that follows one of the same stream. The residue RAM is read in
 the mask stage, one cycle ahead of the mix, and misses a residue written by the mix stage in that
@@ -920,8 +939,8 @@ Writer block map             512 x 145   12 ``fakeregfile_128x64``  128 x 115  2
 Scoreboard length            512 x 13    4 ``fakeregfile_128x64``   128 x 13   flops
 Scoreboard progress          512 x 14    4 ``fakeregfile_128x64``   128 x 14   flops
 Link                         512 x 22    4 ``fakeregfile_128x64``   128 x 18   flops
-Egress slot info             512 x 196   16 ``fakeregfile_128x64``  128 x 162  3 ``fakeregfile_128x64``
-Egress read outcome          512 x 17    4 ``fakeregfile_128x64``   128 x 17   flops
+Egress slot info             512 x 199   16 ``fakeregfile_128x64``  128 x 165  3 ``fakeregfile_128x64``
+Egress read outcome          512 x 18    4 ``fakeregfile_128x64``   128 x 18   flops
 Egress residue               64 x 1,027  17 ``fakeregfile_64x64``   16 x 259   6 ``fakeregfile_32x46``
 Active, quarantine deadline  512 x 17    4 ``fakeregfile_128x64``   128 x 17   flops
 ===========================  ==========  =========================  =========  ========================
@@ -1056,12 +1075,15 @@ Cycle  Unit                Step
 =====  ==================  ==============================================================
 
 The first beat therefore leaves 16 cycles after the last completion beat, which meets the 16-cycle
-target with no slack. The release sequencer registers ``done`` and the credit returns before its
-pick because the path from ``done`` through the pick missed the clock, and that register costs the
-cycle of slack. A longer finishing completion gives the same count, because its spill is written
-with its last beat. Without the early notice the stream would enter the candidate pick only after
-``done``, three cycles later. Under load the first beat can also wait for bank reads ahead of the
-write (up to 8 cycles) and for deficit round-robin.
+target with no slack. A descriptor whose first read holds only its first host beat, at an offset,
+and finishes after the read that follows it, gives the same count. The two reads are granted in
+cycles 9 and 10, the first leaves its lag token in its lookup cycle (11), and the second takes its
+host beat 0 in its own lookup cycle (12). The release sequencer registers ``done`` and the credit
+returns before its pick because the path from ``done`` through the pick missed the clock, and that
+register costs the cycle of slack. A longer finishing completion gives the same count, because its
+spill is written with its last beat. Without the early notice the stream would enter the candidate
+pick only after ``done``, three cycles later. Under load the first beat can also wait for bank reads
+ahead of the write (up to 8 cycles) and for deficit round-robin.
 
 The measured figures agree. ``make tb_latency_large`` and ``make tb_latency_small`` each find
 16 cycles for a descriptor that starts on a beat, one that starts 0x13 bytes into a beat and one
