@@ -636,3 +636,18 @@ The faults below were found by failing tests rather than by a review.
      - Reset busy is raised in the cycle in which the write clears the enables.
      - ``tb_reset_write_desc_large``, ``tb_reset_write_desc_small``, ``unit_reset_intake`` and
        ``unit_reset_intake_small``
+   * - DR-57
+     - A descriptor of 128, 145 or 600 bytes at offset 385 of a 512-byte block (large build), or of
+       32, 49 or 600 bytes at offset 481 (small build), with MRRS 512, sends its first beat 17
+       cycles after the completion that finishes it when its first read, which holds only the
+       descriptor's first host beat, finishes after the second. The first read's job was a lag
+       token that only wrote the residue, and the second read's first token, a cycle behind it,
+       emitted the beat. The one-beat case of DR-50 covered only a descriptor of one read.
+     - major
+     - While its job queue is empty, the egress takes the first token of a grant in its lookup
+       cycle: the lag token of such a first read, and host beat 0 of the stream's next grant, which
+       emits the beat. The bank request is decided from single bits kept with the read's facts and
+       outcome.
+     - the late first-read phase of ``unit_egress``, ``unit_egress_small`` and
+       ``unit_egress_formal`` (eight shapes at eight placements, the first read's completion sent
+       after the second's)
