@@ -983,11 +983,15 @@ bool test_throughput_guard(Env& env);
 bool test_latency_shapes(Env& env);
 bool test_sweep_cpl_latency(Env& env);
 bool test_late_short_copy(Env& env);
+bool test_latency_late_first(Env& env);
 bool test_abort_reissue_wait(Env& env);
 bool test_policy_clamp(Env& env);
 bool test_reset_write_desc(Env& env);
 bool test_reset_traffic_asserts(Env& env);
 bool test_sweep_saturated(Env& env);
+bool test_flood_reset_expiry(Env& env);
+bool test_flood_short_reads(Env& env);
+bool test_cpl_flood_orders(Env& env);
 
 namespace {
 
@@ -1064,11 +1068,15 @@ const Entry TESTS[] = {
     {"latency_shapes", test_latency_shapes},
     {"sweep_cpl_latency", test_sweep_cpl_latency},
     {"late_short_copy", test_late_short_copy},
+    {"latency_late_first", test_latency_late_first},
     {"abort_reissue_wait", test_abort_reissue_wait},
     {"policy_clamp", test_policy_clamp},
     {"reset_write_desc", test_reset_write_desc},
     {"reset_traffic_asserts", test_reset_traffic_asserts},
     {"sweep_saturated", test_sweep_saturated},
+    {"flood_reset_expiry", test_flood_reset_expiry},
+    {"flood_short_reads", test_flood_short_reads},
+    {"cpl_flood_orders", test_cpl_flood_orders},
 };
 
 }  // namespace

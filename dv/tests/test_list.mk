@@ -195,11 +195,16 @@ TB_TESTS_LARGE += throughput_guard
 # late_short_copy sends copies one DW short ahead of an expired read's late completions, cycles
 # the tag pool, then holds a 32-byte read on every free tag before the last late completion
 # comes, and runs 240 random descriptors (160 small) with a fifth of the first issues late
-# behind a short copy.
+# behind a short copy. latency_late_first times descriptors whose first beat holds the bytes of
+# the first read, which ends in the last host beat below an MRRS boundary, and of the next one,
+# one completion a read: 155 shapes (large) and 126 (small), each with the first read's
+# completion sent 150 cycles after the others and again in issue order, and 18 random unaligned
+# descriptors with their completions last read first.
 TB_TESTS_BOTH += \
 	latency_shapes \
 	sweep_cpl_latency \
-	late_short_copy
+	late_short_copy \
+	latency_late_first
 
 # Control at the ports. abort_reissue_wait aborts a stream while the reissue of its second read
 # waits, once for the only NP credit and once for room in a skid that another function's two
@@ -227,6 +232,31 @@ TB_TESTS_BOTH += \
 # rounds of about 17,000 cycles on the large build and three of 6,000 on the small one.
 TB_TESTS_BOTH += sweep_saturated
 
+# Completion floods at the ports. flood_reset_expiry keeps seven streams of two functions busy with
+# aligned 4 KiB descriptors (64-byte reads from offset 32 on the small build), so that a one-beat
+# completion is accepted in every cycle, at a tick of 128 cycles. Inside the flood a stream with
+# 32 lost reads of 512 bytes (16 of 128 small) aborts on a 16 us expiry, a function with 64 reads
+# outstanding is reset at once, a read of the aborting function is reissued about 300 cycles
+# later, and probe reads of one bus beat are timed before the halt and during the sweep (after the
+# sweep, reset and reissue on the small build, whose flood cannot absorb a probe's output pause).
+# Descriptors stop 3,000 cycles after the reset write (2,000 small). flood_short_reads does the
+# same with reads of one completion beat that each finish a read (128 bytes at MRRS 128, 32-byte
+# descriptors on the small build), 32 lost reads (16 small), 64 reads at the reset (16 small) and a
+# tick as long as the tag count. Each runs 9,000 to 12,000 cycles on the large build and about
+# 5,000 on the small one.
+TB_TESTS_BOTH += \
+	flood_reset_expiry \
+	flood_short_reads
+
+# Completion floods. cpl_flood_orders takes a completion beat in nearly every cycle through 8 rounds
+# of at least 12,000 cycles (large) or 14 of 3,500 (small). Its phases alternate runs of one read's
+# one-beat completions with rotations over 8 to 32 reads, and feed one-completion reads, one-beat
+# runs and multi-beat completions in changing shares. Each round has UR and CA at every completion
+# in turn, poison, final completions first, first issues held until their reissue, an abort and its
+# HALT_CLEAR, a function reset, credit held on a few streams, and five probe reads timed with every
+# other stream's credit held, about 100,000 cycles (large) and 65,000 (small) in all.
+TB_TESTS_BOTH += cpl_flood_orders
+
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
 
@@ -239,6 +269,7 @@ TB_SEED_dr1_race := 7
 TB_SEED_random_live := 31
 TB_SEED_reserve_live := 41
 TB_SEED_reset_traffic_asserts := 2
+TB_SEED_cpl_flood_orders := 3
 
 # Extra run-time arguments
 TB_ARGS_random_init := +verilator+rand+reset+2 +verilator+seed+23
