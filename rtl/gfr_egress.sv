@@ -17,12 +17,12 @@ module gfr_egress
     output logic init_done,
 
     // Read life cycle
-    input logic       issue_valid,
-    input gfr_issue_t issue,
-    input logic       early_valid,
-    input gfr_early_t early,
-    input logic      [1:0] done_valid,
-    input gfr_done_t [1:0] done,
+    input logic             issue_valid,
+    input gfr_issue_t       issue,
+    input logic             early_valid,
+    input gfr_early_t       early,
+    input logic       [1:0] done_valid,
+    input gfr_done_t  [1:0] done,
 
     // Grants from the release sequencer
     input  logic       grant_valid,
@@ -249,11 +249,6 @@ module gfr_egress
   end_t                                 end_token;
   logic   [      FUNCS-1:0][BUSY_W-1:0] busy_count;
 
-  // Done lane 1, not taken yet
-  logic unused_done_lane1;
-
-  assign unused_done_lane1 = ^{done_valid[1], done[1]};
-
   // Initialization
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,8 +268,8 @@ module gfr_egress
       .rst_n           (rst_n),
       .issue_valid     (issue_valid),
       .issue           (issue),
-      .done_valid      (done_valid[0]),
-      .done            (done[0]),
+      .done_valid      (done_valid),
+      .done            (done),
       .grant_valid     (grant_valid),
       .grant_ready     (grant_ready),
       .grant           (grant),
@@ -863,11 +858,6 @@ module gfr_egress
     assert property (@(posedge clk) disable iff (!rst_n)
         m_axis_tvalid && (m_axis_tkeep != '0) && (beat_func == FUNC_W'(f)) |-> func_busy[f]);
   end
-
-  // Lane 1 is not taken yet
-  a_done_lane1_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !done_valid[1])
-  else $error("gfr_egress: done on lane 1");
 `endif
 
 endmodule

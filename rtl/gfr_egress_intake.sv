@@ -6,16 +6,17 @@ module gfr_egress_intake
     parameter gfr_cfg_t CFG = GFR_CFG_LARGE,
     parameter type job_t = logic,
     parameter int unsigned JOB_DEPTH = 4,
-    localparam int unsigned JOB_CNT_W = $clog2(JOB_DEPTH + 1)
+    localparam int unsigned JOB_CNT_W = $clog2(JOB_DEPTH + 1),
+    localparam int unsigned DONE_LANES = 2
 ) (
     input logic clk,
     input logic rst_n,
 
     // Read life cycle
-    input logic       issue_valid,
-    input gfr_issue_t issue,
-    input logic       done_valid,
-    input gfr_done_t  done,
+    input logic                        issue_valid,
+    input gfr_issue_t                  issue,
+    input logic       [DONE_LANES-1:0] done_valid,
+    input gfr_done_t  [DONE_LANES-1:0] done,
 
     // Grants from the release sequencer
     input  logic       grant_valid,
@@ -79,19 +80,21 @@ module gfr_egress_intake
   localparam int unsigned INFO_W = $bits(slot_info_t);
   localparam int unsigned DONE_W = $bits(done_info_t);
 
-  logic       [ INFO_W-1:0]           info_rdata;
-  logic       [ DONE_W-1:0]           done_rdata;
-  slot_info_t                         info;
-  done_info_t                         outcome;
-  slot_info_t                         issue_info;
-  logic                               issue_lag;
-  logic       [ KEEP_W-1:0]           issue_end;
-  done_info_t                         done_info;
-  gfr_grant_t                         lookup;
-  logic       [STREAMS-1:0][HB_W-1:0] next_beat;
-  logic                               iss_new;
-  logic       [ SLOT_W-1:0]           iss_slot;
-  slot_info_t                         iss_info;
+  logic       [    INFO_W-1:0]             info_rdata;
+  logic       [DONE_LANES-1:0][DONE_W-1:0] done_rdata;
+  logic       [     SLOTS-1:0]             done_lane;
+  logic                                    lookup_lane;
+  slot_info_t                              info;
+  done_info_t                              outcome;
+  slot_info_t                              issue_info;
+  logic                                    issue_lag;
+  logic       [    KEEP_W-1:0]             issue_end;
+  done_info_t [DONE_LANES-1:0]             done_info;
+  gfr_grant_t                              lookup;
+  logic       [   STREAMS-1:0][  HB_W-1:0] next_beat;
+  logic                                    iss_new;
+  logic       [    SLOT_W-1:0]             iss_slot;
+  slot_info_t                              iss_info;
 
   // Record issue-time facts
   function automatic logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row_of(input gfr_block_row_t full_row);
@@ -167,25 +170,42 @@ module gfr_egress_intake
       .rdata(info_rdata)
   );
 
-  // Record read outcomes
-  assign done_info = '{
-          err: done.err,
-          err_off: done.err_off,
-          none: (done.err != ERR_NONE) && (done.err_off == '0)
-      };
+  // Record read outcomes, in one RAM copy per done lane. The two dones of a cycle always name
+  // different slots, and a flop per slot keeps the lane that wrote the slot last. The flop is read
+  // in the lookup cycle from the registered grant, beside the copies' data, because the grant
+  // itself arrives too late for a select over every slot.
+  for (genvar lane = 0; lane < DONE_LANES; lane++) begin : g_done
+    assign done_info[lane] = '{
+            err: done[lane].err,
+            err_off: done[lane].err_off,
+            none: (done[lane].err != ERR_NONE) && (done[lane].err_off == '0)
+        };
 
-  gfr_ram_1r1w #(
-      .WIDTH(DONE_W),
-      .DEPTH(SLOTS)
-  ) u_done_ram (
-      .clk  (clk),
-      .we   (done_valid),
-      .waddr(done.slot[SLOT_W-1:0]),
-      .wdata(done_info),
-      .re   (grant_take),
-      .raddr(grant.slot[SLOT_W-1:0]),
-      .rdata(done_rdata)
-  );
+    gfr_ram_1r1w #(
+        .WIDTH(DONE_W),
+        .DEPTH(SLOTS)
+    ) u_done_ram (
+        .clk  (clk),
+        .we   (done_valid[lane]),
+        .waddr(done[lane].slot[SLOT_W-1:0]),
+        .wdata(done_info[lane]),
+        .re   (grant_take),
+        .raddr(grant.slot[SLOT_W-1:0]),
+        .rdata(done_rdata[lane])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_lane <= '0;
+    end else begin
+      for (int lane = 0; lane < DONE_LANES; lane++) begin
+        if (done_valid[lane]) begin
+          done_lane[done[lane].slot[SLOT_W-1:0]] <= 1'(lane);
+        end
+      end
+    end
+  end
 
   // Accept grants while the job queue has room
   assign grant_ready = (32'(job_count) + 32'(lookup_valid)) < JOB_DEPTH;
@@ -213,7 +233,8 @@ module gfr_egress_intake
 
   // Build the job from the grant and the slot facts
   assign info = slot_info_t'(info_rdata);
-  assign outcome = done_info_t'(done_rdata);
+  assign lookup_lane = done_lane[lookup.slot[SLOT_W-1:0]];
+  assign outcome = done_info_t'(done_rdata[lookup_lane]);
 
   always_comb begin
     logic [STREAM_W-1:0] stream;
@@ -330,8 +351,10 @@ module gfr_egress_intake
       if (issue_valid && !issue.reissue) begin
         slot_done[issue.slot[SLOT_W-1:0]] <= 1'b0;
       end
-      if (done_valid) begin
-        slot_done[done.slot[SLOT_W-1:0]] <= 1'b1;
+      for (int lane = 0; lane < DONE_LANES; lane++) begin
+        if (done_valid[lane]) begin
+          slot_done[done[lane].slot[SLOT_W-1:0]] <= 1'b1;
+        end
       end
     end
   end
@@ -349,6 +372,16 @@ module gfr_egress_intake
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid && !grant_ready |=> grant_valid && $stable(grant));
   // verilog_format: on
+
+  // The two dones of a cycle name different slots, and no done is written in the cycle in which
+  // a grant reads its slot
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &done_valid |-> done[0].slot[SLOT_W-1:0] != done[1].slot[SLOT_W-1:0]);
+  for (genvar lane = 0; lane < DONE_LANES; lane++) begin : g_done_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        done_valid[lane] && grant_take && !grant.close |->
+        done[lane].slot[SLOT_W-1:0] != grant.slot[SLOT_W-1:0]);
+  end
 
   // Only done reads are granted
   assert property (@(posedge clk) disable iff (!rst_n)
