@@ -945,8 +945,8 @@ the neighbour is present: in the top-level check and in simulation.
        (``eg_done``). Its stored facts have the splitter's shape: 1 to 512 bytes, a first host
        lane equal to the descriptor offset for a descriptor's first read and 0 for the others, an
        end on a whole bus beat unless it is the descriptor's last read, host beats as its bytes
-       span them, and output beats as the list counts them. A done names a live slot once, after
-       its issue
+       span them, and output beats as the list counts them. A done, on either done lane, names a
+       live slot once, after its issue, and the two dones of one cycle name different slots
      - The host beats by ``p3_reserve_beats``, the first lane by ``p1_cut_start_lane`` and the
        whole-beat end by ``p1_cut_end_beat``, proved by k-induction at the splitter
        (``split_reserve``). The length of 1 to 512 bytes by ``p1_cut_bounds`` and the queue group's

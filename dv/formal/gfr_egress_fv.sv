@@ -22,8 +22,8 @@ module gfr_egress_fv
     // Splitter, scoreboard and release sequencer
     input logic       issue_valid,
     input gfr_issue_t issue,
-    input logic       done_valid,
-    input gfr_done_t  done,
+    input logic       [1:0] done_valid,
+    input gfr_done_t  [1:0] done,
     input logic       grant_valid,
     input gfr_grant_t grant,
 
@@ -69,8 +69,8 @@ module gfr_egress_fv
       .issue         (issue),
       .early_valid   (1'b0),
       .early         ('0),
-      .done_valid    ({1'b0, done_valid}),
-      .done          ({gfr_done_t'('0), done}),
+      .done_valid    (done_valid),
+      .done          (done),
       .grant_valid   (grant_valid),
       .grant_ready   (grant_ready),
       .grant         (grant),
@@ -155,8 +155,10 @@ module gfr_egress_fv
       if (eg_done_valid) begin
         slot_live[eg_done.slot[SLOT_W-1:0]] <= 1'b0;
       end
-      if (done_valid) begin
-        slot_done[done.slot[SLOT_W-1:0]] <= 1'b1;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (done_valid[lane]) begin
+          slot_done[done[lane].slot[SLOT_W-1:0]] <= 1'b1;
+        end
       end
       if (issue_new) begin
         slot_live[issue_slot] <= 1'b1;
@@ -214,10 +216,17 @@ module gfr_egress_fv
             issue.desc_first, issue.desc_last, issue_off, issue.length
         )));
       end
-      if (done_valid) begin
-        eg_done_live :
-        assume ((32'(done.slot) < SLOTS) && slot_live[done.slot[SLOT_W-1:0]] &&
-            !slot_done[done.slot[SLOT_W-1:0]] && !(issue_new && (issue_slot == done.slot[SLOT_W-1:0])));
+      begin
+        logic lanes_live;
+        lanes_live = !(&done_valid) || (done[0].slot != done[1].slot);
+        for (int lane = 0; lane < 2; lane++) begin
+          if (done_valid[lane] && !((32'(done[lane].slot) < SLOTS) &&
+              slot_live[done[lane].slot[SLOT_W-1:0]] && !slot_done[done[lane].slot[SLOT_W-1:0]] &&
+              !(issue_new && (issue_slot == done[lane].slot[SLOT_W-1:0])))) begin
+            lanes_live = 1'b0;
+          end
+        end
+        eg_done_live : assume (lanes_live);
       end
       if (grant_valid && grant.close) begin
         eg_grant_close :
@@ -749,9 +758,11 @@ module gfr_egress_fv
         slot_off[issue_slot]    <= issue_off;
         slot_length[issue_slot] <= issue.length;
       end
-      if (done_valid) begin
-        slot_err[done.slot[SLOT_W-1:0]]     <= done.err;
-        slot_err_off[done.slot[SLOT_W-1:0]] <= done.err_off;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (done_valid[lane]) begin
+          slot_err[done[lane].slot[SLOT_W-1:0]]     <= done[lane].err;
+          slot_err_off[done[lane].slot[SLOT_W-1:0]] <= done[lane].err_off;
+        end
       end
       if (grant_take && grant.close) begin
         stream_cont[grant_stream] <= 1'b0;
@@ -770,11 +781,18 @@ module gfr_egress_fv
         eg_grant_continues :
         assume (stream_cont[grant_stream] && (slot_off[grant_slot] == stream_off[grant_stream]));
       end
-      if (done_valid) begin
-        eg_done_outcome :
-        assume (((done.err == ERR_NONE) || (done.err_off <= slot_length[done.slot[SLOT_W-1:0]])) &&
-            (!slot_flush[done.slot[SLOT_W-1:0]] ||
-             ((done.err == ERR_ABORT) && (done.err_off == '0))));
+      begin
+        logic lanes_shaped;
+        lanes_shaped = 1'b1;
+        for (int lane = 0; lane < 2; lane++) begin
+          if (done_valid[lane] && !(((done[lane].err == ERR_NONE) ||
+              (done[lane].err_off <= slot_length[done[lane].slot[SLOT_W-1:0]])) &&
+              (!slot_flush[done[lane].slot[SLOT_W-1:0]] ||
+               ((done[lane].err == ERR_ABORT) && (done[lane].err_off == '0))))) begin
+            lanes_shaped = 1'b0;
+          end
+        end
+        eg_done_outcome : assume (lanes_shaped);
       end
       if (issue_new && (issue.nblocks != '0)) begin
         eg_issue_fits :
@@ -813,6 +831,12 @@ module gfr_egress_fv
   function automatic logic [BEAT_ADDR_W-1:0] address_of(
       input logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row, input logic [HB_W-1:0] pos);
     return {row[ROW_INDEX_W'(pos >> PLACE_W)], pos[PLACE_W-1:0]};
+  endfunction
+
+  // Outcome word of a slot, from the copy of the done lane that wrote it last
+  function automatic logic [ERR_W+READ_LEN_W:0] outcome_word(input logic [SLOT_W-1:0] slot);
+    return u_eg.u_intake.done_lane[slot] ? u_eg.u_intake.g_done[1].u_done_ram.g_flops.words[slot] :
+        u_eg.u_intake.g_done[0].u_done_ram.g_flops.words[slot];
   endfunction
 
   function automatic logic [OFF_W-1:0] received_of(input info_t info, input logic [ERR_W-1:0] err,
@@ -1063,13 +1087,13 @@ module gfr_egress_fv
       eg_byte_jobs_kept = 1'b0;
     end
     if (u_eg.u_intake.lookup_valid && !u_eg.u_intake.lookup.close &&
-        (u_eg.u_intake.done_rdata !=
-         u_eg.u_intake.u_done_ram.g_flops.words[u_eg.u_intake.lookup.slot[SLOT_W-1:0]])) begin
+        (u_eg.u_intake.done_rdata[u_eg.u_intake.lookup_lane] !=
+         outcome_word(u_eg.u_intake.lookup.slot[SLOT_W-1:0]))) begin
       eg_byte_jobs_kept = 1'b0;
     end
     for (int unsigned x = 0; x < SLOTS; x++) begin
       if (slot_live[x] && slot_done[x] &&
-          ((u_eg.u_intake.u_done_ram.g_flops.words[x] != {slot_err[x], slot_err_off[x],
+          ((outcome_word(SLOT_W'(x)) != {slot_err[x], slot_err_off[x],
             (slot_err[x] != ERR_NONE) && (slot_err_off[x] == '0)}) ||
            !((slot_err[x] == ERR_NONE) || (slot_err_off[x] <= slot_length[x])) ||
            (slot_flush[x] && !((slot_err[x] == ERR_ABORT) && (slot_err_off[x] == '0))))) begin

@@ -21,13 +21,13 @@ module gfr_egress_props
     input logic rst_n,
 
     // Reads and grants
-    input logic       issue_valid,
-    input gfr_issue_t issue,
-    input logic       done_valid,
-    input gfr_done_t  done,
-    input logic       grant_valid,
-    input logic       grant_ready,
-    input gfr_grant_t grant,
+    input logic             issue_valid,
+    input gfr_issue_t       issue,
+    input logic       [1:0] done_valid,
+    input gfr_done_t  [1:0] done,
+    input logic             grant_valid,
+    input logic             grant_ready,
+    input gfr_grant_t       grant,
 
     // Buffer reads
     input logic [BANKS-1:0]                  brd_valid,
@@ -374,12 +374,16 @@ module gfr_egress_props
         end
         byte_return <= byte_hit;
 
-        // Record the read's outcome, and the byte while the read holds its blocks
-        if (byte_on && !byte_done && done_valid && (done.slot[SLOT_W-1:0] == byte_slot)) begin
-          byte_done    <= 1'b1;
-          byte_held    <= 1'b1;
-          byte_err     <= done.err;
-          byte_err_off <= done.err_off;
+        // Record the read's outcome from either done lane, and the byte while the read holds its
+        // blocks
+        for (int lane = 0; lane < 2; lane++) begin
+          if (byte_on && !byte_done && done_valid[lane] &&
+              (done[lane].slot[SLOT_W-1:0] == byte_slot)) begin
+            byte_done    <= 1'b1;
+            byte_held    <= 1'b1;
+            byte_err     <= done[lane].err;
+            byte_err_off <= done[lane].err_off;
+          end
         end
         if (byte_held && !byte_seen && byte_return[byte_bank]) begin
           byte_seen   <= 1'b1;
