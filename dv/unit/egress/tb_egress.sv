@@ -93,8 +93,8 @@ module tb_egress;
   gfr_issue_t                                      issue;
   logic                                            early_valid;
   gfr_early_t                                      early;
-  logic                                            done_valid;
-  gfr_done_t                                       done;
+  logic          [           1:0]                  done_valid;
+  gfr_done_t     [           1:0]                  done;
   logic                                            grant_valid;
   logic                                            grant_ready;
   gfr_grant_t                                      grant;
@@ -131,8 +131,8 @@ module tb_egress;
       .issue         (issue),
       .early_valid   (early_valid),
       .early         (early),
-      .done_valid    ({1'b0, done_valid}),
-      .done          ({gfr_done_t'('0), done}),
+      .done_valid    (done_valid),
+      .done          (done),
       .grant_valid   (grant_valid),
       .grant_ready   (grant_ready),
       .grant         (grant),
@@ -208,6 +208,9 @@ module tb_egress;
   int knob_refuse_pct;
   int knob_partial_pct;
   int knob_max_delay;
+  int knob_two_done_pct;
+  int knob_lane1_pct;
+  bit knob_hold_dones;
   int knob_outstanding;
   bit knob_grants;
   bit knob_full_place;
@@ -232,6 +235,9 @@ module tb_egress;
   int cov_early_join;
   int cov_late_same_bank;
   int cov_early_blocked;
+  int cov_two_dones;
+  int cov_lane1_dones;
+  int cov_two_errors;
   int beats_out;
 
   // Report a failure
@@ -734,7 +740,7 @@ module tb_egress;
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_valid <= 1'b0;
-      done_valid  <= 1'b0;
+      done_valid  <= '0;
       grant_valid <= 1'b0;
       brd_rvalid  <= '0;
       grant_hold = 1'b0;
@@ -930,26 +936,45 @@ module tb_egress;
         end
       end
 
-      // Send one done
-      done_valid <= 1'b0;
+      // Send up to two dones, the first on a lane picked at random and the second on the other
+      done_valid <= '0;
       begin
         int start;
+        int sent;
+        int first_lane;
+        int codes[2];
+        int offsets[2];
+        sent = 0;
+        first_lane = chance(knob_lane1_pct) ? 1 : 0;
         start = $urandom % SLOTS;
-        for (int k = 0; k < SLOTS; k++) begin
+        for (int k = 0; k < SLOTS && sent < 2 && !knob_hold_dones; k++) begin
           int t;
+          int lane;
           t = (start + k) % SLOTS;
           if (live_valid[t] && !live[t].dropped && !live[t].done_sent &&
               live[t].done_cycle <= cycle) begin
+            if (sent == 1 && !chance(knob_two_done_pct)) break;
+            lane = (sent == 0) ? first_lane : 1 - first_lane;
             live[t].done_sent  = 1'b1;
             live[t].done_cycle = cycle;
-            done_valid <= 1'b1;
-            done <= '{
+            done_valid[lane] <= 1'b1;
+            done[lane] <= '{
                 slot: MAX_SLOT_W'(t),
                 err: ERR_W'(live[t].err),
                 err_off: READ_LEN_W'(live[t].received),
                 poisoned: live[t].poisoned
             };
-            break;
+            codes[sent] = live[t].err;
+            offsets[sent] = live[t].received;
+            if (lane == 1) cov_lane1_dones++;
+            sent++;
+          end
+        end
+        if (sent == 2) begin
+          cov_two_dones++;
+          if (codes[0] != ERR_NONE && codes[1] != ERR_NONE && codes[0] != codes[1] &&
+              offsets[0] != 0 && offsets[1] != 0) begin
+            cov_two_errors++;
           end
         end
       end
@@ -1253,6 +1278,52 @@ module tb_egress;
     end
   endtask
 
+  // Dones on both lanes in one cycle, with errors at offsets on either lane. Dones are held until
+  // the round's reads are issued, so most cycles of the release carry two.
+  task automatic two_done_case();
+    int pairs;
+    int error_pairs;
+    int rounds;
+    $display("phase two dones: both done lanes in one cycle");
+    pairs = cov_two_dones;
+    error_pairs = cov_two_errors;
+    knob_two_done_pct = 100;
+    knob_outstanding  = 8;
+    rounds = (SLOTS < 16) ? 60 : 12;
+    for (int round = 0; round < rounds; round++) begin
+      int waited;
+      knob_hold_dones = 1'b1;
+      for (int i = 0; i < 2 * ACTIVE_STREAMS; i++) begin
+        add_desc(i % ACTIVE_STREAMS, 64'hD_0000_0000 + 64'((round * 16 + i) * 64'h1000) +
+                 64'($urandom % (2 * DB)), 1 + ($urandom % (2 * MRRS)), chance(10) ? 0 : 99, 1'b0,
+                 60, 20, -1);
+      end
+      waited = 0;
+      while (waited < 400 && free_slots.size() != 0 && !pend_empty()) begin
+        @(negedge clk);
+        waited++;
+      end
+      knob_hold_dones = 1'b0;
+      wait_idle("two dones", 20000);
+    end
+    knob_two_done_pct = 50;
+    knob_outstanding  = 4;
+    pairs = cov_two_dones - pairs;
+    error_pairs = cov_two_errors - error_pairs;
+    $display("two dones: %0d cycles with two dones, %0d with two error codes at offsets", pairs,
+             error_pairs);
+    if (pairs < 40 || error_pairs == 0) begin
+      fail("too few cycles with a done on each lane");
+    end
+  endtask
+
+  function automatic bit pend_empty();
+    for (int s = 0; s < STREAMS; s++) begin
+      if (pend_q[s].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // Random traffic with errors, flush reads, halts and resets on several streams
   task automatic random_case(input string name, input int descs);
     $display("phase %s: %0d descriptors", name, descs);
@@ -1307,6 +1378,9 @@ module tb_egress;
     cov_early_join = 0;
     cov_late_same_bank = 0;
     cov_early_blocked = 0;
+    cov_two_dones = 0;
+    cov_lane1_dones = 0;
+    cov_two_errors = 0;
     issue = '0;
     early = '0;
     early_valid = 1'b0;
@@ -1324,6 +1398,9 @@ module tb_egress;
     knob_refuse_pct = 0;
     knob_partial_pct = 0;
     knob_max_delay = 6;
+    knob_two_done_pct = 50;
+    knob_lane1_pct = 50;
+    knob_hold_dones = 1'b0;
     knob_outstanding = 4;
     knob_grants = 1'b1;
     knob_full_place = 1'b0;
@@ -1357,6 +1434,7 @@ module tb_egress;
 
     first_beat_case();
     late_first_case();
+    two_done_case();
     null_beat_case();
     place_case();
     flush_case();
@@ -1381,11 +1459,14 @@ module tb_egress;
     $display("cover: reads released ahead of an older read of another stream %0d", cov_done_passed);
     $display("cover: early lag tokens %0d, joined %0d, held back %0d, one bank %0d", cov_early_lag,
              cov_early_join, cov_early_blocked, cov_late_same_bank);
+    $display("cover: cycles with two dones %0d (%0d with two error codes), dones on lane 1 %0d",
+             cov_two_dones, cov_two_errors, cov_lane1_dones);
     if (cov_null_beats < 3 || cov_flush_reads == 0 || cov_cut_reads == 0 ||
         cov_abort_beats == 0 || cov_poison_beats == 0 || cov_backpressure == 0 ||
         cov_open_checks == 0 || cov_open_held == 0 || cov_crossing_reads < 10 ||
         cov_crossing_pairs < 4 || cov_done_passed < 10 || cov_early_lag == 0 ||
-        cov_early_join == 0 || cov_late_same_bank == 0 || cov_early_blocked == 0) begin
+        cov_early_join == 0 || cov_late_same_bank == 0 || cov_early_blocked == 0 ||
+        cov_two_dones < 100 || cov_two_errors < 2 || cov_lane1_dones < 100) begin
       fail("a cover point was never reached");
     end
     $display("%s: %0d descriptors, %0d beats, %0d errors", test_name, desc_count, beats_out,
