@@ -112,9 +112,9 @@ large build. Their sizes and tiling are listed under `Arrays`_.
      - None
    * - ``gfr_egress``, ``gfr_egress_intake``, ``gfr_egress_pack``
      - Reads granted beats, aligns them to the descriptor, marks errors, emits, frees reads
-     - Next host beat and open flag per stream, job and output queues, busy count per function
-       (flops)
-     - Slot info with its own block map, read outcome, residue (RAM)
+     - Next host beat and open flag per stream, job and output queues, busy count per function,
+       done lane per slot (flops)
+     - Slot info with its own block map, read outcome per done lane, residue (RAM)
    * - ``gfr_timeout``
      - Microsecond time base and a timer wheel over every tag
      - Armed and quarantine bits, hand, expiry queue (flops)
@@ -766,6 +766,12 @@ the broadcast. This is safe because a slot is granted only after its done, sever
 its issue, so no grant reads a slot in its issue cycle or the cycle after
 (``a_grant_after_issue``).
 
+Read outcomes arrive on two done lanes, and the two dones of one cycle always name different slots.
+The intake writes each lane into an outcome RAM of its own and keeps a flop per slot that names the
+lane that wrote the slot last. It reads both RAMs at the grant and picks one in the lookup cycle
+by that flop, which it selects from the registered grant, because the grant arrives too late in
+its own cycle for a select over every slot.
+
 The job queue is a shift register, so that its second job can leave ahead of the head. Beside each
 job it keeps a flag, worked out as the job is pushed, that the job leaves in a single token that
 reads one host beat and is not the lone beat of a one-beat unaligned descriptor. When a write holds
@@ -940,7 +946,7 @@ Scoreboard length            512 x 13    4 ``fakeregfile_128x64``   128 x 13   f
 Scoreboard progress          512 x 14    4 ``fakeregfile_128x64``   128 x 14   flops
 Link                         512 x 22    4 ``fakeregfile_128x64``   128 x 18   flops
 Egress slot info             512 x 199   16 ``fakeregfile_128x64``  128 x 165  3 ``fakeregfile_128x64``
-Egress read outcome          512 x 18    4 ``fakeregfile_128x64``   128 x 18   flops
+Egress outcome, per lane     512 x 18    4 ``fakeregfile_128x64``   128 x 18   flops
 Egress residue               64 x 1,027  17 ``fakeregfile_64x64``   16 x 259   6 ``fakeregfile_32x46``
 Active, quarantine deadline  512 x 17    4 ``fakeregfile_128x64``   128 x 17   flops
 ===========================  ==========  =========================  =========  ========================
