@@ -648,6 +648,7 @@ The faults below were found by failing tests rather than by a review.
        cycle: the lag token of such a first read, and host beat 0 of the stream's next grant, which
        emits the beat. The bank request is decided from single bits kept with the read's facts and
        outcome.
-     - the late first-read phase of ``unit_egress``, ``unit_egress_small`` and
-       ``unit_egress_formal`` (eight shapes at eight placements, the first read's completion sent
-       after the second's)
+     - ``tb_latency_late_first_large`` and ``tb_latency_late_first_small`` (328 and 270 shapes,
+       worst 16 cycles, where 161 and 129 of them took 17 before the fix), and the late first-read
+       phase of ``unit_egress``, ``unit_egress_small`` and ``unit_egress_formal`` (eight shapes at
+       eight placements, the first read's completion sent after the second's)
