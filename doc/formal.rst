@@ -457,7 +457,9 @@ same job:
   is pending the facts are taken from the copy, and the read is not yet done or granted
   (``eg_info_kept_a``). The harness reads the stored word field by field in the intake's own
   layout, guard check bits included. The guard bits themselves are left free, because the egress
-  job checks framing and beat counts, not TUSER.
+  job checks framing and beat counts, not TUSER. The bits kept for a token taken in the lookup
+  cycle (lag read, lag read of one host beat that does not end its descriptor, read with blocks)
+  agree with the facts they stand for.
 * An open read in the harness is live and granted and has beats left (``eg_reads_kept_a``).
 * Every read ends once, after its last grant, and no job of it follows its end in the grant
   lookup, the job queue, the token register, the release stage or ``eg_done``
@@ -950,8 +952,8 @@ the neighbour is present: in the top-level check and in simulation.
        (``eg_done``). Its stored facts have the splitter's shape: 1 to 512 bytes, a first host
        lane equal to the descriptor offset for a descriptor's first read and 0 for the others, an
        end on a whole bus beat unless it is the descriptor's last read, host beats as its bytes
-       span them, and output beats as the list counts them. A done names a live slot once, after
-       its issue
+       span them, and output beats as the list counts them. A done, on either done lane, names a
+       live slot once, after its issue, and the two dones of one cycle name different slots
      - The host beats by ``p3_reserve_beats``, the first lane by ``p1_cut_start_lane`` and the
        whole-beat end by ``p1_cut_end_beat``, proved by k-induction at the splitter
        (``split_reserve``). The length of 1 to 512 bytes by ``p1_cut_bounds`` and the queue group's

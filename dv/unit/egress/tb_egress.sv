@@ -93,8 +93,8 @@ module tb_egress;
   gfr_issue_t                                      issue;
   logic                                            early_valid;
   gfr_early_t                                      early;
-  logic                                            done_valid;
-  gfr_done_t                                       done;
+  logic          [           1:0]                  done_valid;
+  gfr_done_t     [           1:0]                  done;
   logic                                            grant_valid;
   logic                                            grant_ready;
   gfr_grant_t                                      grant;
@@ -131,8 +131,8 @@ module tb_egress;
       .issue         (issue),
       .early_valid   (early_valid),
       .early         (early),
-      .done_valid    ({1'b0, done_valid}),
-      .done          ({gfr_done_t'('0), done}),
+      .done_valid    (done_valid),
+      .done          (done),
       .grant_valid   (grant_valid),
       .grant_ready   (grant_ready),
       .grant         (grant),
@@ -192,6 +192,8 @@ module tb_egress;
   longint first_grant_cycle[STREAMS];
   bit first_pending[STREAMS];
   int first_latency[STREAMS][$];
+  bit hold_first;
+  int held_slot;
 
   // Buffer model
   logic [DATA_BITS-1:0] bmem[BUF_BEATS];
@@ -206,6 +208,9 @@ module tb_egress;
   int knob_refuse_pct;
   int knob_partial_pct;
   int knob_max_delay;
+  int knob_two_done_pct;
+  int knob_lane1_pct;
+  bit knob_hold_dones;
   int knob_outstanding;
   bit knob_grants;
   bit knob_full_place;
@@ -226,6 +231,13 @@ module tb_egress;
   int cov_crossing_reads;
   int cov_crossing_pairs;
   int cov_done_passed;
+  int cov_early_lag;
+  int cov_early_join;
+  int cov_late_same_bank;
+  int cov_early_blocked;
+  int cov_two_dones;
+  int cov_lane1_dones;
+  int cov_two_errors;
   int beats_out;
 
   // Report a failure
@@ -454,6 +466,10 @@ module tb_egress;
       end
     end
     read.done_cycle = cycle + 1 + ($urandom % knob_max_delay);
+    if (hold_first && read.first) begin
+      read.done_cycle = cycle + WATCHDOG_CYCLES;
+      held_slot = read.slot;
+    end
     live[read.slot] = read;
     live_valid[read.slot] = 1'b1;
     list_q[stream].push_back(read.slot);
@@ -630,6 +646,10 @@ module tb_egress;
         first_grant_cycle[s] = cycle;
         first_pending[s] = 1'b1;
       end
+      if (hold_first && slot == held_slot && !live[slot].granted_any) begin
+        first_grant_cycle[s] = cycle;
+        first_pending[s] = 1'b1;
+      end
       live[slot].granted_any = 1'b1;
       live[slot].beats_left -= beats;
       live[slot].grant_cycle = cycle;
@@ -720,7 +740,7 @@ module tb_egress;
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_valid <= 1'b0;
-      done_valid  <= 1'b0;
+      done_valid  <= '0;
       grant_valid <= 1'b0;
       brd_rvalid  <= '0;
       grant_hold = 1'b0;
@@ -730,6 +750,15 @@ module tb_egress;
         fail($sformatf("watchdog: still running after %0d cycles", WATCHDOG_CYCLES));
         $display("FAIL %s", test_name);
         $fatal(1, "%s: watchdog", test_name);
+      end
+
+      // First tokens taken in the lookup cycle
+      if (u_egress.take_early) begin
+        if (u_egress.early_lag) cov_early_lag++;
+        if (u_egress.early_join) cov_early_join++;
+      end else if (u_egress.early_lag || u_egress.lookup_valid && u_egress.job_empty &&
+                   u_egress.join_valid && u_egress.new_job.stream == u_egress.join_stream) begin
+        cov_early_blocked++;
       end
 
       // Output stream
@@ -907,26 +936,45 @@ module tb_egress;
         end
       end
 
-      // Send one done
-      done_valid <= 1'b0;
+      // Send up to two dones, the first on a lane picked at random and the second on the other
+      done_valid <= '0;
       begin
         int start;
+        int sent;
+        int first_lane;
+        int codes[2];
+        int offsets[2];
+        sent = 0;
+        first_lane = chance(knob_lane1_pct) ? 1 : 0;
         start = $urandom % SLOTS;
-        for (int k = 0; k < SLOTS; k++) begin
+        for (int k = 0; k < SLOTS && sent < 2 && !knob_hold_dones; k++) begin
           int t;
+          int lane;
           t = (start + k) % SLOTS;
           if (live_valid[t] && !live[t].dropped && !live[t].done_sent &&
               live[t].done_cycle <= cycle) begin
+            if (sent == 1 && !chance(knob_two_done_pct)) break;
+            lane = (sent == 0) ? first_lane : 1 - first_lane;
             live[t].done_sent  = 1'b1;
             live[t].done_cycle = cycle;
-            done_valid <= 1'b1;
-            done <= '{
+            done_valid[lane] <= 1'b1;
+            done[lane] <= '{
                 slot: MAX_SLOT_W'(t),
                 err: ERR_W'(live[t].err),
                 err_off: READ_LEN_W'(live[t].received),
                 poisoned: live[t].poisoned
             };
-            break;
+            codes[sent] = live[t].err;
+            offsets[sent] = live[t].received;
+            if (lane == 1) cov_lane1_dones++;
+            sent++;
+          end
+        end
+        if (sent == 2) begin
+          cov_two_dones++;
+          if (codes[0] != ERR_NONE && codes[1] != ERR_NONE && codes[0] != codes[1] &&
+              offsets[0] != 0 && offsets[1] != 0) begin
+            cov_two_errors++;
           end
         end
       end
@@ -1145,6 +1193,137 @@ module tb_egress;
     end
   endtask
 
+  // Time the first beat of a descriptor whose first read holds only its first host beat, at an
+  // offset, and finishes after the next read. The two grants come back to back, and the beat must
+  // leave as soon after the first grant as an aligned read's beat after its own.
+  task automatic late_first_case();
+    int stream;
+    int offsets[$];
+    int lengths[$];
+    int worst;
+    int shapes;
+    stream = 5 % STREAMS;
+    $display("phase late first read: latency from the grant of a first read done last");
+    offsets = '{MRRS - DB + 1, MRRS - DB + 1, MRRS - DB + 1, MRRS - DB / 2, MRRS - DB / 2,
+                MRRS - DB / 2, 12'h3f6, 12'h5ca};
+    lengths = '{DB, DB + 17, 600, DB / 2 + 1, DB, DB + DB / 2 + 1, 16, 289};
+    worst = 0;
+    shapes = 0;
+    foreach (offsets[i]) begin
+      for (int round = 0; round < 8; round++) begin
+        late_first_time(stream, 64'hC_0000_0000 + 64'(shapes * 64'h1000 + offsets[i]), lengths[i],
+                        worst);
+        shapes++;
+      end
+    end
+    $display("late first read: %0d descriptors, worst %0d cycles from the first grant, %0d allowed",
+             shapes, worst, EGRESS_FIRST_BEAT);
+    $display("late first read: %0d early lag tokens, %0d joined, %0d with both beats in one bank",
+             cov_early_lag, cov_early_join, cov_late_same_bank);
+
+    // The same shapes with errors, poison, flush reads, refused bank reads and a slow consumer.
+    // The output checks judge these, not the latency.
+    $display("phase late first read under pressure");
+    knob_refuse_pct = 30;
+    knob_ready_pct  = 60;
+    for (int i = 0; i < 96; i++) begin
+      int pick;
+      pick = $urandom % offsets.size();
+      late_first_send(stream, 64'hC_1000_0000 + 64'(i * 64'h1000 + offsets[pick]), lengths[pick],
+                      chance(15) ? 0 : 99, 40, 20);
+      first_latency[stream].delete();
+    end
+    knob_refuse_pct = 0;
+    knob_ready_pct  = 100;
+    $display("late first read: %0d early tokens taken, %0d held back by a busy bank or output",
+             cov_early_lag + cov_early_join, cov_early_blocked);
+  endtask
+
+  // Send a descriptor and hold its first read's done until the second read's done has been sent
+  task automatic late_first_send(input int stream, input longint address, input int length,
+                                 input int normal_reads, input int err_pct, input int poison_pct);
+    int second;
+    bit same_bank;
+    hold_first = 1'b1;
+    add_desc(stream, address, length, normal_reads, 1'b0, err_pct, poison_pct, -1);
+    while (list_q[stream].size() < 2 || !live[list_q[stream][1]].done_sent) begin
+      @(negedge clk);
+    end
+    second = list_q[stream][1];
+    same_bank = beat_of(live[held_slot], 0) % BANKS == beat_of(live[second], 0) % BANKS;
+    if (live[held_slot].host_beats == 1 && live[second].nblocks != 0 && same_bank) begin
+      cov_late_same_bank++;
+    end
+    repeat (10) @(negedge clk);
+    live[held_slot].done_cycle = cycle;
+    wait_idle("late first", 4000);
+    hold_first = 1'b0;
+  endtask
+
+  task automatic late_first_time(input int stream, input longint address, input int length,
+                                 inout int worst);
+    int latency;
+    late_first_send(stream, address, length, 99, 0, 0);
+    if (first_latency[stream].size() != 1) begin
+      fail($sformatf("late first read, %0d bytes at 0x%0h: %0d timings, expected one", length,
+                     address, first_latency[stream].size()));
+      first_latency[stream].delete();
+      return;
+    end
+    latency = first_latency[stream].pop_front();
+    if (latency > worst) worst = latency;
+    if (latency > EGRESS_FIRST_BEAT) begin
+      fail($sformatf("late first read, %0d bytes at 0x%0h (offset %0d): %0d cycles, limit %0d",
+                     length, address, int'(address % DB), latency, EGRESS_FIRST_BEAT));
+    end
+  endtask
+
+  // Dones on both lanes in one cycle, with errors at offsets on either lane. Dones are held until
+  // the round's reads are issued, so most cycles of the release carry two.
+  task automatic two_done_case();
+    int pairs;
+    int error_pairs;
+    int rounds;
+    $display("phase two dones: both done lanes in one cycle");
+    pairs = cov_two_dones;
+    error_pairs = cov_two_errors;
+    knob_two_done_pct = 100;
+    knob_outstanding  = 8;
+    rounds = (SLOTS < 16) ? 60 : 12;
+    for (int round = 0; round < rounds; round++) begin
+      int waited;
+      knob_hold_dones = 1'b1;
+      for (int i = 0; i < 2 * ACTIVE_STREAMS; i++) begin
+        add_desc(i % ACTIVE_STREAMS, 64'hD_0000_0000 + 64'((round * 16 + i) * 64'h1000) +
+                 64'($urandom % (2 * DB)), 1 + ($urandom % (2 * MRRS)), chance(10) ? 0 : 99, 1'b0,
+                 60, 20, -1);
+      end
+      waited = 0;
+      while (waited < 400 && free_slots.size() != 0 && !pend_empty()) begin
+        @(negedge clk);
+        waited++;
+      end
+      knob_hold_dones = 1'b0;
+      wait_idle("two dones", 20000);
+    end
+    knob_two_done_pct = 50;
+    knob_outstanding  = 4;
+    pairs = cov_two_dones - pairs;
+    error_pairs = cov_two_errors - error_pairs;
+    $display("two dones: %0d cycles with two dones, %0d with two error codes at offsets", pairs,
+             error_pairs);
+    if (pairs < 40 || error_pairs == 0) begin
+      fail("too few cycles with a done on each lane");
+    end
+  endtask
+
+  function automatic bit pend_empty();
+    for (int s = 0; s < STREAMS; s++) begin
+      if (pend_q[s].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // Random traffic with errors, flush reads, halts and resets on several streams
   task automatic random_case(input string name, input int descs);
     $display("phase %s: %0d descriptors", name, descs);
@@ -1193,6 +1372,15 @@ module tb_egress;
     cycle = 0;
     errors = 0;
     time_first = 1'b0;
+    hold_first = 1'b0;
+    held_slot = -1;
+    cov_early_lag = 0;
+    cov_early_join = 0;
+    cov_late_same_bank = 0;
+    cov_early_blocked = 0;
+    cov_two_dones = 0;
+    cov_lane1_dones = 0;
+    cov_two_errors = 0;
     issue = '0;
     early = '0;
     early_valid = 1'b0;
@@ -1210,6 +1398,9 @@ module tb_egress;
     knob_refuse_pct = 0;
     knob_partial_pct = 0;
     knob_max_delay = 6;
+    knob_two_done_pct = 50;
+    knob_lane1_pct = 50;
+    knob_hold_dones = 1'b0;
     knob_outstanding = 4;
     knob_grants = 1'b1;
     knob_full_place = 1'b0;
@@ -1242,6 +1433,8 @@ module tb_egress;
     if (!init_done) fail("init_done low after reset");
 
     first_beat_case();
+    late_first_case();
+    two_done_case();
     null_beat_case();
     place_case();
     flush_case();
@@ -1264,10 +1457,16 @@ module tb_egress;
     $display("cover: reads with beats 0 and 1 in two blocks %0d, pair reads across blocks %0d",
              cov_crossing_reads, cov_crossing_pairs);
     $display("cover: reads released ahead of an older read of another stream %0d", cov_done_passed);
+    $display("cover: early lag tokens %0d, joined %0d, held back %0d, one bank %0d", cov_early_lag,
+             cov_early_join, cov_early_blocked, cov_late_same_bank);
+    $display("cover: cycles with two dones %0d (%0d with two error codes), dones on lane 1 %0d",
+             cov_two_dones, cov_two_errors, cov_lane1_dones);
     if (cov_null_beats < 3 || cov_flush_reads == 0 || cov_cut_reads == 0 ||
         cov_abort_beats == 0 || cov_poison_beats == 0 || cov_backpressure == 0 ||
         cov_open_checks == 0 || cov_open_held == 0 || cov_crossing_reads < 10 ||
-        cov_crossing_pairs < 4 || cov_done_passed < 10) begin
+        cov_crossing_pairs < 4 || cov_done_passed < 10 || cov_early_lag == 0 ||
+        cov_early_join == 0 || cov_late_same_bank == 0 || cov_early_blocked == 0 ||
+        cov_two_dones < 100 || cov_two_errors < 2 || cov_lane1_dones < 100) begin
       fail("a cover point was never reached");
     end
     $display("%s: %0d descriptors, %0d beats, %0d errors", test_name, desc_count, beats_out,
