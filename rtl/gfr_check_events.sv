@@ -18,9 +18,6 @@ module gfr_check_events
     input logic rpt_hold,
     input logic rpt_low,
 
-    // End items wait for a report gap, take no item event
-    input logic item_busy,
-
     // Live settings and halts
     input gfr_func_cfg_t   [  FUNCS-1:0] func_cfg,
     input gfr_stream_cfg_t [STREAMS-1:0] stream_cfg,
@@ -67,9 +64,6 @@ module gfr_check_events
     output logic                iss_reset_doom,
     output logic                free_valid,
     output logic [  FUNC_W-1:0] free_func,
-
-    // Functions whose reset doom has been taken and which are not yet freed
-    output logic [FUNCS-1:0] reset_taken,
 
     // Completion beat accepted in the input stage
     input logic cpl_accept,
@@ -156,6 +150,9 @@ module gfr_check_events
   logic                      cancel_valid;
   logic        [ SLOT_W-1:0] cancel_slot;
   logic        [ FUNC_W-1:0] cancel_func;
+
+  // Functions whose reset doom has been taken and which are not yet freed
+  logic        [  FUNCS-1:0] reset_taken;
 
   // Sweep of doomed tags
   logic        [   TAGS-1:0] sweep_busy_mask;
@@ -391,9 +388,7 @@ module gfr_check_events
 
   // Give events that make a writer item a slot only in a cycle without a completion beat and
   // with the report queue nearly empty. A slot is forced after SHARE_CYCLES cycles without one,
-  // so a sweep still ends under continuous completions. Either way an end item leaves only in a
-  // report gap, and waits at the output for one, so it never delays a completion's report. No
-  // item event is taken while an end item waits.
+  // so a sweep still ends one read in every SHARE_CYCLES + 1 cycles under continuous completions.
   assign item_free  = rpt_low && !cpl_accept;
   assign item_share = (slot_wait == SHARE_W'(SHARE_CYCLES));
   assign item_slot  = item_free || item_share;
@@ -417,7 +412,7 @@ module gfr_check_events
   assign reset_waiting = (reset_pending != '0);
   assign fence_waiting = (fence_pending != '0);
   assign doom_take = ready && reset_waiting;
-  assign item_ok = ready && !rpt_hold && item_slot && !doom_take && !item_busy;
+  assign item_ok = ready && !rpt_hold && item_slot && !doom_take;
   assign item_ahead = item_ok && (cancel_valid || fence_waiting);
   assign cancel_take = item_ok && cancel_valid;
   assign fence_take = item_ok && !cancel_valid && fence_waiting;
@@ -763,7 +758,7 @@ module gfr_check_events
       item_wait <= '0;
     end else if (!item_wanted || item_take) begin
       item_wait <= '0;
-    end else if (ready && !rpt_hold && !doom_take && !item_busy) begin
+    end else if (ready && !rpt_hold && !doom_take) begin
       item_wait <= item_wait + 1'b1;
     end
   end

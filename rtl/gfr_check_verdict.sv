@@ -51,7 +51,6 @@ module gfr_check_verdict
     output logic           cpl_quar_end,
     output logic           cpl_cw_valid,
     output gfr_cw_t        cpl_cw,
-    output logic           cpl_open,
     output gfr_evt_t       cpl_evt,
     output logic     [3:0] miss_cause,
 
@@ -263,8 +262,6 @@ module gfr_check_verdict
       cpl_cw.last  = chk_last;
     end
   end
-
-  assign cpl_open = pkt_open;
 
   // Hold the item for the remaining beats of an accepted completion
   always_ff @(posedge clk or negedge rst_n) begin

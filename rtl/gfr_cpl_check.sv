@@ -81,10 +81,6 @@ module gfr_cpl_check
   localparam int unsigned FUNC_W = clog2_min1(FUNCS);
   localparam int unsigned STREAM_W = clog2_min1(STREAMS);
 
-  // End items that can wait for a report gap at once. No item event is taken while one waits,
-  // but the item of the event already in the event stage may join it.
-  localparam int unsigned HOLD_DEPTH = 2;
-
   // Issue-time fields read by completions
   typedef struct packed {
     logic [SLOT_W-1:0]       slot;
@@ -152,7 +148,6 @@ module gfr_cpl_check
   logic                      cpl_quar_end;
   logic                      cpl_cw_valid;
   gfr_cw_t                   cpl_cw;
-  logic                      cpl_open;
   gfr_evt_t                  cpl_evt;
 
   // Progress write
@@ -182,7 +177,6 @@ module gfr_cpl_check
   logic                      iss_reset_doom;
   logic                      free_valid;
   logic     [    FUNC_W-1:0] free_func;
-  logic     [     FUNCS-1:0] reset_taken;
   logic     [      TAGS-1:0] sweep_reset_req;
   logic     [      TAGS-1:0] sweep_abort_req;
   logic                      quar_end_event;
@@ -409,7 +403,6 @@ module gfr_cpl_check
       .cpl_quar_end     (cpl_quar_end),
       .cpl_cw_valid     (cpl_cw_valid),
       .cpl_cw           (cpl_cw),
-      .cpl_open         (cpl_open),
       .cpl_evt          (cpl_evt),
       .miss_cause       (miss_cause),
       .write_valid      (write_valid),
@@ -420,22 +413,6 @@ module gfr_cpl_check
   // ---------------------------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------------------------
-
-  // End items waiting for a report gap
-  logic                                 report_gap;
-  logic                                 end_direct;
-  logic                                 end_hold;
-  logic                                 hold_any;
-  logic                                 hold_release;
-  logic    [HOLD_DEPTH-1:0]             hold_valid;
-  logic    [HOLD_DEPTH-1:0]             hold_live;
-  logic    [HOLD_DEPTH-1:0][SLOT_W-1:0] hold_slot;
-  logic    [HOLD_DEPTH-1:0][FUNC_W-1:0] hold_func;
-  logic    [HOLD_DEPTH-1:0]             hold_valid_next;
-  logic    [HOLD_DEPTH-1:0][SLOT_W-1:0] hold_slot_next;
-  logic    [HOLD_DEPTH-1:0][FUNC_W-1:0] hold_func_next;
-  gfr_cw_t                              hold_cw;
-
 
   // Timer events, sweeps, cancels, function resets, releases and issues, ordered behind this
   // cycle's completion. Their writer items leave on their own port, in the same cycle as that
@@ -448,7 +425,6 @@ module gfr_cpl_check
       .ready            (cpl_ready),
       .rpt_hold         (rpt_hold),
       .rpt_low          (rpt_low),
-      .item_busy        (hold_any),
       .func_cfg         (func_cfg),
       .stream_cfg       (stream_cfg),
       .stream_halted    (stream_halted),
@@ -488,7 +464,6 @@ module gfr_cpl_check
       .iss_reset_doom   (iss_reset_doom),
       .free_valid       (free_valid),
       .free_func        (free_func),
-      .reset_taken      (reset_taken),
       .cpl_accept       (cpl_fire),
       .cpl_valid        (chk_head && chk_in_range),
       .cpl_tag          (chk_tag),
@@ -526,82 +501,6 @@ module gfr_cpl_check
     end
   end
 
-  // Find a report gap
-  // An end item needs a report cycle of its own, so it is sent only where the completion reports
-  // around it close at least two cycles apart: the check stage carries no beat of an accepted
-  // completion and none is open, or it carries the last beat of one and the next completion has
-  // not started or takes more than one beat. The gap only paces the ends. A bank read can still
-  // move a report into it, and the writer then lets that report pass the waiting end.
-  assign report_gap = cpl_cw_valid ? (chk_last && (!cpl_fire || (first_beat && !cpl_last))) :
-                                     (chk_valid || !cpl_open);
-
-  // Send an end item at once in a gap, else hold it behind those waiting
-  // Resets and fences leave at once, because they share the report head's cycle. A waiting end
-  // of a function whose reset doom has been taken is dropped, as a cancel of such a function is,
-  // so that it can never follow the function's fence.
-  assign hold_any = |hold_valid;
-  always_comb begin
-    for (int i = 0; i < HOLD_DEPTH; i++) begin
-      hold_live[i] = hold_valid[i] && !reset_taken[hold_func[i]];
-    end
-  end
-
-  assign end_direct   = send_end && !hold_any && report_gap;
-  assign end_hold     = send_end && !end_direct;
-  assign hold_release = hold_live[0] && report_gap && !rpt_hold && !send_reset && !send_fence;
-
-  always_comb begin
-    hold_valid_next = hold_live;
-    hold_slot_next  = hold_slot;
-    hold_func_next  = hold_func;
-    if (hold_release) begin
-      hold_valid_next[0] = 1'b0;
-    end
-
-    // Move the second end up
-    if (!hold_valid_next[0] && hold_valid_next[1]) begin
-      hold_valid_next[0] = 1'b1;
-      hold_slot_next[0]  = hold_slot_next[1];
-      hold_func_next[0]  = hold_func_next[1];
-      hold_valid_next[1] = 1'b0;
-    end
-
-    // Queue a new end behind
-    if (end_hold) begin
-      if (!hold_valid_next[0]) begin
-        hold_valid_next[0] = 1'b1;
-        hold_slot_next[0]  = send_slot;
-        hold_func_next[0]  = send_func;
-      end else begin
-        hold_valid_next[1] = 1'b1;
-        hold_slot_next[1]  = send_slot;
-        hold_func_next[1]  = send_func;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_valid <= '0;
-      hold_slot  <= '0;
-      hold_func  <= '0;
-    end else begin
-      hold_valid <= hold_valid_next;
-      hold_slot  <= hold_slot_next;
-      hold_func  <= hold_func_next;
-    end
-  end
-
-  always_comb begin
-    hold_cw       = '0;
-    hold_cw.kind  = CW_END;
-    hold_cw.slot  = to_slot(hold_slot[0]);
-    hold_cw.func  = to_func(hold_func[0]);
-    hold_cw.first = 1'b1;
-    hold_cw.last  = 1'b1;
-    hold_cw.err   = ERR_ABORT;
-  end
-
   // ---------------------------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------------------------
@@ -633,8 +532,8 @@ module gfr_cpl_check
       // Writer items, the completion's older than the event's
       cw_valid    <= cpl_cw_valid;
       cw          <= cpl_cw;
-      cwe_valid   <= send_reset || send_fence || end_direct || hold_release;
-      cwe         <= (hold_any && !send_reset && !send_fence) ? hold_cw : event_cw;
+      cwe_valid   <= send_reset || send_fence || send_end;
+      cwe         <= event_cw;
 
       // Early notice and deadline. A quarantine takes the arm port from a disarm in the same
       // cycle, and the disarm is dropped. The read's deadline then expires later, and the event
@@ -775,37 +674,44 @@ module gfr_cpl_check
       (cwe_valid && (cwe.kind == CW_END)) |-> (cwe.err == ERR_ABORT))
   else $error("gfr_cpl_check: event end item without the abort code");
 
-  // Track the end items that wait for a report gap
-  logic end_held_q;
-  logic report_gap_q;
+  a_abort_ends_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_valid |-> (quar_valid && cwe_valid && (cwe.kind == CW_END)))
+  else $error("gfr_cpl_check: abort without the quarantine and end of its read");
+
+  // No new item of a function follows its fence until its free step
+  // Every event decided from the cycle in which a reset doom reaches the tag table finds the
+  // function's reads doomed without the abort kind and its cancels marked, and the fence is decided
+  // no earlier than that cycle. Completions checked from then on are discarded. Items leave in the
+  // order they are decided, the completion's before the event's, and the writer keeps that order.
+  logic [FUNCS-1:0] fenced;
+  logic [FUNCS-1:0] fence_out;
+  logic [FUNCS-1:0] free_hit;
+
+  assign fence_out = (cwe_valid && (cwe.kind == CW_FENCE)) ? FUNCS'(1) << cwe.func[FUNC_W-1:0] : '0;
+  assign free_hit = func_free_valid ? FUNCS'(1) << func_free_func[FUNC_W-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_held_q   <= 1'b0;
-      report_gap_q <= 1'b0;
+      fenced <= '0;
     end else begin
-      end_held_q   <= end_hold;
-      report_gap_q <= report_gap;
+      fenced <= (fenced | fence_out) & ~free_hit;
     end
   end
 
-  a_abort_ends_read :
+  a_nothing_after_fence :
   assert property (@(posedge clk) disable iff (!rst_n)
-      abort_valid |-> (quar_valid && ((cwe_valid && (cwe.kind == CW_END)) || end_held_q)))
-  else $error("gfr_cpl_check: abort without the quarantine and end of its read");
+      !(cw_valid && cw.first && fenced[cw.func[FUNC_W-1:0]])
+      && !(cwe_valid && fenced[cwe.func[FUNC_W-1:0]]))
+  else
+    $error(
+        "gfr_cpl_check: item of function %0d after its fence",
+        (cwe_valid && fenced[cwe.func[FUNC_W-1:0]]) ? cwe.func : cw.func
+    );
 
-  a_end_in_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (cwe_valid && (cwe.kind == CW_END)) |-> report_gap_q)
-  else $error("gfr_cpl_check: end item sent outside a report gap");
-
-  a_hold_room :
-  assert property (@(posedge clk) disable iff (!rst_n) end_hold |-> !(&hold_live) || hold_release)
-  else $error("gfr_cpl_check: end item with no room to wait");
-
-  a_hold_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !hold_valid[0] |-> !hold_valid[1])
-  else $error("gfr_cpl_check: second end item waiting without a first");
+  a_one_fence_per_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) (fence_out & fenced) == '0)
+  else $error("gfr_cpl_check: second fence of function %0d before its free", cwe.func);
 `endif
 
 endmodule

@@ -48,10 +48,6 @@ module tb_check;
   localparam int unsigned RACE_ROUNDS = 6;
   localparam int unsigned RACE_FILLERS = SHARE_CYCLES + 2;
 
-  // An end item waits at the checker's output for a report gap, and the random traffic leaves
-  // one well within this many cycles
-  localparam int unsigned END_WAIT_LIMIT = 2000;
-
   // Stream halts last this long before the environment clears them
   localparam int unsigned HALT_MIN = 100;
   localparam int unsigned HALT_SPAN = 500;
@@ -286,7 +282,6 @@ module tb_check;
 
   // End items expected on the event port, in order, and whether a function reset may drop them
   outcome_c   exp_ends               [$];
-  bit         exp_end_droppable      [$];
 
   // Writer items seen on the checker's output, per slot and per function
   int         seen_items_slot        [int];
@@ -750,12 +745,11 @@ module tb_check;
     int       seen;
     cw_event = cwe_valid && (cwe.kind != CW_END);
 
-    // A cancel shows only its end item, which may wait for a report gap
+    // A cancel shows only its end item
     while (model.exp_outcome.size() > 0 && model.exp_outcome[0].kind == D_CANCEL &&
            model.exp_outcome[0].cycle <= cycle) begin
       d = model.exp_outcome.pop_front();
       exp_ends.push_back(d);
-      exp_end_droppable.push_back(1'b0);
     end
     if (!(cw_event || quar_valid || reissue_valid || abort_valid || qend_from_event ||
           (arm_valid && arm.kind == ARM_QUARANTINE))) begin
@@ -836,10 +830,9 @@ module tb_check;
              ));
       end
     end
-    // The end item leaves in this cycle or later, in a report gap
+    // The end item leaves with the other outputs of its event
     if (d.end_item) begin
       exp_ends.push_back(d);
-      exp_end_droppable.push_back(1'b0);
     end
     if (want_abort && int'(abort_stream) != d.stream) begin
       fail($sformatf("abort of stream %0d, expected %0d", abort_stream, d.stream));
@@ -863,31 +856,24 @@ module tb_check;
     end
   endfunction
 
-  // Match each end item on the event port to the oldest expected one. An end still waiting when
-  // its function's reset doom is taken may be dropped, because the reset frees its slot.
+  // Match each end item on the event port to the oldest expected one, which must leave in the
+  // cycle of its event's outcome
   function automatic void check_end_item();
     outcome_c d;
     int       seen;
-    if (exp_ends.size() > 0 && !exp_end_droppable[0] && cycle - exp_ends[0].cycle > END_WAIT_LIMIT)
-        begin
-      fail($sformatf("end item of slot %0d waited since cycle %0d", exp_ends[0].slot,
+    while (exp_ends.size() > 0 && exp_ends[0].cycle < cycle) begin
+      fail($sformatf("end item of slot %0d due in cycle %0d never left", exp_ends[0].slot,
                      exp_ends[0].cycle));
       void'(exp_ends.pop_front());
-      void'(exp_end_droppable.pop_front());
     end
     if (!(cwe_valid && cwe.kind == CW_END)) begin
       return;
-    end
-    while (exp_ends.size() > 0 && exp_end_droppable[0] && int'(cwe.slot) != exp_ends[0].slot) begin
-      void'(exp_ends.pop_front());
-      void'(exp_end_droppable.pop_front());
     end
     if (exp_ends.size() == 0) begin
       fail($sformatf("end item %p with none expected", cwe));
       return;
     end
     d = exp_ends.pop_front();
-    void'(exp_end_droppable.pop_front());
     if (int'(cwe.slot) != d.slot || int'(cwe.func) != d.func || cwe.err != ERR_ABORT ||
         !cwe.first || !cwe.last) begin
       fail($sformatf(
@@ -1374,11 +1360,6 @@ module tb_check;
     if (u_cpl_check.u_events.doom_take) begin
       reset_takes++;
       model.func_reset(int'(u_cpl_check.u_events.reset_pick_func), cycle);
-      foreach (exp_ends[i]) begin
-        if (exp_ends[i].func == int'(u_cpl_check.u_events.reset_pick_func)) begin
-          exp_end_droppable[i] = 1'b1;
-        end
-      end
     end
     if (u_cpl_check.u_events.fence_take) begin
       fence_takes++;
@@ -1910,14 +1891,16 @@ module tb_check;
       end
     end
 
-    // The sweep quarantines them about one a cycle, and sweep_busy follows the table a cycle late
+    // The sweep quarantines them about one a cycle, and sweep_busy follows the table a cycle late.
+    // A tag that was loaded for the abort sweep before the reset doom hit it waits there for the
+    // next item slot.
     start = cycle;
     run_cycles(4);
     while (sweep_busy[func] && cycle - start < 4 * TAGS) begin
       step();
     end
     $display("[%0d] sweep of %0d doomed tags done in %0d cycles", cycle, doomed, cycle - start);
-    if (cycle - start > doomed + 12) begin
+    if (cycle - start > doomed + 12 + SHARE_CYCLES + 1) begin
       fail($sformatf("sweep of %0d tags took %0d cycles", doomed, cycle - start));
     end
     for (int t = 0; t < TAGS; t++) begin

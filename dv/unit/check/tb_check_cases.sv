@@ -28,13 +28,13 @@ module tb_check_cases;
   localparam int unsigned CANCEL_DOOMED = (TAGS >= 512) ? 40 : 8;
   localparam int unsigned SETTLE_CYCLES = 80;
 
-  // Report gap case: aborted reads in one pick group, a ring of short reads whose completions
-  // fill the port, every GAP_EVERY-th of them two beats long, and the writer's fixed delay from
-  // a completion's last beat to its report
-  localparam int unsigned GAP_ABORTED = 8;
-  localparam int unsigned GAP_RING = 16;
-  localparam int unsigned GAP_EVERY = 6;
-  localparam int unsigned GAP_CYCLES = 160;
+  // Flood case: aborted reads in one pick group, a ring of one-beat reads whose completions fill
+  // the port in every cycle, reads of a function reset during the sweep, and the writer's fixed
+  // delay from a completion's last beat to its report
+  localparam int unsigned FLOOD_ABORTED = 8;
+  localparam int unsigned FLOOD_RING = 16;
+  localparam int unsigned FLOOD_RESET_TAGS = 4;
+  localparam int unsigned FLOOD_CYCLES = 200;
   localparam int unsigned WRITE_DELAY = 4;
 
   // Ends of an aborted stream come at least this often while completions fill the port
@@ -250,24 +250,42 @@ module tb_check_cases;
 
   // Queue each writer item as the writer does: a completion's report at its first beat, closed
   // at its last and ready a fixed delay later, and an event's report behind the completion item
-  // of its cycle, ready at once. The head leaves when ready, with a reset or fence behind it.
-  // With a fixed write delay a completion's report leaves exactly when it is ready, unless an
-  // event report ahead of it takes the head's cycle.
+  // of its cycle, ready a cycle later. The head leaves when ready, and the entry behind it leaves
+  // with it when ready, unless both name one slot (two completions of one read leave as one
+  // report) or both are fences. A completion's report that leaves later than it is ready has
+  // waited for an event.
   typedef struct {
-    bit is_event;
-    bit pairs;
-    bit closed;
-    bit finishing;
-    int ready;
+    logic [1:0] kind;
+    int         slot;
+    bit         closed;
+    bit         finishing;
+    int         ready;
   } report_rec_t;
 
   bit          report_model_on;
-  report_rec_t report_q            [$];
+  report_rec_t report_q        [$];
   int          report_open;
   int          reports_done;
   int          reports_late;
   int          finishing_done;
   int          finishing_late;
+  int          reports_paired;
+
+  function automatic void report_left(input report_rec_t entry);
+    if (report_open >= 0) begin
+      report_open--;
+    end
+    if (entry.kind == CW_DATA) begin
+      reports_done++;
+      finishing_done += int'(entry.finishing);
+      if (entry.ready < cycle) begin
+        reports_late++;
+        finishing_late += int'(entry.finishing);
+        $display("[%0d] completion report %0d cycles late behind an event", cycle,
+                 cycle - entry.ready);
+      end
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && report_model_on) begin
@@ -276,44 +294,43 @@ module tb_check_cases;
         if (cw.kind == CW_DATA && !cw.first) begin
           if (cw.last && report_open >= 0) begin
             report_q[report_open].closed = 1'b1;
-            report_q[report_open].ready  = cycle + WRITE_DELAY;
+            report_q[report_open].ready = cycle + WRITE_DELAY;
             report_open = -1;
           end
         end else begin
-          entry = '{is_event: 1'b0, pairs: 1'b0, closed: cw.last, finishing: early_valid,
-                    ready: cycle + WRITE_DELAY};
+          entry = '{
+              kind: cw.kind,
+              slot: int'(cw.slot),
+              closed: cw.last,
+              finishing: early_valid,
+              ready: cycle + WRITE_DELAY
+          };
           report_q.push_back(entry);
           report_open = cw.last ? -1 : report_q.size() - 1;
         end
       end
       if (cwe_valid) begin
-        entry = '{is_event: 1'b1, pairs: (cwe.kind != CW_END), closed: 1'b1, finishing: 1'b0,
-                  ready: cycle + 1};
+        entry = '{
+            kind: cwe.kind,
+            slot: int'(cwe.slot),
+            closed: 1'b1,
+            finishing: 1'b0,
+            ready: cycle + 1
+        };
         report_q.push_back(entry);
       end
 
-      // Release the head, and a reset or fence behind it
+      // Release the head, and the entry behind it
       if (report_q.size() > 0 && report_q[0].closed && report_q[0].ready <= cycle) begin
         entry = report_q.pop_front();
-        if (report_open >= 0) begin
-          report_open--;
-        end
-        if (!entry.is_event) begin
-          reports_done++;
-          finishing_done += int'(entry.finishing);
-          if (entry.ready < cycle) begin
-            reports_late++;
-            finishing_late += int'(entry.finishing);
-            $display("[%0d] completion report %0d cycles late behind an end item", cycle,
-                     cycle - entry.ready);
-          end
-        end
-        if (report_q.size() > 0 && report_q[0].is_event && report_q[0].pairs &&
-            report_q[0].ready <= cycle) begin
-          void'(report_q.pop_front());
-          if (report_open >= 0) begin
-            report_open--;
-          end
+        report_left(entry);
+        if (report_q.size() > 0 && report_q[0].closed && report_q[0].ready <= cycle
+            && !(entry.kind == CW_FENCE && report_q[0].kind == CW_FENCE)
+            && (entry.kind == CW_FENCE || report_q[0].kind == CW_FENCE
+                || entry.slot != report_q[0].slot
+                || (entry.kind == CW_DATA && report_q[0].kind == CW_DATA))) begin
+          report_left(report_q.pop_front());
+          reports_paired++;
         end
       end
     end
@@ -518,6 +535,16 @@ module tb_check_cases;
       end
     end
     return n;
+  endfunction
+
+  function automatic int end_cycle(input int slot, input int from);
+    foreach (event_items[i]) begin
+      if (event_items[i].cycle >= from && event_items[i].item.kind == CW_END &&
+          int'(event_items[i].item.slot) == slot) begin
+        return event_items[i].cycle;
+      end
+    end
+    return -1;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -1024,7 +1051,7 @@ module tb_check_cases;
     run(2);
     reset_cycle = cycle;
     reset_evt_valid = 1'b1;
-    reset_evt_func  = MAX_FUNC_W'(FUNC_RESET);
+    reset_evt_func = MAX_FUNC_W'(FUNC_RESET);
     step();
     run(4);
 
@@ -1035,7 +1062,10 @@ module tb_check_cases;
     run(4);
     check(late_count == late_before + 1, $sformatf(
           "completion of tag %0d, %0d cycles after the reset event, counted late %0d times",
-          tag_old, cycle - reset_cycle, late_count - late_before));
+          tag_old,
+          cycle - reset_cycle,
+          late_count - late_before
+          ));
     check(accepted_count == accepted_before, $sformatf(
           "completion of tag %0d accepted after the reset doom", tag_old));
 
@@ -1058,8 +1088,10 @@ module tb_check_cases;
     send_completion(read_header(tag_new, FUNC_RESET, 0, READ_BYTES, 0, READ_BYTES));
     run(4);
     check(late_count == late_before + 1, $sformatf(
-          "completion of tag %0d, issued after the reset doom, counted late %0d times", tag_new,
-          late_count - late_before));
+          "completion of tag %0d, issued after the reset doom, counted late %0d times",
+          tag_new,
+          late_count - late_before
+          ));
     check(accepted_count == accepted_before, $sformatf(
           "completion of tag %0d, issued after the reset doom, accepted", tag_new));
     run(HOLD_CYCLES);
@@ -1085,17 +1117,20 @@ module tb_check_cases;
       end
     end
     check(fences == 1 && fence_cycle > hold_end, $sformatf(
-          "%0d fences, the last in cycle %0d, the hold ended in cycle %0d", fences, fence_cycle,
-          hold_end));
+          "%0d fences, the last in cycle %0d, the hold ended in cycle %0d",
+          fences,
+          fence_cycle,
+          hold_end
+          ));
 
     // Both live tags are quarantined once with no end item, the flush tag is left alone
     check(quar_count(tag_old, start) == 1, $sformatf(
           "tag %0d quarantined %0d times", tag_old, quar_count(tag_old, start)));
-    check(quar_count(tag_new, start) == 1, $sformatf(
-          "tag %0d, issued after the doom, quarantined %0d times", tag_new, quar_count(
-          tag_new, start)));
-    check(quar_count(tag_flush, start) == 0, $sformatf(
-          "flush tag %0d quarantined", tag_flush));
+    check(
+        quar_count(tag_new, start) == 1, $sformatf(
+        "tag %0d, issued after the doom, quarantined %0d times", tag_new, quar_count(tag_new, start)
+        ));
+    check(quar_count(tag_flush, start) == 0, $sformatf("flush tag %0d quarantined", tag_flush));
     check(end_count(tag_old, start) == 0 && end_count(tag_new, start) == 0,
           "reset-doomed read made an end item");
     $display("[%0d] reset event in cycle %0d, fence in cycle %0d, hold ended in cycle %0d", cycle,
@@ -1103,14 +1138,18 @@ module tb_check_cases;
     free_func(FUNC_RESET);
   endtask
 
-  // An aborted stream's reads are swept while completions arrive in every cycle and the writer's
-  // report queue is not nearly empty, so each end item takes a forced slot. Every completion's
-  // report, the finishing ones included, must still leave the writer as soon as its writes are
-  // done, and the ends must keep coming. One completion in GAP_EVERY is two beats long, which
-  // leaves the report stream a gap, so the ends have somewhere to go.
-  task automatic case_end_report_gap(input int first_tag, input int ring_tag);
+  // An aborted stream's reads are swept while a one-beat completion arrives in every cycle and the
+  // writer's report queue is not nearly empty, so each end item takes a forced slot. During the
+  // sweep a reissue of the stream is cancelled, another function is reset and a read of a third
+  // stream expires. Each end leaves beside its quarantine, the cancel's end and the fence are
+  // not held behind the ends, and under the writer's two report lanes no completion report
+  // waits for an event.
+  task automatic case_ends_under_flood(input int first_tag, input int ring_tag, input int reset_tag,
+                                       input int expire_tag, input int cancel_slot);
     int stream;
     int filler_stream;
+    int reset_stream;
+    int expire_stream;
     int start;
     int issued;
     int ready_tags[$];
@@ -1119,28 +1158,38 @@ module tb_check_cases;
     int release_at[$];
     int reissue_tags[$];
     int reissue_at[$];
-    int lengths[int];
     int cur_tag;
-    int cur_beat;
-    int cur_beats;
     int beats_sent;
+    int pairs;
     int quar_times[$];
-    gfr_cpl_hdr_t cur_hdr;
+    int item_times[$];
+    int reset_at;
+    int cancel_at;
+    int expire_at;
+    int fence_at;
+    int cancel_end_at;
+    int reissue_at_out;
     stream = stream_of(FUNC_ABORT, 2);
     filler_stream = stream_of(FUNC_RACE, 3);
+    reset_stream = stream_of(FUNC_RESET, 3);
+    expire_stream = stream_of(FUNC_LATE, 1);
     stream_cfg[stream].policy = POLICY_ABORT;
     stream_cfg[filler_stream].policy = POLICY_REISSUE;
-    $display("[%0d] case: abort sweep of %0d reads under back-to-back completion beats", cycle,
-             GAP_ABORTED);
-    for (int i = 0; i < GAP_ABORTED; i++) begin
+    stream_cfg[expire_stream].policy = POLICY_REISSUE;
+    $display("[%0d] case: abort sweep of %0d reads, a cancel, a reset and an expiry under a %s",
+             cycle, FLOOD_ABORTED, "completion beat in every cycle");
+    for (int i = 0; i < FLOOD_ABORTED; i++) begin
       issue_read(first_tag + i, FUNC_ABORT, stream);
     end
+    for (int i = 0; i < FLOOD_RESET_TAGS; i++) begin
+      issue_read(reset_tag + i, FUNC_RESET, reset_stream);
+    end
+    issue_read(expire_tag, FUNC_LATE, expire_stream);
 
-    // Issue the ring of short reads
+    // Issue the ring of one-beat reads
     issued = 0;
-    for (int i = 0; i < GAP_RING; i++) begin
-      lengths[ring_tag + i] = (issued % GAP_EVERY == 0) ? 2 * CFG.data_bytes : READ_BYTES;
-      issue_read_at(ring_tag + i, FUNC_RACE, filler_stream, 0, lengths[ring_tag + i]);
+    for (int i = 0; i < FLOOD_RING; i++) begin
+      issue_read(ring_tag + i, FUNC_RACE, filler_stream);
       ready_tags.push_back(ring_tag + i);
       ready_at.push_back(cycle + 2);
       issued++;
@@ -1155,41 +1204,46 @@ module tb_check_cases;
     reports_late = 0;
     finishing_done = 0;
     finishing_late = 0;
+    reports_paired = 0;
     report_model_on = 1'b1;
     start = cycle;
-    cur_tag = -1;
-    cur_beat = 0;
-    cur_beats = 0;
     beats_sent = 0;
-    for (int c = 0; c < GAP_CYCLES; c++) begin
+    pairs = 0;
+    reset_at = -1;
+    cancel_at = -1;
+    expire_at = -1;
+    for (int c = 0; c < FLOOD_CYCLES; c++) begin
       if (c == 10) begin
         present_expiry(first_tag);
       end
-
-      // Next beat of the current completion, or the first of the next ready read's
-      if (cur_tag < 0) begin
-        check(ready_tags.size() > 0 && ready_at[0] <= cycle, "no short read ready for the port");
-        if (ready_tags.size() > 0) begin
-          cur_tag = ready_tags.pop_front();
-          void'(ready_at.pop_front());
-          cur_hdr = read_header(cur_tag, FUNC_RACE, 0, lengths[cur_tag], 0, lengths[cur_tag]);
-          cur_beats = (lengths[cur_tag] + CFG.data_bytes - 1) / CFG.data_bytes;
-          cur_beat = 0;
-        end
+      if (c == 30) begin
+        ri_cancel_valid = 1'b1;
+        ri_cancel.slot = MAX_SLOT_W'(cancel_slot);
+        ri_cancel.func = MAX_FUNC_W'(FUNC_ABORT);
+        ri_cancel.stream = MAX_STREAM_W'(stream);
+        cancel_at = cycle;
       end
-      if (cur_tag >= 0) begin
-        cpl_valid = 1'b1;
-        cpl_hdr   = cur_hdr;
-        cpl_data  = {(DATA_BITS / 32) {$urandom()}};
-        cpl_last  = (cur_beat == cur_beats - 1);
+      if (c == 40) begin
+        reset_evt_valid = 1'b1;
+        reset_evt_func = MAX_FUNC_W'(FUNC_RESET);
+        reset_at = cycle;
+      end
+      if (c == 50) begin
+        check(!tmo_valid, "abort expiry not taken before the second expiry");
+        present_expiry(expire_tag);
+        expire_at = cycle;
+      end
+
+      // Next completion, one beat of the next ready read
+      cur_tag = -1;
+      check(ready_tags.size() > 0 && ready_at[0] <= cycle, "no one-beat read ready for the port");
+      if (ready_tags.size() > 0) begin
+        cur_tag = ready_tags.pop_front();
+        void'(ready_at.pop_front());
+        drive_completion(cur_tag, FUNC_RACE);
         beats_sent++;
-        if (cpl_last) begin
-          release_tags.push_back(cur_tag);
-          release_at.push_back(cycle + 3);
-          cur_tag = -1;
-        end else begin
-          cur_beat++;
-        end
+        release_tags.push_back(cur_tag);
+        release_at.push_back(cycle + 3);
       end
 
       // Release a completed read's tag, and issue it again later
@@ -1204,7 +1258,6 @@ module tb_check_cases;
         int tag;
         tag = reissue_tags.pop_front();
         void'(reissue_at.pop_front());
-        lengths[tag]     = (issued % GAP_EVERY == 0) ? 2 * CFG.data_bytes : READ_BYTES;
         issue_valid      = 1'b1;
         issue            = '0;
         issue.has_tag    = 1'b1;
@@ -1212,7 +1265,7 @@ module tb_check_cases;
         issue.slot       = MAX_SLOT_W'(tag);
         issue.func       = MAX_FUNC_W'(FUNC_RACE);
         issue.stream     = MAX_STREAM_W'(filler_stream);
-        issue.length     = READ_LEN_W'(lengths[tag]);
+        issue.length     = READ_LEN_W'(READ_BYTES);
         issue.timeout_us = TIMEOUT_W'(1000);
         issue.desc_first = 1'b1;
         issue.desc_last  = 1'b1;
@@ -1220,49 +1273,121 @@ module tb_check_cases;
         ready_at.push_back(cycle + 3);
         issued++;
       end
+      if (cw_valid && cwe_valid) begin
+        pairs++;
+      end
       step();
     end
-    check(beats_sent == GAP_CYCLES, $sformatf("%0d beats sent in %0d cycles", beats_sent,
-                                              GAP_CYCLES));
+    check(beats_sent == FLOOD_CYCLES, $sformatf(
+          "%0d beats sent in %0d cycles", beats_sent, FLOOD_CYCLES));
+    check(!tmo_valid, "second expiry not taken during the flood");
     run(SETTLE_CYCLES);
     report_model_on = 1'b0;
     rpt_low = 1'b1;
 
-    // No completion report waited behind an end item
-    $display("[%0d] %0d completion reports, %0d finishing, %0d late (%0d finishing)", cycle,
-             reports_done, finishing_done, reports_late, finishing_late);
+    // No completion report waited behind an event item
+    $display("[%0d] %0d completion reports, %0d finishing, %0d late (%0d finishing), %0d %s",
+             cycle, reports_done, finishing_done, reports_late, finishing_late, reports_paired,
+             "entries left behind the head");
     check(finishing_done > 0, "no finishing completion reported");
+    check(reports_paired > 0, "no entry left behind the head");
     check(finishing_late == 0, $sformatf(
-          "%0d reports of finishing completions delayed by an end item", finishing_late));
-    check(reports_late == 0, $sformatf(
-          "%0d completion reports delayed by an end item", reports_late));
+          "%0d reports of finishing completions delayed by an event", finishing_late));
+    check(reports_late == 0, $sformatf("%0d completion reports delayed by an event", reports_late));
 
-    // Every read of the stream ended once, the ends no further apart than the sweep's bound
-    for (int i = 0; i < GAP_ABORTED; i++) begin
+    // Every read of the stream ended once, its end beside its quarantine, the ends no further
+    // apart than the sweep's bound
+    for (int i = 0; i < FLOOD_ABORTED; i++) begin
       check(quar_count(first_tag + i, start) == 1, $sformatf(
-            "aborted tag %0d quarantined %0d times", first_tag + i,
-            quar_count(first_tag + i, start)));
+            "aborted tag %0d quarantined %0d times", first_tag + i, quar_count(first_tag + i, start)
+            ));
       check(end_count(first_tag + i, start) == 1, $sformatf(
             "aborted tag %0d ended %0d times", first_tag + i, end_count(first_tag + i, start)));
-    end
-    foreach (quars[i]) begin
-      if (quars[i].cycle >= start && quars[i].tag >= first_tag &&
-          quars[i].tag < first_tag + GAP_ABORTED) begin
-        quar_times.push_back(quars[i].cycle);
+      check(end_cycle(first_tag + i, start) == quar_cycle(first_tag + i, start), $sformatf(
+            "aborted tag %0d ended in cycle %0d, quarantined in cycle %0d",
+            first_tag + i,
+            end_cycle(
+                first_tag + i, start
+            ),
+            quar_cycle(
+                first_tag + i, start
+            )
+            ));
+      if (quar_count(first_tag + i, start) > 0) begin
+        quar_times.push_back(quar_cycle(first_tag + i, start));
       end
     end
     quar_times.sort();
-    for (int i = 1; i < quar_times.size(); i++) begin
-      check(quar_times[i] - quar_times[i-1] <= SWEEP_SPACING, $sformatf(
-            "aborted reads ended in cycles %0d and %0d, more than %0d apart", quar_times[i-1],
-            quar_times[i], SWEEP_SPACING));
+    $display("[%0d] %0d aborted reads ended from cycle %0d to %0d, %0d cycles with two items",
+             cycle, quar_times.size(), (quar_times.size() > 0) ? quar_times[0] : -1,
+             (quar_times.size() > 0) ? quar_times[$] : -1, pairs);
+
+    // The cancel's end and the fence take the next item slot, ahead of the ends still to come
+    cancel_end_at = end_cycle(cancel_slot, start);
+    fence_at = -1;
+    foreach (event_items[i]) begin
+      if (event_items[i].cycle >= start && event_items[i].item.kind == CW_FENCE
+          && int'(event_items[i].item.func) == FUNC_RESET) begin
+        fence_at = event_items[i].cycle;
+      end
     end
-    $display("[%0d] %0d aborted reads ended from cycle %0d to %0d", cycle, quar_times.size(),
-             (quar_times.size() > 0) ? quar_times[0] : -1,
-             (quar_times.size() > 0) ? quar_times[$] : -1);
+    check(end_count(cancel_slot, start) == 1, $sformatf(
+          "cancelled reissue ended %0d times", end_count(cancel_slot, start)));
+    check(cancel_end_at > cancel_at && cancel_end_at <= cancel_at + int'(SWEEP_SPACING) + 4,
+          $sformatf("cancel in cycle %0d ended in cycle %0d", cancel_at, cancel_end_at));
+    check(fence_at > reset_at && fence_at <= reset_at + int'(SWEEP_SPACING) + 4, $sformatf(
+          "reset in cycle %0d fenced in cycle %0d", reset_at, fence_at));
+    check(quar_times.size() > 0 && fence_at < quar_times[$], $sformatf(
+          "fence in cycle %0d not taken while ends were still to come", fence_at));
+
+    // One item slot in every SWEEP_SPACING cycles, each taken by an end of the stream, the
+    // cancel's end or the fence
+    item_times = quar_times;
+    item_times.push_back(cancel_end_at);
+    item_times.push_back(fence_at);
+    item_times.sort();
+    for (int i = 1; i < item_times.size(); i++) begin
+      check(item_times[i] - item_times[i-1] <= SWEEP_SPACING, $sformatf(
+            "items of the sweep in cycles %0d and %0d, more than %0d apart",
+            item_times[i-1],
+            item_times[i],
+            SWEEP_SPACING
+            ));
+    end
+    for (int i = 0; i < FLOOD_RESET_TAGS; i++) begin
+      check(quar_count(reset_tag + i, start) == 1 && end_count(reset_tag + i, start) == 0,
+            $sformatf(
+            "reset-doomed tag %0d quarantined %0d times with %0d end items",
+            reset_tag + i,
+            quar_count(
+                reset_tag + i, start
+            ),
+            end_count(
+                reset_tag + i, start
+            )
+            ));
+    end
+
+    // The expiry waits for the abort-doomed tags only, then reissues
+    reissue_at_out = -1;
+    foreach (reissues[i]) begin
+      if (reissues[i].cycle >= start && reissues[i].tag == expire_tag) begin
+        reissue_at_out = reissues[i].cycle;
+      end
+    end
+    check(reissue_at_out > 0 && reissue_at_out <= quar_times[$] + int'(SWEEP_SPACING) + 4,
+          $sformatf(
+          "expiry presented in cycle %0d reissued in cycle %0d, last end in cycle %0d",
+          expire_at,
+          reissue_at_out,
+          quar_times[$]
+          ));
+    $display("[%0d] cancel %0d ended %0d, reset %0d fenced %0d, expiry %0d reissued %0d", cycle,
+             cancel_at, cancel_end_at, reset_at, fence_at, expire_at, reissue_at_out);
+    free_func(FUNC_RESET);
 
     // Let the ring's reads go
-    for (int i = 0; i < GAP_RING; i++) begin
+    for (int i = 0; i < FLOOD_RING; i++) begin
       tag_release_valid = 1'b1;
       tag_release_tag   = MAX_TAG_IDX_W'(ring_tag + i);
       step();
@@ -1302,8 +1427,8 @@ module tb_check_cases;
     run(SETTLE_CYCLES);
     check(late_count == late_before + 2, $sformatf(
           "%0d of 2 short copies counted late", late_count - late_before));
-    check(qend_count(tag, start) == 0, $sformatf(
-          "short copies ended the quarantine of tag %0d", tag));
+    check(qend_count(tag, start) == 0, $sformatf("short copies ended the quarantine of tag %0d", tag
+          ));
 
     // The real completions, with other reads in between
     send_completion(read_header(tag, FUNC_LATE, 0, LENGTH, 0, HALF));
@@ -1313,8 +1438,8 @@ module tb_check_cases;
     send_completion(read_header(tag, FUNC_LATE, 0, LENGTH, HALF, LENGTH));
     run(SETTLE_CYCLES);
     check(qend_count(tag, start) == 1, $sformatf(
-          "tag %0d left quarantine %0d times after its last completion", tag,
-          qend_count(tag, start)));
+          "tag %0d left quarantine %0d times after its last completion", tag, qend_count(tag, start)
+          ));
     check(late_count == late_before + 4, $sformatf(
           "%0d late completions counted, 4 sent", late_count - late_before));
   endtask
@@ -1360,11 +1485,19 @@ module tb_check_cases;
              cycle, first_tag, offset, fences);
     check(fences == 2, $sformatf("%0d fences for two function resets", fences));
     check(quar_count(first_tag, start) == 1, $sformatf(
-          "tag %0d of the reset function quarantined %0d times", first_tag,
-          quar_count(first_tag, start)));
+          "tag %0d of the reset function quarantined %0d times",
+          first_tag,
+          quar_count(
+              first_tag, start
+          )
+          ));
     check(quar_count(first_tag + 1, start) == 1, $sformatf(
-          "tag %0d of the second function quarantined %0d times", first_tag + 1,
-          quar_count(first_tag + 1, start)));
+          "tag %0d of the second function quarantined %0d times",
+          first_tag + 1,
+          quar_count(
+              first_tag + 1, start
+          )
+          ));
     free_func(FUNC_RESET);
     free_func(FUNC_CANCEL);
 
@@ -1452,10 +1585,11 @@ module tb_check_cases;
     case_late_short_of_boundary(next_tag);
     next_tag++;
 
-    // The gap case needs its aborted reads in one pick group of 16 tags
+    // The flood case needs its aborted reads in one pick group of 16 tags
     next_tag = (next_tag + 15) / 16 * 16;
-    case_end_report_gap(next_tag, next_tag + GAP_ABORTED);
-    next_tag += GAP_ABORTED + GAP_RING;
+    case_ends_under_flood(next_tag, next_tag + FLOOD_ABORTED, next_tag + FLOOD_ABORTED + FLOOD_RING,
+                          next_tag + FLOOD_ABORTED + FLOOD_RING + FLOOD_RESET_TAGS, TAGS - 1);
+    next_tag += FLOOD_ABORTED + FLOOD_RING + FLOOD_RESET_TAGS + 1;
     for (int offset = 0; offset < STALE_OFFSETS; offset++) begin
       case_stale_event_tag(offset, next_tag);
     end
