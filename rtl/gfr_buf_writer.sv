@@ -38,8 +38,8 @@ module gfr_buf_writer
     input  logic     [BANKS-1:0]                bwr_done,
 
     // Reports to the scoreboard, lane 1 younger in each cycle
-    output logic [          1:0]  rpt_valid,
-    output rpt_t [          1:0]  rpt,
+    output logic [           1:0] rpt_valid,
+    output rpt_t [           1:0] rpt,
     output logic                  fence_done_valid,
     output logic [MAX_FUNC_W-1:0] fence_done_func,
 
@@ -82,31 +82,29 @@ module gfr_buf_writer
   localparam int unsigned FUNC_W = clog2_min1(CFG.funcs);
 
   // Report queue and per-bank write tracking. A cycle pushes at most a completion entry and an
-  // event entry. An entry is ready within WRITE_WAIT cycles of its last beat, and a ready head
-  // leaves with the event entry behind it.
+  // event entry, and releases up to two, the head and the entry behind it. An entry is ready
+  // within WRITE_WAIT cycles of its last beat.
   localparam int unsigned WRITE_WAIT = 10;
   localparam int unsigned REPORT_DEPTH = 64;
   localparam int unsigned REPORT_IDX_W = $clog2(REPORT_DEPTH);
 
   // Hold events while free entries are at or below the margin. Once rpt_hold is up, at most
   // EVENT_FLIGHT events taken before it are still on their way (checker event stage, cwe and the
-  // rotate stage). Completions never wait. No completion can start while a long one is open, and
-  // once the head has closed it is ready within WRITE_WAIT cycles, so the completions add at most
-  // CPL_FLIGHT entries in the checker and writer stages plus WRITE_WAIT entries before the queue
-  // drains as fast as they arrive. One more entry covers the two pushes of the cycle in which the
-  // count passes the mark.
+  // rotate stage), and the crossing cycle's two pushes pass the mark by one entry. Completions
+  // never wait, but no completion starts while another is open, so every completion entry behind
+  // a waiting head arrived after the head closed, and the head is ready within WRITE_WAIT cycles
+  // of that. At least one entry leaves in every cycle in which the head is ready.
   localparam int unsigned EVENT_FLIGHT = 3;
-  localparam int unsigned CPL_FLIGHT = 3;
-  localparam int unsigned HOLD_MARGIN = EVENT_FLIGHT + CPL_FLIGHT + WRITE_WAIT + 1;
+  localparam int unsigned HOLD_MARGIN = EVENT_FLIGHT + WRITE_WAIT + 1;
   localparam int unsigned HOLD_LEVEL = REPORT_DEPTH - HOLD_MARGIN;
   localparam int unsigned LOW_LEVEL = 2;
-
-  // Abort ends wait beside the report queue for a cycle in which no report leaves its head. Once
-  // END_HOLD_LEVEL of them wait, rpt_hold rises, and EVENT_FLIGHT more can still arrive.
-  localparam int unsigned END_HOLD_LEVEL = 4;
-  localparam int unsigned END_DEPTH = END_HOLD_LEVEL + EVENT_FLIGHT;
   localparam int unsigned TRACK_DEPTH = 4;
   localparam int unsigned TRACK_IDX_W = $clog2(TRACK_DEPTH);
+
+  // How an entry may leave beside the entry ahead of it
+  localparam logic [1:0] PAIR_FREE = 2'd0;
+  localparam logic [1:0] PAIR_MERGE = 2'd1;
+  localparam logic [1:0] PAIR_WAIT = 2'd2;
 
   typedef logic [DW_COUNT-1:0][DW_BITS-1:0] beat_dws_t;
   typedef logic [LANES-1:0][LANE_BITS-1:0] beat_lanes_t;
@@ -190,6 +188,7 @@ module gfr_buf_writer
   // Report queue
   report_entry_t                    report_entry      [REPORT_DEPTH];
   logic          [REPORT_DEPTH-1:0] report_closed;
+  logic          [             1:0] report_pair       [REPORT_DEPTH];
   report_id_t                       report_head;
   report_id_t                       report_tail;
   logic          [  REPORT_IDX_W:0] report_count;
@@ -197,6 +196,7 @@ module gfr_buf_writer
   report_id_t                       open_id;
   report_id_t                       write_id;
   logic                             report_push;
+  logic                             event_push;
   report_entry_t                    push_entry;
   report_entry_t                    event_entry;
   report_id_t                       event_id;
@@ -204,49 +204,51 @@ module gfr_buf_writer
   logic          [REPORT_DEPTH-1:0] tail_next_hit;
   logic          [REPORT_DEPTH-1:0] push_hit;
   logic          [REPORT_DEPTH-1:0] event_hit;
-  report_entry_t                    head_entry;
-  logic                             head_ready;
-  logic                             head_fence;
-  report_id_t                       behind_id;
-  logic          [             1:0] second_kind;
-  logic          [  MAX_SLOT_W-1:0] second_slot;
-  logic          [  MAX_FUNC_W-1:0] second_func;
-  logic                             second_event;
-  logic                             second_fence;
-  logic                             second_ready;
-  logic          [             1:0] report_leave;
-  logic          [             1:0] report_left;
+  logic          [             1:0] push_pair;
+  logic          [             1:0] event_pair;
+  logic          [             1:0] last_kind;
+  logic          [  MAX_SLOT_W-1:0] last_slot;
 
-  // Abort ends
-  logic                             event_push;
-  logic                             end_push;
-  logic                             fence_push;
-  logic                             end_send;
-  logic                             end_sent;
-  logic                             end_pop;
-  logic                             end_next_valid;
-  logic                             end_next_drop;
-  logic          [  MAX_SLOT_W-1:0] end_next_slot;
-  logic          [  MAX_FUNC_W-1:0] end_next_func;
-  logic          [       ERR_W-1:0] end_next_err;
-  logic          [  REPORT_IDX_W:0] end_next_ahead;
-  logic                             end_taken;
-  logic          [   END_DEPTH-1:0] end_valid;
-  logic          [   END_DEPTH-1:0] end_drop;
-  logic          [  MAX_SLOT_W-1:0] end_slot          [   END_DEPTH];
-  logic          [  MAX_FUNC_W-1:0] end_func          [   END_DEPTH];
-  logic          [       ERR_W-1:0] end_err           [   END_DEPTH];
-  logic          [  REPORT_IDX_W:0] end_ahead         [   END_DEPTH];
-  logic          [   END_DEPTH-1:0] end_valid_next;
-  logic          [   END_DEPTH-1:0] end_drop_next;
-  logic          [  MAX_SLOT_W-1:0] end_slot_next     [   END_DEPTH];
-  logic          [  MAX_FUNC_W-1:0] end_func_next     [   END_DEPTH];
-  logic          [       ERR_W-1:0] end_err_next      [   END_DEPTH];
-  logic          [  REPORT_IDX_W:0] end_ahead_next    [   END_DEPTH];
+  // Release of the head and the entry behind it
+  report_id_t                       second_id;
+  report_id_t                       ahead_id          [           4];
+  report_entry_t                    head_entry;
+  report_entry_t                    second_entry;
+  logic                             head_valid;
+  logic                             head_closed;
+  logic                             second_valid;
+  logic                             second_closed;
+  logic          [             1:0] second_pair;
+  logic                             head_ready;
+  logic                             second_ready;
+  logic                             second_go;
+  logic                             merge;
+  logic                             lane1_go;
+  logic                             head_fence;
+  logic                             second_fence;
+  logic          [             1:0] report_leave;
+  logic          [REPORT_DEPTH-1:0] closed_next;
+  logic          [             1:0] pair_next         [REPORT_DEPTH];
+  logic          [  REPORT_IDX_W:0] count_pushed;
 
   // Write tracking
   logic          [       BANKS-1:0] track_push;
-  logic          [       BANKS-1:0] head_clear;
+  logic          [       BANKS-1:0] head_pending;
+  logic          [       BANKS-1:0] second_pending;
+
+  // Pair an entry with the one pushed before it
+  function automatic logic [1:0] pair_with(
+      input logic [1:0] prev_kind, input logic [MAX_SLOT_W-1:0] prev_slot, input logic [1:0] kind,
+      input logic [MAX_SLOT_W-1:0] slot);
+    if ((prev_kind == RPT_FENCE) && (kind == RPT_FENCE)) begin
+      return PAIR_WAIT;
+    end else if ((prev_kind == RPT_FENCE) || (kind == RPT_FENCE) || (prev_slot != slot)) begin
+      return PAIR_FREE;
+    end else if ((prev_kind == RPT_BYTES) && (kind == RPT_BYTES)) begin
+      return PAIR_MERGE;
+    end
+    return PAIR_WAIT;
+  endfunction
 
   function automatic logic [BEAT_ADDR_W-1:0] beat_addr(input logic [ROW_W-1:0] row,
                                                        input logic [HOST_BEAT_W-1:0] pos);
@@ -460,17 +462,42 @@ module gfr_buf_writer
     endcase
   end
 
-  // Queue a reset or fence of the same cycle behind the completion's entry. An abort end goes to
-  // the end queue below instead.
-  assign end_push   = s1_event_valid && (s1_event_kind == CW_END);
-  assign fence_push = s1_event_valid && (s1_event_kind == CW_FENCE);
-  assign event_push = s1_event_valid && !end_push;
+  // Queue every event of the same cycle behind the completion's entry
+  assign event_push = s1_event_valid;
 
   always_comb begin
     event_entry      = '0;
     event_entry.slot = MAX_SLOT_W'(s1_event_slot);
     event_entry.func = MAX_FUNC_W'(s1_event_func);
-    event_entry.kind = (s1_event_kind == CW_FENCE) ? RPT_FENCE : RPT_RESET;
+    case (s1_event_kind)
+      CW_END: begin
+        event_entry.kind = RPT_END;
+        event_entry.err  = s1_event_err;
+      end
+      CW_FENCE: event_entry.kind = RPT_FENCE;
+      default:  event_entry.kind = RPT_RESET;
+    endcase
+  end
+
+  // Record how each entry pairs with the one ahead of it, from the last push
+  assign push_pair = pair_with(last_kind, last_slot, push_entry.kind, push_entry.slot);
+  assign event_pair = report_push ? pair_with(
+      push_entry.kind, push_entry.slot, event_entry.kind, event_entry.slot
+  ) : pair_with(
+      last_kind, last_slot, event_entry.kind, event_entry.slot
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_kind <= RPT_FENCE;
+      last_slot <= '0;
+    end else if (event_push) begin
+      last_kind <= event_entry.kind;
+      last_slot <= event_entry.slot;
+    end else if (report_push) begin
+      last_kind <= push_entry.kind;
+      last_slot <= push_entry.slot;
+    end
   end
 
   // Select the entries from the tail register alone, to keep the push decision off the decode
@@ -480,10 +507,29 @@ module gfr_buf_writer
   assign event_hit     = !event_push ? '0 : (report_push ? tail_next_hit : tail_hit);
   assign event_id      = report_push ? report_tail + REPORT_IDX_W'(1) : report_tail;
 
+  // Closed flags and pair codes as they stand after this cycle's pushes
+  always_comb begin
+    for (int i = 0; i < REPORT_DEPTH; i++) begin
+      closed_next[i] = report_closed[i];
+      pair_next[i]   = report_pair[i];
+      if (push_hit[i]) begin
+        closed_next[i] = !s1_data || s1_item.last;
+        pair_next[i]   = push_pair;
+      end else if (event_hit[i]) begin
+        closed_next[i] = 1'b1;
+        pair_next[i]   = event_pair;
+      end
+    end
+    if (!report_push && s1_valid) begin
+      closed_next[open_id] = s1_item.last;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < REPORT_DEPTH; i++) begin
         report_entry[i] <= '0;
+        report_pair[i]  <= PAIR_FREE;
       end
       report_closed <= '0;
       report_tail   <= '0;
@@ -491,49 +537,75 @@ module gfr_buf_writer
     end else begin
       for (int i = 0; i < REPORT_DEPTH; i++) begin
         if (push_hit[i]) begin
-          report_entry[i]  <= push_entry;
-          report_closed[i] <= !s1_data || s1_item.last;
+          report_entry[i] <= push_entry;
         end else if (event_hit[i]) begin
-          report_entry[i]  <= event_entry;
-          report_closed[i] <= 1'b1;
+          report_entry[i] <= event_entry;
         end
+        report_pair[i] <= pair_next[i];
       end
-      if (!report_push && s1_valid) begin
-        report_closed[open_id] <= s1_item.last;
-      end
-      report_tail <= event_id + REPORT_IDX_W'(event_push);
+      report_closed <= closed_next;
+      report_tail   <= event_id + REPORT_IDX_W'(event_push);
       if (s1_data && s1_item.first) begin
         open_id <= report_tail;
       end
     end
   end
 
-  // Track each write per bank until the bank performs it
+  // Entries the head may reach in the next cycle, by how many leave in this one
+  always_comb begin
+    for (int j = 0; j < 4; j++) begin
+      ahead_id[j] = report_head + REPORT_IDX_W'(j);
+    end
+  end
+
+  assign second_id = ahead_id[1];
+
+  // Track each write per bank until the bank performs it. Each position keeps whether its write
+  // belongs to the head or to the entry behind it, worked out a cycle ahead for every number of
+  // entries that can leave, so the release reads no entry index.
   for (genvar b = 0; b < BANKS; b++) begin : g_track
-    report_id_t   ids       [TRACK_DEPTH];
-    track_ptr_t   read_ptr;
-    track_ptr_t   write_ptr;
-    track_count_t count;
-    report_id_t   front_id;
-    report_id_t   second_id;
+    report_id_t                                      ids          [TRACK_DEPTH];
+    logic         [TRACK_DEPTH-1:0]                  live;
+    logic         [TRACK_DEPTH-1:0]                  head_match;
+    logic         [TRACK_DEPTH-1:0]                  second_match;
+    track_ptr_t                                      read_ptr;
+    track_ptr_t                                      write_ptr;
+    track_count_t                                    count;
+    logic         [TRACK_DEPTH-1:0]                  done_front;
+    logic         [TRACK_DEPTH-1:0]                  push_at;
+    logic         [TRACK_DEPTH-1:0]                  live_next;
+    logic         [            3:0][TRACK_DEPTH-1:0] match_next;
 
     assign track_push[b] = (cur_write && (cur_bank == BANK_W'(b)))
         || (spill_write && (spill_bank == BANK_W'(b)));
-    assign front_id = ids[read_ptr];
-    assign second_id = ids[read_ptr+TRACK_IDX_W'(1)];
+    assign done_front = bwr_done[b] ? TRACK_DEPTH'(1) << read_ptr : '0;
+    assign push_at = track_push[b] ? TRACK_DEPTH'(1) << write_ptr : '0;
+    assign live_next = (live & ~done_front) | push_at;
 
-    // Clear once no write of the head entry is left in this bank
-    assign head_clear[b] = (count == '0) || (front_id != report_head)
-        || (bwr_done[b] && ((count == track_count_t'(1)) || (second_id != report_head)));
+    // Writes of the head and of the entry behind it still waiting, counting a write performed in
+    // this cycle
+    assign head_pending[b] = |(head_match & live & ~done_front);
+    assign second_pending[b] = |(second_match & live & ~done_front);
+
+    always_comb begin
+      for (int j = 0; j < 4; j++) begin
+        for (int p = 0; p < TRACK_DEPTH; p++) begin
+          match_next[j][p] = (push_at[p] ? write_id : ids[p]) == ahead_id[j];
+        end
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         for (int i = 0; i < TRACK_DEPTH; i++) begin
           ids[i] <= '0;
         end
-        read_ptr  <= '0;
-        write_ptr <= '0;
-        count     <= '0;
+        live         <= '0;
+        head_match   <= '0;
+        second_match <= '0;
+        read_ptr     <= '0;
+        write_ptr    <= '0;
+        count        <= '0;
       end else begin
         if (track_push[b]) begin
           ids[write_ptr] <= write_id;
@@ -542,180 +614,139 @@ module gfr_buf_writer
         if (bwr_done[b]) begin
           read_ptr <= read_ptr + TRACK_IDX_W'(1);
         end
-        count <= count + track_count_t'(track_push[b]) - track_count_t'(bwr_done[b]);
+        count        <= count + track_count_t'(track_push[b]) - track_count_t'(bwr_done[b]);
+        live         <= live_next;
+        head_match   <= match_next[report_leave];
+        second_match <= match_next[report_leave+2'd1];
       end
     end
   end
 
-  // Release the head report once its writes are performed
+  // Release the head once it is closed and its writes are performed, and the entry behind it in
+  // the same cycle under the same rule. Two completions of one read leave as one report, any
+  // other pair that names one slot leaves a cycle apart, and so do two fences, because
+  // fence_done carries one.
   assign head_entry = report_entry[report_head];
-  assign head_ready = (report_count != '0) && report_closed[report_head] && (&head_clear);
+  assign second_entry = report_entry[second_id];
   assign head_fence = (head_entry.kind == RPT_FENCE);
+  assign second_fence = (second_entry.kind == RPT_FENCE);
 
-  // Release an event entry behind the head in the same cycle. Events have no writes, so they are
-  // closed and clear from the push on. Two fences wait a cycle, because fence_done carries one.
-  assign behind_id = report_head + REPORT_IDX_W'(1);
-  assign second_kind = report_entry[behind_id].kind;
-  assign second_slot = report_entry[behind_id].slot;
-  assign second_func = report_entry[behind_id].func;
-  assign second_fence = (second_kind == RPT_FENCE);
-  assign second_event = (second_kind == RPT_RESET) || second_fence;
-  assign second_ready = head_ready && (report_count > (REPORT_IDX_W + 1)'(1)) && second_event
-      && !(head_fence && second_fence);
+  assign head_ready = head_valid && head_closed && !(|head_pending);
+  assign second_ready = second_valid && second_closed && !(|second_pending);
+  assign second_go = head_ready && second_ready && (second_pair != PAIR_WAIT);
+  assign merge = second_go && (second_pair == PAIR_MERGE);
+  assign lane1_go = second_go && !merge;
+  assign report_leave = {1'b0, head_ready} + {1'b0, second_go};
 
-  assign report_leave = 2'(head_ready) + 2'(second_ready);
-  assign report_count_next = report_count + (REPORT_IDX_W + 1)'(report_push)
-      + (REPORT_IDX_W + 1)'(event_push) - (REPORT_IDX_W + 1)'(report_leave);
+  // Count after this cycle's pushes, before the entries that leave
+  assign count_pushed = report_count + (REPORT_IDX_W + 1)'(report_push)
+      + (REPORT_IDX_W + 1)'(event_push);
+  assign report_count_next = count_pushed - (REPORT_IDX_W + 1)'(report_leave);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_head  <= '0;
-      report_count <= '0;
-    end else begin
-      report_head  <= report_head + REPORT_IDX_W'(head_ready) + REPORT_IDX_W'(second_ready);
-      report_count <= report_count_next;
+  // Flags of the next head and the entry behind it, by how many entries leave in this cycle
+  logic [2:0] head_valid_by;
+  logic [2:0] second_valid_by;
+  logic [2:0] head_closed_by;
+  logic [2:0] second_closed_by;
+  logic [2:0][1:0] second_pair_by;
+  logic [2:0] hold_by;
+  logic [2:0] low_by;
+
+  // Closed flag and pair code of an entry after this cycle's pushes. The stored value is selected
+  // by the entry index alone, beside the compares with the pushed entries, so that the push
+  // decode does not lie ahead of that select.
+  function automatic logic closed_after(input report_id_t id);
+    if (report_push && (id == report_tail)) begin
+      return !s1_data || s1_item.last;
+    end else if (event_push && (id == event_id)) begin
+      return 1'b1;
+    end else if (!report_push && s1_valid && (id == open_id)) begin
+      return s1_item.last;
     end
-  end
+    return report_closed[id];
+  endfunction
 
-  // Send an abort end in a cycle in which the head sends nothing
-  // An end needs order only against the reports of its own read, which are all older than it, so
-  // it waits until every entry older than it has left and then lets younger reports pass. An end
-  // of a function whose fence has entered the queue is dropped, so that it never follows the
-  // fence. The function's free step clears the read's slot in its place. Each end counts the
-  // entries ahead of it less those that left in the cycle before (report_left), and a sent end
-  // leaves the queue a cycle later (end_sent), which keeps both off the head's decision.
+  function automatic logic [1:0] pair_after(input report_id_t id);
+    if (report_push && (id == report_tail)) begin
+      return push_pair;
+    end else if (event_push && (id == event_id)) begin
+      return event_pair;
+    end
+    return report_pair[id];
+  endfunction
+
   always_comb begin
-    end_next_valid = end_sent ? end_valid[1] : end_valid[0];
-    end_next_drop  = end_sent ? end_drop[1] : end_drop[0];
-    end_next_slot  = end_sent ? end_slot[1] : end_slot[0];
-    end_next_func  = end_sent ? end_func[1] : end_func[0];
-    end_next_err   = end_sent ? end_err[1] : end_err[0];
-    end_next_ahead = end_sent ? end_ahead[1] : end_ahead[0];
-  end
-
-  assign end_send = end_next_valid && !end_next_drop
-      && (end_next_ahead <= (REPORT_IDX_W + 1)'(report_left)) && !head_ready;
-  assign end_pop = end_sent || (end_valid[0] && end_drop[0]);
-
-  always_comb begin
-    for (int i = 0; i < END_DEPTH; i++) begin
-      end_valid_next[i] = end_valid[i];
-      end_drop_next[i] = end_drop[i] || (fence_push && (end_func[i] == MAX_FUNC_W'(s1_event_func)));
-      end_slot_next[i] = end_slot[i];
-      end_func_next[i] = end_func[i];
-      end_err_next[i] = end_err[i];
-      end_ahead_next[i] = (end_ahead[i] > (REPORT_IDX_W + 1)'(report_left)) ?
-          end_ahead[i] - (REPORT_IDX_W + 1)'(report_left) : '0;
-    end
-
-    // Shift out the front
-    if (end_pop) begin
-      for (int i = 0; i < END_DEPTH - 1; i++) begin
-        end_valid_next[i] = end_valid_next[i+1];
-        end_drop_next[i]  = end_drop_next[i+1];
-        end_slot_next[i]  = end_slot_next[i+1];
-        end_func_next[i]  = end_func_next[i+1];
-        end_err_next[i]   = end_err_next[i+1];
-        end_ahead_next[i] = end_ahead_next[i+1];
-      end
-      end_valid_next[END_DEPTH-1] = 1'b0;
-    end
-
-    // Append a new end behind every entry of the report queue
-    end_taken = 1'b0;
-    if (end_push) begin
-      for (int i = 0; i < END_DEPTH; i++) begin
-        if (!end_valid_next[i] && !end_taken) begin
-          end_taken         = 1'b1;
-          end_valid_next[i] = 1'b1;
-          end_drop_next[i]  = 1'b0;
-          end_slot_next[i]  = MAX_SLOT_W'(s1_event_slot);
-          end_func_next[i]  = MAX_FUNC_W'(s1_event_func);
-          end_err_next[i]   = s1_event_err;
-          end_ahead_next[i] = report_count + (REPORT_IDX_W + 1)'(report_push);
-        end
-      end
+    for (int k = 0; k < 3; k++) begin
+      head_valid_by[k]    = int'(count_pushed) >= k + 1;
+      second_valid_by[k]  = int'(count_pushed) >= k + 2;
+      head_closed_by[k]   = closed_after(ahead_id[k]);
+      second_closed_by[k] = closed_after(ahead_id[k+1]);
+      second_pair_by[k]   = pair_after(ahead_id[k+1]);
+      hold_by[k]          = int'(count_pushed) >= HOLD_LEVEL + k;
+      low_by[k]           = int'(count_pushed) <= LOW_LEVEL + k;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_left <= '0;
-      end_sent <= 1'b0;
-      end_valid <= '0;
-      end_drop <= '0;
-      for (int i = 0; i < END_DEPTH; i++) begin
-        end_slot[i]  <= '0;
-        end_func[i]  <= '0;
-        end_err[i]   <= '0;
-        end_ahead[i] <= '0;
-      end
+      report_head   <= '0;
+      report_count  <= '0;
+      head_valid    <= 1'b0;
+      second_valid  <= 1'b0;
+      head_closed   <= 1'b0;
+      second_closed <= 1'b0;
+      second_pair   <= PAIR_FREE;
+      rpt_hold      <= 1'b0;
+      rpt_low       <= 1'b1;
     end else begin
-      report_left <= report_leave;
-      end_sent <= end_send;
-      end_valid <= end_valid_next;
-      end_drop <= end_drop_next;
-      for (int i = 0; i < END_DEPTH; i++) begin
-        end_slot[i]  <= end_slot_next[i];
-        end_func[i]  <= end_func_next[i];
-        end_err[i]   <= end_err_next[i];
-        end_ahead[i] <= end_ahead_next[i];
-      end
+      report_head   <= ahead_id[report_leave];
+      report_count  <= report_count_next;
+      head_valid    <= head_valid_by[report_leave];
+      second_valid  <= second_valid_by[report_leave];
+      head_closed   <= head_closed_by[report_leave];
+      second_closed <= second_closed_by[report_leave];
+      second_pair   <= second_pair_by[report_leave];
+      rpt_hold      <= hold_by[report_leave];
+      rpt_low       <= low_by[report_leave];
     end
   end
 
-  // Send the head on rpt and the event behind it on rpte
+  // Send the head on lane 0, merged with the entry behind it or followed by it on lane 1
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rpt0_valid        <= 1'b0;
-      rpt0              <= '0;
+      rpt0_valid       <= 1'b0;
+      rpt0             <= '0;
       rpt1_valid       <= 1'b0;
       rpt1             <= '0;
       fence_done_valid <= 1'b0;
       fence_done_func  <= '0;
     end else begin
-      rpt0_valid        <= head_ready || end_send;
-      rpt1_valid       <= second_ready;
-      fence_done_valid <= (head_ready && head_fence) || (second_ready && second_fence);
+      rpt0_valid       <= head_ready;
+      rpt1_valid       <= lane1_go;
+      fence_done_valid <= (head_ready && head_fence) || (lane1_go && second_fence);
       if (head_ready) begin
         rpt0.kind     <= head_entry.kind;
         rpt0.slot     <= head_entry.slot;
         rpt0.func     <= head_entry.func;
-        rpt0.bytes    <= head_entry.bytes;
-        rpt0.poisoned <= head_entry.poisoned;
+        rpt0.bytes    <= merge ? head_entry.bytes + second_entry.bytes : head_entry.bytes;
+        rpt0.poisoned <= head_entry.poisoned || (merge && second_entry.poisoned);
         rpt0.err      <= head_entry.err;
         rpt0.err_off  <= '0;
-      end else if (end_send) begin
-        rpt0.kind     <= RPT_END;
-        rpt0.slot     <= end_next_slot;
-        rpt0.func     <= end_next_func;
-        rpt0.bytes    <= '0;
-        rpt0.poisoned <= 1'b0;
-        rpt0.err      <= end_next_err;
-        rpt0.err_off  <= '0;
       end
-      if (second_ready) begin
-        rpt1.kind <= second_kind;
-        rpt1.slot <= second_slot;
-        rpt1.func <= second_func;
+      if (lane1_go) begin
+        rpt1.kind     <= second_entry.kind;
+        rpt1.slot     <= second_entry.slot;
+        rpt1.func     <= second_entry.func;
+        rpt1.bytes    <= second_entry.bytes;
+        rpt1.poisoned <= second_entry.poisoned;
+        rpt1.err      <= second_entry.err;
+        rpt1.err_off  <= '0;
       end
       if (head_ready && head_fence) begin
         fence_done_func <= head_entry.func;
-      end else if (second_ready && second_fence) begin
-        fence_done_func <= second_func;
+      end else if (lane1_go && second_fence) begin
+        fence_done_func <= second_entry.func;
       end
-    end
-  end
-
-  // Hold events near full or behind a waiting end, and admit them nearly empty, from the counts
-  // of the next cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rpt_hold <= 1'b0;
-      rpt_low  <= 1'b1;
-    end else begin
-      rpt_hold <= (int'(report_count_next) >= HOLD_LEVEL) || end_valid_next[END_HOLD_LEVEL-1];
-      rpt_low  <= (int'(report_count_next) <= LOW_LEVEL);
     end
   end
 
@@ -793,23 +824,13 @@ module gfr_buf_writer
 
   a_report_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (int'(report_count) + int'(report_push) + int'(event_push) - int'(head_ready)
-      - int'(second_ready)) <= REPORT_DEPTH)
+      (int'(report_count) + int'(report_push) + int'(event_push) - int'(report_leave))
+      <= REPORT_DEPTH)
   else $error("gfr_buf_writer: report queue overflow");
 
   a_report_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(report_count) <= REPORT_DEPTH)
   else $error("gfr_buf_writer: report queue holds %0d entries", report_count);
-
-  a_end_room :
-  assert property (@(posedge clk) disable iff (!rst_n) end_push |-> !end_valid[END_DEPTH-1] || end_pop)
-  else $error("gfr_buf_writer: abort end queue overflow");
-
-  for (genvar i = 0; i + 1 < END_DEPTH; i++) begin : g_end_checks
-    a_end_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n) !end_valid[i] |-> !end_valid[i+1])
-    else $error("gfr_buf_writer: abort end queue has a hole at %0d", i);
-  end
 
   initial begin
     a_hold_level :
@@ -817,15 +838,101 @@ module gfr_buf_writer
     else $error("gfr_buf_writer: hold margin of %0d entries leaves no room", HOLD_MARGIN);
   end
 
-  a_event_lane_kind :
+  a_hold_low_levels :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rpt1_valid |-> (rpt0_valid && ((rpt1.kind == RPT_RESET) || (rpt1.kind == RPT_FENCE))))
-  else $error("gfr_buf_writer: event lane report of kind %0d", rpt1.kind);
+      (rpt_hold == (int'(report_count) >= HOLD_LEVEL))
+      && (rpt_low == (int'(report_count) <= LOW_LEVEL)))
+  else
+    $error(
+        "gfr_buf_writer: rpt_hold %0d rpt_low %0d with %0d entries", rpt_hold, rpt_low, report_count
+    );
+
+  // The flags worked out a cycle ahead match the entries they stand for
+  a_release_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_valid == (report_count != '0)) && (second_valid == (int'(report_count) >= 2))
+      && (!head_valid || (head_closed == report_closed[report_head]))
+      && (!second_valid || ((second_closed == report_closed[second_id])
+          && (second_pair == pair_with(
+      head_entry.kind, head_entry.slot, second_entry.kind, second_entry.slot
+  )))))
+  else $error("gfr_buf_writer: release flags disagree with the entries at %0d", report_head);
+
+  logic [BANKS-1:0] track_flags_ok;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_match_checks
+    always_comb begin
+      track_flags_ok[b] = 1'b1;
+      for (int p = 0; p < TRACK_DEPTH; p++) begin
+        if (g_track[b].live[p] != ({1'b0, track_ptr_t'(track_ptr_t'(p) - g_track[b].read_ptr)}
+                                   < g_track[b].count)) begin
+          track_flags_ok[b] = 1'b0;
+        end
+        if (g_track[b].live[p]
+            && ((g_track[b].head_match[p] != (g_track[b].ids[p] == report_head))
+                || (g_track[b].second_match[p] != (g_track[b].ids[p] == second_id)))) begin
+          track_flags_ok[b] = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_track_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) track_flags_ok == '1)
+  else
+    $error("gfr_buf_writer: write tracking flags disagree with the ids, banks %b", ~track_flags_ok);
+
+  // Two lanes of one cycle: lane 1 only with lane 0, two slots, at most one fence
+  a_lane1_with_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n) rpt1_valid |-> rpt0_valid)
+  else $error("gfr_buf_writer: lane 1 report without lane 0");
+
+  a_lanes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpt1_valid |-> ((rpt0.slot != rpt1.slot) || (rpt0.kind == RPT_FENCE)
+      || (rpt1.kind == RPT_FENCE)))
+  else $error("gfr_buf_writer: both lanes report slot %0d", rpt0.slot);
 
   a_one_fence :
   assert property (@(posedge clk) disable iff (!rst_n)
       rpt1_valid |-> !((rpt0.kind == RPT_FENCE) && (rpt1.kind == RPT_FENCE)))
   else $error("gfr_buf_writer: two fences in one cycle");
+
+  a_merge_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge |-> ((head_entry.kind == RPT_BYTES) && (second_entry.kind == RPT_BYTES)
+      && (head_entry.slot == second_entry.slot)))
+  else
+    $error(
+        "gfr_buf_writer: merged entries of kinds %0d and %0d", head_entry.kind, second_entry.kind
+    );
+
+  // Entries leave closed and with none of their writes still tracked
+  logic [BANKS-1:0] head_tracked;
+  logic [BANKS-1:0] second_tracked;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_leave_checks
+    always_comb begin
+      head_tracked[b]   = 1'b0;
+      second_tracked[b] = 1'b0;
+      for (int p = 0; p < TRACK_DEPTH; p++) begin
+        if ((track_count_t'(p) < g_track[b].count) && !((p == 0) && bwr_done[b])) begin
+          if (g_track[b].ids[g_track[b].read_ptr+TRACK_IDX_W'(p)] == report_head) begin
+            head_tracked[b] = 1'b1;
+          end
+          if (g_track[b].ids[g_track[b].read_ptr+TRACK_IDX_W'(p)] == second_id) begin
+            second_tracked[b] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_leave_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!head_ready || (report_closed[report_head] && (head_tracked == '0)))
+      && (!second_go || (report_closed[second_id] && (second_tracked == '0))))
+  else $error("gfr_buf_writer: report %0d leaves with writes still to perform", report_head);
 
   a_event_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -836,9 +943,9 @@ module gfr_buf_writer
   assert property (@(posedge clk) disable iff (!rst_n) rpt0_valid |-> !$isunknown(rpt0))
   else $error("gfr_buf_writer: report with unknown fields");
 
-  a_event_report_known :
+  a_lane1_report_known :
   assert property (@(posedge clk) disable iff (!rst_n) rpt1_valid |-> !$isunknown(rpt1))
-  else $error("gfr_buf_writer: event report with unknown fields");
+  else $error("gfr_buf_writer: lane 1 report with unknown fields");
 
   a_fence_reported :
   assert property (@(posedge clk) disable iff (!rst_n)

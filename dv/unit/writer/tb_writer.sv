@@ -2,6 +2,7 @@
 
 module tb_writer;
   import gfr_pkg::*;
+  import tb_writer_pkg::*;
 
   parameter int unsigned BUILD = BUILD_LARGE;
 
@@ -33,12 +34,14 @@ module tb_writer;
   localparam int unsigned REPORT_BOUND = CPL_BEATS + 2 * (WAIT_LIMIT + 2) + 1;
 
   // Report queue count at or below which rpt_low admits event items, and at or above which
-  // rpt_hold holds them, in a queue of 64 entries. Waiting abort ends also raise rpt_hold from
-  // END_HOLD_ENTRIES on.
+  // rpt_hold holds them, in a queue of 64 entries
   localparam int unsigned LOW_ENTRIES = 2;
-  localparam int unsigned HOLD_ENTRIES = 47;
+  localparam int unsigned HOLD_ENTRIES = 50;
   localparam int unsigned REPORT_DEPTH = 64;
-  localparam int unsigned END_HOLD_ENTRIES = 4;
+
+  // Cycles from an item on the writer's input to the cycle in which its entry may leave, for an
+  // item without writes
+  localparam int unsigned EVENT_READY = 2;
 
   // Pauses between the beats of every other completion of a hold run, which keep its report
   // at the head long enough for the events behind it to reach the hold level on any bus
@@ -53,18 +56,22 @@ module tb_writer;
   localparam int unsigned RESET_CYCLES = 4;
 
   typedef class read_c;
+  typedef class expect_c;
 
   class completion_c;
-    int                   id;
-    int                   slot;
-    int                   start;
-    int                   bytes;
-    int                   host_off;
-    bit                   poisoned;
-    int                   beats;
-    int                   writes;
-    int                   checks_left;
-    logic [DATA_BITS-1:0] beat_data   [$];
+    int                      id;
+    int                      slot;
+    int                      start;
+    int                      bytes;
+    int                      host_off;
+    bit                      poisoned;
+    int                      beats;
+    int                      writes;
+    int                      writes_done;
+    int                      host_beats;
+    int                      checks_left;
+    expect_c                 exp;
+    logic    [DATA_BITS-1:0] beat_data   [$];
   endclass
 
   class read_c;
@@ -99,149 +106,153 @@ module tb_writer;
     bit                poisoned;
     int                err;
     int                item_cycle;
-    int                order;
-    bit                droppable;
+    int                ready;
     completion_c       cpl;
   endclass
 
   // Design signals
-  logic                                           clk;
-  logic                                           rst_n;
-  logic                                           issue_valid;
-  gfr_issue_t                                     issue;
-  logic                                           cw_valid;
-  gfr_cw_t                                        cw;
-  logic         [ DATA_BITS-1:0]                  cw_data;
-  logic                                           cwe_valid;
-  gfr_cw_t                                        cwe;
-  logic         [           1:0]                  bwr_valid;
-  gfr_bank_wr_t [           1:0]                  bwr;
-  logic         [           1:0][  DATA_BITS-1:0] bwr_data;
-  logic         [     BANKS-1:0]                  bwr_done;
-  logic                                           rpt_valid;
-  gfr_sb_rpt_t                                    rpt;
-  logic                                           rpte_valid;
-  gfr_sb_rpt_t                                    rpte;
-  logic        [1:0] rpt_lane_valid;
-  gfr_sb_rpt_t [1:0] rpt_lane;
+  logic                                        clk;
+  logic                                        rst_n;
+  logic                                        issue_valid;
+  gfr_issue_t                                  issue;
+  logic                                        cw_valid;
+  gfr_cw_t                                     cw;
+  logic         [DATA_BITS-1:0]                cw_data;
+  logic                                        cwe_valid;
+  gfr_cw_t                                     cwe;
+  logic         [          1:0]                bwr_valid;
+  gfr_bank_wr_t [          1:0]                bwr;
+  logic         [          1:0][DATA_BITS-1:0] bwr_data;
+  logic         [    BANKS-1:0]                bwr_done;
+  logic                                        rpt_valid;
+  gfr_sb_rpt_t                                 rpt;
+  logic                                        rpte_valid;
+  gfr_sb_rpt_t                                 rpte;
+  logic         [          1:0]                rpt_lane_valid;
+  gfr_sb_rpt_t  [          1:0]                rpt_lane;
 
   assign rpt_valid = rpt_lane_valid[0];
   assign rpt = rpt_lane[0];
   assign rpte_valid = rpt_lane_valid[1];
   assign rpte = rpt_lane[1];
 
-  logic                                           fence_done_valid;
-  logic         [MAX_FUNC_W-1:0]                  fence_done_func;
-  logic                                           rpt_hold;
-  logic                                           rpt_low;
-  logic         [     BANKS-1:0]                  brd_valid;
-  logic         [     BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
-  logic         [     BANKS-1:0]                  brd_gnt;
-  logic         [     BANKS-1:0]                  brd_rvalid;
-  logic         [     BANKS-1:0][  DATA_BITS-1:0] brd_data;
-  logic         [     BANKS-1:0][      LANES-1:0] brd_poison;
+  logic                                          fence_done_valid;
+  logic        [MAX_FUNC_W-1:0]                  fence_done_func;
+  logic                                          rpt_hold;
+  logic                                          rpt_low;
+  logic        [     BANKS-1:0]                  brd_valid;
+  logic        [     BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
+  logic        [     BANKS-1:0]                  brd_gnt;
+  logic        [     BANKS-1:0]                  brd_rvalid;
+  logic        [     BANKS-1:0][  DATA_BITS-1:0] brd_data;
+  logic        [     BANKS-1:0][      LANES-1:0] brd_poison;
 
   // Model state
-  read_c                                          reads               [int];
-  int                                             free_slots          [    $];
-  int                                             free_blocks         [    $];
-  int                                             active              [    $];
-  int                                             owner               [int];
-  expect_c                                        expected            [    $];
-  int                                             pend_addr           [BANKS] [$];
-  int                                             pend_lanes          [BANKS] [$];
-  int                                             pend_age            [BANKS] [$];
-  int                                             held_addr           [BANKS] [$];
-  int                                             held_lanes          [BANKS] [$];
-  bit                                             wrote_last          [BANKS];
-  check_c                                         check_q             [BANKS] [$];
-  check_c                                         req_chk             [BANKS];
-  int                                             due_cycle           [BANKS] [$];
-  check_c                                         due_chk             [BANKS] [$];
-  int                                             directed_addr       [    $];
-  int                                             directed_len        [    $];
-  int                                             directed_place      [    $];
-  completion_c                                    sending;
-  expect_c                                        sending_expect;
+  read_c                                         reads               [int];
+  int                                            free_slots          [    $];
+  int                                            free_blocks         [    $];
+  int                                            active              [    $];
+  int                                            owner               [int];
+  expect_c                                       expected            [    $];
+  int                                            pend_addr           [BANKS] [$];
+  int                                            pend_lanes          [BANKS] [$];
+  int                                            pend_age            [BANKS] [$];
+  int                                            held_addr           [BANKS] [$];
+  int                                            held_lanes          [BANKS] [$];
+  bit                                            wrote_last          [BANKS];
+  check_c                                        check_q             [BANKS] [$];
+  check_c                                        req_chk             [BANKS];
+  int                                            due_cycle           [BANKS] [$];
+  check_c                                        due_chk             [BANKS] [$];
+  int                                            directed_addr       [    $];
+  int                                            directed_len        [    $];
+  int                                            directed_place      [    $];
+  completion_c                                   sending;
+  expect_c                                       sending_expect;
 
-  // Abort ends from the event port, which younger reports may pass
-  expect_c                                        ends                [    $];
-  int                                             next_order;
-  int                                             n_end_passed;
-  int                                             n_end_dropped;
+  // Completion of each write in a bank, in the order the bank performs them
+  completion_c                                   write_owner         [BANKS] [$];
+
+  // Two-lane release
+  int                                            n_merged;
+  int                                            n_lane1;
+  int                                            n_lane1_end;
+  int                                            n_held_slot;
+  int                                            n_held_fence;
+  int                                            n_release_errors;
+  int                                            last_cpl_slot;
 
   // Hold run: whole reads, one completion each, and an event offered in every cycle
-  bit                                             hold_mode;
-  bit                                             whole_reads;
-  bit                                             hold_taken;
-  int                                             n_hold_taken;
-  int                                             n_hold_sent;
-  int                                             n_hold_cycles;
-  int                                             n_low_cycles;
-  int                                             n_busy_cycles;
-  int                                             send_beat;
-  bit                                             hold_gaps;
-  int                                             n_hold_gaps;
-  int                                             n_hold_reports;
-  int                                             n_hold_high;
+  bit                                            hold_mode;
+  bit                                            whole_reads;
+  bit                                            hold_taken;
+  int                                            n_hold_taken;
+  int                                            n_hold_sent;
+  int                                            n_hold_cycles;
+  int                                            n_low_cycles;
+  int                                            n_busy_cycles;
+  int                                            send_beat;
+  bit                                            hold_gaps;
+  int                                            n_hold_gaps;
+  int                                            n_hold_reports;
+  int                                            n_hold_high;
 
   // Run control
-  string                                          test_name;
-  int                                             cycle;
-  int                                             errors;
-  int                                             next_id;
-  int                                             total_cycles;
-  int                                             reset_at;
-  int                                             reset_left;
-  bit                                             after_reset;
-  bit                                             traffic_on;
-  bit                                             draining;
-  int                                             drain_start;
-  int                                             phase;
-  int                                             phase_start;
-  int                                             phase_cycles;
-  bit                                             event_burst;
-  int                                             pressure;
-  int                                             density;
-  int                                             ctrl_rate;
-  int                                             side_rate;
-  bit                                             defer_checks;
-  bit                                             cw_sent;
+  string                                         test_name;
+  int                                            cycle;
+  int                                            errors;
+  int                                            next_id;
+  int                                            total_cycles;
+  int                                            reset_at;
+  int                                            reset_left;
+  bit                                            after_reset;
+  bit                                            traffic_on;
+  bit                                            draining;
+  int                                            drain_start;
+  int                                            phase;
+  int                                            phase_start;
+  int                                            phase_cycles;
+  bit                                            event_burst;
+  int                                            pressure;
+  int                                            density;
+  int                                            ctrl_rate;
+  int                                            side_rate;
+  bit                                            defer_checks;
+  bit                                            cw_sent;
 
   // Tallies
-  int                                             n_issued;
-  int                                             n_reports;
-  int                                             n_data_reports;
-  int                                             n_poison_reports;
-  int                                             n_end;
-  int                                             n_reset;
-  int                                             n_fence;
-  int                                             n_interleaved;
-  int                                             n_side_events;
-  int                                             n_two_items;
-  int                                             n_two_inside;
-  int                                             max_reports;
-  int                                             max_burst_reports;
-  int                                             n_event_lane;
-  int                                             n_burst_events;
-  int                                             n_burst_items;
-  int                                             n_writes;
-  int                                             n_pairs;
-  int                                             n_checks;
-  int                                             n_page_end;
-  int                                             n_placed;
-  int                                             n_crossing;
-  int                                             n_directed_crossing;
-  int                                             directed_crossing;
-  int                                             n_ignored_issues;
-  int                                             n_fill_wins;
-  int                                             n_aged_wins;
-  int                                             n_pressure_grants;
-  int                                             n_latency;
-  int                                             n_resets;
-  int                                             max_latency;
-  int                                             max_queue;
-  int                                             latency_hist        [   16];
+  int                                            n_issued;
+  int                                            n_reports;
+  int                                            n_data_reports;
+  int                                            n_poison_reports;
+  int                                            n_end;
+  int                                            n_reset;
+  int                                            n_fence;
+  int                                            n_interleaved;
+  int                                            n_side_events;
+  int                                            n_two_items;
+  int                                            n_two_inside;
+  int                                            max_reports;
+  int                                            max_burst_reports;
+  int                                            n_burst_events;
+  int                                            n_burst_items;
+  int                                            n_writes;
+  int                                            n_pairs;
+  int                                            n_checks;
+  int                                            n_page_end;
+  int                                            n_placed;
+  int                                            n_crossing;
+  int                                            n_directed_crossing;
+  int                                            directed_crossing;
+  int                                            n_ignored_issues;
+  int                                            n_fill_wins;
+  int                                            n_aged_wins;
+  int                                            n_pressure_grants;
+  int                                            n_latency;
+  int                                            n_resets;
+  int                                            max_latency;
+  int                                            max_queue;
+  int                                            latency_hist        [   16];
 
   gfr_buf_writer #(
       .CFG(CFG)
@@ -499,6 +510,14 @@ module tb_writer;
     n_ignored_issues++;
   endfunction
 
+  // Slot of an event, often that of the latest completion, so that it meets its reports
+  function automatic int event_slot();
+    if (last_cpl_slot >= 0 && rand_pct() < 25) begin
+      return last_cpl_slot;
+    end
+    return int'($urandom_range(CFG.tags - 1, 0));
+  endfunction
+
   // Data-free items and their reports
   function automatic void send_event();
     gfr_cw_t item;
@@ -507,7 +526,7 @@ module tb_writer;
     item = gfr_cw_t'({$urandom, $urandom});
     pick = int'($urandom_range(2, 0));
     e = new;
-    e.slot = int'($urandom_range(CFG.tags - 1, 0));
+    e.slot = event_slot();
     e.func = int'($urandom_range(CFG.funcs - 1, 0));
     e.bytes = 0;
     e.err = 0;
@@ -530,7 +549,7 @@ module tb_writer;
       item.kind = CW_FENCE;
       e.kind = RPT_FENCE;
     end
-    e.order = next_order++;
+    e.ready = cycle + 1 + int'(EVENT_READY);
     expected.push_back(e);
     cw_valid <= 1'b1;
     cw <= item;
@@ -544,7 +563,7 @@ module tb_writer;
     expect_c e;
     item = gfr_cw_t'({$urandom, $urandom});
     e = new;
-    e.slot = int'($urandom_range(CFG.tags - 1, 0));
+    e.slot = event_slot();
     e.func = int'($urandom_range(CFG.funcs - 1, 0));
     e.bytes = 0;
     e.err = 0;
@@ -553,10 +572,8 @@ module tb_writer;
     e.cpl = null;
     item.slot = MAX_SLOT_W'(e.slot);
     item.func = MAX_FUNC_W'(e.func);
-    // Waiting abort ends raise rpt_hold on their own, so the second half of the hold run sends
-    // none and fills the report queue to its hold level. As from the checker, an end comes only
-    // beside the last beat of a completion or with none open.
-    if (hold_mode && cycle < total_cycles / 2 && sending == null && rand_pct() < 40) begin
+    // As from the checker, an event end carries the abort code and no bytes
+    if (rand_pct() < 30) begin
       item.kind = CW_END;
       item.err = ERR_ABORT;
       e.kind = RPT_END;
@@ -568,19 +585,8 @@ module tb_writer;
       item.kind = CW_FENCE;
       e.kind = RPT_FENCE;
     end
-    e.order = next_order++;
-    if (item.kind == CW_FENCE) begin
-      foreach (ends[i]) begin
-        if (ends[i].func == e.func) begin
-          ends[i].droppable = 1'b1;
-        end
-      end
-    end
-    if (item.kind == CW_END) begin
-      ends.push_back(e);
-    end else begin
-      expected.push_back(e);
-    end
+    e.ready = cycle + 1 + int'(EVENT_READY);
+    expected.push_back(e);
     cwe_valid <= 1'b1;
     cwe <= item;
     n_side_events++;
@@ -646,6 +652,7 @@ module tb_writer;
       end
       owner[keys[i]] = sending.id;
     end
+    last_cpl_slot = rd.slot;
     sending_expect = new;
     sending_expect.kind = RPT_BYTES;
     sending_expect.slot = rd.slot;
@@ -654,7 +661,10 @@ module tb_writer;
     sending_expect.poisoned = sending.poisoned;
     sending_expect.err = 0;
     sending_expect.cpl = sending;
-    sending_expect.order = next_order++;
+    sending_expect.ready = -1;
+    sending.exp = sending_expect;
+    sending.writes_done = 0;
+    sending.host_beats = (sending.host_off + sending.bytes - 1) / DB - sending.host_off / DB + 1;
     expected.push_back(sending_expect);
     send_data_beat();
   endfunction
@@ -728,86 +738,110 @@ module tb_writer;
     end
   endfunction
 
-  // Reports leave in item order on both lanes, each after all of its writes
+  // Reports leave in item order on both lanes, each once it is closed and all its writes are
+  // performed. The two oldest entries decide what leaves in a cycle, which is checked exactly
+  // against the release rule, with the readiness of each entry taken from the bank dones.
   function automatic void check_report();
     bit fence_seen;
+    bit head_ready;
+    bit second_ready;
+    bit merged;
+    bit merge_due;
+    bit held_slot;
+    bit held_fence;
+    int due;
+    int seen;
+    int decided;
     fence_seen = (rpt_valid && rpt.kind == RPT_FENCE) || (rpte_valid && rpte.kind == RPT_FENCE);
     if (fence_done_valid != fence_seen) begin
       fail($sformatf("fence done %0d with fence reports %0d", fence_done_valid, fence_seen));
     end
     if (rpte_valid && !rpt_valid) begin
-      fail("event lane report without a report on the first lane");
-    end
-    if (rpt_valid) begin
-      check_one(rpt, 1'b0);
+      fail("lane 1 report without a report on lane 0");
     end
 
-    // The event lane carries the report right behind the first lane's
+    // What the rule lets leave, decided in the last cycle
+    decided = cycle - 1;
+    head_ready = expected.size() > 0 && expected[0].ready >= 0 && expected[0].ready <= decided;
+    second_ready = expected.size() > 1 && expected[1].ready >= 0 && expected[1].ready <= decided;
+    release_due(expected.size() > 0, head_ready, (expected.size() > 0) ? expected[0].kind : '0,
+                (expected.size() > 0) ? expected[0].slot : -1, expected.size() > 1, second_ready,
+                (expected.size() > 1) ? expected[1].kind : '0,
+                (expected.size() > 1) ? expected[1].slot : -1, due, merge_due, held_slot,
+                held_fence);
+    merged = rpt_valid && rpt.kind == RPT_BYTES && expected.size() > 1
+        && expected[0].kind == RPT_BYTES && expected[1].kind == RPT_BYTES
+        && expected[0].slot == expected[1].slot && int'(rpt.slot) == expected[0].slot
+        && int'(rpt.bytes) == expected[0].bytes + expected[1].bytes;
+    seen = int'(rpt_valid) + int'(merged) + int'(rpte_valid);
+    if (seen != due || merged != merge_due) begin
+      n_release_errors++;
+      fail($sformatf(
+           "%0d entries left, merged %0d, the rule lets %0d leave, merged %0d %s",
+           seen,
+           merged,
+           due,
+           merge_due,
+           $sformatf(
+               "(head ready %0d, behind %0d)", head_ready, second_ready
+           )
+           ));
+    end
+    if (due == 1 && held_slot) begin
+      n_held_slot++;
+    end
+    if (due == 1 && held_fence) begin
+      n_held_fence++;
+    end
+
+    if (rpt_valid) begin
+      check_one(rpt, 1'b0, merged);
+    end
     if (rpte_valid) begin
-      n_event_lane++;
-      if (rpte.kind != RPT_RESET && rpte.kind != RPT_FENCE) begin
-        fail($sformatf("event lane report of kind %0d", rpte.kind));
+      n_lane1++;
+      if (rpte.kind == RPT_END) begin
+        n_lane1_end++;
       end
-      check_one(rpte, 1'b1);
+      if (rpt_valid && rpt.kind != RPT_FENCE && rpte.kind != RPT_FENCE && rpt.slot == rpte.slot)
+          begin
+        fail($sformatf("both lanes report slot %0d", rpt.slot));
+      end
+      if (rpt_valid && rpt.kind == RPT_FENCE && rpte.kind == RPT_FENCE) begin
+        fail("two fences in one cycle");
+      end
+      check_one(rpte, 1'b1, 1'b0);
     end
   endfunction
 
-  // Match one report against the oldest expected one. An abort end from the event port leaves
-  // after every older report, and younger ones may pass it. A fence on the event port may drop
-  // the abort ends of its function queued before it, and none of them may follow it.
-  function automatic void check_one(input gfr_sb_rpt_t report, input bit event_lane);
+  // Match one report against the oldest expected one, or the two oldest when merged
+  function automatic void check_one(input gfr_sb_rpt_t report, input bit lane1, input bit merged);
     expect_c e;
-    int latency;
-    int match;
+    expect_c parts[$];
+    int bytes;
+    bit poisoned;
     n_reports++;
-    match = -1;
-    if (report.kind == RPT_END && !event_lane) begin
-      foreach (ends[i]) begin
-        if (match < 0 && int'(report.slot) == ends[i].slot && int'(report.func) == ends[i].func) begin
-          match = i;
-        end
-        if (match < 0 && !ends[i].droppable) begin
-          break;
-        end
-      end
+    if (expected.size() < (merged ? 2 : 1)) begin
+      fail($sformatf("report kind %0d slot %0d with none expected", report.kind, report.slot));
+      return;
     end
-    for (int i = 0; i < match; i++) begin
-      void'(ends.pop_front());
-      n_end_dropped++;
+    parts.push_back(expected.pop_front());
+    if (merged) begin
+      parts.push_back(expected.pop_front());
+      n_merged++;
     end
-    if (report.kind == RPT_END && !event_lane && ends.size() != 0
-        && (expected.size() == 0 || ends[0].order < expected[0].order)
-        && int'(report.slot) == ends[0].slot && int'(report.func) == ends[0].func) begin
-      e = ends.pop_front();
-      if (expected.size() != 0 && expected[0].order < e.order) begin
-        fail("abort end before an older report");
-      end
-    end else begin
-      if (expected.size() == 0) begin
-        fail($sformatf("report kind %0d slot %0d with none expected", report.kind, report.slot));
-        return;
-      end
-      e = expected.pop_front();
-      if (ends.size() != 0 && ends[0].order < e.order) begin
-        n_end_passed++;
-      end
-    end
-
-    // A fence drops the waiting abort ends of its function, which must never follow it
-    if (e.kind == RPT_FENCE) begin
-      for (int i = ends.size() - 1; i >= 0; i--) begin
-        if (ends[i].droppable && ends[i].func == e.func && ends[i].order < e.order) begin
-          ends.delete(i);
-          n_end_dropped++;
-        end
-      end
+    e = parts[0];
+    bytes = 0;
+    poisoned = 1'b0;
+    foreach (parts[i]) begin
+      bytes += parts[i].bytes;
+      poisoned |= parts[i].poisoned;
     end
     if (report.kind != e.kind || int'(report.slot) != e.slot || int'(report.func) != e.func
-        || int'(report.bytes) != e.bytes || report.poisoned != e.poisoned || int'(report.err) != e.err
+        || int'(report.bytes) != bytes || report.poisoned != poisoned || int'(report.err) != e.err
         || report.err_off != '0) begin
       fail($sformatf(
            "lane %0d report kind %0d slot %0d func %0d bytes %0d poison %0d err %0d off %0d, %s",
-           event_lane,
+           lane1,
            report.kind,
            report.slot,
            report.func,
@@ -820,8 +854,8 @@ module tb_writer;
                e.kind,
                e.slot,
                e.func,
-               e.bytes,
-               e.poisoned,
+               bytes,
+               poisoned,
                e.err
            )
            ));
@@ -829,6 +863,14 @@ module tb_writer;
     if (report.kind == RPT_FENCE && !(fence_done_valid && int'(fence_done_func) == e.func)) begin
       fail("fence report without fence done");
     end
+    foreach (parts[i]) begin
+      check_entry(parts[i]);
+    end
+  endfunction
+
+  // Count one entry that left, and read back the beats of a completion
+  function automatic void check_entry(input expect_c e);
+    int latency;
     case (e.kind)
       RPT_END:   n_end++;
       RPT_RESET: n_reset++;
@@ -925,6 +967,18 @@ module tb_writer;
         void'(held_lanes[b].pop_front());
       end
 
+      // A completion's entry may leave in the cycle of its last write's done
+      if (bwr_done[b] && write_owner[b].size() != 0) begin
+        completion_c owner_cpl;
+        owner_cpl = write_owner[b].pop_front();
+        if (owner_cpl != null) begin
+          owner_cpl.writes_done++;
+          if (owner_cpl.writes_done == owner_cpl.host_beats && owner_cpl.exp != null) begin
+            owner_cpl.exp.ready = cycle;
+          end
+        end
+      end
+
       // Count this cycle's pushes and find a write that would miss its age limit
       arrivals = 0;
       for (int i = 0; i < 2; i++) begin
@@ -992,6 +1046,7 @@ module tb_writer;
           continue;
         end
         id = -1;
+        c  = null;
         for (int l = 0; l < LANES; l++) begin
           if (lanes[l]) begin
             int key;
@@ -1022,6 +1077,7 @@ module tb_writer;
             end
           end
         end
+        write_owner[address%BANKS].push_back((id >= 0) ? c : null);
         if (bypass[address%BANKS]) begin
           held_addr[address%BANKS].push_back(address);
           held_lanes[address%BANKS].push_back(lanes);
@@ -1092,7 +1148,6 @@ module tb_writer;
     active.delete();
     owner.delete();
     expected.delete();
-    ends.delete();
     free_slots.delete();
     free_blocks.delete();
     for (int s = 0; s < int'(CFG.tags); s++) begin
@@ -1108,6 +1163,7 @@ module tb_writer;
       pend_age[b].delete();
       held_addr[b].delete();
       held_lanes[b].delete();
+      write_owner[b].delete();
       wrote_last[b] = 1'b0;
       check_q[b].delete();
       due_cycle[b].delete();
@@ -1116,6 +1172,7 @@ module tb_writer;
     end
     sending = null;
     sending_expect = null;
+    last_cpl_slot = -1;
   endfunction
 
   // Phase settings cycle through read pressure and item density
@@ -1235,9 +1292,9 @@ module tb_writer;
       end
     end
 
-    // Events on their own port, alone or beside an item. An event beside an item delays the
-    // reports behind it by a cycle, so none are sent while latency is measured. With items in
-    // every cycle they come only in the burst phase, where they leave on the event lane.
+    // Events on their own port, alone or beside an item. Two events in a row can delay the
+    // reports behind them by a cycle, so none are sent while latency is measured. With items in
+    // every cycle they come only in the burst phase.
     if (!hold_mode && traffic_on && !defer_checks && (density < 100 || event_burst)
         && rand_pct() < side_rate) begin
       send_side_event();
@@ -1269,7 +1326,7 @@ module tb_writer;
   function automatic void drive_hold();
     after_reset = 1'b0;
 
-    // Split reads into completions in the first half, where abort ends are sent
+    // Split reads into completions in the first half
     whole_reads = cycle >= total_cycles / 2;
     if (traffic_on && active.size() < 2) begin
       void'(new_read());
@@ -1321,13 +1378,8 @@ module tb_writer;
       end
 
       // Check the hold level and the depth
-      if (rpt_hold != ((int'(u_buf_writer.report_count) >= int'(HOLD_ENTRIES))
-          || u_buf_writer.end_valid[END_HOLD_ENTRIES-1])) begin
-        fail($sformatf(
-             "rpt_hold %0d with %0d entries queued, abort ends %b",
-             rpt_hold,
-             u_buf_writer.report_count,
-             u_buf_writer.end_valid
+      if (rpt_hold != (int'(u_buf_writer.report_count) >= int'(HOLD_ENTRIES))) begin
+        fail($sformatf("rpt_hold %0d with %0d entries queued", rpt_hold, u_buf_writer.report_count
              ));
       end
       if (int'(u_buf_writer.report_count) > int'(REPORT_DEPTH)) begin
@@ -1352,7 +1404,7 @@ module tb_writer;
     void'($value$plusargs("test=%s", test_name));
     hold_mode = $test$plusargs("hold");
     if (hold_mode) begin
-      total_cycles = 8000;
+      total_cycles = 12000;
     end
     void'($value$plusargs("cycles=%d", total_cycles));
     $display("tb_writer: build %0d, %0d-byte bus, %0d banks, %0d lanes, %0d cycles", BUILD, DB,
@@ -1438,15 +1490,11 @@ module tb_writer;
     defer_checks = 1'b0;
     drain_start = cycle;
     $display("cycle %0d: traffic stopped, draining %0d reads", cycle, reads.size());
-    wait (reads.size() == 0 && expected.size() == 0 && ends.size() == 0
-          || cycle > drain_start + int'(DRAIN_LIMIT));
+    wait (reads.size() == 0 && expected.size() == 0 || cycle > drain_start + int'(DRAIN_LIMIT));
     repeat (10) @(posedge clk);
-    if (reads.size() != 0 || expected.size() != 0 || ends.size() != 0) begin
+    if (reads.size() != 0 || expected.size() != 0) begin
       fail($sformatf(
-           "drain stuck with %0d reads, %0d reports and %0d abort ends outstanding",
-           reads.size(),
-           expected.size(),
-           ends.size()
+           "drain stuck with %0d reads and %0d reports outstanding", reads.size(), expected.size()
            ));
     end
 
@@ -1462,8 +1510,11 @@ module tb_writer;
              n_side_events, n_two_items, n_two_inside);
     $display("largest report queue %0d, in the event burst %0d (bound %0d)", max_reports,
              max_burst_reports, REPORT_BOUND);
-    $display("event burst: %0d items, %0d events, reports on the event lane %0d", n_burst_items,
-             n_burst_events, n_event_lane);
+    $display("event burst: %0d items, %0d events", n_burst_items, n_burst_events);
+    $display("two lanes: %0d cycles with lane 1 (%0d of them abort ends), %0d merged reports, %s",
+             n_lane1, n_lane1_end, n_merged, $sformatf(
+                                                 "%0d cycles held by one slot, %0d by two fences",
+                                                 n_held_slot, n_held_fence));
     $display(
         "reads with a start beat %0d, host beats 0 and 1 in two blocks %0d (directed %0d of %0d)",
         n_placed, n_crossing, n_directed_crossing, directed_crossing);
@@ -1485,8 +1536,6 @@ module tb_writer;
     if (hold_mode) begin
       $display("hold run: %0d completions, %0d events taken, %0d sent, %0d cycles held",
                n_data_reports, n_hold_taken, n_hold_sent, n_hold_cycles);
-      $display("hold run: %0d reports passed a waiting abort end, %0d ends dropped by a fence",
-               n_end_passed, n_end_dropped);
       $display(
           "hold run: %0d pauses inside completions, rpt_hold high in %0d cycles, %0d reports %s",
           n_hold_gaps, n_hold_high, n_hold_reports, "checked while it was high");
@@ -1511,7 +1560,8 @@ module tb_writer;
         || n_page_end < 2 || n_ignored_issues < 10 || n_interleaved < 5 || n_resets < 1
         || n_latency < 100 || max_queue < int'(DEPTH) - 1 || n_two_items < 50
         || n_two_inside < 10 || n_burst_items < 2000 || n_burst_events < 400
-        || n_event_lane < 100 || n_placed < 100 || n_crossing < 10 || directed_crossing < 1
+        || n_lane1 < 100 || n_lane1_end < 10 || n_merged < 10 || n_held_slot < 10
+        || n_held_fence < 2 || n_placed < 100 || n_crossing < 10 || directed_crossing < 1
         || n_directed_crossing != directed_crossing) begin
       fail("run did not reach every case");
     end

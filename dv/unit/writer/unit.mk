@@ -4,7 +4,7 @@ WRITER_TB_DIR := dv/unit/writer
 BUFFER_TEST_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST) $(RTL_DIR)/gfr_bank.sv \
   $(RTL_DIR)/gfr_buffer.sv
 WRITER_TEST_SOURCES := $(BUFFER_TEST_SOURCES) $(RTL_DIR)/gfr_buf_writer.sv
-WRITER_TB := $(WRITER_TB_DIR)/tb_writer.sv
+WRITER_TB := $(WRITER_TB_DIR)/tb_writer_pkg.sv $(WRITER_TB_DIR)/tb_writer.sv
 BUFFER_TB := $(WRITER_TB_DIR)/tb_buffer.sv
 
 # Verilator runs, which also give line and branch coverage. The writer's builds take the cover
@@ -51,7 +51,7 @@ unit_writer_hold_small:
 
 # An abort end offered in each cycle around back-to-back completions whose first write a bank read
 # holds, checked against the same completions without the end
-WRITER_END_TB := $(WRITER_TB_DIR)/tb_writer_end.sv
+WRITER_END_TB := $(WRITER_TB_DIR)/tb_writer_pkg.sv $(WRITER_TB_DIR)/tb_writer_end.sv
 TESTS += unit_writer_end unit_writer_end_small
 TESTS += unit_writer_end_sim unit_writer_end_small_sim unit_writer_end_formal_sim
 
