@@ -274,8 +274,9 @@ ran at depth 1 were moved to depth 2 and passed again, at about the same CPU tim
      - smtbmc with Bitwuzla
      - k-induction, depth 4
    * - ``writer_free``
-     - ``gfr_writer_fv`` with ``p3_writer_free_clean`` and the helper invariants of the writer's
-       report queue and write tracking
+     - ``gfr_writer_fv`` with ``p3_writer_free_clean``, the two report lanes'
+       ``p3_writer_report_written`` and ``p3_writer_report_lanes``, and the helper invariants of
+       the writer's report queue, write tracking and release flags
      - smtbmc with Bitwuzla
      - k-induction, depth 2
    * - ``reach_write``
@@ -894,6 +895,21 @@ and ``writer_open_kept``:
   queued or arriving write goes to a block of that completion's read. A bank queue holds at most
   two of the writer's writes, and its busy register follows its level and ages
   (``writer_track_kept``).
+
+The writer releases the head of its report queue and the entry behind it in one cycle, from flags
+worked out a cycle ahead, and ``writer_free`` proves two properties of that release:
+
+* ``p3_writer_report_written``: an entry leaves, on either lane, only once it is closed and none of
+  its writes is tracked in any bank, a write performed in the same cycle aside.
+* ``p3_writer_report_lanes``: lane 1 is valid only with lane 0, the two lanes name different slots
+  unless one of them is a fence, they never carry two fences, and two entries are merged only when
+  both are completions of one slot.
+
+A third helper invariant closes their induction: the release flags of the head and of the entry
+behind it stand for those entries, every waiting entry behind the head keeps the pair code of the
+entry ahead of it, the writer's record of its last push is the tail's entry, and each position of a
+bank's tracking queue is live exactly inside its count, with flags that tell whether its id is the
+head's or the next entry's (``writer_release_kept``).
 
 ``writer_free`` also assumes that the writer's report queue never overflows (see
 `Assumptions`_). Its properties count only if ``reach_write`` passes under the same rules, and the
@@ -1635,12 +1651,15 @@ cycles of reset under the assumptions above, and nothing beyond.
      - 4
      - 184 s (94 s of CPU), ``make formal-writer`` alone. Not timed in ``make formal``
      - Proved, resting on ``writer_free``
-   * - ``p3_writer_free_clean``, ``writer_report_kept``, ``writer_track_kept``
+   * - ``p3_writer_free_clean``, ``p3_writer_report_written``, ``p3_writer_report_lanes``,
+       ``writer_report_kept``, ``writer_track_kept``, ``writer_release_kept``
      - No write waits in the writer's rotate stage, its output register or a bank queue for a
-       block that no live read holds
+       block that no live read holds. A report leaves only once its writes are performed, and the
+       two lanes of a cycle keep their pairing rules
      - k-induction
      - 2
-     - 790 s (289 s of CPU), ``make formal-writer_free`` alone. Not timed in ``make formal``
+     - 180 s of wall time, ``make formal-writer_free`` beside ``make formal-writer`` and the two
+       reach jobs. Not timed in ``make formal``
      - Proved
 
 Two faults were planted in copies of the writer. A writer that keeps the position of a packet's
@@ -1650,7 +1669,9 @@ first beat for its next beat, instead of the next position, failed ``p3_writer_b
 job, without the helper invariants. In the ``writer`` job the second fault fails the base case on
 ``writer_open_kept`` at step 3. The first passes the base case, which reaches only step 3, and
 fails the induction step on ``writer_open_kept``, so the job reports no proof. Both results were
-the same after the bank's busy and done became registers.
+the same after the bank's busy and done became registers. A writer whose entry behind the head
+leaves without waiting for its tracked writes passes the base case of ``writer_free`` and fails
+its induction step on ``p3_writer_report_written``, so that job reports no proof.
 
 Two faults were planted in copies of the bank. A bank that queues a lone push as well as writing
 it in the cycle of its send fails ``p3_writer_byte_once`` at step 5 of a bounded run of the byte

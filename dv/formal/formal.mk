@@ -47,7 +47,8 @@ $(eval $(call formal_job,space,k-induction,$(shell sed -n 's/^depth //p' $(FORMA
 FORMAL_WRITER := p3_writer_byte_place p3_writer_byte_once p3_writer_byte_lands \
   writer_stage_kept writer_queue_kept writer_map_kept writer_blocks_owned writer_open_kept \
   writer_follow_kept writer_carry_kept
-FORMAL_WRITER_FREE := p3_writer_free_clean writer_report_kept writer_track_kept
+FORMAL_WRITER_FREE := p3_writer_free_clean p3_writer_report_written p3_writer_report_lanes \
+  writer_report_kept writer_track_kept writer_release_kept
 $(eval $(call formal_job,writer,k-induction,$(shell sed -n 's/^depth //p' $(FORMAL_DIR)/writer.sby),$(FORMAL_WRITER)))
 # It needs about 290 s of CPU, which a loaded machine stretches past the common limit.
 FORMAL_WRITER_FREE_TIMEOUT ?= 1800

@@ -15,13 +15,13 @@ module gfr_writer_fv
     input logic rst_n,
 
     // Splitter broadcast and checker items
-    input logic                 issue_valid,
-    input gfr_issue_t           issue,
-    input logic                 cw_valid,
-    input gfr_cw_t              cw,
-    input logic [DATA_BITS-1:0] cw_data,
-    input logic                 cwe_valid,
-    input gfr_cw_t              cwe,
+    input logic                       issue_valid,
+    input gfr_issue_t                 issue,
+    input logic                       cw_valid,
+    input gfr_cw_t                    cw,
+    input logic       [DATA_BITS-1:0] cw_data,
+    input logic                       cwe_valid,
+    input gfr_cw_t                    cwe,
 
     // Egress reads
     input logic [BANKS-1:0]                  brd_valid,
@@ -51,6 +51,11 @@ module gfr_writer_fv
   localparam int unsigned TRACK_DEPTH = 4;
   localparam int unsigned TRACK_IDX_W = $clog2(TRACK_DEPTH);
   localparam int unsigned WIDE_W = READ_LEN_W + 2;
+
+  // Pair codes of the writer's report entries
+  localparam logic [1:0] PAIR_FREE = 2'd0;
+  localparam logic [1:0] PAIR_MERGE = 2'd1;
+  localparam logic [1:0] PAIR_WAIT = 2'd2;
 
   typedef logic [WIDE_W-1:0] wide_t;
 
@@ -161,7 +166,7 @@ module gfr_writer_fv
   logic [DATA_BITS-1:0] merged_bits;
   logic [DATA_BITS-1:0] rotated_bits;
 
-  assign merged_bits = u_buf_writer.merged_dws;
+  assign merged_bits  = u_buf_writer.merged_dws;
   assign rotated_bits = u_buf_writer.rot_dws;
 
   // The writer's block map holds the row and start beat of every read that holds blocks
@@ -232,10 +237,10 @@ module gfr_writer_fv
       && (held_row == u_writer_props.rows[u_writer_props.in_slot]));
 
   // The followed item is open at the input from its first beat until its byte's write is due
-  wide_t                  open_first_lane;
-  wide_t                  open_last_lane;
-  logic                   open_covers;
-  logic [HOST_BEAT_W:0]   open_next;
+  wide_t                 open_first_lane;
+  wide_t                 open_last_lane;
+  logic                  open_covers;
+  logic  [HOST_BEAT_W:0] open_next;
 
   assign open_first_lane = wide_t'(u_writer_props.in_off) >> LANE_BYTE_W;
   assign open_last_lane = (wide_t'(u_writer_props.in_off) + wide_t'(u_writer_props.in_bytes)
@@ -247,7 +252,7 @@ module gfr_writer_fv
 
   // Packet beat that holds the followed byte, counted from the DW of the packet's offset
   logic [HOST_POS_W-1:0] open_skip;
-  logic [HOST_BEAT_W:0]  open_value_beat;
+  logic [ HOST_BEAT_W:0] open_value_beat;
   logic                  open_holds;
 
   assign open_skip = u_writer_props.track_pos - {u_writer_props.in_off[HOST_POS_W-1:2], 2'b00};
@@ -326,9 +331,9 @@ module gfr_writer_fv
   // write, which carries the byte
   localparam int unsigned WAIT_LIMIT = 8;
 
-  logic                 stage_kept;
-  logic                 cur_hit;
-  logic                 spill_hit;
+  logic stage_kept;
+  logic cur_hit;
+  logic spill_hit;
 
   assign cur_hit = u_buf_writer.cur_write && (u_buf_writer.cur_addr == u_writer_props.follow_addr)
       && u_buf_writer.cur_lanes[u_writer_props.follow_bus_lane];
@@ -412,8 +417,11 @@ module gfr_writer_fv
                                         input logic [BLOCK_W-1:0] block);
     logic [SLOT_W-1:0] t;
     t = u_buf_writer.report_entry[id].slot[SLOT_W-1:0];
-    return report_waits(id) && (u_buf_writer.report_entry[id].kind == RPT_BYTES)
-        && slot_holds(t, block);
+    return report_waits(
+        id
+    ) && (u_buf_writer.report_entry[id].kind == RPT_BYTES) && slot_holds(
+        t, block
+    );
   endfunction
 
   // The rotate stage writes only blocks of its item's read, and a beat after the first belongs to
@@ -425,9 +433,10 @@ module gfr_writer_fv
 
   assign s1_data = u_buf_writer.s1_data;
   assign s1_slot = u_buf_writer.s1_item.slot[SLOT_W-1:0];
-  assign open_entry = report_waits(u_buf_writer.open_id)
-      && !u_buf_writer.report_closed[u_buf_writer.open_id]
-      && (u_buf_writer.report_entry[u_buf_writer.open_id].kind == RPT_BYTES);
+  assign open_entry = report_waits(
+      u_buf_writer.open_id
+  ) && !u_buf_writer.report_closed[u_buf_writer.open_id] &&
+      (u_buf_writer.report_entry[u_buf_writer.open_id].kind == RPT_BYTES);
 
   always_comb begin
     report_kept = 1'b1;
@@ -485,8 +494,7 @@ module gfr_writer_fv
         || (bwr_valid[1] && (bwr[1].addr[BANK_W-1:0] == BANK_W'(b)));
     assign push_addr = (bwr_valid[0] && (bwr[0].addr[BANK_W-1:0] == BANK_W'(b))) ?
         bwr[0].addr[BEAT_ADDR_W-1:0] : bwr[1].addr[BEAT_ADDR_W-1:0];
-    assign base = u_buf_writer.g_track[b].read_ptr
-        + TRACK_IDX_W'(u_buffer.g_bank[b].u_bank.done_q);
+    assign base = u_buf_writer.g_track[b].read_ptr + TRACK_IDX_W'(u_buffer.g_bank[b].u_bank.done_q);
     assign expect_count = (TRACK_IDX_W + 1)'(push)
         + (TRACK_IDX_W + 1)'(u_buffer.g_bank[b].u_bank.queue_count)
         + (TRACK_IDX_W + 1)'(u_buffer.g_bank[b].u_bank.done_q);
@@ -494,7 +502,7 @@ module gfr_writer_fv
     always_comb begin
       logic [REPORT_IDX_W-1:0] id;
       logic [REPORT_IDX_W-1:0] next_id;
-      logic [BEAT_ADDR_W-1:0]  queued_addr;
+      logic [ BEAT_ADDR_W-1:0] queued_addr;
       track_kept[b] = bwr_apart && (u_buf_writer.g_track[b].count == expect_count)
           && (u_buffer.g_bank[b].u_bank.queue_count <= 2'd2)
           && (u_buffer.g_bank[b].u_bank.busy_q
@@ -502,41 +510,160 @@ module gfr_writer_fv
           && (u_buf_writer.g_track[b].write_ptr
               == u_buf_writer.g_track[b].read_ptr + TRACK_IDX_W'(u_buf_writer.g_track[b].count));
       for (int unsigned p = 0; p < TRACK_DEPTH; p++) begin
-        id = u_buf_writer.g_track[b].ids[u_buf_writer.g_track[b].read_ptr + TRACK_IDX_W'(p)];
-        next_id = u_buf_writer.g_track[b].ids[u_buf_writer.g_track[b].read_ptr
-            + TRACK_IDX_W'(p + 1)];
+        id = u_buf_writer.g_track[b].ids[u_buf_writer.g_track[b].read_ptr+TRACK_IDX_W'(p)];
+        next_id = u_buf_writer.g_track[b].ids[u_buf_writer.g_track[b].read_ptr+TRACK_IDX_W'(p+1)];
         if (p < 32'(u_buf_writer.g_track[b].count)) begin
-          if (!report_waits(id) || (u_buf_writer.report_entry[id].kind != RPT_BYTES)
-              || (report_age(id) > report_age(u_buf_writer.open_id))
-              || !report_waits(u_buf_writer.open_id)) begin
+          if (!report_waits(
+                  id
+              ) || (u_buf_writer.report_entry[id].kind != RPT_BYTES) || (report_age(
+                  id
+              ) > report_age(
+                  u_buf_writer.open_id
+              )) || !report_waits(
+                  u_buf_writer.open_id
+              )) begin
             track_kept[b] = 1'b0;
           end
-          if (((p + 1) < 32'(u_buf_writer.g_track[b].count))
-              && (report_age(id) > report_age(next_id))) begin
+          if (((p + 1) < 32'(u_buf_writer.g_track[b].count)) && (report_age(
+                  id
+              ) > report_age(
+                  next_id
+              ))) begin
             track_kept[b] = 1'b0;
           end
         end
       end
       for (int unsigned e = 0; e < QUEUE_DEPTH; e++) begin
-        id = u_buf_writer.g_track[b].ids[base + TRACK_IDX_W'(e)];
+        id = u_buf_writer.g_track[b].ids[base+TRACK_IDX_W'(e)];
         queued_addr = {u_buffer.g_bank[b].u_bank.queue_ctl[e].row, BANK_W'(b)};
-        if ((e < 32'(u_buffer.g_bank[b].u_bank.queue_count))
-            && !entry_covers(id, block_of(queued_addr))) begin
+        if ((e < 32'(u_buffer.g_bank[b].u_bank.queue_count)) && !entry_covers(
+                id, block_of(queued_addr)
+            )) begin
           track_kept[b] = 1'b0;
         end
       end
-      id = u_buf_writer.g_track[b].ids[base
-          + TRACK_IDX_W'(u_buffer.g_bank[b].u_bank.queue_count)];
+      id = u_buf_writer.g_track[b].ids[base+TRACK_IDX_W'(u_buffer.g_bank[b].u_bank.queue_count)];
       if (push && !entry_covers(id, block_of(push_addr))) begin
         track_kept[b] = 1'b0;
       end
     end
   end
 
+  // How an entry may leave beside the entry ahead of it, as the writer records it at the push
+  function automatic logic [1:0] pair_code(
+      input logic [1:0] prev_kind, input logic [MAX_SLOT_W-1:0] prev_slot, input logic [1:0] kind,
+      input logic [MAX_SLOT_W-1:0] slot);
+    if ((prev_kind == RPT_FENCE) && (kind == RPT_FENCE)) begin
+      return PAIR_WAIT;
+    end else if ((prev_kind == RPT_FENCE) || (kind == RPT_FENCE) || (prev_slot != slot)) begin
+      return PAIR_FREE;
+    end else if ((prev_kind == RPT_BYTES) && (kind == RPT_BYTES)) begin
+      return PAIR_MERGE;
+    end
+    return PAIR_WAIT;
+  endfunction
+
+  // The release flags, worked out a cycle ahead, stand for the head and the entry behind it.
+  // Every waiting entry behind the head keeps its pair code with the entry ahead of it, the last
+  // push is the tail's, and each bank's position flags follow its ids.
+  logic                    release_kept;
+  logic [REPORT_IDX_W-1:0] second_id;
+  logic [REPORT_IDX_W-1:0] last_id;
+
+  assign second_id = u_buf_writer.report_head + REPORT_IDX_W'(1);
+  assign last_id   = u_buf_writer.report_tail - REPORT_IDX_W'(1);
+
+  always_comb begin
+    release_kept = (u_buf_writer.head_valid == (u_buf_writer.report_count != '0))
+        && (u_buf_writer.second_valid == (u_buf_writer.report_count > (REPORT_IDX_W + 1)'(1)))
+        && (!u_buf_writer.head_valid
+            || (u_buf_writer.head_closed == u_buf_writer.report_closed[u_buf_writer.report_head]))
+        && (!u_buf_writer.second_valid
+            || ((u_buf_writer.second_closed == u_buf_writer.report_closed[second_id])
+                && (u_buf_writer.second_pair == u_buf_writer.report_pair[second_id])))
+        && ((u_buf_writer.report_count == '0)
+            || ((u_buf_writer.last_kind == u_buf_writer.report_entry[last_id].kind)
+                && (u_buf_writer.last_slot == u_buf_writer.report_entry[last_id].slot)));
+    for (int unsigned e = 0; e < REPORT_DEPTH; e++) begin
+      if (report_waits(
+              REPORT_IDX_W'(e)
+          ) && (REPORT_IDX_W'(e) != u_buf_writer.report_head) &&
+              (u_buf_writer.report_pair[e] != pair_code(
+              u_buf_writer.report_entry[REPORT_IDX_W'(e-1)].kind,
+              u_buf_writer.report_entry[REPORT_IDX_W'(e-1)].slot,
+              u_buf_writer.report_entry[e].kind,
+              u_buf_writer.report_entry[e].slot
+          ))) begin
+        release_kept = 1'b0;
+      end
+    end
+  end
+
+  logic [BANKS-1:0] flags_kept;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_flags_kept
+    always_comb begin
+      flags_kept[b] = 1'b1;
+      for (int unsigned p = 0; p < TRACK_DEPTH; p++) begin
+        if (u_buf_writer.g_track[b].live[p] != ({1'b0, TRACK_IDX_W'(TRACK_IDX_W'(p)
+            - u_buf_writer.g_track[b].read_ptr)} < u_buf_writer.g_track[b].count)) begin
+          flags_kept[b] = 1'b0;
+        end
+        if (u_buf_writer.g_track[b].live[p] && ((u_buf_writer.g_track[b].head_match[p]
+            != (u_buf_writer.g_track[b].ids[p] == u_buf_writer.report_head))
+            || (u_buf_writer.g_track[b].second_match[p]
+                != (u_buf_writer.g_track[b].ids[p] == second_id)))) begin
+          flags_kept[b] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // An entry leaves only once none of its writes is tracked in any bank, a write performed in the
+  // same cycle aside
+  logic [BANKS-1:0] written_bank;
+  logic             written_ok;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_written
+    always_comb begin
+      written_bank[b] = 1'b1;
+      for (int unsigned p = 0; p < TRACK_DEPTH; p++) begin
+        logic [REPORT_IDX_W-1:0] id;
+        id = u_buf_writer.g_track[b].ids[u_buf_writer.g_track[b].read_ptr+TRACK_IDX_W'(p)];
+        if ((p < 32'(u_buf_writer.g_track[b].count)) && !((p == 0) && bwr_done[b])) begin
+          if ((u_buf_writer.head_ready && (id == u_buf_writer.report_head))
+              || (u_buf_writer.second_go && (id == second_id))) begin
+            written_bank[b] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign written_ok = (written_bank == '1)
+      && !(u_buf_writer.head_ready && !u_buf_writer.report_closed[u_buf_writer.report_head])
+      && !(u_buf_writer.second_go && !u_buf_writer.report_closed[second_id]);
+
+  // The two report lanes of a cycle: lane 1 only with lane 0, never one slot twice unless a fence
+  // is one of them, never two fences, and two entries merged only when both are completions of
+  // one slot
+  logic lanes_ok;
+
+  assign lanes_ok = (!u_buf_writer.rpt1_valid || (u_buf_writer.rpt0_valid
+      && ((u_buf_writer.rpt0.slot != u_buf_writer.rpt1.slot)
+          || (u_buf_writer.rpt0.kind == RPT_FENCE) || (u_buf_writer.rpt1.kind == RPT_FENCE))
+      && !((u_buf_writer.rpt0.kind == RPT_FENCE) && (u_buf_writer.rpt1.kind == RPT_FENCE))))
+      && (!u_buf_writer.merge || ((u_buf_writer.head_entry.kind == RPT_BYTES)
+          && (u_buf_writer.second_entry.kind == RPT_BYTES)
+          && (u_buf_writer.head_entry.slot == u_buf_writer.second_entry.slot)));
+
 `ifdef GFR_WRITER_FREE
   // The free rule's proof needs the map and the open item, but nothing of the followed byte
   always_comb begin
     if (rst_n) begin
+      p3_writer_report_written : assert (written_ok);
+      p3_writer_report_lanes : assert (lanes_ok);
+      writer_release_kept : assert (release_kept && (flags_kept == '1));
       writer_report_kept : assert (report_kept);
       writer_track_kept : assert (track_kept == '1);
       writer_map_kept : assert (map_kept);
