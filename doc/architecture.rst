@@ -515,32 +515,26 @@ makes a writer item is taken (a cancel, a reset fence, an abort-doomed tag or a 
 Reset dooms, reset-doomed tags and quarantine ends make no item and still pass. Completions are
 never held.
 
-An event that makes a writer item is also taken only in an item slot. A cycle is a slot when no
-completion beat is accepted in it and the writer's ``rpt_low`` is high. The event item then enters
-the report queue in the cycle in which that missing completion would have entered, and it can leave
-at the head one cycle before a completion accepted in the next cycle needs the head. Every item
-therefore has its own head cycle, so a run of event items never delays a completion's report, and a
-sweep ends reads one a cycle while no completions arrive. When no slot has been given for 8 cycles
-(``SHARE_CYCLES``), the next cycle is a slot anyway, so an item event waits at most 8 cycles in
-which the queue is not held, which ``a_item_share`` checks. ``a_slot_takes_no_item`` checks that no
-item event is taken outside a slot, and ``a_item_beside_completion`` that an event item leaves
-beside a completion item only from a forced slot.
+An event that makes a writer item is taken only in an item slot. A cycle is a slot when no
+completion beat is accepted in it and the writer's ``rpt_low`` is high. When no slot has been given
+for 8 cycles (``SHARE_CYCLES``), the next cycle is a slot anyway, so an item event waits at most 8
+cycles in which the queue is not held, which ``a_item_share`` checks. Under a completion beat in
+every cycle an item event is therefore taken in one cycle in every 9. ``a_slot_takes_no_item`` checks that
+no item event is taken outside a slot, and ``a_item_beside_completion`` that an event item leaves
+beside a completion item only from a forced slot. In a free slot the event item enters the report
+queue where the missing completion would have entered. In a forced slot it enters behind the
+completion item of its cycle, and the writer releases both in one cycle on its two report lanes, so
+an event item does not delay a completion's report while the banks keep pace.
 
-An end item (``CW_END``) needs a report cycle of its own, so the checker sends it only in a report
-gap (``report_gap``): the check stage carries no beat of an accepted completion and none is
-open, or it carries the last beat of one and the next completion has not started or takes more
-than one beat. Otherwise up to two end items wait at the checker's output (``hold_valid``), in
-order, and no event that makes a writer item is taken while one waits (``item_busy``). Reset and
-fence items share the report head's cycle and leave at once, and a waiting end of a function whose
-reset doom has been taken is dropped, so that it never follows the function's fence.
-``a_end_in_gap`` checks that no end item leaves outside a gap. The gap only paces the ends,
-because a bank read that holds a completion's write can still move a report into it. The writer
-keeps abort end items out of its report queue, in the end queue described under the buffer writer.
-An end leaves on ``rpt`` once every entry queued before it has left, in a cycle in which the report
-head sends nothing, so later completion reports pass it and never wait for it. An end whose
-function's fence enters the report queue first is dropped. Under a one-beat accepted completion in every cycle
-there is no gap, and the ends, with the cancels, fences and expiries behind them, wait for the
-first one.
+Every event item, an abort's end item (``CW_END``) included, leaves on ``cwe`` in the cycle after
+its event stage, with the quarantine and the other outputs of its event. Items therefore reach the
+writer in the order in which their events and completions are decided, and the writer keeps that
+order. No item of a function follows the function's fence before its free step. The fence is
+decided no earlier than the cycle in which the reset doom reaches the tag table, and from that
+cycle every event finds the function's waiting reads doomed without the abort kind, so a sweep or
+an expiry of them makes no end item, a cancel of the function is dropped, and a completion for one
+of its doomed tags is discarded. ``a_nothing_after_fence`` checks that no new item of the function
+leaves on ``cw`` or ``cwe`` from its fence to its free step.
 
 The checker keeps its own copy of the halt bits. A bit is set by the checker's abort in the cycle
 it is decided and drops when ``gfr_reconfig`` clears the halt. A read with a tag that is issued for
@@ -567,27 +561,48 @@ The block map copy holds the start beat beside each row. On a completion's first
 adds it to the host beat from ``host_off``, and later beats take the next position from a register.
 The spill is written only with a completion's last beat. Each write is recorded with the id of its
 report entry in a four-entry tracking queue of its bank. The report queue holds 64 entries in
-checker order, and takes the ``cw`` item and a ``cwe`` reset or fence item of one cycle, the event
-behind. An abort end item from ``cwe`` waits in an end queue of seven entries beside the report
-queue instead, and carries no bytes, because the scoreboard ends the read at its own count. The head
-leaves as ``rpt`` when it is closed and no bank still holds a write of it, counting a write
-performed in the same cycle. When the entry behind the head is an event report (a reset or a fence),
-it leaves in the same cycle on the event lane ``rpte``, which is younger than ``rpt``. At most one
-fence leaves a cycle, and each fence that leaves is reported on ``fence_done``.
+checker order and takes the ``cw`` item and the ``cwe`` item of one cycle, the event behind. Every
+item takes an entry: a completion's bytes, an end (UR or CA from ``cw``, the abort code from
+``cwe``, which carries no bytes because the scoreboard ends the read at its own count), a reset or a
+fence. An entry is ready once it is closed and no bank still holds a write of it, counting a write
+performed in the same cycle. The head leaves on lane 0 of ``rpt`` when it is ready, and the entry
+behind it leaves in the same cycle when it is ready too, with these exceptions:
 
-The writer raises ``rpt_hold`` while the next cycle's count is at or above 47 entries, 17 below
-the depth, or while four abort ends wait in the end queue, whose seven entries cover the 3 events
-still on their way. The margin covers what still arrives once the hold is up:
+- Two completion entries of one slot leave as one lane-0 report, their bytes summed and their
+  poison flags ORed. This is the common case of consecutive one-beat completions of one read.
+- Any other pair that names one slot leaves a cycle apart, so the two lanes of a cycle never name
+  the same slot. A fence names none and pairs with anything but a fence.
+- Two fences leave a cycle apart, because ``fence_done`` carries one.
+
+Otherwise the entry behind the head leaves on lane 1, which is younger than lane 0 and valid only
+with it. Each fence that leaves is reported on ``fence_done``.
+
+The release reads no entry index on its way to the registers. Each entry records at its push how it
+pairs with the entry ahead of it, and each position of a bank's tracking queue keeps two flags:
+whether its write belongs to the head, and whether it belongs to the entry behind the head. These
+flags, the closed flags of the two oldest entries and their pair code are worked out one cycle
+ahead for each number of entries that can leave (none, one or two), and the release selects one
+set as it decides. The merged byte count is added on the way into the lane-0 register.
+``a_release_flags`` and ``a_track_flags`` check the flags against the entries and ids they stand
+for, and ``a_leave_written`` checks that no entry leaves with a write still tracked.
+
+The writer raises ``rpt_hold`` while the next cycle's count is at or above 50 entries, 14 below the
+depth. The margin covers what still arrives once the hold is up:
 
 - 3 events taken before the hold, in the checker's event stage, on ``cwe`` and in the rotate
   stage.
-- 3 completion entries in the checker and writer stages. Completions never wait, and no
-  completion can start while a long one is open.
-- 10 entries, because a closed head is ready within 10 cycles, after which the queue drains as
-  fast as completions arrive.
+- 10 completion entries. No completion starts while another is open, so every completion entry
+  behind the head arrived after the head closed, and a closed head is ready within 10 cycles (its
+  last write is performed within 8 cycles of entering its bank's queue, and the done follows a
+  cycle later). From then on at least one entry leaves in every cycle, while completions arrive
+  at most one a cycle.
 - 1 entry for the two pushes of the cycle in which the count passes the mark.
 
-The queue therefore never holds more than its 64 entries, which ``a_report_bound`` checks.
+Only event pushes, which the hold stops, can outrun one entry leaving a cycle, so the second lane
+does not change the margin, and a pair held a cycle apart by the rules above costs nothing that a
+single lane would not. The queue therefore never holds more than its 64 entries, which
+``a_report_bound`` checks. The hold runs of ``unit_writer_hold`` and ``unit_writer_hold_small``
+reach 55 and 54 entries.
 
 The writer raises ``rpt_low`` while the next cycle's count is at or below 2 entries. It gives the
 checker its event item slots, so event items only fill a queue that is draining, and a backlog left
@@ -1069,8 +1084,9 @@ that starts off a DW boundary. With 150 descriptors loading the other streams th
 of 16.9 cycles (worst 20) on the large build and 28.2 cycles (worst 36) on the small build, for
 which there is no target.
 
-Sweeps add nothing to this count, because event items only take head cycles that no completion
-uses (see the checker's event path). ``make tb_sweep_latency_large`` finds 16 cycles for every
+Sweeps add nothing to this count, because an event item either takes a head cycle that no
+completion uses or leaves on the writer's second report lane beside the completion report ahead of
+it (see the checker's event path). ``make tb_sweep_latency_large`` finds 16 cycles for every
 probe read of another stream, with no sweep, during abort sweeps of 256 reads (193 probes) and
 during function resets of 64 reads. The abort sweeps are over within 296 to 306 cycles of the halt
 interrupt. ``make tb_sweep_latency_small`` finds 16 cycles in the same three cases, with abort

@@ -588,7 +588,7 @@ The faults below were found by failing tests rather than by a review.
      - An abort's end item leaves the checker only in a gap of the completion reports, and the
        writer reports it only in a cycle in which no completion report leaves. Under an accepted
        one-beat completion in every cycle there is no gap, and the sweep waits (listed in the
-       README's known issues).
+       README's known issues). Replaced by the fixes of DR-58 and DR-59.
      - ``tb_sweep_cpl_latency_large``, ``tb_sweep_cpl_latency_small``, the report-gap cases of
        ``unit_check`` and ``unit_writer_end``; ``tb_sweep_saturated_large`` and ``tb_sweep_saturated_small`` fail
        and are listed
@@ -636,3 +636,35 @@ The faults below were found by failing tests rather than by a review.
      - Reset busy is raised in the cycle in which the write clears the enables.
      - ``tb_reset_write_desc_large``, ``tb_reset_write_desc_small``, ``unit_reset_intake`` and
        ``unit_reset_intake_small``
+   * - DR-58
+     - Under an accepted one-beat completion in every cycle, as from a controller that drains its
+       own completion buffer, a stream aborts with 32 reads outstanding, a function with 64 reads
+       outstanding is reset and another read expires. The checker sent an abort's end item only
+       in a gap of the completion reports and held up to two, and while one waited it took no
+       cancel, reset fence, expiry or further end, and the writer held events while four ends
+       waited in its end queue. Reset busy cleared 5,716 cycles after the register write (2,215
+       on the small build) and the reissue was presented 5,458 to 5,958 cycles after its deadline.
+     - critical
+     - An abort's end item leaves on ``cwe`` at once, like a reset or fence item, and the writer
+       queues every item in its one report queue, in order. The report gap, the held ends,
+       ``item_busy`` and the writer's end queue are gone, and ``rpt_hold`` follows the queue's
+       fill alone. A function's fence is decided no earlier than the cycle in which its reset doom
+       reaches the tag table, so no end of the function follows it (``a_nothing_after_fence``).
+     - the flood case of ``unit_check_cases`` and ``unit_check_cases_small``, the end items of
+       ``unit_check`` and ``unit_check_small``, ``unit_writer_end``, ``unit_writer_end_small``,
+       ``tb_sweep_saturated_large`` and ``tb_sweep_saturated_small``
+   * - DR-59
+     - In the same flood a probe read of one bus beat at stream 0's head, with credit, whose
+       completion came once the output had been quiet for 8 cycles, sent its first beat 18 to 19
+       cycles (large) and 17 to 20 cycles (small) after that completion. The writer released one
+       report a cycle, so reports that bank reads had held up stayed queued while completions kept
+       arriving.
+     - major
+     - The writer releases the head of its report queue and the entry behind it in one cycle,
+       each once it is closed and its writes are performed, on two report lanes. Two completions
+       of one slot leave as one report, other pairs of one slot and two fences leave a cycle apart.
+       The readiness of both entries is worked out a cycle ahead, so the release keeps the clock.
+     - ``unit_writer`` and ``unit_writer_small`` (the release rule checked in every cycle),
+       ``unit_writer_end``, ``unit_writer_end_small``, the ``writer_free`` proof
+       (``p3_writer_report_written``, ``p3_writer_report_lanes``), ``tb_sweep_cpl_latency_large``
+       and ``tb_sweep_cpl_latency_small``

@@ -427,11 +427,10 @@ Latency. With a read at its stream's head, credit available and no other grant a
 first beat of the read leaves within 16 cycles of the last beat of the completion that finishes it.
 
 The latency target also holds while a stream abort or a function reset ends the reads of another
-stream. The engine ends those reads in cycles in which no completion beat is accepted, one a cycle,
-or after 8 consecutive cycles of accepted beats, and it reports the end of an aborted read only in
-a gap of the completion reports, in a cycle in which no completion report is ready to leave, so an
-end never delays a completion. A gap is left by a cycle without a beat of an accepted completion,
-by a discarded completion and by an accepted completion of more than one beat.
+stream, whatever the completion traffic. The engine ends those reads in cycles in which no
+completion beat is accepted, one a cycle, or after 8 consecutive cycles of accepted beats. The end
+of a read is reported in order with the completion reports, and two reports leave a cycle, so an
+end leaves beside the completion report ahead of it instead of delaying the ones behind it.
 
 Throughput. On the large build, with 64 streams, 512-byte MRRS, completions of 128 bytes, a round
 trip uniform over 300 to 900 cycles and completions offered at 0.85 beats a cycle, the output
@@ -542,15 +541,15 @@ When a read's deadline expires and bytes are still expected, the stream's policy
   skid is presented and accepted as usual, and its completions are discarded and counted late.
 
 The reads of an aborted stream are ended one a cycle in cycles without a completion beat. While
-reads of the stream wait to be ended, at least one is ended in every 9 cycles as long as the
-completion reports leave a gap in every 9 cycles. While up to two ended reads wait for a gap, or four
-wait to be reported, the engine takes no cancel, reset fence, abort end or expiry. Under an accepted one-beat completion in
-every cycle, which the payload rate of a PCIe link cannot sustain, the stream's ends, and the
-function resets and expiries behind them, therefore wait for the first gap. An abort that ends n reads (the reads that still expect bytes and the
-cancelled reissues) therefore takes at most 9 x n cycles of ending, plus a few cycles each time the
-engine's pick of waiting reads moves to another group of 16 tags, as long as no function reset is
-ending reads at the same time, because a function reset's reads go first. The reads of a reset
-function are ended one a cycle whatever the completions do, because they make no end report.
+reads of the stream wait to be ended, at least one is ended in every 9 cycles, also under an
+accepted completion beat in every cycle, and a reissue cancel or a reset fence takes one of those
+cycles ahead of them without waiting for the stream's ends. An abort that ends n reads (the reads
+that still expect bytes and the cancelled reissues) therefore takes at most 9 x n cycles of ending,
+plus a few cycles each time the engine's pick of waiting reads moves to another group of 16 tags,
+as long as no function reset is ending reads at the same time, because a function reset's reads go
+first. The reads of a reset function are ended one a cycle whatever the completions do, because
+they make no end report, apart from the cycles that reissue cancels and reset fences take, at most
+one in every 9.
 
 While the stream is halted, its queued descriptors and any that arrive are still accepted. They are
 cut at the function's MRRS into flush reads, which take a request slot but no tag, no buffer block,

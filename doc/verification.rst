@@ -546,11 +546,18 @@ Verilator and most also run in the simulator, four-state with registers starting
    * - ``unit_check``, ``unit_check_cases``
      - Completion checker and scoreboard under random completions, and directed cases of reset
        and abort. In six rounds of ``unit_check`` an expiry is taken in the cycle of its tag's last
-       late completion, from the forced item slot after 8 cycles of completion beats
+       late completion, from the forced item slot after 8 cycles of completion beats. Every end
+       item leaves with the outputs of its event. Under a one-beat completion in every cycle an
+       abort's ends leave with their quarantines, one item slot in every 9 cycles, while a reissue
+       cancel, a reset fence and an expiry take their slots without waiting for the ends
    * - ``unit_writer``, ``unit_writer_hold``, ``unit_writer_end``, ``unit_buffer``
      - Buffer writer and banked buffer: rotation, merging, bank conflicts and the report queue
-       hold, and an abort end offered in each cycle around back-to-back completion reports while a
-       bank read holds a write, with every report leaving in the cycle it would without the end
+       hold. In every cycle the reports that leave are checked against the release rule of the
+       two lanes, from each entry's last write done. ``unit_writer_end`` sends a one-beat
+       completion in every cycle with ends, resets and fences beside them, on other slots and on
+       the completions' own, with and without bank reads that hold writes: two completions of one
+       slot merge, no completion report moves for the events while the banks keep pace, and every
+       slot's reports keep their order
    * - ``unit_scoreboard``
      - Scoreboard byte counting and done order
    * - ``unit_release``, ``unit_release_close``
