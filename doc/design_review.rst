@@ -652,7 +652,9 @@ The faults below were found by failing tests rather than by a review.
        reaches the tag table, so no end of the function follows it (``a_nothing_after_fence``).
      - the flood case of ``unit_check_cases`` and ``unit_check_cases_small``, the end items of
        ``unit_check`` and ``unit_check_small``, ``unit_writer_end``, ``unit_writer_end_small``,
-       ``tb_sweep_saturated_large`` and ``tb_sweep_saturated_small``
+       ``tb_sweep_saturated_large``, ``tb_sweep_saturated_small``, ``tb_flood_reset_expiry_large``,
+       ``tb_flood_reset_expiry_small``, ``tb_flood_short_reads_large`` and
+       ``tb_flood_short_reads_small``
    * - DR-59
      - In the same flood a probe read of one bus beat at stream 0's head, with credit, whose
        completion came once the output had been quiet for 8 cycles, sent its first beat 18 to 19
@@ -666,5 +668,5 @@ The faults below were found by failing tests rather than by a review.
        The readiness of both entries is worked out a cycle ahead, so the release keeps the clock.
      - ``unit_writer`` and ``unit_writer_small`` (the release rule checked in every cycle),
        ``unit_writer_end``, ``unit_writer_end_small``, the ``writer_free`` proof
-       (``p3_writer_report_written``, ``p3_writer_report_lanes``), ``tb_sweep_cpl_latency_large``
-       and ``tb_sweep_cpl_latency_small``
+       (``p3_writer_report_written``, ``p3_writer_report_lanes``), ``tb_sweep_cpl_latency_large``,
+       ``tb_sweep_cpl_latency_small`` and the probes of the four flood tests of DR-58
