@@ -425,13 +425,8 @@ that each stream receives, so the shares follow the new weights one round after 
 
 Latency. With a read at its stream's head, credit available and no other grant at the output, the
 first beat of the read leaves within 16 cycles of the last beat of the completion that finishes it.
-
-The latency target also holds while a stream abort or a function reset ends the reads of another
-stream. The engine ends those reads in cycles in which no completion beat is accepted, one a cycle,
-or after 8 consecutive cycles of accepted beats, and it reports the end of an aborted read only in
-a gap of the completion reports, in a cycle in which no completion report is ready to leave, so an
-end never delays a completion. A gap is left by a cycle without a beat of an accepted completion,
-by a discarded completion and by an accepted completion of more than one beat.
+The target also holds with an accepted completion beat in every cycle, and while a stream abort or
+a function reset ends the reads of other streams.
 
 Throughput. On the large build, with 64 streams, 512-byte MRRS, completions of 128 bytes, a round
 trip uniform over 300 to 900 cycles and completions offered at 0.85 beats a cycle, the output
@@ -514,8 +509,9 @@ not change the timeout of a read already cut. While the request waits in the ski
 deadline and never times out there, however long ``rd_req_ready`` stays low. A deadline expires no
 earlier than programmed and at most two ticks late, as long as ``GFR_TICK_CYCLES`` is at least the
 number of tags (512 in the large build, 128 in the small one), because the timer visits one tag a
-cycle. A new ``GFR_TICK_CYCLES`` value takes effect at the next tick. The deadline is disarmed when
-the read is done, so a done read that waits for credit never times out.
+cycle. This bound also holds with an accepted completion beat in every cycle. A new
+``GFR_TICK_CYCLES`` value takes effect at the next tick. The deadline is disarmed when the read is
+done, so a done read that waits for credit never times out.
 
 When a read's deadline expires and bytes are still expected, the stream's policy applies.
 
@@ -541,16 +537,15 @@ When a read's deadline expires and bytes are still expected, the stream's policy
   the skid leave as zero bytes marked abort from their first byte. A read or reissue already in the
   skid is presented and accepted as usual, and its completions are discarded and counted late.
 
-The reads of an aborted stream are ended one a cycle in cycles without a completion beat. While
-reads of the stream wait to be ended, at least one is ended in every 9 cycles as long as the
-completion reports leave a gap in every 9 cycles. While up to two ended reads wait for a gap, or four
-wait to be reported, the engine takes no cancel, reset fence, abort end or expiry. Under an accepted one-beat completion in
-every cycle, which the payload rate of a PCIe link cannot sustain, the stream's ends, and the
-function resets and expiries behind them, therefore wait for the first gap. An abort that ends n reads (the reads that still expect bytes and the
-cancelled reissues) therefore takes at most 9 x n cycles of ending, plus a few cycles each time the
-engine's pick of waiting reads moves to another group of 16 tags, as long as no function reset is
-ending reads at the same time, because a function reset's reads go first. The reads of a reset
-function are ended one a cycle whatever the completions do, because they make no end report.
+The engine ends the reads of an aborted stream one a cycle in cycles without an accepted completion
+beat. While reads of the stream wait to be ended, at least one is ended in every 9 cycles, even when
+completion beats arrive in every cycle. An end never waits for a gap in the completion reports, and
+it holds back no cancel, reset fence or expiry. An abort that ends n reads (the reads that still
+expect bytes and the cancelled reissues) therefore takes at most 9 x n cycles of ending, plus a few
+cycles each time the engine's pick of waiting reads moves to another group of 16 tags, as long as no
+function reset is ending reads at the same time, because a function reset's reads go first. The
+reads of a reset function are ended one a cycle whatever the completions do, because they make no
+end report.
 
 While the stream is halted, its queued descriptors and any that arrive are still accepted. They are
 cut at the function's MRRS into flush reads, which take a request slot but no tag, no buffer block,
@@ -648,7 +643,7 @@ streams are not paused. The reset runs these steps, as seen at the ports.
    leaving. Its queued descriptors are discarded with one
    slot-return pulse each, one a cycle. Consumer credits are kept. ``FN_BLKS_USED`` and
    ``FN_TAGS_USED`` then read zero, within 1,000 cycles of the register write with 64 reads
-   outstanding.
+   outstanding, also with an accepted completion beat in every cycle.
 #. The function raises ``RESET_DONE`` (``FN_IRQ_STATUS`` bit 5) and reset busy reads zero. Its
    streams are no longer halted. The function and its streams stay disabled until you enable them,
    and a write from the first cycle after the reset on takes effect.
