@@ -5,7 +5,7 @@ Guardafui-ROB is built as a chain of pipelined units that pass one-cycle message
 and reserved by the splitter, checked by the completion checker, written into a banked buffer by
 the buffer writer, counted by the scoreboard and released in stream order by the release
 sequencer and the egress packer. Every table that two units would otherwise share is split by
-owner or duplicated, so no array needs more than one read and one write port. This document
+owner or duplicated, so no RAM needs more than one read and one write port. This document
 describes the design as it stands in ``rtl/``. What you see at the ports and registers is
 specified in the Guardafui-ROB interface specification, and the synthesis results are in
 Synthesis and timing.
@@ -13,8 +13,9 @@ Synthesis and timing.
 Units
 -----
 
-Arrays marked RAM sit in a ``gfr_ram_1r1w`` or ``gfr_ram_sp`` wrapper and map to macros in the
-large build. Their sizes and tiling are listed under `Arrays`_.
+Arrays marked RAM sit in a ``gfr_ram_1r1w`` or ``gfr_ram_sp`` wrapper and map to macros in the large
+build. The scoreboard's progress copies sit in XXX wrappers. Their sizes and tiling are listed under
+`Arrays`_.
 
 .. list-table::
    :header-rows: 1
@@ -88,8 +89,9 @@ large build. Their sizes and tiling are listed under `Arrays`_.
      - Pending reset per function, pending cancel per slot, event stage, halted bits (flops)
      - Event context, cancel function banks (RAM)
    * - ``gfr_buf_writer``
-     - Rotates data to host lanes, writes banks, reports each completion once written, holds
-       checker events while its report queue nears full and admits them while it is nearly empty
+     - Rotates data to host lanes, writes banks, reports every completion and event in order
+       once written, up to two a cycle, holds checker events while its report queue nears full
+       and admits them while it is nearly empty
      - Carry, report queue, write tracking per bank (flops)
      - Block map copy (RAM)
    * - ``gfr_buffer``, ``gfr_bank``
@@ -97,11 +99,13 @@ large build. Their sizes and tiling are listed under `Arrays`_.
      - Write queues, poison bit per row and lane (flops)
      - Buffer lanes (RAM)
    * - ``gfr_scoreboard``
-     - Counts bytes still expected per read, sends ``done``
-     - Fresh bit and pending flush bit per slot, forwarding registers (flops)
-     - Read length, progress (RAM)
+     - Counts bytes still expected per read on two report lanes, sends up to two dones a cycle
+     - Fresh bit, pending flush bit and live-value bit per slot, forwarding registers of both
+       lanes (flops)
+     - Read length with a copy per lane, progress in XXX copies (RAM)
    * - ``gfr_release_list``
-     - Keeps each stream's reads in order and counts the reads that are not flush reads
+     - Keeps each stream's reads in order, takes both done lanes and counts the reads that are
+       not flush reads
      - Four-entry window, tails and counts per stream, done, early, flush, tag and abort bit per
        slot (flops)
      - Link (RAM)
@@ -111,7 +115,8 @@ large build. Their sizes and tiling are listed under `Arrays`_.
        and turn mask (flops)
      - None
    * - ``gfr_egress``, ``gfr_egress_intake``, ``gfr_egress_pack``
-     - Reads granted beats, aligns them to the descriptor, marks errors, emits, frees reads
+     - Takes both done lanes, reads granted beats, aligns them to the descriptor, marks errors,
+       emits, frees reads
      - Next host beat and open flag per stream, job and output queues, busy count per function
        (flops)
      - Slot info with its own block map, read outcome, residue (RAM)
@@ -130,7 +135,7 @@ large build. Their sizes and tiling are listed under `Arrays`_.
 
 ``gfr_top`` holds the instances, the reset synchronizer and the register that ANDs every unit's
 ``init_done``. The library in ``rtl/lib`` holds the show-ahead flop FIFO ``gfr_fifo``, the
-round-robin arbiter ``gfr_rr_arb``, the two RAM wrappers and ``gfr_rst_sync``.
+round-robin arbiter ``gfr_rr_arb``, the RAM wrappers and ``gfr_rst_sync``.
 ``gfr_free_pool`` and ``gfr_pick_tree`` are shared by several units.
 
 How a read flows
@@ -149,8 +154,9 @@ How a read flows
    finishes a read also sends the early notice and disarms the deadline.
 #. The writer rotates each accepted beat by the lower address with bits 1:0 cleared, merges the
    carry of the previous beat, sends up to two lane-masked writes a cycle, and reports a
-   completion's bytes once all its writes have been performed.
-#. The scoreboard sends ``done`` when the read's remaining count reaches zero.
+   completion's bytes once all its writes have been performed, up to two reports a cycle.
+#. The scoreboard sends ``done`` on the lane of the report that brings the read's remaining count
+   to zero.
 #. The release sequencer, which made the stream its candidate on the early notice, grants in the
    cycle of ``done`` when the read is at the head and the stream has credit.
 #. The egress reads the granted host beats, merges them with the stream's residue, rotates them to
@@ -507,40 +513,32 @@ Reset fence     A ``CW_FENCE`` item for the function
 ==============  =================================================================================
 
 Events are decided alongside the check stage and see a completion of that cycle for the same tag
-first. Their outcomes leave one cycle after the event stage, beside that cycle's completion
-items: the writer item of an event goes on its own port, ``cwe``, and in one cycle the ``cw`` item
-is older than the ``cwe`` item, so an event never waits for a free completion cycle and still
-follows the data of earlier completions. While the writer raises ``rpt_hold``, no event that
-makes a writer item is taken (a cancel, a reset fence, an abort-doomed tag or a timer expiry).
+first. Their outcomes leave one cycle after the event stage, beside that cycle's completion items.
+The writer item of an event goes on its own port, ``cwe``, and in one cycle the ``cw`` item is older
+than the ``cwe`` item, so an event never waits for a free completion cycle and still follows the
+data of earlier completions. An end item (``CW_END``) leaves on ``cwe`` at once, like a reset or a
+fence item, so no item waits at the checker's output. While the writer raises ``rpt_hold``, no event
+that makes a writer item is taken (a cancel, a reset fence, an abort-doomed tag or a timer expiry).
 Reset dooms, reset-doomed tags and quarantine ends make no item and still pass. Completions are
 never held.
 
 An event that makes a writer item is also taken only in an item slot. A cycle is a slot when no
 completion beat is accepted in it and the writer's ``rpt_low`` is high. The event item then enters
-the report queue in the cycle in which that missing completion would have entered, and it can leave
-at the head one cycle before a completion accepted in the next cycle needs the head. Every item
-therefore has its own head cycle, so a run of event items never delays a completion's report, and a
-sweep ends reads one a cycle while no completions arrive. When no slot has been given for 8 cycles
-(``SHARE_CYCLES``), the next cycle is a slot anyway, so an item event waits at most 8 cycles in
-which the queue is not held, which ``a_item_share`` checks. ``a_slot_takes_no_item`` checks that no
-item event is taken outside a slot, and ``a_item_beside_completion`` that an event item leaves
-beside a completion item only from a forced slot.
+the report queue in the cycle in which that missing completion would have entered, so a sweep ends
+reads one a cycle while no completions arrive and adds no entry to a queue that is backed up. When
+no slot has been given for 8 cycles (``SHARE_CYCLES``), the next cycle is a slot anyway, so an item
+event waits at most 8 cycles in which the queue is not held, which ``a_item_share`` checks. This
+gives the sweep its bound of one end in every 9 cycles when a completion beat is accepted in every
+cycle. A forced item enters the queue beside a completion item, and because two entries can leave
+the writer a cycle, the queue still drains faster than one-beat completions arrive.
+``a_slot_takes_no_item`` checks that no item event is taken outside a slot, and
+``a_item_beside_completion`` that an event item leaves beside a completion item only from a forced
+slot.
 
-An end item (``CW_END``) needs a report cycle of its own, so the checker sends it only in a report
-gap (``report_gap``): the check stage carries no beat of an accepted completion and none is
-open, or it carries the last beat of one and the next completion has not started or takes more
-than one beat. Otherwise up to two end items wait at the checker's output (``hold_valid``), in
-order, and no event that makes a writer item is taken while one waits (``item_busy``). Reset and
-fence items share the report head's cycle and leave at once, and a waiting end of a function whose
-reset doom has been taken is dropped, so that it never follows the function's fence.
-``a_end_in_gap`` checks that no end item leaves outside a gap. The gap only paces the ends,
-because a bank read that holds a completion's write can still move a report into it. The writer
-keeps abort end items out of its report queue, in the end queue described under the buffer writer.
-An end leaves on ``rpt`` once every entry queued before it has left, in a cycle in which the report
-head sends nothing, so later completion reports pass it and never wait for it. An end whose
-function's fence enters the report queue first is dropped. Under a one-beat accepted completion in every cycle
-there is no gap, and the ends, with the cancels, fences and expiries behind them, wait for the
-first one.
+The writer keeps every item in one queue in checker order, so an end item reaches the scoreboard
+ahead of any later fence of its function. Once a function's reset doom has been taken, neither the
+sweep of its tags nor a cancel of its reissues makes an end item, so no end of the function follows
+its fence.
 
 The checker keeps its own copy of the halt bits. A bit is set by the checker's abort in the cycle
 it is decided and drops when ``gfr_reconfig`` clears the halt. A read with a tag that is issued for
@@ -566,28 +564,36 @@ Output     Register up to two writes on ``bwr[0..1]``
 The block map copy holds the start beat beside each row. On a completion's first beat the writer
 adds it to the host beat from ``host_off``, and later beats take the next position from a register.
 The spill is written only with a completion's last beat. Each write is recorded with the id of its
-report entry in a four-entry tracking queue of its bank. The report queue holds 64 entries in
-checker order, and takes the ``cw`` item and a ``cwe`` reset or fence item of one cycle, the event
-behind. An abort end item from ``cwe`` waits in an end queue of seven entries beside the report
-queue instead, and carries no bytes, because the scoreboard ends the read at its own count. The head
-leaves as ``rpt`` when it is closed and no bank still holds a write of it, counting a write
-performed in the same cycle. When the entry behind the head is an event report (a reset or a fence),
-it leaves in the same cycle on the event lane ``rpte``, which is younger than ``rpt``. At most one
-fence leaves a cycle, and each fence that leaves is reported on ``fence_done``.
+report entry in a four-entry tracking queue of its bank.
 
-The writer raises ``rpt_hold`` while the next cycle's count is at or above 47 entries, 17 below
-the depth, or while four abort ends wait in the end queue, whose seven entries cover the 3 events
-still on their way. The margin covers what still arrives once the hold is up:
+Every item takes an entry of one report queue of XXX entries, in checker order. A cycle pushes the
+``cw`` item and the ``cwe`` item, the event behind. An end item carries no bytes, because the
+scoreboard ends the read at its own count. An entry is ready once it is closed and no bank still
+holds a write of it, counting a write performed in the same cycle. Up to two entries leave a cycle
+on the two report lanes, the head on ``rpt[0]`` and the entry behind it on ``rpt[1]``, each when it
+is ready. Lane 1 is the younger and is valid only with lane 0. The pair of one cycle follows these
+rules:
+
+- The two lanes never name the same slot. A fence names no slot and can pair with any entry.
+- Two ready completion entries of one slot leave together as one report on lane 0, with their bytes
+  summed and their poison marks ORed, and lane 1 stays idle. Consecutive one-beat completions of
+  one read make this the common case.
+- Any other pair of entries of one slot leaves one a cycle.
+- At most one fence leaves a cycle, and each fence that leaves is reported on ``fence_done``.
+
+The writer raises ``rpt_hold`` from the queue's fill alone, while the next cycle's count is at or
+above XXX entries, XXX below the depth. The margin covers what still arrives once the hold is up,
+with two pushes and up to two pops a cycle:
 
 - 3 events taken before the hold, in the checker's event stage, on ``cwe`` and in the rotate
   stage.
 - 3 completion entries in the checker and writer stages. Completions never wait, and no
   completion can start while a long one is open.
-- 10 entries, because a closed head is ready within 10 cycles, after which the queue drains as
-  fast as completions arrive.
+- 10 entries, because a closed head is ready within 10 cycles, after which the queue drains at
+  least as fast as completions arrive.
 - 1 entry for the two pushes of the cycle in which the count passes the mark.
 
-The queue therefore never holds more than its 64 entries, which ``a_report_bound`` checks.
+The queue therefore never holds more than its XXX entries, which ``a_report_bound`` checks.
 
 The writer raises ``rpt_low`` while the next cycle's count is at or below 2 entries. It gives the
 checker its event item slots, so event items only fill a queue that is draining, and a backlog left
@@ -596,31 +602,42 @@ by slow writes is not extended by a sweep.
 Combining scoreboard
 ~~~~~~~~~~~~~~~~~~~~
 
-A report reads the length and progress RAMs. One cycle later the score stage applies it and loads
-the ``done`` register. Same-slot forwarding has the checker's shape, from the write register and
-the past register. The fresh bit selects the read length, so progress is written only by reports
-and length only by issue. An end report (UR, CA or abort) makes the read done with its error code
-and an error offset of its length minus the bytes still expected, so an aborted read ends at the
-bytes it has received. A reset report arrives on the event lane, touches no RAM and marks the slot
-fresh again after the update of the ``rpt`` report of its cycle, so the fresh bit hides every
-older update still in the forwarding registers or the RAM. A fence changes no slot.
+The scoreboard has two identical lanes, one for each report lane, and lane 1 is the younger. A
+report reads the length and progress arrays on its lane. One cycle later the lane's score stage
+applies it and loads the lane's ``done`` register. Each lane scores every kind of report. A bytes
+report takes its bytes off the count. An end report (UR, CA or abort) makes the read done with its
+error code and an error offset of its length minus the bytes still expected, so an aborted read
+ends at the bytes it has received. A reset report touches no array and marks the slot fresh again,
+so the fresh bit hides every older update still in the forwarding registers or the arrays. A fence
+changes no slot. The fresh bit selects the read length, so progress is written only by reports and
+length only by issue.
 
-The scoreboard registers its copy of the issue broadcast, and every use of it is one cycle after
-the issue: a new read writes the length RAM, marks its slot fresh and records its function from
-that register, so no per-slot decode hangs on the broadcast. This is safe because no report names a
-slot in its issue cycle or the cycle after (``a_report_after_issue`` and ``a_reset_after_issue``).
-Every report comes from the writer after the checker has taken a completion or an event for the
-read's tag, and the checker learns of the tag from the same broadcast, so its two stages and the
-writer's write path keep the first report several cycles later. A reissue keeps the slot's length
-and is restarted by its reset report. A flush broadcast, with or
-without a tag, sets a pending bit for its slot, and a dead reissue is ignored. The pending bits are
-picked by a two-level tree, and a flush done, with the abort code at offset 0, is sent in a cycle
-without a scored ``done``. One bit per slot means the wait can never overflow, however many
-streams are halted. The scoreboard keeps the function of each slot in flops, and the function
-free drops the function's pending flush dones in one cycle, holding the flush pick in that cycle,
-so no done reaches a slot after it has been freed and issued again. A flush read still in the issue
-register at the free step is dropped with them. A slot freed without a done is
-marked fresh again at its next issue.
+Same-slot forwarding has the checker's shape, from the write register and the past register, and
+each lane forwards from the registers of both lanes, so a report sees every update still in flight
+on either lane. The two reports of one cycle never name the same slot, so the two score stages
+never update one slot together, and the two dones of one cycle never name the same slot either.
+``done[i]`` comes from lane i.
+
+The progress array takes two reads and two writes a cycle. It is built from copies of a 1R1W
+array, XXX in all, and a live-value table of one bit per slot, in flops, that names the lane that
+wrote each slot last. Each lane writes its own copies, and a read takes the word of the lane that
+the table names. The length array is written only at issue and has one copy for each lane.
+
+The scoreboard registers its copy of the issue broadcast, and every use of it is one cycle after the
+issue: a new read writes the length RAM, marks its slot fresh and records its function from that
+register, so no per-slot decode hangs on the broadcast. This is safe because no report names a slot
+in its issue cycle or the cycle after (``a_report_after_issue`` and ``a_reset_after_issue``). Every
+report comes from the writer after the checker has taken a completion or an event for the read's
+tag, and the checker learns of the tag from the same broadcast, so its two stages and the writer's
+write path keep the first report several cycles later. A reissue keeps the slot's length and is
+restarted by its reset report. A flush broadcast, with or without a tag, sets a pending bit for its
+slot, and a dead reissue is ignored. The pending bits are picked by a two-level tree, and a flush
+done, with the abort code at offset 0, takes a done lane that no scored ``done`` uses in that cycle.
+One bit per slot means the wait can never overflow, however many streams are halted. The scoreboard
+keeps the function of each slot in flops, and the function free drops the function's pending flush
+dones in one cycle, holding the flush pick in that cycle, so no done reaches a slot after it has
+been freed and issued again. A flush read still in the issue register at the free step is dropped
+with them. A slot freed without a done is marked fresh again at its next issue.
 
 Release sequencer
 ~~~~~~~~~~~~~~~~~
@@ -636,6 +653,10 @@ therefore appended one cycle after its issue. An early notice in that cycle is t
 ring entry, and ``stream_reads_left`` already counts the registered append, so neither shows the
 extra cycle. A done cannot arrive in that cycle, because it follows a completion of the read. A read
 issued in the cycle of its function's reset is dropped with the rest of the list.
+
+The lists take both done lanes in every cycle, with any error code on either. Both dones are
+registered before they reach the rings, and a head counts as done from a registered done of either
+lane.
 
 The grant is registered before it reaches the rings, because applying it to every stream in the
 cycle of the decision is too slow for the clock. The rings and counts take the grant one cycle
@@ -758,6 +779,10 @@ finds the output queue empty and the output register free goes straight on to th
 which takes it in the same cycle as the queue would have, so the mixed beat register adds no
 latency. Otherwise it is pushed, and it always finds room because the sequence stage reserves a
 place in the queue or the output register for every beat in flight.
+
+The intake takes both done lanes in every cycle, with any error code on either, and writes each done
+read's error code and offset into the read outcome array, which takes the two writes of a cycle by
+XXX.
 
 Like the scoreboard, the intake registers its copy of the issue broadcast and writes the slot info
 RAM from that register one cycle after the issue, so the slot decode of the write never hangs on
@@ -902,7 +927,8 @@ The RAM wrappers choose, at elaboration, the macro that covers the array with th
 a fixed charge per tile, and tile it in rows and columns. An array of 4,096 bits or less is built
 from flops inside the wrapper. Each 1R1W array is written and read at most once a cycle, and a
 read of the word being written returns the old word, which is why the checker, the scoreboard and
-the egress forward.
+the egress forward. The scoreboard's progress array, which takes two reads and two writes a cycle,
+is built from such arrays and a live-value table, as described under `Combining scoreboard`_.
 
 ===========================  ==========  =========================  =========  ========================
 Array                        Large       Large as built             Small      Small as built
@@ -917,11 +943,11 @@ Event context                512 x 20    4 ``fakeregfile_128x64``   128 x 14   f
 Cancel function bank         32 x 4      flops                      8 x 2      flops
 Checker progress             512 x 13    4 ``fakeregfile_128x64``   128 x 13   flops
 Writer block map             512 x 145   12 ``fakeregfile_128x64``  128 x 115  2 ``fakeregfile_128x64``
-Scoreboard length            512 x 13    4 ``fakeregfile_128x64``   128 x 13   flops
-Scoreboard progress          512 x 14    4 ``fakeregfile_128x64``   128 x 14   flops
+Scoreboard length            512 x 13    XXX                        128 x 13   flops
+Scoreboard progress          512 x 14    XXX                        128 x 14   flops
 Link                         512 x 22    4 ``fakeregfile_128x64``   128 x 18   flops
 Egress slot info             512 x 196   16 ``fakeregfile_128x64``  128 x 162  3 ``fakeregfile_128x64``
-Egress read outcome          512 x 17    4 ``fakeregfile_128x64``   128 x 17   flops
+Egress read outcome          512 x 17    XXX                        128 x 17   flops
 Egress residue               64 x 1,027  17 ``fakeregfile_64x64``   16 x 259   6 ``fakeregfile_32x46``
 Active, quarantine deadline  512 x 17    4 ``fakeregfile_128x64``   128 x 17   flops
 ===========================  ==========  =========================  =========  ========================
@@ -929,18 +955,19 @@ Active, quarantine deadline  512 x 17    4 ``fakeregfile_128x64``   128 x 17   f
 Sizes are depth x width in bits. There is one buffer lane array per 32-byte lane and bank (4 x 4
 in the large build, 1 x 4 in the small). The descriptor store has four entries per stream. The
 issue and reissue maps and the two deadline tables are two arrays each, built alike, and the
-cancel function is 16 banks, one for each member place of the checker's pick groups. The large
-build thus holds 121 macros: 16 ``fakeram7_256x256``, 88 ``fakeregfile_128x64`` and 17
+cancel function is 16 banks, one for each member place of the checker's pick groups. The
+scoreboard length has one copy for each report lane, and the scoreboard progress XXX copies. The
+large build thus holds XXX macros: 16 ``fakeram7_256x256``, XXX ``fakeregfile_128x64`` and 17
 ``fakeregfile_64x64``. The small build holds 21: 4 ``fakeram7_256x256``, 7 ``fakeregfile_128x64``,
 4 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46``. These totals follow from the wrappers' choice.
-The last run of ``make synth`` reports the same 121 macros for the large build.
+The last run of ``make synth`` reports XXX macros for the large build.
 
-State that is read by index from many places in one cycle is in flops in both builds: tag state
-bits with each tag's function and stream, owners and map bits per slot, free bitmaps and prefetch
-queues, block owners, the fresh, done, early and pending flush bits per slot, the checker's
-pending cancel bits, the splitter's pre-cut descriptors, the poison bits of each bank (256 rows x
-4 lanes in the large build), the wheel's armed and quarantine bits, the release windows and
-credits, and the counters (17 banks of 16 events of 32 bits in the large build).
+State that is read by index from many places in one cycle is in flops in both builds: tag state bits
+with each tag's function and stream, owners and map bits per slot, free bitmaps and prefetch queues,
+block owners, the fresh, done, early, pending flush and live-value bits per slot, the checker's
+pending cancel bits, the splitter's pre-cut descriptors, the poison bits of each bank (256 rows x 4
+lanes in the large build), the wheel's armed and quarantine bits, the release windows and credits,
+and the counters (17 banks of 16 events of 32 bits in the large build).
 
 Buffer bank policy
 ------------------
@@ -1041,10 +1068,10 @@ Cycle  Unit                Step
 2      Checker, writer     ``cw``, ``early`` and the disarm leave, block row read, DW rotation
 3      Writer              Lane rotation, carry merge, addresses, report entry closed
 4      Buffer              Write enters the bank queue
-5      Buffer, writer      Write performed, report released
-6      Scoreboard          Length and progress read
-7      Scoreboard          Score stage
-8      Release sequencer   ``done`` arrives and is registered
+5      Buffer, writer      Write performed, report released on a report lane
+6      Scoreboard          Length and progress read on that lane
+7      Scoreboard          Score stage of that lane
+8      Release sequencer   ``done`` arrives on that lane and is registered
 9      Release sequencer   The candidate (loaded in cycle 5) is granted
 10     Egress              Grant taken, slot info and outcome read
 11     Egress              Job built
@@ -1069,12 +1096,18 @@ that starts off a DW boundary. With 150 descriptors loading the other streams th
 of 16.9 cycles (worst 20) on the large build and 28.2 cycles (worst 36) on the small build, for
 which there is no target.
 
-Sweeps add nothing to this count, because event items only take head cycles that no completion
-uses (see the checker's event path). ``make tb_sweep_latency_large`` finds 16 cycles for every
-probe read of another stream, with no sweep, during abort sweeps of 256 reads (193 probes) and
-during function resets of 64 reads. The abort sweeps are over within 296 to 306 cycles of the halt
-interrupt. ``make tb_sweep_latency_small`` finds 16 cycles in the same three cases, with abort
-sweeps of 64 reads over within 86 to 101 cycles.
+Sweeps and runs of completions add nothing to this count. Event items take only report slots that no
+completion uses, apart from a forced item after 8 cycles of completion beats, and two reports leave
+the writer a cycle, so the report queue drains faster than completions arrive, also after bank reads
+have held up some of its reports (see the checker's event path and the buffer writer). ``make
+tb_sweep_latency_large`` finds 16 cycles for every probe read of another stream, with no sweep,
+during abort sweeps of 256 reads (193 probes) and during function resets of 64 reads. The abort
+sweeps are over within 296 to 306 cycles of the halt interrupt. ``make tb_sweep_latency_small``
+finds 16 cycles in the same three cases, with abort sweeps of 64 reads over within 86 to 101 cycles.
+Under an accepted one-beat completion in every cycle, ``make tb_sweep_saturated_large`` finds probe
+reads within XXX cycles, the abort sweep of 32 reads at XXX cycles a read, the buffer of a reset
+function back XXX cycles after the register write and the expired read's reissue XXX cycles after
+its deadline. ``make tb_sweep_saturated_small`` finds XXX, XXX, XXX and XXX cycles.
 
 Throughput
 ~~~~~~~~~~
@@ -1094,8 +1127,8 @@ Block allocation                 1 block                          about 0.43 blo
 Checker progress                 1 read, 1 write                  0.85 reads, 0.85 writes
 Completion context               1 read, 1 write                  0.85 reads, 0.21 writes
 Writer block map                 1 read, 1 write                  0.85 reads, 0.21 writes
-Scoreboard length, progress      1 read, 1 write each             0.85 reads, 0.21 and 0.85
-                                                                  writes
+Scoreboard length                2 reads, 1 write                 0.85 reads, 0.21 writes
+Scoreboard progress              2 reads, 2 writes                0.85 reads, 0.85 writes
 Buffer writes                    2 from the writer, 1 per bank    0.85 over 4 banks
 Buffer reads                     1 per bank                       0.84 over 4 banks
 Grants                           1                                0.21, one grant a read
