@@ -425,12 +425,8 @@ that each stream receives, so the shares follow the new weights one round after 
 
 Latency. With a read at its stream's head, credit available and no other grant at the output, the
 first beat of the read leaves within 16 cycles of the last beat of the completion that finishes it.
-
-The latency target also holds while a stream abort or a function reset ends the reads of another
-stream, whatever the completion traffic. The engine ends those reads in cycles in which no
-completion beat is accepted, one a cycle, or after 8 consecutive cycles of accepted beats. The end
-of a read is reported in order with the completion reports, and two reports leave a cycle, so an
-end leaves beside the completion report ahead of it instead of delaying the ones behind it.
+The target also holds with an accepted completion beat in every cycle, and while a stream abort or
+a function reset ends the reads of other streams.
 
 Throughput. On the large build, with 64 streams, 512-byte MRRS, completions of 128 bytes, a round
 trip uniform over 300 to 900 cycles and completions offered at 0.85 beats a cycle, the output
@@ -513,8 +509,9 @@ not change the timeout of a read already cut. While the request waits in the ski
 deadline and never times out there, however long ``rd_req_ready`` stays low. A deadline expires no
 earlier than programmed and at most two ticks late, as long as ``GFR_TICK_CYCLES`` is at least the
 number of tags (512 in the large build, 128 in the small one), because the timer visits one tag a
-cycle. A new ``GFR_TICK_CYCLES`` value takes effect at the next tick. The deadline is disarmed when
-the read is done, so a done read that waits for credit never times out.
+cycle. This bound also holds with an accepted completion beat in every cycle. A new
+``GFR_TICK_CYCLES`` value takes effect at the next tick. The deadline is disarmed when the read is
+done, so a done read that waits for credit never times out.
 
 When a read's deadline expires and bytes are still expected, the stream's policy applies.
 
@@ -647,7 +644,7 @@ streams are not paused. The reset runs these steps, as seen at the ports.
    leaving. Its queued descriptors are discarded with one
    slot-return pulse each, one a cycle. Consumer credits are kept. ``FN_BLKS_USED`` and
    ``FN_TAGS_USED`` then read zero, within 1,000 cycles of the register write with 64 reads
-   outstanding.
+   outstanding, also with an accepted completion beat in every cycle.
 #. The function raises ``RESET_DONE`` (``FN_IRQ_STATUS`` bit 5) and reset busy reads zero. Its
    streams are no longer halted. The function and its streams stay disabled until you enable them,
    and a write from the first cycle after the reset on takes effect.
