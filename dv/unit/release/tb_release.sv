@@ -2014,6 +2014,73 @@ module tb_release;
     end
   endtask
 
+  // A halted stream keeps being granted. Once the read queued before the halt leaves, its list
+  // holds only flush reads and must show no reads left, so software may clear the halt.
+  task automatic flush_only_case();
+    int stream;
+    int func;
+    int mrrs_before;
+    int hits_before;
+    int waited;
+    stream = STREAMS - 1;
+    func = stream % FUNCS;
+    mrrs_before = func_mrrs[func];
+    func_mrrs[func] = MAX_MRRS;
+    hits_before = cov_flush_only;
+    $display("phase flush-only list: stream %0d, one read ahead of three flush reads", stream);
+
+    // Halt the stream behind a read that is not done, then queue a descriptor of flush reads
+    stream_halted[stream] = 1'b1;
+    add_desc(stream, 64'h8_0000_0000, 2 * DB, 1'b0, 1'b1, 1'b0, 10);
+    add_desc(stream, 64'h8_0001_0000, 3 * MAX_MRRS, 1'b1, 1'b1, 1'b0, 11);
+    waited = 0;
+    while (pend_q[stream].size() != 0 && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (5) @(negedge clk);
+    if (flush_left[stream] != 3 || normal_left[stream] != 1) begin
+      fail($sformatf(
+           "flush-only list: %0d flush and %0d other reads issued, expected 3 and 1",
+           flush_left[stream],
+           normal_left[stream]
+           ));
+    end
+    if (!stream_reads_left[stream]) begin
+      fail("flush-only list: no reads left shown with a read ahead of the flush reads");
+    end
+
+    // Finish the flush reads, then the read ahead of them
+    for (int t = 0; t < SLOTS; t++) begin
+      if (live_valid[t] && live[t].stream == stream && live[t].manual && live[t].flush) begin
+        live[t].manual = 1'b0;
+        live[t].done_cycle = cycle;
+      end
+    end
+    repeat (10) @(negedge clk);
+    for (int t = 0; t < SLOTS; t++) begin
+      if (live_valid[t] && live[t].stream == stream && live[t].manual) begin
+        live[t].manual = 1'b0;
+        live[t].done_cycle = cycle;
+      end
+    end
+
+    // Clear the halt once the stream shows no reads left
+    waited = 0;
+    while (stream_reads_left[stream] && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    stream_halted[stream] = 1'b0;
+    wait_idle("flush-only list", 20000);
+    func_mrrs[func] = mrrs_before;
+    $display("phase flush-only list: %0d cycles of a list with only flush reads",
+             cov_flush_only - hits_before);
+    if (cov_flush_only == hits_before) begin
+      fail("flush-only list: the list never held only flush reads");
+    end
+  endtask
+
   // Hardware reset in mid-traffic, then traffic from the first cycle after it
   task automatic reset_case();
     $display("phase reset: reset under traffic");
@@ -2152,6 +2219,7 @@ module tb_release;
     knob_flush_pct = 0;
     knob_ready_pct = 100;
     knob_refuse_pct = 0;
+    flush_only_case();
     close_case();
     if (CLOSE_TO_EGRESS) begin
       foreach (RECLOSE_AHEAD[i]) begin
