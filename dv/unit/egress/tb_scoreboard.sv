@@ -16,6 +16,11 @@ module tb_scoreboard;
   // is seen one cycle after that, always on the lane of its report
   localparam int unsigned DONE_LATENCY = 4;
 
+  // Read issued in the cycle before a free step, still in the unit's issue register at the step
+  localparam int FREE_ALONE = 0;
+  localparam int FREE_BEHIND_OWN = 1;
+  localparam int FREE_BEHIND_OTHER = 2;
+
   // Planned life of one read
   typedef struct packed {
     bit     active;
@@ -84,6 +89,8 @@ module tb_scoreboard;
   int pair_kinds[4][4];
   int two_dones;
   int flush_lane_dones[LANES];
+  int frees_behind_own;
+  int frees_behind_other;
   int forward_hits[LANES][2*LANES];
   int recent_slots[$];
 
@@ -96,6 +103,8 @@ module tb_scoreboard;
   int next_free_func;
   int issue_func;
   int freed_reads;
+  bit held_issue_valid;
+  gfr_issue_t held_issue;
 
   // Knobs
   int knob_issue_pct;
@@ -395,6 +404,17 @@ module tb_scoreboard;
           check_done(i, done[i], lane0_scored);
         end
       end
+
+      // Count free steps that meet a new read sent in the cycle before
+      if (func_free_valid && held_issue_valid && !held_issue.reissue) begin
+        if (held_issue.func == func_free_func) begin
+          frees_behind_own++;
+        end else begin
+          frees_behind_other++;
+        end
+      end
+      held_issue_valid = issue_valid;
+      held_issue = issue;
 
       // Drop the reads of a function at its free step, after the dones of that cycle
       if (func_free_valid) begin
@@ -752,8 +772,11 @@ module tb_scoreboard;
   endtask
 
   // Free a function while its flush dones wait behind a run of finishing reports, then issue its
-  // slots again to another function. No done of the freed reads may reach the new ones.
-  task automatic func_free_case();
+  // slots again to another function. No done of the freed reads may reach the new ones. A flush
+  // read sent in the cycle before the free step meets the step in the unit's issue register. One
+  // of the freed function is dropped with the others, and one of another function must still be
+  // done, as must every other function's read.
+  task automatic func_free_case(input int behind);
     int freed_func;
     int other_func;
     int filled[$];
@@ -767,7 +790,12 @@ module tb_scoreboard;
       $display("phase function free: skipped with %0d slots", SLOTS);
       return;
     end
-    $display("phase function free");
+    case (behind)
+      FREE_BEHIND_OWN: $display("phase function free: a read of the function one cycle ahead");
+      FREE_BEHIND_OTHER:
+      $display("phase function free: a read of another function one cycle ahead");
+      default: $display("phase function free");
+    endcase
     freed_func = 1 % FUNCS;
     other_func = 0;
     flushes = (SLOTS / 8 > 1) ? SLOTS / 8 : 1;
@@ -805,6 +833,13 @@ module tb_scoreboard;
       end else if (i == flushes) begin
         issue_func = other_func;
         plan_issue(1'b1, 1'b1, 256);
+      end else if (i == free_at - 1 && behind == FREE_BEHIND_OWN) begin
+        issue_func = freed_func;
+        plan_issue(1'b1, 1'b1, 256);
+        doomed.push_back(int'(next_issue_msg.slot));
+      end else if (i == free_at - 1 && behind == FREE_BEHIND_OTHER) begin
+        issue_func = other_func;
+        plan_issue(1'b1, 1'b0, 256);
       end else if (i == free_at) begin
         next_free = 1'b1;
         next_free_func = freed_func;
@@ -857,6 +892,10 @@ module tb_scoreboard;
     next_free_func = 0;
     issue_func = -1;
     freed_reads = 0;
+    frees_behind_own = 0;
+    frees_behind_other = 0;
+    held_issue_valid = 1'b0;
+    held_issue = '0;
     knob_recent_pct = 0;
     for (int i = 0; i < LANES; i++) begin
       next_rpt[i] = 1'b0;
@@ -883,7 +922,9 @@ module tb_scoreboard;
     forward_case();
     reset_beside_case();
     flush_case();
-    func_free_case();
+    func_free_case(FREE_ALONE);
+    func_free_case(FREE_BEHIND_OWN);
+    func_free_case(FREE_BEHIND_OTHER);
 
     $display("phase random: %0d cycles", RANDOM_CYCLES);
     knob_issue_pct  = 40;
@@ -917,6 +958,10 @@ module tb_scoreboard;
     end
     need(flush_lane_dones[0] > 0 && flush_lane_dones[1] > 0, "flush dones on both lanes");
     need(abort_dones > 0, "abort end");
+    if (SLOTS >= 16) begin
+      need(frees_behind_own > 0, "free step one cycle after a read of its function");
+      need(frees_behind_other > 0, "free step one cycle after a read of another function");
+    end
     need(two_dones > 0, "two scored dones in one cycle");
     for (int k0 = 0; k0 < 4; k0++) begin
       for (int k1 = 0; k1 < 4; k1++) begin
