@@ -5,7 +5,7 @@ Guardafui-ROB is built as a chain of pipelined units that pass one-cycle message
 and reserved by the splitter, checked by the completion checker, written into a banked buffer by
 the buffer writer, counted by the scoreboard and released in stream order by the release
 sequencer and the egress packer. Every table that two units would otherwise share is split by
-owner or duplicated, so no RAM needs more than one read and one write port. This document
+owner or duplicated, so no RAM macro needs more than one read and one write port. This document
 describes the design as it stands in ``rtl/``. What you see at the ports and registers is
 specified in the Guardafui-ROB interface specification, and the synthesis results are in
 Synthesis and timing.
@@ -14,8 +14,8 @@ Units
 -----
 
 Arrays marked RAM sit in a ``gfr_ram_1r1w`` or ``gfr_ram_sp`` wrapper and map to macros in the large
-build. The scoreboard's progress copies sit in XXX wrappers. Their sizes and tiling are listed under
-`Arrays`_.
+build. The scoreboard's progress array sits in a ``gfr_ram_2r2w`` wrapper, which builds it from
+four ``gfr_ram_1r1w`` copies. Their sizes and tiling are listed under `Arrays`_.
 
 .. list-table::
    :header-rows: 1
@@ -102,7 +102,7 @@ build. The scoreboard's progress copies sit in XXX wrappers. Their sizes and til
      - Counts bytes still expected per read on two report lanes, sends up to two dones a cycle
      - Fresh bit, pending flush bit and live-value bit per slot, forwarding registers of both
        lanes (flops)
-     - Read length with a copy per lane, progress in XXX copies (RAM)
+     - Read length with a copy per lane, progress in four copies (RAM)
    * - ``gfr_release_list``
      - Keeps each stream's reads in order, takes both done lanes and counts the reads that are
        not flush reads
@@ -617,42 +617,52 @@ by slow writes is not extended by a sweep.
 Combining scoreboard
 ~~~~~~~~~~~~~~~~~~~~
 
-The scoreboard has two identical lanes, one for each report lane, and lane 1 is the younger. A
-report reads the length and progress arrays on its lane. One cycle later the lane's score stage
-applies it and loads the lane's ``done`` register. Each lane scores every kind of report. A bytes
-report takes its bytes off the count. An end report (UR, CA or abort) makes the read done with its
-error code and an error offset of its length minus the bytes still expected, so an aborted read
-ends at the bytes it has received. A reset report touches no array and marks the slot fresh again,
-so the fresh bit hides every older update still in the forwarding registers or the arrays. A fence
-changes no slot. The fresh bit selects the read length, so progress is written only by reports and
-length only by issue.
+The scoreboard has two identical lanes, one for each report lane of the writer, and lane 1 is the
+younger. A report reads the length and progress arrays on its lane. One cycle later the lane's
+score stage applies it and loads the lane's ``done`` register, so ``done[i]`` comes from lane i.
+Each lane scores every kind of report. A bytes report takes its bytes off the count. An end report
+(UR, CA or abort) makes the read done with its error code and an error offset of its length minus
+the bytes still expected, so an aborted read ends at the bytes it has received. A reset report
+touches no array and marks the slot fresh again, so the fresh bit hides every older update still in
+the forwarding registers or the arrays. A fence changes no slot.
 
-Same-slot forwarding has the checker's shape, from the write register and the past register, and
-each lane forwards from the registers of both lanes, so a report sees every update still in flight
-on either lane. The two reports of one cycle never name the same slot, so the two score stages
-never update one slot together, and the two dones of one cycle never name the same slot either.
-``done[i]`` comes from lane i.
+The fresh bit of a slot is set at issue and cleared by its first bytes report. While it is set, the
+read length stands in for the progress, so progress is written only by reports and length only by
+issue. The score stage uses the RAM read data without a register, and the fresh bit, a select over
+every slot, settles later than the macros answer. Each lane therefore subtracts the report's bytes
+both from the read length and from the prior progress, and the fresh bit selects one of the two
+results at the end.
 
-The progress array takes two reads and two writes a cycle. It is built from copies of a 1R1W
-array, XXX in all, and a live-value table of one bit per slot, in flops, that names the lane that
-wrote each slot last. Each lane writes its own copies, and a read takes the word of the lane that
-the table names. The length array is written only at issue and has one copy for each lane.
+Same-slot forwarding has the checker's shape. A lane's write register holds the update that its
+score stage made one cycle earlier, and its past register the one before, and the RAM read sees
+neither. Each lane compares its slot in the input stage with the write and past registers of both
+lanes, so a report sees every update still in flight on either lane, and the youngest match is
+forwarded. The two reports of one cycle never name the same slot, so the two score stages never
+update one slot together, and the two dones of one cycle never name the same slot either.
+
+The progress array takes two reads and two writes a cycle. ``gfr_ram_2r2w`` builds it from four
+copies of a 1R1W array, one for each pair of a write lane and a read lane, and a live-value table
+of one bit per slot, in flops, that names the lane that wrote each slot last. Each lane writes its
+two copies, each read port reads one copy of each lane, and the table, read beside them, picks the
+word. The length array is written only at issue and has one copy for each lane.
 
 The scoreboard registers its copy of the issue broadcast, and every use of it is one cycle after the
 issue: a new read writes the length RAM, marks its slot fresh and records its function from that
 register, so no per-slot decode hangs on the broadcast. This is safe because no report names a slot
-in its issue cycle or the cycle after (``a_report_after_issue`` and ``a_reset_after_issue``). Every
-report comes from the writer after the checker has taken a completion or an event for the read's
-tag, and the checker learns of the tag from the same broadcast, so its two stages and the writer's
-write path keep the first report several cycles later. A reissue keeps the slot's length and is
-restarted by its reset report. A flush broadcast, with or without a tag, sets a pending bit for its
-slot, and a dead reissue is ignored. The pending bits are picked by a two-level tree, and a flush
-done, with the abort code at offset 0, takes a done lane that no scored ``done`` uses in that cycle.
-One bit per slot means the wait can never overflow, however many streams are halted. The scoreboard
-keeps the function of each slot in flops, and the function free drops the function's pending flush
-dones in one cycle, holding the flush pick in that cycle, so no done reaches a slot after it has
-been freed and issued again. A flush read still in the issue register at the free step is dropped
-with them. A slot freed without a done is marked fresh again at its next issue.
+in its issue cycle or the cycle after (``a_report_after_issue``). Every report comes from the
+writer after the checker has taken a completion or an event for the read's tag, and the checker
+learns of the tag from the same broadcast, so its two stages and the writer's write path keep the
+first report several cycles later. A reissue keeps the slot's length and is restarted by its reset
+report. A slot freed without a done is marked fresh again at its next issue.
+
+A flush broadcast, with or without a tag, sets a pending bit for its slot, and a dead reissue is
+ignored. The pending bits are picked by a two-level tree. A flush done carries the abort code at
+offset 0 and leaves on lane 0 unless a scored ``done`` holds that lane in the same cycle, else on
+lane 1. It waits while both lanes carry scored dones. One bit per slot means the wait can never
+overflow, however many streams are halted. The scoreboard keeps the function of each slot in flops,
+and the function free drops the function's pending flush dones in one cycle, holding the flush pick
+in that cycle, so no done reaches a slot after it has been freed and issued again. A flush read
+still in the issue register at the free step is dropped with them.
 
 Release sequencer
 ~~~~~~~~~~~~~~~~~
@@ -804,20 +814,17 @@ latency. Otherwise it is pushed, and it always finds room because the sequence s
 place in the queue or the output register for every beat in flight.
 
 The intake takes both done lanes in every cycle, with any error code on either, and writes each done
-read's error code and offset into the read outcome array, which takes the two writes of a cycle by
-XXX.
+read's error code and offset into the read outcome array. The two dones of one cycle always name
+different slots. Each lane writes an outcome RAM of its own, and a flop per slot names the lane that
+wrote the slot last. The intake reads both RAMs at the grant and picks one in the lookup cycle by
+that flop, which it selects from the registered grant, because the grant arrives too late in its
+own cycle for a select over every slot.
 
 Like the scoreboard, the intake registers its copy of the issue broadcast and writes the slot info
 RAM from that register one cycle after the issue, so the slot decode of the write never hangs on
 the broadcast. This is safe because a slot is granted only after its done, several cycles after
 its issue, so no grant reads a slot in its issue cycle or the cycle after
 (``a_grant_after_issue``).
-
-Read outcomes arrive on two done lanes, and the two dones of one cycle always name different slots.
-The intake writes each lane into an outcome RAM of its own and keeps a flop per slot that names the
-lane that wrote the slot last. It reads both RAMs at the grant and picks one in the lookup cycle
-by that flop, which it selects from the registered grant, because the grant arrives too late in
-its own cycle for a select over every slot.
 
 The job queue is a shift register, so that its second job can leave ahead of the head. Beside each
 job it keeps a flag, worked out as the job is pushed, that the job leaves in a single token that
@@ -981,8 +988,8 @@ is built from such arrays and a live-value table, as described under `Combining 
 Array                        Large       Large as built             Small      Small as built
 ===========================  ==========  =========================  =========  ========================
 Buffer lane (single port)    256 x 256   1 ``fakeram7_256x256``     256 x 256  1 ``fakeram7_256x256``
-Descriptor queue             256 x 94    4 ``fakeregfile_128x64``   64 x 94    2 ``fakeregfile_64x64``
-Descriptor store             256 x 94    4 ``fakeregfile_128x64``   64 x 94    2 ``fakeregfile_64x64``
+Descriptor queue             256 x 96    4 ``fakeregfile_128x64``   64 x 96    2 ``fakeregfile_64x64``
+Descriptor store             256 x 96    4 ``fakeregfile_128x64``   64 x 96    2 ``fakeregfile_64x64``
 Request record               512 x 103   8 ``fakeregfile_128x64``   128 x 103  2 ``fakeregfile_128x64``
 Issue map, reissue map       512 x 9     4 ``fakeregfile_128x64``   128 x 7    flops
 Completion context           512 x 33    4 ``fakeregfile_128x64``   128 x 29   flops
@@ -990,12 +997,12 @@ Event context                512 x 20    4 ``fakeregfile_128x64``   128 x 14   f
 Cancel function bank         32 x 4      flops                      8 x 2      flops
 Checker progress             512 x 13    4 ``fakeregfile_128x64``   128 x 13   flops
 Writer block map             512 x 145   12 ``fakeregfile_128x64``  128 x 115  2 ``fakeregfile_128x64``
-Scoreboard length            512 x 13    XXX                        128 x 13   flops
-Scoreboard progress          512 x 14    XXX                        128 x 14   flops
+Scoreboard length, per lane  512 x 13    4 ``fakeregfile_128x64``   128 x 13   flops
+Scoreboard progress          512 x 14    16 ``fakeregfile_128x64``  128 x 14   flops
 Link                         512 x 22    4 ``fakeregfile_128x64``   128 x 18   flops
-Egress slot info             512 x 199   16 ``fakeregfile_128x64``  128 x 165  3 ``fakeregfile_128x64``
-Egress outcome, per lane     512 x 18    4 ``fakeregfile_128x64``   128 x 18   flops
-Egress residue               64 x 1,027  17 ``fakeregfile_64x64``   16 x 259   6 ``fakeregfile_32x46``
+Egress slot info             512 x 202   16 ``fakeregfile_128x64``  128 x 168  3 ``fakeregfile_128x64``
+Egress outcome, per lane     512 x 17    4 ``fakeregfile_128x64``   128 x 17   flops
+Egress residue               64 x 1,155  19 ``fakeregfile_64x64``   16 x 291   7 ``fakeregfile_32x46``
 Active, quarantine deadline  512 x 17    4 ``fakeregfile_128x64``   128 x 17   flops
 ===========================  ==========  =========================  =========  ========================
 
@@ -1003,11 +1010,12 @@ Sizes are depth x width in bits. There is one buffer lane array per 32-byte lane
 in the large build, 1 x 4 in the small). The descriptor store has four entries per stream. The
 issue and reissue maps and the two deadline tables are two arrays each, built alike, and the
 cancel function is 16 banks, one for each member place of the checker's pick groups. The
-scoreboard length has one copy for each report lane, and the scoreboard progress XXX copies. The
-large build thus holds XXX macros: 16 ``fakeram7_256x256``, XXX ``fakeregfile_128x64`` and 17
-``fakeregfile_64x64``. The small build holds 21: 4 ``fakeram7_256x256``, 7 ``fakeregfile_128x64``,
-4 ``fakeregfile_64x64`` and 6 ``fakeregfile_32x46``. These totals follow from the wrappers' choice.
-The last run of ``make synth`` reports XXX macros for the large build.
+scoreboard length has one copy for each report lane, and the scoreboard progress has four copies of
+4 macros each, inside its ``gfr_ram_2r2w`` wrapper. The large build thus holds 143 macros: 16
+``fakeram7_256x256``, 108 ``fakeregfile_128x64`` and 19 ``fakeregfile_64x64``. The small build
+holds 22: 4 ``fakeram7_256x256``, 7 ``fakeregfile_128x64``, 4 ``fakeregfile_64x64`` and 7
+``fakeregfile_32x46``. These totals follow from the wrappers' choice, and the last run of
+``make synth`` reports the same 143 macros for the large build.
 
 State that is read by index from many places in one cycle is in flops in both builds: tag state bits
 with each tag's function and stream, owners and map bits per slot, free bitmaps and prefetch queues,
@@ -1154,10 +1162,14 @@ tb_sweep_latency_large`` finds 16 cycles for every probe read of another stream,
 during abort sweeps of 256 reads (193 probes) and during function resets of 64 reads. The abort
 sweeps are over within 296 to 306 cycles of the halt interrupt. ``make tb_sweep_latency_small``
 finds 16 cycles in the same three cases, with abort sweeps of 64 reads over within 86 to 101 cycles.
-Under an accepted one-beat completion in every cycle, ``make tb_sweep_saturated_large`` finds probe
-reads within XXX cycles, the abort sweep of 32 reads at XXX cycles a read, the buffer of a reset
-function back XXX cycles after the register write and the expired read's reissue XXX cycles after
-its deadline. ``make tb_sweep_saturated_small`` finds XXX, XXX, XXX and XXX cycles.
+
+With a one-beat completion accepted in every cycle of its windows, ``make tb_sweep_saturated_large``
+finds every probe read within 16 cycles (8 probes) and abort sweeps of 128 to 136 reads over within
+1,290 cycles of the halt, against the test's bound of 1,340 cycles. ``RESET_DONE`` of a function
+with 64 reads outstanding rises 85 cycles after the register write, and the expired read is reissued
+within its bound of two late ticks and 64 cycles of pipeline. ``make tb_sweep_saturated_small``
+finds the probes within 16 cycles (12 probes), abort sweeps of 16 to 24 reads over within 285 cycles
+(bound 304), ``RESET_DONE`` after 85 cycles and the reissue within its bound.
 
 Throughput
 ~~~~~~~~~~
