@@ -388,26 +388,26 @@ Unit                  Target                                     Cells    Regist
 ``gfr_regs``          ``make synth-unit UNIT=gfr_regs``          16,245   3,133      2,495   15     48            ``st_func_q`` to ``sh_stream_cfg``
 ``gfr_stats``         ``make synth-unit UNIT=gfr_stats``         30,613   8,737      5,879   243    343           ``read_q`` to ``select_high_q``
 ``gfr_buf_alloc``     ``make synth-unit UNIT=gfr_buf_alloc``     28,638   4,505      4,160   4      49            ``u_pool.queue`` to ``blk_head``
-``gfr_buf_writer``    ``make synth-unit UNIT=gfr_buf_writer``    26,360   5,800      7,331   3      -15           ``cw`` to ``s1_end_lane``
+``gfr_buf_writer``    ``make synth-unit UNIT=gfr_buf_writer``    27,223   5,820      7,449   6      -7.9          ``report_head`` to ``rpt0``
 ``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       42,796   7,867      8,606   -11    -39           ``u_tag_pool.queued`` to ``realloc_tag_head``
-``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    21,610   3,793      5,329   33     109           ``sc_slot`` to ``write_progress``
+``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    25,895   4,400      10,288  3      -33           ``func_free_valid`` to ``u_flush_pick`` member turn masks
 ``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        91,032   20,776     57,272  15     -12           ``brd_valid`` to ``g_bank[1].u_bank.queue_data[1]``
-``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     119,688  24,618     21,555  56     -18           ``rpt_low`` to ``tmo_ready``
-``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        77,525   13,979     21,248  2      -114          ``brd_busy`` to ``brd_addr``
-``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   88,503   14,880     14,365  -7     -45           ``u_credits.take_hit`` to ``stream_closing``
+``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     120,862  24,590     21,568  5      -98           ``u_events.u_cancel_pick.took_q`` to ``tmo_ready``
+``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        79,981   14,505     22,749  30     -54           ``u_intake.lookup`` to ``brd_valid``
+``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   92,528   15,114     14,845  2      -98           ``u_list.append_stream`` to ``stream_reads_left``
 ``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  107,663  21,180     20,154  -60    -209          ``slot_avail`` to ``slot_fetch``
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 
-Three units miss the clock by the layout estimate: ``gfr_tag_mgr`` by 11 ps, from its tag pool's
-queue to the ``realloc_tag_head`` port, ``gfr_release_seq`` by 7 ps, from the credit take to the
-``stream_closing`` port, whose launching share is 24 %, and ``gfr_req_splitter`` by 60 ps, on the
-path from the ``slot_avail`` input through its fetch gate to the ``slot_fetch`` output, which the
-estimate charges with both port budgets. Their synthesis runs end with ``FAIL synth``, and their
-layouts in `Layout`_ meet setup and hold at both corners. The figures of these units move by tens
-of picoseconds from run to run, because synthesis spends the time that the estimate leaves on
-area. Under ideal clocks the worst path of ``gfr_egress`` (-114 ps) runs from its sequence
-register to the ``brd_addr`` output, and that of ``gfr_req_splitter`` (-209 ps) from its cut queue's
-read pointer to the ``charge_func`` output.
+Two units miss the clock by the layout estimate: ``gfr_tag_mgr`` by 11 ps, from its tag pool's
+queue to the ``realloc_tag_head`` port, and ``gfr_req_splitter`` by 60 ps, on the path from the
+``slot_avail`` input through its fetch gate to the ``slot_fetch`` output, which the estimate
+charges with both port budgets. Their synthesis runs end with ``FAIL synth``, and their layouts in
+`Layout`_ meet setup and hold at both corners. The figures of these units move by tens of
+picoseconds from run to run, because synthesis spends the time that the estimate leaves on area.
+Under ideal clocks the worst path of ``gfr_egress`` (-54 ps) runs from its lookup register to the
+``brd_valid`` output, which carries the bank request of a first token taken in the lookup cycle,
+and that of ``gfr_req_splitter`` (-209 ps) from its cut queue's read pointer to the
+``charge_func`` output.
 
 The row of ``gfr_egress`` includes the guard check. The guard's paths run from the group rotation
 of the mixed beat through the CRC shares and the combine to the state register of the next beat,
@@ -423,9 +423,10 @@ through it, the error code of the mixed beat.
 Whole design
 ~~~~~~~~~~~~
 
-Both runs were made under the present constraints on the RTL of this document with three threads, each on a machine loaded with other jobs. Area is in
-square microns and includes the macros, and slack is in picoseconds, with the clock uncertainty
-counted.
+Both runs were made under the present constraints, each on a machine loaded with other jobs. The
+large run was made on the RTL of this document with four threads, and the small run on an earlier
+RTL with three. Area is in square microns and includes the macros, and slack is in picoseconds,
+with the clock uncertainty counted.
 
 .. list-table::
    :header-rows: 1
@@ -441,13 +442,13 @@ counted.
      - Run time
    * - Large
      - ``make synth``
-     - 672,059
-     - 134,448
-     - 123
-     - 175,715
-     - 31
-     - -100
-     - 149 s
+     - 691,007
+     - 135,884
+     - 143
+     - 183,230
+     - 85
+     - -263
+     - 172 s
    * - Small
      - ``make synth BUILD=1``
      - 254,978
@@ -458,7 +459,7 @@ counted.
      - -252
      - 44 s
 
-The macros of the large build are 16 ``fakeram7_256x256`` for the buffer, 88
+The macros of the large build are 16 ``fakeram7_256x256`` for the buffer, 108
 ``fakeregfile_128x64`` and 19 ``fakeregfile_64x64``, and those of the small build 4
 ``fakeram7_256x256``, 7 ``fakeregfile_128x64``, 7 ``fakeregfile_32x46`` and 4
 ``fakeregfile_64x64``. The large run's worst endpoints under ideal clocks, by source and endpoint
@@ -470,32 +471,29 @@ net, are these:
    * - From
      - To
      - Worst slack under ideal clocks (ps)
-   * - ``u_regs.st_func_q``
-     - ``u_req_splitter.u_room.mrrs_ok_q``
-     - -100
-   * - ``u_scoreboard.sc_slot``
-     - ``u_scoreboard.u_flush_pick`` member registers
-     - -82
+   * - ``u_buf_writer.rpt1`` and ``rpt0``
+     - ``u_scoreboard.u_progress_ram.g_banks.live_q``
+     - -263
+   * - ``u_buf_writer.report_head``
+     - ``u_buf_writer.rpt0``
+     - -167
+   * - ``u_req_splitter.u_cut.fin_stream``
+     - ``u_req_splitter.st_next`` and ``u_room.mrrs_ok_q``
+     - -162
+   * - ``u_egress.u_intake.lookup``
+     - ``u_egress.job_single``
+     - -114
+   * - ``u_cpl_check.u_events.sweep_abort_tag``
+     - ``u_cpl_check.u_events.u_sweep_abort_pick`` member registers
+     - -87
    * - ``u_timeout.write_now``
      - rows of ``u_timeout.u_quar_deadline`` and ``u_active_deadline``
      - -79
-   * - ``u_req_splitter.u_issue.u_cut_fifo.read_ptr``
-     - ``u_tag_mgr.func_tags_used``
-     - -67
-   * - ``u_tag_mgr.quar_q_tag``
-     - ``u_tag_mgr.tag_avail``
-     - -66
-   * - ``u_req_splitter.u_pick.p1_stream``
-     - ``u_req_splitter.u_room.stream_room_q``
-     - -64
-   * - ``u_cpl_check.chk_tag``
-     - ``u_cpl_check.u_tags.tag_doomed`` and ``tag_quarantined``
-     - -53
 
-The estimate, which buffers these nets, meets the clock. Paths move by tens of picoseconds between
-runs of the same RTL (an earlier run of this RTL less the writer's end queue gave -171 ps, every one
-of its worst endpoints in the checker's tag table), so the ideal-clock figure is not a stable
-measure.
+The first row is the report lanes' slot, which crosses from the writer into the scoreboard and
+selects the live-value bit of the progress array among 512 slots. The estimate, which buffers
+these nets, meets the clock. Paths move by tens of picoseconds between runs of the same RTL, so the
+ideal-clock figure is not a stable measure.
 
 Layout
 ~~~~~~
@@ -505,43 +503,44 @@ this document, two or three at a time with two or three cores each. Each run lai
 the same constraints. Cells include the macros and leave out fill, tap and decap cells, area is in
 square microns, slack is in picoseconds and counts the clock uncertainty, and the last two columns
 give the run times of the layout and the proof in seconds. The runs of ``gfr_irq``,
-``gfr_scoreboard``, ``gfr_timeout``, ``gfr_desc_intake``, ``gfr_tag_mgr``, ``gfr_stats`` and
-``gfr_buf_alloc`` were made before the rows of ``bwr``, ``sh_stream_cfg`` and ``stream_closing``
-changed and before hold was left unchecked from one port between units to another. Neither change
-reaches them, because none of their ports is on those nets and a timing run of their netlists
-finds no path from a port between units to another. The runs of ``gfr_cpl_check`` and its unit synthesis were
-made on RTL that differs from that of this document in one comment only.
+``gfr_timeout``, ``gfr_desc_intake``, ``gfr_tag_mgr``, ``gfr_stats`` and ``gfr_buf_alloc`` were
+made before the rows of ``bwr``, ``sh_stream_cfg`` and ``stream_closing`` changed and before hold
+was left unchecked from one port between units to another. Neither change reaches them, because
+none of their ports is on those nets and a timing run of their netlists finds no path from a port
+between units to another.
 
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 Top                   Target                              Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 ``gfr_irq``           ``make pnr UNIT=gfr_irq``           1,530    0       185     300.3     26.9     404.5     9.6      0         0    proved       40      1
-``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    24,665   8       5,631   284.0     24.4     396.6     9.1      0         0    proved       60      8
+``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    31,563   24      10,845  194.4     25.6     387.3     10.5     0         0    proved       120     13
 ``gfr_timeout``       ``make pnr UNIT=gfr_timeout``       13,557   8       4,151   159.3     35.4     292.5     14.4     0         0    proved       81      5
 ``gfr_desc_intake``   ``make pnr UNIT=gfr_desc_intake``   9,332    4       2,350   107.7     25.5     135.9     10.9     0         0    proved       100     5
 ``gfr_reconfig``      ``make pnr UNIT=gfr_reconfig``      15,150   0       1,778   16.2      22.2     62.9      7.9      0         0    proved       61      4
-``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    36,202   12      8,181   37.5      20.7     130.7     6.1      0         0    proved       120     9
+``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    37,571   12      8,331   13.7      24.6     119.9     6.4      0         0    proved       120     9
 ``gfr_tag_mgr``       ``make pnr UNIT=gfr_tag_mgr``       49,262   8       9,146   6.1       25.1     94.2      11.2     0         0    proved       200     12
 ``gfr_stats``         ``make pnr UNIT=gfr_stats``         33,481   0       6,126   294.5     23.5     399.9     8.3      0         0    proved       81      7
 ``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     33,415   0       4,552   29.7      18.9     110.7     6.4      0         0    proved       80      14
 ``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        129,969  16      61,257  30.4      24.7     131.1     9.7      0         0    proved       421     18
-``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   102,727  4       15,462  34.0      27.5     218.1     11.0     0         0    proved       220     41
+``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   106,384  4       15,951  50.4      40.6     228.2     14.0     0         0    proved       220     30
 ``gfr_regs``          ``make pnr UNIT=gfr_regs``          24,950   0       3,166   72.1      23.0     217.4     7.7      0         0    proved       80      5
-``gfr_egress``        ``make pnr UNIT=gfr_egress``        97,511   39      22,982  49.8      23.2     231.8     9.8      0         0    proved       241     34
+``gfr_egress``        ``make pnr UNIT=gfr_egress``        109,473  43      25,275  23.4      20.6     212.5     11.2     0         0    proved       220     24
 ``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  133,349  12      22,346  51.7      31.7     156.4     8.6      0         0    proved       281     146
-``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     155,985  12      24,730  48.3      29.5     180.9     10.6     0         0    proved       402     76
+``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     154,727  12      24,527  16.0      28.5     185.8     9.5      0         0    proved       341     41
 ``gfr_top`` (small)   ``make pnr BUILD=1``                287,400  22      56,386  126.7     48.1     466.1     8.8      0         0    proved       321     73
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 Every unit in the table meets setup and hold at both corners, with every net routed, no router
 DRC violation and its proof. The worst setup paths at WC end at output ports: ``slot_head`` of
-``gfr_tag_mgr`` (6.1 ps), ``stream_cfg`` of ``gfr_reconfig`` (16.2 ps), and ``blk_head`` of
-``gfr_buf_alloc``, ``brd_busy`` of ``gfr_buffer`` and ``stream_reads_left`` of
-``gfr_release_seq`` (about 30 ps each). The top input ``credit_count`` of ``gfr_release_seq`` is
-now timed from the ideal edge. At BC its earliest change (87 ps after the edge) comes 54 ps before
-the clock reaches its registers through the unit's tree, and layout put about 185 ps of hold
-buffers on it. A ``fakeram7`` or ``fakeregfile`` read takes 327 ps from the clock at WC under the
-macro derate.
+``gfr_tag_mgr`` (6.1 ps), ``bwr_valid`` of ``gfr_buf_writer`` (13.7 ps), ``cpl_ready`` of
+``gfr_cpl_check`` (16.0 ps), ``stream_cfg`` of ``gfr_reconfig`` (16.2 ps), ``brd_valid`` of
+``gfr_egress`` (23.4 ps), and ``blk_head`` of ``gfr_buf_alloc`` and ``brd_busy`` of
+``gfr_buffer`` (about 30 ps each). The checker's ``cpl_ready`` is ``all_init_done`` passed through
+two buffers to a top port. The tightest hold is 6.4 ps at BC, in ``gfr_buf_writer`` and
+``gfr_buf_alloc``. The top input ``credit_count`` of ``gfr_release_seq`` is timed from the ideal
+edge. At BC its earliest change (87 ps after the edge) comes before the clock reaches the unit's
+registers through its tree (about 140 ps), so layout puts hold buffers on it. A ``fakeram7`` or
+``fakeregfile`` read takes 327 ps from the clock at WC under the macro derate.
 
 Two settings follow from the pass-throughs of ``gfr_reconfig``. Hold is not checked from a port
 between units straight to another, because such a path would pay the skew allowance twice, once
@@ -551,9 +550,9 @@ of the period between its inputs and ``stream_cfg``. The row of ``bwr`` gives ``
 14 % of the period, because its path to that port is a flip-flop, an inverter and a port buffer
 with no size left to change.
 
-The worst setup path of ``gfr_egress`` at WC runs from the ``brd_busy`` input to the bank read
-address, and that of ``gfr_req_splitter`` from the ``func_tags_used`` input to its registered
-headroom flags.
+The worst setup path of ``gfr_egress`` at WC runs from the ``brd_busy`` input to the
+``brd_valid`` output, and that of ``gfr_req_splitter`` from the ``func_tags_used`` input to its
+registered headroom flags.
 
 Netlist simulation
 ------------------
