@@ -439,8 +439,19 @@ Each test runs on the large and small builds unless the table says otherwise, as
      - An accepted one-beat completion in every cycle for thousands of cycles while a stream
        aborts, another function is reset, a third stream's read expires and probe reads of a
        fourth stream are timed: the sweep bound, the buffer return within 1,000 cycles, the
-       reissue within two ticks of its deadline and the 16-cycle latency (listed as a known
-       failure)
+       reissue within two ticks of its deadline and the 16-cycle latency
+   * - ``flood_reset_expiry``
+     - The same four figures under seven busy streams of 512-byte reads in four one-beat
+       completions at a tick of 128 cycles, with 32 lost reads aborting and 64 reads outstanding
+       at the reset; the test fails unless the flood runs unbroken from the halt
+   * - ``flood_short_reads``
+     - The same four figures under one-beat reads that each finish on their only completion, so
+       that a read is done in nearly every cycle
+   * - ``latency_orders``
+     - First-beat latency of descriptors of two to four reads at MRRS 128, 256 and 512, in every
+       order of their reads' completions, some reads split in two completions, timed from the
+       completion that finishes the latest read whose bytes the beat holds; beats that wait for a
+       later read are timed the same way, every beat at most 16 cycles
    * - ``cpl_flood_orders``
      - A completion beat in nearly every cycle, in phases that alternate runs of one read's
        one-beat completions with rotations over 8 to 32 reads, and feed one-completion reads,

@@ -53,8 +53,9 @@ tenant functions.
   until their bytes are accounted for.
 - Stream abort: the stream's reads end with the abort code from their received offset, queued and
   new descriptors leave as zero-filled, abort-marked bytes through at most two flush reads, and
-  `HALT_CLEAR` acts once no read from before the abort is left. The sweep that ends the reads
-  takes only report slots that no completion needs, so other streams keep their latency.
+  `HALT_CLEAR` acts once no read from before the abort is left. The sweep ends at least one read
+  in every 9 cycles, also under a completion beat in every cycle, and its ends take nothing from
+  the completions' reports, function resets or expiries, so other streams keep their latency.
 - Function reset under traffic: the function's reads are cancelled or quarantined, its buffer,
   slots and tags are freed in one cycle once its writes and grants are finished, and each of its
   streams that was part way through a descriptor is closed by one null beat against one credit.
@@ -95,7 +96,12 @@ an unaligned start took 17 cycles to its first beat, an abort sweep's forced end
 completion reports behind it, a late completion that broke the 64-byte rule shortened its tag's
 quarantine, a halted stream's reissue that waited for NP credit or skid room was still sent, a
 design assertion fired during function resets, the expiry policy was not clamped, and a descriptor
-that met a function reset write was dropped as disabled. The release checks below were run on the RTL of the release,
+that met a function reset write was dropped as disabled. Two more are fixed since: a descriptor
+whose first read lies inside one host beat at an unaligned offset sent its first beat 17 cycles
+after its completion when that read finished after the next one (DR-57), and under an accepted
+one-beat completion in every cycle an abort's ends, the function resets and expiries behind them
+and probe reads of other streams waited for the first gap in the completions (DR-58, DR-59).
+The release checks below were run on the RTL of the release,
 and the checks run since are given under Measured results.
 
 | Check | Result | Make target |
@@ -169,31 +175,34 @@ requirements or, where the requirements give none, of the architecture's budgets
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Throughput, large build, 64 streams, 512 B MRRS, 128 B completions, round trip 300 to 900 cycles, completions offered at 0.85 beats a cycle, 200,000 cycles | at least 0.84 full beats a cycle | 0.8503 | `make tb_throughput_large` |
-| The same with MRRS 128, every aligned read one output beat; the run sends descriptors of 16,384 B at 4 KiB-aligned addresses, with 2,048 beats of consumer credit a stream and 30,000 cycles of warm-up | at least 0.84 full beats a cycle | 0.7046: missed | `make tb_throughput_mrrs128_large` |
+| Throughput, large build, 64 streams, 512 B MRRS, 128 B completions, round trip 300 to 900 cycles, completions offered at 0.85 beats a cycle, 200,000 cycles | at least 0.84 full beats a cycle | 0.8499 | `make tb_throughput_large` |
+| The same with MRRS 128, every aligned read one output beat; the run sends descriptors of 16,384 B at 4 KiB-aligned addresses, with 2,048 beats of consumer credit a stream and 30,000 cycles of warm-up | at least 0.84 full beats a cycle | 0.7050: missed | `make tb_throughput_mrrs128_large` |
 | Latency, last completion beat to first output beat, read at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds, aligned and unaligned starts, and over 328 descriptor shapes (large) and 286 (small) of 1 byte to more than a bus beat at offsets across the beat | `make tb_latency_large tb_latency_small tb_latency_shapes_large tb_latency_shapes_small` |
-| Latency under load (no target) | none | large: mean 16.5, worst 18 cycles; small: mean 29.2, worst 52 cycles | `make tb_latency_large tb_latency_small` |
-| Throughput with every descriptor checked, under the throughput conditions above, descriptors of 16 blocks of 520 B and of 4 blocks of 4,104 B | at least 0.84 full beats a cycle for each | 0.8500 (520 B blocks), 0.8432 (4,104 B blocks) | `make tb_throughput_guard_large` |
+| Latency of a first beat that holds bytes of two or more reads, timed from the completion that finishes the later of them, in every order of the reads' completions | at most 16 cycles | 16 cycles on both builds over 328 shapes (large) and 270 (small) with the first read's completion last, and over every completion order of 1,484 (large) and 1,566 (small) descriptor orders of two to four reads; beats that waited for a later read also 16 at worst | `make tb_latency_late_first_large tb_latency_late_first_small tb_latency_orders_large tb_latency_orders_small` |
+| Latency under load (no target) | none | large: mean 16.4, worst 18 cycles; small: mean 29.2, worst 52 cycles | `make tb_latency_large tb_latency_small` |
+| Throughput with every descriptor checked, under the throughput conditions above, descriptors of 16 blocks of 520 B and of 4 blocks of 4,104 B | at least 0.84 full beats a cycle for each | 0.8501 (520 B blocks), 0.8434 (4,104 B blocks) | `make tb_throughput_guard_large` |
 | Latency of a checked one-block descriptor at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds at four starts | `make tb_latency_guard_large tb_latency_guard_small` |
 | Latency of a checked descriptor under checked load (no target) | none | large: mean 22.5, worst 36 cycles; small: mean 45.1, worst 72 cycles | `make tb_latency_guard_large tb_latency_guard_small` |
 | Latency of another stream's read during an abort sweep (256 reads large, 64 small) and during a function reset of 64 reads | at most 16 cycles | 16 cycles on both builds in both cases; the sweeps end within 306 cycles (large) and 101 (small) | `make tb_sweep_latency_large tb_sweep_latency_small` |
 | The same with a completion beat in every cycle of the sweeps, completions of one and more beats | at most 16 cycles | 16 cycles over 92 probes inside the sweeps (large) and 46 (small); the sweeps end within 300 cycles (large) and 140 (small) | `make tb_sweep_cpl_latency_large tb_sweep_cpl_latency_small` |
-| Abort sweep, function reset, expiry and probe latency under an accepted one-beat completion in every cycle | sweep at most 9 cycles a read, buffer back within 1,000 cycles, expiry at most two ticks late, latency at most 16 cycles | each waits for the first cycle without such a completion (8,795, 8,663 and 7,021 cycles on the large build); probe latency 18 cycles (large) and up to 19 (small): missed | `make tb_sweep_saturated_large tb_sweep_saturated_small` |
+| Abort sweep, function reset, expiry and probe latency under an accepted one-beat completion in every cycle | sweep at most 9 cycles a read, buffer back within 1,000 cycles, expiry at most two ticks late, latency at most 16 cycles | large: sweeps of 128 to 136 reads within 1,290 cycles (bound 1,340), buffer back in 85 cycles, reissue within its bound, probes 16 cycles at worst; small: sweeps within 285 cycles (bound 304), 85 cycles, within its bound, 16 cycles | `make tb_sweep_saturated_large tb_sweep_saturated_small` |
+| The same under the input of 512-byte reads in four one-beat completions from seven busy streams, and under one-beat reads that each finish on their completion | as above | sweeps of 31 reads within 356 cycles (bounds 419 and 399, large) and 15 reads within 211 and 156 cycles (bounds 235 and 191, small); buffer back in 84 cycles (37 small with 16 reads); reissue 519 and 601 cycles after its deadline (bounds 704 and 1,088, large) and 150 and 242 (bound 320, small); probes 16 cycles at worst | `make tb_flood_reset_expiry_large tb_flood_reset_expiry_small tb_flood_short_reads_large tb_flood_short_reads_small` |
+| Probe latency under completion beats in 99.8 % (large) and 98.5 % (small) of cycles, with runs of one read's completions, rotations over 8 to 32 reads, errors, expiries, aborts and resets | at most 16 cycles | 16 cycles at worst over 36 probes (large) and 66 (small) | `make tb_cpl_flood_orders_large tb_cpl_flood_orders_small` |
 | Buffer returned after a function reset with 64 reads outstanding | within 1,000 cycles | 80 cycles (large), 85 (small) | `make tb_func_reset_64_large tb_func_reset_64_small` |
 | Buffer returned after function resets at random moments under random traffic, with expiries, reissues and aborts | within 1,000 cycles | worst 252 cycles (large), 238 (small) | `make tb_func_reset_storm_large tb_func_reset_storm_small` |
 | Other streams' egress rate across a function reset, against an equal window before | within 5 % | worst stream 1.1 % (large), 2.4 % (small), over 16,000 cycles each side | `make tb_func_reset_64_large tb_func_reset_64_small` |
 | Other streams' egress rate across a quota change and a function reset, paced credits | within 5 % | quota change 0.07 % (large), 0.10 % (small); reset 0.10 % (large), 0.10 % (small) | `make tb_live_change_rate_large tb_live_change_rate_small` |
-| Buffer back under a shrunk quota under full load | within 1,000 cycles | 1,208 cycles (large), 1,403 cycles (small): missed | `make tb_quota_shrink_large tb_quota_shrink_small` |
+| Buffer back under a shrunk quota under full load | within 1,000 cycles | 1,313 cycles (large), 1,403 cycles (small): missed | `make tb_quota_shrink_large tb_quota_shrink_small` |
 | Function shares of a saturated output, weights 1, 2, 4, 8, then changed under traffic, then a stream out of credit | within 2 quanta of the function's share over the window, as the specification states | every function within 9.7 beats of its share on both builds, against limits of 16 to 128 | `make tb_drr_weights_large tb_drr_weights_small` |
 | Read issue, every stream on one function, one-beat reads (splitter alone) | 1 read a cycle | 1.000 on both builds | `make unit_splitter unit_splitter_small` |
 | Read issue, one stream of 512 B single-read descriptors | 1 read every 2 cycles | 0.500 on both builds | `make tb_split_rate_single_large tb_split_rate_single_small` |
 | Grants to one stream of done one-beat reads | 1 a cycle | 1.000 output beats a cycle on both builds | `make tb_grant_rate_single_large tb_grant_rate_single_small` |
 | Grants with only two streams ready, single-grant turns, weights 1:1 and 1:3 | 1 a cycle | 1.000 on every build | `make unit_release_rate unit_release_rate_small` |
 | Grants across 64 streams (16 small) of done one-beat reads, banks always granting | 1 a cycle | 1.000 on every build | `make unit_release unit_release_small` |
-| Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9950 leaving; small 0.9925 and 0.9922 | `make tb_split_rate_func_large tb_split_rate_func_small` |
-| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 31 ps to spare, 672,059 cells, 123 macros | `make synth` |
-| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -100 ps with the clock uncertainty counted, from the register file's stream functions into the splitter's MRRS flags: missed | `make synth` |
-| Layout of each large-build unit and the small build whole under the port budgets between units, with 30 ps of setup and 10 ps of hold uncertainty, a 30 ps skew allowance between unit trees and derated macros, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_tag_mgr` (+6.1 ps) and the tightest hold `gfr_buf_writer` (+6.1 ps at the fast corner); the small build has setup +126.7 ps at the slow corner and hold +8.8 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
+| Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9921 leaving; small 0.9932 and 0.9931 | `make tb_split_rate_func_large tb_split_rate_func_small` |
+| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 85 ps to spare, 691,007 cells, 143 macros | `make synth` |
+| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -263 ps with the clock uncertainty counted, from the writer's report slot into the live-value table of the scoreboard's progress array: missed | `make synth` |
+| Layout of each large-build unit and the small build whole under the port budgets between units, with 30 ps of setup and 10 ps of hold uncertainty, a 30 ps skew allowance between unit trees and derated macros, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_tag_mgr` (+6.1 ps) and the tightest hold `gfr_buf_writer` and `gfr_buf_alloc` (+6.4 ps at the fast corner); the small build has setup +129.4 ps at the slow corner and hold +14.3 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the present RTL | `make gls` |
 | Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 % (4,464 of 4,477), branches 99.2 % (1,308 of 1,319) | `make coverage` |
@@ -210,20 +219,23 @@ figures of each unit and build, and the netlist simulation.
 ## Known issues
 
 - The large build is laid out unit by unit, as planned, and not whole. Under ideal clocks its
-  synthesis shows -100 ps with the 30 ps of clock uncertainty counted (`make synth`), from the
-  register file's stream functions into the splitter's MRRS flags, and -171 ps in an earlier run
-  of nearly the same RTL, on the checker's tag table behind the completion's tag. Two attempts at
+  synthesis shows -263 ps with the 30 ps of clock uncertainty counted (`make synth`), from the
+  writer's report slot, which fans out unbuffered to the scoreboard's RAM copies and selects one
+  of 512 bits of its live-value table, and -167 ps inside the writer, from its report head into
+  the lane-0 report. Before the two report lanes the worst was -100 ps, from the register file's
+  stream functions into the splitter's MRRS flags, and -171 ps in an earlier run of nearly the
+  same RTL, on the checker's tag table behind the completion's tag. Two attempts at
   the figure were made before the uncertainty was added, which took it from -154 ps to -137 ps:
   the round-robin arbiter was rewritten as prefix ORs from a registered turn mask, the checker's
   sweep, cancel and flush picks and the release turn were cut, the splitter's P1 pick, pick grant
   and cut FIFO were cut, and the guard state is selected a cycle ahead. Paths of unchanged units
   move by tens of picoseconds between runs. The synthesis estimate of the layout, which buffers
-  these nets, meets the clock with 31 ps to spare, and every unit's layout meets setup and hold
-  at both corners.
+  these nets, meets the clock with 85 ps to spare, and every unit's layout meets setup and hold
+  at both corners. No attempt has been made at the new report-lane path.
 - The interface specification lets an exact duplicate of a well-formed completion for a
   quarantined tag count twice against the tag's expected bytes, so such a duplicate can end a
   quarantine early. The engine relies on the completer never sending a completion twice.
-- The fast-corner hold slack of the small build's layout is 8.8 ps (`make pnr BUILD=1`), and
+- The fast-corner hold slack of the small build's layout is 14.3 ps (`make pnr BUILD=1`), and
   the macro placer does not keep the 2 um halo between macros. Every run still routes with no
   violation.
 - The equivalence proofs take X values in the reference as don't-care. The proof of the top also
@@ -232,17 +244,17 @@ figures of each unit and build, and the netlist simulation.
   RTL to the same netlist and by the unit and top-level tests. An RTL-to-RTL equivalence run ran
   out of its budget, and the routed netlists of both units are proved equal to the new RTL.
 - With every stream busy on one-beat reads the top level requests 1.0000 reads a cycle and sends
-  0.9950 output beats a cycle on the large build, and requests 0.9925 and sends 0.9922 on the
+  0.9921 output beats a cycle on the large build, and requests 0.9932 and sends 0.9931 on the
   small one. The test passes
   above 0.99, but the output is under one a cycle. Before the bank's busy flag was registered,
   the loss was traced to a bank that held two writes when a third arrived, with no one-beat read
   of another stream queued behind the head. It has not been traced again since. This was the
   second attempt at the figure.
 - With MRRS 128 under the throughput conditions the output reaches about 0.70 beats a cycle
-  against 0.84 (0.7046 in `tb_throughput_mrrs128_large`, listed in `dv/known_failures.txt`).
+  against 0.84 (0.7050 in `tb_throughput_mrrs128_large`, listed in `dv/known_failures.txt`).
   About 500 of the 512 tags are in flight, each held about 700 cycles, so at the 600-cycle mean
   round trip the tag count bounds the rate whatever the bank rule (design review row DR-32).
-- A quota shrink under full load returns the function's buffer in 1,208 cycles (large) and 1,403
+- A quota shrink under full load returns the function's buffer in 1,313 cycles (large) and 1,403
   cycles (small), against 1,000 (`tb_quota_shrink_large`, `tb_quota_shrink_small`, listed). The
   commit waits for the reads already picked, and the reads in flight at the write need a round
   trip of up to 900 cycles. Two attempts have not brought the figure under the target.
@@ -275,11 +287,14 @@ figures of each unit and build, and the netlist simulation.
   registers, and the byte jobs simulate them with the RAMs kept whole, so the two planted states
   are not compared word for word. The proofs of the front, reissue and cut order groups close with
   Bitwuzla and not with Yices.
-- Mutant M07 survives every test, including the share test, and is waived (see
-  `dv/known_failures.txt`). The other 35 rows are killed by their tests.
-- The writer's report-queue hold (47 entries) is reached only in the writer's unit test, whose
+- Mutants M07 and M45 survive every test and are waived, the two waivers that the requirements
+  allow (see `dv/known_failures.txt`). M45 marks a close grant's null-beat job as a flush job too,
+  which no port shows, and its equivalence run did not finish. The other rows are killed by their
+  tests.
+- The writer's report-queue hold (50 entries) is reached only in the writer's unit test, whose
   hold run pauses inside completions. No top-level test reaches it, because the checker gives
-  event items only the report slots that no completion needs.
+  event items only the report slots that no completion needs, or one in 9 cycles, and two reports
+  leave the writer a cycle.
 - `reset_holder` resets a function that holds the blocks another function's read waits for,
   the case of the hang that DR-35 removes. Reads of the reset function queued behind that read
   are not visible at the ports, and no cover point shows one dropped after the free step, so the
@@ -288,19 +303,6 @@ figures of each unit and build, and the netlist simulation.
   null beat is transferred is taken or dropped, so the storms do not feed a stream in that time. It
   does not say at which cycle a read's received offset is taken for the abort code (the abort
   check allows any offset received within 64 cycles before the stream's earliest possible abort).
-- Under an accepted one-beat completion in every cycle (`tb_sweep_saturated_large`,
-  `tb_sweep_saturated_small`, listed) the engine misses four figures until the first cycle without
-  such a completion. The checker sends the end report of an aborted read only in a gap of the
-  completion reports, so that it never delays a completion, and while up to two ends wait it takes
-  no cancel, reset fence or expiry, so the sweep, a function reset's buffer return and an expiry
-  all wait. The writer's report queue also releases one completion report a cycle, so reports
-  that bank reads held up earlier stay queued, and a probe read's first beat takes 17 to 19 cycles.
-  A PCIe Gen5 x16 link carries at most about 0.86 beats a cycle of payload into the large build's
-  1024-bit port at 575 MHz, so such a flood can only be a burst from the controller's own buffer.
-  Two attempts were made: the one on main, and one that parked ends per slot and let every other
-  event go on, which met the sweep's neighbours but delayed a probe in `tb_sweep_cpl_latency_large`
-  to 17 cycles and was not taken. Meeting both needs the scoreboard to take an end beside a
-  completion report in one cycle, with a second done port into the release sequencer and egress.
 - The unit layouts assume that the clock trees of the units are balanced within the 30 ps skew
   allowance of the constraints, which only a layout of the whole large build could check. The
   30 ps of setup uncertainty is a chosen figure, not a measured jitter. The macro derates (1.50
