@@ -205,12 +205,12 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Layout of each large-build unit and the small build whole under the port budgets between units, with 30 ps of setup and 10 ps of hold uncertainty, a 30 ps skew allowance between unit trees and derated macros, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_tag_mgr` (+6.1 ps) and the tightest hold `gfr_buf_writer` and `gfr_buf_alloc` (+6.4 ps at the fast corner); the small build has setup +129.4 ps at the slow corner and hold +14.3 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the present RTL | `make gls` |
-| Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.7 % (4,464 of 4,477), branches 99.2 % (1,308 of 1,319) | `make coverage` |
+| Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.4 % (4,516 of 4,542), branches 99.0 % (1,328 of 1,342) | `make coverage` |
 | Cover points of the verification plan | every point hit | 55 of 55 hit | `make coverage` |
-| Mutants | every mutant killed, at most two waived | 35 of 36 killed, M07 waived; M32 to M37 are drawn over the guard check's unit | `make mutants` |
-| Formal proofs on the formal build | every property proved | 119 of 119 checks pass: full proofs by k-induction and bounded runs at stated depths (see Known issues); of byte order, the writer's placement, the splitter's reservation and read lanes and the release and egress order and framing are proved, the splitter's cut order is proved outside CI (`make formal-full`) and bounded in it, the bytes inside an egress beat and byte-once at the top are bounded | `make formal`, `make formal-full` |
-| Random and stress tests over seeds other than CI's | every run passes | on the present RTL, seeds 501 to 505 of `random`, `random_init`, `random_live`, `func_reset_storm`, `abort_storm`, `reset_corners`, `reset_traffic_asserts`, `late_short_copy` and `sweep_cpl_latency` on both builds: 90 of 90 runs passed; on the RTL before the writer's end queue, seeds 401 to 405 of the first eight: 80 of 80. These sweeps ran without the guard check's share of descriptors, which the CI seeds of `random`, the storms and `random_live` have. A full sweep of ten seeds has not been run on the present RTL | `make regress REGRESS_SEEDS=...` |
-| `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | 13.6 minutes on 8 cores (commit 168c36c, whose later commits change documents only: test 516 s, formal 268 s, mutants 11 s; exit status 0, 442 passed, 6 failed, all listed), on a free machine; 38.6 minutes on 2 cores (commit 7e5fc92, before the writer's end queue and its unit test; the run was held to two cores while layouts and tests used the other six; 437 passed, 6 failed, all listed) | `.ci/run` |
+| Mutants | every mutant killed, at most two waived | 42 of 44 run in CI killed, M07 and M45 waived; M32 to M37 are drawn over the guard check's unit and M38 to M45 over the units of the two report and done lanes | `make mutants` |
+| Formal proofs on the formal build | every property proved | 122 of 122 checks pass: full proofs by k-induction and bounded runs at stated depths (see Known issues); of byte order, the writer's placement, the splitter's reservation and read lanes and the release and egress order and framing are proved, the splitter's cut order is proved outside CI (`make formal-full`) and bounded in it, the bytes inside an egress beat and byte-once at the top are bounded | `make formal`, `make formal-full` |
+| Random and stress tests over seeds other than CI's | every run passes | on the present RTL, seeds 601 to 605 of `random`, `random_init`, `random_live`, `func_reset_storm`, `abort_storm`, `reset_corners`, `reset_traffic_asserts`, `late_short_copy`, `sweep_cpl_latency`, `sweep_saturated`, `flood_reset_expiry`, `flood_short_reads` and `cpl_flood_orders` on both builds: 130 of 130 runs passed. These sweeps ran without the guard check's share of descriptors, which the CI seeds of `random`, the storms and `random_live` have. A full sweep of ten seeds has not been run on the present RTL | `make regress REGRESS_SEEDS=... REGRESS_TESTS=...` |
+| `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | 15.6 minutes on 8 cores (commit 3172e65, whose later commits change documents only: lint 18 s, elab 1 s, test 602 s, coverage 4 s, formal 296 s, mutants 13 s; exit status 0, 470 passed, 5 failed, all listed), on a free machine; not measured on 2 cores on the present RTL, where the last measure, 38.6 minutes, was taken on an earlier commit with fewer tests | `.ci/run` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
 synthesis and timing document gives the port budgets between units, the synthesis and layout
@@ -258,7 +258,7 @@ figures of each unit and build, and the netlist simulation.
   cycles (small), against 1,000 (`tb_quota_shrink_large`, `tb_quota_shrink_small`, listed). The
   commit waits for the reads already picked, and the reads in flight at the write need a round
   trip of up to 900 cycles. Two attempts have not brought the figure under the target.
-- Formal proofs are partial (`make formal`, 119 checks, Formal proofs document). Full proofs by
+- Formal proofs are partial (`make formal`, 122 checks, Formal proofs document). Full proofs by
   k-induction on the formal build: ownership and queue bound of the free pools, that a freed block
   is in use and owned by the freeing function, the bank
   write-queue bound, the tag lifecycle on the tag manager and the checker's tag table, that an
