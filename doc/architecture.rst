@@ -586,11 +586,15 @@ with it. Each fence that leaves is reported on ``fence_done``.
 The release reads no entry index on its way to the registers. Each entry records at its push how it
 pairs with the entry ahead of it, and each position of a bank's tracking queue keeps two flags:
 whether its write belongs to the head, and whether it belongs to the entry behind the head. These
-flags, the closed flags of the two oldest entries and their pair code are worked out one cycle
-ahead for each number of entries that can leave (none, one or two), and the release selects one
-set as it decides. The merged byte count is added on the way into the lane-0 register.
-``a_release_flags`` and ``a_track_flags`` check the flags against the entries and ids they stand
-for, and ``a_leave_written`` checks that no entry leaves with a write still tracked.
+flags, the closed flags of the two oldest entries, their pair code and copies of the two entries
+themselves are worked out one cycle ahead for each number of entries that can leave (none, one or
+two), and the release selects one set as it decides. The next head and the entry behind it are
+taken from the two copies or from the two entries further on in the queue, with an entry pushed in
+the same cycle taken from the push, so the report lanes and ``fence_done`` are formed from
+registers alone. The merged byte count is added from the copies on the way into the lane-0
+register. ``a_release_flags``, ``a_release_entries`` and ``a_track_flags`` check the flags and
+copies against the entries and ids they stand for, and ``a_leave_written`` checks that no entry
+leaves with a write still tracked.
 
 The writer raises ``rpt_hold`` while the next cycle's count is at or above 50 entries, 14 below the
 depth. The margin covers what still arrives once the hold is up:

@@ -212,6 +212,7 @@ module gfr_buf_writer
   // Release of the head and the entry behind it
   report_id_t                       second_id;
   report_id_t                       ahead_id          [           4];
+  report_entry_t                    ahead_entry       [           4];
   report_entry_t                    head_entry;
   report_entry_t                    second_entry;
   logic                             head_valid;
@@ -626,8 +627,6 @@ module gfr_buf_writer
   // the same cycle under the same rule. Two completions of one read leave as one report, any
   // other pair that names one slot leaves a cycle apart, and so do two fences, because
   // fence_done carries one.
-  assign head_entry = report_entry[report_head];
-  assign second_entry = report_entry[second_id];
   assign head_fence = (head_entry.kind == RPT_FENCE);
   assign second_fence = (second_entry.kind == RPT_FENCE);
 
@@ -675,6 +674,26 @@ module gfr_buf_writer
     return report_pair[id];
   endfunction
 
+  function automatic report_entry_t entry_after(input report_id_t id, input report_entry_t stored);
+    if (report_push && (id == report_tail)) begin
+      return push_entry;
+    end else if (event_push && (id == event_id)) begin
+      return event_entry;
+    end
+    return stored;
+  endfunction
+
+  // Entries that may stand at the head and behind it in the next cycle. The first two come from
+  // the registered copies, so the queue is selected by index only for the two further on, and the
+  // report lanes are formed from registers alone.
+  always_comb begin
+    ahead_entry[0] = entry_after(ahead_id[0], head_entry);
+    ahead_entry[1] = entry_after(ahead_id[1], second_entry);
+    for (int j = 2; j < 4; j++) begin
+      ahead_entry[j] = entry_after(ahead_id[j], report_entry[ahead_id[j]]);
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < 3; k++) begin
       head_valid_by[k]    = int'(count_pushed) >= k + 1;
@@ -696,6 +715,8 @@ module gfr_buf_writer
       head_closed   <= 1'b0;
       second_closed <= 1'b0;
       second_pair   <= PAIR_FREE;
+      head_entry    <= '0;
+      second_entry  <= '0;
       rpt_hold      <= 1'b0;
       rpt_low       <= 1'b1;
     end else begin
@@ -706,6 +727,8 @@ module gfr_buf_writer
       head_closed   <= head_closed_by[report_leave];
       second_closed <= second_closed_by[report_leave];
       second_pair   <= second_pair_by[report_leave];
+      head_entry    <= ahead_entry[report_leave];
+      second_entry  <= ahead_entry[report_leave+2'd1];
       rpt_hold      <= hold_by[report_leave];
       rpt_low       <= low_by[report_leave];
     end
@@ -857,6 +880,12 @@ module gfr_buf_writer
       head_entry.kind, head_entry.slot, second_entry.kind, second_entry.slot
   )))))
   else $error("gfr_buf_writer: release flags disagree with the entries at %0d", report_head);
+
+  a_release_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_entry == report_entry[report_head]) && (second_entry == report_entry[second_id]))
+  else
+    $error("gfr_buf_writer: registered head entries disagree with the queue at %0d", report_head);
 
   logic [BANKS-1:0] track_flags_ok;
 
