@@ -914,11 +914,11 @@ worked out a cycle ahead, and ``writer_free`` proves two properties of that rele
   unless one of them is a fence, they never carry two fences, and two entries are merged only when
   both are completions of one slot.
 
-A third helper invariant closes their induction: the release flags of the head and of the entry
-behind it stand for those entries, every waiting entry behind the head keeps the pair code of the
-entry ahead of it, the writer's record of its last push is the tail's entry, and each position of a
-bank's tracking queue is live exactly inside its count, with flags that tell whether its id is the
-head's or the next entry's (``writer_release_kept``).
+A third helper invariant closes their induction: the release flags and entry copies of the head and
+of the entry behind it stand for those entries, every waiting entry behind the head keeps the pair
+code of the entry ahead of it, the writer's record of its last push is the tail's entry, and each
+position of a bank's tracking queue is live exactly inside its count, with flags that tell whether
+its id is the head's or the next entry's (``writer_release_kept``).
 
 ``writer_free`` also assumes that the writer's report queue never overflows (see
 `Assumptions`_). Its properties count only if ``reach_write`` passes under the same rules, and the

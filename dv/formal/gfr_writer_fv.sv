@@ -563,9 +563,9 @@ module gfr_writer_fv
     return PAIR_WAIT;
   endfunction
 
-  // The release flags, worked out a cycle ahead, stand for the head and the entry behind it.
-  // Every waiting entry behind the head keeps its pair code with the entry ahead of it, the last
-  // push is the tail's, and each bank's position flags follow its ids.
+  // The release flags and entry copies, worked out a cycle ahead, stand for the head and the entry
+  // behind it. Every waiting entry behind the head keeps its pair code with the entry ahead of it,
+  // the last push is the tail's, and each bank's position flags follow its ids.
   logic                    release_kept;
   logic [REPORT_IDX_W-1:0] second_id;
   logic [REPORT_IDX_W-1:0] last_id;
@@ -581,6 +581,8 @@ module gfr_writer_fv
         && (!u_buf_writer.second_valid
             || ((u_buf_writer.second_closed == u_buf_writer.report_closed[second_id])
                 && (u_buf_writer.second_pair == u_buf_writer.report_pair[second_id])))
+        && (u_buf_writer.head_entry == u_buf_writer.report_entry[u_buf_writer.report_head])
+        && (u_buf_writer.second_entry == u_buf_writer.report_entry[second_id])
         && ((u_buf_writer.report_count == '0)
             || ((u_buf_writer.last_kind == u_buf_writer.report_entry[last_id].kind)
                 && (u_buf_writer.last_slot == u_buf_writer.report_entry[last_id].slot)));
