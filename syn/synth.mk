@@ -32,10 +32,26 @@ include tools/synth.mk
 # Refuse a table of top ports that no longer matches the top
 SYN_PORT_CHECK = $(PYTHON) syn/unit_ports.py --check
 
+# Worst slack of the large build under ideal clocks that the known issues list as missed. The
+# target is zero. A run below this figure fails, so that a listed miss cannot grow unnoticed.
+SYN_IDEAL_LISTED_PS ?= -100.2
+
+# Judge the large build's worst slack under ideal clocks from a run's summary. The small build is
+# laid out whole, and its layout judges it.
+syn_ideal_check = awk -F': ' -v build=$(SYN_BUILD) -v listed=$(SYN_IDEAL_LISTED_PS) \
+  '/^worst setup slack under ideal clocks/ { found = 1; slack = $$2 + 0 } \
+  END { \
+    if (!found) { print "FAIL synth ideal: no worst slack under ideal clocks in $(1)"; exit 1 } \
+    if (build != 0) { printf "synth ideal: worst slack %.1f ps, not judged on the small build\n", slack; exit 0 } \
+    if (slack >= 0) { printf "PASS synth ideal: worst slack %.1f ps\n", slack; exit 0 } \
+    if (slack < listed) { printf "FAIL synth ideal: worst slack %.1f ps, below the %.1f ps listed as missed\n", slack, listed; exit 1 } \
+    printf "MISS synth ideal: worst slack %.1f ps, listed as missed down to %.1f ps\n", slack, listed }' $(1)
+
 # Whole design
 synth:
 	@$(SYN_PORT_CHECK)
 	@$(call synth_run,$(TOP),$(SYN_BUILD),$(SYN_DIR)/$(TOP)_build$(SYN_BUILD),$(SYN_SDC),$(RTL_LIST),$(SYN_LIBS),$(SYN_LEFS),$(SYN_DONT_USE),$(SYN_THREADS))
+	@$(call syn_ideal_check,$(SYN_DIR)/$(TOP)_build$(SYN_BUILD)/summary.txt)
 
 # One unit, such as make synth-unit UNIT=gfr_cpl_check
 synth-unit:
