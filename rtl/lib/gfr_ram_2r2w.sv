@@ -49,9 +49,14 @@ module gfr_ram_2r2w
     end
 
   end else begin : g_banks
+    // Split the live-value lookup at groups of 16 entries
+    localparam int unsigned LIVE_LOW_W = (RAM_ADDR_W < 4) ? RAM_ADDR_W : 4;
+    localparam int unsigned LIVE_GROUP_SIZE = 2 ** LIVE_LOW_W;
+    localparam int unsigned LIVE_GROUPS = (DEPTH + LIVE_GROUP_SIZE - 1) / LIVE_GROUP_SIZE;
+    localparam int unsigned LIVE_GROUP_W = clog2_min1(LIVE_GROUPS);
+
     logic [PORTS-1:0][PORTS-1:0][WIDTH-1:0] bank_rdata;
     logic [DEPTH-1:0]                       live;
-    logic [PORTS-1:0]                       live_q;
 
     // One copy per write port and read port. Copy w, r holds every word that write port w wrote,
     // and read port r reads the copies of both write ports.
@@ -82,21 +87,48 @@ module gfr_ram_2r2w
       end
     end
 
-    // Look up the live port beside the read. A read of a word being written sees the old table
-    // entry and the old word of that port's copy, so it returns the old word.
+    // The read address arrives late, so its low bits alone pick one entry of each group before the
+    // read register, and the group is picked after it, beside the copies' read data. Both halves
+    // sample the table at the read, so a read of a word being written sees the old entry and the
+    // old word of that port's copy, and returns the old word.
     for (genvar r = 0; r < PORTS; r++) begin : g_live
-      always_ff @(posedge clk) begin
-        if (re[r]) begin
-          live_q[r] <= live[0];
-          for (int i = 1; i < DEPTH; i++) begin
-            if (raddr[r] == RAM_ADDR_W'(i)) begin
-              live_q[r] <= live[i];
+      logic [LIVE_GROUP_SIZE-1:0] low_hot;
+      logic [    LIVE_GROUPS-1:0] group_live;
+      logic [    LIVE_GROUPS-1:0] group_live_q;
+      logic [   LIVE_GROUP_W-1:0] group;
+      logic [   LIVE_GROUP_W-1:0] group_q;
+      logic                       live_bit;
+
+      // Decode the low address bits
+      always_comb begin
+        low_hot = '0;
+        low_hot[raddr[r][LIVE_LOW_W-1:0]] = 1'b1;
+      end
+
+      // Pick one entry of every group
+      always_comb begin
+        for (int g = 0; g < LIVE_GROUPS; g++) begin
+          group_live[g] = 1'b0;
+          for (int i = 0; i < LIVE_GROUP_SIZE; i++) begin
+            if (g * LIVE_GROUP_SIZE + i < DEPTH) begin
+              group_live[g] = group_live[g] | (low_hot[i] & live[g*LIVE_GROUP_SIZE+i]);
             end
           end
         end
       end
 
-      assign rdata[r] = live_q[r] ? bank_rdata[1][r] : bank_rdata[0][r];
+      assign group = LIVE_GROUP_W'(raddr[r] >> LIVE_LOW_W);
+
+      always_ff @(posedge clk) begin
+        if (re[r]) begin
+          group_live_q <= group_live;
+          group_q      <= group;
+        end
+      end
+
+      // Pick the group and the copy
+      assign live_bit = group_live_q[group_q];
+      assign rdata[r] = live_bit ? bank_rdata[1][r] : bank_rdata[0][r];
     end
   end
 
