@@ -643,8 +643,12 @@ update one slot together, and the two dones of one cycle never name the same slo
 The progress array takes two reads and two writes a cycle. ``gfr_ram_2r2w`` builds it from four
 copies of a 1R1W array, one for each pair of a write lane and a read lane, and a live-value table
 of one bit per slot, in flops, that names the lane that wrote each slot last. Each lane writes its
-two copies, each read port reads one copy of each lane, and the table, read beside them, picks the
-word. The length array is written only at issue and has one copy for each lane.
+two copies, each read port reads one copy of each lane, and the table picks the word. The read slot
+arrives late from the writer, so only its low four bits are used before the read register, to pick
+one entry of each group of 16 slots, and the group is picked after the register, beside the copies'
+read data. Both halves sample the table in the read's cycle, so a read of a slot being written
+returns the old word, as a macro does. The length array is written only at issue and has one copy
+for each lane.
 
 The scoreboard registers its copy of the issue broadcast, and every use of it is one cycle after the
 issue: a new read writes the length RAM, marks its slot fresh and records its function from that

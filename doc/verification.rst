@@ -546,6 +546,11 @@ Verilator and most also run in the simulator, four-state with registers starting
      - What it checks
    * - ``lib_fifo``, ``lib_ram_sp``, ``lib_ram_1r1w``
      - The FIFO and the two RAM wrappers against a queue and an array
+   * - ``lib_ram_2r2w``
+     - The two-read two-write wrapper against an array, at five sizes in flops and in macros. Each
+       order of the write ports on one word is read from either port in the cycle of each write and
+       the cycle after, a port that does not read must hold its word, and random traffic then meets
+       on a few words
    * - ``lib_rr_arb``
      - The round-robin arbiter against a pointer that searches upward from the last grant, at
        every width of the pick trees (1 to 64) and at 3 and 5, with random requests, held turns
