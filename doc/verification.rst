@@ -579,6 +579,11 @@ Verilator and most also run in the simulator, four-state with registers starting
        the completions' own, with and without bank reads that hold writes: two completions of one
        slot merge, no completion report moves for the events while the banks keep pace, and every
        slot's reports keep their order
+   * - ``unit_bank_run``
+     - Banked buffer under runs of three to seven reads of one bank in consecutive cycles, with up
+       to three writes arriving for that bank one a cycle behind the first reads, on every bank.
+       A read is refused only in a cycle that starts with two queued writes and brings a third,
+       every queued write is performed once the run ends and each written row reads back its data
    * - ``unit_scoreboard``
      - Scoreboard byte counting and done order
    * - ``unit_release``, ``unit_release_close``

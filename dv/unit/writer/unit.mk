@@ -69,3 +69,13 @@ unit_writer_end_small_sim:
 
 unit_writer_end_formal_sim:
 	@$(call sim_test,$@,tb_writer_end,-GBUILD=2 $(WRITER_TEST_SOURCES) $(WRITER_END_TB))
+
+# Runs of bank reads in consecutive cycles with one write a cycle queued behind them, as a stream's
+# back-to-back grants meet other reads' completions
+TESTS += unit_bank_run unit_bank_run_small
+
+unit_bank_run:
+	@$(call vlt_test,$@,tb_bank_run,$(BUFFER_TEST_SOURCES) $(WRITER_TB_DIR)/tb_bank_run.sv,,-GBUILD=0)
+
+unit_bank_run_small:
+	@$(call vlt_test,$@,tb_bank_run,$(BUFFER_TEST_SOURCES) $(WRITER_TB_DIR)/tb_bank_run.sv,,-GBUILD=1)
