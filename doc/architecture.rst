@@ -560,7 +560,8 @@ Input      Read the block row on the first beat, rotate by the DW offset inside 
            lane
 S1         Rotate by whole lanes, merge the previous beat's carry below the rotation point,
            work out addresses and lane masks of the beat and of its spill
-Output     Register up to two writes on ``bwr[0..1]``
+Output     Register up to two writes on ``bwr[0..1]``, and show their banks to the buffer on
+           ``bwr_next_valid`` and ``bwr_next_bank`` in the cycle before
 =========  ================================================================================
 
 The block map copy holds the start beat beside each row. On a completion's first beat the writer
@@ -1067,34 +1068,51 @@ Write completion         ``bwr_done`` the cycle after the write is performed
 An egress read wins the bank whenever the queue can wait. The bank is busy, and the head write is
 performed whatever the egress asks, in two cases:
 
-- The queue holds at least two writes (the mark, ``DEPTH - 1``).
+- The queue holds at least two writes (the mark, ``DEPTH - 1``) and a write arrives in the same
+  cycle, or the queue holds more than two.
 - A queued write would otherwise pass the age limit. Each entry counts its age from its push, and
   entry i, which needs i + 1 writes to leave, is urgent once its age plus i reaches 8.
 
 Both are decided one cycle ahead from the queue's next count and ages, so ``brd_busy`` leaves a
-register and no push of the current cycle reaches the egress read request. When the bank is not
-busy and the egress does not ask for it, the head write is performed, or, with the queue empty, a
-lone push of the same cycle is written straight to the macros. Two pushes into one bank in one
-cycle are both queued. ``bwr_done`` is registered, one cycle after the write. For a push that is
-written at once, the cycle it would have spent in the queue pays for that register, so an idle
-bank reports the write in the cycle after the push, as a bank with a combinational done would.
-A write that waits in the queue behind a read is reported one cycle after it is performed.
+register and no push of the current cycle reaches the egress read request. The writes of the next
+cycle come from the writer's rotate stage, which shows them on ``bwr_next_valid`` and
+``bwr_next_bank`` as it loads them into its output register, and ``a_next_write`` in ``gfr_buffer``
+checks that the writes that arrive are the ones shown. When the bank is not busy and the egress
+does not ask for it, the head write is performed, or, with the queue empty, a lone push of the same
+cycle is written straight to the macros. Two pushes into one bank in one cycle are both queued.
+``bwr_done`` is registered, one cycle after the write. For a push that is written at once, the
+cycle it would have spent in the queue pays for that register, so an idle bank reports the write in
+the cycle after the push, as a bank with a combinational done would. A write that waits in the
+queue behind a read is reported one cycle after it is performed.
 
 Every write is therefore performed within 8 cycles of entering the queue, which keeps the writer's
 report queue bounded. The egress takes its tokens on ``brd_busy``, because a bank grants every read
 while it is not busy, and ``brd_gnt`` is only checked against it. The path from the bank
 registers through the egress read request to the macros then lies in two units only, and the
-writer sees no combinational path from the egress.
+writer sees no combinational path from the egress. The only path from the writer into a bank ends
+at the busy register, from the rotate stage's write banks through a compare with the bank
+number.
+
+A queue of two lets reads win while no write arrives because of the release order. A stream keeps
+its turn across its done reads, so a run of its one-beat reads can make the egress read one bank in
+three consecutive cycles while the completions of other reads write that bank. Each job in the
+egress queue then belongs to the same stream, so none may take the cycle of a refused read. A bank
+that went busy at two queued writes refused the third read of such a run even with no write
+arriving, and the output lost the cycle. The two report lanes made such runs more frequent, because
+reads became done sooner after their completions, so more of a stream's reads were done when its
+turn came. The queue still never holds more than two writes from the writer, so a read finished
+while the output is quiet waits for no more writes than before. ``unit_bank_run`` checks the rule
+on runs of three to seven reads.
 
 The queue bound follows from the writer. Its two writes of one cycle are the beat and the spill
 of one completion, at positions p and p + 1 of one read. The low bank bit is the low bit of the
 beat in the block, which is the low bit of the position even when p + 1 starts the next block,
 because a block holds an even number of beats. The two writes therefore differ in the low bank bit,
-and a bank receives at most one write a cycle. A queue at the mark performs its head write, so
-the count never rises above two. The third entry is needed by the weaker rule that the bank proof
-assumes, at most one write more than there are cycles over any run. Under it the count can reach
-three only from a queue of one that took two writes in a cycle, and it falls again in the next cycle
-that brings no write. ``a_no_overflow`` and ``a_bound`` in ``gfr_bank`` check the bound of three,
+and a bank receives at most one write a cycle. A queue at the mark performs its head write in
+every cycle that brings a write, so the count never rises above two. The third entry is needed by
+the weaker rule that the bank proof assumes, at most one write more than there are cycles over any
+run. Under it the count can reach three only in a cycle that brings two writes, and it falls again
+in the next cycle that brings none. ``a_no_overflow`` and ``a_bound`` in ``gfr_bank`` check the bound of three,
 ``a_write_age`` checks the age limit, ``a_writes_split`` and ``a_pair_positions``
 in ``gfr_buf_writer`` check the bank rule, and ``a_beat_position`` and ``a_spill_position`` check
 each write address against its position. The same argument puts host beats 0 and 1 of an egress
@@ -1205,7 +1223,7 @@ on one function and with one-read descriptors, each against its target. The rele
 grants one read a cycle to a single stream whose reads are done, however long its list, which
 ``make unit_release`` checks with done one-beat reads of one stream.
 
-``make tb_throughput_large`` measures 0.8500 full output beats a cycle over 200,000 cycles under
+``make tb_throughput_large`` measures 0.8497 full output beats a cycle over 200,000 cycles under
 the conditions of the target, after 30,000 cycles of warm-up.
 
 With every stream on one function and every read one output beat long (MRRS 128 and 4 KiB
@@ -1216,28 +1234,22 @@ return after 40 to 80 cycles. The target is one read a cycle, and the test passe
 =====================================  ====================  ====================
 Figure (per cycle)                     Large                 Small
 =====================================  ====================  ====================
-Read requests                          1.0000                0.9908
-Output beats                           0.9947                0.9908
-Egress waits on a busy bank            0.0054                0.0092
-Second job taken past a busy bank      0.0052                0.0032
-Egress idle                            0                     0
-Reads in flight, mean                  143                   114
+Read requests                          1.0000                0.9980
+Output beats                           0.9992                0.9975
+Egress waits on a busy bank            0.0008                0.0024
+Second job taken past a busy bank      0.0019                0.0007
+Egress idle                            0                     0.0001
+Reads in flight, mean                  104                   107
 =====================================  ====================  ====================
 
-The rates come from ``make tb_split_rate_func_large`` and ``make tb_split_rate_func_small``
-over 20,000 cycles. The other rows are the probe counts of the same runs with ``+perf=500``, over
-the 19,500 cycles between the probe lines inside the window. Every lost output cycle is a cycle in
-which the bank of the head's beat held a queue of two writes and received a third, while no
-one-beat job of another stream was queued behind the head. No read was refused for the age limit.
-The job queue seldom holds a second job in this test, because grants arrive one a cycle and the
-sequencer takes them as fast, so most conflicts find nothing to take instead. In the small build
-the reads in flight keep the tag pool near its issue limit of 128 tags, so the read requests
-follow the output rate.
-
-The table and the account of lost cycles above were taken before the bank's busy flag and write
-done were registered, and the probe was not run again since. With the registered flags the same
-tests give 1.0000 read requests and 0.9945 output beats a cycle on the large build, and 0.9911 and
-0.9910 on the small one.
+The rates come from ``make tb_split_rate_func_large`` and ``make tb_split_rate_func_small`` over
+20,000 cycles. The other rows are the probe counts of the same runs with ``+perf=500``, over the
+19,500 cycles between the probe lines inside the window. Every lost output cycle is a cycle in
+which the bank of the head's beat held two writes and received a third, while no one-beat job of
+another stream was queued behind the head with its own bank free. No read was refused for the age
+limit. Before the bank took the next cycle's writes into its busy flag, the same tests gave 0.9921
+output beats a cycle on the large build and 0.9931 on the small one, with the reads held 170 cycles
+from request to beat on the large build.
 
 Function reset
 --------------

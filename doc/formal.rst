@@ -881,8 +881,8 @@ k-induction adds seven helper invariants, each proved with the properties:
   write carries the byte (``writer_stage_kept``).
 * A bank queue holds a write to the followed place only between its send and its landing, once, at
   the age of the send and with the byte, every queued entry i has an age of at most 8 - i, and the
-  bank's busy register is set exactly when its queue has reached the mark or holds an urgent entry
-  (``writer_queue_kept``).
+  bank's busy register is set exactly when its queue passes the mark with the cycle's writes or
+  holds an urgent entry (``writer_queue_kept``).
 
 A followed read must find no write of an earlier owner of its blocks still on its way. The harness
 frees a read's blocks only when no item of the read is open or arriving and the writer has reported

@@ -771,7 +771,7 @@ those two tests.
      - ``gfr_split_issue``
      - ``tb_dr1_race_small``, ``tb_dr1_stall_small``, ``tb_dr2_small``, ``tb_dr3_small`` and 10 more
    * - ``c_bank_queue_mark``
-     - A bank write queue holds two writes, so the bank is busy
+     - A bank write queue holds two writes, its mark
      - ``gfr_bank``
      - ``tb_dr2_small``, ``tb_dr4_small``, ``tb_errors_desc_small``, ``tb_func_reset_64_small`` and 13 more
    * - ``c_commit_wait``

@@ -16,6 +16,7 @@ module gfr_bank
 
     // Writes from the writer, port 0 first
     input  logic [1:0]                push,
+    input  logic [1:0]                push_next,
     input  logic [1:0][    ROW_W-1:0] push_row,
     input  logic [1:0][    LANES-1:0] push_lanes,
     input  logic [1:0][    LANES-1:0] push_poison,
@@ -84,13 +85,16 @@ module gfr_bank
   logic       [    LANES-1:0]                poison_stage2;
   logic       [DATA_BITS-1:0]                data_stage2;
 
-  // Hold the write while a read wants the bank, unless the queue has reached its mark or a queued
-  // write would miss its age limit. Both are taken from the queue's registers alone, so the busy
-  // flag leaves a register and no push of this cycle reaches the egress read request. A queue
-  // below the mark holds at most one write, so under the writer's rate of at most one write more
-  // than there are cycles over any run, the count never passes the depth.
+  // Hold the write while a read wants the bank, unless the queue would pass its mark with this
+  // cycle's writes or a queued write would miss its age limit. The writer shows each write a cycle
+  // before it arrives, so the busy flag still leaves a register and no push of this cycle reaches
+  // the egress read request. Under the writer's rate of at most one write more than there are
+  // cycles over any run, the count never passes the depth.
+  // A queue at the mark lets reads win while no write arrives. A stream's back-to-back grants can
+  // read one bank in three consecutive cycles, and with no job of another stream queued each
+  // refused read costs an output cycle.
   assign queued     = queue_count != '0;
-  assign must_write = queue_count >= COUNT_W'(MARK);
+  assign must_write = (32'(queue_count) + 32'(push[0]) + 32'(push[1])) > MARK;
 
   // Age each entry from its push. Entry i needs i + 1 writes, so it is urgent once its age plus i
   // reaches the limit, and every write is performed by age WAIT_LIMIT.
@@ -199,7 +203,7 @@ module gfr_bank
       for (int i = 0; i < DEPTH; i++) begin
         age[i] <= age_next[i];
       end
-      busy_q <= (count_next >= COUNT_W'(MARK)) || urgent_next;
+      busy_q <= ((32'(count_next) + 32'(push_next[0]) + 32'(push_next[1])) > MARK) || urgent_next;
       done_q <= write_go;
     end
   end

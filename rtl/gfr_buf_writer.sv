@@ -9,7 +9,8 @@ module gfr_buf_writer
     parameter type bank_wr_t = gfr_bank_wr_t,
     parameter type rpt_t = gfr_sb_rpt_t,
     localparam int unsigned DATA_BITS = CFG.data_bytes * 8,
-    localparam int unsigned BANKS = CFG.banks
+    localparam int unsigned BANKS = CFG.banks,
+    localparam int unsigned BANK_W = $clog2(CFG.banks)
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,6 +37,10 @@ module gfr_buf_writer
     output bank_wr_t [      1:0]                bwr,
     output logic     [      1:0][DATA_BITS-1:0] bwr_data,
     input  logic     [BANKS-1:0]                bwr_done,
+
+    // Writes of the next cycle, for the banks' busy flags
+    output logic [1:0]             bwr_next_valid,
+    output logic [1:0][BANK_W-1:0] bwr_next_bank,
 
     // Reports to the scoreboard, lane 1 younger in each cycle
     output logic [           1:0] rpt_valid,
@@ -73,7 +78,6 @@ module gfr_buf_writer
   localparam int unsigned READ_BLOCKS = cfg_read_blocks(CFG);
   localparam int unsigned READ_BLOCK_W = HOST_BEAT_W - BLOCK_BEAT_W;
   localparam int unsigned BEAT_ADDR_W = BLOCK_W + BLOCK_BEAT_W;
-  localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned ROW_W = READ_BLOCKS * BLOCK_W;
   localparam int unsigned MAP_W = ROW_W + BLOCK_BEAT_W;
 
@@ -412,6 +416,10 @@ module gfr_buf_writer
   assign spill_write = s1_data && s1_item.last && (end_beat != cur_beat);
   assign cur_bank    = cur_addr[BANK_W-1:0];
   assign spill_bank  = spill_addr[BANK_W-1:0];
+
+  // Show the banks the writes registered at this edge
+  assign bwr_next_valid = {spill_write, cur_write};
+  assign bwr_next_bank = {spill_bank, cur_bank};
 
   // Send the beat and its spill together
   always_ff @(posedge clk or negedge rst_n) begin

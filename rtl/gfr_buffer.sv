@@ -8,7 +8,8 @@ module gfr_buffer
     localparam int unsigned DATA_BITS = CFG.data_bytes * 8,
     localparam int unsigned BANKS = CFG.banks,
     localparam int unsigned LANES = cfg_lanes(CFG),
-    localparam int unsigned BANK_ADDR_W = $clog2(cfg_bank_beats(CFG))
+    localparam int unsigned BANK_ADDR_W = $clog2(cfg_bank_beats(CFG)),
+    localparam int unsigned BANK_W = $clog2(CFG.banks)
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,6 +19,10 @@ module gfr_buffer
     input  bank_wr_t [      1:0]                bwr,
     input  logic     [      1:0][DATA_BITS-1:0] bwr_data,
     output logic     [BANKS-1:0]                bwr_done,
+
+    // Writes that arrive in the next cycle
+    input logic [1:0]             bwr_next_valid,
+    input logic [1:0][BANK_W-1:0] bwr_next_bank,
 
     // Egress reads, one per bank
     input  logic [BANKS-1:0]                  brd_valid,
@@ -30,7 +35,6 @@ module gfr_buffer
 );
 
   localparam int unsigned BEAT_ADDR_W = $clog2(cfg_buf_beats(CFG));
-  localparam int unsigned BANK_W = $clog2(BANKS);
   localparam logic [MAX_LANES-1:0] BUS_LANES = MAX_LANES'((1 << LANES) - 1);
 
   logic [1:0][  BANK_W-1:0] write_bank;
@@ -48,9 +52,12 @@ module gfr_buffer
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic [1:0] push;
+    logic [1:0] push_next;
 
     assign push[0] = bwr_valid[0] && (write_bank[0] == BANK_W'(b));
     assign push[1] = bwr_valid[1] && (write_bank[1] == BANK_W'(b));
+    assign push_next[0] = bwr_next_valid[0] && (bwr_next_bank[0] == BANK_W'(b));
+    assign push_next[1] = bwr_next_valid[1] && (bwr_next_bank[1] == BANK_W'(b));
 
     gfr_bank #(
         .CFG(CFG)
@@ -58,6 +65,7 @@ module gfr_buffer
         .clk        (clk),
         .rst_n      (rst_n),
         .push       (push),
+        .push_next  (push_next),
         .push_row   (write_row),
         .push_lanes (write_lanes),
         .push_poison(write_poison),
@@ -78,6 +86,27 @@ module gfr_buffer
     a_banks :
     assert (BANK_W >= 1 && BANK_ADDR_W + BANK_W == BEAT_ADDR_W)
     else $error("gfr_buffer: banks must be a power of two, at least two");
+  end
+
+  // The writes shown a cycle ahead are the writes that arrive
+  logic checks_armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_armed <= 1'b0;
+    end else begin
+      checks_armed <= 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_next_checks
+    a_next_write :
+    assert property (@(posedge clk) disable iff (!rst_n) checks_armed |-> (bwr_valid[i] == $past(
+        bwr_next_valid[i]
+    )) && (!bwr_valid[i] || (write_bank[i] == $past(
+        bwr_next_bank[i]
+    ))))
+    else $error("gfr_buffer: write on port %0d differs from the write shown a cycle ahead", i);
   end
 
   for (genvar i = 0; i < 2; i++) begin : g_port_checks

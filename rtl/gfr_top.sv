@@ -79,6 +79,7 @@ module gfr_top
   localparam int unsigned BANKS = CFG.banks;
   localparam int unsigned LANES = cfg_lanes(CFG);
   localparam int unsigned BANK_ADDR_W = $clog2(cfg_bank_beats(CFG));
+  localparam int unsigned BANK_W = $clog2(BANKS);
 
   // Reset
   logic rst_sync_n;
@@ -236,6 +237,8 @@ module gfr_top
   gfr_bank_wr_t    [              1:0]                  bwr;
   logic            [              1:0][  DATA_BITS-1:0] bwr_data;
   logic            [        BANKS-1:0]                  bwr_done;
+  logic            [              1:0]                  bwr_next_valid;
+  logic            [              1:0][     BANK_W-1:0] bwr_next_bank;
 
   // Egress to buffer
   logic            [        BANKS-1:0]                  brd_valid;
@@ -537,6 +540,8 @@ module gfr_top
       .bwr             (bwr),
       .bwr_data        (bwr_data),
       .bwr_done        (bwr_done),
+      .bwr_next_valid  (bwr_next_valid),
+      .bwr_next_bank   (bwr_next_bank),
       .rpt_valid       (rpt_valid),
       .rpt             (rpt),
       .fence_done_valid(fence_done_valid),
@@ -549,19 +554,21 @@ module gfr_top
   gfr_buffer #(
       .CFG(CFG)
   ) u_buffer (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .bwr_valid (bwr_valid),
-      .bwr       (bwr),
-      .bwr_data  (bwr_data),
-      .bwr_done  (bwr_done),
-      .brd_valid (brd_valid),
-      .brd_addr  (brd_addr),
-      .brd_gnt   (brd_gnt),
-      .brd_busy  (brd_busy),
-      .brd_rvalid(brd_rvalid),
-      .brd_data  (brd_data),
-      .brd_poison(brd_poison)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .bwr_valid     (bwr_valid),
+      .bwr           (bwr),
+      .bwr_data      (bwr_data),
+      .bwr_done      (bwr_done),
+      .bwr_next_valid(bwr_next_valid),
+      .bwr_next_bank (bwr_next_bank),
+      .brd_valid     (brd_valid),
+      .brd_addr      (brd_addr),
+      .brd_gnt       (brd_gnt),
+      .brd_busy      (brd_busy),
+      .brd_rvalid    (brd_rvalid),
+      .brd_data      (brd_data),
+      .brd_poison    (brd_poison)
   );
 
   // Combining scoreboard

@@ -22,8 +22,8 @@ set unit_top_ports(gfr_timeout) {}
 
 # Port, then the launching and capturing shares of its net
 set unit_port_shares(gfr_buf_alloc) {stream_cfg {0.34 0.64} blk_avail {0.12 0.85} blk_head {0.12 0.85} blk_fetch {0.30 0.67} blk_take {0.40 0.57} blk_take_func {0.40 0.57} blk_take_idx {0.40 0.57} charge_valid {0.40 0.57} charge_func {0.40 0.57} charge_stream {0.40 0.57} charge_count {0.40 0.57}}
-set unit_port_shares(gfr_buf_writer) {bwr_valid {0.14 0.83} bwr {0.14 0.83} bwr_done {0.15 0.82}}
-set unit_port_shares(gfr_buffer) {bwr_valid {0.14 0.83} bwr {0.14 0.83} bwr_done {0.15 0.82} brd_valid {0.45 0.52} brd_addr {0.45 0.52} brd_gnt {0.70 0.27} brd_busy {0.17 0.80}}
+set unit_port_shares(gfr_buf_writer) {bwr_valid {0.14 0.83} bwr {0.14 0.83} bwr_done {0.15 0.82} bwr_next_valid {0.72 0.25} bwr_next_bank {0.72 0.25}}
+set unit_port_shares(gfr_buffer) {bwr_valid {0.14 0.83} bwr {0.14 0.83} bwr_done {0.15 0.82} bwr_next_valid {0.72 0.25} bwr_next_bank {0.72 0.25} brd_valid {0.45 0.52} brd_addr {0.45 0.52} brd_gnt {0.70 0.27} brd_busy {0.17 0.80}}
 set unit_port_shares(gfr_cpl_check) {func_cfg {0.34 0.64} stream_cfg {0.34 0.64} tmo_ready {0.60 0.30} tmo {0.25 0.70}}
 set unit_port_shares(gfr_desc_intake) {func_cfg {0.34 0.64} stream_cfg {0.34 0.64} stream_in_reset {0.50 0.45}}
 set unit_port_shares(gfr_egress) {brd_valid {0.45 0.52} brd_addr {0.45 0.52} brd_gnt {0.70 0.27} brd_busy {0.17 0.80}}

@@ -8,15 +8,15 @@ module gfr_bank_fv
     localparam int unsigned LANES     = cfg_lanes(CFG),
     localparam int unsigned ROW_W     = $clog2(cfg_bank_beats(CFG))
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [1:0]                push,
-    input logic [1:0][    ROW_W-1:0] push_row,
-    input logic [1:0][    LANES-1:0] push_lanes,
-    input logic [1:0][    LANES-1:0] push_poison,
-    input logic [1:0][DATA_BITS-1:0] push_data,
-    input logic                      rd_valid,
-    input logic [    ROW_W-1:0]      rd_row
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [      1:0]                push_next,
+    input logic [      1:0][    ROW_W-1:0] push_row,
+    input logic [      1:0][    LANES-1:0] push_lanes,
+    input logic [      1:0][    LANES-1:0] push_poison,
+    input logic [      1:0][DATA_BITS-1:0] push_data,
+    input logic                            rd_valid,
+    input logic [ROW_W-1:0]                rd_row
 );
 
   // Start in reset
@@ -32,12 +32,24 @@ module gfr_bank_fv
     end
   end
 
+  // Deliver each cycle's writes as they were shown a cycle ahead, as the writer's register does
+  logic [1:0] push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push <= '0;
+    end else begin
+      push <= push_next;
+    end
+  end
+
   gfr_bank #(
       .CFG(CFG)
   ) u_bank (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (push),
+      .push_next  (push_next),
       .push_row   (push_row),
       .push_lanes (push_lanes),
       .push_poison(push_poison),

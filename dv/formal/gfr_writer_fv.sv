@@ -77,6 +77,8 @@ module gfr_writer_fv
   gfr_bank_wr_t [      1:0]                bwr;
   logic         [      1:0][DATA_BITS-1:0] bwr_data;
   logic         [BANKS-1:0]                bwr_done;
+  logic         [      1:0]                bwr_next_valid;
+  logic         [      1:0][   BANK_W-1:0] bwr_next_bank;
 
   gfr_buf_writer #(
       .CFG(CFG)
@@ -94,6 +96,8 @@ module gfr_writer_fv
       .bwr             (bwr),
       .bwr_data        (bwr_data),
       .bwr_done        (bwr_done),
+      .bwr_next_valid  (bwr_next_valid),
+      .bwr_next_bank   (bwr_next_bank),
       .rpt_valid       (),
       .rpt             (),
       .fence_done_valid(),
@@ -105,19 +109,21 @@ module gfr_writer_fv
   gfr_buffer #(
       .CFG(CFG)
   ) u_buffer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .bwr_valid (bwr_valid),
-      .bwr       (bwr),
-      .bwr_data  (bwr_data),
-      .bwr_done  (bwr_done),
-      .brd_valid (brd_valid),
-      .brd_addr  (brd_addr),
-      .brd_gnt   (),
-      .brd_busy  (),
-      .brd_rvalid(),
-      .brd_data  (),
-      .brd_poison()
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bwr_valid     (bwr_valid),
+      .bwr           (bwr),
+      .bwr_data      (bwr_data),
+      .bwr_done      (bwr_done),
+      .bwr_next_valid(bwr_next_valid),
+      .bwr_next_bank (bwr_next_bank),
+      .brd_valid     (brd_valid),
+      .brd_addr      (brd_addr),
+      .brd_gnt       (),
+      .brd_busy      (),
+      .brd_rvalid    (),
+      .brd_data      (),
+      .brd_poison    ()
   );
 
   gfr_writer_props #(

@@ -24,43 +24,47 @@ module tb_bank_run;
   localparam int unsigned SETTLE_CYCLES = 12;
   localparam int unsigned PLAN_CYCLES = LONGEST_RUN + WAIT_LIMIT + 1;
 
-  logic                                      clk;
-  logic                                      rst_n;
-  logic         [      1:0]                  bwr_valid;
-  gfr_bank_wr_t [      1:0]                  bwr;
-  logic         [      1:0][  DATA_BITS-1:0] bwr_data;
-  logic         [BANKS-1:0]                  bwr_done;
-  logic         [BANKS-1:0]                  brd_valid;
-  logic         [BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
-  logic         [BANKS-1:0]                  brd_gnt;
-  logic         [BANKS-1:0]                  brd_busy;
-  logic         [BANKS-1:0]                  brd_rvalid;
-  logic         [BANKS-1:0][  DATA_BITS-1:0] brd_data;
-  logic         [BANKS-1:0][      LANES-1:0] brd_poison;
+  logic                                        clk;
+  logic                                        rst_n;
+  logic         [      1:0]                    bwr_valid;
+  gfr_bank_wr_t [      1:0]                    bwr;
+  logic         [      1:0][    DATA_BITS-1:0] bwr_data;
+  logic         [BANKS-1:0]                    bwr_done;
+  logic         [      1:0]                    bwr_next_valid;
+  logic         [      1:0][$clog2(BANKS)-1:0] bwr_next_bank;
+  logic         [BANKS-1:0]                    brd_valid;
+  logic         [BANKS-1:0][  BANK_ADDR_W-1:0] brd_addr;
+  logic         [BANKS-1:0]                    brd_gnt;
+  logic         [BANKS-1:0]                    brd_busy;
+  logic         [BANKS-1:0]                    brd_rvalid;
+  logic         [BANKS-1:0][    DATA_BITS-1:0] brd_data;
+  logic         [BANKS-1:0][        LANES-1:0] brd_poison;
 
-  string                                     test_name;
-  int                                        cycle;
-  int                                        errors;
-  int                                        runs;
-  int                                        reads;
-  int                                        refused;
+  string                                       test_name;
+  int                                          cycle;
+  int                                          errors;
+  int                                          runs;
+  int                                          reads;
+  int                                          refused;
 
   gfr_buffer #(
       .CFG(CFG)
   ) u_buffer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .bwr_valid (bwr_valid),
-      .bwr       (bwr),
-      .bwr_data  (bwr_data),
-      .bwr_done  (bwr_done),
-      .brd_valid (brd_valid),
-      .brd_addr  (brd_addr),
-      .brd_gnt   (brd_gnt),
-      .brd_busy  (brd_busy),
-      .brd_rvalid(brd_rvalid),
-      .brd_data  (brd_data),
-      .brd_poison(brd_poison)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bwr_valid     (bwr_valid),
+      .bwr           (bwr),
+      .bwr_data      (bwr_data),
+      .bwr_done      (bwr_done),
+      .bwr_next_valid(bwr_next_valid),
+      .bwr_next_bank (bwr_next_bank),
+      .brd_valid     (brd_valid),
+      .brd_addr      (brd_addr),
+      .brd_gnt       (brd_gnt),
+      .brd_busy      (brd_busy),
+      .brd_rvalid    (brd_rvalid),
+      .brd_data      (brd_data),
+      .brd_poison    (brd_poison)
   );
 
   initial begin
@@ -94,12 +98,24 @@ module tb_bank_run;
     end
   endfunction
 
-  // Drive one cycle of the plan after the falling edge and sample the grant before the rising one
+  // Drive one cycle of the plan after the falling edge and sample the grant before the rising one.
+  // The write of the next cycle is shown a cycle ahead, as the writer shows it.
   task automatic drive(input int bank, input int k, input int read_row, input int write_row,
                        output bit granted);
     @(negedge clk);
     brd_valid = '0;
     bwr_valid = '0;
+    bwr_next_valid = '0;
+    bwr_next_bank = '0;
+    if ((k + 1 < int'(PLAN_CYCLES)) && plan_write[k+1]) begin
+      bwr_next_valid[0] = 1'b1;
+      bwr_next_bank[0]  = bank[$clog2(BANKS)-1:0];
+    end
+    if (k < 0) begin
+      #1;
+      granted = 1'b0;
+      return;
+    end
     if (plan_read[k]) begin
       brd_valid[bank] = 1'b1;
       brd_addr[bank]  = BANK_ADDR_W'(read_row);
@@ -157,6 +173,7 @@ module tb_bank_run;
       plan_read[k]  = 1'b1;
       plan_write[k] = k < writes;
     end
+    drive(bank, -1, 0, 0, granted);
     for (int k = 0; k < length; k++) begin
       bit expect_refused;
       expect_refused = (queued >= int'(MARK)) && plan_write[k];
@@ -204,6 +221,8 @@ module tb_bank_run;
     bwr_valid = '0;
     bwr = '0;
     bwr_data = '0;
+    bwr_next_valid = '0;
+    bwr_next_bank = '0;
     brd_valid = '0;
     brd_addr = '0;
     cycle = 0;

@@ -38,66 +38,72 @@ module tb_buffer;
     logic [    LANES-1:0] poison;
   endclass
 
-  logic                                          clk;
-  logic                                          rst_n;
-  logic         [          1:0]                  bwr_valid;
-  gfr_bank_wr_t [          1:0]                  bwr;
-  logic         [          1:0][  DATA_BITS-1:0] bwr_data;
-  logic         [    BANKS-1:0]                  bwr_done;
-  logic         [    BANKS-1:0]                  brd_valid;
-  logic         [    BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
-  logic         [    BANKS-1:0]                  brd_gnt;
-  logic         [    BANKS-1:0]                  brd_busy;
-  logic         [    BANKS-1:0]                  brd_rvalid;
-  logic         [    BANKS-1:0][  DATA_BITS-1:0] brd_data;
-  logic         [    BANKS-1:0][      LANES-1:0] brd_poison;
+  logic                                            clk;
+  logic                                            rst_n;
+  logic         [          1:0]                    bwr_valid;
+  gfr_bank_wr_t [          1:0]                    bwr;
+  logic         [          1:0][    DATA_BITS-1:0] bwr_data;
+  logic         [    BANKS-1:0]                    bwr_done;
+  logic         [          1:0]                    bwr_next_valid;
+  logic         [          1:0][$clog2(BANKS)-1:0] bwr_next_bank;
+  gfr_bank_wr_t [          1:0]                    next_bwr;
+  logic         [          1:0][    DATA_BITS-1:0] next_data;
+  logic         [    BANKS-1:0]                    brd_valid;
+  logic         [    BANKS-1:0][  BANK_ADDR_W-1:0] brd_addr;
+  logic         [    BANKS-1:0]                    brd_gnt;
+  logic         [    BANKS-1:0]                    brd_busy;
+  logic         [    BANKS-1:0]                    brd_rvalid;
+  logic         [    BANKS-1:0][    DATA_BITS-1:0] brd_data;
+  logic         [    BANKS-1:0][        LANES-1:0] brd_poison;
 
   // Model of the macros and the queues
-  logic         [DATA_BITS-1:0]                  mem_data        [BANKS] [BANK_ROWS];
-  logic         [    LANES-1:0]                  mem_known       [BANKS] [BANK_ROWS];
-  logic         [    LANES-1:0]                  mem_poison      [BANKS] [BANK_ROWS];
-  write_c                                        pending         [BANKS] [        $];
-  read_c                                         in_flight       [BANKS] [        $];
-  int                                            due_cycle       [BANKS] [        $];
-  int                                            pushed_last     [BANKS];
-  bit                                            wrote_last      [BANKS];
+  logic         [DATA_BITS-1:0]                    mem_data        [BANKS] [BANK_ROWS];
+  logic         [    LANES-1:0]                    mem_known       [BANKS] [BANK_ROWS];
+  logic         [    LANES-1:0]                    mem_poison      [BANKS] [BANK_ROWS];
+  write_c                                          pending         [BANKS] [        $];
+  read_c                                           in_flight       [BANKS] [        $];
+  int                                              due_cycle       [BANKS] [        $];
+  int                                              pushed_last     [BANKS];
+  bit                                              wrote_last      [BANKS];
 
-  string                                         test_name;
-  int                                            cycle;
-  int                                            errors;
-  int                                            total_cycles;
-  int                                            reset_at;
-  int                                            reset_left;
-  int                                            pressure;
-  int                                            write_rate;
-  int                                            double_rate;
+  string                                           test_name;
+  int                                              cycle;
+  int                                              errors;
+  int                                              total_cycles;
+  int                                              reset_at;
+  int                                              reset_left;
+  int                                              pressure;
+  int                                              write_rate;
+  int                                              double_rate;
 
-  int                                            n_writes;
-  int                                            n_doubles;
-  int                                            n_reads;
-  int                                            n_checked_lanes;
-  int                                            n_fill_wins;
-  int                                            n_aged_wins;
-  int                                            n_bypass;
-  int                                            n_resets;
-  int                                            max_queue;
+  int                                              n_writes;
+  int                                              n_doubles;
+  int                                              n_reads;
+  int                                              n_checked_lanes;
+  int                                              n_fill_wins;
+  int                                              n_aged_wins;
+  int                                              n_bypass;
+  int                                              n_resets;
+  int                                              max_queue;
 
   gfr_buffer #(
       .CFG(CFG)
   ) u_buffer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .bwr_valid (bwr_valid),
-      .bwr       (bwr),
-      .bwr_data  (bwr_data),
-      .bwr_done  (bwr_done),
-      .brd_valid (brd_valid),
-      .brd_addr  (brd_addr),
-      .brd_gnt   (brd_gnt),
-      .brd_busy  (brd_busy),
-      .brd_rvalid(brd_rvalid),
-      .brd_data  (brd_data),
-      .brd_poison(brd_poison)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bwr_valid     (bwr_valid),
+      .bwr           (bwr),
+      .bwr_data      (bwr_data),
+      .bwr_done      (bwr_done),
+      .bwr_next_valid(bwr_next_valid),
+      .bwr_next_bank (bwr_next_bank),
+      .brd_valid     (brd_valid),
+      .brd_addr      (brd_addr),
+      .brd_gnt       (brd_gnt),
+      .brd_busy      (brd_busy),
+      .brd_rvalid    (brd_rvalid),
+      .brd_data      (brd_data),
+      .brd_poison    (brd_poison)
   );
 
   initial begin
@@ -168,7 +174,7 @@ module tb_buffer;
           arrivals++;
         end
       end
-      fill   = queued >= int'(DEPTH) - 1;
+      fill   = queued + arrivals >= int'(DEPTH);
       urgent = 1'b0;
       for (int i = 0; i < queued; i++) begin
         if (pending[b][i].age > int'(WAIT_LIMIT)) begin
@@ -290,13 +296,14 @@ module tb_buffer;
     end
   endfunction
 
-  // Two writes may share a bank only after a cycle without one, which keeps arrivals within
+  // Plan the writes of the next cycle, which the banks see a cycle ahead as the writer shows
+  // them. Two writes may share a bank only after a cycle without one, which keeps arrivals within
   // one more than the cycles of any run, as the writer guarantees.
   function automatic void drive_writes();
     int count;
     int bank[2];
     int pushes[BANKS];
-    bwr_valid <= '0;
+    bwr_next_valid <= '0;
     for (int b = 0; b < BANKS; b++) begin
       pushes[b] = 0;
     end
@@ -323,9 +330,10 @@ module tb_buffer;
       w.addr = MAX_BEAT_ADDR_W'(row * BANKS + bank[i]);
       w.lanes = MAX_LANES'(lanes);
       w.poison = MAX_LANES'(lanes & LANES'($urandom));
-      bwr_valid[i] <= 1'b1;
-      bwr[i] <= w;
-      bwr_data[i] <= {(DATA_BITS / 32) {$urandom}};
+      bwr_next_valid[i] <= 1'b1;
+      bwr_next_bank[i] <= bank[i][$clog2(BANKS)-1:0];
+      next_bwr[i] <= w;
+      next_data[i] <= {(DATA_BITS / 32) {$urandom}};
       n_writes++;
     end
     for (int b = 0; b < BANKS; b++) begin
@@ -382,7 +390,10 @@ module tb_buffer;
       check_banks();
       check_reads();
     end
-    bwr_valid <= '0;
+    bwr_valid <= bwr_next_valid;
+    bwr <= next_bwr;
+    bwr_data <= next_data;
+    bwr_next_valid <= '0;
     brd_valid <= '0;
     if (reset_left > 0) begin
       reset_left--;
@@ -392,6 +403,7 @@ module tb_buffer;
     end else if (cycle == reset_at) begin
       $display("cycle %0d: reset in mid-traffic", cycle);
       rst_n <= 1'b0;
+      bwr_valid <= '0;
       reset_left = RESET_CYCLES;
       n_resets++;
       for (int b = 0; b < BANKS; b++) begin
@@ -422,6 +434,10 @@ module tb_buffer;
     bwr_valid = '0;
     bwr = '0;
     bwr_data = '0;
+    bwr_next_valid = '0;
+    bwr_next_bank = '0;
+    next_bwr = '0;
+    next_data = '0;
     brd_valid = '0;
     brd_addr = '0;
     cycle = 0;

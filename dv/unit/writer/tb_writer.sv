@@ -111,25 +111,27 @@ module tb_writer;
   endclass
 
   // Design signals
-  logic                                        clk;
-  logic                                        rst_n;
-  logic                                        issue_valid;
-  gfr_issue_t                                  issue;
-  logic                                        cw_valid;
-  gfr_cw_t                                     cw;
-  logic         [DATA_BITS-1:0]                cw_data;
-  logic                                        cwe_valid;
-  gfr_cw_t                                     cwe;
-  logic         [          1:0]                bwr_valid;
-  gfr_bank_wr_t [          1:0]                bwr;
-  logic         [          1:0][DATA_BITS-1:0] bwr_data;
-  logic         [    BANKS-1:0]                bwr_done;
-  logic                                        rpt_valid;
-  gfr_sb_rpt_t                                 rpt;
-  logic                                        rpte_valid;
-  gfr_sb_rpt_t                                 rpte;
-  logic         [          1:0]                rpt_lane_valid;
-  gfr_sb_rpt_t  [          1:0]                rpt_lane;
+  logic                                            clk;
+  logic                                            rst_n;
+  logic                                            issue_valid;
+  gfr_issue_t                                      issue;
+  logic                                            cw_valid;
+  gfr_cw_t                                         cw;
+  logic         [DATA_BITS-1:0]                    cw_data;
+  logic                                            cwe_valid;
+  gfr_cw_t                                         cwe;
+  logic         [          1:0]                    bwr_valid;
+  gfr_bank_wr_t [          1:0]                    bwr;
+  logic         [          1:0][    DATA_BITS-1:0] bwr_data;
+  logic         [    BANKS-1:0]                    bwr_done;
+  logic         [          1:0]                    bwr_next_valid;
+  logic         [          1:0][$clog2(BANKS)-1:0] bwr_next_bank;
+  logic                                            rpt_valid;
+  gfr_sb_rpt_t                                     rpt;
+  logic                                            rpte_valid;
+  gfr_sb_rpt_t                                     rpte;
+  logic         [          1:0]                    rpt_lane_valid;
+  gfr_sb_rpt_t  [          1:0]                    rpt_lane;
 
   assign rpt_valid = rpt_lane_valid[0];
   assign rpt = rpt_lane[0];
@@ -270,6 +272,8 @@ module tb_writer;
       .bwr             (bwr),
       .bwr_data        (bwr_data),
       .bwr_done        (bwr_done),
+      .bwr_next_valid  (bwr_next_valid),
+      .bwr_next_bank   (bwr_next_bank),
       .rpt_valid       (rpt_lane_valid),
       .rpt             (rpt_lane),
       .fence_done_valid(fence_done_valid),
@@ -281,19 +285,21 @@ module tb_writer;
   gfr_buffer #(
       .CFG(CFG)
   ) u_buffer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .bwr_valid (bwr_valid),
-      .bwr       (bwr),
-      .bwr_data  (bwr_data),
-      .bwr_done  (bwr_done),
-      .brd_valid (brd_valid),
-      .brd_addr  (brd_addr),
-      .brd_gnt   (brd_gnt),
-      .brd_busy  (),
-      .brd_rvalid(brd_rvalid),
-      .brd_data  (brd_data),
-      .brd_poison(brd_poison)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bwr_valid     (bwr_valid),
+      .bwr           (bwr),
+      .bwr_data      (bwr_data),
+      .bwr_done      (bwr_done),
+      .bwr_next_valid(bwr_next_valid),
+      .bwr_next_bank (bwr_next_bank),
+      .brd_valid     (brd_valid),
+      .brd_addr      (brd_addr),
+      .brd_gnt       (brd_gnt),
+      .brd_busy      (),
+      .brd_rvalid    (brd_rvalid),
+      .brd_data      (brd_data),
+      .brd_poison    (brd_poison)
   );
 
   initial begin
@@ -986,7 +992,7 @@ module tb_writer;
           arrivals++;
         end
       end
-      fill   = queued >= int'(DEPTH) - 1;
+      fill   = queued + arrivals >= int'(DEPTH);
       urgent = 1'b0;
       for (int i = 0; i < queued; i++) begin
         if (pend_age[b][i] + i >= int'(WAIT_LIMIT)) begin

@@ -71,68 +71,70 @@ module tb_writer_end;
   endclass
 
   // Design signals
-  logic                                           clk;
-  logic                                           rst_n;
-  logic                                           issue_valid;
-  gfr_issue_t                                     issue;
-  logic                                           cw_valid;
-  gfr_cw_t                                        cw;
-  logic         [ DATA_BITS-1:0]                  cw_data;
-  logic                                           cwe_valid;
-  gfr_cw_t                                        cwe;
-  logic         [           1:0]                  bwr_valid;
-  gfr_bank_wr_t [           1:0]                  bwr;
-  logic         [           1:0][  DATA_BITS-1:0] bwr_data;
-  logic         [     BANKS-1:0]                  bwr_done;
-  logic         [           1:0]                  rpt_valid;
-  gfr_sb_rpt_t  [           1:0]                  rpt;
-  logic                                           fence_done_valid;
-  logic         [MAX_FUNC_W-1:0]                  fence_done_func;
-  logic                                           rpt_hold;
-  logic                                           rpt_low;
-  logic         [     BANKS-1:0]                  brd_valid;
-  logic         [     BANKS-1:0][BANK_ADDR_W-1:0] brd_addr;
-  logic         [     BANKS-1:0]                  brd_gnt;
-  logic         [     BANKS-1:0]                  brd_rvalid;
-  logic         [     BANKS-1:0][  DATA_BITS-1:0] brd_data;
-  logic         [     BANKS-1:0][      LANES-1:0] brd_poison;
+  logic                                             clk;
+  logic                                             rst_n;
+  logic                                             issue_valid;
+  gfr_issue_t                                       issue;
+  logic                                             cw_valid;
+  gfr_cw_t                                          cw;
+  logic         [ DATA_BITS-1:0]                    cw_data;
+  logic                                             cwe_valid;
+  gfr_cw_t                                          cwe;
+  logic         [           1:0]                    bwr_valid;
+  gfr_bank_wr_t [           1:0]                    bwr;
+  logic         [           1:0][    DATA_BITS-1:0] bwr_data;
+  logic         [     BANKS-1:0]                    bwr_done;
+  logic         [           1:0]                    bwr_next_valid;
+  logic         [           1:0][$clog2(BANKS)-1:0] bwr_next_bank;
+  logic         [           1:0]                    rpt_valid;
+  gfr_sb_rpt_t  [           1:0]                    rpt;
+  logic                                             fence_done_valid;
+  logic         [MAX_FUNC_W-1:0]                    fence_done_func;
+  logic                                             rpt_hold;
+  logic                                             rpt_low;
+  logic         [     BANKS-1:0]                    brd_valid;
+  logic         [     BANKS-1:0][  BANK_ADDR_W-1:0] brd_addr;
+  logic         [     BANKS-1:0]                    brd_gnt;
+  logic         [     BANKS-1:0]                    brd_rvalid;
+  logic         [     BANKS-1:0][    DATA_BITS-1:0] brd_data;
+  logic         [     BANKS-1:0][        LANES-1:0] brd_poison;
 
   // Stimulus of one run, by cycle
-  int                                             stim_read        [];
-  int                                             stim_beat        [];
-  bit                                             stim_poison      [];
-  event_e                                         stim_event       [];
-  int                                             stim_slot        [];
-  int                                             stim_func        [];
-  bit                                             stim_hold        []      [BANKS];
+  int                                               stim_read        [];
+  int                                               stim_beat        [];
+  bit                                               stim_poison      [];
+  event_e                                           stim_event       [];
+  int                                               stim_slot        [];
+  int                                               stim_func        [];
+  bit                                               stim_hold        []      [BANKS];
 
   // Model of the report queue
-  mode_e                                          mode;
-  bit                                             holds_on;
-  int                                             cycle;
-  int                                             errors;
-  bit                                             running;
-  entry_c                                         expected         [$    ];
-  entry_c                                         write_wait       [$    ];
-  entry_c                                         write_owner      [BANKS] [    $];
-  entry_c                                         slot_order       [int]   [    $];
-  int                                             fence_order      [int]   [    $];
-  int                                             next_index;
-  int                                             cpl_report_at    [$    ];
-  int                                             cpl_count;
+  mode_e                                            mode;
+  bit                                               holds_on;
+  int                                               cycle;
+  int                                               errors;
+  bit                                               running;
+  entry_c                                           expected         [$    ];
+  entry_c                                           write_wait       [$    ];
+  entry_c                                           write_owner      [BANKS] [    $];
+  entry_c                                           slot_order       [int]   [    $];
+  int                                               fence_order      [int]   [    $];
+  int                                               next_index;
+  int                                               cpl_report_at    [$    ];
+  int                                               cpl_count;
 
   // Figures of a run
-  int                                             n_reports;
-  int                                             n_two;
-  int                                             n_merged;
-  int                                             n_held_slot;
-  int                                             n_held_fence;
-  int                                             n_ends;
-  int                                             n_resets;
-  int                                             n_fences;
-  int                                             n_lane1_events;
-  int                                             max_backlog;
-  int                                             max_latency;
+  int                                               n_reports;
+  int                                               n_two;
+  int                                               n_merged;
+  int                                               n_held_slot;
+  int                                               n_held_fence;
+  int                                               n_ends;
+  int                                               n_resets;
+  int                                               n_fences;
+  int                                               n_lane1_events;
+  int                                               max_backlog;
+  int                                               max_latency;
 
   gfr_buf_writer #(
       .CFG(CFG)
@@ -150,6 +152,8 @@ module tb_writer_end;
       .bwr             (bwr),
       .bwr_data        (bwr_data),
       .bwr_done        (bwr_done),
+      .bwr_next_valid  (bwr_next_valid),
+      .bwr_next_bank   (bwr_next_bank),
       .rpt_valid       (rpt_valid),
       .rpt             (rpt),
       .fence_done_valid(fence_done_valid),
@@ -161,19 +165,21 @@ module tb_writer_end;
   gfr_buffer #(
       .CFG(CFG)
   ) u_buffer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .bwr_valid (bwr_valid),
-      .bwr       (bwr),
-      .bwr_data  (bwr_data),
-      .bwr_done  (bwr_done),
-      .brd_valid (brd_valid),
-      .brd_addr  (brd_addr),
-      .brd_gnt   (brd_gnt),
-      .brd_busy  (),
-      .brd_rvalid(brd_rvalid),
-      .brd_data  (brd_data),
-      .brd_poison(brd_poison)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bwr_valid     (bwr_valid),
+      .bwr           (bwr),
+      .bwr_data      (bwr_data),
+      .bwr_done      (bwr_done),
+      .bwr_next_valid(bwr_next_valid),
+      .bwr_next_bank (bwr_next_bank),
+      .brd_valid     (brd_valid),
+      .brd_addr      (brd_addr),
+      .brd_gnt       (brd_gnt),
+      .brd_busy      (),
+      .brd_rvalid    (brd_rvalid),
+      .brd_data      (brd_data),
+      .brd_poison    (brd_poison)
   );
 
   initial begin

@@ -175,7 +175,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Throughput, large build, 64 streams, 512 B MRRS, 128 B completions, round trip 300 to 900 cycles, completions offered at 0.85 beats a cycle, 200,000 cycles | at least 0.84 full beats a cycle | 0.8499 | `make tb_throughput_large` |
+| Throughput, large build, 64 streams, 512 B MRRS, 128 B completions, round trip 300 to 900 cycles, completions offered at 0.85 beats a cycle, 200,000 cycles | at least 0.84 full beats a cycle | 0.8497 | `make tb_throughput_large` |
 | The same with MRRS 128, every aligned read one output beat; the run sends descriptors of 16,384 B at 4 KiB-aligned addresses, with 2,048 beats of consumer credit a stream and 30,000 cycles of warm-up | at least 0.84 full beats a cycle | 0.7050: missed | `make tb_throughput_mrrs128_large` |
 | Latency, last completion beat to first output beat, read at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds, aligned and unaligned starts, and over 328 descriptor shapes (large) and 286 (small) of 1 byte to more than a bus beat at offsets across the beat | `make tb_latency_large tb_latency_small tb_latency_shapes_large tb_latency_shapes_small` |
 | Latency of a first beat that holds bytes of two or more reads, timed from the completion that finishes the later of them, in every order of the reads' completions | at most 16 cycles | 16 cycles on both builds over 328 shapes (large) and 270 (small) with the first read's completion last, and over every completion order of 1,484 (large) and 1,566 (small) descriptor orders of two to four reads; beats that waited for a later read also 16 at worst | `make tb_latency_late_first_large tb_latency_late_first_small tb_latency_orders_large tb_latency_orders_small` |
@@ -186,8 +186,8 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Latency of another stream's read during an abort sweep (256 reads large, 64 small) and during a function reset of 64 reads | at most 16 cycles | 16 cycles on both builds in both cases; the sweeps end within 306 cycles (large) and 101 (small) | `make tb_sweep_latency_large tb_sweep_latency_small` |
 | The same with a completion beat in every cycle of the sweeps, completions of one and more beats | at most 16 cycles | 16 cycles over 92 probes inside the sweeps (large) and 46 (small); the sweeps end within 300 cycles (large) and 140 (small) | `make tb_sweep_cpl_latency_large tb_sweep_cpl_latency_small` |
 | Abort sweep, function reset, expiry and probe latency under an accepted one-beat completion in every cycle | sweep at most 9 cycles a read, buffer back within 1,000 cycles, expiry at most two ticks late, latency at most 16 cycles | large: sweeps of 128 to 136 reads within 1,290 cycles (bound 1,340), buffer back in 85 cycles, reissue within its bound, probes 16 cycles at worst; small: sweeps within 285 cycles (bound 304), 85 cycles, within its bound, 16 cycles | `make tb_sweep_saturated_large tb_sweep_saturated_small` |
-| The same under the input of 512-byte reads in four one-beat completions from seven busy streams, and under one-beat reads that each finish on their completion | as above | sweeps of 31 reads within 356 cycles (bounds 419 and 399, large) and 15 reads within 211 and 156 cycles (bounds 235 and 191, small); buffer back in 84 cycles (37 small with 16 reads); reissue 519 and 601 cycles after its deadline (bounds 704 and 1,088, large) and 150 and 242 (bound 320, small); probes 16 cycles at worst | `make tb_flood_reset_expiry_large tb_flood_reset_expiry_small tb_flood_short_reads_large tb_flood_short_reads_small` |
-| Probe latency under completion beats in 99.8 % (large) and 98.5 % (small) of cycles, with runs of one read's completions, rotations over 8 to 32 reads, errors, expiries, aborts and resets | at most 16 cycles | 16 cycles at worst over 36 probes (large) and 66 (small) | `make tb_cpl_flood_orders_large tb_cpl_flood_orders_small` |
+| The same under the input of 512-byte reads in four one-beat completions from seven busy streams, and under one-beat reads that each finish on their completion | as above | sweeps of 31 reads within 356 cycles (bounds 419 and 399, large) and 15 reads within 211 and 156 cycles (bounds 235 and 191, small); buffer back in 84 cycles (37 small with 16 reads); reissue 519 and 601 cycles after its deadline (bounds 704 and 1,088, large) and 150 and 244 (bound 320, small); probes 16 cycles at worst | `make tb_flood_reset_expiry_large tb_flood_reset_expiry_small tb_flood_short_reads_large tb_flood_short_reads_small` |
+| Probe latency under completion beats in 99.8 % (large) and 98.5 % (small) of cycles, with runs of one read's completions, rotations over 8 to 32 reads, errors, expiries, aborts and resets | at most 16 cycles | 16 cycles at worst over 35 probes (large) and 65 (small) | `make tb_cpl_flood_orders_large tb_cpl_flood_orders_small` |
 | Buffer returned after a function reset with 64 reads outstanding | within 1,000 cycles | 80 cycles (large), 85 (small) | `make tb_func_reset_64_large tb_func_reset_64_small` |
 | Buffer returned after function resets at random moments under random traffic, with expiries, reissues and aborts | within 1,000 cycles | worst 252 cycles (large), 238 (small) | `make tb_func_reset_storm_large tb_func_reset_storm_small` |
 | Other streams' egress rate across a function reset, against an equal window before | within 5 % | worst stream 1.1 % (large), 2.4 % (small), over 16,000 cycles each side | `make tb_func_reset_64_large tb_func_reset_64_small` |
@@ -199,7 +199,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Grants to one stream of done one-beat reads | 1 a cycle | 1.000 output beats a cycle on both builds | `make tb_grant_rate_single_large tb_grant_rate_single_small` |
 | Grants with only two streams ready, single-grant turns, weights 1:1 and 1:3 | 1 a cycle | 1.000 on every build | `make unit_release_rate unit_release_rate_small` |
 | Grants across 64 streams (16 small) of done one-beat reads, banks always granting | 1 a cycle | 1.000 on every build | `make unit_release unit_release_small` |
-| Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9921 leaving; small 0.9932 and 0.9931 | `make tb_split_rate_func_large tb_split_rate_func_small` |
+| Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9992 leaving; small 0.9980 and 0.9975 | `make tb_split_rate_func_large tb_split_rate_func_small` |
 | Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 85 ps to spare, 691,007 cells, 143 macros | `make synth` |
 | Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -263 ps with the clock uncertainty counted, from the writer's report slot into the live-value table of the scoreboard's progress array: missed | `make synth` |
 | Layout of each large-build unit and the small build whole under the port budgets between units, with 30 ps of setup and 10 ps of hold uncertainty, a 30 ps skew allowance between unit trees and derated macros, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_tag_mgr` (+6.1 ps) and the tightest hold `gfr_buf_writer` and `gfr_buf_alloc` (+6.4 ps at the fast corner); the small build has setup +129.4 ps at the slow corner and hold +14.3 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
@@ -244,12 +244,10 @@ figures of each unit and build, and the netlist simulation.
   RTL to the same netlist and by the unit and top-level tests. An RTL-to-RTL equivalence run ran
   out of its budget, and the routed netlists of both units are proved equal to the new RTL.
 - With every stream busy on one-beat reads the top level requests 1.0000 reads a cycle and sends
-  0.9921 output beats a cycle on the large build, and requests 0.9932 and sends 0.9931 on the
-  small one. The test passes
-  above 0.99, but the output is under one a cycle. Before the bank's busy flag was registered,
-  the loss was traced to a bank that held two writes when a third arrived, with no one-beat read
-  of another stream queued behind the head. It has not been traced again since. This was the
-  second attempt at the figure.
+  0.9992 output beats a cycle on the large build, and requests 0.9980 and sends 0.9975 on the
+  small one. The output is still under one a cycle. Each lost cycle is a read refused by a bank
+  that holds two writes and receives a third, with no one-beat read of another stream queued
+  behind the head.
 - With MRRS 128 under the throughput conditions the output reaches about 0.70 beats a cycle
   against 0.84 (0.7050 in `tb_throughput_mrrs128_large`, listed in `dv/known_failures.txt`).
   About 500 of the 512 tags are in flight, each held about 700 cycles, so at the 600-cycle mean
