@@ -169,6 +169,8 @@ module gfr_egress
   logic                                 new_first_single;
   logic                                 new_first_read;
   logic                                 new_first_ends;
+  logic                                 new_single;
+  logic                                 new_rest_single;
   logic                                 grant_take;
 
   // First token taken in the lookup cycle
@@ -181,6 +183,7 @@ module gfr_egress
   token_t                               early_token;
   logic                                 join_valid;
   logic   [   STREAM_W-1:0]             join_stream;
+  logic                                 join_same;
   job_t                                 push_job;
 
   // Job queue
@@ -280,7 +283,9 @@ module gfr_egress
       .new_lag_only    (new_lag_only),
       .new_first_single(new_first_single),
       .new_first_read  (new_first_read),
-      .new_first_ends  (new_first_ends)
+      .new_first_ends  (new_first_ends),
+      .new_single      (new_single),
+      .new_rest_single (new_rest_single)
   );
 
   // Take the first token of a new job in its lookup cycle while the job queue is empty, in two
@@ -290,8 +295,8 @@ module gfr_egress
   // back to back would leave a cycle late. Host beat 0 of a first read sits at the start beat of
   // the read's first block, so its address comes straight from the slot info.
   assign early_lag = lookup_valid && job_empty && new_lag_only;
-  assign early_join = lookup_valid && job_empty && join_valid && (new_job.stream == join_stream) &&
-      new_first_single && space_ok;
+  assign early_join = lookup_valid && job_empty && join_valid && join_same && new_first_single &&
+      space_ok;
   assign early_addr = {new_job.row[0], new_job.place};
   assign early_bank = early_addr[BANK_W-1:0];
   assign early_request = (early_lag || early_join) && new_first_read;
@@ -308,6 +313,15 @@ module gfr_egress
     end
   end
 
+  // Compare each taken grant's stream with the join stream that its lookup will meet
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_same <= 1'b0;
+    end else if (grant_take) begin
+      join_same <= grant.stream[STREAM_W-1:0] == (lookup_valid ? new_job.stream : join_stream);
+    end
+  end
+
   // Queue the rest of a job whose first token was taken early
   always_comb begin
     push_job = new_job;
@@ -320,8 +334,7 @@ module gfr_egress
 
   assign job_push = lookup_valid && !(take_early && new_first_ends);
 
-  // Mark a job that leaves in one token reading one host beat as it is pushed, so that the take of
-  // the second job compares nothing on its late path
+  // Tell from a job's fields whether it leaves in one token reading one host beat
   function automatic logic single_of(
       input logic close, input logic flush, input logic lone_beat, input logic blocks,
       input logic lag, input logic [HB_W-1:0] first_beat, input logic [HB_W-1:0] end_beat,
@@ -330,16 +343,10 @@ module gfr_egress
         !(lag && (first_beat == '0)) && (first_beat < skip_beat);
   endfunction
 
-  assign push_single = single_of(
-      push_job.close,
-      push_job.flush,
-      push_job.lone_beat,
-      push_job.nblocks != '0,
-      push_job.lag,
-      push_job.first_beat,
-      push_job.end_beat,
-      push_job.skip_beat
-  );
+  // Mark such a job as it is pushed, so that the take of the second job compares nothing on its
+  // late path. The intake flags the job both whole and without its first token, from registered
+  // beat facts, and the early take only picks one.
+  assign push_single = take_early ? new_rest_single : new_single;
 
   // Keep jobs in a shift queue, so that the second one can leave ahead of the head
   assign job = job_queue[0];
@@ -806,6 +813,20 @@ module gfr_egress
   assert property (@(posedge clk) disable iff (!rst_n)
       take_early && job_push |-> !early_lag && (push_job.first_beat <= push_job.end_beat) &&
       ((push_job.first_beat < push_job.end_beat) || push_job.flush));
+
+  // A pushed job's single flag is its own, and the stream compare made at the grant holds in lookup
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> push_single == single_of(
+      push_job.close,
+      push_job.flush,
+      push_job.lone_beat,
+      push_job.nblocks != '0,
+      push_job.lag,
+      push_job.first_beat,
+      push_job.end_beat,
+      push_job.skip_beat
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid |-> join_same == (new_job.stream == join_stream));
 
   // Every queued job's single flag is its own
   for (genvar j = 0; j < JOB_DEPTH; j++) begin : g_single_checks

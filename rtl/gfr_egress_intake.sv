@@ -31,7 +31,9 @@ module gfr_egress_intake
     output logic                 new_lag_only,
     output logic                 new_first_single,
     output logic                 new_first_read,
-    output logic                 new_first_ends
+    output logic                 new_first_ends,
+    output logic                 new_single,
+    output logic                 new_rest_single
 );
 
   localparam int unsigned DB = CFG.data_bytes;
@@ -50,6 +52,9 @@ module gfr_egress_intake
   localparam int unsigned ROW_INDEX_W = clog2_min1(ROW_BLOCKS);
   localparam int unsigned HB_W = HOST_BEATS_W;
   localparam int unsigned OFF_W = READ_LEN_W + 1;
+  localparam int unsigned SLOT_LO_W = SLOT_W / 2;
+  localparam int unsigned SLOT_LO_N = 1 << SLOT_LO_W;
+  localparam int unsigned SLOT_HI_N = 1 << (SLOT_W - SLOT_LO_W);
   // Issue-time facts about a read
   typedef struct packed {
     logic [DB_W-1:0]                    start;
@@ -68,7 +73,21 @@ module gfr_egress_intake
     logic                               lag_only;
     logic                               has_blocks;
     logic                               one_token;
+    logic                               read_flush;
+    logic                               lone;
   } slot_info_t;
+
+  // Beat facts of the grant in lookup, worked out in its grant cycle
+  typedef struct packed {
+    logic [HB_W-1:0] first_beat;
+    logic [HB_W-1:0] first_next;
+    logic [HB_W-1:0] first_end;
+    logic [HB_W-1:0] first_end_lag;
+    logic            first_zero;
+    logic            beats_zero;
+    logic            beats_one;
+    logic            beats_two;
+  } beat_facts_t;
 
   // Outcome of a read
   typedef struct packed {
@@ -77,24 +96,45 @@ module gfr_egress_intake
     logic                  none;
   } done_info_t;
 
+  // What the job takes from one done lane's copy of the outcome
+  typedef struct packed {
+    logic [OFF_W-1:0] zero_base;
+    logic [HB_W-1:0]  skip_beat;
+    logic             single;
+    logic             rest_single;
+  } lane_view_t;
+
   localparam int unsigned INFO_W = $bits(slot_info_t);
   localparam int unsigned DONE_W = $bits(done_info_t);
 
-  logic       [    INFO_W-1:0]             info_rdata;
-  logic       [DONE_LANES-1:0][DONE_W-1:0] done_rdata;
-  logic       [     SLOTS-1:0]             done_lane;
-  logic                                    lookup_lane;
-  slot_info_t                              info;
-  done_info_t                              outcome;
-  slot_info_t                              issue_info;
-  logic                                    issue_lag;
-  logic       [    KEEP_W-1:0]             issue_end;
-  done_info_t [DONE_LANES-1:0]             done_info;
-  gfr_grant_t                              lookup;
-  logic       [   STREAMS-1:0][  HB_W-1:0] next_beat;
-  logic                                    iss_new;
-  logic       [    SLOT_W-1:0]             iss_slot;
-  slot_info_t                              iss_info;
+  logic        [    INFO_W-1:0]             info_rdata;
+  logic        [DONE_LANES-1:0][DONE_W-1:0] done_rdata;
+  logic        [     SLOTS-1:0]             done_lane;
+  logic                                     lookup_lane;
+  slot_info_t                               info;
+  done_info_t                               outcome;
+  slot_info_t                               issue_info;
+  logic                                     issue_lag;
+  logic        [    KEEP_W-1:0]             issue_end;
+  done_info_t  [DONE_LANES-1:0]             done_info;
+  gfr_grant_t                               lookup;
+  logic        [   STREAMS-1:0][  HB_W-1:0] next_beat;
+  logic                                     issue_flush;
+  logic        [ SLOT_HI_N-1:0]             slot_hi;
+  logic        [ SLOT_LO_N-1:0]             slot_lo;
+  done_info_t  [DONE_LANES-1:0]             copies;
+  lane_view_t  [DONE_LANES-1:0]             lane_view;
+  logic        [      HB_W-1:0]             next_write;
+  logic                                     lag_start;
+  logic                                     next_clear;
+  logic                                     grant_same;
+  logic        [      HB_W-1:0]             grant_base;
+  logic                                     grant_lag;
+  beat_facts_t                              grant_facts;
+  beat_facts_t                              facts;
+  logic                                     iss_new;
+  logic        [    SLOT_W-1:0]             iss_slot;
+  slot_info_t                               iss_info;
 
   // Record issue-time facts
   function automatic logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row_of(input gfr_block_row_t full_row);
@@ -110,6 +150,8 @@ module gfr_egress_intake
   assign issue_lag = issue.desc_first && (issue.desc_off[DB_W-1:0] != '0);
   assign issue_end = KEEP_W'((KEEP_W'(issue.addr_lo[DB_W-1:0]) + KEEP_W'(issue.length - 1'b1))
       & KEEP_W'(DB - 1)) + 1'b1;
+  assign issue_flush = issue.desc_last && (issue.desc_off[DB_W-1:0] != '0) &&
+      (issue_end > KEEP_W'(issue.desc_off[DB_W-1:0]));
 
   assign issue_info = '{
           start: issue.addr_lo[DB_W-1:0],
@@ -127,17 +169,9 @@ module gfr_egress_intake
           lag: issue_lag,
           lag_only: issue_lag && !issue.desc_last && (issue.host_beats == HB_W'(1)),
           has_blocks: issue.nblocks != '0,
-          one_token:
-          (
-          issue.host_beats == HB_W'(1)
-          ) && !(
-          issue.desc_last
-          && (
-          issue.desc_off[DB_W-1:0] != '0
-          ) && (
-          issue_end > KEEP_W'(issue.desc_off[DB_W-1:0])
-          )
-          )
+          one_token: (issue.host_beats == HB_W'(1)) && !issue_flush,
+          read_flush: issue_flush,
+          lone: issue_lag && issue_flush && (issue.host_beats == HB_W'(1))
       };
 
   // Register the issue, and write its facts a cycle later
@@ -171,9 +205,7 @@ module gfr_egress_intake
   );
 
   // Record read outcomes, in one RAM copy per done lane. The two dones of a cycle always name
-  // different slots, and a flop per slot keeps the lane that wrote the slot last. The flop is read
-  // in the lookup cycle from the registered grant, beside the copies' data, because the grant
-  // itself arrives too late for a select over every slot.
+  // different slots, and a flop per slot keeps the lane that wrote the slot last.
   for (genvar lane = 0; lane < DONE_LANES; lane++) begin : g_done
     assign done_info[lane] = '{
             err: done[lane].err,
@@ -209,16 +241,51 @@ module gfr_egress_intake
 
   // Accept grants while the job queue has room
   assign grant_ready = (32'(job_count) + 32'(lookup_valid)) < JOB_DEPTH;
-  assign grant_take  = grant_valid && grant_ready;
+  assign grant_take = grant_valid && grant_ready;
+
+  // Select the granted stream's next host beat a cycle ahead of lookup, with the write that the
+  // lookup of this cycle makes to the same stream. The write adds the lag beat on the lag flag,
+  // which the slot RAM gives late in the cycle, so the sums are made both ways on the registered
+  // part of the beat and the flag picks one.
+  assign next_clear = lookup.read_last || lookup.close;
+  assign next_write = next_clear ? '0 : lag_start ? facts.first_end_lag : facts.first_end;
+  assign grant_same = lookup_valid && (lookup.stream[STREAM_W-1:0] == grant.stream[STREAM_W-1:0]);
+  assign grant_base = grant.read_first ? '0 : grant_same ? (next_clear ? '0 : facts.first_end) :
+      next_beat[grant.stream[STREAM_W-1:0]];
+  assign grant_lag = !grant.read_first && grant_same && !next_clear && lag_start;
+
+  // Work out the grant's beat sums and compares before lookup
+  always_comb begin
+    logic [HB_W-1:0] base_next;
+    logic [HB_W-1:0] base_end;
+    logic [HB_W-1:0] base_end_lag;
+    base_next = grant_base + HB_W'(1);
+    base_end = grant_base + HB_W'(grant.beats);
+    base_end_lag = base_end + HB_W'(1);
+    grant_facts.first_beat = grant_lag ? base_next : grant_base;
+    grant_facts.first_next = grant_lag ? base_next + HB_W'(1) : base_next;
+    grant_facts.first_end = grant_lag ? base_end_lag : base_end;
+    grant_facts.first_end_lag = grant_lag ? base_end_lag + HB_W'(1) : base_end_lag;
+    grant_facts.first_zero = grant_lag ? (base_next == '0) : (grant_base == '0);
+    grant_facts.beats_zero = grant.beats == '0;
+    grant_facts.beats_one = grant.beats == OUT_BEATS_W'(1);
+    grant_facts.beats_two = grant.beats == OUT_BEATS_W'(2);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_valid <= 1'b0;
       lookup       <= '0;
+      slot_hi      <= SLOT_HI_N'(1);
+      slot_lo      <= SLOT_LO_N'(1);
+      facts        <= '0;
     end else begin
       lookup_valid <= grant_take;
       if (grant_take) begin
-        lookup <= grant;
+        lookup  <= grant;
+        slot_hi <= SLOT_HI_N'(1) << (grant.slot[SLOT_W-1:0] >> SLOT_LO_W);
+        slot_lo <= SLOT_LO_N'(1) << (grant.slot[SLOT_W-1:0] & SLOT_W'(SLOT_LO_N - 1));
+        facts   <= grant_facts;
       end
     end
   end
@@ -233,12 +300,65 @@ module gfr_egress_intake
 
   // Build the job from the grant and the slot facts
   assign info = slot_info_t'(info_rdata);
-  assign lookup_lane = done_lane[lookup.slot[SLOT_W-1:0]];
-  assign outcome = done_info_t'(done_rdata[lookup_lane]);
+
+  // Mark a lag read whose first host beat is still to come
+  assign lag_start = info.lag && facts.first_zero;
+
+  // Select the slot's done lane through the two one-hot halves of its number, decoded at the grant.
+  // The select stays in the lookup cycle, because the grant's slot also drives the RAM macros'
+  // addresses and has no time left, so each fact that the lane picks is worked out for both lanes
+  // beside it.
+  always_comb begin
+    lookup_lane = 1'b0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      lookup_lane = lookup_lane | (slot_hi[slot>>SLOT_LO_W] & slot_lo[slot&(SLOT_LO_N-1)] &
+          done_lane[slot]);
+    end
+  end
+
+  assign copies  = done_rdata;
+  assign outcome = copies[lookup_lane];
+
+  // Work out the job's outcome facts from each lane's copy
+  always_comb begin
+    logic lone;
+    logic blocks_left;
+    logic ends_next;
+    logic ends_after;
+    lone = lookup.read_first && lookup.read_last && info.lone;
+    blocks_left = !lookup.close && info.has_blocks && !lone &&
+        !(lookup.read_last && info.read_flush);
+
+    // Flag a job that leaves in one token reading one host beat, as queued whole and as queued
+    // after its first token was taken early. The early take starts from host beat 0 of a first
+    // read, so the second flag takes the grant's beat sums from 0.
+    ends_next = lookup.read_last ? (info.host_beats == facts.first_next) : facts.beats_one;
+    ends_after = lookup.read_last ? (info.host_beats == HB_W'(2)) :
+        info.lag ? facts.beats_one : facts.beats_two;
+
+    for (int lane = 0; lane < DONE_LANES; lane++) begin
+      logic [OFF_W-1:0] received;
+
+      // Read nothing of a read without blocks, whatever its outcome says
+      if (info.nblocks == '0) begin
+        received = '0;
+      end else if (copies[lane].err == ERR_NONE) begin
+        received = OFF_W'(info.length);
+      end else begin
+        received = OFF_W'(copies[lane].err_off);
+      end
+      lane_view[lane].zero_base = received + OFF_W'(info.start);
+      lane_view[lane].skip_beat = (received == '0) ? '0 :
+          HB_W'((lane_view[lane].zero_base + OFF_W'(DB - 1)) >> DB_W);
+      lane_view[lane].single = blocks_left && !lag_start && ends_next &&
+          (facts.first_beat < lane_view[lane].skip_beat);
+      lane_view[lane].rest_single = blocks_left && ends_after &&
+          (lane_view[lane].skip_beat > HB_W'(1));
+    end
+  end
 
   always_comb begin
     logic [STREAM_W-1:0] stream;
-    logic [OFF_W-1:0] received;
     logic [KEEP_W-1:0] final_end;
     logic lag;
     logic lone;
@@ -246,18 +366,10 @@ module gfr_egress_intake
     logic [HB_W-1:0] first_pos;
     stream = lookup.stream[STREAM_W-1:0];
 
-    // Read nothing of a read without blocks, whatever its outcome says
-    if (info.nblocks == '0) begin
-      received = '0;
-    end else if (outcome.err == ERR_NONE) begin
-      received = OFF_W'(info.length);
-    end else begin
-      received = OFF_W'(outcome.err_off);
-    end
     final_end = KEEP_W'((DB_W + 1)'(info.start) + (DB_W + 1)'(info.length - 1'b1)
         & (DB_W + 1)'(DB - 1)) + 1'b1;
     lag = info.lag;
-    first_beat = lookup.read_first ? '0 : next_beat[stream];
+    first_beat = facts.first_beat;
     first_pos = first_beat + HB_W'(info.place);
 
     new_job.stream = stream;
@@ -266,22 +378,20 @@ module gfr_egress_intake
     new_job.read_last = lookup.read_last;
     new_job.first_beat = first_beat;
     new_job.end_beat = lookup.read_last ? info.host_beats :
-        first_beat + HB_W'(lookup.beats) + HB_W'(lag && (first_beat == '0));
-    new_job.zero_base = received + OFF_W'(info.start);
-    new_job.skip_beat = (received == '0) ? '0 : HB_W'((new_job.zero_base + OFF_W'(DB - 1)) >> DB_W);
+        lag_start ? facts.first_end_lag : facts.first_end;
+    new_job.zero_base = lane_view[lookup_lane].zero_base;
+    new_job.skip_beat = lane_view[lookup_lane].skip_beat;
     new_job.final_beat = info.host_beats - 1'b1;
     new_job.start = info.start;
     new_job.desc_off = info.desc_off;
     new_job.final_end = final_end;
-    new_job.read_flush = info.desc_last && (info.desc_off != '0) &&
-        (final_end > KEEP_W'(info.desc_off));
+    new_job.read_flush = info.read_flush;
 
     // Send the one host beat of an unaligned descriptor as its flush, in one token. Taken as a
     // lag beat, it would leave a cycle later from the residue.
-    lone = lag && lookup.read_first && lookup.read_last && new_job.read_flush &&
-        (info.host_beats == HB_W'(1));
+    lone = lookup.read_first && lookup.read_last && info.lone;
     new_job.lag = lag && !lone;
-    new_job.flush = lookup.read_last && new_job.read_flush && !lone;
+    new_job.flush = lookup.read_last && info.read_flush && !lone;
     new_job.lone_beat = lone;
     new_job.close = 1'b0;
     new_job.desc_last = info.desc_last;
@@ -301,9 +411,13 @@ module gfr_egress_intake
     // lag read starts with a single token of host beat 0.
     new_lag_only = !lookup.close && lookup.read_first && lookup.read_last && info.lag_only;
     new_first_single = !lookup.close && lookup.read_first && !info.lag &&
-        (lookup.read_last || (lookup.beats != '0));
+        (lookup.read_last || !facts.beats_zero);
     new_first_read = info.has_blocks && !outcome.none;
-    new_first_ends = lookup.read_last ? info.one_token : (lookup.beats == OUT_BEATS_W'(1));
+    new_first_ends = lookup.read_last ? info.one_token : facts.beats_one;
+
+    // Pick the single flags of the slot's lane
+    new_single = lane_view[lookup_lane].single;
+    new_rest_single = lane_view[lookup_lane].rest_single;
 
     // Turn a close grant into a job of one null beat
     if (lookup.close) begin
@@ -332,7 +446,7 @@ module gfr_egress_intake
     if (!rst_n) begin
       next_beat <= '0;
     end else if (lookup_valid) begin
-      next_beat[lookup.stream[STREAM_W-1:0]] <= lookup.read_last ? '0 : new_job.end_beat;
+      next_beat[lookup.stream[STREAM_W-1:0]] <= next_write;
     end
   end
 
@@ -405,7 +519,27 @@ module gfr_egress_intake
       (info.lag == (info.desc_first && (info.desc_off != '0))) &&
       (info.lag_only == (info.lag && !info.desc_last && (info.host_beats == HB_W'(1)))) &&
       (info.has_blocks == (info.nblocks != '0)) && (new_first_read == (new_job.skip_beat != '0)) &&
-      (info.one_token == ((info.host_beats == HB_W'(1)) && !new_job.read_flush)));
+      (info.read_flush == (info.desc_last && (info.desc_off != '0) &&
+      (new_job.final_end > KEEP_W'(info.desc_off)))) &&
+      (info.lone == (info.lag && info.read_flush && (info.host_beats == HB_W'(1)))) &&
+      (info.one_token == ((info.host_beats == HB_W'(1)) && !info.read_flush)));
+
+  // The registers beside the grant in lookup agree with its slot, the stream's next host beat and
+  // the sums they stand for
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slot_hi == SLOT_HI_N'(1) << (lookup.slot[SLOT_W-1:0] >> SLOT_LO_W)) &&
+      (slot_lo == SLOT_LO_N'(1) << (lookup.slot[SLOT_W-1:0] & SLOT_W'(SLOT_LO_N - 1))) &&
+      (lookup_lane == done_lane[lookup.slot[SLOT_W-1:0]]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid |->
+      (facts.first_beat == (lookup.read_first ? '0 : next_beat[lookup.stream[STREAM_W-1:0]])) &&
+      (facts.first_next == facts.first_beat + HB_W'(1)) &&
+      (facts.first_end == facts.first_beat + HB_W'(lookup.beats)) &&
+      (facts.first_end_lag == facts.first_beat + HB_W'(lookup.beats) + HB_W'(1)) &&
+      (facts.first_zero == (facts.first_beat == '0)) &&
+      (facts.beats_zero == (lookup.beats == '0)) &&
+      (facts.beats_one == (lookup.beats == OUT_BEATS_W'(1))) &&
+      (facts.beats_two == (lookup.beats == OUT_BEATS_W'(2))));
 
   // A job that starts single ends with its first token exactly when its first host beat is its
   // last and needs no flush
