@@ -256,6 +256,9 @@ module gfr_egress_fv
   localparam int unsigned OWED_W = 12;
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned SLOT_LO_W = SLOT_W / 2;
+  localparam int unsigned SLOT_LO_N = 1 << SLOT_LO_W;
+  localparam int unsigned SLOT_HI_N = 1 << (SLOT_W - SLOT_LO_W);
   localparam int unsigned PLACE_W = $clog2(cfg_beats_per_block(CFG));
   localparam int unsigned BLOCK_W = $clog2(cfg_blocks(CFG));
   localparam int unsigned ROW_BLOCKS = cfg_read_blocks(CFG);
@@ -277,6 +280,8 @@ module gfr_egress_fv
     logic                               lag_only;
     logic                               has_blocks;
     logic                               one_token;
+    logic                               read_flush;
+    logic                               lone;
   } info_t;
 
   // Bytes of the last host beat, and whether the bytes past the offset need a beat of their own
@@ -415,6 +420,8 @@ module gfr_egress_fv
               (info.lag_only == (info.lag && !info.desc_last && (info.host_beats == HB_W'(1)))) &&
               (info.has_blocks == (info.nblocks != '0)) &&
               (info.one_token == ((info.host_beats == HB_W'(1)) && !flush_of(info))) &&
+              (info.read_flush == flush_of(info)) &&
+              (info.lone == (info.lag && flush_of(info) && (info.host_beats == HB_W'(1)))) &&
               (u_eg.u_egress_props.slot_final[x] == final_bytes_of(
               info
           )))) begin
@@ -560,6 +567,30 @@ module gfr_egress_fv
           !u_eg.u_intake.lookup.read_first && !u_eg.u_intake.lookup.read_last &&
           (32'(u_eg.u_intake.lookup.stream) < STREAMS) &&
           !stream_busy[u_eg.u_intake.lookup.stream[STREAM_W-1:0]];
+    end
+
+    // Hold the slot halves and beat facts registered beside the lookup to what they stand for
+    if (u_eg.u_intake.lookup_valid) begin
+      logic [HB_W-1:0] first;
+      first = u_eg.u_intake.lookup.read_first ? '0 :
+          u_eg.u_intake.next_beat[u_eg.u_intake.lookup.stream[STREAM_W-1:0]];
+      if (!((u_eg.u_intake.slot_hi == SLOT_HI_N'(1) <<
+             (u_eg.u_intake.lookup.slot[SLOT_W-1:0] >> SLOT_LO_W)) &&
+            (u_eg.u_intake.slot_lo == SLOT_LO_N'(1) <<
+             (u_eg.u_intake.lookup.slot[SLOT_W-1:0] & SLOT_W'(SLOT_LO_N - 1))) &&
+            (u_eg.u_intake.facts.first_beat == first) &&
+            (u_eg.u_intake.facts.first_next == first + HB_W'(1)) &&
+            (u_eg.u_intake.facts.first_end == first + HB_W'(u_eg.u_intake.lookup.beats)) &&
+            (u_eg.u_intake.facts.first_end_lag ==
+             first + HB_W'(u_eg.u_intake.lookup.beats) + HB_W'(1)) &&
+            (u_eg.u_intake.facts.first_zero == (first == '0)) &&
+            (u_eg.u_intake.facts.beats_zero == (u_eg.u_intake.lookup.beats == '0)) &&
+            (u_eg.u_intake.facts.beats_one == (u_eg.u_intake.lookup.beats == OUT_BEATS_W'(1))) &&
+            (u_eg.u_intake.facts.beats_two == (u_eg.u_intake.lookup.beats == OUT_BEATS_W'(2))) &&
+            (u_eg.join_same == (u_eg.u_intake.lookup.stream[STREAM_W-1:0] == u_eg.join_stream))))
+          begin
+        eg_lookup_kept = 1'b0;
+      end
     end
     for (int unsigned s = 0; s < STREAMS; s++) begin
       info_t info;
