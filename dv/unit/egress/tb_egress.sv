@@ -235,6 +235,8 @@ module tb_egress;
   int cov_early_join;
   int cov_late_same_bank;
   int cov_early_blocked;
+  int cov_next_forward;
+  int cov_lag_forward;
   int cov_two_dones;
   int cov_lane1_dones;
   int cov_two_errors;
@@ -759,6 +761,13 @@ module tb_egress;
       end else if (u_egress.early_lag || u_egress.lookup_valid && u_egress.job_empty &&
                    u_egress.join_valid && u_egress.new_job.stream == u_egress.join_stream) begin
         cov_early_blocked++;
+      end
+
+      // Grants that take the next host beat from the lookup of the same cycle
+      if (u_egress.grant_take && !grant.read_first && u_egress.u_intake.grant_same &&
+          !u_egress.u_intake.next_clear) begin
+        cov_next_forward++;
+        if (u_egress.u_intake.grant_lag) cov_lag_forward++;
       end
 
       // Output stream
@@ -1378,6 +1387,8 @@ module tb_egress;
     cov_early_join = 0;
     cov_late_same_bank = 0;
     cov_early_blocked = 0;
+    cov_next_forward = 0;
+    cov_lag_forward = 0;
     cov_two_dones = 0;
     cov_lane1_dones = 0;
     cov_two_errors = 0;
@@ -1461,12 +1472,15 @@ module tb_egress;
              cov_early_join, cov_early_blocked, cov_late_same_bank);
     $display("cover: cycles with two dones %0d (%0d with two error codes), dones on lane 1 %0d",
              cov_two_dones, cov_two_errors, cov_lane1_dones);
+    $display("cover: next host beats forwarded from the lookup %0d, with its lag beat %0d",
+             cov_next_forward, cov_lag_forward);
     if (cov_null_beats < 3 || cov_flush_reads == 0 || cov_cut_reads == 0 ||
         cov_abort_beats == 0 || cov_poison_beats == 0 || cov_backpressure == 0 ||
         cov_open_checks == 0 || cov_open_held == 0 || cov_crossing_reads < 10 ||
         cov_crossing_pairs < 4 || cov_done_passed < 10 || cov_early_lag == 0 ||
         cov_early_join == 0 || cov_late_same_bank == 0 || cov_early_blocked == 0 ||
-        cov_two_dones < 100 || cov_two_errors < 2 || cov_lane1_dones < 100) begin
+        cov_two_dones < 100 || cov_two_errors < 2 || cov_lane1_dones < 100 ||
+        cov_next_forward == 0) begin
       fail("a cover point was never reached");
     end
     $display("%s: %0d descriptors, %0d beats, %0d errors", test_name, desc_count, beats_out,
