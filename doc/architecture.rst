@@ -817,8 +817,11 @@ The intake takes both done lanes in every cycle, with any error code on either, 
 read's error code and offset into the read outcome array. The two dones of one cycle always name
 different slots. Each lane writes an outcome RAM of its own, and a flop per slot names the lane that
 wrote the slot last. The intake reads both RAMs at the grant and picks one in the lookup cycle by
-that flop, which it selects from the registered grant, because the grant arrives too late in its
-own cycle for a select over every slot.
+that flop. The grant's slot also drives the RAM macros' addresses, which leaves no time in the
+grant cycle for a select over every slot, so the grant cycle only decodes the slot into two
+one-hot halves and the lookup cycle selects the flop through them. Every fact that depends on the
+outcome (received byte bound, bank reads to skip, single flags) is worked out for both lanes, and
+the lane picks among them last.
 
 Like the scoreboard, the intake registers its copy of the issue broadcast and writes the slot info
 RAM from that register one cycle after the issue, so the slot decode of the write never hangs on
@@ -847,10 +850,13 @@ and miss the latency target by that cycle. Host beat 0 of a first read sits at t
 the read's first block, so its bank address is taken from the slot info without the lookup's
 arithmetic. Because the bank request and the push are decided in the lookup cycle, the intake
 keeps the facts they need as single bits: the slot info marks a lag read, a lag read of one host
-beat that does not end its descriptor, a read with blocks and a read of one host beat that needs
-no flush, and the read outcome marks a read that received nothing. Every bank that the head job
-does not read carries the address of the lookup's host beat 0, so only the valid bits wait for the
-decision.
+beat that does not end its descriptor, a read with blocks, a read of one host beat that needs no
+flush, a read that needs a flush and the lone beat of a one-beat unaligned descriptor, and the
+read outcome marks a read that received nothing. The grant cycle registers the stream's next host
+beat beside the lookup, with the write of the lookup in that cycle forwarded, and the grant's beat
+sums and compares. The job queue's flag is made both for the job as it is and for its rest after
+an early take, and the take picks one. Every bank that the head job does not read carries the
+address of the lookup's host beat 0, so only the valid bits wait for the decision.
 
 Residue forwarding covers a grant that follows one of the same stream. The residue RAM is read in
 the mask stage, one cycle ahead of the mix, and misses a residue written by the mix stage in that
