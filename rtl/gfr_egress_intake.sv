@@ -75,6 +75,7 @@ module gfr_egress_intake
     logic                               one_token;
     logic                               read_flush;
     logic                               lone;
+    logic [HB_W-1:0]                    skip_all;
   } slot_info_t;
 
   // Beat facts of the grant in lookup, worked out in its grant cycle
@@ -89,11 +90,14 @@ module gfr_egress_intake
     logic            beats_two;
   } beat_facts_t;
 
-  // Outcome of a read
+  // Outcome of a read, with the host beats below its error offset and the next two counts
   typedef struct packed {
     logic [ERR_W-1:0]      err;
     logic [READ_LEN_W-1:0] err_off;
     logic                  none;
+    logic [HB_W-1:0]       err_beat;
+    logic [HB_W-1:0]       err_beat_next;
+    logic [HB_W-1:0]       err_beat_after;
   } done_info_t;
 
   // What the job takes from one done lane's copy of the outcome
@@ -120,6 +124,7 @@ module gfr_egress_intake
   gfr_grant_t                               lookup;
   logic        [   STREAMS-1:0][  HB_W-1:0] next_beat;
   logic                                     issue_flush;
+  logic        [      HB_W-1:0]             issue_skip;
   logic        [ SLOT_HI_N-1:0]             slot_hi;
   logic        [ SLOT_LO_N-1:0]             slot_lo;
   done_info_t  [DONE_LANES-1:0]             copies;
@@ -128,8 +133,6 @@ module gfr_egress_intake
   logic                                     lag_start;
   logic                                     next_clear;
   logic                                     grant_same;
-  logic        [      HB_W-1:0]             grant_base;
-  logic                                     grant_lag;
   beat_facts_t                              grant_facts;
   beat_facts_t                              facts;
   logic                                     iss_new;
@@ -152,6 +155,8 @@ module gfr_egress_intake
       & KEEP_W'(DB - 1)) + 1'b1;
   assign issue_flush = issue.desc_last && (issue.desc_off[DB_W-1:0] != '0) &&
       (issue_end > KEEP_W'(issue.desc_off[DB_W-1:0]));
+  assign issue_skip = (issue.length == '0) ? '0 : HB_W'((OFF_W'(issue.length) +
+      OFF_W'(issue.addr_lo[DB_W-1:0]) + OFF_W'(DB - 1)) >> DB_W);
 
   assign issue_info = '{
           start: issue.addr_lo[DB_W-1:0],
@@ -171,7 +176,8 @@ module gfr_egress_intake
           has_blocks: issue.nblocks != '0,
           one_token: (issue.host_beats == HB_W'(1)) && !issue_flush,
           read_flush: issue_flush,
-          lone: issue_lag && issue_flush && (issue.host_beats == HB_W'(1))
+          lone: issue_lag && issue_flush && (issue.host_beats == HB_W'(1)),
+          skip_all: issue_skip
       };
 
   // Register the issue, and write its facts a cycle later
@@ -210,7 +216,10 @@ module gfr_egress_intake
     assign done_info[lane] = '{
             err: done[lane].err,
             err_off: done[lane].err_off,
-            none: (done[lane].err != ERR_NONE) && (done[lane].err_off == '0)
+            none: (done[lane].err != ERR_NONE) && (done[lane].err_off == '0),
+            err_beat: HB_W'(done[lane].err_off >> DB_W),
+            err_beat_next: HB_W'(done[lane].err_off >> DB_W) + HB_W'(1),
+            err_beat_after: HB_W'(done[lane].err_off >> DB_W) + HB_W'(2)
         };
 
     gfr_ram_1r1w #(
@@ -241,37 +250,43 @@ module gfr_egress_intake
 
   // Accept grants while the job queue has room
   assign grant_ready = (32'(job_count) + 32'(lookup_valid)) < JOB_DEPTH;
-  assign grant_take = grant_valid && grant_ready;
+  assign grant_take  = grant_valid && grant_ready;
 
-  // Select the granted stream's next host beat a cycle ahead of lookup, with the write that the
-  // lookup of this cycle makes to the same stream. The write adds the lag beat on the lag flag,
-  // which the slot RAM gives late in the cycle, so the sums are made both ways on the registered
-  // part of the beat and the flag picks one.
+  // Work out a grant's beat sums and compares from its first host beat
+  function automatic beat_facts_t facts_from(input logic [HB_W-1:0] first,
+                                             input logic [OUT_BEATS_W-1:0] beats);
+    beat_facts_t result;
+    result.first_beat = first;
+    result.first_next = first + HB_W'(1);
+    result.first_end = first + HB_W'(beats);
+    result.first_end_lag = first + HB_W'(beats) + HB_W'(1);
+    result.first_zero = first == '0;
+    result.beats_zero = beats == '0;
+    result.beats_one = beats == OUT_BEATS_W'(1);
+    result.beats_two = beats == OUT_BEATS_W'(2);
+    return result;
+  endfunction
+
+  // Take the granted stream's next host beat a cycle ahead of lookup, with the write that the
+  // lookup of this cycle makes to the same stream. The sums are made for every source of the beat
+  // and picked last, because the lag flag of the write comes from the slot RAM late in the cycle.
   assign next_clear = lookup.read_last || lookup.close;
   assign next_write = next_clear ? '0 : lag_start ? facts.first_end_lag : facts.first_end;
   assign grant_same = lookup_valid && (lookup.stream[STREAM_W-1:0] == grant.stream[STREAM_W-1:0]);
-  assign grant_base = grant.read_first ? '0 : grant_same ? (next_clear ? '0 : facts.first_end) :
-      next_beat[grant.stream[STREAM_W-1:0]];
-  assign grant_lag = !grant.read_first && grant_same && !next_clear && lag_start;
 
-  // Work out the grant's beat sums and compares before lookup
   always_comb begin
-    logic [HB_W-1:0] base_next;
-    logic [HB_W-1:0] base_end;
-    logic [HB_W-1:0] base_end_lag;
-    base_next = grant_base + HB_W'(1);
-    base_end = grant_base + HB_W'(grant.beats);
-    base_end_lag = base_end + HB_W'(1);
-    grant_facts.first_beat = grant_lag ? base_next : grant_base;
-    grant_facts.first_next = grant_lag ? base_next + HB_W'(1) : base_next;
-    grant_facts.first_end = grant_lag ? base_end_lag : base_end;
-    grant_facts.first_end_lag = grant_lag ? base_end_lag + HB_W'(1) : base_end_lag;
-    grant_facts.first_zero = grant_lag ? (base_next == '0) : (grant_base == '0);
-    grant_facts.beats_zero = grant.beats == '0;
-    grant_facts.beats_one = grant.beats == OUT_BEATS_W'(1);
-    grant_facts.beats_two = grant.beats == OUT_BEATS_W'(2);
+    if (grant.read_first || (grant_same && next_clear)) begin
+      grant_facts = facts_from('0, grant.beats);
+    end else if (!grant_same) begin
+      grant_facts = facts_from(next_beat[grant.stream[STREAM_W-1:0]], grant.beats);
+    end else if (lag_start) begin
+      grant_facts = facts_from(facts.first_end_lag, grant.beats);
+    end else begin
+      grant_facts = facts_from(facts.first_end, grant.beats);
+    end
   end
 
+  // Register the grant for lookup, beside its slot halves and beat facts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_valid <= 1'b0;
@@ -338,6 +353,11 @@ module gfr_egress_intake
 
     for (int lane = 0; lane < DONE_LANES; lane++) begin
       logic [OFF_W-1:0] received;
+      logic [KEEP_W-1:0] low_sum;
+      logic past_one;
+      logic past_beat;
+      logic below;
+      logic above_one;
 
       // Read nothing of a read without blocks, whatever its outcome says
       if (info.nblocks == '0) begin
@@ -348,12 +368,35 @@ module gfr_egress_intake
         received = OFF_W'(copies[lane].err_off);
       end
       lane_view[lane].zero_base = received + OFF_W'(info.start);
-      lane_view[lane].skip_beat = (received == '0) ? '0 :
-          HB_W'((lane_view[lane].zero_base + OFF_W'(DB - 1)) >> DB_W);
-      lane_view[lane].single = blocks_left && !lag_start && ends_next &&
-          (facts.first_beat < lane_view[lane].skip_beat);
-      lane_view[lane].rest_single = blocks_left && ends_after &&
-          (lane_view[lane].skip_beat > HB_W'(1));
+
+      // Count the host beats that hold received bytes. Past an error offset these are the beats
+      // below it, and one or two more by the offset's place in its beat and the read's start.
+      low_sum = KEEP_W'(copies[lane].err_off[DB_W-1:0]) + KEEP_W'(info.start);
+      past_one = low_sum != '0;
+      past_beat = low_sum > KEEP_W'(DB);
+      if (!info.has_blocks || copies[lane].none) begin
+        lane_view[lane].skip_beat = '0;
+        below = 1'b0;
+        above_one = 1'b0;
+      end else if (copies[lane].err == ERR_NONE) begin
+        lane_view[lane].skip_beat = info.skip_all;
+        below = facts.first_beat < info.skip_all;
+        above_one = info.skip_all > HB_W'(1);
+      end else if (past_beat) begin
+        lane_view[lane].skip_beat = copies[lane].err_beat_after;
+        below = facts.first_beat < copies[lane].err_beat_after;
+        above_one = copies[lane].err_beat_after > HB_W'(1);
+      end else if (past_one) begin
+        lane_view[lane].skip_beat = copies[lane].err_beat_next;
+        below = facts.first_beat < copies[lane].err_beat_next;
+        above_one = copies[lane].err_beat_next > HB_W'(1);
+      end else begin
+        lane_view[lane].skip_beat = copies[lane].err_beat;
+        below = facts.first_beat < copies[lane].err_beat;
+        above_one = copies[lane].err_beat > HB_W'(1);
+      end
+      lane_view[lane].single = blocks_left && !lag_start && ends_next && below;
+      lane_view[lane].rest_single = blocks_left && ends_after && above_one;
     end
   end
 
@@ -540,6 +583,28 @@ module gfr_egress_intake
       (facts.beats_zero == (lookup.beats == '0)) &&
       (facts.beats_one == (lookup.beats == OUT_BEATS_W'(1))) &&
       (facts.beats_two == (lookup.beats == OUT_BEATS_W'(2))));
+
+  // Host beats that hold received bytes, counted from the received byte bound
+  function automatic logic [HB_W-1:0] skip_count(input logic [OFF_W-1:0] received,
+                                                 input logic [DB_W-1:0] start);
+    return (received == '0) ? '0 : HB_W'((received + OFF_W'(start) + OFF_W'(DB - 1)) >> DB_W);
+  endfunction
+
+  // The counts kept for the lookup agree with the sums they stand for
+  logic [OFF_W-1:0] check_received;
+
+  assign check_received = (info.nblocks == '0) ? '0 :
+      (outcome.err == ERR_NONE) ? OFF_W'(info.length) : OFF_W'(outcome.err_off);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && !lookup.close |->
+      (new_job.skip_beat == skip_count(
+      check_received, info.start
+  )) && (info.skip_all == skip_count(
+      OFF_W'(info.length), info.start
+  )) && (outcome.err_beat == HB_W'(outcome.err_off >> DB_W)) &&
+      (outcome.err_beat_next == HB_W'(outcome.err_off >> DB_W) + HB_W'(1)) &&
+      (outcome.err_beat_after == HB_W'(outcome.err_off >> DB_W) + HB_W'(2)));
 
   // A job that starts single ends with its first token exactly when its first host beat is its
   // last and needs no flush
