@@ -282,6 +282,7 @@ module gfr_egress_fv
     logic                               one_token;
     logic                               read_flush;
     logic                               lone;
+    logic [HB_W-1:0]                    skip_all;
   } info_t;
 
   // Bytes of the last host beat, and whether the bytes past the offset need a beat of their own
@@ -422,6 +423,8 @@ module gfr_egress_fv
               (info.one_token == ((info.host_beats == HB_W'(1)) && !flush_of(info))) &&
               (info.read_flush == flush_of(info)) &&
               (info.lone == (info.lag && flush_of(info) && (info.host_beats == HB_W'(1)))) &&
+              (info.skip_all == ((info.length == '0) ? '0 : HB_W'((SPAN_W'(info.length) +
+               SPAN_W'(info.start) + SPAN_W'(DB - 1)) >> DB_W))) &&
               (u_eg.u_egress_props.slot_final[x] == final_bytes_of(
               info
           )))) begin
@@ -858,6 +861,7 @@ module gfr_egress_fv
   localparam int unsigned BEAT_ADDR_W = BLOCK_W + PLACE_W;
   localparam int unsigned ROW_INDEX_W = clog2_min1(ROW_BLOCKS);
   localparam int unsigned OFF_W = READ_LEN_W + 1;
+  localparam int unsigned OUTCOME_W = ERR_W + READ_LEN_W + 1 + 3 * HB_W;
 
   function automatic logic [BEAT_ADDR_W-1:0] address_of(
       input logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row, input logic [HB_W-1:0] pos);
@@ -865,7 +869,7 @@ module gfr_egress_fv
   endfunction
 
   // Outcome word of a slot, from the copy of the done lane that wrote it last
-  function automatic logic [ERR_W+READ_LEN_W:0] outcome_word(input logic [SLOT_W-1:0] slot);
+  function automatic logic [OUTCOME_W-1:0] outcome_word(input logic [SLOT_W-1:0] slot);
     return u_eg.u_intake.done_lane[slot] ? u_eg.u_intake.g_done[1].u_done_ram.g_flops.words[slot] :
         u_eg.u_intake.g_done[0].u_done_ram.g_flops.words[slot];
   endfunction
@@ -1125,7 +1129,8 @@ module gfr_egress_fv
     for (int unsigned x = 0; x < SLOTS; x++) begin
       if (slot_live[x] && slot_done[x] &&
           ((outcome_word(SLOT_W'(x)) != {slot_err[x], slot_err_off[x],
-            (slot_err[x] != ERR_NONE) && (slot_err_off[x] == '0)}) ||
+            (slot_err[x] != ERR_NONE) && (slot_err_off[x] == '0), HB_W'(slot_err_off[x] >> DB_W),
+            HB_W'(slot_err_off[x] >> DB_W) + HB_W'(1), HB_W'(slot_err_off[x] >> DB_W) + HB_W'(2)}) ||
            !((slot_err[x] == ERR_NONE) || (slot_err_off[x] <= slot_length[x])) ||
            (slot_flush[x] && !((slot_err[x] == ERR_ABORT) && (slot_err_off[x] == '0))))) begin
         eg_byte_jobs_kept = 1'b0;

@@ -767,7 +767,7 @@ module tb_egress;
       if (u_egress.grant_take && !grant.read_first && u_egress.u_intake.grant_same &&
           !u_egress.u_intake.next_clear) begin
         cov_next_forward++;
-        if (u_egress.u_intake.grant_lag) cov_lag_forward++;
+        if (u_egress.u_intake.lag_start) cov_lag_forward++;
       end
 
       // Output stream
