@@ -821,7 +821,10 @@ that flop. The grant's slot also drives the RAM macros' addresses, which leaves 
 grant cycle for a select over every slot, so the grant cycle only decodes the slot into two
 one-hot halves and the lookup cycle selects the flop through them. Every fact that depends on the
 outcome (received byte bound, bank reads to skip, single flags) is worked out for both lanes, and
-the lane picks among them last.
+the lane picks among them last. The count of host beats that hold received bytes needs no add of
+the whole offset: the slot info keeps it for a read without error, and each outcome copy keeps
+the host beats below its error offset and the next two counts, of which the low bits of the
+offset and of the read's start pick one.
 
 Like the scoreboard, the intake registers its copy of the issue broadcast and writes the slot info
 RAM from that register one cycle after the issue, so the slot decode of the write never hangs on
