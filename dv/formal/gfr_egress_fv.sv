@@ -256,6 +256,9 @@ module gfr_egress_fv
   localparam int unsigned OWED_W = 12;
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned SLOT_LO_W = SLOT_W / 2;
+  localparam int unsigned SLOT_LO_N = 1 << SLOT_LO_W;
+  localparam int unsigned SLOT_HI_N = 1 << (SLOT_W - SLOT_LO_W);
   localparam int unsigned PLACE_W = $clog2(cfg_beats_per_block(CFG));
   localparam int unsigned BLOCK_W = $clog2(cfg_blocks(CFG));
   localparam int unsigned ROW_BLOCKS = cfg_read_blocks(CFG);
@@ -277,6 +280,9 @@ module gfr_egress_fv
     logic                               lag_only;
     logic                               has_blocks;
     logic                               one_token;
+    logic                               read_flush;
+    logic                               lone;
+    logic [HB_W-1:0]                    skip_all;
   } info_t;
 
   // Bytes of the last host beat, and whether the bytes past the offset need a beat of their own
@@ -415,6 +421,10 @@ module gfr_egress_fv
               (info.lag_only == (info.lag && !info.desc_last && (info.host_beats == HB_W'(1)))) &&
               (info.has_blocks == (info.nblocks != '0)) &&
               (info.one_token == ((info.host_beats == HB_W'(1)) && !flush_of(info))) &&
+              (info.read_flush == flush_of(info)) &&
+              (info.lone == (info.lag && flush_of(info) && (info.host_beats == HB_W'(1)))) &&
+              (info.skip_all == ((info.length == '0) ? '0 : HB_W'((SPAN_W'(info.length) +
+               SPAN_W'(info.start) + SPAN_W'(DB - 1)) >> DB_W))) &&
               (u_eg.u_egress_props.slot_final[x] == final_bytes_of(
               info
           )))) begin
@@ -560,6 +570,30 @@ module gfr_egress_fv
           !u_eg.u_intake.lookup.read_first && !u_eg.u_intake.lookup.read_last &&
           (32'(u_eg.u_intake.lookup.stream) < STREAMS) &&
           !stream_busy[u_eg.u_intake.lookup.stream[STREAM_W-1:0]];
+    end
+
+    // Hold the slot halves and beat facts registered beside the lookup to what they stand for
+    if (u_eg.u_intake.lookup_valid) begin
+      logic [HB_W-1:0] first;
+      first = u_eg.u_intake.lookup.read_first ? '0 :
+          u_eg.u_intake.next_beat[u_eg.u_intake.lookup.stream[STREAM_W-1:0]];
+      if (!((u_eg.u_intake.slot_hi == SLOT_HI_N'(1) <<
+             (u_eg.u_intake.lookup.slot[SLOT_W-1:0] >> SLOT_LO_W)) &&
+            (u_eg.u_intake.slot_lo == SLOT_LO_N'(1) <<
+             (u_eg.u_intake.lookup.slot[SLOT_W-1:0] & SLOT_W'(SLOT_LO_N - 1))) &&
+            (u_eg.u_intake.facts.first_beat == first) &&
+            (u_eg.u_intake.facts.first_next == first + HB_W'(1)) &&
+            (u_eg.u_intake.facts.first_end == first + HB_W'(u_eg.u_intake.lookup.beats)) &&
+            (u_eg.u_intake.facts.first_end_lag ==
+             first + HB_W'(u_eg.u_intake.lookup.beats) + HB_W'(1)) &&
+            (u_eg.u_intake.facts.first_zero == (first == '0)) &&
+            (u_eg.u_intake.facts.beats_zero == (u_eg.u_intake.lookup.beats == '0)) &&
+            (u_eg.u_intake.facts.beats_one == (u_eg.u_intake.lookup.beats == OUT_BEATS_W'(1))) &&
+            (u_eg.u_intake.facts.beats_two == (u_eg.u_intake.lookup.beats == OUT_BEATS_W'(2))) &&
+            (u_eg.join_same == (u_eg.u_intake.lookup.stream[STREAM_W-1:0] == u_eg.join_stream))))
+          begin
+        eg_lookup_kept = 1'b0;
+      end
     end
     for (int unsigned s = 0; s < STREAMS; s++) begin
       info_t info;
@@ -827,6 +861,7 @@ module gfr_egress_fv
   localparam int unsigned BEAT_ADDR_W = BLOCK_W + PLACE_W;
   localparam int unsigned ROW_INDEX_W = clog2_min1(ROW_BLOCKS);
   localparam int unsigned OFF_W = READ_LEN_W + 1;
+  localparam int unsigned OUTCOME_W = ERR_W + READ_LEN_W + 1 + 3 * HB_W;
 
   function automatic logic [BEAT_ADDR_W-1:0] address_of(
       input logic [ROW_BLOCKS-1:0][BLOCK_W-1:0] row, input logic [HB_W-1:0] pos);
@@ -834,7 +869,7 @@ module gfr_egress_fv
   endfunction
 
   // Outcome word of a slot, from the copy of the done lane that wrote it last
-  function automatic logic [ERR_W+READ_LEN_W:0] outcome_word(input logic [SLOT_W-1:0] slot);
+  function automatic logic [OUTCOME_W-1:0] outcome_word(input logic [SLOT_W-1:0] slot);
     return u_eg.u_intake.done_lane[slot] ? u_eg.u_intake.g_done[1].u_done_ram.g_flops.words[slot] :
         u_eg.u_intake.g_done[0].u_done_ram.g_flops.words[slot];
   endfunction
@@ -1094,7 +1129,8 @@ module gfr_egress_fv
     for (int unsigned x = 0; x < SLOTS; x++) begin
       if (slot_live[x] && slot_done[x] &&
           ((outcome_word(SLOT_W'(x)) != {slot_err[x], slot_err_off[x],
-            (slot_err[x] != ERR_NONE) && (slot_err_off[x] == '0)}) ||
+            (slot_err[x] != ERR_NONE) && (slot_err_off[x] == '0), HB_W'(slot_err_off[x] >> DB_W),
+            HB_W'(slot_err_off[x] >> DB_W) + HB_W'(1), HB_W'(slot_err_off[x] >> DB_W) + HB_W'(2)}) ||
            !((slot_err[x] == ERR_NONE) || (slot_err_off[x] <= slot_length[x])) ||
            (slot_flush[x] && !((slot_err[x] == ERR_ABORT) && (slot_err_off[x] == '0))))) begin
         eg_byte_jobs_kept = 1'b0;
