@@ -62,7 +62,7 @@ module gfr_req_splitter
     input  logic [      STREAMS-1:0][QUOTA_W-1:0] stream_blks_used,
 
     // Controller
-    input  logic    [NP_CREDIT_W-1:0] np_credit_limit,
+    input  logic    [  NP_CREDIT_W-1:0] np_credit_limit,
     output logic                        rd_req_valid,
     input  logic                        rd_req_ready,
     output rd_req_t                     rd_req,
@@ -167,7 +167,7 @@ module gfr_req_splitter
   logic                                                    fire_valid;
   logic       [             FUNC_W-1:0]                    fire_func;
   logic       [              FUNCS-1:0]                    reissue_busy;
-  logic       [              FUNCS-1:0][         QUOTA_W-1:0] reissue_untagged;
+  logic       [              FUNCS-1:0][      QUOTA_W-1:0] reissue_untagged;
   logic       [              FUNCS-1:0][  CUT_COUNT_W-1:0] func_queued;
   logic                                                    ri_drop_valid;
   logic       [           STREAM_W-1:0]                    ri_drop_stream;

@@ -36,16 +36,16 @@ module gfr_split_room
     input logic [READ_BLOCKS_W-1:0] p1_nblocks,
 
     // Back end
-    input logic                     start_valid,
-    input logic                     cancel_valid,
-    input logic [       FUNC_W-1:0] head_func,
-    input logic [     STREAM_W-1:0] head_stream,
-    input logic [READ_BLOCKS_W-1:0] head_nblocks,
-    input logic                     head_flush,
-    input logic                     fire_valid,
-    input logic [       FUNC_W-1:0] fire_func,
-    input logic [        FUNCS-1:0] reissue_busy,
-    input logic [FUNCS-1:0][QUOTA_W-1:0] reissue_untagged,
+    input logic                                  start_valid,
+    input logic                                  cancel_valid,
+    input logic [       FUNC_W-1:0]              head_func,
+    input logic [     STREAM_W-1:0]              head_stream,
+    input logic [READ_BLOCKS_W-1:0]              head_nblocks,
+    input logic                                  head_flush,
+    input logic                                  fire_valid,
+    input logic [       FUNC_W-1:0]              fire_func,
+    input logic [        FUNCS-1:0]              reissue_busy,
+    input logic [        FUNCS-1:0][QUOTA_W-1:0] reissue_untagged,
 
     // Reads of each function in the cut queue
     input logic [FUNCS-1:0][CUT_COUNT_W-1:0] func_queued,
@@ -73,37 +73,37 @@ module gfr_split_room
   // Reservations not yet seen in the pools' counts. A function's counts are kept less the
   // reservations that the pools take over in the current cycle, so that its headroom is worked
   // out from registers alone.
-  logic [  FUNCS-1:0][ TAG_INFL_W-1:0] tag_infl_base;
-  logic [  FUNCS-1:0][ BLK_INFL_W-1:0] func_blk_infl_base;
-  logic [STREAMS-1:0][ BLK_INFL_W-1:0] stream_blk_infl;
-  logic [  FUNCS-1:0][     BUSY_W-1:0] held;
-  logic [  FUNCS-1:0][ TAG_INFL_W-1:0] tag_infl_base_next;
-  logic [  FUNCS-1:0][ BLK_INFL_W-1:0] func_blk_infl_base_next;
-  logic [STREAMS-1:0][ BLK_INFL_W-1:0] stream_blk_infl_next;
+  logic [  FUNCS-1:0][TAG_INFL_W-1:0] tag_infl_base;
+  logic [  FUNCS-1:0][BLK_INFL_W-1:0] func_blk_infl_base;
+  logic [STREAMS-1:0][BLK_INFL_W-1:0] stream_blk_infl;
+  logic [  FUNCS-1:0][    BUSY_W-1:0] held;
+  logic [  FUNCS-1:0][TAG_INFL_W-1:0] tag_infl_base_next;
+  logic [  FUNCS-1:0][BLK_INFL_W-1:0] func_blk_infl_base_next;
+  logic [STREAMS-1:0][BLK_INFL_W-1:0] stream_blk_infl_next;
 
   // Headroom and settings
   // Headroom is registered from the next reservation counts, so it covers every read picked
   // up to the last cycle. The read in the second pick stage is not in it yet, and its charge
   // is taken off its function's headroom below. A stream limit changed in the last cycle is
   // not in the registers, so its stream waits for one cycle.
-  logic [  FUNCS-1:0]                  func_live_q;
-  logic [  FUNCS-1:0]                  tag_ok_q;
-  logic [  FUNCS-1:0]                  tag_ok_more_q;
-  logic [  FUNCS-1:0]                  two_reads_q;
-  logic [  FUNCS-1:0][      FIT_W-1:0] func_fit_q;
-  logic [STREAMS-1:0][     ROOM_W-1:0] stream_room_q;
-  logic [  FUNCS-1:0]                  func_empty_q;
-  logic [STREAMS-1:0]                  stream_empty_q;
-  logic [STREAMS-1:0][    QUOTA_W-1:0] limit_q;
+  logic [  FUNCS-1:0]                 func_live_q;
+  logic [  FUNCS-1:0]                 tag_ok_q;
+  logic [  FUNCS-1:0]                 tag_ok_more_q;
+  logic [  FUNCS-1:0]                 two_reads_q;
+  logic [  FUNCS-1:0][     FIT_W-1:0] func_fit_q;
+  logic [STREAMS-1:0][    ROOM_W-1:0] stream_room_q;
+  logic [  FUNCS-1:0]                 func_empty_q;
+  logic [STREAMS-1:0]                 stream_empty_q;
+  logic [STREAMS-1:0][   QUOTA_W-1:0] limit_q;
 
   // Work out headroom with and without the read in the second stage
   // Both are worked out from registers, and that read's function match only picks one of them,
   // so the pick of this cycle stays off the count arithmetic.
-  logic [  FUNCS-1:0][      FIT_W-1:0] plain_fit;
-  logic [  FUNCS-1:0][      FIT_W-1:0] charged_fit;
-  logic [  FUNCS-1:0][            2:0] base_tag_ok;
-  logic [  FUNCS-1:0]                  func_charged;
-  logic [  FUNCS-1:0]                  two_reads;
+  logic [  FUNCS-1:0][     FIT_W-1:0] plain_fit;
+  logic [  FUNCS-1:0][     FIT_W-1:0] charged_fit;
+  logic [  FUNCS-1:0][           2:0] base_tag_ok;
+  logic [  FUNCS-1:0]                 func_charged;
+  logic [  FUNCS-1:0]                 two_reads;
 
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
@@ -137,27 +137,26 @@ module gfr_split_room
         largest = MAX_READ_BLOCKS;
       end
       fit = func_charged[f] ? charged_fit[f] : plain_fit[f];
-      two_reads[f] = fit[2*largest-1] &&
-          (func_charged[f] ? base_tag_ok[f][2] : base_tag_ok[f][1]);
+      two_reads[f] = fit[2*largest-1] && (func_charged[f] ? base_tag_ok[f][2] : base_tag_ok[f][1]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_ok_q      <= '0;
-      tag_ok_more_q <= '0;
-      two_reads_q   <= '0;
-      func_fit_q    <= '0;
-      func_empty_q  <= '0;
+      tag_ok_q       <= '0;
+      tag_ok_more_q  <= '0;
+      two_reads_q    <= '0;
+      func_fit_q     <= '0;
+      func_empty_q   <= '0;
       stream_empty_q <= '0;
-      stream_room_q <= '0;
-      limit_q       <= '0;
-      func_live_q   <= '0;
-      st_func_q     <= '0;
-      st_func_sel_q <= {STREAMS{FUNCS'(1)}};
-      st_enable_q   <= '0;
-      mrrs_ok_q     <= '0;
-      timeout_q     <= '0;
+      stream_room_q  <= '0;
+      limit_q        <= '0;
+      func_live_q    <= '0;
+      st_func_q      <= '0;
+      st_func_sel_q  <= {STREAMS{FUNCS'(1)}};
+      st_enable_q    <= '0;
+      mrrs_ok_q      <= '0;
+      timeout_q      <= '0;
     end else begin
       for (int f = 0; f < FUNCS; f++) begin
         if (func_charged[f]) begin
