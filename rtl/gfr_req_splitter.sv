@@ -375,7 +375,8 @@ module gfr_req_splitter
   // Offsets, addresses and first cuts
   logic                      fin_valid;
   logic                      fin_recut;
-  logic  [     STREAM_W-1:0] fin_stream;
+  logic  [      STREAMS-1:0] fin_take_sel;
+  logic  [      STREAMS-1:0] fin_recut_sel;
   logic  [      ENTRY_W-1:0] fin_entry;
   logic  [   READ_LEN_W-1:0] fin_len;
   logic  [   DESC_LEN_W-1:0] fin_after;
@@ -383,7 +384,6 @@ module gfr_req_splitter
   logic                      fin_first;
   logic                      fin_last;
   logic  [  MRRS_CODE_W-1:0] fin_mrrs;
-  logic                      fin_drop;
   next_t                     fin_next;
   logic                      push_valid;
   cut_t                      push_read;
@@ -416,7 +416,8 @@ module gfr_req_splitter
       .cut_reads    (cut_reads),
       .fin_valid    (fin_valid),
       .fin_recut    (fin_recut),
-      .fin_stream   (fin_stream),
+      .fin_take_sel (fin_take_sel),
+      .fin_recut_sel(fin_recut_sel),
       .fin_entry    (fin_entry),
       .fin_len      (fin_len),
       .fin_after    (fin_after),
@@ -426,7 +427,6 @@ module gfr_req_splitter
       .fin_mrrs     (fin_mrrs)
   );
 
-  assign fin_drop = func_quiesce[stream_cfg[fin_stream].func[FUNC_W-1:0]];
   assign fin_next.len = fin_len;
   assign fin_next.after = fin_after;
   assign fin_next.nblocks = fin_nblocks;
@@ -438,6 +438,9 @@ module gfr_req_splitter
   // The current descriptor's last read moves the next one up. A first cut that arrives in
   // that cycle goes straight into the freed place, so a run of one-read descriptors keeps
   // its pace. A reset drops every descriptor the stream holds, and any still on their way.
+  // A first cut is written even when the stream's function quiesces in that cycle. The reset
+  // below then clears the count, and a spot past the count is never read, which keeps the
+  // lookup of the stream's function off the writes of the spots.
   next_t [STREAMS-1:0][SPOTS-1:0] st_next_d;
   logic  [STREAMS-1:0][      1:0] st_count_d;
   logic  [STREAMS-1:0][      1:0] st_loading_d;
@@ -448,13 +451,11 @@ module gfr_req_splitter
     for (int s = 0; s < STREAMS; s++) begin
       logic [FUNC_W-1:0] f;
       logic              here_p1;
-      logic              here_fin;
       logic              consume;
       logic [       1:0] count;
 
       f = stream_cfg[s].func[FUNC_W-1:0];
       here_p1 = p1_valid && p1_gnt[s];
-      here_fin = fin_valid && (fin_stream == STREAM_W'(s));
       consume = here_p1 && read_go && (st_count[s] != '0) && st_next[s][0].last;
       st_next_d[s] = st_next[s];
       st_first_d[s] = st_first[s];
@@ -485,19 +486,19 @@ module gfr_req_splitter
       end
 
       // Take a first cut
-      if (here_fin && !fin_recut && !fin_drop) begin
+      if (fin_take_sel[s]) begin
         st_next_d[s][count] = fin_next;
         if (count == '0) begin
           st_first_d[s] = fin_first;
         end
         count = count + 2'd1;
-      end else if (here_fin && fin_recut && st_recut[s]) begin
+      end else if (fin_recut_sel[s] && st_recut[s]) begin
         st_next_d[s][0] = fin_next;
         st_first_d[s]   = fin_first;
         st_recut_d[s]   = 1'b0;
       end
 
-      st_loading_d[s] = st_loading[s] + 2'(here_p1 && p1_pop) - 2'(here_fin && !fin_recut);
+      st_loading_d[s] = st_loading[s] + 2'(here_p1 && p1_pop) - 2'(fin_take_sel[s]);
 
       // Drop everything on a reset
       if (func_quiesce[f] || (func_free_valid && (func_free_func == MAX_FUNC_W'(f)))) begin
@@ -693,6 +694,11 @@ module gfr_req_splitter
   else $error("gfr_req_splitter: reissue of a halted stream took a tag");
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream_check
+    a_reset_drops_cut :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fin_take_sel[s] && func_quiesce[stream_cfg[s].func[FUNC_W-1:0]] |-> st_count_d[s] == '0)
+    else $error("gfr_req_splitter: first cut kept for stream %0d of a function in reset", s);
+
     a_spots :
     assert property (@(posedge clk) disable iff (!rst_n)
         32'(st_count[s]) + 32'(st_loading[s]) <= SPOTS)

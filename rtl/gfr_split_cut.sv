@@ -45,7 +45,8 @@ module gfr_split_cut
     // First cut of a descriptor, or a pending read cut again
     output logic                     fin_valid,
     output logic                     fin_recut,
-    output logic [     STREAM_W-1:0] fin_stream,
+    output logic [      STREAMS-1:0] fin_take_sel,
+    output logic [      STREAMS-1:0] fin_recut_sel,
     output logic [      ENTRY_W-1:0] fin_entry,
     output logic [   READ_LEN_W-1:0] fin_len,
     output logic [   DESC_LEN_W-1:0] fin_after,
@@ -310,6 +311,20 @@ module gfr_split_cut
       READ_LEN_W'(prep_low & PAGE_BITS'(prep_mrrs_bytes - READ_LEN_W'(1)));
   assign prep_last = prep_rem <= DESC_LEN_W'(prep_to_edge);
 
+  // Work out the bytes after the cut and its blocks a stage early
+  // Both fan out to every stream's spots, so they leave registers.
+  logic [   DESC_LEN_W-1:0] prep_after;
+  logic [READ_BLOCKS_W-1:0] prep_edge_nblocks;
+  logic [READ_BLOCKS_W-1:0] prep_tail_nblocks;
+
+  assign prep_after = prep_last ? '0 : prep_rem - DESC_LEN_W'(prep_to_edge);
+  assign prep_edge_nblocks = blocks_of(
+      (READ_LEN_W + 1)'(prep_low[DB_W-1:0]) + (READ_LEN_W + 1)'(prep_to_edge)
+  );
+  assign prep_tail_nblocks = blocks_of(
+      (READ_LEN_W + 1)'(prep_low[DB_W-1:0]) + (READ_LEN_W + 1)'(prep_rem[READ_LEN_W-1:0])
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_valid       <= 1'b0;
@@ -341,37 +356,44 @@ module gfr_split_cut
   end
 
   // Finish the cut
+  // The stream progress takes a first cut or a cut again through one-hot copies of the stream,
+  // because decoding the index for every stream missed the clock on the way into its spots. The
+  // stream index, the bytes left and the start lane only check the registered results.
+  logic [  STREAM_W-1:0] fin_stream;
   logic [      DB_W-1:0] fin_low;
   logic [DESC_LEN_W-1:0] fin_rem;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fin_valid <= 1'b0;
-      fin_recut <= 1'b0;
+      fin_valid     <= 1'b0;
+      fin_recut     <= 1'b0;
+      fin_take_sel  <= '0;
+      fin_recut_sel <= '0;
     end else begin
-      fin_valid <= prep_valid;
-      fin_recut <= prep_recut;
+      fin_valid     <= prep_valid;
+      fin_recut     <= prep_recut;
+      fin_take_sel  <= (prep_valid && !prep_recut) ? STREAMS'(1) << prep_stream : '0;
+      fin_recut_sel <= (prep_valid && prep_recut) ? STREAMS'(1) << prep_stream : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (prep_valid) begin
-      fin_stream <= prep_stream;
-      fin_entry  <= prep_entry;
-      fin_low    <= prep_low[DB_W-1:0];
-      fin_rem    <= prep_rem;
-      fin_len    <= prep_last ? prep_rem[READ_LEN_W-1:0] : prep_to_edge;
-      fin_last   <= prep_last;
-      fin_first  <= prep_first;
-      fin_mrrs   <= prep_mrrs;
+      fin_stream  <= prep_stream;
+      fin_entry   <= prep_entry;
+      fin_low     <= prep_low[DB_W-1:0];
+      fin_rem     <= prep_rem;
+      fin_len     <= prep_last ? prep_rem[READ_LEN_W-1:0] : prep_to_edge;
+      fin_after   <= prep_after;
+      fin_nblocks <= prep_last ? prep_tail_nblocks : prep_edge_nblocks;
+      fin_last    <= prep_last;
+      fin_first   <= prep_first;
+      fin_mrrs    <= prep_mrrs;
     end
   end
 
-  assign fin_nblocks = blocks_of((READ_LEN_W + 1)'(fin_low) + (READ_LEN_W + 1)'(fin_len));
-  assign fin_after   = fin_rem - DESC_LEN_W'(fin_len);
-
-  assign push_valid  = p4_valid;
-  assign cut_reads   = 2'(p2_valid) + 2'(p3_valid) + 2'(p4_valid);
+  assign push_valid = p4_valid;
+  assign cut_reads  = 2'(p2_valid) + 2'(p3_valid) + 2'(p4_valid);
 
 `ifndef SYNTHESIS
   a_mrrs_range :
@@ -406,6 +428,23 @@ module gfr_split_cut
             host_span
         )
     );
+
+  a_fin_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fin_take_sel == ((fin_valid && !fin_recut) ? STREAMS'(1) << fin_stream : '0)) &&
+      (fin_recut_sel == ((fin_valid && fin_recut) ? STREAMS'(1) << fin_stream : '0)))
+  else $error("gfr_split_cut: one-hot stream of the cut disagrees with stream %0d", fin_stream);
+
+  a_fin_after :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fin_valid |-> fin_after == fin_rem - DESC_LEN_W'(fin_len))
+  else $error("gfr_split_cut: bytes after the cut of stream %0d are off", fin_stream);
+
+  a_fin_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_valid |-> fin_nblocks == blocks_of(
+      (READ_LEN_W + 1)'(fin_low) + (READ_LEN_W + 1)'(fin_len)
+  ))
+  else $error("gfr_split_cut: blocks of the cut of stream %0d are off", fin_stream);
 
   a_one_pick :
   assert property (@(posedge clk) disable iff (!rst_n) !(read_go && recut_go))

@@ -426,6 +426,9 @@ module gfr_split_fv
           3'(pop_pipe[0] && (pop_pipe_stream[0][STREAM_W-1:0] == STREAM_W'(s))) +
           3'(pop_pipe[1] && (pop_pipe_stream[1][STREAM_W-1:0] == STREAM_W'(s)));
       inv_order &= 3'(u_splitter.st_loading[s]) == loading;
+      inv_order &= u_splitter.u_cut.fin_take_sel[s] == fin_here;
+      inv_order &= u_splitter.u_cut.fin_recut_sel[s] == (u_splitter.u_cut.fin_valid &&
+          u_splitter.u_cut.fin_recut && (u_splitter.u_cut.fin_stream == STREAM_W'(s)));
       inv_order &= 32'(u_splitter.st_count[s]) + 32'(u_splitter.st_loading[s]) <= 3;
       base = u_splitter.u_cut.load_entry[s] - 2'(u_splitter.st_count[s]) - 2'(fin_here);
       if (fin_here) begin
