@@ -236,7 +236,7 @@ module gfr_req_splitter
       .p1_read         (read_go),
       .p1_charge       (read_go && !p1_flush),
       .p1_func         (p1_func),
-      .p1_stream       (p1_stream),
+      .p1_gnt          (p1_gnt),
       .p1_nblocks      (p1_nblocks),
       .start_valid     (start_valid),
       .cancel_valid    (cancel_valid),

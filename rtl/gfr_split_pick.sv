@@ -228,6 +228,11 @@ module gfr_split_pick
   ) && ((pick_gnt & ~eligible) == '0))
   else $error("gfr_split_pick: pick grant not one-hot or not eligible");
 
+  a_gnt_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_valid |-> p1_gnt == (STREAMS'(1) << p1_stream))
+  else $error("gfr_split_pick: one-hot grant disagrees with stream %0d", p1_stream);
+
   a_no_repick :
   assert property (@(posedge clk) disable iff (!rst_n) !(p1_valid && |(p1_gnt & pick_gnt)))
   else $error("gfr_split_pick: stream %0d picked in two cycles running", pick_idx);

@@ -32,7 +32,7 @@ module gfr_split_room
     input logic                     p1_read,
     input logic                     p1_charge,
     input logic [       FUNC_W-1:0] p1_func,
-    input logic [     STREAM_W-1:0] p1_stream,
+    input logic [      STREAMS-1:0] p1_gnt,
     input logic [READ_BLOCKS_W-1:0] p1_nblocks,
 
     // Back end
@@ -340,7 +340,7 @@ module gfr_split_room
       logic release_here;
       logic cancel_here;
 
-      add_here = p1_charge && (p1_stream == STREAM_W'(s));
+      add_here = p1_charge && p1_gnt[s];
       release_here = release_valid && (release_stream == STREAM_W'(s));
       cancel_here = cancel_q && (cancel_stream_q == STREAM_W'(s));
 
