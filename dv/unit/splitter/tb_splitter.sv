@@ -1463,6 +1463,57 @@ module tb_splitter;
     stream_halted[s] = 1'b0;
   endtask
 
+  // Reset a function under traffic, then drain what the other functions still send
+  task automatic reset_function(input int unsigned f);
+    int unsigned waited;
+    int unsigned issued_before;
+    quiesce_function(f);
+    @(posedge clk);
+    waited = 0;
+    while (func_busy[f] && (waited < QUIESCE_LIMIT)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (func_busy[f]) fail("splitter stayed busy with a quiesced function");
+    free_function(f);
+    repeat (STREAMS * DEPTH + 50) @(posedge clk);
+    for (int s = 0; s < STREAMS; s++) begin
+      if (dropping[s]) begin
+        exp_q[s].delete();
+        exp_off[s] = 0;
+      end
+    end
+    // Descriptors still waiting to be sent to a reset stream are dropped as malformed
+    drain();
+    issued_before = issued_reads + issued_flush;
+    repeat (200) @(posedge clk);
+    if (issued_reads + issued_flush != issued_before) fail("reads issued after the traffic drained");
+  endtask
+
+  // Function reset around the first cut of a descriptor
+  // The splitter loads a descriptor one cycle after it leaves its queue and takes its first cut
+  // one cycle later. The reset starts in the load cycle, in the cut cycle or after it, when the
+  // stream already holds the descriptor.
+  task automatic phase_reset_cut(input int unsigned count);
+    for (int delay = 0; delay < 4; delay++) begin
+      int unsigned waited;
+      bit          seen;
+      start_phase($sformatf("reset at cycle %0d after a descriptor leaves its queue", delay + 1));
+      default_config();
+      phase_random(count, 20000);
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+        seen = pop_rd_valid && (int'(pop_rd_stream) < STREAMS) &&
+            (stream_cfg[int'(pop_rd_stream)].func == 0);
+      end while (!seen && (waited < QUIESCE_LIMIT));
+      if (!seen) fail("no descriptor of function 0 left its queue");
+      repeat (delay) @(negedge clk);
+      reset_function(0);
+    end
+  endtask
+
   task automatic phase_cancel();
     int unsigned asked_halted;
     int unsigned asked_running;
@@ -1965,34 +2016,9 @@ module tb_splitter;
     default_config();
     phase_random(descs / 2, 20000);
     repeat (300) @(posedge clk);
-    quiesce_function(0);
-    @(posedge clk);
-    begin
-      int unsigned waited;
-      waited = 0;
-      while (func_busy[0] && (waited < QUIESCE_LIMIT)) begin
-        @(posedge clk);
-        waited++;
-      end
-      if (func_busy[0]) fail("splitter stayed busy with a quiesced function");
-    end
-    free_function(0);
-    repeat (STREAMS * DEPTH + 50) @(posedge clk);
-    for (int s = 0; s < STREAMS; s++) begin
-      if (dropping[s]) begin
-        exp_q[s].delete();
-        exp_off[s] = 0;
-      end
-    end
-    // Descriptors still waiting to be sent to a reset stream are dropped as malformed
-    drain();
-    begin
-      int unsigned issued_before;
-      issued_before = issued_reads + issued_flush;
-      repeat (200) @(posedge clk);
-      if (issued_reads + issued_flush != issued_before)
-        fail("reads issued after the traffic drained");
-    end
+    reset_function(0);
+
+    phase_reset_cut(descs / 4);
 
     // A held function starts no new read and loses none, and the others go on
     start_phase("hold");
