@@ -80,6 +80,9 @@ module gfr_split_room
   logic [  FUNCS-1:0][TAG_INFL_W-1:0] tag_infl_base_next;
   logic [  FUNCS-1:0][BLK_INFL_W-1:0] func_blk_infl_base_next;
   logic [STREAMS-1:0][BLK_INFL_W-1:0] stream_blk_infl_next;
+  logic [STREAMS-1:0][BLK_INFL_W-1:0] stream_blk_infl_plain;
+  logic [STREAMS-1:0][BLK_INFL_W-1:0] stream_blk_infl_added;
+  logic [STREAMS-1:0]                 stream_add;
 
   // Headroom and settings
   // Headroom is registered from the next reservation counts, so it covers every read picked
@@ -177,8 +180,11 @@ module gfr_split_room
       for (int s = 0; s < STREAMS; s++) begin
         logic [FUNC_W-1:0] f;
         f = stream_cfg[s].func[FUNC_W-1:0];
-        stream_room_q[s] <= ROOM_W'(stream_cfg[s].blk_limit) - ROOM_W'(stream_blks_used[s]) -
-            ROOM_W'(stream_blk_infl_next[s]);
+        stream_room_q[s] <= stream_add[s] ?
+            ROOM_W'(stream_cfg[s].blk_limit) - ROOM_W'(stream_blks_used[s]) -
+            ROOM_W'(stream_blk_infl_added[s]) :
+            ROOM_W'(stream_cfg[s].blk_limit) - ROOM_W'(stream_blks_used[s]) -
+            ROOM_W'(stream_blk_infl_plain[s]);
         stream_empty_q[s] <= (stream_blks_used[s] == '0) && (stream_blk_infl_next[s] == '0);
         limit_q[s] <= stream_cfg[s].blk_limit;
         st_func_q[s] <= f;
@@ -335,19 +341,23 @@ module gfr_split_room
           (release_next ? BLK_INFL_W'(release_soon_nblocks) : '0) -
           (cancel_next ? BLK_INFL_W'(cancel_nblocks_q) : '0);
     end
+
+    // Work out each stream's count with and without the P1 read
+    // The grant only selects one of the two, to keep it off the count arithmetic on the way into
+    // the stream's headroom.
     for (int s = 0; s < STREAMS; s++) begin
-      logic add_here;
       logic release_here;
       logic cancel_here;
 
-      add_here = p1_charge && p1_gnt[s];
       release_here = release_valid && (release_stream == STREAM_W'(s));
       cancel_here = cancel_q && (cancel_stream_q == STREAM_W'(s));
 
-      stream_blk_infl_next[s] = stream_blk_infl[s] +
-          (add_here ? BLK_INFL_W'(p1_nblocks) : '0) -
+      stream_add[s] = p1_charge && p1_gnt[s];
+      stream_blk_infl_plain[s] = stream_blk_infl[s] -
           (release_here ? BLK_INFL_W'(release_nblocks) : '0) -
           (cancel_here ? BLK_INFL_W'(cancel_nblocks_q) : '0);
+      stream_blk_infl_added[s] = stream_blk_infl_plain[s] + BLK_INFL_W'(p1_nblocks);
+      stream_blk_infl_next[s] = stream_add[s] ? stream_blk_infl_added[s] : stream_blk_infl_plain[s];
     end
   end
 
