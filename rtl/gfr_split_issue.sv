@@ -63,14 +63,14 @@ module gfr_split_issue
     output logic [READ_BLOCKS_W-1:0] charge_count,
 
     // Controller
-    input  logic    [NP_CREDIT_W-1:0] np_credit_limit,
-    output logic                      np_ok,
-    output logic                      rd_req_valid,
-    input  logic                      rd_req_ready,
-    output rd_req_t                   rd_req,
-    output logic                      accept_valid,
+    input  logic    [  NP_CREDIT_W-1:0] np_credit_limit,
+    output logic                        np_ok,
+    output logic                        rd_req_valid,
+    input  logic                        rd_req_ready,
+    output rd_req_t                     rd_req,
+    output logic                        accept_valid,
     output logic    [MAX_TAG_IDX_W-1:0] accept_tag,
-    output logic    [  TIMEOUT_W-1:0] accept_timeout,
+    output logic    [    TIMEOUT_W-1:0] accept_timeout,
 
     // Reissue requests and cancels
     input  logic         reissue_valid,
@@ -87,19 +87,19 @@ module gfr_split_issue
     output logic       [    STREAM_W-1:0] convert_stream,
 
     // Accounting back to the front
-    output logic                     start_valid,
-    output logic                     cancel_valid,
-    output logic [       FUNC_W-1:0] head_func,
-    output logic [     STREAM_W-1:0] head_stream,
-    output logic [READ_BLOCKS_W-1:0] head_nblocks,
-    output logic                     head_flush,
-    output logic                     fire_valid,
-    output logic [       FUNC_W-1:0] fire_func,
-    output logic [        FUNCS-1:0] reissue_busy,
-    output logic [FUNCS-1:0][QUOTA_W-1:0] reissue_untagged,
-    input  logic [        FUNCS-1:0] func_two_reads,
-    output logic                     ri_drop_valid,
-    output logic [     STREAM_W-1:0] ri_drop_stream,
+    output logic                                  start_valid,
+    output logic                                  cancel_valid,
+    output logic [       FUNC_W-1:0]              head_func,
+    output logic [     STREAM_W-1:0]              head_stream,
+    output logic [READ_BLOCKS_W-1:0]              head_nblocks,
+    output logic                                  head_flush,
+    output logic                                  fire_valid,
+    output logic [       FUNC_W-1:0]              fire_func,
+    output logic [        FUNCS-1:0]              reissue_busy,
+    output logic [        FUNCS-1:0][QUOTA_W-1:0] reissue_untagged,
+    input  logic [        FUNCS-1:0]              func_two_reads,
+    output logic                                  ri_drop_valid,
+    output logic [     STREAM_W-1:0]              ri_drop_stream,
 
     // Reads of each function in the cut queue
     output logic [FUNCS-1:0][CUT_COUNT_W-1:0] func_queued,
@@ -480,21 +480,21 @@ module gfr_split_issue
   // A read or reissue that has not entered the request skid is broadcast as a flush when its
   // function is reset, and a read also when its stream halts. It keeps its tag and blocks,
   // which the reset or its release frees, so neither waits for NP credit or skid room.
-  logic                      out_valid;
-  logic                      out_flush;
-  logic       [STREAM_W-1:0] out_stream;
-  gfr_issue_t                out_issue;
-  rd_req_t                   out_req;
-  logic                      out_load;
-  logic                      out_kill;
-  logic       [  FUNC_W-1:0] ready_func;
-  logic       [STREAM_W-1:0] ready_stream;
-  logic                      ready_halted;
-  logic                      ready_dead;
-  logic                      send_ok;
-  logic    [SKID_COUNT_W-1:0] skid_count;
-  logic                      out_pace;
-  logic                      pace_load;
+  logic                          out_valid;
+  logic                          out_flush;
+  logic       [    STREAM_W-1:0] out_stream;
+  gfr_issue_t                    out_issue;
+  rd_req_t                       out_req;
+  logic                          out_load;
+  logic                          out_kill;
+  logic       [      FUNC_W-1:0] ready_func;
+  logic       [    STREAM_W-1:0] ready_stream;
+  logic                          ready_halted;
+  logic                          ready_dead;
+  logic                          send_ok;
+  logic       [SKID_COUNT_W-1:0] skid_count;
+  logic                          out_pace;
+  logic                          pace_load;
 
   // Send into the skid on registered credit and room only, so the controller's ready stays
   // off the broadcast
@@ -687,11 +687,11 @@ module gfr_split_issue
     logic [TIMEOUT_W-1:0]     timeout_us;
   } skid_t;
 
-  skid_t [SKID_DEPTH-1:0] skid;
-  skid_t                  skid_in;
-  logic                   skid_push;
-  logic                   skid_pop;
-  logic [SKID_COUNT_W-1:0] skid_kept;
+  skid_t [  SKID_DEPTH-1:0] skid;
+  skid_t                    skid_in;
+  logic                     skid_push;
+  logic                     skid_pop;
+  logic  [SKID_COUNT_W-1:0] skid_kept;
 
   assign skid_push = fire && !out_flush;
   assign skid_pop = rd_req_valid && rd_req_ready;
@@ -788,8 +788,10 @@ module gfr_split_issue
   assert property (@(posedge clk) disable iff (!rst_n)
       skid_push && !out_reissue && entered_read_q && (entered_func_q == out_func) |->
       entered_room_q)
-  else $error("gfr_split_issue: function %0d entered the skid twice in a row near its quotas",
-              out_func);
+  else
+    $error(
+        "gfr_split_issue: function %0d entered the skid twice in a row near its quotas", out_func
+    );
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -900,8 +902,7 @@ module gfr_split_issue
   else $error("gfr_split_issue: stopped read counts blocks it never took");
 
   a_dead_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ready_pop && ready_head.dead |-> ready_dead)
+  assert property (@(posedge clk) disable iff (!rst_n) ready_pop && ready_head.dead |-> ready_dead)
   else $error("gfr_split_issue: read stopped short of its blocks broadcast as a normal read");
 
   a_ready_bound :
