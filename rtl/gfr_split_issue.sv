@@ -469,12 +469,24 @@ module gfr_split_issue
   );
 
   // Non-posted credit
+  // The credit check of the pick leaves a register, because every stream's eligibility waits
+  // for it. It is worked out from the arriving limit and the consumed count with and without
+  // the read sent in this cycle, which only selects one of the two.
   logic [NP_CREDIT_W-1:0] np_limit_q;
   logic [NP_CREDIT_W-1:0] np_consumed;
   logic [NP_CREDIT_W-1:0] np_room;
+  logic [NP_CREDIT_W-1:0] np_room_kept;
+  logic [NP_CREDIT_W-1:0] np_room_spent;
+  logic                   np_ok_q;
 
-  assign np_room = np_limit_q - np_consumed;
-  assign np_ok   = (np_room != '0) && (int'(np_room) <= NP_WINDOW);
+  function automatic logic credit_ok(input logic [NP_CREDIT_W-1:0] room);
+    return (room != '0) && (int'(room) <= NP_WINDOW);
+  endfunction
+
+  assign np_room       = np_limit_q - np_consumed;
+  assign np_room_kept  = np_credit_limit - np_consumed;
+  assign np_room_spent = np_credit_limit - np_consumed - NP_CREDIT_W'(1);
+  assign np_ok         = np_ok_q;
 
   // Output register
   // A read or reissue that has not entered the request skid is broadcast as a flush when its
@@ -548,12 +560,14 @@ module gfr_split_issue
       out_pace    <= 1'b0;
       np_limit_q  <= '0;
       np_consumed <= '0;
+      np_ok_q     <= 1'b0;
     end else begin
       np_limit_q <= np_credit_limit;
       out_pace   <= pace_load;
       if (fire && !out_flush) begin
         np_consumed <= np_consumed + NP_CREDIT_W'(1);
       end
+      np_ok_q <= (fire && !out_flush) ? credit_ok(np_room_spent) : credit_ok(np_room_kept);
       if (reissue_load) begin
         out_valid   <= 1'b1;
         out_flush   <= func_quiesce[record_func];
@@ -813,6 +827,10 @@ module gfr_split_issue
         NP_WINDOW,
         np_consumed
     );
+
+  a_np_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) np_ok == credit_ok(np_room))
+  else $error("gfr_split_issue: registered credit check disagrees with %0d credits", np_room);
 
   a_alloc_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
