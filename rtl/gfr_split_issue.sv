@@ -153,7 +153,64 @@ module gfr_split_issue
   assign head_func = head_read.func[FUNC_W-1:0];
   assign head_stream = head_read.stream[STREAM_W-1:0];
   assign head_nblocks = head_read.nblocks;
-  assign head_flush = head_read.flush;
+
+  // Keep the head's function and flush flag in a register
+  // The start and cancel decisions, and every pool and count behind them, read the head's
+  // function one-hot and its flush flag from here, because the queue's read pointer select
+  // ahead of them missed the clock. A copy of both is kept for each entry, and the next head is
+  // picked from it with only the pop left to select.
+  typedef struct packed {
+    logic             flush;
+    logic [FUNCS-1:0] func_sel;
+  } head_tag_t;
+
+  localparam int unsigned CUT_PTR_W = clog2_min1(CUT_DEPTH);
+
+  head_tag_t [CUT_DEPTH-1:0] tag_entries;
+  logic      [CUT_PTR_W-1:0] tag_write_ptr;
+  logic      [CUT_PTR_W-1:0] tag_read_ptr;
+  head_tag_t                 push_tag;
+  head_tag_t                 head_tag;
+  head_tag_t                 head_tag_next;
+
+  function automatic logic [CUT_PTR_W-1:0] next_cut_ptr(input logic [CUT_PTR_W-1:0] ptr);
+    return (ptr == CUT_PTR_W'(CUT_DEPTH - 1)) ? '0 : ptr + CUT_PTR_W'(1);
+  endfunction
+
+  assign push_tag.flush = push_read.flush;
+  assign push_tag.func_sel = FUNCS'(1) << push_read.func[FUNC_W-1:0];
+
+  always_comb begin
+    if (head_pop) begin
+      head_tag_next = (32'(cut_count) > 1) ? tag_entries[next_cut_ptr(tag_read_ptr)] : push_tag;
+    end else begin
+      head_tag_next = (cut_count != '0) ? head_tag : push_tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_write_ptr <= '0;
+      tag_read_ptr  <= '0;
+      head_tag      <= '0;
+    end else begin
+      if (push_valid && !cut_full) begin
+        tag_write_ptr <= next_cut_ptr(tag_write_ptr);
+      end
+      if (head_pop && !cut_empty) begin
+        tag_read_ptr <= next_cut_ptr(tag_read_ptr);
+      end
+      head_tag <= head_tag_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid && !cut_full) begin
+      tag_entries[tag_write_ptr] <= push_tag;
+    end
+  end
+
+  assign head_flush = head_tag.flush;
 
   // Count each function's reads in the cut queue
   // A function reset does not wait for these reads, because they hold no tag, slot or block
@@ -170,7 +227,7 @@ module gfr_split_issue
       for (int f = 0; f < FUNCS; f++) begin
         logic [CUT_COUNT_W-1:0] queued_next;
         logic                   popped;
-        popped = head_pop && (head_func == FUNC_W'(f));
+        popped = head_pop && head_tag.func_sel[f];
         queued_next = func_queued[f] +
             CUT_COUNT_W'(push_valid && (push_read.func[FUNC_W-1:0] == FUNC_W'(f))) -
             CUT_COUNT_W'(popped);
@@ -258,18 +315,18 @@ module gfr_split_issue
   logic ready_full;
   logic ready_empty;
 
-  assign cancel_valid = head_valid && func_drop[head_func];
+  assign cancel_valid = head_valid && |(head_tag.func_sel & func_drop);
   assign start_valid = head_valid && !cancel_valid && collect_free && slot_ready &&
-      (tag_ready || head_read.flush);
+      (tag_ready || head_tag.flush);
   assign head_pop = cancel_valid || start_valid;
 
   assign alloc_valid = start_valid;
-  assign alloc_tag = !head_read.flush;
+  assign alloc_tag = !head_tag.flush;
   assign alloc_func = head_read.func;
   assign alloc_tag_idx = tag_next;
   assign alloc_slot_idx = slot_next;
-  assign tag_take = start_valid && !head_read.flush;
-  assign charge_valid = start_valid && !head_read.flush;
+  assign tag_take = start_valid && !head_tag.flush;
+  assign charge_valid = start_valid && !head_tag.flush;
   assign charge_func = head_read.func;
   assign charge_stream = head_read.stream;
   assign charge_count = head_read.nblocks;
@@ -827,6 +884,12 @@ module gfr_split_issue
         NP_WINDOW,
         np_consumed
     );
+
+  a_head_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cut_empty |-> (head_tag.flush == head_read.flush) &&
+      (head_tag.func_sel == (FUNCS'(1) << head_read.func[FUNC_W-1:0])))
+  else $error("gfr_split_issue: registered head of the cut queue disagrees with its entry");
 
   a_np_ok :
   assert property (@(posedge clk) disable iff (!rst_n) np_ok == credit_ok(np_room))

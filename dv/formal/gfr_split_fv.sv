@@ -577,6 +577,21 @@ module gfr_split_fv
     inv_out &= 32'(u_splitter.u_issue.u_cut_fifo.count) <= CUT_SLOTS;
     inv_out &= u_splitter.u_issue.u_cut_fifo.write_ptr ==
         u_splitter.u_issue.u_cut_fifo.read_ptr + 3'(u_splitter.u_issue.u_cut_fifo.count);
+    inv_out &= u_splitter.u_issue.tag_write_ptr == u_splitter.u_issue.u_cut_fifo.write_ptr;
+    inv_out &= u_splitter.u_issue.tag_read_ptr == u_splitter.u_issue.u_cut_fifo.read_ptr;
+    for (int i = 0; i < CUT_SLOTS; i++) begin
+      logic [2:0] place;
+      place = 3'(i) - u_splitter.u_issue.u_cut_fifo.read_ptr;
+      if (32'(place) < 32'(u_splitter.u_issue.u_cut_fifo.count)) begin
+        inv_out &= u_splitter.u_issue.tag_entries[i].flush ==
+            u_splitter.u_issue.u_cut_fifo.entries[i].flush;
+        inv_out &= u_splitter.u_issue.tag_entries[i].func_sel ==
+            (FUNCS'(1) << u_splitter.u_issue.u_cut_fifo.entries[i].func[FUNC_W-1:0]);
+      end
+      if ((place == '0) && (u_splitter.u_issue.u_cut_fifo.count != '0)) begin
+        inv_out &= u_splitter.u_issue.head_tag == u_splitter.u_issue.tag_entries[i];
+      end
+    end
     for (int i = 0; i < CUT_SLOTS; i++) begin
       logic [2:0] place;
       place = 3'(i) - u_splitter.u_issue.u_cut_fifo.read_ptr;
