@@ -63,14 +63,14 @@ module gfr_split_issue
     output logic [READ_BLOCKS_W-1:0] charge_count,
 
     // Controller
-    input  logic    [NP_CREDIT_W-1:0] np_credit_limit,
-    output logic                      np_ok,
-    output logic                      rd_req_valid,
-    input  logic                      rd_req_ready,
-    output rd_req_t                   rd_req,
-    output logic                      accept_valid,
+    input  logic    [  NP_CREDIT_W-1:0] np_credit_limit,
+    output logic                        np_ok,
+    output logic                        rd_req_valid,
+    input  logic                        rd_req_ready,
+    output rd_req_t                     rd_req,
+    output logic                        accept_valid,
     output logic    [MAX_TAG_IDX_W-1:0] accept_tag,
-    output logic    [  TIMEOUT_W-1:0] accept_timeout,
+    output logic    [    TIMEOUT_W-1:0] accept_timeout,
 
     // Reissue requests and cancels
     input  logic         reissue_valid,
@@ -87,19 +87,19 @@ module gfr_split_issue
     output logic       [    STREAM_W-1:0] convert_stream,
 
     // Accounting back to the front
-    output logic                     start_valid,
-    output logic                     cancel_valid,
-    output logic [       FUNC_W-1:0] head_func,
-    output logic [     STREAM_W-1:0] head_stream,
-    output logic [READ_BLOCKS_W-1:0] head_nblocks,
-    output logic                     head_flush,
-    output logic                     fire_valid,
-    output logic [       FUNC_W-1:0] fire_func,
-    output logic [        FUNCS-1:0] reissue_busy,
-    output logic [FUNCS-1:0][QUOTA_W-1:0] reissue_untagged,
-    input  logic [        FUNCS-1:0] func_two_reads,
-    output logic                     ri_drop_valid,
-    output logic [     STREAM_W-1:0] ri_drop_stream,
+    output logic                                  start_valid,
+    output logic                                  cancel_valid,
+    output logic [       FUNC_W-1:0]              head_func,
+    output logic [     STREAM_W-1:0]              head_stream,
+    output logic [READ_BLOCKS_W-1:0]              head_nblocks,
+    output logic                                  head_flush,
+    output logic                                  fire_valid,
+    output logic [       FUNC_W-1:0]              fire_func,
+    output logic [        FUNCS-1:0]              reissue_busy,
+    output logic [        FUNCS-1:0][QUOTA_W-1:0] reissue_untagged,
+    input  logic [        FUNCS-1:0]              func_two_reads,
+    output logic                                  ri_drop_valid,
+    output logic [     STREAM_W-1:0]              ri_drop_stream,
 
     // Reads of each function in the cut queue
     output logic [FUNCS-1:0][CUT_COUNT_W-1:0] func_queued,
@@ -153,7 +153,64 @@ module gfr_split_issue
   assign head_func = head_read.func[FUNC_W-1:0];
   assign head_stream = head_read.stream[STREAM_W-1:0];
   assign head_nblocks = head_read.nblocks;
-  assign head_flush = head_read.flush;
+
+  // Keep the head's function and flush flag in a register
+  // The start and cancel decisions, and every pool and count behind them, read the head's
+  // function one-hot and its flush flag from here, because the queue's read pointer select
+  // ahead of them missed the clock. A copy of both is kept for each entry, and the next head is
+  // picked from it with only the pop left to select.
+  typedef struct packed {
+    logic             flush;
+    logic [FUNCS-1:0] func_sel;
+  } head_tag_t;
+
+  localparam int unsigned CUT_PTR_W = clog2_min1(CUT_DEPTH);
+
+  head_tag_t [CUT_DEPTH-1:0] tag_entries;
+  logic      [CUT_PTR_W-1:0] tag_write_ptr;
+  logic      [CUT_PTR_W-1:0] tag_read_ptr;
+  head_tag_t                 push_tag;
+  head_tag_t                 head_tag;
+  head_tag_t                 head_tag_next;
+
+  function automatic logic [CUT_PTR_W-1:0] next_cut_ptr(input logic [CUT_PTR_W-1:0] ptr);
+    return (ptr == CUT_PTR_W'(CUT_DEPTH - 1)) ? '0 : ptr + CUT_PTR_W'(1);
+  endfunction
+
+  assign push_tag.flush = push_read.flush;
+  assign push_tag.func_sel = FUNCS'(1) << push_read.func[FUNC_W-1:0];
+
+  always_comb begin
+    if (head_pop) begin
+      head_tag_next = (32'(cut_count) > 1) ? tag_entries[next_cut_ptr(tag_read_ptr)] : push_tag;
+    end else begin
+      head_tag_next = (cut_count != '0) ? head_tag : push_tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_write_ptr <= '0;
+      tag_read_ptr  <= '0;
+      head_tag      <= '0;
+    end else begin
+      if (push_valid && !cut_full) begin
+        tag_write_ptr <= next_cut_ptr(tag_write_ptr);
+      end
+      if (head_pop && !cut_empty) begin
+        tag_read_ptr <= next_cut_ptr(tag_read_ptr);
+      end
+      head_tag <= head_tag_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid && !cut_full) begin
+      tag_entries[tag_write_ptr] <= push_tag;
+    end
+  end
+
+  assign head_flush = head_tag.flush;
 
   // Count each function's reads in the cut queue
   // A function reset does not wait for these reads, because they hold no tag, slot or block
@@ -170,7 +227,7 @@ module gfr_split_issue
       for (int f = 0; f < FUNCS; f++) begin
         logic [CUT_COUNT_W-1:0] queued_next;
         logic                   popped;
-        popped = head_pop && (head_func == FUNC_W'(f));
+        popped = head_pop && head_tag.func_sel[f];
         queued_next = func_queued[f] +
             CUT_COUNT_W'(push_valid && (push_read.func[FUNC_W-1:0] == FUNC_W'(f))) -
             CUT_COUNT_W'(popped);
@@ -258,18 +315,18 @@ module gfr_split_issue
   logic ready_full;
   logic ready_empty;
 
-  assign cancel_valid = head_valid && func_drop[head_func];
+  assign cancel_valid = head_valid && |(head_tag.func_sel & func_drop);
   assign start_valid = head_valid && !cancel_valid && collect_free && slot_ready &&
-      (tag_ready || head_read.flush);
+      (tag_ready || head_tag.flush);
   assign head_pop = cancel_valid || start_valid;
 
   assign alloc_valid = start_valid;
-  assign alloc_tag = !head_read.flush;
+  assign alloc_tag = !head_tag.flush;
   assign alloc_func = head_read.func;
   assign alloc_tag_idx = tag_next;
   assign alloc_slot_idx = slot_next;
-  assign tag_take = start_valid && !head_read.flush;
-  assign charge_valid = start_valid && !head_read.flush;
+  assign tag_take = start_valid && !head_tag.flush;
+  assign charge_valid = start_valid && !head_tag.flush;
   assign charge_func = head_read.func;
   assign charge_stream = head_read.stream;
   assign charge_count = head_read.nblocks;
@@ -469,32 +526,44 @@ module gfr_split_issue
   );
 
   // Non-posted credit
+  // The credit check of the pick leaves a register, because every stream's eligibility waits
+  // for it. It is worked out from the arriving limit and the consumed count with and without
+  // the read sent in this cycle, which only selects one of the two.
   logic [NP_CREDIT_W-1:0] np_limit_q;
   logic [NP_CREDIT_W-1:0] np_consumed;
   logic [NP_CREDIT_W-1:0] np_room;
+  logic [NP_CREDIT_W-1:0] np_room_kept;
+  logic [NP_CREDIT_W-1:0] np_room_spent;
+  logic                   np_ok_q;
 
-  assign np_room = np_limit_q - np_consumed;
-  assign np_ok   = (np_room != '0) && (int'(np_room) <= NP_WINDOW);
+  function automatic logic credit_ok(input logic [NP_CREDIT_W-1:0] room);
+    return (room != '0) && (int'(room) <= NP_WINDOW);
+  endfunction
+
+  assign np_room       = np_limit_q - np_consumed;
+  assign np_room_kept  = np_credit_limit - np_consumed;
+  assign np_room_spent = np_credit_limit - np_consumed - NP_CREDIT_W'(1);
+  assign np_ok         = np_ok_q;
 
   // Output register
   // A read or reissue that has not entered the request skid is broadcast as a flush when its
   // function is reset, and a read also when its stream halts. It keeps its tag and blocks,
   // which the reset or its release frees, so neither waits for NP credit or skid room.
-  logic                      out_valid;
-  logic                      out_flush;
-  logic       [STREAM_W-1:0] out_stream;
-  gfr_issue_t                out_issue;
-  rd_req_t                   out_req;
-  logic                      out_load;
-  logic                      out_kill;
-  logic       [  FUNC_W-1:0] ready_func;
-  logic       [STREAM_W-1:0] ready_stream;
-  logic                      ready_halted;
-  logic                      ready_dead;
-  logic                      send_ok;
-  logic    [SKID_COUNT_W-1:0] skid_count;
-  logic                      out_pace;
-  logic                      pace_load;
+  logic                          out_valid;
+  logic                          out_flush;
+  logic       [    STREAM_W-1:0] out_stream;
+  gfr_issue_t                    out_issue;
+  rd_req_t                       out_req;
+  logic                          out_load;
+  logic                          out_kill;
+  logic       [      FUNC_W-1:0] ready_func;
+  logic       [    STREAM_W-1:0] ready_stream;
+  logic                          ready_halted;
+  logic                          ready_dead;
+  logic                          send_ok;
+  logic       [SKID_COUNT_W-1:0] skid_count;
+  logic                          out_pace;
+  logic                          pace_load;
 
   // Send into the skid on registered credit and room only, so the controller's ready stays
   // off the broadcast
@@ -548,12 +617,14 @@ module gfr_split_issue
       out_pace    <= 1'b0;
       np_limit_q  <= '0;
       np_consumed <= '0;
+      np_ok_q     <= 1'b0;
     end else begin
       np_limit_q <= np_credit_limit;
       out_pace   <= pace_load;
       if (fire && !out_flush) begin
         np_consumed <= np_consumed + NP_CREDIT_W'(1);
       end
+      np_ok_q <= (fire && !out_flush) ? credit_ok(np_room_spent) : credit_ok(np_room_kept);
       if (reissue_load) begin
         out_valid   <= 1'b1;
         out_flush   <= func_quiesce[record_func];
@@ -687,11 +758,11 @@ module gfr_split_issue
     logic [TIMEOUT_W-1:0]     timeout_us;
   } skid_t;
 
-  skid_t [SKID_DEPTH-1:0] skid;
-  skid_t                  skid_in;
-  logic                   skid_push;
-  logic                   skid_pop;
-  logic [SKID_COUNT_W-1:0] skid_kept;
+  skid_t [  SKID_DEPTH-1:0] skid;
+  skid_t                    skid_in;
+  logic                     skid_push;
+  logic                     skid_pop;
+  logic  [SKID_COUNT_W-1:0] skid_kept;
 
   assign skid_push = fire && !out_flush;
   assign skid_pop = rd_req_valid && rd_req_ready;
@@ -788,8 +859,10 @@ module gfr_split_issue
   assert property (@(posedge clk) disable iff (!rst_n)
       skid_push && !out_reissue && entered_read_q && (entered_func_q == out_func) |->
       entered_room_q)
-  else $error("gfr_split_issue: function %0d entered the skid twice in a row near its quotas",
-              out_func);
+  else
+    $error(
+        "gfr_split_issue: function %0d entered the skid twice in a row near its quotas", out_func
+    );
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -811,6 +884,16 @@ module gfr_split_issue
         NP_WINDOW,
         np_consumed
     );
+
+  a_head_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cut_empty |-> (head_tag.flush == head_read.flush) &&
+      (head_tag.func_sel == (FUNCS'(1) << head_read.func[FUNC_W-1:0])))
+  else $error("gfr_split_issue: registered head of the cut queue disagrees with its entry");
+
+  a_np_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) np_ok == credit_ok(np_room))
+  else $error("gfr_split_issue: registered credit check disagrees with %0d credits", np_room);
 
   a_alloc_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -900,8 +983,7 @@ module gfr_split_issue
   else $error("gfr_split_issue: stopped read counts blocks it never took");
 
   a_dead_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ready_pop && ready_head.dead |-> ready_dead)
+  assert property (@(posedge clk) disable iff (!rst_n) ready_pop && ready_head.dead |-> ready_dead)
   else $error("gfr_split_issue: read stopped short of its blocks broadcast as a normal read");
 
   a_ready_bound :

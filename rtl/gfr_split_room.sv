@@ -32,20 +32,20 @@ module gfr_split_room
     input logic                     p1_read,
     input logic                     p1_charge,
     input logic [       FUNC_W-1:0] p1_func,
-    input logic [     STREAM_W-1:0] p1_stream,
+    input logic [      STREAMS-1:0] p1_gnt,
     input logic [READ_BLOCKS_W-1:0] p1_nblocks,
 
     // Back end
-    input logic                     start_valid,
-    input logic                     cancel_valid,
-    input logic [       FUNC_W-1:0] head_func,
-    input logic [     STREAM_W-1:0] head_stream,
-    input logic [READ_BLOCKS_W-1:0] head_nblocks,
-    input logic                     head_flush,
-    input logic                     fire_valid,
-    input logic [       FUNC_W-1:0] fire_func,
-    input logic [        FUNCS-1:0] reissue_busy,
-    input logic [FUNCS-1:0][QUOTA_W-1:0] reissue_untagged,
+    input logic                                  start_valid,
+    input logic                                  cancel_valid,
+    input logic [       FUNC_W-1:0]              head_func,
+    input logic [     STREAM_W-1:0]              head_stream,
+    input logic [READ_BLOCKS_W-1:0]              head_nblocks,
+    input logic                                  head_flush,
+    input logic                                  fire_valid,
+    input logic [       FUNC_W-1:0]              fire_func,
+    input logic [        FUNCS-1:0]              reissue_busy,
+    input logic [        FUNCS-1:0][QUOTA_W-1:0] reissue_untagged,
 
     // Reads of each function in the cut queue
     input logic [FUNCS-1:0][CUT_COUNT_W-1:0] func_queued,
@@ -73,37 +73,40 @@ module gfr_split_room
   // Reservations not yet seen in the pools' counts. A function's counts are kept less the
   // reservations that the pools take over in the current cycle, so that its headroom is worked
   // out from registers alone.
-  logic [  FUNCS-1:0][ TAG_INFL_W-1:0] tag_infl_base;
-  logic [  FUNCS-1:0][ BLK_INFL_W-1:0] func_blk_infl_base;
-  logic [STREAMS-1:0][ BLK_INFL_W-1:0] stream_blk_infl;
-  logic [  FUNCS-1:0][     BUSY_W-1:0] held;
-  logic [  FUNCS-1:0][ TAG_INFL_W-1:0] tag_infl_base_next;
-  logic [  FUNCS-1:0][ BLK_INFL_W-1:0] func_blk_infl_base_next;
-  logic [STREAMS-1:0][ BLK_INFL_W-1:0] stream_blk_infl_next;
+  logic [  FUNCS-1:0][TAG_INFL_W-1:0] tag_infl_base;
+  logic [  FUNCS-1:0][BLK_INFL_W-1:0] func_blk_infl_base;
+  logic [STREAMS-1:0][BLK_INFL_W-1:0] stream_blk_infl;
+  logic [  FUNCS-1:0][    BUSY_W-1:0] held;
+  logic [  FUNCS-1:0][TAG_INFL_W-1:0] tag_infl_base_next;
+  logic [  FUNCS-1:0][BLK_INFL_W-1:0] func_blk_infl_base_next;
+  logic [STREAMS-1:0][BLK_INFL_W-1:0] stream_blk_infl_next;
+  logic [STREAMS-1:0][BLK_INFL_W-1:0] stream_blk_infl_plain;
+  logic [STREAMS-1:0][BLK_INFL_W-1:0] stream_blk_infl_added;
+  logic [STREAMS-1:0]                 stream_add;
 
   // Headroom and settings
   // Headroom is registered from the next reservation counts, so it covers every read picked
   // up to the last cycle. The read in the second pick stage is not in it yet, and its charge
   // is taken off its function's headroom below. A stream limit changed in the last cycle is
   // not in the registers, so its stream waits for one cycle.
-  logic [  FUNCS-1:0]                  func_live_q;
-  logic [  FUNCS-1:0]                  tag_ok_q;
-  logic [  FUNCS-1:0]                  tag_ok_more_q;
-  logic [  FUNCS-1:0]                  two_reads_q;
-  logic [  FUNCS-1:0][      FIT_W-1:0] func_fit_q;
-  logic [STREAMS-1:0][     ROOM_W-1:0] stream_room_q;
-  logic [  FUNCS-1:0]                  func_empty_q;
-  logic [STREAMS-1:0]                  stream_empty_q;
-  logic [STREAMS-1:0][    QUOTA_W-1:0] limit_q;
+  logic [  FUNCS-1:0]                 func_live_q;
+  logic [  FUNCS-1:0]                 tag_ok_q;
+  logic [  FUNCS-1:0]                 tag_ok_more_q;
+  logic [  FUNCS-1:0]                 two_reads_q;
+  logic [  FUNCS-1:0][     FIT_W-1:0] func_fit_q;
+  logic [STREAMS-1:0][    ROOM_W-1:0] stream_room_q;
+  logic [  FUNCS-1:0]                 func_empty_q;
+  logic [STREAMS-1:0]                 stream_empty_q;
+  logic [STREAMS-1:0][   QUOTA_W-1:0] limit_q;
 
   // Work out headroom with and without the read in the second stage
   // Both are worked out from registers, and that read's function match only picks one of them,
   // so the pick of this cycle stays off the count arithmetic.
-  logic [  FUNCS-1:0][      FIT_W-1:0] plain_fit;
-  logic [  FUNCS-1:0][      FIT_W-1:0] charged_fit;
-  logic [  FUNCS-1:0][            2:0] base_tag_ok;
-  logic [  FUNCS-1:0]                  func_charged;
-  logic [  FUNCS-1:0]                  two_reads;
+  logic [  FUNCS-1:0][     FIT_W-1:0] plain_fit;
+  logic [  FUNCS-1:0][     FIT_W-1:0] charged_fit;
+  logic [  FUNCS-1:0][           2:0] base_tag_ok;
+  logic [  FUNCS-1:0]                 func_charged;
+  logic [  FUNCS-1:0]                 two_reads;
 
   always_comb begin
     for (int f = 0; f < FUNCS; f++) begin
@@ -137,27 +140,26 @@ module gfr_split_room
         largest = MAX_READ_BLOCKS;
       end
       fit = func_charged[f] ? charged_fit[f] : plain_fit[f];
-      two_reads[f] = fit[2*largest-1] &&
-          (func_charged[f] ? base_tag_ok[f][2] : base_tag_ok[f][1]);
+      two_reads[f] = fit[2*largest-1] && (func_charged[f] ? base_tag_ok[f][2] : base_tag_ok[f][1]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_ok_q      <= '0;
-      tag_ok_more_q <= '0;
-      two_reads_q   <= '0;
-      func_fit_q    <= '0;
-      func_empty_q  <= '0;
+      tag_ok_q       <= '0;
+      tag_ok_more_q  <= '0;
+      two_reads_q    <= '0;
+      func_fit_q     <= '0;
+      func_empty_q   <= '0;
       stream_empty_q <= '0;
-      stream_room_q <= '0;
-      limit_q       <= '0;
-      func_live_q   <= '0;
-      st_func_q     <= '0;
-      st_func_sel_q <= {STREAMS{FUNCS'(1)}};
-      st_enable_q   <= '0;
-      mrrs_ok_q     <= '0;
-      timeout_q     <= '0;
+      stream_room_q  <= '0;
+      limit_q        <= '0;
+      func_live_q    <= '0;
+      st_func_q      <= '0;
+      st_func_sel_q  <= {STREAMS{FUNCS'(1)}};
+      st_enable_q    <= '0;
+      mrrs_ok_q      <= '0;
+      timeout_q      <= '0;
     end else begin
       for (int f = 0; f < FUNCS; f++) begin
         if (func_charged[f]) begin
@@ -178,8 +180,11 @@ module gfr_split_room
       for (int s = 0; s < STREAMS; s++) begin
         logic [FUNC_W-1:0] f;
         f = stream_cfg[s].func[FUNC_W-1:0];
-        stream_room_q[s] <= ROOM_W'(stream_cfg[s].blk_limit) - ROOM_W'(stream_blks_used[s]) -
-            ROOM_W'(stream_blk_infl_next[s]);
+        stream_room_q[s] <= stream_add[s] ?
+            ROOM_W'(stream_cfg[s].blk_limit) - ROOM_W'(stream_blks_used[s]) -
+            ROOM_W'(stream_blk_infl_added[s]) :
+            ROOM_W'(stream_cfg[s].blk_limit) - ROOM_W'(stream_blks_used[s]) -
+            ROOM_W'(stream_blk_infl_plain[s]);
         stream_empty_q[s] <= (stream_blks_used[s] == '0) && (stream_blk_infl_next[s] == '0);
         limit_q[s] <= stream_cfg[s].blk_limit;
         st_func_q[s] <= f;
@@ -336,19 +341,23 @@ module gfr_split_room
           (release_next ? BLK_INFL_W'(release_soon_nblocks) : '0) -
           (cancel_next ? BLK_INFL_W'(cancel_nblocks_q) : '0);
     end
+
+    // Work out each stream's count with and without the P1 read
+    // The grant only selects one of the two, to keep it off the count arithmetic on the way into
+    // the stream's headroom.
     for (int s = 0; s < STREAMS; s++) begin
-      logic add_here;
       logic release_here;
       logic cancel_here;
 
-      add_here = p1_charge && (p1_stream == STREAM_W'(s));
       release_here = release_valid && (release_stream == STREAM_W'(s));
       cancel_here = cancel_q && (cancel_stream_q == STREAM_W'(s));
 
-      stream_blk_infl_next[s] = stream_blk_infl[s] +
-          (add_here ? BLK_INFL_W'(p1_nblocks) : '0) -
+      stream_add[s] = p1_charge && p1_gnt[s];
+      stream_blk_infl_plain[s] = stream_blk_infl[s] -
           (release_here ? BLK_INFL_W'(release_nblocks) : '0) -
           (cancel_here ? BLK_INFL_W'(cancel_nblocks_q) : '0);
+      stream_blk_infl_added[s] = stream_blk_infl_plain[s] + BLK_INFL_W'(p1_nblocks);
+      stream_blk_infl_next[s] = stream_add[s] ? stream_blk_infl_added[s] : stream_blk_infl_plain[s];
     end
   end
 
