@@ -34,6 +34,8 @@ module gfr_pick_tree
   logic [ GROUPS-1:0]               member_advance;
   logic                             group_advance;
   logic                             index_live;
+  logic                             pick_valid;
+  logic [       MEMBER_W-1:0]       pick_idx;
 
   // Summarize each group, one cycle behind
   always_comb begin
@@ -65,12 +67,12 @@ module gfr_pick_tree
       .gnt_valid(group_valid)
   );
 
-  // Mark the member picks of the group about to be taken
-  for (genvar g = 0; g < GROUPS; g++) begin : g_advance
-    assign member_advance[g] = take && (group_q == GROUP_W'(g));
-  end
-
   if (!MEMBER_STAGE) begin : g_member_live
+    // Mark the member picks of the group about to be taken
+    for (genvar g = 0; g < GROUPS; g++) begin : g_advance
+      assign member_advance[g] = take && (group_q == GROUP_W'(g));
+    end
+
     // Pick a member inside every group from the live requests
     for (genvar g = 0; g < GROUPS; g++) begin : g_member
       /* verilator lint_off UNUSEDSIGNAL */
@@ -91,6 +93,8 @@ module gfr_pick_tree
     end
 
     assign index_live = 1'b1;
+    assign pick_valid = member_valid[group_q];
+    assign pick_idx   = member_idx[group_q];
   end else begin : g_member_registered
     // Register every group's member pick beside the group pick, so that the requests reach only
     // registers and the output is a select of registers. Each group works out two picks in
@@ -99,7 +103,8 @@ module gfr_pick_tree
     // from the take chooses between them in the next cycle, so the take itself drives one
     // register per group. A registered pick can go stale when its request drops without a take,
     // so the output is valid only while the live request of the pick still stands. A taken
-    // requester must leave the requests within two cycles of its take.
+    // requester must leave the requests within two cycles of its take. The group is also kept
+    // one-hot, because the take and the picks of every group hang on it late in the cycle.
     logic [GROUPS-1:0][   GROUP-1:0] turn_mask_q;
     logic [GROUPS-1:0][   GROUP-1:0] last_after_q;
     logic [GROUPS-1:0]               took_q;
@@ -114,6 +119,8 @@ module gfr_pick_tree
     logic [GROUPS-1:0][   GROUP-1:0] turn_mask;
     logic [GROUPS-1:0][   GROUP-1:0] pick_gnt;
     logic [GROUPS-1:0][   GROUP-1:0] pick_after;
+    logic [GROUPS-1:0]               group_hot_q;
+    logic [GROUPS-1:0]               group_live;
 
     // Find the requesters below each place
     function automatic logic [GROUP-1:0] below_or(input logic [GROUP-1:0] bits);
@@ -154,6 +161,20 @@ module gfr_pick_tree
       end
     endfunction
 
+    // Register the group one-hot beside its index
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_hot_q <= GROUPS'(1);
+      end else begin
+        group_hot_q <= GROUPS'(1) << group_sel;
+      end
+    end
+
+    // Mark the member picks of the group about to be taken
+    for (genvar g = 0; g < GROUPS; g++) begin : g_advance
+      assign member_advance[g] = take && group_hot_q[g];
+    end
+
     for (genvar g = 0; g < GROUPS; g++) begin : g_member
       logic [GROUP-1:0] stay_gnt;
       logic [GROUP-1:0] stay_after;
@@ -168,6 +189,8 @@ module gfr_pick_tree
       assign pick_after[g]   = took_q[g] ? taken_after_q[g] : stay_after_q[g];
       assign member_idx[g]   = took_q[g] ? taken_idx_q[g] : stay_idx_q[g];
       assign member_valid[g] = took_q[g] ? taken_valid_q[g] : stay_valid_q[g];
+
+      assign group_live[g]   = |(member_req[g] & pick_gnt[g]);
 
       // Work out both next picks
       assign {stay_valid, stay_after, stay_gnt} = rr_pick(member_req[g], turn_mask[g]);
@@ -203,7 +226,17 @@ module gfr_pick_tree
       end
     end
 
-    assign index_live = |(member_req[group_q] & pick_gnt[group_q]);
+    // Select the picked group's member by the one-hot group
+    always_comb begin
+      pick_valid = 1'b0;
+      pick_idx   = '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        pick_valid = pick_valid | (group_hot_q[g] & member_valid[g]);
+        pick_idx   = pick_idx | ({MEMBER_W{group_hot_q[g]}} & member_idx[g]);
+      end
+    end
+
+    assign index_live = |(group_hot_q & group_live);
   end
 
   // Register the group, then select its member pick
@@ -218,13 +251,13 @@ module gfr_pick_tree
     end
   end
 
-  assign valid = group_valid_q && member_valid[group_q] && index_live;
+  assign valid = group_valid_q && pick_valid && index_live;
   assign group_advance = group_valid;
 
   if (GROUPS > 1) begin : g_index_groups
-    assign index = {group_q, member_idx[group_q]};
+    assign index = {group_q, pick_idx};
   end else begin : g_index_single
-    assign index = member_idx[0];
+    assign index = pick_idx;
   end
 
 `ifndef SYNTHESIS
@@ -241,6 +274,12 @@ module gfr_pick_tree
   else $error("gfr_pick_tree: %0d requesters do not fill groups of %0d", N, GROUP);
 
   if (MEMBER_STAGE) begin : g_stage_checks
+    // The one-hot group stands for the group index
+    a_group_hot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_member_registered.group_hot_q == (GROUPS'(1) << group_q))
+    else $error("gfr_pick_tree: one-hot group disagrees with group %0d", group_q);
+
     // A member pick is one-hot and matches its index
     for (genvar g = 0; g < GROUPS; g++) begin : g_pick_check
       a_pick_onehot :
