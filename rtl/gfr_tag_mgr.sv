@@ -351,10 +351,12 @@ module gfr_tag_mgr
   assign tag_release_valid = release_pending;
   assign tag_release_tag   = MAX_TAG_IDX_W'(release_reissued ? reissue_map_tag : issue_map_tag);
 
-  // Find charges ended by quarantine or return
-  assign quar_owner        = tag_func[quar_q_tag];
+  // Find charges ended by quarantine or return. A quarantined tag is always still charged, to
+  // the function that the checker names (a_quar_owner), so the quarantine takes its owner from
+  // the request and leaves the select of one of every tag's charge bits off the counts.
+  assign quar_owner        = quar_q_func;
   assign return_owner      = tag_func[return_tag];
-  assign quar_uncharge     = quar_q_valid && charged[quar_q_tag];
+  assign quar_uncharge     = quar_q_valid;
   assign return_uncharge   = return_valid && charged[return_tag];
 
   // Update charge bits, function reset first and new charges last
@@ -548,13 +550,13 @@ module gfr_tag_mgr
   // still charged, and to the function that the checker names
   a_quar_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      quar_q_valid |-> (charged[quar_q_tag] && (quar_q_func == quar_owner)))
+      quar_q_valid |-> (charged[quar_q_tag] && (quar_q_func == tag_func[quar_q_tag])))
   else
     $error(
         "gfr_tag_mgr: quarantine names function %0d, tag %0d is charged to %0d",
         quar_q_func,
         quar_q_tag,
-        quar_owner
+        tag_func[quar_q_tag]
     );
 
   a_quar_end_uncharged :
