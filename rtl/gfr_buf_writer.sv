@@ -216,6 +216,8 @@ module gfr_buf_writer
   // Release of the head and the entry behind it
   report_id_t                       second_id;
   report_id_t                       ahead_id          [           4];
+  report_id_t                       ahead_next        [           6];
+  report_id_t                       report_ahead      [         1:3];
   report_entry_t                    ahead_entry       [           4];
   report_entry_t                    head_entry;
   report_entry_t                    second_entry;
@@ -560,10 +562,16 @@ module gfr_buf_writer
     end
   end
 
-  // Entries the head may reach in the next cycle, by how many leave in this one
+  // Entries the head may reach in the next cycle, by how many leave in this one. The indices
+  // behind the head stay in registers of their own, because each selects queue entries late in
+  // the cycle and a single head register fanned out to all of them.
   always_comb begin
-    for (int j = 0; j < 4; j++) begin
-      ahead_id[j] = report_head + REPORT_IDX_W'(j);
+    ahead_id[0] = report_head;
+    for (int j = 1; j < 4; j++) begin
+      ahead_id[j] = report_ahead[j];
+    end
+    for (int j = 0; j < 6; j++) begin
+      ahead_next[j] = report_head + REPORT_IDX_W'(j);
     end
   end
 
@@ -717,6 +725,9 @@ module gfr_buf_writer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_head   <= '0;
+      for (int j = 1; j < 4; j++) begin
+        report_ahead[j] <= REPORT_IDX_W'(j);
+      end
       report_count  <= '0;
       head_valid    <= 1'b0;
       second_valid  <= 1'b0;
@@ -728,7 +739,10 @@ module gfr_buf_writer
       rpt_hold      <= 1'b0;
       rpt_low       <= 1'b1;
     end else begin
-      report_head   <= ahead_id[report_leave];
+      report_head   <= ahead_next[3'(report_leave)];
+      for (int j = 1; j < 4; j++) begin
+        report_ahead[j] <= ahead_next[report_leave+3'(j)];
+      end
       report_count  <= report_count_next;
       head_valid    <= head_valid_by[report_leave];
       second_valid  <= second_valid_by[report_leave];
@@ -888,6 +902,13 @@ module gfr_buf_writer
       head_entry.kind, head_entry.slot, second_entry.kind, second_entry.slot
   )))))
   else $error("gfr_buf_writer: release flags disagree with the entries at %0d", report_head);
+
+  a_ahead_ids :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (report_ahead[1] == report_head + REPORT_IDX_W'(1)) &&
+      (report_ahead[2] == report_head + REPORT_IDX_W'(2)) &&
+      (report_ahead[3] == report_head + REPORT_IDX_W'(3)))
+  else $error("gfr_buf_writer: indices behind the head disagree with head %0d", report_head);
 
   a_release_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
