@@ -452,6 +452,15 @@ Each test runs on the large and small builds unless the table says otherwise, as
        order of their reads' completions, some reads split in two completions, timed from the
        completion that finishes the latest read whose bytes the beat holds; beats that wait for a
        later read are timed the same way, every beat at most 16 cycles
+   * - ``finish_trains``
+     - Reads on 2 to every stream, held until all are requested, whose completions then come back
+       to back so that the reads finish in consecutive cycles: one-beat reads aligned and
+       unaligned, two or three reads of one stream together, reads in two completions grouped and
+       interleaved, and reads of one and two output beats mixed. A read whose first beat leaves
+       more than 16 cycles after its finish with no beat of another read in between fails. Each
+       read's delay past max(finish + 16, previous output beat + 1) and the idle output cycles
+       while a read at its head waited past 16 cycles are printed, and fail the run only with
+       ``+trains_strict``
    * - ``cpl_flood_orders``
      - A completion beat in nearly every cycle, in phases that alternate runs of one read's
        one-beat completions with rotations over 8 to 32 reads, and feed one-completion reads,

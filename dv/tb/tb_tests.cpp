@@ -993,6 +993,7 @@ bool test_flood_reset_expiry(Env& env);
 bool test_flood_short_reads(Env& env);
 bool test_cpl_flood_orders(Env& env);
 bool test_latency_orders(Env& env);
+bool test_finish_trains(Env& env);
 
 namespace {
 
@@ -1079,6 +1080,7 @@ const Entry TESTS[] = {
     {"flood_short_reads", test_flood_short_reads},
     {"cpl_flood_orders", test_cpl_flood_orders},
     {"latency_orders", test_latency_orders},
+    {"finish_trains", test_finish_trains},
 };
 
 }  // namespace

@@ -265,6 +265,17 @@ TB_TESTS_BOTH += cpl_flood_orders
 # later beat that waited for a read from the finish of the latest read whose bytes it holds.
 TB_TESTS_BOTH += latency_orders
 
+# Finishing trains. finish_trains holds the reads of 2 to every stream until all are requested,
+# then sends their completions back to back, one completion beat a cycle, so that reads finish in
+# consecutive cycles: one-beat reads aligned and unaligned, two or three reads of one stream
+# together, reads in two one-beat completions grouped by read and interleaved, and reads of one
+# and two output beats mixed. Six patterns of eight rounds each, the streams and orders drawn from
+# the seed, about 9,000 cycles (large) and 4,500 (small). It fails a read whose first beat left
+# more than 16 cycles after its finish with no other read's beat on the output in between, and
+# prints each read's delay past max(finish + 16, previous output beat + 1) and the idle output
+# cycles while a read at its head waited past 16 cycles, which fail the run with +trains_strict.
+TB_TESTS_BOTH += finish_trains
+
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
 
