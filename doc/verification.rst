@@ -457,10 +457,15 @@ Each test runs on the large and small builds unless the table says otherwise, as
        to back so that the reads finish in consecutive cycles: one-beat reads aligned and
        unaligned, two or three reads of one stream together, reads in two completions grouped and
        interleaved, and reads of one and two output beats mixed. A read whose first beat leaves
-       more than 16 cycles after its finish with no beat of another read in between fails. Each
-       read's delay past max(finish + 16, previous output beat + 1) and the idle output cycles
-       while a read at its head waited past 16 cycles are printed, and fail the run only with
-       ``+trains_strict``
+       more than 16 cycles after its finish with no beat of another read in between fails. In a
+       clear round, whose last completion beat is accepted 10 or more cycles before its first
+       output beat, a read also fails if it waits at its head through an output cycle without a
+       beat, past 16 cycles after its finish. A write is performed 5 cycles after its completion
+       beat at the earliest and the egress reads a bank 4 cycles before the beat leaves, so no
+       bank read of a clear round meets a write. Each pattern has four short rounds of 2 to 4
+       streams beside its eight others, so that clear rounds occur. Each read's delay past
+       max(finish + 16, previous output beat + 1) and the idle output cycles of every read are
+       printed, and the idle cycles of other rounds fail the run only with ``+trains_strict``
    * - ``cpl_flood_orders``
      - A completion beat in nearly every cycle, in phases that alternate runs of one read's
        one-beat completions with rotations over 8 to 32 reads, and feed one-completion reads,

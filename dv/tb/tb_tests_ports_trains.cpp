@@ -28,9 +28,18 @@ using gfr_ref::Descriptor;
 // completion and p the cycle of the output beat before R's first beat, whatever its stream. Beside
 // that delay, every output cycle without a beat from c + 16 on, while R is at its stream's head and
 // has not sent its first beat, counts as an idle cycle with R overdue. A read is at its head once
-// the last beat of its stream's read before it has left. Both are printed, and the idle cycles
-// fail the run only with +trains_strict.
+// the last beat of its stream's read before it has left. Both are printed.
+//
+// Idle cycles fail the run in a clear round, whose last completion beat was accepted at least
+// CLEAR_LEAD cycles before its first output beat. The buffer performs a write 5 cycles after its
+// completion beat at the earliest and the egress reads a bank 4 cycles before its beat leaves, so
+// in a clear round no bank read meets a write and the bank policy, which lets a read hold a write
+// and a full write queue hold a read, adds no delay. In other rounds the idle cycles fail the run
+// only with +trains_strict. Short rounds are added to every pattern so that clear rounds occur.
 constexpr uint64_t LATENCY_TARGET = 16;
+constexpr uint64_t CLEAR_LEAD = 10;
+constexpr unsigned SHORT_ROUNDS_PER_PATTERN = 4;
+constexpr unsigned SHORT_STREAMS = 4;
 
 // Held completions wait until the test sends them
 constexpr int HOLD_DELAY = 100000000;
@@ -112,6 +121,7 @@ struct TrainRead {
   uint64_t delay = 0;
   uint64_t idle = 0;
   bool alone = false;
+  bool clear = false;
 };
 
 // One completion of the train
@@ -142,6 +152,9 @@ struct Figures {
   size_t overdue = 0;
   uint64_t worst_idle = 0;
   uint64_t idle_cycles = 0;
+  unsigned clear_rounds = 0;
+  size_t clear = 0;
+  size_t clear_overdue = 0;
   std::string worst_where;
 };
 
@@ -266,7 +279,7 @@ std::string shape_text(const TrainRead& read) {
 // completion back to back in the pattern's order and time each read's first beat
 bool run_round(Env& env, const ShapeLists& lists, Pattern pattern, Order order, unsigned streams_used,
                unsigned round, PortLog& log, Figures& figures, std::vector<std::string>& over,
-               std::vector<std::string>& overdue_lines) {
+               std::vector<std::string>& overdue_lines, std::vector<std::string>& clear_lines) {
   const unsigned db = CFG.data_bytes;
 
   // Pick the streams and their reads
@@ -469,7 +482,10 @@ bool run_round(Env& env, const ShapeLists& lists, Pattern pattern, Order order, 
   std::set<uint64_t> busy;
   for (const auto& beat : log.out_beats) busy.insert(beat.first);
   std::set<uint64_t> idle;
+  const bool clear_round = log.cpl_beats.back() + CLEAR_LEAD <= log.out_beats.front().first;
+  if (clear_round) figures.clear_rounds++;
   for (TrainRead& read : reads) {
+    read.clear = clear_round;
     read.first_beat = beats_on[read.desc.stream][read.first_beat_index];
     if (read.first_beat <= read.finish) {
       env.error("first beat of read 0x%llx left at cycle %llu, before its finish at %llu",
@@ -517,12 +533,12 @@ bool run_round(Env& env, const ShapeLists& lists, Pattern pattern, Order order, 
     const bool loose_over = read.alone && latency > LATENCY_TARGET;
     char name[24];
     std::snprintf(name, sizeof name, "s%u.%u", read.desc.stream, read.slot);
-    std::printf("[%s]   %-7s %-14s %5u %9llu %9llu %7llu %9llu %9llu %5llu %5llu%s%s\n", env.name.c_str(), name,
+    std::printf("[%s]   %-7s %-14s %5u %9llu %9llu %7llu %9llu %9llu %5llu %5llu%s%s%s\n", env.name.c_str(), name,
                 shape_text(read).c_str(), read.beats, static_cast<unsigned long long>(read.finish),
                 static_cast<unsigned long long>(read.first_beat), static_cast<unsigned long long>(latency),
                 static_cast<unsigned long long>(read.prev_beat), static_cast<unsigned long long>(read.bound),
                 static_cast<unsigned long long>(read.delay), static_cast<unsigned long long>(read.idle),
-                read.alone ? "  alone" : "", loose_over ? "  over" : "");
+                read.alone ? "  alone" : "", loose_over ? "  over" : "", read.clear ? "  clear" : "");
     if (read.idle > worst_idle || figures.worst_where.empty()) {
       char where[120];
       std::snprintf(where, sizeof where, "round %u read %s, first beat at cycle %llu", round, name,
@@ -560,6 +576,11 @@ bool run_round(Env& env, const ShapeLists& lists, Pattern pattern, Order order, 
                     static_cast<unsigned long long>(read.first_beat), static_cast<unsigned long long>(read.idle),
                     static_cast<unsigned long long>(read.finish + LATENCY_TARGET));
       overdue_lines.push_back(line);
+      if (read.clear) clear_lines.push_back(line);
+    }
+    if (read.clear) {
+      figures.clear++;
+      if (read.idle > 0) figures.clear_overdue++;
     }
   }
   std::printf("[%s] round %u: worst latency %llu, %zu of %zu reads past the single-server bound (worst by %llu), %zu "
@@ -636,19 +657,22 @@ bool test_finish_trains(Env& env) {
   Figures total;
   std::vector<std::string> over;
   std::vector<std::string> overdue_lines;
+  std::vector<std::string> clear_lines;
   const bool strict = std::string(env.top->contextp()->commandArgsPlusMatch("trains_strict")).size() > 0;
-  if (strict) env.note("idle output cycles with a read overdue fail the run");
+  if (strict) env.note("idle output cycles with any read overdue fail the run");
   unsigned round = 0;
   bool ran = true;
   for (unsigned p = 0; ran && p < static_cast<unsigned>(Pattern::COUNT); ++p) {
-    for (unsigned repeat = 0; ran && repeat < ROUNDS_PER_PATTERN; ++repeat) {
+    for (unsigned repeat = 0; ran && repeat < ROUNDS_PER_PATTERN + SHORT_ROUNDS_PER_PATTERN; ++repeat) {
       const Pattern pattern = static_cast<Pattern>(p);
       const Order order = static_cast<Order>((p + repeat) % static_cast<unsigned>(Order::COUNT));
-      const unsigned streams_used = repeat == 0   ? 2u
-                                    : repeat == 1 ? CFG.streams
-                                                  : static_cast<unsigned>(env.range(2, CFG.streams));
+      const unsigned streams_used = repeat == 0                    ? 2u
+                                    : repeat == 1                  ? CFG.streams
+                                    : repeat >= ROUNDS_PER_PATTERN ? static_cast<unsigned>(env.range(2, SHORT_STREAMS))
+                                                                   : static_cast<unsigned>(env.range(2, CFG.streams));
       Figures figures;
-      ran = run_round(env, lists, pattern, order, streams_used, round++, log, figures, over, overdue_lines);
+      ran = run_round(env, lists, pattern, order, streams_used, round++, log, figures, over, overdue_lines,
+                      clear_lines);
       Figures& sum = by_pattern[p];
       for (Figures* target : {&sum, &total}) {
         target->rounds += figures.rounds;
@@ -665,6 +689,9 @@ bool test_finish_trains(Env& env) {
         target->worst_idle = std::max(target->worst_idle, figures.worst_idle);
         target->worst_delay = std::max(target->worst_delay, figures.worst_delay);
         target->idle_cycles += figures.idle_cycles;
+        target->clear_rounds += figures.clear_rounds;
+        target->clear += figures.clear;
+        target->clear_overdue += figures.clear_overdue;
       }
     }
   }
@@ -687,15 +714,21 @@ bool test_finish_trains(Env& env) {
               "all, %zu of %zu reads waited through one, worst %llu for one read (reported, no target)\n",
               env.name.c_str(), static_cast<unsigned long long>(total.idle_cycles), total.overdue, total.reads,
               static_cast<unsigned long long>(total.worst_idle));
+  std::printf("[%s] figure: reads of clear rounds (last completion beat %llu or more cycles before the first output "
+              "beat) that waited through idle output cycles, %zu of %zu in %u of %u rounds (target 0)\n",
+              env.name.c_str(), static_cast<unsigned long long>(CLEAR_LEAD), total.clear_overdue, total.clear,
+              total.clear_rounds, total.rounds);
   if (total.alone < total.rounds) env.error("only %zu reads timed with the output otherwise idle", total.alone);
+  for (unsigned p = 0; p < static_cast<unsigned>(Pattern::COUNT); ++p) {
+    if (by_pattern[p].clear_rounds == 0) env.error("no clear round in pattern %s", pattern_name(static_cast<Pattern>(p)));
+  }
 
   // Check the counters before the latency errors, which can pass the error limit
   const bool counted = env.drain(100000) && env.check_counters(true);
   for (const std::string& line : over) env.error("%s", line.c_str());
-  if (strict) {
-    for (const std::string& line : overdue_lines) env.error("%s", line.c_str());
-  }
-  return counted && over.empty() && (!strict || overdue_lines.empty()) && env.ok();
+  const std::vector<std::string>& failing = strict ? overdue_lines : clear_lines;
+  for (const std::string& line : failing) env.error("%s", line.c_str());
+  return counted && over.empty() && failing.empty() && env.ok();
 }
 
 }  // namespace tb

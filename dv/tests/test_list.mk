@@ -269,11 +269,13 @@ TB_TESTS_BOTH += latency_orders
 # then sends their completions back to back, one completion beat a cycle, so that reads finish in
 # consecutive cycles: one-beat reads aligned and unaligned, two or three reads of one stream
 # together, reads in two one-beat completions grouped by read and interleaved, and reads of one
-# and two output beats mixed. Six patterns of eight rounds each, the streams and orders drawn from
-# the seed, about 9,000 cycles (large) and 4,500 (small). It fails a read whose first beat left
-# more than 16 cycles after its finish with no other read's beat on the output in between, and
-# prints each read's delay past max(finish + 16, previous output beat + 1) and the idle output
-# cycles while a read at its head waited past 16 cycles, which fail the run with +trains_strict.
+# and two output beats mixed. Six patterns of eight rounds and four short rounds (2 to 4 streams)
+# each, the streams and orders drawn from the seed. It fails a read whose first beat left more than
+# 16 cycles after its finish with no other read's beat on the output in between, and, in a clear
+# round (last completion beat 10 or more cycles before the first output beat, so that no bank read
+# meets a write), a read that waited at its head through an idle output cycle past 16 cycles after
+# its finish. It prints each read's delay past max(finish + 16, previous output beat + 1) and the
+# idle output cycles of every read, which fail the run in every round with +trains_strict.
 TB_TESTS_BOTH += finish_trains
 
 # The formal configuration runs the main path end to end
