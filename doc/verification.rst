@@ -90,6 +90,12 @@ not have reached yet is allowed to count as late or as its own kind. If it is we
 read's completions behind it are also allowed to count as unexpected instead of late. Every such
 copy must still be counted as discarded.
 
+The harness predicts no quarantine that ends at its deadline. The interface specification requires
+``GFR_QUAR_TIME_US`` to cover the longest delay a completion can see, so a test that holds
+completions back must send them within that time. The completer can be given a delay limit in
+cycles, and it fails the test when a request still has a completion to send past the limit.
+``cpl_flood_orders`` sets the limit to its quarantine time.
+
 A read that waits in the request skid is still presented after a stream abort or a function reset
 has ended it, and its descriptor may already have left the output by then. The reference model
 keeps the last 1,024 descriptors that left under an abort or a reset, and a request that lies
@@ -456,12 +462,13 @@ Each test runs on the large and small builds unless the table says otherwise, as
      - A completion beat in nearly every cycle, in phases that alternate runs of one read's
        one-beat completions with rotations over 8 to 32 reads, and feed one-completion reads,
        one-beat runs and multi-beat completions. Each round has UR and CA at every completion in
-       turn, poison, final completions first, first issues held until their reissue, an abort, a
-       function reset and credit held on a few streams, all judged by the reference model and the
-       counters. Probe reads, sent with every other stream's credit held and no completion for a
-       stream that still has credit, must leave within 16 cycles. The test fails if completion
-       beats fill under 90 % of the cycles outside the probes, or if a UR or a CA never came at
-       some completion of reads of the sizes it covers
+       turn, poison, final completions first, first issues held until their reissue or their
+       stream's abort, an abort, a function reset and credit held on a few streams, all judged by
+       the reference model and the counters. Probe reads, sent with every other stream's credit
+       held and no completion for a stream that still has credit, must leave within 16 cycles.
+       The test fails if completion beats fill under 90 % of the cycles outside the probes, if a
+       completion waits past the quarantine time, or if a UR or a CA never came at some completion
+       of reads of the sizes it covers
 
 Where the specification leaves the reset window open, ``reset_window`` reads it as follows.
 

@@ -102,6 +102,11 @@ struct CompleterCfg {
   // ready. With rotation, the flows take turns in issue order, among the oldest ready ones only.
   bool runs = false;
   unsigned rotation = 0;
+
+  // Longest wait from a request to the header of any of its completions, in cycles, or 0 for
+  // none. A test that keeps it under the quarantine time meets the engine's rule on
+  // GFR_QUAR_TIME_US, so a tag never leaves quarantine by its deadline with completions to come.
+  uint64_t delay_limit = 0;
 };
 
 struct Packet {
@@ -154,6 +159,9 @@ struct Flow {
   // Retimed by the test to an exact cycle, so it goes ahead of every other flow, and judged
   // when it is sent rather than held as late
   bool prompt = false;
+
+  // Reported for waiting past the completer's delay limit
+  bool overdue = false;
 };
 
 struct CompleterStats {

@@ -645,9 +645,18 @@ void Completer::start_packet(Env& env) {
 void Completer::drive(Env& env) {
   Vgfr_top& top = *env.top;
 
-  // Finish flows with nothing left to send
+  // Finish flows with nothing left to send, and check that none waits past the delay limit
   for (auto it = flows_.begin(); it != flows_.end();) {
     Flow& flow = **it;
+    const bool waiting = !flow.packets.empty() && flow.packets.front().bogus != BOGUS_UNEXPECTED;
+    if (cfg.delay_limit > 0 && waiting && !flow.overdue && env.cycle - flow.issue_cycle > cfg.delay_limit) {
+      flow.overdue = true;
+      env.error("read 0x%llx tag %u still has %zu completions to send %llu cycles after its request, past the "
+                "completer's limit of %llu",
+                static_cast<unsigned long long>(flow.read_addr), flow.tag, flow.packets.size(),
+                static_cast<unsigned long long>(env.cycle - flow.issue_cycle),
+                static_cast<unsigned long long>(cfg.delay_limit));
+    }
     const bool sent = flow.finished || flow.ready <= env.cycle;
     if (flow.packets.empty() && sent && !(active_ && active_flow_ == &flow)) {
       finish_flow(env, flow);

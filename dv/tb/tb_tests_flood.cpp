@@ -234,6 +234,7 @@ class Flood {
       if (live != TIMEOUT_US) env_.error("FN_LIVE_TIMEOUT_US(%u) reads %u after committing %u", f, live, TIMEOUT_US);
     }
     timeout_cycles_ = static_cast<uint64_t>(TIMEOUT_US) * CFG.tags;
+    env_.completer.cfg.delay_limit = static_cast<uint64_t>(QUARANTINE_US) * CFG.tags;
 
     env_.completer.policy = [this](const Request& request, const gfr_ref::RequestView& view) {
       return plan(request, view);
@@ -261,8 +262,11 @@ class Flood {
     } while (env_.ref.stream_func(probe_stream) == reset_func || probe_stream == abort_stream);
     const unsigned abort_func = env_.ref.stream_func(abort_stream);
     env_.consumer.hold[abort_stream] = false;
-    if (!set_policy(abort_stream, GFR_POLICY_ABORT)) return false;
+
+    // Allow the abort before the policy write, because an expiry can halt the stream as soon as
+    // the commit has copied the policy, before the commit is seen to end
     env_.allow_abort(abort_stream);
+    if (!set_policy(abort_stream, GFR_POLICY_ABORT)) return false;
     abort_stream_ = static_cast<int>(abort_stream);
     trigger_sent_ = false;
 
@@ -305,6 +309,10 @@ class Flood {
           env_.ref.set_halted(abort_stream, true);
           feed_[abort_stream] = false;
           env_.producer.pending[abort_stream].clear();
+
+          // Send the held first issues of the stream now. The abort has quarantined their tags,
+          // and the drain can outlast the quarantine time.
+          release_held([abort_stream](const HeldRead& held) { return held.stream == abort_stream; });
           figures.halt = env_.cycle - start;
           aborts_++;
           state = DRAIN;
@@ -320,9 +328,9 @@ class Flood {
         next_poll = env_.cycle + 64;
         if (!(env_.reg_read(GFR_ST_STATUS(abort_stream)) & GFR_ST_STATUS_HALTED)) {
           figures.clear = env_.cycle - start;
+          if (!set_policy(abort_stream, GFR_POLICY_REISSUE)) return false;
           env_.allow_abort(abort_stream, false);
           abort_stream_ = NO_STREAM;
-          if (!set_policy(abort_stream, GFR_POLICY_REISSUE)) return false;
           feed_[abort_stream] = true;
           state = CLEARED;
         }
