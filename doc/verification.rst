@@ -464,11 +464,13 @@ Each test runs on the large and small builds unless the table says otherwise, as
        one-beat runs and multi-beat completions. Each round has UR and CA at every completion in
        turn, poison, final completions first, first issues held until their reissue or their
        stream's abort, an abort, a function reset and credit held on a few streams, all judged by
-       the reference model and the counters. Probe reads, sent with every other stream's credit
-       held and no completion for a stream that still has credit, must leave within 16 cycles.
-       The test fails if completion beats fill under 90 % of the cycles outside the probes, if a
-       completion waits past the quarantine time, or if a UR or a CA never came at some completion
-       of reads of the sizes it covers
+       the reference model and the counters. Bursts of up to 12 held one-completion reads are
+       sent one a cycle until the round has seen reads finish in 8 consecutive cycles. Probe
+       reads, sent with every other stream's credit held and no completion for a stream that
+       still has credit, must leave within 16 cycles. The test fails if completion beats fill
+       under 90 % of the cycles outside the probes, if reads never finished in 8 consecutive
+       cycles, if a completion waits past the quarantine time, or if a UR or a CA never came at
+       some completion of reads of the sizes it covers
 
 Where the specification leaves the reset window open, ``reset_window`` reads it as follows.
 

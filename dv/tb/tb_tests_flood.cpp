@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <map>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "gfr_regs.h"
@@ -27,6 +28,14 @@ constexpr uint64_t QUIET_CYCLES = 2;
 
 // A timed read whose first beat has not left by then counts with this latency
 constexpr uint64_t LATENCY_LIMIT = 400;
+
+// Reads finishing in consecutive cycles that every round must see, and the bursts of
+// one-completion reads held back and then sent one a cycle to make sure of it. A burst gathers for
+// far less than the timeout, so none of its reads expires.
+constexpr uint64_t STREAK_TARGET = 8;
+constexpr unsigned BURST_READS = 12;
+constexpr uint64_t BURST_GATHER_LIMIT = 300;
+constexpr uint64_t BURST_LEAD = 16;
 
 constexpr unsigned TIMEOUT_US = 10;
 constexpr unsigned QUARANTINE_US = 40;
@@ -176,6 +185,7 @@ struct RoundFigures {
   uint64_t finishes = 0;
   uint64_t longest_streak = 0;
   unsigned longest_run = 0;
+  unsigned bursts = 0;
   uint64_t tag_changes = 0;
   unsigned phases[2] = {};
   unsigned holds = 0;
@@ -250,6 +260,7 @@ class Flood {
   bool round(unsigned index) {
     RoundFigures& figures = open_round();
     const unsigned reset_func = index % CFG.funcs;
+    reset_func_ = static_cast<int>(reset_func);
 
     // Keep the stream to abort and the probe stream off the function to reset
     unsigned abort_stream = 0;
@@ -374,6 +385,7 @@ class Flood {
   void tick() {
     if (env_.cycle >= phase_end_) next_phase();
     step_probe();
+    step_burst();
     if (!feeding_) return;
     if (env_.completer.ready_beats(env_.cycle) > layout_.backlog_beats) return;
     for (unsigned s = 0; s < CFG.streams; ++s) {
@@ -483,6 +495,11 @@ class Flood {
       result.delay = HOLD_DELAY;
       probe_addr_ = request.addr;
       probe_issued_ = true;
+      return result;
+    }
+    if (joins_burst(stream, shape, found != shapes_.end())) {
+      result.delay = HOLD_DELAY;
+      burst_.push_back(std::make_pair(request.addr, view.read->issues));
       return result;
     }
     if (static_cast<int>(stream) == abort_stream_) {
@@ -607,6 +624,46 @@ class Flood {
   }
 
   //
+  // Bursts
+  //
+
+  // Gather one-completion reads while no probe runs, send them one a cycle ahead of the flood,
+  // and start again until the round has seen its streak of reads finishing in consecutive cycles
+  void step_burst() {
+    if (burst_state_ == BURST_IDLE) {
+      if (round_ == nullptr || !feeding_ || resetting_ || probe_state_ != PROBE_IDLE) return;
+      if (round_->longest_streak >= STREAK_TARGET) return;
+      burst_.clear();
+      burst_start_ = env_.cycle;
+      burst_state_ = BURST_GATHERING;
+    } else if (burst_state_ == BURST_GATHERING) {
+      const bool full = burst_.size() >= BURST_READS;
+      if (!full && feeding_ && env_.cycle - burst_start_ < BURST_GATHER_LIMIT) return;
+      const uint64_t first = env_.cycle + BURST_LEAD;
+      for (size_t i = 0; i < burst_.size(); ++i) {
+        if (!env_.completer.retime(burst_[i].first, burst_[i].second, first + i, true)) {
+          env_.error("no held completion of burst read 0x%llx", static_cast<unsigned long long>(burst_[i].first));
+        }
+      }
+      burst_end_ = first + burst_.size() + PROBE_QUIET;
+      if (round_ != nullptr) round_->bursts++;
+      burst_state_ = BURST_SENT;
+    } else if (env_.cycle > burst_end_) {
+      burst_state_ = BURST_IDLE;
+    }
+  }
+
+  // Whether a new read joins the burst being gathered. Its stream must not abort, time a probe
+  // or belong to the function that this round resets.
+  bool joins_burst(unsigned stream, const Shape& shape, bool known) const {
+    if (burst_state_ != BURST_GATHERING || burst_.size() >= BURST_READS) return false;
+    if (!known || shape.kind != KIND_SINGLE) return false;
+    if (static_cast<int>(stream) == abort_stream_ || static_cast<int>(stream) == probe_stream_) return false;
+    const unsigned func = env_.ref.stream_func(stream);
+    return static_cast<int>(func) != reset_func_ && !env_.ref.func_in_reset(func);
+  }
+
+  //
   // Probes
   //
 
@@ -619,6 +676,7 @@ class Flood {
     const unsigned stream = static_cast<unsigned>(probe_stream_);
     if (probe_state_ == PROBE_IDLE) {
       if (env_.cycle < probe_due_ || resetting_ || round_->probes + round_->spoiled >= layout_.probes) return;
+      if (burst_state_ != BURST_IDLE) return;
       if (env_.ref.head(stream) != nullptr || !env_.producer.pending[stream].empty() || env_.producer.holding(stream)) return;
       probe_kind_ = (probe_kind_ + 1) % KINDS;
       probe_issued_ = false;
@@ -827,12 +885,12 @@ class Flood {
     RoundFigures& figures = *round_;
     env_.note("round %u: completion beats in %llu of %llu cycles outside the probes and %llu of %llu during them, %llu "
               "reads finished (up to %llu in consecutive cycles), one-beat runs of one tag up to %u, %llu one-beat "
-              "completions right after another tag's, %u run and %u rotation phases",
+              "completions right after another tag's, %u run and %u rotation phases, %u bursts",
               index, static_cast<unsigned long long>(figures.beats), static_cast<unsigned long long>(figures.cycles),
               static_cast<unsigned long long>(figures.probe_beats), static_cast<unsigned long long>(figures.probe_cycles),
               static_cast<unsigned long long>(figures.finishes), static_cast<unsigned long long>(figures.longest_streak),
               figures.longest_run, static_cast<unsigned long long>(figures.tag_changes), figures.phases[0],
-              figures.phases[1]);
+              figures.phases[1], figures.bursts);
     env_.note("round %u: RESET_DONE %llu cycles after the write, halt seen at +%llu and cleared at +%llu, %u credit "
               "holds (up to %u held streams with a done read at their head), output quiet for a probe within %llu cycles",
               index, static_cast<unsigned long long>(figures.reset_done), static_cast<unsigned long long>(figures.halt),
@@ -914,7 +972,7 @@ class Flood {
     if (longest_run_ < layout_.longest_run) {
       env_.error("longest run of one-beat completions of one tag is %u, expected %u", longest_run_, layout_.longest_run);
     }
-    if (longest_streak_ < 8) {
+    if (longest_streak_ < STREAK_TARGET) {
       env_.error("reads finished in at most %llu consecutive cycles", static_cast<unsigned long long>(longest_streak_));
     }
     if (tag_changes_ == 0) env_.error("no one-beat completion followed another tag's");
@@ -972,7 +1030,15 @@ class Flood {
   uint64_t phase_end_ = 0;
   uint64_t timeout_cycles_ = 0;
   int abort_stream_ = NO_STREAM;
+  int reset_func_ = -1;
   bool trigger_sent_ = false;
+
+  // Burst of held one-completion reads
+  enum BurstState : unsigned { BURST_IDLE, BURST_GATHERING, BURST_SENT };
+  unsigned burst_state_ = BURST_IDLE;
+  std::vector<std::pair<uint64_t, unsigned>> burst_;
+  uint64_t burst_start_ = 0;
+  uint64_t burst_end_ = 0;
 
   // Probe train
   int probe_stream_ = NO_STREAM;

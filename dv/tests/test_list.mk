@@ -253,9 +253,9 @@ TB_TESTS_BOTH += \
 # one-beat completions with rotations over 8 to 32 reads, and feed one-completion reads, one-beat
 # runs and multi-beat completions in changing shares. Each round has UR and CA at every completion
 # in turn, poison, final completions first, first issues held until their reissue or their stream's
-# abort, an abort and its HALT_CLEAR, a function reset, credit held on a few streams, and five probe
-# reads timed with every other stream's credit held, about 100,000 cycles (large) and 65,000 (small)
-# in all.
+# abort, an abort and its HALT_CLEAR, a function reset, credit held on a few streams, bursts of held
+# one-completion reads sent one a cycle, and five probe reads timed with every other stream's credit
+# held, about 100,000 cycles (large) and 65,000 (small) in all.
 TB_TESTS_BOTH += cpl_flood_orders
 
 # Completion orders. latency_orders times descriptors of two to four reads at MRRS 128, 256 and
