@@ -378,6 +378,12 @@ bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why, 
   unsigned code = ERR_NONE;
   bool marked = false;
   bool either = false;
+
+  // Last received zero byte that may instead be the first marked byte of its read, while the
+  // read's later bytes in the beat are zero too
+  ReadEntry* zero_read = nullptr;
+  uint32_t zero_offset = 0;
+  uint32_t zero_index = 0;
   for (uint32_t i = 0; i < count; ++i) {
     const uint64_t addr = entry.desc.addr + first + i;
     ReadEntry* read = read_at(entry, addr);
@@ -407,6 +413,14 @@ bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why, 
           if (seen.data[i] != value) {
             why = format("byte %llu is 0x%02llx expected 0x%02llx", i, seen.data[i], value);
             return false;
+          }
+          const bool zero = seen.err == ERR_ABORT && value == 0 && byte_code == ERR_NONE && read->mark_from == NO_MARK;
+          if (zero) {
+            zero_read = read;
+            zero_offset = offset;
+            zero_index = i;
+          } else if (zero_read == read) {
+            zero_read = nullptr;
           }
           code = std::max(code, byte_code);
           if (codes != nullptr) (*codes)[i] = static_cast<uint8_t>(byte_code);
@@ -448,6 +462,16 @@ bool RefModel::match_abort(unsigned stream, const Beat& seen, std::string& why, 
     }
   }
   if (marked) code = ERR_ABORT;
+
+  // Take an abort marker that no byte shows, because every marked byte is one that host memory
+  // also holds as zero, as marking from the last zero byte of such a read
+  std::string unused;
+  if (seen.err == ERR_ABORT && code != ERR_ABORT && !either && zero_read != nullptr &&
+      check_abort_offset(stream, *zero_read, zero_offset, unused)) {
+    zero_read->mark_from = zero_offset;
+    code = ERR_ABORT;
+    if (codes != nullptr) (*codes)[zero_index] = ERR_ABORT;
+  }
   if (seen.err != code && !(either && seen.err == ERR_ABORT)) {
     why = format("error %llu expected %llu", seen.err, code);
     return false;
