@@ -458,6 +458,15 @@ Each test runs on the large and small builds unless the table says otherwise, as
        order of their reads' completions, some reads split in two completions, timed from the
        completion that finishes the latest read whose bytes the beat holds; beats that wait for a
        later read are timed the same way, every beat at most 16 cycles
+   * - ``latency_neighbours``
+     - First-beat latency of a one-beat read at its stream's head while a read of another stream
+       whose bytes all go into its descriptor's next read finishes 6 cycles before to 12 after
+       it. The sweeps run with nothing else in flight, among one-beat reads that take every
+       remaining cycle of the completion port behind held heads of their streams, and among such
+       reads of streams whose credit is used up. Every sample must be at most 16 cycles
+   * - ``latency_no_credit``
+     - The last sweep of ``latency_neighbours`` on streams that have had no credit since the
+       reset
    * - ``cpl_flood_orders``
      - A completion beat in nearly every cycle, in phases that alternate runs of one read's
        one-beat completions with rotations over 8 to 32 reads, and feed one-completion reads,

@@ -35,6 +35,7 @@ TB_SOURCES := \
 	dv/tb/tb_tests_ports_flood.cpp \
 	dv/tb/tb_tests_flood.cpp \
 	dv/tb/tb_tests_ports_orders.cpp \
+	dv/tb/tb_tests_neighbours.cpp \
 	dv/model/gfr_ref_model.cpp \
 	dv/model/gfr_guard_model.cpp
 

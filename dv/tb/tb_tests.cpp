@@ -993,6 +993,8 @@ bool test_flood_reset_expiry(Env& env);
 bool test_flood_short_reads(Env& env);
 bool test_cpl_flood_orders(Env& env);
 bool test_latency_orders(Env& env);
+bool test_latency_neighbours(Env& env);
+bool test_latency_no_credit(Env& env);
 
 namespace {
 
@@ -1079,6 +1081,8 @@ const Entry TESTS[] = {
     {"flood_short_reads", test_flood_short_reads},
     {"cpl_flood_orders", test_cpl_flood_orders},
     {"latency_orders", test_latency_orders},
+    {"latency_neighbours", test_latency_neighbours},
+    {"latency_no_credit", test_latency_no_credit},
 };
 
 }  // namespace

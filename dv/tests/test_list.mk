@@ -266,6 +266,16 @@ TB_TESTS_BOTH += cpl_flood_orders
 # later beat that waited for a read from the finish of the latest read whose bytes it holds.
 TB_TESTS_BOTH += latency_orders
 
+# Latency beside other streams. latency_neighbours times a one-beat read at its stream's head while
+# a read of another stream, whose bytes all go into its descriptor's next read, finishes 6 cycles
+# before to 12 after it: alone, among one-beat reads that take every remaining cycle of the
+# completion port behind held heads of their streams, and among such reads of streams whose credit
+# is used up. latency_no_credit runs the last sweep with streams that have had no credit since the
+# reset.
+TB_TESTS_BOTH += \
+	latency_neighbours \
+	latency_no_credit
+
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
 
