@@ -994,6 +994,8 @@ bool test_flood_short_reads(Env& env);
 bool test_cpl_flood_orders(Env& env);
 bool test_latency_orders(Env& env);
 bool test_finish_trains(Env& env);
+bool test_latency_neighbours(Env& env);
+bool test_latency_no_credit(Env& env);
 
 namespace {
 
@@ -1081,6 +1083,8 @@ const Entry TESTS[] = {
     {"cpl_flood_orders", test_cpl_flood_orders},
     {"latency_orders", test_latency_orders},
     {"finish_trains", test_finish_trains},
+    {"latency_neighbours", test_latency_neighbours},
+    {"latency_no_credit", test_latency_no_credit},
 };
 
 }  // namespace

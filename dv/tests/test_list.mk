@@ -252,9 +252,10 @@ TB_TESTS_BOTH += \
 # of at least 12,000 cycles (large) or 14 of 3,500 (small). Its phases alternate runs of one read's
 # one-beat completions with rotations over 8 to 32 reads, and feed one-completion reads, one-beat
 # runs and multi-beat completions in changing shares. Each round has UR and CA at every completion
-# in turn, poison, final completions first, first issues held until their reissue, an abort and its
-# HALT_CLEAR, a function reset, credit held on a few streams, and five probe reads timed with every
-# other stream's credit held, about 100,000 cycles (large) and 65,000 (small) in all.
+# in turn, poison, final completions first, first issues held until their reissue or their stream's
+# abort, an abort and its HALT_CLEAR, a function reset, credit held on a few streams, bursts of held
+# one-completion reads sent one a cycle, and five probe reads timed with every other stream's credit
+# held, about 100,000 cycles (large) and 65,000 (small) in all.
 TB_TESTS_BOTH += cpl_flood_orders
 
 # Completion orders. latency_orders times descriptors of two to four reads at MRRS 128, 256 and
@@ -277,6 +278,16 @@ TB_TESTS_BOTH += latency_orders
 # its finish. It prints each read's delay past max(finish + 16, previous output beat + 1) and the
 # idle output cycles of every read, which fail the run in every round with +trains_strict.
 TB_TESTS_BOTH += finish_trains
+
+# Latency beside other streams. latency_neighbours times a one-beat read at its stream's head while
+# a read of another stream, whose bytes all go into its descriptor's next read, finishes 6 cycles
+# before to 12 after it: alone, among one-beat reads that take every remaining cycle of the
+# completion port behind held heads of their streams, and among such reads of streams whose credit
+# is used up. latency_no_credit runs the last sweep with streams that have had no credit since the
+# reset.
+TB_TESTS_BOTH += \
+	latency_neighbours \
+	latency_no_credit
 
 # The formal configuration runs the main path end to end
 TB_TESTS_FORMAL := smoke
