@@ -691,3 +691,41 @@ The faults below were found by failing tests rather than by a review.
        ``unit_release_lanes``, ``unit_release_lanes_small``, ``tb_cpl_flood_orders_large``,
        ``tb_cpl_flood_orders_small``, ``tb_sweep_cpl_latency_large``,
        ``tb_sweep_cpl_latency_small`` and the probes of the four flood tests of DR-58
+   * - DR-60
+     - Every stream of one function busy on one-beat reads, completions after 40 to 80 cycles. A
+       stream whose next reads are done when its turn comes is granted them back to back, so both
+       jobs in the egress queue belong to it and neither may pass the other. Its reads hit bank 0
+       in three consecutive cycles while completions of other reads write that bank. The bank went
+       busy as soon as two writes were queued and refused the read in two cycles, although no
+       third write came in the second, and the output lost both cycles (0.9921 beats a cycle on
+       the large build instead of one).
+     - minor
+     - The writer shows the banks the writes that its output register takes at the next edge. A
+       bank goes busy only when its queue would pass the mark with the next cycle's writes, or a
+       queued write reaches its age limit, and the busy flag still leaves a register. The queue
+       still holds at most two writes from the writer.
+     - ``unit_bank_run`` and ``unit_bank_run_small`` (a read is refused only in a cycle that
+       starts with two queued writes and brings a third), the ``bank`` proof, ``tb_split_rate_func_large``
+       and ``tb_split_rate_func_small``
+   * - DR-61
+     - One-beat reads on streams 7, 6 and 5, at their heads with credit, whose completions finish
+       them in consecutive cycles c, c+1 and c+2 with the output otherwise quiet. Stream 7 leaves
+       at c+16, stream 5 at c+18 and stream 6 at c+20, and the output is idle at c+17 and c+19.
+       The release sequencer loads an early-noticed stream as its candidate in rotation order and
+       keeps it until a done pick displaces it, while the done request of stream 6 is registered
+       two cycles after its done.
+     - minor
+     - None yet. The interface specification's latency rule holds in the case, because another
+       read's beat is on the output. The architecture's budget of one output beat a cycle with no
+       gap between reads or streams is missed, and the case is listed in the known issues.
+     - ``tb_finish_trains_large`` and ``tb_finish_trains_small``, listed in the known failures
+   * - DR-62
+     - A one-beat read at stream 0's head, with credit and the output quiet, finishes 7 cycles
+       after a read of another stream whose bytes all go into its descriptor's next read, so that
+       this read sends no beat of its own. Its first beat leaves 17 cycles after the completion
+       that finishes it.
+     - minor
+     - None yet. The requirement sets 16 cycles with no exception. The case is listed in the
+       known issues.
+     - ``tb_latency_neighbours_large`` and ``tb_latency_neighbours_small``, listed in the known
+       failures, and seeds 617, 657 and 683 of ``tb_cpl_flood_orders_small``
