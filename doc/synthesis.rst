@@ -60,6 +60,12 @@ the estimate meets the clock. Use them to find the logic behind a path, and the 
 whether it fails. When one path misses by far, synthesis relaxes the whole clock, so other paths of
 the same run then look worse than they are. Mend the worst path first.
 
+On the large build ``make synth`` also judges the worst slack under ideal clocks. It passes at zero
+or more, prints ``MISS`` while the slack is negative but no worse than the figure that the README's
+known issues list as missed (``SYN_IDEAL_LISTED_PS`` in ``syn/synth.mk``, -100.2 ps), and fails
+below that figure, so that a listed miss cannot grow unnoticed. The small build is judged by its
+layout.
+
 Running the layout
 ------------------
 
@@ -388,26 +394,25 @@ Unit                  Target                                     Cells    Regist
 ``gfr_regs``          ``make synth-unit UNIT=gfr_regs``          16,245   3,133      2,495   15     48            ``st_func_q`` to ``sh_stream_cfg``
 ``gfr_stats``         ``make synth-unit UNIT=gfr_stats``         30,613   8,737      5,879   243    343           ``read_q`` to ``select_high_q``
 ``gfr_buf_alloc``     ``make synth-unit UNIT=gfr_buf_alloc``     28,638   4,505      4,160   4      49            ``u_pool.queue`` to ``blk_head``
-``gfr_buf_writer``    ``make synth-unit UNIT=gfr_buf_writer``    27,223   5,820      7,449   6      -7.9          ``report_head`` to ``rpt0``
-``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       42,796   7,867      8,606   -11    -39           ``u_tag_pool.queued`` to ``realloc_tag_head``
-``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    25,895   4,400      10,288  3      -33           ``func_free_valid`` to ``u_flush_pick`` member turn masks
-``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        91,032   20,776     57,272  15     -12           ``brd_valid`` to ``g_bank[1].u_bank.queue_data[1]``
-``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     120,862  24,590     21,568  5      -98           ``u_events.u_cancel_pick.took_q`` to ``tmo_ready``
-``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        79,981   14,505     22,749  30     -54           ``u_intake.lookup`` to ``brd_valid``
+``gfr_buf_writer``    ``make synth-unit UNIT=gfr_buf_writer``    27,716   5,902      7,555   0      -29.5         block map read data to ``g_track`` head match flags
+``gfr_tag_mgr``       ``make synth-unit UNIT=gfr_tag_mgr``       41,757   7,871      8,442   -28    -12           ``u_tag_pool.queued`` to ``realloc_tag_head``
+``gfr_scoreboard``    ``make synth-unit UNIT=gfr_scoreboard``    26,014   4,468      10,305  25     70            ``sc_slot`` to ``write_progress``
+``gfr_buffer``        ``make synth-unit UNIT=gfr_buffer``        87,795   20,776     57,221  6      -108          ``brd_valid`` to ``g_bank[1].u_bank.poison_stage1``
+``gfr_cpl_check``     ``make synth-unit UNIT=gfr_cpl_check``     119,290  24,686     21,437  19     -3.4          ``u_tags.reset_doom_func_q`` to ``u_tags.tag_doomed``
+``gfr_egress``        ``make synth-unit UNIT=gfr_egress``        80,300   14,593     22,798  28     -45           ``u_intake.slot_lo`` to ``brd_valid``
 ``gfr_release_seq``   ``make synth-unit UNIT=gfr_release_seq``   92,528   15,114     14,845  2      -98           ``u_list.append_stream`` to ``stream_reads_left``
-``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  107,663  21,180     20,154  -60    -209          ``slot_avail`` to ``slot_fetch``
+``gfr_req_splitter``  ``make synth-unit UNIT=gfr_req_splitter``  106,519  21,460     19,980  36     -184          ``tag_avail`` to ``tag_fetch``
 ====================  =========================================  =======  =========  ======  =====  ============  ============================================================================
 
-Two units miss the clock by the layout estimate: ``gfr_tag_mgr`` by 11 ps, from its tag pool's
-queue to the ``realloc_tag_head`` port, and ``gfr_req_splitter`` by 60 ps, on the path from the
-``slot_avail`` input through its fetch gate to the ``slot_fetch`` output, which the estimate
-charges with both port budgets. Their synthesis runs end with ``FAIL synth``, and their layouts in
-`Layout`_ meet setup and hold at both corners. The figures of these units move by tens of
-picoseconds from run to run, because synthesis spends the time that the estimate leaves on area.
-Under ideal clocks the worst path of ``gfr_egress`` (-54 ps) runs from its lookup register to the
-``brd_valid`` output, which carries the bank request of a first token taken in the lookup cycle,
-and that of ``gfr_req_splitter`` (-209 ps) from its cut queue's read pointer to the
-``charge_func`` output.
+One unit misses the clock by the layout estimate: ``gfr_tag_mgr`` by 28 ps, from its tag pool's
+queue to the ``realloc_tag_head`` port, which the estimate charges with both port budgets. Its
+synthesis run ends with ``FAIL synth``, and its layout in `Layout`_ meets setup and hold at both
+corners. The figures of the units move by tens of picoseconds from run to run, because synthesis
+spends the time that the estimate leaves on area. Under ideal clocks the worst path of
+``gfr_buffer`` (-108 ps) runs from the ``brd_valid`` input to the enables of a bank's queue data,
+that of ``gfr_egress`` (-45 ps) from its bank sequencer to the ``brd_addr`` output, and that of
+``gfr_req_splitter`` (-184 ps) from its reissue slot register to the ``ri_cancel`` outputs, a
+register that drives about 20 loads through the smallest inverter.
 
 The row of ``gfr_egress`` includes the guard check. The guard's paths run from the group rotation
 of the mixed beat through the CRC shares and the combine to the state register of the next beat,
@@ -423,9 +428,9 @@ through it, the error code of the mixed beat.
 Whole design
 ~~~~~~~~~~~~
 
-Both runs were made under the present constraints, each on a machine loaded with other jobs. The
-large run was made on the RTL of this document with four threads, and the small run on an earlier
-RTL with three. Area is in square microns and includes the macros, and slack is in picoseconds,
+Both runs were made under the present constraints, on the RTL of this document, each on a machine
+loaded with other jobs. The large run was made with four threads, and the small run is the
+synthesis step of ``make pnr BUILD=1`` with two. Area is in square microns and includes the macros, and slack is in picoseconds,
 with the clock uncertainty counted.
 
 .. list-table::
@@ -442,26 +447,26 @@ with the clock uncertainty counted.
      - Run time
    * - Large
      - ``make synth``
-     - 691,007
-     - 135,884
+     - 685,798
+     - 136,506
      - 143
-     - 183,230
-     - 85
-     - -263
-     - 172 s
+     - 182,852
+     - 53
+     - -99
+     - 90 s
    * - Small
      - ``make synth BUILD=1``
-     - 254,978
-     - 60,237
-     - 22
-     - 53,305
-     - 12
-     - -252
-     - 44 s
+     - 255,095
+     - 58,824
+     - 24
+     - 53,898
+     - 34
+     - -73
+     - 26 s
 
 The macros of the large build are 16 ``fakeram7_256x256`` for the buffer, 108
 ``fakeregfile_128x64`` and 19 ``fakeregfile_64x64``, and those of the small build 4
-``fakeram7_256x256``, 7 ``fakeregfile_128x64``, 7 ``fakeregfile_32x46`` and 4
+``fakeram7_256x256``, 9 ``fakeregfile_128x64``, 7 ``fakeregfile_32x46`` and 4
 ``fakeregfile_64x64``. The large run's worst endpoints under ideal clocks, by source and endpoint
 net, are these:
 
@@ -471,29 +476,28 @@ net, are these:
    * - From
      - To
      - Worst slack under ideal clocks (ps)
-   * - ``u_buf_writer.rpt1`` and ``rpt0``
-     - ``u_scoreboard.u_progress_ram.g_banks.live_q``
-     - -263
-   * - ``u_buf_writer.report_head``
-     - ``u_buf_writer.rpt0``
-     - -167
-   * - ``u_req_splitter.u_cut.fin_stream``
-     - ``u_req_splitter.st_next`` and ``u_room.mrrs_ok_q``
-     - -162
-   * - ``u_egress.u_intake.lookup``
-     - ``u_egress.job_single``
-     - -114
-   * - ``u_cpl_check.u_events.sweep_abort_tag``
-     - ``u_cpl_check.u_events.u_sweep_abort_pick`` member registers
-     - -87
+   * - the completion port's ``cpl_valid``, timed from the ideal edge
+     - ``u_timeout.out_event`` and ``out_count``
+     - -99
    * - ``u_timeout.write_now``
      - rows of ``u_timeout.u_quar_deadline`` and ``u_active_deadline``
      - -79
+   * - ``u_release_seq.u_list.seen_copy_slot``
+     - ``u_release_seq.u_list.head_pick`` and ``pop_q_leave``
+     - -75
+   * - ``u_reconfig.blk_quota_q``
+     - ``u_req_splitter.u_room.two_reads_q``
+     - -74
 
-The first row is the report lanes' slot, which crosses from the writer into the scoreboard and
-selects the live-value bit of the progress array among 512 slots. The estimate, which buffers
-these nets, meets the clock. Paths move by tens of picoseconds between runs of the same RTL, so the
-ideal-clock figure is not a stable measure.
+The first row is the completion port's valid, which reaches the checker's accept and, through
+it, the timer wheel's output event in the same cycle, and fans out to about 300 loads on the way.
+The estimate, which buffers these nets, meets the clock. The report lanes' slot into the
+scoreboard's progress array, the writer's report head into its lanes, the splitter's first cut
+into its stream table and the egress's lookup into its job queue, the worst paths of the RTL
+before, are not among the run's 200 worst endpoints from register to register, the last of which
+has -24 ps. Paths of units that did not change
+move by tens of picoseconds between runs, and by up to about 200 ps on nets of high fan-out that
+synthesis leaves unbuffered for layout, so the ideal-clock figure is not a stable measure.
 
 Layout
 ~~~~~~
@@ -503,8 +507,7 @@ this document, two or three at a time with two or three cores each. Each run lai
 the same constraints. Cells include the macros and leave out fill, tap and decap cells, area is in
 square microns, slack is in picoseconds and counts the clock uncertainty, and the last two columns
 give the run times of the layout and the proof in seconds. The runs of ``gfr_irq``,
-``gfr_timeout``, ``gfr_desc_intake``, ``gfr_tag_mgr``, ``gfr_stats`` and ``gfr_buf_alloc`` were
-made before the rows of ``bwr``, ``sh_stream_cfg`` and ``stream_closing`` changed and before hold
+``gfr_timeout``, ``gfr_stats`` and ``gfr_buf_alloc`` were made before the rows of ``bwr``, ``sh_stream_cfg`` and ``stream_closing`` changed and before hold
 was left unchecked from one port between units to another. Neither change reaches them, because
 none of their ports is on those nets and a timing run of their netlists finds no path from a port
 between units to another.
@@ -513,34 +516,35 @@ between units to another.
 Top                   Target                              Cells    Macros  Area    Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout  Proof
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 ``gfr_irq``           ``make pnr UNIT=gfr_irq``           1,530    0       185     300.3     26.9     404.5     9.6      0         0    proved       40      1
-``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    31,563   24      10,845  194.4     25.6     387.3     10.5     0         0    proved       120     13
+``gfr_scoreboard``    ``make pnr UNIT=gfr_scoreboard``    31,546   24      10,846  266.9     29.7     388.2     9.2      0         0    proved       60      3
 ``gfr_timeout``       ``make pnr UNIT=gfr_timeout``       13,557   8       4,151   159.3     35.4     292.5     14.4     0         0    proved       81      5
-``gfr_desc_intake``   ``make pnr UNIT=gfr_desc_intake``   9,332    4       2,350   107.7     25.5     135.9     10.9     0         0    proved       100     5
+``gfr_desc_intake``   ``make pnr UNIT=gfr_desc_intake``   9,332    4       2,350   107.7     25.5     135.9     10.9     0         0    proved       41      1
 ``gfr_reconfig``      ``make pnr UNIT=gfr_reconfig``      15,150   0       1,778   16.2      22.2     62.9      7.9      0         0    proved       61      4
-``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    37,571   12      8,331   13.7      24.6     119.9     6.4      0         0    proved       120     9
-``gfr_tag_mgr``       ``make pnr UNIT=gfr_tag_mgr``       49,262   8       9,146   6.1       25.1     94.2      11.2     0         0    proved       200     12
+``gfr_buf_writer``    ``make pnr UNIT=gfr_buf_writer``    37,861   12      8,453   14.1      28.5     121.0     9.4      0         0    proved       81      5
+``gfr_tag_mgr``       ``make pnr UNIT=gfr_tag_mgr``       47,751   8       8,948   11.2      28.4     102.3     7.2      0         0    proved       80      4
 ``gfr_stats``         ``make pnr UNIT=gfr_stats``         33,481   0       6,126   294.5     23.5     399.9     8.3      0         0    proved       81      7
 ``gfr_buf_alloc``     ``make pnr UNIT=gfr_buf_alloc``     33,415   0       4,552   29.7      18.9     110.7     6.4      0         0    proved       80      14
-``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        129,969  16      61,257  30.4      24.7     131.1     9.7      0         0    proved       421     18
+``gfr_buffer``        ``make pnr UNIT=gfr_buffer``        122,927  16      60,863  31.9      19.2     126.4     11.2     0         0    proved       240     9
 ``gfr_release_seq``   ``make pnr UNIT=gfr_release_seq``   106,384  4       15,951  50.4      40.6     228.2     14.0     0         0    proved       220     30
 ``gfr_regs``          ``make pnr UNIT=gfr_regs``          24,950   0       3,166   72.1      23.0     217.4     7.7      0         0    proved       80      5
-``gfr_egress``        ``make pnr UNIT=gfr_egress``        109,473  43      25,275  23.4      20.6     212.5     11.2     0         0    proved       220     24
-``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  133,349  12      22,346  51.7      31.7     156.4     8.6      0         0    proved       281     146
-``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     154,727  12      24,527  16.0      28.5     185.8     9.5      0         0    proved       341     41
-``gfr_top`` (small)   ``make pnr BUILD=1``                287,400  22      56,386  126.7     48.1     466.1     8.8      0         0    proved       321     73
+``gfr_egress``        ``make pnr UNIT=gfr_egress``        104,017  43      24,829  37.8      23.1     225.6     8.9      0         0    proved       140     16
+``gfr_req_splitter``  ``make pnr UNIT=gfr_req_splitter``  133,749  12      22,380  82.3      13.7     153.8     9.2      0         0    proved       160     35
+``gfr_cpl_check``     ``make pnr UNIT=gfr_cpl_check``     154,273  12      24,538  42.6      37.7     179.0     13.6     0         0    proved       180     26
+``gfr_top`` (small)   ``make pnr BUILD=1``                290,544  24      57,288  90.5      45.6     425.7     11.4     0         0    proved       241     36
 ====================  ==================================  =======  ======  ======  ========  =======  ========  =======  ========  ===  ===========  ======  =====
 
 Every unit in the table meets setup and hold at both corners, with every net routed, no router
 DRC violation and its proof. The worst setup paths at WC end at output ports: ``slot_head`` of
-``gfr_tag_mgr`` (6.1 ps), ``bwr_valid`` of ``gfr_buf_writer`` (13.7 ps), ``cpl_ready`` of
-``gfr_cpl_check`` (16.0 ps), ``stream_cfg`` of ``gfr_reconfig`` (16.2 ps), ``brd_valid`` of
-``gfr_egress`` (23.4 ps), and ``blk_head`` of ``gfr_buf_alloc`` and ``brd_busy`` of
-``gfr_buffer`` (about 30 ps each). The checker's ``cpl_ready`` is ``all_init_done`` passed through
-two buffers to a top port. The tightest hold is 6.4 ps at BC, in ``gfr_buf_writer`` and
-``gfr_buf_alloc``. The top input ``credit_count`` of ``gfr_release_seq`` is timed from the ideal
-edge. At BC its earliest change (87 ps after the edge) comes before the clock reaches the unit's
-registers through its tree (about 140 ps), so layout puts hold buffers on it. A ``fakeram7`` or
-``fakeregfile`` read takes 327 ps from the clock at WC under the macro derate.
+``gfr_tag_mgr`` (11.2 ps), ``bwr`` of ``gfr_buf_writer`` (14.1 ps), ``stream_cfg`` of
+``gfr_reconfig`` (16.2 ps), ``blk_head`` of ``gfr_buf_alloc`` (29.7 ps), ``bwr_done`` of
+``gfr_buffer`` (31.9 ps), ``brd_addr`` of ``gfr_egress`` (37.8 ps, from the ``brd_busy`` input)
+and ``cpl_ready`` of ``gfr_cpl_check`` (42.6 ps). The checker's ``cpl_ready`` is
+``all_init_done`` passed through two buffers to a top port. The tightest hold is 6.4 ps at BC, in
+``gfr_buf_alloc``, and 7.2 ps in ``gfr_tag_mgr``. The top input ``credit_count`` of
+``gfr_release_seq`` is timed from the ideal edge. At BC its earliest change (87 ps after the edge)
+comes before the clock reaches the unit's registers through its tree (about 140 ps), so layout
+puts hold buffers on it. A ``fakeram7`` or ``fakeregfile`` read takes 327 ps from the clock at WC
+under the macro derate.
 
 Two settings follow from the pass-throughs of ``gfr_reconfig``. Hold is not checked from a port
 between units straight to another, because such a path would pay the skew allowance twice, once
@@ -550,9 +554,8 @@ of the period between its inputs and ``stream_cfg``. The row of ``bwr`` gives ``
 14 % of the period, because its path to that port is a flip-flop, an inverter and a port buffer
 with no size left to change.
 
-The worst setup path of ``gfr_egress`` at WC runs from the ``brd_busy`` input to the
-``brd_valid`` output, and that of ``gfr_req_splitter`` from the ``func_tags_used`` input to its
-registered headroom flags.
+The worst setup path of ``gfr_req_splitter`` at WC runs from its registered pick to the
+``func_busy`` output.
 
 Netlist simulation
 ------------------
@@ -599,7 +602,7 @@ The control outputs are ``s_desc_tready``, ``desc_ret_valid``, ``rd_req_valid``,
 pick other top-level tests with ``GLS_TESTS``, such as ``make gls GLS_TESTS=smoke``.
 
 The figures below come from ``make gls`` on the RTL of this document, on the netlist that the
-synthesis step of ``make pnr BUILD=1`` wrote (254,978 cells, 60,237 of them registers). The checks
+synthesis step of ``make pnr BUILD=1`` wrote (255,095 cells, 58,824 of them registers). The checks
 ran side by side and their run times were not kept.
 
 .. list-table::
@@ -610,7 +613,7 @@ ran side by side and their run times were not kept.
    * - ``gls_smoke``
      - Pass, 1 descriptor, 8 reads
    * - ``gls_random``
-     - Pass, 400 descriptors, 2,534 reads, 18 reissues, a fifth of the descriptors checked
+     - Pass, 400 descriptors, 2,534 reads, 16 reissues, a fifth of the descriptors checked
    * - ``gls_reset_x``
      - Pass
    * - ``gls_reset_x_rtl``

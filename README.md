@@ -101,6 +101,8 @@ whose first read lies inside one host beat at an unaligned offset sent its first
 after its completion when that read finished after the next one (DR-57), and under an accepted
 one-beat completion in every cycle an abort's ends, the function resets and expiries behind them
 and probe reads of other streams waited for the first gap in the completions (DR-58, DR-59).
+A bank also refused an output read whenever two writes were queued, although no third came, so
+with every stream busy on one-beat reads the output lost cycles (DR-60); that is fixed too.
 The release checks below were run on the RTL of the release,
 and the checks run since are given under Measured results.
 
@@ -200,9 +202,9 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Grants with only two streams ready, single-grant turns, weights 1:1 and 1:3 | 1 a cycle | 1.000 on every build | `make unit_release_rate unit_release_rate_small` |
 | Grants across 64 streams (16 small) of done one-beat reads, banks always granting | 1 a cycle | 1.000 on every build | `make unit_release unit_release_small` |
 | Read issue at the top level, every stream on one function, one-beat reads, completions after 40 to 80 cycles | 1 read a cycle (the test fails below 0.99) | large 1.0000 requested and 0.9992 leaving; small 0.9980 and 0.9975 | `make tb_split_rate_func_large tb_split_rate_func_small` |
-| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 85 ps to spare, 691,007 cells, 143 macros | `make synth` |
-| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -263 ps with the clock uncertainty counted, from the writer's report slot into the live-value table of the scoreboard's progress array: missed | `make synth` |
-| Layout of each large-build unit and the small build whole under the port budgets between units, with 30 ps of setup and 10 ps of hold uncertainty, a 30 ps skew allowance between unit trees and derated macros, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_tag_mgr` (+6.1 ps) and the tightest hold `gfr_buf_writer` and `gfr_buf_alloc` (+6.4 ps at the fast corner); the small build has setup +129.4 ps at the slow corner and hold +14.3 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
+| Clock, large build whole, ASAP7 slow corner, by the synthesis estimate of the layout | 575 MHz (1,739 ps) | met with 53 ps to spare, 685,798 cells, 143 macros | `make synth` |
+| Clock, large build whole, under ideal clocks on unbuffered nets | 575 MHz (1,739 ps) | worst slack -99.0 ps with the clock uncertainty counted, from the completion port's valid into the timer wheel's output event: missed, no worse than the -100.2 ps listed before, so the run reports `MISS` | `make synth` |
+| Layout of each large-build unit and the small build whole under the port budgets between units, with 30 ps of setup and 10 ps of hold uncertainty, a 30 ps skew allowance between unit trees and derated macros, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_tag_mgr` (+11.2 ps) and the tightest hold `gfr_buf_alloc` (+6.4 ps at the fast corner); the small build has setup +90.5 ps at the slow corner and hold +11.4 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the present RTL | `make gls` |
 | Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.4 % (4,516 of 4,542), branches 99.0 % (1,328 of 1,342) | `make coverage` |
@@ -219,19 +221,22 @@ figures of each unit and build, and the netlist simulation.
 ## Known issues
 
 - The large build is laid out unit by unit, as planned, and not whole. Under ideal clocks its
-  synthesis shows -263 ps with the 30 ps of clock uncertainty counted (`make synth`), from the
-  writer's report slot, which fans out unbuffered to the scoreboard's RAM copies and selects one
-  of 512 bits of its live-value table, and -167 ps inside the writer, from its report head into
-  the lane-0 report. Before the two report lanes the worst was -100 ps, from the register file's
-  stream functions into the splitter's MRRS flags, and -171 ps in an earlier run of nearly the
-  same RTL, on the checker's tag table behind the completion's tag. Two attempts at
-  the figure were made before the uncertainty was added, which took it from -154 ps to -137 ps:
-  the round-robin arbiter was rewritten as prefix ORs from a registered turn mask, the checker's
-  sweep, cancel and flush picks and the release turn were cut, the splitter's P1 pick, pick grant
-  and cut FIFO were cut, and the guard state is selected a cycle ahead. Paths of unchanged units
-  move by tens of picoseconds between runs. The synthesis estimate of the layout, which buffers
-  these nets, meets the clock with 85 ps to spare, and every unit's layout meets setup and hold
-  at both corners. No attempt has been made at the new report-lane path.
+  synthesis shows -99.0 ps with the 30 ps of clock uncertainty counted (`make synth`), from the
+  completion port's valid, which is timed from the ideal edge and fans out to about 300 loads on
+  its way through the checker's accept into the timer wheel's output event. The figure listed
+  before was -100.2 ps, and `make synth` fails below it. Paths of units that did not change move
+  by tens of picoseconds between runs, and by up to about 200 ps on nets of high fan-out that
+  synthesis leaves unbuffered for layout, so a small change anywhere can take the figure past
+  -100 ps again. Four attempts at the figure have been made. The first two rewrote the round-robin
+  arbiter as prefix ORs from a registered turn mask, cut the checker's picks, the release turn and
+  the splitter's pick, and selected the guard state a cycle ahead. The third split the report
+  lanes' live-value lookup in the scoreboard across the read register, kept the writer's head
+  entries in registers, took the splitter's first cuts through registered one-hot streams and
+  worked out the egress lookup's facts at the grant. The fourth kept the checker's picks' group
+  one-hot, took the tag manager's quarantine owner from the request and gave the writer's report
+  indices behind the head registers of their own. The synthesis estimate of the layout,
+  which buffers these nets, meets the clock with 53 ps to spare, and every unit's layout meets
+  setup and hold at both corners.
 - The interface specification lets an exact duplicate of a well-formed completion for a
   quarantined tag count twice against the tag's expected bytes, so such a duplicate can end a
   quarantine early. The engine relies on the completer never sending a completion twice.
