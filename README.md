@@ -181,6 +181,8 @@ requirements or, where the requirements give none, of the architecture's budgets
 | The same with MRRS 128, every aligned read one output beat; the run sends descriptors of 16,384 B at 4 KiB-aligned addresses, with 2,048 beats of consumer credit a stream and 30,000 cycles of warm-up | at least 0.84 full beats a cycle | 0.7050: missed | `make tb_throughput_mrrs128_large` |
 | Latency, last completion beat to first output beat, read at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds, aligned and unaligned starts, and over 328 descriptor shapes (large) and 286 (small) of 1 byte to more than a bus beat at offsets across the beat | `make tb_latency_large tb_latency_small tb_latency_shapes_large tb_latency_shapes_small` |
 | Latency of a first beat that holds bytes of two or more reads, timed from the completion that finishes the later of them, in every order of the reads' completions | at most 16 cycles | 16 cycles on both builds over 328 shapes (large) and 270 (small) with the first read's completion last, and over every completion order of 1,484 (large) and 1,566 (small) descriptor orders of two to four reads; beats that waited for a later read also 16 at worst | `make tb_latency_late_first_large tb_latency_late_first_small tb_latency_orders_large tb_latency_orders_small` |
+| Latency of a one-beat read at its stream's head, credit available, output quiet, beside a read of another stream whose bytes all go into its descriptor's next read and that finishes 6 cycles before to 12 after it | at most 16 cycles | 17 cycles when the timed read finishes 7 cycles after the other (large alone and behind held heads, small behind held heads), 16 at every other offset: missed | `make tb_latency_neighbours_large tb_latency_neighbours_small` |
+| Reads of 2 to every stream finishing in consecutive cycles, one completion beat a cycle | first beat within 16 cycles with no other read's beat between (the interface specification's rule); in rounds where no bank read meets a write, no idle output cycle while a read waits at its head more than 16 cycles after its finish (the architecture's budget of one output beat a cycle with no gap) | 16 cycles at worst on both builds; in such rounds 24 of 147 reads (small) and 11 of 91 (large) waited through idle output cycles: missed | `make tb_finish_trains_large tb_finish_trains_small` |
 | Latency under load (no target) | none | large: mean 16.4, worst 18 cycles; small: mean 29.2, worst 52 cycles | `make tb_latency_large tb_latency_small` |
 | Throughput with every descriptor checked, under the throughput conditions above, descriptors of 16 blocks of 520 B and of 4 blocks of 4,104 B | at least 0.84 full beats a cycle for each | 0.8501 (520 B blocks), 0.8434 (4,104 B blocks) | `make tb_throughput_guard_large` |
 | Latency of a checked one-block descriptor at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds at four starts | `make tb_latency_guard_large tb_latency_guard_small` |
@@ -237,6 +239,21 @@ figures of each unit and build, and the netlist simulation.
   indices behind the head registers of their own. The synthesis estimate of the layout,
   which buffers these nets, meets the clock with 53 ps to spare, and every unit's layout meets
   setup and hold at both corners.
+- Reads of several streams that finish in consecutive cycles can wait at their heads through one
+  to four idle output cycles (`tb_finish_trains_large`, `tb_finish_trains_small`, listed, design
+  review row DR-61). The release sequencer loads an early-noticed stream as its candidate in
+  rotation order and keeps it until a done pick displaces it, and a done read's pick request is
+  registered two cycles after its done. The interface specification's latency rule holds, and
+  the architecture's budget of one output beat a cycle with no gap is missed. It has not been
+  mended.
+- A one-beat read at its stream's head, with credit and the output quiet, that finishes 7 cycles
+  after a read of another stream whose bytes all go into its descriptor's next read sends its
+  first beat 17 cycles after its completion, against 16 (`tb_latency_neighbours_large`,
+  `tb_latency_neighbours_small`, listed, DR-62, and seeds 617, 657 and 683 of
+  `tb_cpl_flood_orders_small`). It has not been mended.
+- The interface specification does not say from when the quarantine deadline counts for a tag
+  quarantined by a function reset or an abort sweep rather than by its own expiry, nor whether
+  the release of a read that completes no beat of its own counts as another grant at the output.
 - The interface specification lets an exact duplicate of a well-formed completion for a
   quarantined tag count twice against the tag's expected bytes, so such a duplicate can end a
   quarantine early. The engine relies on the completer never sending a completion twice.
