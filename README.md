@@ -213,7 +213,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Cover points of the verification plan | every point hit | 55 of 55 hit | `make coverage` |
 | Mutants | every mutant killed, at most two waived | 42 of 44 run in CI killed, M07 and M45 waived; M32 to M37 are drawn over the guard check's unit and M38 to M45 over the units of the two report and done lanes | `make mutants` |
 | Formal proofs on the formal build | every property proved | 122 of 122 checks pass: full proofs by k-induction and bounded runs at stated depths (see Known issues); of byte order, the writer's placement, the splitter's reservation and read lanes and the release and egress order and framing are proved, the splitter's cut order is proved outside CI (`make formal-full`) and bounded in it, the bytes inside an egress beat and byte-once at the top are bounded | `make formal`, `make formal-full` |
-| Random and stress tests over seeds other than CI's | every run passes | on the present RTL, seeds 701 to 703 of `random`, `random_init`, `random_live`, `func_reset_storm`, `abort_storm`, `reset_corners`, `reset_traffic_asserts`, `late_short_copy`, `sweep_cpl_latency`, `sweep_saturated`, `flood_reset_expiry`, `flood_short_reads` and `cpl_flood_orders` on both builds: 77 of 78 runs passed. `cpl_flood_orders` large at seed 703 fails: a one-completion read at its stream's head, with credit and the output quiet, sent its first beat 18 cycles after its completion, 7 cycles after a read of another stream of 30 bytes that ends at a bus-beat boundary finished, the case of DR-62. Seeds 603 to 700 of `cpl_flood_orders` small fail at 617, 657 and 683 in the same way (17 cycles). A full sweep of ten seeds has not been run on the present RTL | `make regress REGRESS_SEEDS=... REGRESS_TESTS=...` |
+| Random and stress tests over seeds other than CI's | every run passes | on the present RTL, seeds 701 to 703 of `random`, `random_init`, `random_live`, `func_reset_storm`, `abort_storm`, `reset_corners`, `reset_traffic_asserts`, `late_short_copy`, `sweep_cpl_latency`, `sweep_saturated`, `flood_reset_expiry`, `flood_short_reads` and `cpl_flood_orders` on both builds: 77 of 78 runs passed. `cpl_flood_orders` large at seed 703 fails: a one-completion read at its stream's head, with credit and the output quiet, sent its first beat 18 cycles after its completion, 7 cycles after a read of another stream of 30 bytes that ends at a bus-beat boundary finished, the case of DR-62. Seeds 617, 657 and 683 of `cpl_flood_orders` small, found in a sweep of seeds 603 to 700 on an earlier integration of this RTL, fail the same way on the present RTL (17 cycles). A full sweep of ten seeds has not been run on the present RTL | `make regress REGRESS_SEEDS=... REGRESS_TESTS=...` |
 | `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | 15.6 minutes on 8 cores (commit 3172e65, whose later commits change documents only: lint 18 s, elab 1 s, test 602 s, coverage 4 s, formal 296 s, mutants 13 s; exit status 0, 470 passed, 5 failed, all listed), on a free machine; not measured on 2 cores on the present RTL, where the last measure, 38.6 minutes, was taken on an earlier commit with fewer tests | `.ci/run` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
