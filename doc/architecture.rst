@@ -365,7 +365,9 @@ and the reissue map at reallocation, and a bit per slot says which holds the cur
 read in the cycle of ``slot_free`` when its ``free_tag`` bit is set. The tag goes to the checker
 as ``tag_release`` one cycle later and back to the pool one cycle after that. Quarantine,
 quarantine end and function free are registered on entry and keep their order. Tag counts per
-function follow a charge bit and an owner per tag, set at allocation. Each slot also records the
+function follow a charge bit and an owner per tag, set at allocation. A quarantine always names a
+tag that is still charged, to the function that the checker sends with it (``a_quar_owner``), so
+the counts take that function and never select the tag's own charge bit or owner. Each slot also records the
 function that allocated it, and an owned bit, set at allocation and cleared when the slot returns,
 keeps a prefetched slot whose stale owner names a function out of that function's free. Each block
 likewise has an owner and an owned bit, set when a read takes it from the splitter's queue.
@@ -476,7 +478,9 @@ cancel tree and both sweep trees register each group's member pick beside the gr
 requests reach only registers and the index is a select of registers. Each group works out its
 next pick for the case in which its pick stays and for the case in which it is taken (the taken
 member left out and the turn moved past it), and a flag registered from the take selects one in
-the next cycle. A tree keeps its rate of one pick a cycle and its latency from request to pick.
+the next cycle. The group is also registered one-hot beside its index, so the late take reaches
+each group's flag through one gate and the pick is selected by the one-hot group. A tree keeps its
+rate of one pick a cycle and its latency from request to pick.
 A registered pick whose request has dropped without a take is not offered. Dooms and fences
 wait as one pending bit per function each. Cancels go ahead of the fence, so that none of a
 function in reset is left waiting at its free step. The sweep picks the doomed tags that are still active
@@ -593,7 +597,8 @@ two), and the release selects one set as it decides. The next head and the entry
 taken from the two copies or from the two entries further on in the queue, with an entry pushed in
 the same cycle taken from the push, so the report lanes and ``fence_done`` are formed from
 registers alone. The merged byte count is added from the copies on the way into the lane-0
-register. ``a_release_flags``, ``a_release_entries`` and ``a_track_flags`` check the flags and
+register. The indices of the three entries behind the head have registers of their own, updated
+with the head, so no single index register drives every select of the queue. ``a_release_flags``, ``a_release_entries`` and ``a_track_flags`` check the flags and
 copies against the entries and ids they stand for, and ``a_leave_written`` checks that no entry
 leaves with a write still tracked.
 
