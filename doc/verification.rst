@@ -638,7 +638,10 @@ Verilator and most also run in the simulator, four-state with registers starting
        turn
    * - ``unit_egress``
      - Egress packing, TKEEP, TLAST and error marking, and the first beat within 6 cycles of its
-       grant on an idle egress for reads of one and two host beats at aligned and unaligned starts
+       grant on an idle egress for reads of one and two host beats at aligned and unaligned starts.
+       Every cycle, each move of ``stream_open`` must be explained by a taken close or by a granted
+       beat not yet sent, also while the idle grant port holds the fields of a close and while a
+       close waits at a full job queue
    * - ``unit_guard``, ``unit_guard_small``
      - Guard check network and per-stream state against a bytewise CRC-16 in the testbench:
        interleaved streams, both intervals, every PI lane position of the build, bad data and

@@ -178,6 +178,11 @@ module tb_egress;
   read_t free_expect[$];
   bit open_model[STREAMS];
   bit open_out[STREAMS];
+  bit open_seen[STREAMS];
+  int open_rise_beats[STREAMS];
+  int open_fall_beats[STREAMS];
+  bit close_taken_now[STREAMS];
+  int idle_close_stream;
   bit close_pending[STREAMS];
   int close_inflight[STREAMS];
   longint grant_seq;
@@ -214,6 +219,7 @@ module tb_egress;
   int knob_outstanding;
   bit knob_grants;
   bit knob_full_place;
+  bit knob_idle_noise;
   int cut_mrrs;
 
   // Cover points
@@ -228,6 +234,10 @@ module tb_egress;
   int cov_backpressure;
   int cov_open_checks;
   int cov_open_held;
+  int cov_open_rises;
+  int cov_open_falls;
+  int cov_close_stalled;
+  int cov_idle_close;
   int cov_crossing_reads;
   int cov_crossing_pairs;
   int cov_done_passed;
@@ -556,12 +566,44 @@ module tb_egress;
     return beat;
   endfunction
 
+  // Fields of an idle grant port, which the release sequencer loads with whatever it would
+  // grant next
+  function automatic gfr_grant_t idle_grant();
+    gfr_grant_t fields;
+    int open_streams[$];
+    fields = '{
+        stream: MAX_STREAM_W'($urandom % STREAMS),
+        slot: MAX_SLOT_W'($urandom % SLOTS),
+        func: MAX_FUNC_W'($urandom % FUNCS),
+        beats: OUT_BEATS_W'($urandom),
+        read_first: 1'($urandom),
+        read_last: 1'($urandom),
+        close: 1'($urandom)
+    };
+
+    // Name an open stream half of the time
+    for (int s = 0; s < STREAMS; s++) begin
+      if (open_model[s]) open_streams.push_back(s);
+    end
+    if (open_streams.size() != 0 && chance(50)) begin
+      fields.stream = MAX_STREAM_W'(open_streams[$urandom%open_streams.size()]);
+    end
+    if (idle_close_stream >= 0) begin
+      fields.stream = MAX_STREAM_W'(idle_close_stream);
+      fields.close  = 1'b1;
+    end
+    return fields;
+  endfunction
+
   // Pick the next grant: a close first, then a done head read
   task automatic drive_grant();
     if (grant_hold) begin
       return;
     end
     grant_valid <= 1'b0;
+    if (knob_idle_noise) begin
+      grant <= idle_grant();
+    end
     if (!knob_grants) begin
       return;
     end
@@ -630,6 +672,7 @@ module tb_egress;
       exp_q[s].push_back(null_beat_of(grant_seq));
       close_pending[s] = 1'b0;
       close_inflight[s]++;
+      close_taken_now[s] = 1'b1;
       open_model[s] = 1'b0;
       cov_null_beats++;
     end else begin
@@ -682,6 +725,11 @@ module tb_egress;
     end
     expect_beat = exp_q[stream].pop_front();
     beats_out++;
+    if (expect_beat.last && open_fall_beats[stream] > 0) begin
+      open_fall_beats[stream]--;
+    end else if (!expect_beat.last && open_rise_beats[stream] > 0) begin
+      open_rise_beats[stream]--;
+    end
     if (first_pending[stream] && !expect_beat.null_beat) begin
       first_latency[stream].push_back(int'(cycle - first_grant_cycle[stream]));
       first_pending[stream] = 1'b0;
@@ -746,12 +794,58 @@ module tb_egress;
       grant_valid <= 1'b0;
       brd_rvalid  <= '0;
       grant_hold = 1'b0;
+      for (int s = 0; s < STREAMS; s++) begin
+        open_seen[s] = 1'b0;
+        open_rise_beats[s] = 0;
+        open_fall_beats[s] = 0;
+        close_taken_now[s] = 1'b0;
+      end
     end else begin
       cycle++;
       if (cycle > WATCHDOG_CYCLES) begin
         fail($sformatf("watchdog: still running after %0d cycles", WATCHDOG_CYCLES));
         $display("FAIL %s", test_name);
         $fatal(1, "%s: watchdog", test_name);
+      end
+
+      // Open flags move only as the granted beats allow. Beats of a stream enter the datapath
+      // in grant order, one a cycle, each between its grant and its transfer. A rise is the
+      // entry of a middle beat and a fall the entry of a last beat or null beat, or a taken
+      // close. Each such beat explains at most one move, so the moves are matched to the oldest
+      // unmatched beats that are granted and not yet sent.
+      for (int s = 0; s < STREAMS; s++) begin
+        int middles;
+        int lasts;
+        middles = 0;
+        lasts   = 0;
+        foreach (exp_q[s][i]) begin
+          if (exp_q[s][i].last) begin
+            lasts++;
+          end else begin
+            middles++;
+          end
+        end
+        if (stream_open[s] && !open_seen[s]) begin
+          cov_open_rises++;
+          if (middles > open_rise_beats[s]) begin
+            open_rise_beats[s]++;
+          end else begin
+            fail($sformatf("stream_open[%0d] rose with no middle beat of the stream to enter", s));
+          end
+        end
+        if (!stream_open[s] && open_seen[s] && !close_taken_now[s]) begin
+          cov_open_falls++;
+          if (lasts > open_fall_beats[s]) begin
+            open_fall_beats[s]++;
+          end else begin
+            fail($sformatf(
+                 "stream_open[%0d] fell with no close taken and no last beat of the stream to enter",
+                 s
+                 ));
+          end
+        end
+        open_seen[s] = stream_open[s];
+        close_taken_now[s] = 1'b0;
       end
 
       // First tokens taken in the lookup cycle
@@ -909,6 +1003,15 @@ module tb_egress;
                  ));
           end
         end
+      end
+
+      // Closes that wait at the port of a full job queue, and idle port fields of a close
+      if (grant_valid && !grant_ready && grant_is_close && stream_open[grant_stream]) begin
+        cov_close_stalled++;
+      end
+      if (!grant_valid && grant.close && int'(grant.stream) < STREAMS &&
+          stream_open[int'(grant.stream)]) begin
+        cov_idle_close++;
       end
 
       reclaim_parked(1'b0);
@@ -1077,6 +1180,70 @@ module tb_egress;
     add_desc(0, 64'h7_0002_0000 + 64'(DB / 4), 2 * MRRS, 99, 1'b0, 0, 0, -1);
     add_desc(stream, 64'h7_0003_0000 + 64'(DB / 4), 2 * MRRS, 99, 1'b0, 0, 0, 0);
     wait_idle("null behind", 4000);
+  endtask
+
+  // A close offered while the job queue is full. The output is stopped, so the stream's tokens
+  // fill the output room and its partial grants fill the job queue ahead of the close.
+  task automatic close_stall_case();
+    int stream;
+    int stalled_before;
+    int waited;
+    stream = 2 % STREAMS;
+    $display("phase close stall: a close waits at a full job queue");
+    stalled_before   = cov_close_stalled;
+    knob_ready_pct   = 0;
+    knob_partial_pct = 100;
+    add_desc(stream, 64'h7_1000_0000 + 64'(DB / 2 + 1), 8 * MRRS, 99, 1'b0, 0, 0, 6);
+    waited = 0;
+    while (waited < 4000 && !(grant_valid && grant_is_close && !grant_ready)) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (50) @(negedge clk);
+    knob_ready_pct   = 100;
+    knob_partial_pct = 0;
+    wait_idle("close stall", 8000);
+    $display("close stall: %0d cycles with a close of an open stream refused",
+             cov_close_stalled - stalled_before);
+    if (cov_close_stalled == stalled_before) begin
+      fail("no close of an open stream waited at a full job queue");
+    end
+  endtask
+
+  // Close fields on the idle grant port of a stream part way through a descriptor, whose next
+  // read waits for its done
+  task automatic idle_close_case();
+    int stream;
+    int idle_before;
+    int first_slot;
+    stream = 3 % STREAMS;
+    $display("phase idle close: close fields on the idle grant port of an open stream");
+    idle_before = cov_idle_close;
+    knob_hold_dones = 1'b1;
+    add_desc(stream, 64'h7_2000_0000, 3 * MRRS, 99, 1'b0, 0, 0, -1);
+    while (pend_q[stream].size() != 0) begin
+      @(negedge clk);
+    end
+    first_slot = list_q[stream][0];
+    for (int k = 1; k < list_q[stream].size(); k++) begin
+      live[list_q[stream][k]].done_cycle = cycle + WATCHDOG_CYCLES;
+    end
+    knob_hold_dones = 1'b0;
+    while (!live[first_slot].granted_any || exp_q[stream].size() != 0) begin
+      @(negedge clk);
+    end
+    idle_close_stream = stream;
+    repeat (40) @(negedge clk);
+    idle_close_stream = -1;
+    for (int k = 0; k < list_q[stream].size(); k++) begin
+      live[list_q[stream][k]].done_cycle = cycle;
+    end
+    wait_idle("idle close", 4000);
+    $display("idle close: %0d cycles with close fields of an open stream on the idle port",
+             cov_idle_close - idle_before);
+    if (cov_idle_close - idle_before < 20) begin
+      fail("the idle grant port did not hold a close of an open stream");
+    end
   endtask
 
   // Unaligned first reads whose host beats 0 and 1 sit in different blocks, because the start
@@ -1415,7 +1582,13 @@ module tb_egress;
     knob_outstanding = 4;
     knob_grants = 1'b1;
     knob_full_place = 1'b0;
+    knob_idle_noise = 1'b1;
+    idle_close_stream = -1;
     cut_mrrs = MRRS;
+    cov_open_rises = 0;
+    cov_open_falls = 0;
+    cov_close_stalled = 0;
+    cov_idle_close = 0;
     cov_crossing_reads = 0;
     cov_crossing_pairs = 0;
     cov_done_passed = 0;
@@ -1447,6 +1620,8 @@ module tb_egress;
     late_first_case();
     two_done_case();
     null_beat_case();
+    close_stall_case();
+    idle_close_case();
     place_case();
     flush_case();
     abort_case();
@@ -1465,6 +1640,8 @@ module tb_egress;
              cov_null_beats, cov_null_open, cov_flush_reads, cov_cut_reads);
     $display("cover: abort beats %0d, poison beats %0d, stalled %0d, open checks %0d (%0d stalled)",
              cov_abort_beats, cov_poison_beats, cov_backpressure, cov_open_checks, cov_open_held);
+    $display("cover: open flag rises %0d, falls %0d, refused closes %0d, idle close fields %0d",
+             cov_open_rises, cov_open_falls, cov_close_stalled, cov_idle_close);
     $display("cover: reads with beats 0 and 1 in two blocks %0d, pair reads across blocks %0d",
              cov_crossing_reads, cov_crossing_pairs);
     $display("cover: reads released ahead of an older read of another stream %0d", cov_done_passed);
@@ -1476,7 +1653,9 @@ module tb_egress;
              cov_next_forward, cov_lag_forward);
     if (cov_null_beats < 3 || cov_flush_reads == 0 || cov_cut_reads == 0 ||
         cov_abort_beats == 0 || cov_poison_beats == 0 || cov_backpressure == 0 ||
-        cov_open_checks == 0 || cov_open_held == 0 || cov_crossing_reads < 10 ||
+        cov_open_checks == 0 || cov_open_held == 0 || cov_open_rises == 0 ||
+        cov_open_falls == 0 || cov_close_stalled == 0 || cov_idle_close == 0 ||
+        cov_crossing_reads < 10 ||
         cov_crossing_pairs < 4 || cov_done_passed < 10 || cov_early_lag == 0 ||
         cov_early_join == 0 || cov_late_same_bank == 0 || cov_early_blocked == 0 ||
         cov_two_dones < 100 || cov_two_errors < 2 || cov_lane1_dones < 100 ||
