@@ -200,9 +200,11 @@ Each test runs on the large and small builds unless the table says otherwise, as
    * - ``random_live``
      - Random traffic with function resets, quota and weight changes and expiries under both
        policies
-   * - ``func_reset_egress``, ``func_reset_idle``, ``reset_reissue``, ``reset_null_beat``
+   * - ``func_reset_egress``, ``func_reset_idle``, ``reset_reissue``, ``reset_null_beat``,
+       ``reset_null_twice``
      - A function reset part way through an output read, on an idle stream, while a reissue waits
-       for credit, and with the stream's window used up
+       for credit, and with the stream's window used up. ``reset_null_twice`` resets the function
+       again while the null beat of the first reset waits for credit, and expects one null beat
    * - ``func_reset_64``
      - Buffer return after a function reset with 64 reads outstanding, and the other streams' rates
    * - ``func_reset_first_cycle``

@@ -948,6 +948,7 @@ bool test_func_reset_stalled(Env& env);
 bool test_func_reset_idle(Env& env);
 bool test_reset_reissue(Env& env);
 bool test_reset_null_beat(Env& env);
+bool test_reset_null_twice(Env& env);
 bool test_func_reset_64(Env& env);
 bool test_func_reset_first_cycle(Env& env);
 bool test_live_change_rate(Env& env);
@@ -1039,6 +1040,7 @@ const Entry TESTS[] = {
     {"func_reset_idle", test_func_reset_idle},
     {"reset_reissue", test_reset_reissue},
     {"reset_null_beat", test_reset_null_beat},
+    {"reset_null_twice", test_reset_null_twice},
     {"func_reset_64", test_func_reset_64},
     {"func_reset_first_cycle", test_func_reset_first_cycle},
     {"drr_weights", test_drr_weights},

@@ -501,6 +501,56 @@ bool test_reset_null_beat(Env& env) {
   return finish_traffic(env, true);
 }
 
+// A second reset of the function while the null beat of the first still waits for credit. The
+// stream alone carries traffic, so it stays the sequencer's last turn and its owed null beat is
+// what the idle grant port names. The second reset must neither drop nor repeat that beat.
+bool test_reset_null_twice(Env& env) {
+  const unsigned func = 2 % CFG.funcs;
+  const unsigned stream = func;
+  const unsigned window = 6;
+  env.completer.cfg.rcb = 128;
+  env.controller.initial_limit = 128;
+  env.controller.credit_at_forward = true;
+  env.consumer.window[stream] = window;
+  if (!bring_up(env)) return false;
+  env.consumer.hold[stream] = true;
+
+  // Stop the stream part way through a descriptor on its window
+  env.queue_desc(env.make_desc(stream, 20 * CFG.data_bytes, 0));
+  if (!env.run_until([&env, stream, window] { return env.stream_beats[stream] == window; }, 20000,
+                     "the stream's window used up")) {
+    return false;
+  }
+  env.run(300);
+
+  // Reset twice, the second after the first is done and its null beat is still owed
+  env.reset_write(func);
+  if (!env.wait_reset_done(func)) return false;
+  env.run(300);
+  if (env.null_beats != 0) env.error("null beat sent with no credit");
+  if (!env.ref.null_owed(stream)) env.error("stream %u owes no null beat after the first reset", stream);
+  env.note("second reset of function %u with the null beat of stream %u owed", func, stream);
+  env.reset_write(func);
+  if (!env.wait_reset_done(func)) return false;
+  env.run(300);
+  if (env.null_beats != 0) env.error("null beat sent with no credit after the second reset");
+
+  // One credit lets exactly one null beat out
+  env.consumer.give(stream, 1);
+  if (!env.run_until([&env] { return env.null_beats > 0; }, 2000, "null beat after one credit")) return false;
+  env.consumer.give(stream, 4);
+  env.run(300);
+  if (env.null_beats != 1) env.error("%llu null beats after two resets, expected one", static_cast<unsigned long long>(env.null_beats));
+
+  // The stream works again once enabled after the beat
+  env.enable_func(func, true);
+  for (unsigned s : streams_of(env, func)) env.enable_stream(s, true);
+  env.consumer.hold[stream] = false;
+  env.consumer.give(stream, 64);
+  for (unsigned i = 0; i < 3; ++i) env.queue_desc(env.make_desc(stream, static_cast<uint32_t>(env.range(100, 5000)), 0x30));
+  return finish_traffic(env, true);
+}
+
 // Buffer return time and other streams' rates with 64 reads of the function outstanding
 bool test_func_reset_64(Env& env) {
   const unsigned func = 1;

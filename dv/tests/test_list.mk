@@ -26,7 +26,8 @@
 # func_reset_idle (DR-9) resets an idle stream holding four queued descriptors
 # and 200 credits; reset_reissue (DR-15) resets while a reissue waits for NP
 # credit; reset_null_beat (DR-17) resets with the stream's window used up part
-# way through a descriptor; func_reset_64 measures the buffer return with 64
+# way through a descriptor; reset_null_twice resets that function again while
+# the first reset's null beat waits for credit; func_reset_64 measures the buffer return with 64
 # reads outstanding and every other stream's rate over at least 12,000 cycles
 # on each side of the write; func_reset_first_cycle writes a register and sends
 # a descriptor in the first cycle after a reset ends; func_reset_stalled resets
@@ -140,6 +141,7 @@ TB_TESTS_BOTH := \
 	func_reset_idle \
 	reset_reissue \
 	reset_null_beat \
+	reset_null_twice \
 	func_reset_64 \
 	func_reset_first_cycle \
 	drr_weights \
