@@ -200,9 +200,11 @@ Each test runs on the large and small builds unless the table says otherwise, as
    * - ``random_live``
      - Random traffic with function resets, quota and weight changes and expiries under both
        policies
-   * - ``func_reset_egress``, ``func_reset_idle``, ``reset_reissue``, ``reset_null_beat``
+   * - ``func_reset_egress``, ``func_reset_idle``, ``reset_reissue``, ``reset_null_beat``,
+       ``reset_null_twice``
      - A function reset part way through an output read, on an idle stream, while a reissue waits
-       for credit, and with the stream's window used up
+       for credit, and with the stream's window used up. ``reset_null_twice`` resets the function
+       again while the null beat of the first reset waits for credit, and expects one null beat
    * - ``func_reset_64``
      - Buffer return after a function reset with 64 reads outstanding, and the other streams' rates
    * - ``func_reset_first_cycle``
@@ -638,7 +640,10 @@ Verilator and most also run in the simulator, four-state with registers starting
        turn
    * - ``unit_egress``
      - Egress packing, TKEEP, TLAST and error marking, and the first beat within 6 cycles of its
-       grant on an idle egress for reads of one and two host beats at aligned and unaligned starts
+       grant on an idle egress for reads of one and two host beats at aligned and unaligned starts.
+       Every cycle, each move of ``stream_open`` must be explained by a taken close or by a granted
+       beat not yet sent, also while the idle grant port holds the fields of a close and while a
+       close waits at a full job queue
    * - ``unit_guard``, ``unit_guard_small``
      - Guard check network and per-stream state against a bytewise CRC-16 in the testbench:
        interleaved streams, both intervals, every PI lane position of the build, bad data and
