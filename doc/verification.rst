@@ -587,6 +587,17 @@ Verilator and most also run in the simulator, four-state with registers starting
      - The round-robin arbiter against a pointer that searches upward from the last grant, at
        every width of the pick trees (1 to 64) and at 3 and 5, with random requests, held turns
        and resets in mid-run
+   * - ``lib_pick_tree``
+     - The two-level picker against a model of its group and member turns and its registered
+       picks, at both member stages and at every shape that the design uses on the three builds
+       (2 to 512 requesters), with random requests, takes, dropped requests and resets. The offer
+       is compared in every cycle. Nothing is offered in reset or in the two cycles after it, a
+       requester that holds its request is offered within 1 + G x (S + U + D) cycles, where G is
+       the number of groups, S the group size, and U and D the offers left untaken and the
+       requests dropped without a take in its group while it waits, and a taken requester is
+       never offered again in the same request. With the registered member stage a taken
+       requester may go on requesting for one more cycle, while with the live stage a request
+       that stays after its take counts as a new one
    * - ``unit_splitter``
      - Descriptor intake and request splitter: cuts, prefetched tags, slots and blocks,
        reservations, NP credit, the request skid and reissue. Reads of one function may enter

@@ -4,9 +4,11 @@ LIB_TB_DIR := dv/unit/lib
 LIB_TEST_SOURCES := $(LIB_SOURCES) -F $(MODEL_LIST)
 LIB_2R2W_SOURCES := $(LIB_TEST_SOURCES) $(RTL_DIR)/lib/gfr_ram_2r2w.sv $(LIB_TB_DIR)/ram_2r2w_case.sv \
   $(LIB_TB_DIR)/tb_ram_2r2w.sv
+LIB_PICK_TREE_SOURCES := $(LIB_TEST_SOURCES) $(RTL_DIR)/gfr_pick_tree.sv \
+  $(LIB_TB_DIR)/pick_tree_case.sv $(LIB_TB_DIR)/tb_pick_tree.sv
 
-TESTS += lib_fifo lib_ram_sp lib_ram_1r1w lib_ram_2r2w lib_rr_arb
-TESTS += lib_fifo_sim lib_ram_sp_sim lib_ram_1r1w_sim lib_ram_2r2w_sim lib_rr_arb_sim
+TESTS += lib_fifo lib_ram_sp lib_ram_1r1w lib_ram_2r2w lib_rr_arb lib_pick_tree
+TESTS += lib_fifo_sim lib_ram_sp_sim lib_ram_1r1w_sim lib_ram_2r2w_sim lib_rr_arb_sim lib_pick_tree_sim
 
 lib_fifo:
 	@$(call vlt_test,$@,tb_fifo,$(LIB_TEST_SOURCES) $(LIB_TB_DIR)/tb_fifo.sv)
@@ -37,3 +39,9 @@ lib_rr_arb:
 
 lib_rr_arb_sim:
 	@$(call sim_test,$@,tb_rr_arb,$(LIB_TEST_SOURCES) $(LIB_TB_DIR)/rr_arb_case.sv $(LIB_TB_DIR)/tb_rr_arb.sv)
+
+lib_pick_tree:
+	@$(call vlt_test,$@,tb_pick_tree,$(LIB_PICK_TREE_SOURCES))
+
+lib_pick_tree_sim:
+	@$(call sim_test,$@,tb_pick_tree,$(LIB_PICK_TREE_SOURCES))
