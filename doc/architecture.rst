@@ -853,7 +853,7 @@ the bank of the head's next host beat (``brd_busy``), the sequencer takes the se
 provided its flag is set, it belongs to another stream, its own bank is free and the output has
 room. The flag keeps the compares of host beats off that late decision. The head keeps its sequencer
 state and goes on in a later cycle. Jobs of one stream never pass each other, so the residue, the
-open flags and the output order of each stream are unchanged, and a bank conflict no longer costs an
+open flags and the output order of each stream are unchanged, and a bank conflict does not cost an
 output cycle while another stream's one-beat job is queued.
 
 A job's first token is taken in its lookup cycle, while the job queue is empty, in two cases. A
@@ -1269,9 +1269,7 @@ The rates come from ``make tb_split_rate_func_large`` and ``make tb_split_rate_f
 19,500 cycles between the probe lines inside the window. Every lost output cycle is a cycle in
 which the bank of the head's beat held two writes and received a third, while no one-beat job of
 another stream was queued behind the head with its own bank free. No read was refused for the age
-limit. Before the bank took the next cycle's writes into its busy flag, the same tests gave 0.9921
-output beats a cycle on the large build and 0.9931 on the small one, with the reads held 170 cycles
-from request to beat on the large build.
+limit.
 
 Function reset
 --------------

@@ -209,12 +209,12 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Layout of each large-build unit and the small build whole under the port budgets between units, with 30 ps of setup and 10 ps of hold uncertainty, a 30 ps skew allowance between unit trees and derated macros, 575 MHz at the slow and fast corners, every net routed, no router DRC violation | every run passes | every run passes on the present RTL; the tightest setup at the slow corner is `gfr_tag_mgr` (+11.2 ps) and the tightest hold `gfr_buf_alloc` (+6.4 ps at the fast corner); the small build has setup +90.5 ps at the slow corner and hold +11.4 ps at the fast; figures per run in the synthesis and timing document | `make pnr UNIT=name`, `make pnr BUILD=1` |
 | Equivalence of each routed netlist with its RTL | proved | proved for every routed netlist above | `make equiv`, a step of `make pnr` |
 | Synthesized small-build netlist: smoke and random tests, and every control output known after reset from X | pass | pass (5 of 5 checks) on the netlist of the present RTL | `make gls` |
-| Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.4 % (4,516 of 4,542), branches 99.0 % (1,328 of 1,342) | `make coverage` |
+| Line and branch coverage over `rtl/`, macro models excluded, small, formal and unit builds | at least 90 % each | lines 99.4 % (4,674 of 4,703), branches 98.9 % (1,375 of 1,390) | `make coverage` |
 | Cover points of the verification plan | every point hit | 55 of 55 hit | `make coverage` |
-| Mutants | every mutant killed, at most two waived | 42 of 44 run in CI killed, M07 and M45 waived; M32 to M37 are drawn over the guard check's unit and M38 to M45 over the units of the two report and done lanes | `make mutants` |
+| Mutants | every mutant killed, at most two waived | 50 of 52 run in CI killed, M07 and M45 waived; M32 to M37 are drawn over the guard check's unit, M38 to M45 over the units of the two report and done lanes and M46 to M53 over the units of the report-lane, bank and pick timing changes | `make mutants` |
 | Formal proofs on the formal build | every property proved | 122 of 122 checks pass: full proofs by k-induction and bounded runs at stated depths (see Known issues); of byte order, the writer's placement, the splitter's reservation and read lanes and the release and egress order and framing are proved, the splitter's cut order is proved outside CI (`make formal-full`) and bounded in it, the bytes inside an egress beat and byte-once at the top are bounded | `make formal`, `make formal-full` |
 | Random and stress tests over seeds other than CI's | every run passes | on the present RTL, seeds 701 to 703 of `random`, `random_init`, `random_live`, `func_reset_storm`, `abort_storm`, `reset_corners`, `reset_traffic_asserts`, `late_short_copy`, `sweep_cpl_latency`, `sweep_saturated`, `flood_reset_expiry`, `flood_short_reads` and `cpl_flood_orders` on both builds: 77 of 78 runs passed. `cpl_flood_orders` large at seed 703 fails: a one-completion read at its stream's head, with credit and the output quiet, sent its first beat 18 cycles after its completion, 7 cycles after a read of another stream of 30 bytes that ends at a bus-beat boundary finished, the case of DR-62. Seeds 617, 657 and 683 of `cpl_flood_orders` small, found in a sweep of seeds 603 to 700 on an earlier integration of this RTL, fail the same way on the present RTL (17 cycles). A full sweep of ten seeds has not been run on the present RTL | `make regress REGRESS_SEEDS=... REGRESS_TESTS=...` |
-| `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | 15.6 minutes on 8 cores (commit 3172e65, whose later commits change documents only: lint 18 s, elab 1 s, test 602 s, coverage 4 s, formal 296 s, mutants 13 s; exit status 0, 470 passed, 5 failed, all listed), on a free machine; not measured on 2 cores on the present RTL, where the last measure, 38.6 minutes, was taken on an earlier commit with fewer tests | `.ci/run` |
+| `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | 9.1 minutes on 8 cores (commit ffa5a85, whose later commits change documents only: lint 11 s, elab 0 s, test 336 s, coverage 2 s, formal 177 s, mutants 16 s; exit status 0, 486 passed, 9 failed, all listed), on a free machine; @TWO_CORES@ | `.ci/run` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
 synthesis and timing document gives the port budgets between units, the synthesis and layout
