@@ -178,26 +178,26 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Throughput, large build, 64 streams, 512 B MRRS, 128 B completions, round trip 300 to 900 cycles, completions offered at 0.85 beats a cycle, 200,000 cycles | at least 0.84 full beats a cycle | 0.8497 | `make tb_throughput_large` |
-| The same with MRRS 128, every aligned read one output beat; the run sends descriptors of 16,384 B at 4 KiB-aligned addresses, with 2,048 beats of consumer credit a stream and 30,000 cycles of warm-up | at least 0.84 full beats a cycle | 0.7050: missed | `make tb_throughput_mrrs128_large` |
+| The same with MRRS 128, every aligned read one output beat; the run sends descriptors of 16,384 B at 4 KiB-aligned addresses, with 2,048 beats of consumer credit a stream and 30,000 cycles of warm-up | at least 0.84 full beats a cycle | 0.7046: missed | `make tb_throughput_mrrs128_large` |
 | Latency, last completion beat to first output beat, read at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds, aligned and unaligned starts, and over 328 descriptor shapes (large) and 286 (small) of 1 byte to more than a bus beat at offsets across the beat | `make tb_latency_large tb_latency_small tb_latency_shapes_large tb_latency_shapes_small` |
 | Latency of a first beat that holds bytes of two or more reads, timed from the completion that finishes the later of them, in every order of the reads' completions | at most 16 cycles | 16 cycles on both builds over 328 shapes (large) and 270 (small) with the first read's completion last, and over every completion order of 1,484 (large) and 1,566 (small) descriptor orders of two to four reads; beats that waited for a later read also 16 at worst | `make tb_latency_late_first_large tb_latency_late_first_small tb_latency_orders_large tb_latency_orders_small` |
 | Latency of a one-beat read at its stream's head, credit available, output quiet, beside a read of another stream whose bytes all go into its descriptor's next read and that finishes 6 cycles before to 12 after it | at most 16 cycles | 17 cycles when the timed read finishes 7 cycles after the other (large alone and behind held heads, small behind held heads), 16 at every other offset: missed | `make tb_latency_neighbours_large tb_latency_neighbours_small` |
 | Reads of 2 to every stream finishing in consecutive cycles, one completion beat a cycle | first beat within 16 cycles with no other read's beat between (the interface specification's rule); in rounds where no bank read meets a write, no idle output cycle while a read waits at its head more than 16 cycles after its finish (the architecture's budget of one output beat a cycle with no gap) | 16 cycles at worst on both builds; in such rounds 24 of 147 reads (small) and 11 of 91 (large) waited through idle output cycles: missed | `make tb_finish_trains_large tb_finish_trains_small` |
 | Latency under load (no target) | none | large: mean 16.4, worst 18 cycles; small: mean 29.2, worst 52 cycles | `make tb_latency_large tb_latency_small` |
-| Throughput with every descriptor checked, under the throughput conditions above, descriptors of 16 blocks of 520 B and of 4 blocks of 4,104 B | at least 0.84 full beats a cycle for each | 0.8501 (520 B blocks), 0.8434 (4,104 B blocks) | `make tb_throughput_guard_large` |
+| Throughput with every descriptor checked, under the throughput conditions above, descriptors of 16 blocks of 520 B and of 4 blocks of 4,104 B | at least 0.84 full beats a cycle for each | 0.8499 (520 B blocks), 0.8435 (4,104 B blocks) | `make tb_throughput_guard_large` |
 | Latency of a checked one-block descriptor at its stream's head, credit available, egress idle | at most 16 cycles | 16 cycles on both builds at four starts | `make tb_latency_guard_large tb_latency_guard_small` |
-| Latency of a checked descriptor under checked load (no target) | none | large: mean 22.5, worst 36 cycles; small: mean 45.1, worst 72 cycles | `make tb_latency_guard_large tb_latency_guard_small` |
+| Latency of a checked descriptor under checked load (no target) | none | large: mean 18.4, worst 27 cycles; small: mean 44.9, worst 63 cycles | `make tb_latency_guard_large tb_latency_guard_small` |
 | Latency of another stream's read during an abort sweep (256 reads large, 64 small) and during a function reset of 64 reads | at most 16 cycles | 16 cycles on both builds in both cases; the sweeps end within 306 cycles (large) and 101 (small) | `make tb_sweep_latency_large tb_sweep_latency_small` |
 | The same with a completion beat in every cycle of the sweeps, completions of one and more beats | at most 16 cycles | 16 cycles over 92 probes inside the sweeps (large) and 46 (small); the sweeps end within 300 cycles (large) and 140 (small) | `make tb_sweep_cpl_latency_large tb_sweep_cpl_latency_small` |
 | Abort sweep, function reset, expiry and probe latency under an accepted one-beat completion in every cycle | sweep at most 9 cycles a read, buffer back within 1,000 cycles, expiry at most two ticks late, latency at most 16 cycles | large: sweeps of 128 to 136 reads within 1,290 cycles (bound 1,340), buffer back in 85 cycles, reissue within its bound, probes 16 cycles at worst; small: sweeps within 285 cycles (bound 304), 85 cycles, within its bound, 16 cycles | `make tb_sweep_saturated_large tb_sweep_saturated_small` |
 | The same under the input of 512-byte reads in four one-beat completions from seven busy streams, and under one-beat reads that each finish on their completion | as above | sweeps of 31 reads within 356 cycles (bounds 419 and 399, large) and 15 reads within 211 and 156 cycles (bounds 235 and 191, small); buffer back in 84 cycles (37 small with 16 reads); reissue 519 and 601 cycles after its deadline (bounds 704 and 1,088, large) and 150 and 244 (bound 320, small); probes 16 cycles at worst | `make tb_flood_reset_expiry_large tb_flood_reset_expiry_small tb_flood_short_reads_large tb_flood_short_reads_small` |
-| Probe latency under completion beats in 99.8 % (large) and 98.5 % (small) of cycles, with runs of one read's completions, rotations over 8 to 32 reads, errors, expiries, aborts and resets | at most 16 cycles | 16 cycles at worst over 35 probes (large) and 65 (small) | `make tb_cpl_flood_orders_large tb_cpl_flood_orders_small` |
-| Buffer returned after a function reset with 64 reads outstanding | within 1,000 cycles | 80 cycles (large), 85 (small) | `make tb_func_reset_64_large tb_func_reset_64_small` |
-| Buffer returned after function resets at random moments under random traffic, with expiries, reissues and aborts | within 1,000 cycles | worst 252 cycles (large), 238 (small) | `make tb_func_reset_storm_large tb_func_reset_storm_small` |
+| Probe latency under completion beats in 99.8 % (large) and 98.9 % (small) of cycles, with runs of one read's completions, rotations over 8 to 32 reads, errors, expiries, aborts and resets | at most 16 cycles | 16 cycles at worst over 36 probes (large) and 66 (small) | `make tb_cpl_flood_orders_large tb_cpl_flood_orders_small` |
+| Buffer returned after a function reset with 64 reads outstanding | within 1,000 cycles | 90 cycles (large), 85 (small) | `make tb_func_reset_64_large tb_func_reset_64_small` |
+| Buffer returned after function resets at random moments under random traffic, with expiries, reissues and aborts | within 1,000 cycles | worst 285 cycles (large), 240 (small) | `make tb_func_reset_storm_large tb_func_reset_storm_small` |
 | Other streams' egress rate across a function reset, against an equal window before | within 5 % | worst stream 1.1 % (large), 2.4 % (small), over 16,000 cycles each side | `make tb_func_reset_64_large tb_func_reset_64_small` |
-| Other streams' egress rate across a quota change and a function reset, paced credits | within 5 % | quota change 0.07 % (large), 0.10 % (small); reset 0.10 % (large), 0.10 % (small) | `make tb_live_change_rate_large tb_live_change_rate_small` |
-| Buffer back under a shrunk quota under full load | within 1,000 cycles | 1,313 cycles (large), 1,403 cycles (small): missed | `make tb_quota_shrink_large tb_quota_shrink_small` |
-| Function shares of a saturated output, weights 1, 2, 4, 8, then changed under traffic, then a stream out of credit | within 2 quanta of the function's share over the window, as the specification states | every function within 9.7 beats of its share on both builds, against limits of 16 to 128 | `make tb_drr_weights_large tb_drr_weights_small` |
+| Other streams' egress rate across a quota change and a function reset, paced credits | within 5 % | quota change 0.03 % (large), 0.10 % (small); reset 0.03 % (large), 0.10 % (small) | `make tb_live_change_rate_large tb_live_change_rate_small` |
+| Buffer back under a shrunk quota under full load | within 1,000 cycles | 1,292 cycles (large), 1,403 cycles (small): missed | `make tb_quota_shrink_large tb_quota_shrink_small` |
+| Function shares of a saturated output, weights 1, 2, 4, 8, then changed under traffic, then a stream out of credit | within 2 quanta of the function's share over the window, as the specification states | every function within 5.3 beats of its share on both builds, against limits of 16 to 128 | `make tb_drr_weights_large tb_drr_weights_small` |
 | Read issue, every stream on one function, one-beat reads (splitter alone) | 1 read a cycle | 1.000 on both builds | `make unit_splitter unit_splitter_small` |
 | Read issue, one stream of 512 B single-read descriptors | 1 read every 2 cycles | 0.500 on both builds | `make tb_split_rate_single_large tb_split_rate_single_small` |
 | Grants to one stream of done one-beat reads | 1 a cycle | 1.000 output beats a cycle on both builds | `make tb_grant_rate_single_large tb_grant_rate_single_small` |
@@ -271,10 +271,10 @@ figures of each unit and build, and the netlist simulation.
   that holds two writes and receives a third, with no one-beat read of another stream queued
   behind the head.
 - With MRRS 128 under the throughput conditions the output reaches about 0.70 beats a cycle
-  against 0.84 (0.7050 in `tb_throughput_mrrs128_large`, listed in `dv/known_failures.txt`).
+  against 0.84 (0.7046 in `tb_throughput_mrrs128_large`, listed in `dv/known_failures.txt`).
   About 500 of the 512 tags are in flight, each held about 700 cycles, so at the 600-cycle mean
   round trip the tag count bounds the rate whatever the bank rule (design review row DR-32).
-- A quota shrink under full load returns the function's buffer in 1,313 cycles (large) and 1,403
+- A quota shrink under full load returns the function's buffer in 1,292 cycles (large) and 1,403
   cycles (small), against 1,000 (`tb_quota_shrink_large`, `tb_quota_shrink_small`, listed). The
   commit waits for the reads already picked, and the reads in flight at the write need a round
   trip of up to 900 cycles. Two attempts have not brought the figure under the target.
