@@ -240,7 +240,7 @@ figures of each unit and build, and the netlist simulation.
   which buffers these nets, meets the clock with 53 ps to spare, and every unit's layout meets
   setup and hold at both corners.
 - Reads of several streams that finish in consecutive cycles can wait at their heads through one
-  to four idle output cycles (`tb_finish_trains_large`, `tb_finish_trains_small`, listed, design
+  to five idle output cycles (`tb_finish_trains_large`, `tb_finish_trains_small`, listed, design
   review row DR-61). The release sequencer loads an early-noticed stream as its candidate in
   rotation order and keeps it until a done pick displaces it, and a done read's pick request is
   registered two cycles after its done. The interface specification's latency rule holds, and
