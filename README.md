@@ -214,7 +214,7 @@ requirements or, where the requirements give none, of the architecture's budgets
 | Mutants | every mutant killed, at most two waived | 50 of 52 run in CI killed, M07 and M45 waived; M32 to M37 are drawn over the guard check's unit, M38 to M45 over the units of the two report and done lanes and M46 to M53 over the units of the report-lane, bank and pick timing changes | `make mutants` |
 | Formal proofs on the formal build | every property proved | 122 of 122 checks pass: full proofs by k-induction and bounded runs at stated depths (see Known issues); of byte order, the writer's placement, the splitter's reservation and read lanes and the release and egress order and framing are proved, the splitter's cut order is proved outside CI (`make formal-full`) and bounded in it, the bytes inside an egress beat and byte-once at the top are bounded | `make formal`, `make formal-full` |
 | Random and stress tests over seeds other than CI's | every run passes | on the present RTL, seeds 701 to 703 of `random`, `random_init`, `random_live`, `func_reset_storm`, `abort_storm`, `reset_corners`, `reset_traffic_asserts`, `late_short_copy`, `sweep_cpl_latency`, `sweep_saturated`, `flood_reset_expiry`, `flood_short_reads` and `cpl_flood_orders` on both builds: 77 of 78 runs passed. `cpl_flood_orders` large at seed 703 fails: a one-completion read at its stream's head, with credit and the output quiet, sent its first beat 18 cycles after its completion, 7 cycles after a read of another stream of 30 bytes that ends at a bus-beat boundary finished, the case of DR-62. Seeds 617, 657 and 683 of `cpl_flood_orders` small, found in a sweep of seeds 603 to 700 on an earlier integration of this RTL, fail the same way on the present RTL (17 cycles). A full sweep of ten seeds has not been run on the present RTL | `make regress REGRESS_SEEDS=... REGRESS_TESTS=...` |
-| `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | 9.1 minutes on 8 cores (commit ffa5a85, whose later commits change documents only: lint 11 s, elab 0 s, test 336 s, coverage 2 s, formal 177 s, mutants 16 s; exit status 0, 486 passed, 9 failed, all listed), on a free machine; @TWO_CORES@ | `.ci/run` |
+| `make ci` time, clean clone, empty HOME | within 30 minutes on 8 cores, within 90 on 2 | 9.1 minutes on 8 cores (commit ffa5a85, whose later commits change documents only: lint 11 s, elab 0 s, test 336 s, coverage 2 s, formal 177 s, mutants 16 s; exit status 0, 486 passed, 9 failed, all listed), on a free machine; 25.2 minutes on 2 cores (the same commit, held to two cores with `taskset -c 0,1`: lint 12 s, elab 1 s, test 1,140 s, coverage 2 s, formal 323 s, mutants 33 s; exit status 0, 486 passed, 9 failed) | `.ci/run` |
 
 The clock figure is the synthesis tool's own estimate of wires, clock tree and port buffers. The
 synthesis and timing document gives the port budgets between units, the synthesis and layout
